@@ -1,11 +1,17 @@
 // kaolin-bpd shared definitions
 
+`ifndef KAO_LANES
+`define KAO_LANES 64
+`endif
+
 package kao_pkg;
 
   // Code geometry
-  localparam int unsigned Lanes = 64;
-  localparam int unsigned LaneW = 6;
-  localparam int unsigned ZW = 7;
+  // The layout flow builds a reduced-lane top with KAO_LANES set below 64. Every
+  // other build, and every figure of the block, uses the full 64 lanes.
+  localparam int unsigned Lanes = `KAO_LANES;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned ZW = $clog2(Lanes + 1);
   localparam int unsigned Slots = 8;
   localparam int unsigned SlotW = 3;
   localparam int unsigned Rows = 2;
