@@ -7,6 +7,7 @@ module kao_csr
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic port_en_i,
 
     // APB4 subordinate
     input  logic                  psel_i,
@@ -442,9 +443,10 @@ module kao_csr
   );
 
   // Drive the outputs
-  // PREADY follows the synchronized reset so that the third edge after release
-  // can complete an access, which a registered PREADY would delay by a cycle.
-  assign pready_o = rst_ni;
+  // PREADY comes from the port enable of the reset synchronizer rather than the
+  // reset tree. It rises on the same edge as the reset, so the third edge after
+  // release can still complete an access.
+  assign pready_o = port_en_i;
   assign prdata_o = read && !error ? read_data : '0;
   assign pslverr_o = access && error;
   assign run_o = run_q;
@@ -479,6 +481,7 @@ module kao_csr
   `KAO_ASSERT(ValidOnlyWhenGood,
               cfg_valid_q |-> cfg_done_q && !cfg_err_q && state_q != StateLoading)
   `KAO_ASSERT(LoaderOnlyWhenLoading, loader_finish |-> state_q == StateLoading)
+  `KAO_ASSERT_CLK(NoAccessInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `KAO_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)))
 
 endmodule

@@ -6,10 +6,12 @@ module kao_reset_sync (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic test_en_i,
-    output logic rst_no
+    output logic rst_no,
+    output logic port_en_o
 );
 
   logic [1:0] sync_q;
+  logic port_en_q;
 
   // Assert at once, release after two edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -20,12 +22,25 @@ module kao_reset_sync (
     end
   end
 
+  // Duplicate the last stage for the port handshakes. They then release on
+  // the same edge as the logic behind them without loading the reset tree.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_en_q <= 1'b0;
+    end else begin
+      port_en_q <= sync_q[0];
+    end
+  end
+
   // Pass the raw reset through in scan mode
   assign rst_no = test_en_i ? rst_ni : sync_q[1];
+  assign port_en_o = test_en_i ? rst_ni : port_en_q;
 
   `KAO_ASSERT_KNOWN_CLK(TestEnKnown, test_en_i, clk_i, 1'b1)
   `KAO_ASSERT_CLK(HeldWhileReset, !rst_ni && !test_en_i |-> !rst_no, clk_i, 1'b1)
   `KAO_ASSERT_CLK(ReleaseAfterTwo, $rose(rst_no) && !test_en_i |-> $past(rst_ni, 1) && $past
                                    (rst_ni, 2), clk_i, 1'b1)
+  `KAO_ASSERT_CLK(PortsClosedInReset, !rst_ni |-> !port_en_o, clk_i, 1'b1)
+  `KAO_ASSERT_CLK(PortsFollowReset, port_en_o == rst_no, clk_i, 1'b1)
 
 endmodule

@@ -74,6 +74,7 @@ module kao_top
 
   // Clocks and reset
   logic rst_n;
+  logic port_en;
   logic clk_engine;
   logic engine_en;
 
@@ -191,6 +192,15 @@ module kao_top
   logic latency_valid;
   logic [TimeW-1:0] latency;
 
+  // Port handshakes before the reset gate
+  logic syn_tready;
+  logic frm_tvalid;
+  logic awvalid;
+  logic wvalid;
+  logic bready;
+  logic arvalid;
+  logic rready;
+
   // Activity
   logic [3:0] sram_ingress;
   logic [4:0] sram_post;
@@ -204,7 +214,8 @@ module kao_top
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .test_en_i (test_en_i),
-    .rst_no    (rst_n)
+    .rst_no    (rst_n),
+    .port_en_o (port_en)
   );
 
   // Engine clock gate
@@ -221,6 +232,7 @@ module kao_top
   kao_csr u_csr (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
+    .port_en_i       (port_en),
     .psel_i          (psel_i),
     .penable_i       (penable_i),
     .pwrite_i        (pwrite_i),
@@ -283,7 +295,7 @@ module kao_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .syn_tvalid_i    (syn_tvalid_i),
-    .syn_tready_o    (syn_tready_o),
+    .syn_tready_o    (syn_tready),
     .syn_tdata_i     (syn_tdata_i),
     .syn_tuser_i     (syn_tuser_i),
     .syn_tlast_i     (syn_tlast_i),
@@ -496,7 +508,7 @@ module kao_top
     .release_ctx_o      (release_ctx),
     .release_escalate_o (release_escalate),
     .release_header_o   (release_header),
-    .frm_tvalid_o       (frm_tvalid_o),
+    .frm_tvalid_o       (frm_tvalid),
     .frm_tready_i       (frm_tready_i),
     .frm_tdata_o        (frm_tdata_o),
     .frm_tuser_o        (frm_tuser_o),
@@ -535,17 +547,17 @@ module kao_top
     .m_axi_awburst_o (m_axi_awburst_o),
     .m_axi_awcache_o (m_axi_awcache_o),
     .m_axi_awprot_o  (m_axi_awprot_o),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
+    .m_axi_awvalid_o (awvalid),
     .m_axi_awready_i (m_axi_awready_i),
     .m_axi_wdata_o   (m_axi_wdata_o),
     .m_axi_wstrb_o   (m_axi_wstrb_o),
     .m_axi_wlast_o   (m_axi_wlast_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
+    .m_axi_wvalid_o  (wvalid),
     .m_axi_wready_i  (m_axi_wready_i),
     .m_axi_bid_i     (m_axi_bid_i),
     .m_axi_bresp_i   (m_axi_bresp_i),
     .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
+    .m_axi_bready_o  (bready),
     .m_axi_arid_o    (m_axi_arid_o),
     .m_axi_araddr_o  (m_axi_araddr_o),
     .m_axi_arlen_o   (m_axi_arlen_o),
@@ -553,15 +565,26 @@ module kao_top
     .m_axi_arburst_o (m_axi_arburst_o),
     .m_axi_arcache_o (m_axi_arcache_o),
     .m_axi_arprot_o  (m_axi_arprot_o),
-    .m_axi_arvalid_o (m_axi_arvalid_o),
+    .m_axi_arvalid_o (arvalid),
     .m_axi_arready_i (m_axi_arready_i),
     .m_axi_rid_i     (m_axi_rid_i),
     .m_axi_rdata_i   (m_axi_rdata_i),
     .m_axi_rresp_i   (m_axi_rresp_i),
     .m_axi_rlast_i   (m_axi_rlast_i),
     .m_axi_rvalid_i  (m_axi_rvalid_i),
-    .m_axi_rready_o  (m_axi_rready_o)
+    .m_axi_rready_o  (rready)
   );
+
+  // Close the ports in reset
+  // The port enable is a flop of its own in the reset synchronizer, so no port
+  // handshake is timed through the reset tree.
+  assign syn_tready_o = syn_tready & port_en;
+  assign frm_tvalid_o = frm_tvalid & port_en;
+  assign m_axi_awvalid_o = awvalid & port_en;
+  assign m_axi_wvalid_o = wvalid & port_en;
+  assign m_axi_bready_o = bready & port_en;
+  assign m_axi_arvalid_o = arvalid & port_en;
+  assign m_axi_rready_o = rready & port_en;
 
   // Activity sum
   assign sram_access = 6'(sram_ingress) + 6'(sram_post) + 6'(sram_msg) + 6'(sram_relay)

@@ -83,6 +83,7 @@ module kao_csr_tb;
   kao_csr u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .port_en_i      (rst_n),
       .psel_i         (psel),
       .penable_i      (penable),
       .pwrite_i       (pwrite),
