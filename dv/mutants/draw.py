@@ -54,22 +54,29 @@ def is_control(code):
     return False
 
 
-# Each unit's mutants run against its own unit test
-TEST_OF_FILE = {
-    "kao_ingress.sv": "ingress",
-    "kao_window.sv": "window",
-    "kao_sched.sv": "sched",
-    "kao_post.sv": "post",
-    "kao_post_fifo.sv": "post",
-    "kao_msg.sv": "post",
-    "kao_cnu.sv": "cnu",
-    "kao_conv.sv": "conv",
-    "kao_relay.sv": "relay",
-    "kao_commit.sv": "commit",
-    "kao_csr.sv": "csr",
-    "kao_csr_loader.sv": "csr",
-    "kao_dma.sv": "dma",
+# Each unit's mutants run against its own unit test, split modules with their unit
+TEST_OF_UNIT = {
+    "kao_ingress": "ingress",
+    "kao_window": "window",
+    "kao_sched": "sched",
+    "kao_post": "post",
+    "kao_msg": "post",
+    "kao_cnu": "cnu",
+    "kao_conv": "conv",
+    "kao_relay": "relay",
+    "kao_commit": "commit",
+    "kao_csr": "csr",
+    "kao_dma": "dma",
 }
+
+
+def test_of(path):
+    """Unit test of a file, by the longest unit name that begins its name."""
+    name = os.path.basename(path)
+    units = [unit for unit in TEST_OF_UNIT if name == unit + ".sv" or name.startswith(unit + "_")]
+    if not units:
+        sys.exit(f"draw: no unit test for {path}")
+    return TEST_OF_UNIT[max(units, key=len)]
 
 
 def candidate_lines(path):
@@ -163,10 +170,13 @@ def main():
     print(f"draw: {len(control)} control lines, {len(datapath)} datapath lines")
 
     existing = set()
+    last_id = 0
     if os.path.exists(args.table):
         with open(args.table, encoding="utf-8") as handle:
-            for row in csv.DictReader(handle, delimiter="\t"):
-                existing.add(f"{row['file']}:{row['line']}")
+            text = [line for line in handle if not line.startswith("#")]
+        for row in csv.DictReader(text, delimiter="\t"):
+            existing.add(f"{row['file']}:{row['line']}")
+            last_id = max(last_id, int(row["id"]))
 
     half = args.count // 2
     drawn = [(key, "control") for key in shuf([k for k in control if k not in existing], half, args.seed)]
@@ -178,8 +188,8 @@ def main():
     with open(args.table, "a", encoding="utf-8", newline="") as handle:
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         if new_file:
-            writer.writerow(["id", "file", "line", "kind", "operator", "old", "new", "test"])
-        next_id = len(existing) + 1
+            writer.writerow(["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"])
+        next_id = last_id + 1
         for key, kind in drawn:
             path, number = key.rsplit(":", 1)
             with open(path, encoding="utf-8") as source:
@@ -189,7 +199,7 @@ def main():
                 print(f"draw: no operator applies to {key}, skipped")
                 continue
             writer.writerow([next_id, path, number, kind, operator, text.strip(), new_text.strip(),
-                             TEST_OF_FILE[os.path.basename(path)]])
+                             test_of(path), ""])
             print(f"draw: {next_id} {key} {kind} {operator}")
             next_id += 1
     return 0
