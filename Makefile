@@ -42,26 +42,39 @@ RUNS := $(TOPS) $(RAM_SHAPES)
 LINT_DIR := $(BUILD_DIR)/lint
 ELAB_DIR := $(BUILD_DIR)/elab
 
-.PHONY: all ci lint elab test clean help tools-lint tools-elab lint-lists \
+.PHONY: all ci lint elab test test-unit clean help tools-lint tools-elab lint-lists \
         lint-verilator lint-slang
 
 all: ci
 
+# Run every step, then fail if any failed. The top-level tests run once, in the
+# coverage build, which keeps assertions on and gives each test its verdict.
+CI_STEPS := lint elab test-unit coverage formal mutants
+
 ci:
-	@echo "== ci: lint, elab, test"
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	@echo "== ci: all steps passed"
+	@echo "== ci: $(CI_STEPS) on $(JOBS) jobs, started $$(date -u +%H:%M:%S)"
+	@start=$$(date +%s); failed=""; summary=""; \
+	for step in $(CI_STEPS); do \
+	  begin=$$(date +%s); \
+	  echo "== ci: $$step"; \
+	  if $(MAKE) $$step JOBS=$(JOBS); then result=passed; else result=FAILED; failed="$$failed $$step"; fi; \
+	  summary="$$summary$$step $$result in $$(( $$(date +%s) - begin )) s\n"; \
+	done; \
+	printf "$$summary" | sed 's/^/ci: /'; \
+	if [ -n "$$failed" ]; then \
+	  echo "== ci: FAILED ($${failed# }) in $$(( $$(date +%s) - start )) s"; exit 1; \
+	fi; \
+	echo "== ci: all steps passed in $$(( $$(date +%s) - start )) s"
 
 help:
 	@echo "make lint   Verilator -Wall and slang on the simulation and synthesis lists"
 	@echo "make elab   Yosys elaboration with latch, loop and driver checks"
 	@echo "make test   unit and top-level tests from dv/tests.mk"
-	@echo "make ci     lint, elab and test in that order"
 	@echo "make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)"
+	@echo "make formal    SymbiYosys proofs of formal/kao_*.sby"
 	@echo "make mutants   each mutant of dv/mutants/table.tsv against its test"
-	@echo "make formal    SymbiYosys proofs of formal/*.sby"
+	@echo "make test-unit  unit tests only"
+	@echo "make ci     $(CI_STEPS) in that order"
 	@echo "make synth     full-size synthesis and timing in ASAP7 (outside CI)"
 	@echo "make pnr       OpenROAD flow on single units (outside CI)"
 	@echo "TOPS=...    override the modules linted and elaborated (now: $(TOPS))"
@@ -155,6 +168,10 @@ elab: tools-elab
 	exit $$status
 
 # Tests
+test-unit:
+	@[ -f dv/tests.mk ] || { echo "test: dv/tests.mk not found"; exit 1; }
+	$(MAKE) -f dv/tests.mk unit JOBS=$(JOBS) TEST_DIR=$(BUILD_DIR)/test
+
 test:
 	@[ -f dv/tests.mk ] || { echo "test: dv/tests.mk not found"; exit 1; }
 	$(MAKE) -f dv/tests.mk test JOBS=$(JOBS) TEST_DIR=$(BUILD_DIR)/test
@@ -162,12 +179,21 @@ test:
 clean:
 	rm -rf $(LINT_DIR) $(ELAB_DIR) $(BUILD_DIR)/test
 
-# Mutants, each applied to a copy of the tree and run against its unit test
-.PHONY: mutants
+# Mutants, each applied to a copy of the tree and run against its test
+MUTANT_PARALLEL ?= $(JOBS)
+MUTANT_BUILD_JOBS ?= 1
+MUTANT_TIMEOUT ?= 1800
+
+.PHONY: mutants mutants-check
 mutants:
 	@command -v $(PYTHON) >/dev/null || { echo "mutants: $(PYTHON) not found on PATH"; exit 1; }
-	$(PYTHON) dv/mutants/run.py --parallel $$(( $(JOBS) > 4 ? 4 : $(JOBS) )) --jobs 2
+	@command -v $(VERILATOR) >/dev/null || { echo "mutants: $(VERILATOR) not found on PATH"; exit 1; }
+	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR) --parallel $(MUTANT_PARALLEL) \
+	  --jobs $(MUTANT_BUILD_JOBS) --timeout $(MUTANT_TIMEOUT)
 
-include syn/coverage.mk
-include syn/formal.mk
+mutants-check:
+	$(PYTHON) dv/mutants/run.py --check
+
+include dv/coverage/coverage.mk
+include formal/formal.mk
 include syn/synth.mk

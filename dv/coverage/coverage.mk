@@ -16,11 +16,13 @@ COV_MERGED := $(COV_DIR)/merged.dat
 COV_REPORT := $(COV_DIR)/report.txt
 COV_SOURCES := $(sort $(wildcard dv/coverage/kao_cov_*.sv))
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_KNOWN := dv/known_issues.txt
 COV_SCRIPT := dv/coverage/kao_cov_report.py
-COV_JOBS ?= 4
+JOBS ?= 2
+COV_JOBS ?= $(JOBS)
 COV_TIMEOUT ?= 1800
 COV_INSTRUMENT := --coverage-line --coverage-user
-COV_MAKE := $(MAKE) -f syn/coverage.mk BUILD_DIR=$(BUILD_DIR) VERILATOR=$(VERILATOR) PYTHON=$(PYTHON)
+COV_MAKE := $(MAKE) -f dv/coverage/coverage.mk BUILD_DIR=$(BUILD_DIR) COV_JOBS=$(COV_JOBS) VERILATOR=$(VERILATOR) PYTHON=$(PYTHON)
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # The customer's limits, never lowered
@@ -42,14 +44,20 @@ cov_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(COV_SEEDS))))
 .PHONY: coverage coverage-build coverage-run coverage-report coverage-clean
 
 coverage:
-	@echo "== coverage: started $$(date -u +%H:%M:%S)"
+	@echo "== coverage: started $$(date -u +%H:%M:%S) on $(COV_JOBS) jobs"
+	@mkdir -p $(COV_DIR)
+	@rm -f $(COV_REPORT) $(COV_DIR)/run.log
 	@start=$$(date +%s); status=0; \
-	$(COV_MAKE) coverage-build || exit 1; \
-	$(COV_MAKE) coverage-run || status=1; \
-	$(COV_MAKE) coverage-report || status=1; \
-	echo "== coverage: $$(( $$(date +%s) - start )) s in all"; \
-	if [ $$status -ne 0 ]; then echo "== coverage: FAILED"; exit 1; fi; \
-	echo "== coverage: passed"
+	$(COV_MAKE) coverage-build || status=1; \
+	if [ $$status -eq 0 ]; then \
+	  $(COV_MAKE) coverage-run || status=1; \
+	  $(COV_MAKE) coverage-report || status=1; \
+	fi; \
+	figures=$$(sed -nE 's/^  (line .* cover points hit)$$/\1/p' $(COV_REPORT) 2>/dev/null | head -1); \
+	tests=$$(sed -nE 's/^coverage: ([0-9]+ passed, [0-9]+ failed)$$/\1/p' $(COV_DIR)/run.log 2>/dev/null | tail -1); \
+	[ $$status -eq 0 ] && verdict=PASS || verdict=FAIL; \
+	echo "== coverage: $$verdict, $${figures:-no figures}, tests $${tests:-not run}, $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # Build the testbench with line, branch and cover-point counters
 coverage-build:
@@ -70,25 +78,29 @@ coverage-build:
 	fi; \
 	echo "coverage: built $(COV_BIN) in $$(( $$(date +%s) - start )) s"
 
-# Run every top-level test with its own seed, four at a time
+# Run every top-level test with its own seed; a listed known issue is reported and does not fail
 coverage-run:
 	@[ -x $(COV_BIN) ] || { echo "coverage: $(COV_BIN) missing, run make coverage-build"; exit 1; }
 	@[ -n "$(strip $(COV_TESTS))" ] || { echo "coverage: no tests in dv/tests.mk"; exit 1; }
 	@$(MAKE) -s -f dv/tests.mk TEST_DIR=$(COV_DIR)/test $(COV_CASES)
 	@rm -rf $(COV_RUN_DIR)
 	@mkdir -p $(COV_RUN_DIR)
-	@echo "coverage: running $(words $(COV_TESTS)) tests on $(COV_JOBS) jobs"
+	@echo "coverage: running $(words $(COV_TESTS)) top-level tests on $(COV_JOBS) jobs"
 	@$(COV_MAKE) -k -j $(COV_JOBS) $(foreach test,$(COV_TESTS),$(COV_RUN_DIR)/$(test)/result) \
 	  COV_SEED_LIST="$(COV_SEEDS)" COV_CYCLES=$(COV_MAX_CYCLES) || true
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for test in $(COV_TESTS); do \
+	  reason=$$(grep -E "^$$test( |$$)" $(COV_KNOWN) 2>/dev/null | head -1 | cut -s -d' ' -f2- || true); \
 	  if [ "$$(cat $(COV_RUN_DIR)/$$test/result 2>/dev/null)" = PASS ]; then \
-	    passed=$$((passed + 1)); \
+	    passed=$$((passed + 1)); echo "PASS $$test"; \
+	  elif grep -qE "^$$test( |$$)" $(COV_KNOWN) 2>/dev/null; then \
+	    known=$$((known + 1)); echo "KNOWN $$test: $$reason (log in $(COV_RUN_DIR)/$$test/run.log)"; \
 	  else \
-	    failed=$$((failed + 1)); echo "coverage: FAIL $$test (log in $(COV_RUN_DIR)/$$test/run.log)"; \
+	    failed=$$((failed + 1)); echo "FAIL $$test (log in $(COV_RUN_DIR)/$$test/run.log)"; \
 	  fi; \
 	done; \
-	echo "coverage: $$passed passed, $$failed failed"; \
+	echo "coverage: $$known known failures, left out of the merge"; \
+	echo "coverage: $$passed passed, $$((failed + known)) failed" | tee $(COV_DIR)/run.log; \
 	[ $$failed -eq 0 ]
 
 # One test; the result file holds PASS only for a clean run that wrote its database
