@@ -51,7 +51,8 @@ module kao_commit
   localparam int unsigned ObsAddrW = $clog2(BankDepth);
   localparam int unsigned ObsWordsW = $clog2(ObsWordsPerCol);
   localparam int unsigned CommitW = $clog2(CommitRounds);
-  localparam int unsigned HalfW = Lanes / 2;
+  localparam int unsigned HalfW = FrmDataW;
+  localparam int unsigned LowLanes = (Lanes < HalfW) ? Lanes : HalfW;
   localparam int unsigned StatusIndexW = 12;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoPtrW = $clog2(FifoDepth);
@@ -166,7 +167,7 @@ module kao_commit
       .req_i  (obs_req),
       .we_i   (obs_we),
       .addr_i (obs_addr),
-      .wdata_i({cfg_write_i.data, line_q}),
+      .wdata_i(ObsWordW'({cfg_write_i.data, line_q})),
       .rdata_o(obs_line)
   );
 
@@ -262,7 +263,7 @@ module kao_commit
       StCorrLow: begin
         push = 1'b1;
         push_frame.user = {FrameCorrection, result_q.ctx};
-        push_frame.data = hard[round_q][HalfW-1:0];
+        push_frame.data = HalfW'(hard[round_q][LowLanes-1:0]);
         state_d = StCorrHigh;
       end
 
@@ -377,7 +378,7 @@ module kao_commit
       patch_data_q <= hard[CommitRounds-1];
     end
     if (state_q == StCorrLow) begin
-      corr_high_q <= hard[round_q][Lanes-1:HalfW];
+      corr_high_q <= HalfW'((2 * HalfW)'(hard[round_q]) >> HalfW);
     end
   end
 

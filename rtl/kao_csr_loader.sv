@@ -36,6 +36,8 @@ module kao_csr_loader
 );
 
   localparam int unsigned EntryW = 32;
+  localparam int unsigned ImageSizeW = 7;
+  localparam int unsigned ImageExpW = 6;
   localparam int unsigned PairWords = Rows * MaxBeats * Slots / 2;
   localparam int unsigned PairW = $clog2(PairWords);
   localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
@@ -248,11 +250,11 @@ module kao_csr_loader
 
   // Decode stage
   logic decode;
-  logic [ZW-1:0] field_z;
-  logic [ZW-1:0] field_l;
-  logic [ZW-1:0] field_m;
+  logic [ImageSizeW-1:0] field_z;
+  logic [ImageSizeW-1:0] field_l;
+  logic [ImageSizeW-1:0] field_m;
   logic [Rows-1:0][BeatCountW-1:0] field_beats;
-  logic [2*ZW-1:0] size_product;
+  logic [2*ImageSizeW-1:0] size_product;
   logic size_bad;
   logic [BeatCountW-1:0] widest_beats;
   logic [LegW-1:0] field_legs;
@@ -279,9 +281,9 @@ module kao_csr_loader
   assign field_beats[1] = in_data_q[30:28];
   assign widest_beats = (field_beats[1] > field_beats[0]) ? field_beats[1] : field_beats[0];
   assign size_product = field_l * field_m;
-  assign size_bad = (field_z == '0) || (field_z > ZW'(Lanes)) || (field_l == '0)
-      || (field_l > ZW'(Lanes)) || (field_m == '0) || (field_m > ZW'(Lanes))
-      || (size_product != (2 * ZW)'(field_z)) || (field_beats[0] > BeatCountW'(MaxBeats))
+  assign size_bad = (field_z == '0) || (field_z > ImageSizeW'(Lanes)) || (field_l == '0)
+      || (field_l > ImageSizeW'(Lanes)) || (field_m == '0) || (field_m > ImageSizeW'(Lanes))
+      || (size_product != (2 * ImageSizeW)'(field_z)) || (field_beats[0] > BeatCountW'(MaxBeats))
       || (field_beats[1] > BeatCountW'(MaxBeats));
 
   // Split the parameter word
@@ -309,16 +311,16 @@ module kao_csr_loader
   for (genvar position = 0; position < 2; position++) begin : g_decode
     localparam int unsigned Base = position * EntryW;
     logic [ColW-1:0] column;
-    logic [LaneW:0] exponent_x;
-    logic [LaneW:0] exponent_y;
+    logic [ImageExpW:0] exponent_x;
+    logic [ImageExpW:0] exponent_y;
     logic [SlotW-1:0] bank;
     logic [ZW-1:0] length_l;
     logic [ZW-1:0] length_m;
     logic [BeatCountW-1:0] row_beats;
 
     assign column = in_data_q[Base+4+:ColW];
-    assign exponent_x = {1'b0, in_data_q[Base+8+:LaneW]};
-    assign exponent_y = {1'b0, in_data_q[Base+16+:LaneW]};
+    assign exponent_x = {1'b0, in_data_q[Base+8+:ImageExpW]};
+    assign exponent_y = {1'b0, in_data_q[Base+16+:ImageExpW]};
     assign length_l = geom_q[in_cursor_q.basis].l;
     assign length_m = geom_q[in_cursor_q.basis].m;
     assign row_beats = geom_q[in_cursor_q.basis].row_beats[base_row];
@@ -333,7 +335,7 @@ module kao_csr_loader
       entry[position].slot = bank - SlotW'(in_data_q[Base+1]);
       if (column >= ColW'(Cols)) begin
         entry[position].error = CfgErrColumn;
-      end else if (exponent_x >= length_l || exponent_y >= length_m) begin
+      end else if (exponent_x >= (ImageExpW + 1)'(length_l) || exponent_y >= (ImageExpW + 1)'(length_m)) begin
         entry[position].error = CfgErrShift;
       end else if (BeatCountW'(base_beat) >= row_beats) begin
         entry[position].error = CfgErrDegree;
@@ -460,14 +462,14 @@ module kao_csr_loader
             end
           end
           RegionGeom: begin
-            geom_q[in_cursor_q.basis].z <= field_z;
-            geom_q[in_cursor_q.basis].l <= field_l;
-            geom_q[in_cursor_q.basis].m <= field_m;
+            geom_q[in_cursor_q.basis].z <= ZW'(field_z);
+            geom_q[in_cursor_q.basis].l <= ZW'(field_l);
+            geom_q[in_cursor_q.basis].m <= ZW'(field_m);
             geom_q[in_cursor_q.basis].row_beats <= field_beats;
             geom_q[in_cursor_q.basis].first_row_mask <= in_data_q[33:32];
             geom_q[in_cursor_q.basis].final_col_mask <= in_data_q[47:36];
             for (int unsigned lane = 0; lane < Lanes; lane++) begin
-              geom_q[in_cursor_q.basis].lane_mask[lane] <= ZW'(lane) < field_z;
+              geom_q[in_cursor_q.basis].lane_mask[lane] <= ImageSizeW'(lane) < field_z;
             end
             if (widest_beats > params_q.max_beats) begin
               params_q.max_beats <= widest_beats;

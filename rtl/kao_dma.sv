@@ -248,7 +248,7 @@ module kao_dma
     if (word_next == '0) begin
       word_data = header_q[send_q];
     end else begin
-      word_data = record_q[send_q][data_word[WinRoundW:1]][data_word[0]*AxiDataW+:AxiDataW];
+      word_data = AxiDataW'(record_q[send_q][data_word[WinRoundW:1]][data_word[0]*Lanes+:Lanes]);
     end
   end
 

@@ -53,6 +53,7 @@ module kao_ingress
 );
 
   localparam int unsigned FifoDepth = Bases * FifoRounds;
+  localparam int unsigned StreamLanes = SynDataW / Rows;
   localparam int unsigned FifoAddrFullW = FifoAddrW + 1;
 
   // Beat fields
@@ -144,6 +145,7 @@ module kao_ingress
 
   // Form detectors
   logic [DetW-1:0] detectors;
+  logic [DetW-1:0] measured;
 
   always_comb begin
     for (int unsigned row = 0; row < Rows; row++) begin
@@ -151,13 +153,16 @@ module kao_ingress
         logic live;
         logic bit_value;
         logic [$clog2(DetW)-1:0] index;
+        logic [$clog2(SynDataW)-1:0] stream_index;
         index = $clog2(DetW)'(row * Lanes + lane);
-        live  = ZW'(lane) < geom_i[beat_basis].z && geom_i[beat_basis].row_beats[row] != '0;
+        stream_index = $clog2(SynDataW)'(row * StreamLanes + lane);
+        measured[index] = syn_tdata_i[stream_index];
+        live = ZW'(lane) < geom_i[beat_basis].z && geom_i[beat_basis].row_beats[row] != '0;
         if (first_round_q) begin
           bit_value = beat_basis == mem_basis_i && geom_i[beat_basis].first_row_mask[row] &&
-              syn_tdata_i[index];
+              measured[index];
         end else begin
-          bit_value = syn_tdata_i[index] ^ previous_q[beat_basis][index];
+          bit_value = measured[index] ^ previous_q[beat_basis][index];
         end
         detectors[index] = live & bit_value;
       end
@@ -218,7 +223,7 @@ module kao_ingress
     end else begin
       // Advance the expected beat
       if (accept) begin
-        previous_q[beat_basis] <= syn_tdata_i;
+        previous_q[beat_basis] <= measured;
         if (syn_tlast_i) begin
           expect_round_q <= expect_round_q + RoundW'(1);
           expect_basis_q <= BasisX;

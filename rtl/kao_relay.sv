@@ -43,6 +43,7 @@ module kao_relay
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
   localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
+  localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
   localparam int unsigned LaneSumW = PriorW + SlotW;
   localparam int unsigned GroupLanes = 8;
   localparam int unsigned Groups = Lanes / GroupLanes;
@@ -73,8 +74,10 @@ module kao_relay
       for (int unsigned word = 0; word < PriorWordsPerCol; word++) begin
         if (cfg_write_i.word == 4'(word)) begin
           for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
-            prior_line_d[(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
-                cfg_write_i.data[b*PriorByteW+:PriorW];
+            if (word * LanesPerPriorWord + b < Lanes) begin
+              prior_line_d[(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
+                  cfg_write_i.data[b*PriorByteW+:PriorW];
+            end
           end
         end
       end
@@ -85,7 +88,12 @@ module kao_relay
       // Take lane 16w + b from nibble b of word w
       for (int unsigned word = 0; word < StrengthWordsPerCol; word++) begin
         if (cfg_write_i.word == 4'(word)) begin
-          strength_line_d[word*ImageWordW+:ImageWordW] = cfg_write_i.data;
+          for (int unsigned b = 0; b < LanesPerStrengthWord; b++) begin
+            if (word * LanesPerStrengthWord + b < Lanes) begin
+              strength_line_d[(word*LanesPerStrengthWord+b)*StrengthW+:StrengthW] =
+                  cfg_write_i.data[b*StrengthW+:StrengthW];
+            end
+          end
         end
       end
       strength_write = cfg_write_i.last;
