@@ -2,6 +2,10 @@
 
 `include "kao_assert.svh"
 
+`ifndef KAO_LANES
+`define KAO_LANES 64
+`endif
+
 module kao_ram_1rw #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
@@ -19,7 +23,10 @@ module kao_ram_1rw #(
   assign read = req_i & ~we_i;
 
 `ifdef KAO_ASAP7
-  localparam int unsigned MacroBitLimit = 4096;
+  // Scale the macro threshold with the lane count
+  // The width of every store scales with the lane count, so a reduced-lane
+  // build puts the same stores on macros as the full build.
+  localparam int unsigned MacroBitLimit = 4096 * `KAO_LANES / 64;
   localparam bit UseMacro = Depth * Width > MacroBitLimit;
 
   // List the one-port fakeram macros of the ASAP7 platform
