@@ -64,6 +64,7 @@ help:
 	@echo "make formal    SymbiYosys proofs of formal/*.sby"
 	@echo "make synth     full-size synthesis and timing in ASAP7 (outside CI)"
 	@echo "make pnr       OpenROAD flow on single units (outside CI)"
+	@echo "make targets   the customer target measurements over 20,000 rounds per figure (outside CI)"
 	@echo "TOPS=...    override the modules linted and elaborated (now: $(TOPS))"
 
 # Tool checks
@@ -171,3 +172,4 @@ mutants:
 include syn/coverage.mk
 include syn/formal.mk
 include syn/synth.mk
+include dv/targets/targets.mk

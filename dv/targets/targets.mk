@@ -1,0 +1,24 @@
+# Customer target measurements
+
+TARGETS_DIR ?= $(BUILD_DIR)/targets
+TARGETS_JOBS ?= 3
+TARGETS_CODES ?= bb72
+TARGETS_ROUNDS ?= 2500
+TARGETS_EXPERIMENTS ?= 4
+TARGETS_TB := $(BUILD_DIR)/test/tb/obj/Vkao_tb_top
+
+.PHONY: targets targets-score
+
+# Build the top-level testbench, then run and score every experiment
+targets:
+	@command -v $(PYTHON) >/dev/null || { echo "targets: $(PYTHON) not found on PATH"; exit 1; }
+	@echo "== targets: testbench build in $(BUILD_DIR)/test/tb, $(TARGETS_JOBS) parallel runs"
+	$(MAKE) -f dv/tests.mk TEST_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) $(TARGETS_TB)
+	$(PYTHON) dv/py/kao_targets.py run --tb $(TARGETS_TB) --out $(TARGETS_DIR) \
+	  --parallel $(TARGETS_JOBS) --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) \
+	  --experiments $(TARGETS_EXPERIMENTS)
+
+# Score the experiments of the last run again without running them
+targets-score:
+	$(PYTHON) dv/py/kao_targets.py score --out $(TARGETS_DIR) --codes "$(TARGETS_CODES)" \
+	  --rounds $(TARGETS_ROUNDS) --experiments $(TARGETS_EXPERIMENTS)

@@ -1,0 +1,116 @@
+// Customer target experiment
+
+localparam int unsigned TargetsProgressRounds = 250;
+
+// Print the stream position while the experiment runs
+task automatic targets_progress(int unsigned total);
+  int unsigned shown = 0;
+  wait (u_source.busy);
+  while (u_source.busy) begin
+    wait_cycles(RoundCycles);
+    if (u_source.sent_rounds >= shown + TargetsProgressRounds) begin
+      shown = u_source.sent_rounds - u_source.sent_rounds % TargetsProgressRounds;
+      tb_note($sformatf("targets: round %0d of %0d", u_source.sent_rounds, total));
+    end
+  end
+endtask
+
+// Latency from the cycle in which the block could know a window's last round
+function automatic longint targets_block_latency(int unsigned basis, int unsigned k);
+  int last = CommitRounds * k + WinRounds - 1;
+  int unsigned memory = code.memory_basis;
+  longint reference;
+  if (sb.last_round[basis] >= 0 && last > sb.last_round[basis]) last = sb.last_round[basis];
+  if (k >= sb.windows[basis].size() || last >= sb.arrival[basis].size()) return -1;
+  reference = longint'(sb.arrival[basis][last]);
+
+  // The other basis learns its last round from the readout beat
+  if (basis != memory && last == sb.last_round[basis] && sb.readout_seen &&
+      sb.last_round[memory] >= 0 && sb.last_round[memory] < sb.arrival[memory].size()) begin
+    if (longint'(sb.arrival[memory][sb.last_round[memory]]) > reference) begin
+      reference = longint'(sb.arrival[memory][sb.last_round[memory]]);
+    end
+  end
+  return longint'(sb.windows[basis][k].end_cycle) - reference;
+endfunction
+
+task automatic test_targets();
+  string dir;
+  string out_path;
+  kao_tb_case tcase;
+  kao_tb_window window;
+  int fd;
+  int unsigned rounds;
+
+  if (!$value$plusargs("target_case=%s", dir)) begin
+    tb_error("targets: +target_case=<folder> is missing");
+    return;
+  end
+  if (!$value$plusargs("target_out=%s", out_path)) begin
+    tb_error("targets: +target_out=<file> is missing");
+    return;
+  end
+  tcase = new(dir);
+  if (!tcase.load() || tcase.image.size() != ImageWords || tcase.lines.size() == 0) begin
+    tb_error($sformatf("targets: case %s cannot be used", dir));
+    return;
+  end
+  rounds = 0;
+  foreach (tcase.lines[index]) rounds += tcase.lines[index].basis || tcase.lines[index].final_flag;
+
+  // Run at the round pacing with the consumer always ready
+  cfg_debug = 0;
+  u_source.pace = RoundCycles;
+  u_sink.ready_percent = 100;
+  tb_note($sformatf("targets: %0d rounds at %0d-cycle pacing, jitter %0d", rounds, u_source.pace,
+                    u_source.jitter));
+  fork
+    targets_progress(rounds);
+  join_none
+  run_case(tcase);
+
+  // Write the observations for the scoring script
+  fd = $fopen(out_path, "w");
+  if (fd == 0) begin
+    tb_error($sformatf("targets: cannot write %s", out_path));
+    return;
+  end
+  $fdisplay(fd, "memory %0d", code.memory_basis);
+  $fdisplay(fd, "rounds %0d", sb.accepted_rounds);
+  $fdisplay(fd, "stalls %0d", u_source.stall_cycles);
+  $fdisplay(fd, "cycles %0d", idle_cycle - run_cycle);
+  $fdisplay(fd, "counter CNT_ROUNDS %0d", counters[CntRounds]);
+  $fdisplay(fd, "counter CNT_WINDOWS %0d", counters[CntWindows]);
+  $fdisplay(fd, "counter CNT_CONVERGED %0d", counters[CntConverged]);
+  $fdisplay(fd, "counter CNT_UNCONVERGED %0d", counters[CntUnconverged]);
+  $fdisplay(fd, "counter CNT_SKIPPED %0d", counters[CntSkipped]);
+  $fdisplay(fd, "counter CNT_ITERATIONS %0d", counters[CntIterations]);
+  $fdisplay(fd, "counter CNT_LEGS %0d", counters[CntLegs]);
+  $fdisplay(fd, "counter CNT_WM_CUTS %0d", counters[CntWatermarkCuts]);
+  $fdisplay(fd, "counter CNT_DL_CUTS %0d", counters[CntDeadlineCuts]);
+  $fdisplay(fd, "counter CNT_BACKPRESSURE %0d", counters[CntBackpressure]);
+  $fdisplay(fd, "counter CNT_ENGINE %0d", counters[CntEngineActive]);
+  $fdisplay(fd, "counter CNT_CYCLES %0d", counters[CntTotal]);
+  $fdisplay(fd, "counter CNT_SRAM %0d", counters[CntSramAccess]);
+  $fdisplay(fd, "counter CNT_ESCALATIONS %0d", counters[CntEscalations]);
+  $fdisplay(fd, "counter CNT_ESC_DROPS %0d", counters[CntEscDrops]);
+  $fdisplay(fd, "counter CNT_MAX_LATENCY %0d", counters[CntMaxLatency]);
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    $fdisplay(fd, "last %0d %0d", basis, sb.last_round[basis]);
+    for (int unsigned k = 0; k < sb.windows[basis].size(); k++) begin
+      window = sb.windows[basis][k];
+      $fdisplay(fd, "window %0d %0d %0d %0d %08h", basis, k, sb.window_latency(basis, k),
+                targets_block_latency(basis, k), window.beats[0]);
+      for (int unsigned position = 1; position < window.beats.size(); position++) begin
+        if (window.users[position][2:1] == FrameRound) begin
+          $fdisplay(fd, "frame %0d %0d %08h", basis, k, window.beats[position]);
+        end
+      end
+    end
+  end
+  $fdisplay(fd, "mismatches %0d", sb.mismatches);
+  $fdisplay(fd, "errors %0d", errors);
+  $fdisplay(fd, "end");
+  $fclose(fd);
+  tb_note($sformatf("targets: wrote %s", out_path));
+endtask
