@@ -865,6 +865,7 @@ module kao_tb_top;
   `include "long_run.sv"
   `include "commands.sv"
   `include "review_cases.sv"
+  `include "targets.sv"
 
   task automatic run_test();
     case (test_name)
@@ -893,6 +894,7 @@ module kao_tb_top;
       "reset_mid_traffic": test_reset_mid_traffic();
       "long_run": test_long_run();
       "commands": test_commands();
+      "targets": test_targets();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
