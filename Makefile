@@ -77,6 +77,7 @@ help:
 	@echo "make ci     $(CI_STEPS) in that order"
 	@echo "make synth     full-size synthesis and timing in ASAP7 (outside CI)"
 	@echo "make pnr       OpenROAD flow on single units (outside CI)"
+	@echo "make targets   the customer target measurements over 20,000 rounds per figure (outside CI)"
 	@echo "TOPS=...    override the modules linted and elaborated (now: $(TOPS))"
 
 # Tool checks
@@ -197,3 +198,4 @@ mutants-check:
 include dv/coverage/coverage.mk
 include formal/formal.mk
 include syn/synth.mk
+include dv/targets/targets.mk
