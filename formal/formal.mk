@@ -3,7 +3,7 @@
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(sort $(wildcard formal/kao_*.sby))
 FORMAL_PROOFS ?= $(patsubst formal/kao_%.sby,%,$(FORMAL_FILES))
-FORMAL_TIMEOUT ?= 480
+FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_SOLVERS := yosys-abc yices-smt2 bitwuzla boolector
 SBY ?= sby

@@ -72,10 +72,12 @@ def parse_dat(path):
     points = []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             match = pattern.match(line.rstrip("\n"))
             if not match:
-                continue
+                if line.startswith("#") or not line.strip():
+                    continue
+                sys.exit(f"coverage: {path}:{number}: line not understood")
             fields = {}
             for item in match.group(1).split("\001"):
                 if "\002" in item:
@@ -237,11 +239,13 @@ def main():
 
     # List the exclusions with the lines they removed
     print("== Exclusions")
+    stale = []
     for entry in entries:
         print(f"  {entry['files']} {entry['kind']} '{entry['text']}': {entry['lines']} lines, "
               f"{entry['reason']}")
         if entry["lines"] == 0:
             print(f"  warning: exclusion on line {entry['where']} matches no RTL line")
+            stale.append(entry["where"])
 
     # Report every cover point of the plan
     print("== Cover points")
@@ -298,6 +302,8 @@ def main():
     print(f"  line {line_percent:.2f} %, branch {branch_percent:.2f} %, "
           f"{sum(1 for name in planned if user.get(name, 0) > 0)} of {len(planned)} cover points "
           "hit")
+    for where in stale:
+        print(f"  note: the exclusion on line {where} of {args.exclusions} matches no RTL line")
     for failure in failures:
         print(f"  FAIL {failure}")
     if failures:
