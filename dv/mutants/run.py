@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -81,6 +82,64 @@ def locate(row, root):
     return None, f"old text not found in {row['file']}"
 
 
+def follow(rows, table, root, revision):
+    """Rewrite the file and line of rows whose old text moved unchanged since a revision."""
+    sources = {}
+
+    def lines_of(path):
+        if path not in sources:
+            with open(os.path.join(root, path), encoding="utf-8") as handle:
+                sources[path] = handle.read().split("\n")
+        return sources[path]
+
+    moved = 0
+    for row in rows:
+        index, note = locate(row, root)
+        if index is not None and not note:
+            continue
+        target = None
+        # Map the drawn line through the changes of its own file
+        if os.path.isfile(os.path.join(root, row["file"])):
+            before = subprocess.run(["git", "show", f"{revision}:{row['file']}"], cwd=root,
+                                    capture_output=True, text=True).stdout.split("\n")
+            number = int(row["line"]) - 1
+            if number < len(before) and before[number].strip() == row["old"]:
+                after = lines_of(row["file"])
+                matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+                for start, begin, size in matcher.get_matching_blocks():
+                    if start <= number < start + size and after[begin + number - start].strip() == row["old"]:
+                        target = (row["file"], begin + number - start)
+        # Else take the only copy of the text in the RTL
+        if target is None:
+            found = []
+            for name in sorted(os.listdir(os.path.join(root, "rtl"))):
+                if name.endswith(".sv"):
+                    path = f"rtl/{name}"
+                    found += [(path, number) for number, text in enumerate(lines_of(path))
+                              if text.strip() == row["old"]]
+            if len(found) == 1:
+                target = found[0]
+        if target is None:
+            print(f"mutants: row {row['id']} {row['file']}:{row['line']}: {note}, not followed")
+            continue
+        print(f"mutants: row {row['id']} {row['file']}:{row['line']} -> {target[0]}:{target[1] + 1}")
+        row["file"], row["line"] = target[0], str(target[1] + 1)
+        moved += 1
+
+    # Rewrite only the file and line fields, keeping every other byte
+    with open(table, encoding="utf-8") as handle:
+        text = handle.read().split("\n")
+    by_id = {row["id"]: row for row in rows}
+    for position, line in enumerate(text):
+        fields = line.split("\t")
+        if len(fields) == len(COLUMNS) and fields[0] in by_id:
+            fields[1], fields[2] = by_id[fields[0]]["file"], by_id[fields[0]]["line"]
+            text[position] = "\t".join(fields)
+    with open(table, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(text))
+    print(f"mutants: {moved} rows followed")
+
+
 def copy_tree(root, tree):
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
@@ -148,6 +207,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run in s")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     parser.add_argument("--check", action="store_true", help="check the old text of every row and stop")
+    parser.add_argument("--follow", metavar="REVISION",
+                        help="update the file and line of rows whose text moved since REVISION, and stop")
     args = parser.parse_args()
     root = os.getcwd()
     start = time.time()
@@ -163,6 +224,10 @@ def main():
     kinds = {kind: sum(1 for row in rows if row["kind"] == kind) for kind in ("control", "datapath")}
     print(f"mutants: {len(rows)} rows ({kinds['control']} control, {kinds['datapath']} datapath), "
           f"{sum(1 for row in rows if row['waiver'])} waived", flush=True)
+
+    if args.follow:
+        follow(rows, args.table, root, args.follow)
+        return 0
 
     # Find each row's old text in the tree
     located = {}
@@ -231,6 +296,9 @@ def main():
         path = os.path.join(tree, row["file"])
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().split("\n")
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            shutil.rmtree(tree, ignore_errors=True)
+            return row, UNBUILT, "the tree changed during the run", 0
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"]
         with open(path, "w", encoding="utf-8") as handle:
