@@ -41,17 +41,20 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
 
 ## Build and test
 
-You need Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy, and GNU make.
+You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bitwuzla and Boolector, ccache, Python 3 with NumPy, and GNU make.
 
 | Command | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis file lists |
 | `make elab` | Yosys elaboration of the whole design, failing on unintended latches, combinational loops, undriven or multiply driven nets |
 | `make test` | Unit and top-level tests with assertions on, fixed seeds |
-| `make ci` | lint, elab and test in that order |
-| `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test (not part of CI yet) |
+| `make test-unit` | The unit tests alone |
+| `make coverage` | Every top-level test on a build with line, branch and cover-point counters, checked against 90 % of the RTL's lines and branches and every cover point of the test plan |
+| `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
+| `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
+| `make ci` | lint, elab, the unit tests, coverage (which gives every top-level test its verdict), formal and mutants |
 
-`BUILD_DIR=` moves the outputs, and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
+`BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
 
 ## Measured results
 

@@ -10,18 +10,29 @@ says that none exists. The assertions grouped under "Strengthen the
 induction" are invariants that let k-induction close. They have no RTL
 counterpart and are proved along with the rest.
 
-Run all proofs with `make formal`. The proofs run four at a time, each with
-its own time limit, and the target ends with a line `N passed, N failed`. An
-undecided proof (induction that does not close, a time-out or a tool error)
-counts as failed. The logs are in `build/formal/<proof>.log`, and the work
+Some proved properties have no concurrent SVA counterpart in the RTL yet, so
+Verilator does not check them in simulation. Among them are the arrival order
+and read-back of kao_ingress, the head order and read-back of kao_post_fifo,
+the release rule of kao_window, and address before data and the write
+progress bound of kao_dma.
+
+Run all proofs with `make formal` (`formal/formal.mk`). Every
+`formal/kao_*.sby` is run, `JOBS` at a time, each with a limit of 900 s
+(`FORMAL_TIMEOUT`). The target prints each proof as it starts and finishes,
+then a PASS or FAIL line per proof with its mode and depth, a line
+`formal: N passed, N failed` and a one-line verdict. A proof in BMC mode is
+reported as bounded only, with its depth. An undecided proof (induction that
+does not close, a time-out or a tool error) counts as failed, and so does a
+missing tool. The logs are in `build/formal/<proof>.log`, and the work
 folders, with any counterexample trace, in `build/formal/<proof>/`.
 
 ## Sizes
 
-The ingress and post FIFO proofs use a copy of `kao_pkg` with 2 lanes and an
-8-round detector FIFO per basis (`FifoRounds = 8`), which `make formal`
-writes to `build/formal/small/kao_pkg.sv`. The DMA and window proofs use the
-full package, because kao_dma packs one detector word into two bus beats.
+The ingress and post FIFO proofs use a copy of `kao_pkg` with 2 lanes
+(`KAO_LANES`, from which the lane widths follow) and an 8-round detector FIFO
+per basis (`FifoRounds = 8`), which `make formal` writes to
+`build/formal/small/kao_pkg.sv`. The DMA and window proofs use the full
+package, because kao_dma packs one detector word into two bus beats.
 
 ## Proofs
 
