@@ -11,7 +11,7 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 COPY_ITEMS = ["rtl", "dv"]
@@ -325,13 +325,14 @@ def main():
         for test in tests:
             pool.submit(run_baseline, test)
         futures = [pool.submit(run_mutant, row) for row in rows]
-        for future in futures:
+        for future in as_completed(futures):
             row, verdict, detail, seconds = future.result()
             results.append((row, verdict, detail))
             say(f"mutant {row['id']:>3} {verdict:<9} {row['test']:<8} {row['file']}:{row['line']} "
                 f"({seconds:.0f} s) {detail}")
 
     # Print the verdict table
+    results.sort(key=lambda result: int(result[0]["id"]))
     print("mutants: verdicts (deliberate test bugs, each applied to a copy of the tree)")
     print(f"  {'id':>3}  {'kind':<8}  {'test':<8}  {'verdict':<9}  {'line':<28}  old -> new")
     for row, verdict, detail in results:
