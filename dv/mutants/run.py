@@ -171,10 +171,10 @@ def run_test(tree, test, jobs, timeout, environment):
     first = ""
     if os.path.isfile(log):
         with open(log, encoding="utf-8", errors="replace") as handle:
-            for text in handle:
-                if re.match(r"^(FAIL|PASS)|%Error|%Fatal", text):
-                    first = text.strip()[:90]
-                    break
+            text = handle.read().splitlines()
+        failures = [line for line in text if re.match(r"^FAIL|.*(%Error|%Fatal)", line)]
+        passes = [line for line in text if line.startswith("PASS")]
+        first = (failures[0] if failures else passes[-1] if passes else "").strip()[:90]
         shutil.copy(log, os.path.join(tree, "..", "run.log"))
     if verdict == "PASS":
         return "PASS", first
