@@ -57,7 +57,14 @@ module kao_msg
 
   assign rd_data_o = zero_q ? '0 : read_word;
 
-  assign sram_access_o = 2'(read_en) + 2'(wr_i.valid);
+  // Register the access count for the activity counter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sram_access_o <= '0;
+    end else begin
+      sram_access_o <= 2'(read_en) + 2'(wr_i.valid);
+    end
+  end
 
   // Only the layer fields of the beat address the store
   logic unused_beat;

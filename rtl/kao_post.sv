@@ -47,17 +47,17 @@ module kao_post
   localparam int unsigned DiffW = PostW + 1;
   localparam int unsigned EdgeMsgW = MsgW + 1;
   localparam int unsigned DeltaW = 8;
-  localparam int unsigned SumW = 10;
+  localparam int unsigned SumW = 11;
   localparam int unsigned WideW = 16;
   localparam logic signed [WideW-1:0] WideMax = WideW'(PostMax);
   localparam logic signed [WideW-1:0] WideMin = -WideW'(PostMax);
 
   // Beat positions after stage 5
   // late_q[k] holds the beat in stage k and tail_q[k] the beat in stage W - k.
+  localparam int unsigned TailLast = 5;
   localparam int unsigned LateFirst = StageCnuBeat;
-  localparam int unsigned LateLast = WriteLatencyMax - 5;
-  localparam int unsigned TapFirst = WriteLatencyMax - MaxBeats + 1 - 5;
-  localparam int unsigned TailLast = 4;
+  localparam int unsigned LateLast = WriteLatencyMax - TailLast - 1;
+  localparam int unsigned TapFirst = WriteLatencyMax - MaxBeats + 1 - TailLast - 1;
   localparam int unsigned StageCnuOut = StageQ + 1 + CnuLatency;
 
   typedef logic [Slots-1:0][Lanes-1:0][PostW-1:0] post_beat_t;
@@ -158,7 +158,7 @@ module kao_post
   assign write_latency_cfg = write_latency(max_beats_i);
 
   for (genvar stage = TapFirst; stage <= LateLast; stage++) begin : g_tap
-    assign tap_select[stage] = write_latency_cfg == WriteLatencyW'(stage + 5);
+    assign tap_select[stage] = write_latency_cfg == WriteLatencyW'(stage + TailLast + 1);
   end
 
   // Beat descriptors
@@ -467,7 +467,7 @@ module kao_post
     end
   end
 
-  // Tap the beat in stage W-5
+  // Tap the beat in stage W-6
   always_comb begin
     late_tap = '0;
     for (int unsigned stage = TapFirst; stage <= LateLast; stage++) begin
@@ -477,8 +477,17 @@ module kao_post
     end
   end
 
+  // Read the old message in stage W-6 and register it in stage W-5
+  edge_line_t line_r_q;
+
   assign line_r_read  = late_tap.valid && is_layer(late_tap.kind);
-  assign line_r_raddr = line_index_q - (write_latency_cfg - WriteLatencyW'(7));
+  assign line_r_raddr = line_index_q - (write_latency_cfg - WriteLatencyW'(8));
+
+  always_ff @(posedge clk_i) begin
+    if (tail_q[5].valid && is_layer(tail_q[5].kind)) begin
+      line_r_q <= line_r_rdata;
+    end
+  end
 
   // Form DeltaR in stage W-4
   logic fifo_pop;
@@ -510,7 +519,7 @@ module kao_post
         logic signed [DeltaW-1:0] new_message;
         logic signed [DeltaW-1:0] old_message;
         new_message = DeltaW'(edge_message(new_row, tail_q[4].beat, SlotW'(slot)));
-        old_message = DeltaW'(edge_message(line_r_rdata[lane], tail_q[4].beat, SlotW'(slot)));
+        old_message = DeltaW'(edge_message(line_r_q[lane], tail_q[4].beat, SlotW'(slot)));
         delta_d[slot][lane] = (tail_q[4].valid && is_layer(tail_q[4].kind) &&
                                tail_q[4].slot[slot].valid) ? new_message - old_message : '0;
       end
@@ -564,47 +573,59 @@ module kao_post
     delta_q[1] <= delta_x;
   end
 
-  // Read back the old posterior in stage W-2
-  assign line_p_read  = tail_q[2].valid && tail_q[2].kind inside {BeatLayer, BeatInject};
-  assign line_p_raddr = line_index_q - (write_latency_cfg - WriteLatencyW'(4));
+  // Read the old posterior in stage W-3 and register it in stage W-2
+  post_beat_t line_p_q;
+
+  assign line_p_read  = tail_q[3].valid && tail_q[3].kind inside {BeatLayer, BeatInject};
+  assign line_p_raddr = line_index_q - (write_latency_cfg - WriteLatencyW'(5));
+
+  always_ff @(posedge clk_i) begin
+    if (tail_q[2].valid) begin
+      line_p_q <= line_p_rdata;
+    end
+  end
 
   // Merge repeated columns and saturate in stage W-1
+  // A slot with merge_next passes P_old plus its DeltaR to the same slot of
+  // the next beat, which holds the same column, so every lane takes one add.
   logic [Lanes-1:0] lane_mask_merge;
+  logic [Slots-1:0] slot_written;
   sum_beat_t sum;
   sum_beat_t carry_q;
   post_beat_t write_data_d;
   post_beat_t write_data_q;
+  logic [Slots-1:0][Lanes-1:0] flip_lane;
+  logic [Slots-1:0] flip_slot;
   logic flip;
   write_ev_t write_d;
 
   assign lane_mask_merge = geom_i[tail_q[1].ctx].lane_mask;
 
   always_comb begin
-    flip = 1'b0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       logic carry_in;
-      logic written;
       carry_in = tail_q[0].valid && is_layer(tail_q[0].kind) && tail_q[0].slot[slot].valid &&
           tail_q[0].slot[slot].merge_next;
-      written = tail_q[1].valid && tail_q[1].slot[slot].valid &&
-          !tail_q[1].slot[slot].merge_next && tail_q[1].kind inside {BeatLayer, BeatInject};
+      slot_written[slot] = tail_q[1].valid && is_layer(tail_q[1].kind) &&
+          tail_q[1].slot[slot].valid && !tail_q[1].slot[slot].merge_next;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        logic signed [WideW-1:0] old_post;
-        logic signed [WideW-1:0] new_post;
-        sum[slot][lane] = SumW'($signed(delta_q[1][slot][lane])) +
-            (carry_in ? carry_q[slot][lane] : SumW'(0));
-        old_post = WideW'($signed(line_p_rdata[slot][lane]));
-        new_post = old_post + WideW'($signed(sum[slot][lane]));
-        write_data_d[slot][lane] = is_layer(tail_q[1].kind) ? saturate(new_post) :
-            line_p_rdata[slot][lane];
-        if (written && is_layer(
-                tail_q[1].kind
-            ) && lane_mask_merge[lane] &&
-                write_data_d[slot][lane][PostW-1] != line_p_rdata[slot][lane][PostW-1]) begin
-          flip = 1'b1;
-        end
+        logic signed [SumW-1:0] base;
+        base = carry_in ? carry_q[slot][lane] : SumW'($signed(line_p_q[slot][lane]));
+        sum[slot][lane] = base + SumW'($signed(delta_q[1][slot][lane]));
+        write_data_d[slot][lane] = is_layer(tail_q[1].kind) ?
+            saturate(WideW'($signed(sum[slot][lane]))) : line_p_q[slot][lane];
+        flip_lane[slot][lane] = lane_mask_merge[lane] &&
+            (sum[slot][lane][SumW-1] != line_p_q[slot][lane][PostW-1]);
       end
     end
+  end
+
+  // Reduce the flips as a tree, lanes first, then slots
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      flip_slot[slot] = slot_written[slot] && |flip_lane[slot];
+    end
+    flip = |flip_slot;
   end
 
   always_comb begin
@@ -696,13 +717,42 @@ module kao_post
     end
   end
 
-  // Count the RAM enables of this cycle
+  // Count the RAM enables as a tree of pair sums
+  localparam int unsigned AccessPorts = 2 * Slots + 4;
+  localparam int unsigned AccessLevels = $clog2(AccessPorts);
+  localparam int unsigned AccessLeaves = 2 ** AccessLevels;
+  localparam int unsigned AccessW = $clog2(AccessPorts + 1);
+
+  logic [AccessPorts-1:0] access;
+  logic [AccessW-1:0] access_count;
+  logic [AccessW-1:0] access_count_q;
+
+  assign access = {bank_read, bank_write, line_p_read, line_p_write, line_r_read, line_r_write};
+
   always_comb begin
-    sram_access_o = 5'(line_p_read) + 5'(line_p_write) + 5'(line_r_read) + 5'(line_r_write);
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      sram_access_o += 5'(bank_read[slot]) + 5'(bank_write[slot]);
+    logic [AccessLevels:0][AccessLeaves-1:0][AccessW-1:0] node;
+    node = '0;
+    for (int unsigned port = 0; port < AccessPorts; port++) begin
+      node[0][port] = AccessW'(access[port]);
+    end
+    for (int unsigned level = 1; level <= AccessLevels; level++) begin
+      for (int unsigned pair = 0; pair < (AccessLeaves >> level); pair++) begin
+        node[level][pair] = node[level-1][2*pair] + node[level-1][2*pair+1];
+      end
+    end
+    access_count = node[AccessLevels][0];
+  end
+
+  // Register the count, which feeds an adder and a counter in kao_top
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_count_q <= '0;
+    end else begin
+      access_count_q <= access_count;
     end
   end
+
+  assign sram_access_o = access_count_q;
 
   // Assertions
 `ifndef KAO_ASSERTIONS_OFF

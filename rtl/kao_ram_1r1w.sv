@@ -87,9 +87,10 @@ module kao_ram_1r1w #(
     logic [PaddedWidth-1:0] wdata_padded;
     logic [2**SelectWidth-1:0][PaddedWidth-1:0] tile_rdata;
     logic [SelectWidth-1:0] read_select_q;
-    logic read_valid_q;
+    logic [WidthTiles-1:0] read_valid_q;
     logic [Width-1:0] hold_q;
     logic [Width-1:0] macro_rdata;
+    logic [Width-1:0] read_word;
 
     // Split both addresses into tile row and tile select
     if (AddrWidth > TileAddrWidth) begin : g_split
@@ -171,19 +172,38 @@ module kao_ram_1r1w #(
 
     // Hold read data between reads
     // The macro output is not defined in a cycle without a read, so the last
-    // read word is kept in flops and selected until the next read.
+    // read word is kept in flops and selected until the next read. Every tile
+    // column has its own copy of the read valid, which keeps the fan-out of
+    // one flop at one tile width on wide RAMs.
     always_ff @(posedge clk_i) begin
-      read_valid_q <= re_i;
       if (re_i) begin
         read_select_q <= read_select;
-      end
-      if (read_valid_q) begin
-        hold_q <= macro_rdata;
       end
     end
 
     assign macro_rdata = tile_rdata[read_select_q][Width-1:0];
-    assign rdata_o = read_valid_q ? macro_rdata : hold_q;
+
+    for (genvar column = 0; column < WidthTiles; column++) begin : g_hold
+      localparam int unsigned Low = column * TileWidth;
+      localparam int unsigned Bits = (Width - Low < TileWidth) ? Width - Low : TileWidth;
+
+      // Mark the copy kept, because synthesis merges equal flops otherwise
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        read_valid_q[column] <= re_i;
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (read_valid_q[column]) begin
+          hold_q[Low+:Bits] <= macro_rdata[Low+:Bits];
+        end
+      end
+
+      assign read_word[Low+:Bits] =
+          read_valid_q[column] ? macro_rdata[Low+:Bits] : hold_q[Low+:Bits];
+    end
+
+    assign rdata_o = read_word;
 `endif
   end
 
