@@ -76,6 +76,7 @@ module kao_cnu
   // Scale a minimum by offset or factor
   function automatic logic [MagW-1:0] scale(logic [MagW-1:0] magnitude, scale_mode_e mode,
                                             logic [ScaleW-1:0] param);
+    logic [ScaleW-1:0][ProductW-1:0] partial;
     logic [ProductW-1:0] product;
     logic [ProductW-1:0] quotient;
     logic [ProductW-1:0] difference;
@@ -83,12 +84,11 @@ module kao_cnu
       difference = ProductW'(magnitude) - ProductW'(param);
       return difference[ProductW-1] ? '0 : difference[MagW-1:0];
     end
-    product = '0;
+    // Add the partial products as a tree
     for (int unsigned position = 0; position < ScaleW; position++) begin
-      if (param[position]) begin
-        product = product + (ProductW'(magnitude) << position);
-      end
+      partial[position] = param[position] ? ProductW'(magnitude) << position : '0;
     end
+    product  = (partial[0] + partial[1]) + (partial[2] + partial[3]) + partial[4];
     quotient = product >> NormShift;
     return (quotient > ProductW'(MagMax)) ? MagW'(MagMax) : quotient[MagW-1:0];
   endfunction
@@ -308,6 +308,8 @@ module kao_cnu
       open_mask_q  <= beat_i.lane_mask;
     end
   end
+
+  `KAO_ASSERT_INIT(ScaleTreeWidth, ScaleW == 5)
 
   `KAO_ASSERT_KNOWN(BeatValidKnown, beat_i.valid)
   `KAO_ASSERT(BeatControlKnown, beat_i.valid |-> !$isunknown

@@ -49,6 +49,7 @@ module kao_post
   localparam int unsigned DeltaW = 8;
   localparam int unsigned SumW = 11;
   localparam int unsigned WideW = 16;
+  localparam int unsigned InjectW = DiffW + StrengthW + 1;
   localparam logic signed [WideW-1:0] WideMax = WideW'(PostMax);
   localparam logic signed [WideW-1:0] WideMin = -WideW'(PostMax);
 
@@ -251,22 +252,24 @@ module kao_post
   assign lane_mask_2 = geom_i[beat_q[2].ctx].lane_mask;
 
   // Select the posterior or the injected value
+  // The prior enters the product sum as 8 * prior, so one carry chain forms
+  // prior + floor(strength * operand / 8) exactly.
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         logic signed [StrengthW-1:0] strength;
-        logic signed [WideW-1:0] product;
-        logic signed [WideW-1:0] prior;
+        logic signed [InjectW-1:0] prior_scaled;
+        logic signed [InjectW-1:0] restart_sum;
         logic [PostW-1:0] value;
         strength = $signed(strength_q[lane*StrengthW+:StrengthW]);
-        prior = WideW'(prior_q[lane*PriorW+:PriorW]);
-        product = WideW'(strength) * WideW'($signed(operand_q[slot][lane]));
+        prior_scaled = InjectW'($signed({1'b0, prior_q[lane*PriorW+:PriorW], 3'b000}));
+        restart_sum = InjectW'(strength) * InjectW'($signed(operand_q[slot][lane])) + prior_scaled;
         if (beat_q[2].kind != BeatInject) begin
           value = operand_q[slot][lane][PostW-1:0];
         end else if (beat_q[2].restart) begin
-          value = saturate(prior + (product >>> 3));
+          value = saturate(WideW'(restart_sum >>> 3));
         end else begin
-          value = PostW'(prior);
+          value = PostW'(prior_q[lane*PriorW+:PriorW]);
         end
         post_2[slot][lane] = (beat_q[2].slot[slot].valid && lane_mask_2[lane]) ? value : '0;
       end
