@@ -111,6 +111,7 @@ module kao_post_tb;
   int unsigned dropped_layers;
   int unsigned fifo_peak;
   int unsigned q_clips;
+  int unsigned low_clips;
   int unsigned seed;
 
   // Clock
@@ -187,6 +188,9 @@ module kao_post_tb;
       if (ctx == 0) begin
         size_m[ctx] = (config_index % 2 == 0) ? 8 : 16;
         size_l[ctx] = 64 / size_m[ctx];
+      end else if (config_index == DirectedConfig) begin
+        size_m[ctx] = 8;
+        size_l[ctx] = 8;
       end else begin
         size_m[ctx] = 1 + int'($urandom_range(0, 12));
         size_l[ctx] = 1 + int'($urandom_range(0, 64 / size_m[ctx] - 1));
@@ -219,9 +223,14 @@ module kao_post_tb;
           end
         end
       end
-      if (config_index == DirectedConfig && ctx == 0) begin
+      if (config_index == DirectedConfig) begin
         exists[ctx][0][0]  = 1'b1;
-        prior_word[ctx][0] = {Lanes{PriorW'(63)}};
+        prior_word[ctx][0] = {Lanes{(ctx == 0) ? PriorW'(63) : PriorW'(0)}};
+      end
+      if (config_index == DirectedConfig && ctx == 1) begin
+        for (int set = 0; set < StrengthSets; set++) begin
+          strength_word[ctx][set][0] = {Lanes{StrengthW'(7)}};
+        end
       end
       for (int layer = 0; layer < Layers; layer++) begin
         syndrome[ctx][layer]   = {$urandom, $urandom} & geom[ctx].lane_mask;
@@ -269,12 +278,21 @@ module kao_post_tb;
             end
           end
         end
-        // Put one edge on bank 0, column 0 in every layer of context 0
-        if (config_index == DirectedConfig && ctx == 0) begin
+        // Put one edge on bank 0, column 0 in every layer of both contexts
+        // Context 0 climbs to the positive limit. Context 1 falls past the
+        // negative one and has a zero syndrome on layer 0 in lanes 0 to 31.
+        if (config_index == DirectedConfig) begin
           def = '0;
           def.beats = BeatCountW'(1);
           def.slot[0][0].valid = 1'b1;
-          syndrome[ctx][layer_number(index)] = (index == 0) ? geom[ctx].lane_mask : '0;
+          if (ctx == 0) begin
+            syndrome[ctx][layer_number(index)] = (index == 0) ? geom[ctx].lane_mask : '0;
+          end else begin
+            syndrome[ctx][layer_number(index)] = geom[ctx].lane_mask;
+            if (index == 0) begin
+              syndrome[ctx][layer_number(index)][Lanes/2-1:0] = '0;
+            end
+          end
         end
         layer_def[ctx][index] = def;
         if (config_index >= MaxBeats) begin
@@ -356,6 +374,7 @@ module kao_post_tb;
                 message(stored_msg[ctx][layer][lane], b * Slots + slot);
             q[b][slot][lane] = sat(p_old[b][slot][lane] - r_old[b][slot][lane]);
             if (q[b][slot][lane] != p_old[b][slot][lane] - r_old[b][slot][lane]) q_clips++;
+            if (p_old[b][slot][lane] - r_old[b][slot][lane] < -PostMax) low_clips++;
           end
         end
         if (entry.valid && !entry.merge_next) begin
@@ -367,19 +386,47 @@ module kao_post_tb;
       end
     end
 
-    // Hand-computed layer: prior 63, then -30, +30, +30, +30 from the four
-    // single-edge layers (|Q| clipped to 31, offset 1), so the second pass
-    // over layer 0 sees P = 123 and R_old = -30 and clips Q = 153 to 127.
+    // Hand-computed layer of context 0: prior 63, then -30, +30, +30, +30
+    // from the four single-edge layers (|Q| clipped to 31, offset 1), so the
+    // second pass over layer 0 sees P = 123 and R_old = -30 and clips Q = 153
+    // to 127.
+    // Hand-computed layer of context 1: prior 0 and the layer messages
+    // +30, -30, -30, -30 in lanes 0 to 31 (-30 four times in lanes 32 to 63)
+    // end the first leg at -60 (-120). The restart with strength 7 gives
+    // floor(7 * -60 / 8) = -53 (-105). The first restart iteration ends at
+    // -113 in the low lanes and clips -135 and then -157 to -127 in the high
+    // ones. The second pass over layer 0 clips Q = -113 - 30 = -143 to -127 in
+    // the low lanes and forms Q = -127 + 30 = -97 in the high ones.
     if (job.hand_check) begin
       for (int lane = 0; lane < size_z[ctx]; lane++) begin
+        int expected_p;
+        int expected_r;
+        int expected_q;
+        if (ctx == 0) begin
+          expected_p = 123;
+          expected_r = -30;
+          expected_q = 127;
+        end else if (lane < Lanes / 2) begin
+          expected_p = -113;
+          expected_r = 30;
+          expected_q = -127;
+        end else begin
+          expected_p = -127;
+          expected_r = -30;
+          expected_q = -97;
+        end
         checks++;
-        if (p_old[0][0][lane] != 123 || r_old[0][0][lane] != -30 || q[0][0][lane] != 127) begin
+        if (p_old[0][0][lane] != expected_p || r_old[0][0][lane] != expected_r ||
+            q[0][0][lane] != expected_q) begin
           fail($sformatf(
-               "reference gives P %0d, R %0d, Q %0d on lane %0d, expected 123, -30, 127",
+               "reference gives P %0d, R %0d, Q %0d on lane %0d, expected %0d, %0d, %0d",
                p_old[0][0][lane],
                r_old[0][0][lane],
                q[0][0][lane],
-               lane
+               lane,
+               expected_p,
+               expected_r,
+               expected_q
                ), start);
         end
       end
@@ -506,6 +553,7 @@ module kao_post_tb;
             int new_value;
             old_value = ref_post[ctx][slot][entry.col][lane];
             new_value = sat(old_value + sum[slot][entry.col][lane]);
+            if (old_value + sum[slot][entry.col][lane] < -PostMax) low_clips++;
             if ((old_value < 0) != (new_value < 0)) event_value.flip = 1'b1;
             if (!job.drop) ref_post[ctx][slot][entry.col][lane] = new_value;
           end
@@ -691,6 +739,7 @@ module kao_post_tb;
         job.zero_msg = iteration == 0;
         job.iter_last = index == LayersPerCtx - 1;
         job.iter_tag = iteration[0];
+        job.hand_check = directed && ctx == 1 && iteration == 1 && index == 0;
         jobs.push_back(job);
       end
     end
@@ -794,6 +843,7 @@ module kao_post_tb;
     dropped_layers = 0;
     fifo_peak = 0;
     q_clips = 0;
+    low_clips = 0;
     peek_addr = '0;
     rst_n = 1'b0;
     beat = '0;
@@ -813,9 +863,10 @@ module kao_post_tb;
 
     $display("kao_post_tb: %0d merged slots, %0d dropped layers, message queue peak %0d", merges,
              dropped_layers, fifo_peak);
-    $display("kao_post_tb: %0d clipped Q values", q_clips);
+    $display("kao_post_tb: %0d clipped Q values, %0d Q or posterior values clipped at -%0d",
+             q_clips, low_clips, PostMax);
     if (checks == 0 || merges == 0 || dropped_layers == 0 || fifo_peak < MaxBeats - 1 ||
-        q_clips == 0) begin
+        q_clips == 0 || low_clips == 0) begin
       $display("FAIL kao_post_tb: a scenario was not exercised");
       $fatal(1);
     end
