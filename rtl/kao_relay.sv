@@ -43,6 +43,7 @@ module kao_relay
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
   localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
+  localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
   localparam int unsigned LaneSumW = PriorW + SlotW;
   localparam int unsigned GroupLanes = 8;
   localparam int unsigned Groups = Lanes / GroupLanes;
@@ -68,11 +69,12 @@ module kao_relay
                            StrengthAddrW'(cfg_write_i.set)) * StrengthAddrW'(Cols) +
         StrengthAddrW'(cfg_write_i.col);
 
+    // Keep only the lanes that exist, because a reduced-lane build still loads a 64-lane image
     if (cfg_write_i.valid && cfg_write_i.table_id == TablePrior) begin
       // Take lane 8w + b from the low six bits of byte b of word w
       for (int unsigned word = 0; word < PriorWordsPerCol; word++) begin
-        if (cfg_write_i.word == 4'(word)) begin
-          for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
+        for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
+          if (cfg_write_i.word == 4'(word) && word * LanesPerPriorWord + b < Lanes) begin
             prior_line_d[(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
                 cfg_write_i.data[b*PriorByteW+:PriorW];
           end
@@ -84,8 +86,11 @@ module kao_relay
     if (cfg_write_i.valid && cfg_write_i.table_id == TableStrength) begin
       // Take lane 16w + b from nibble b of word w
       for (int unsigned word = 0; word < StrengthWordsPerCol; word++) begin
-        if (cfg_write_i.word == 4'(word)) begin
-          strength_line_d[word*ImageWordW+:ImageWordW] = cfg_write_i.data;
+        for (int unsigned b = 0; b < LanesPerStrengthWord; b++) begin
+          if (cfg_write_i.word == 4'(word) && word * LanesPerStrengthWord + b < Lanes) begin
+            strength_line_d[(word*LanesPerStrengthWord+b)*StrengthW+:StrengthW] =
+                cfg_write_i.data[b*StrengthW+:StrengthW];
+          end
         end
       end
       strength_write = cfg_write_i.last;
@@ -229,52 +234,70 @@ module kao_relay
   logic [Groups-1:0][GroupSumW-1:0] group_sum_d, group_sum_q;
   logic [BeatWeightW-1:0] beat_weight_d, beat_weight_q;
 
-  typedef logic [Slots-1:0][BeatWeightW-1:0] tree_terms_t;
-
-  // Add eight terms in three levels of pairs
-  function automatic logic [BeatWeightW-1:0] add_tree(tree_terms_t terms);
-    logic [3:0][BeatWeightW-1:0] pairs;
-    logic [1:0][BeatWeightW-1:0] quads;
+  // Add eight terms in three levels of pairs, each level one bit wider
+  function automatic logic [LaneSumW-1:0] add_lane(logic [Slots-1:0][PriorW-1:0] terms);
+    logic [3:0][  PriorW:0] pairs;
+    logic [1:0][PriorW+1:0] quads;
     for (int unsigned k = 0; k < 4; k++) begin
-      pairs[k] = terms[2*k] + terms[2*k+1];
+      pairs[k] = (PriorW + 1)'(terms[2*k]) + (PriorW + 1)'(terms[2*k+1]);
     end
     for (int unsigned k = 0; k < 2; k++) begin
-      quads[k] = pairs[2*k] + pairs[2*k+1];
+      quads[k] = (PriorW + 2)'(pairs[2*k]) + (PriorW + 2)'(pairs[2*k+1]);
     end
-    return quads[0] + quads[1];
+    return LaneSumW'(quads[0]) + LaneSumW'(quads[1]);
+  endfunction
+
+  function automatic logic [GroupSumW-1:0] add_group(logic [GroupLanes-1:0][LaneSumW-1:0] terms);
+    logic [3:0][  LaneSumW:0] pairs;
+    logic [1:0][LaneSumW+1:0] quads;
+    for (int unsigned k = 0; k < 4; k++) begin
+      pairs[k] = (LaneSumW + 1)'(terms[2*k]) + (LaneSumW + 1)'(terms[2*k+1]);
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      quads[k] = (LaneSumW + 2)'(pairs[2*k]) + (LaneSumW + 2)'(pairs[2*k+1]);
+    end
+    return GroupSumW'(quads[0]) + GroupSumW'(quads[1]);
+  endfunction
+
+  function automatic logic [BeatWeightW-1:0] add_beat(logic [Slots-1:0][GroupSumW-1:0] terms);
+    logic [3:0][  GroupSumW:0] pairs;
+    logic [1:0][GroupSumW+1:0] quads;
+    for (int unsigned k = 0; k < 4; k++) begin
+      pairs[k] = (GroupSumW + 1)'(terms[2*k]) + (GroupSumW + 1)'(terms[2*k+1]);
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      quads[k] = (GroupSumW + 2)'(pairs[2*k]) + (GroupSumW + 2)'(pairs[2*k+1]);
+    end
+    return BeatWeightW'(quads[0]) + BeatWeightW'(quads[1]);
   endfunction
 
   // Sum each lane over the eight slots in stage 2
   always_comb begin
-    tree_terms_t terms;
+    logic [Slots-1:0][PriorW-1:0] terms;
     terms = '0;
     for (int unsigned c = 0; c < Lanes; c++) begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        terms[s] = hard_i.bits[s][c] ? BeatWeightW'(prior_s2_q[c*PriorW+:PriorW]) : '0;
+        terms[s] = hard_i.bits[s][c] ? prior_s2_q[c*PriorW+:PriorW] : '0;
       end
-      lane_sum_d[c] = LaneSumW'(add_tree(terms));
+      lane_sum_d[c] = add_lane(terms);
     end
   end
 
   // Sum eight lanes per group in stage 3
   always_comb begin
-    tree_terms_t terms;
-    terms = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      for (int unsigned c = 0; c < GroupLanes; c++) begin
-        terms[c] = BeatWeightW'(lane_sum_q[g*GroupLanes+c]);
-      end
-      group_sum_d[g] = GroupSumW'(add_tree(terms));
+      group_sum_d[g] = add_group(lane_sum_q[g*GroupLanes+:GroupLanes]);
     end
   end
 
   // Sum the groups in stage 4
   always_comb begin
-    tree_terms_t terms;
+    logic [Slots-1:0][GroupSumW-1:0] terms;
+    terms = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      terms[g] = BeatWeightW'(group_sum_q[g]);
+      terms[g] = group_sum_q[g];
     end
-    beat_weight_d = add_tree(terms);
+    beat_weight_d = add_beat(terms);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -409,15 +432,27 @@ module kao_relay
 
   assign rd_data_o = read_zero_q ? '0 : store_rdata[read_ctx_q][read_ptr_q];
 
-  // Count enables of the six RAM instances
+  // Count enables of the six RAM instances, registered for the counter
+  logic [3:0] access_d, access_q;
+
   always_comb begin
-    sram_access_o = 4'(prior_req) + 4'(strength_req);
+    access_d = 4'(prior_req) + 4'(strength_req);
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < Stores; k++) begin
-        sram_access_o = sram_access_o + 4'(store_req[c][k]);
+        access_d = access_d + 4'(store_req[c][k]);
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= '0;
+    end else begin
+      access_q <= access_d;
+    end
+  end
+
+  assign sram_access_o = access_q;
 
   // Mark the unused geometry and beat fields
   logic unused_inputs;
@@ -452,7 +487,8 @@ module kao_relay
 
   // Assertions
 
-  `KAO_ASSERT_INIT(TreeFitsSlots, Groups == Slots && GroupLanes == Slots)
+  `KAO_ASSERT_INIT(TreeFitsSlots,
+                   Groups <= Slots && GroupLanes == Slots && Groups * GroupLanes == Lanes)
 
   `KAO_ASSERT_KNOWN(SolveDoneKnown, solve_done_o)
   `KAO_ASSERT_KNOWN(HardValidKnown, hard_i.valid)
