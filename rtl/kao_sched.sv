@@ -46,8 +46,10 @@ module kao_sched
 
   localparam int unsigned PassBeats = Cols;
   localparam int unsigned UnitBeatW = ColW;
-  localparam int unsigned HistoryDepth = WriteLatencyMax - 1;
   localparam int unsigned IterCountW = CapW + 1;
+  localparam int unsigned Units = Contexts + 1;
+  localparam int unsigned UnitIndexW = $clog2(Units);
+  localparam int unsigned LegIndexW = $clog2(MaxLegs);
   localparam int unsigned BusyMargin = 4;
   localparam int unsigned BusyW = WriteLatencyW + 1;
 
@@ -97,14 +99,6 @@ module kao_sched
     logic [SetW-1:0] set;
   } unit_t;
 
-  typedef struct packed {
-    logic valid;
-    logic ctx;
-    logic [WinCols-1:0] cols;
-  } history_t;
-
-  typedef logic [Cols-1:0] col_set_t;
-
   // Map walk steps 0 to 7 to rounds 0, 2, 4, 6, 1, 3, 5, 7
   function automatic logic [WinRoundW-1:0] step_round(logic [WinRoundW-1:0] round_step);
     return {round_step[1:0], round_step[2]};
@@ -151,53 +145,11 @@ module kao_sched
     return later;
   endfunction
 
-  // Place a column set at one window round, dropping columns removed in the last round
-  function automatic logic [WinCols-1:0] place_cols(
-      col_set_t cols, logic [WinRoundW-1:0] round, logic enable, logic has_last_round,
-      logic [WinRoundW-1:0] last_round, col_set_t final_mask);
-    logic [WinCols-1:0] placed;
-    placed = '0;
-    for (int unsigned q = 0; q < WinRounds; q++) begin
-      if (enable && round == WinRoundW'(q)) begin
-        if (has_last_round && last_round == WinRoundW'(q)) begin
-          placed[q*Cols+:Cols] = cols & final_mask;
-        end else begin
-          placed[q*Cols+:Cols] = cols;
-        end
-      end
-    end
-    return placed;
-  endfunction
-
-  // Collect the columns a layer or beat of window round r reads and writes
-  function automatic logic [WinCols-1:0] round_cols(
-      col_set_t same_round, col_set_t prev_round, logic [WinRoundW-1:0] round, logic has_last_round,
-      logic [WinRoundW-1:0] last_round, col_set_t final_mask);
-    return place_cols(same_round, round, 1'b1, has_last_round, last_round, final_mask) |
-        place_cols(prev_round, round - 1'b1, round != '0, has_last_round, last_round, final_mask);
-  endfunction
-
-  // Mark every round of one column for injection beats
-  function automatic logic [WinCols-1:0] column_all_rounds(logic [ColW-1:0] col);
-    logic [WinCols-1:0] placed;
-    placed = '0;
-    for (int unsigned q = 0; q < WinRounds; q++) begin
-      for (int unsigned j = 0; j < Cols; j++) begin
-        placed[q*Cols+j] = col == ColW'(j);
-      end
-    end
-    return placed;
-  endfunction
-
   // Registers
   context_t [Contexts-1:0] ctx_q, ctx_d;
-  logic [Contexts-1:0][WinCols-1:0] cand_cols_q, cand_cols_d;
+  logic [Contexts-1:0][CapW-1:0] cap_q, cap_d;
   unit_t unit_q, unit_d;
   beat_t beat_q, beat_d;
-  history_t [HistoryDepth-1:0] history_q;
-  history_t history_d;
-  logic [Contexts-1:0][WinCols-1:0] inflight_cols_q, inflight_cols_d;
-  logic [Contexts-1:0] inflight_any_q, inflight_any_d;
   logic arbiter_q;
   logic [Contexts-1:0] win_start_q, win_start_d;
   logic [Contexts-1:0] win_skip_q, win_skip_d;
@@ -206,59 +158,8 @@ module kao_sched
   logic result_last_q;
   logic [BusyW-1:0] busy_count_q, busy_count_d;
 
-  // Hold same-round and previous-round column sets per basis, row and beat
-  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] beat_same_q, beat_prev_q;
-  col_set_t [Bases-1:0][Rows-1:0] row_same_q, row_prev_q;
-
   logic [WriteLatencyW-1:0] write_latency_cycles;
   assign write_latency_cycles = write_latency(params_i.max_beats);
-
-  // Precompute column sets from the static base table
-  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] beat_same_d, beat_prev_d;
-  col_set_t [Bases-1:0][Rows-1:0] row_same_d, row_prev_d;
-
-  always_comb begin
-    beat_same_d = '0;
-    beat_prev_d = '0;
-    row_same_d  = '0;
-    row_prev_d  = '0;
-    for (int unsigned basis = 0; basis < Bases; basis++) begin
-      for (int unsigned row = 0; row < Rows; row++) begin
-        for (int unsigned beat = 0; beat < MaxBeats; beat++) begin
-          for (int unsigned slot = 0; slot < Slots; slot++) begin
-            for (int unsigned j = 0; j < Cols; j++) begin
-              if (table_i[basis][row][beat][slot].valid &&
-                  table_i[basis][row][beat][slot].col == ColW'(j)) begin
-                if (table_i[basis][row][beat][slot].offset) begin
-                  beat_prev_d[basis][row][beat][j] = 1'b1;
-                end else begin
-                  beat_same_d[basis][row][beat][j] = 1'b1;
-                end
-              end
-            end
-          end
-          if (BeatCountW'(beat) < geom_i[basis].row_beats[row]) begin
-            row_same_d[basis][row] = row_same_d[basis][row] | beat_same_d[basis][row][beat];
-            row_prev_d[basis][row] = row_prev_d[basis][row] | beat_prev_d[basis][row][beat];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_same_q <= '0;
-      beat_prev_q <= '0;
-      row_same_q  <= '0;
-      row_prev_q  <= '0;
-    end else begin
-      beat_same_q <= beat_same_d;
-      beat_prev_q <= beat_prev_d;
-      row_same_q  <= row_same_d;
-      row_prev_q  <= row_prev_d;
-    end
-  end
 
   // Offer one candidate unit per context
   unit_t [Contexts-1:0] cand;
@@ -272,34 +173,25 @@ module kao_sched
   logic [Contexts-1:0] conflict;
   logic [Contexts-1:0] ctx_inflight;
   logic [Contexts-1:0][LayerW:0] next_step;
+  logic [Contexts-1:0][LayerW-1:0] walk_step;
   logic [Contexts-1:0] iter_first;
   logic [Contexts-1:0] iter_last;
   logic [Contexts-1:0][LegW-1:0] leg_index;
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      logic [WinCols-1:0] busy_cols;
-      logic [CapW-1:0] cap;
       leg_index[c] = ctx_q[c].legs - 1'b1;
-      cap = params_i.leg_cap[leg_index[c][$clog2(MaxLegs)-1:0]];
 
       // Find the next layer of the walk
       next_step[c] = lowest_step(steps_after(ctx_q[c].active, ctx_q[c].step));
       iter_first[c] = ctx_q[c].step == ctx_q[c].first_step;
       iter_last[c] = !next_step[c][LayerW];
-
-      // Check the candidate columns against beats in flight
-      busy_cols = inflight_cols_q[c];
-      if (beat_q.valid && beat_q.ctx == c[0]) begin
-        busy_cols = busy_cols | history_q[0].cols;
-      end
-      conflict[c] = |(cand_cols_q[c] & busy_cols);
-      ctx_inflight[c] = inflight_any_q[c] | (beat_q.valid & (beat_q.ctx == c[0]));
+      walk_step[c] = iter_last[c] ? ctx_q[c].first_step : next_step[c][LayerW-1:0];
 
       // Check the cap first, then the cuts, at an iteration boundary
       at_boundary[c] = ctx_q[c].phase == PhaseLayers && iter_first[c] && !ctx_q[c].converged &&
           !ctx_q[c].halted;
-      cap_reached[c] = ctx_q[c].issued >= IterCountW'(cap);
+      cap_reached[c] = ctx_q[c].issued >= IterCountW'(cap_q[c]);
       cut_deadline[c] = ctx_q[c].issued != '0 && deadline_hit_i[c];
       cut_watermark[c] = ctx_q[c].issued != '0 && leg_index[c] != '0 && watermark_hit_i;
 
@@ -352,8 +244,15 @@ module kao_sched
   // Grant when no unit is in progress, alternating on contention
   logic grant;
   logic grant_ctx;
+  logic [Contexts-1:0] granted;
   assign grant = !unit_q.active && |cand_eligible;
   assign grant_ctx = &cand_eligible ? arbiter_q : cand_eligible[1];
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      granted[c] = grant && grant_ctx == c[0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,94 +262,88 @@ module kao_sched
     end
   end
 
-  // Build the beat of the selected unit
-  unit_t source;
+  // Steer both candidates and the unit in progress ahead of the grant
+  unit_t [Units-1:0] steer_unit;
+  logic [Units-1:0] steer_ctx;
+  logic [Units-1:0] steer_layer;
+  logic [Units-1:0] steer_inject;
+  logic [Units-1:0][RowW-1:0] steer_row;
+  logic [Units-1:0][WinRoundW-1:0] steer_round;
+  logic [Units-1:0][ColW-1:0] steer_beat;
+  slot_t [Units-1:0][Slots-1:0] steer_slots;
+  logic [Units-1:0][WinCols-1:0] steer_cols;
+  window_t [Contexts-1:0] steer_window;
+  logic [Contexts-1:0][1:0][LayerW-1:0] steer_step;
+  logic [Contexts-1:0][1:0][WinCols-1:0] steer_layer_cols;
+
+  always_comb begin
+    steer_unit = {unit_q, cand};
+    for (int unsigned u = 0; u < Units; u++) begin
+      steer_ctx[u] = steer_unit[u].ctx;
+      steer_layer[u] = steer_unit[u].kind == BeatLayer;
+      steer_inject[u] = steer_unit[u].kind == BeatInject;
+      steer_row[u] = steer_unit[u].row;
+      steer_round[u] = steer_unit[u].round;
+      steer_beat[u] = steer_unit[u].beat;
+    end
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      steer_window[c]  = ctx_q[c].window;
+      steer_step[c][0] = ctx_q[c].step;
+      steer_step[c][1] = walk_step[c];
+    end
+  end
+
+  kao_sched_steer #(
+      .Units(Units)
+  ) u_steer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .geom_i       (geom_i),
+      .table_i      (table_i),
+      .window_i     (steer_window),
+      .unit_ctx_i   (steer_ctx),
+      .unit_layer_i (steer_layer),
+      .unit_inject_i(steer_inject),
+      .unit_row_i   (steer_row),
+      .unit_round_i (steer_round),
+      .unit_beat_i  (steer_beat),
+      .unit_slots_o (steer_slots),
+      .unit_cols_o  (steer_cols),
+      .step_i       (steer_step),
+      .layer_cols_o (steer_layer_cols)
+  );
+
+  // Select the unit in progress or the granted candidate
   logic issue;
+  logic [UnitIndexW-1:0] source_index;
+  unit_t source;
   logic [WinCols-1:0] issue_cols;
-  logic [BeatW-1:0] source_beat;
-  logic [ColW-1:0] source_col;
-  logic source_has_last;
-  logic [WinRoundW-1:0] source_last_round;
-  logic [WinRoundW:0] source_rounds;
-  col_set_t source_final_mask;
-  slot_t [Slots-1:0] layer_slots;
-  slot_t [Slots-1:0] pass_slots;
 
-  assign source = unit_q.active ? unit_q : cand[grant_ctx];
   assign issue = unit_q.active | grant;
-  assign source_beat = BeatW'(source.beat);
-  assign source_col = ColW'(source.beat);
-  assign source_has_last = ctx_q[source.ctx].window.has_last_round;
-  assign source_last_round = ctx_q[source.ctx].window.last_round;
-  assign source_rounds = ctx_q[source.ctx].window.rounds;
-  assign source_final_mask = geom_i[source.ctx].final_col_mask;
-
-  // Rotate the base slots by the round and mask entries outside the window
-  always_comb begin
-    entry_t entry;
-    logic [WinRoundW-1:0] q;
-    entry = '0;
-    q = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      entry = table_i[source.ctx][source.row][source_beat][SlotW'(s)-source.round];
-      q = source.round - WinRoundW'(entry.offset);
-      layer_slots[s].valid = entry.valid && !(entry.offset && source.round == '0) &&
-          !(source_has_last && q == source_last_round && !source_final_mask[entry.col]);
-      layer_slots[s].round = q;
-      layer_slots[s].col = entry.col;
-      layer_slots[s].shift_x = entry.shift_x;
-      layer_slots[s].shift_y = entry.shift_y;
-      layer_slots[s].merge_next = entry.merge_next;
-    end
-  end
-
-  // Map slot s of a pass beat to window round (s - bank) mod 8
-  always_comb begin
-    logic [WinRoundW-1:0] q;
-    q = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      q = SlotW'(s) - geom_i[source.ctx].col_bank[source_col];
-      pass_slots[s] = '0;
-      pass_slots[s].valid = {1'b0, q} < source_rounds &&
-          !(source_has_last && q == source_last_round && !source_final_mask[source_col]);
-      pass_slots[s].round = q;
-      pass_slots[s].col = source_col;
-    end
-  end
+  assign source_index = unit_q.active ? UnitIndexW'(Contexts) : UnitIndexW'(grant_ctx);
+  assign source = steer_unit[source_index];
+  assign issue_cols = issue ? steer_cols[source_index] : '0;
 
   always_comb begin
     beat_d = '0;
-    issue_cols = '0;
     if (issue) begin
       beat_d.valid = 1'b1;
       beat_d.ctx   = source.ctx;
       beat_d.kind  = source.kind;
       beat_d.first = source.beat == '0;
       beat_d.last  = source.beat == source.last_beat;
+      beat_d.slot  = steer_slots[source_index];
       if (source.kind == BeatLayer) begin
         beat_d.layer = {source.row, source.round};
-        beat_d.beat = source_beat;
+        beat_d.beat = BeatW'(source.beat);
         beat_d.iter_first = source.iter_first && beat_d.first;
         beat_d.iter_last = source.iter_last && beat_d.last;
         beat_d.iter_tag = source.iter_tag;
         beat_d.zero_msg = source.zero_msg;
-        beat_d.slot = layer_slots;
-        issue_cols = round_cols(
-          beat_same_q[source.ctx][source.row][source_beat],
-          beat_prev_q[source.ctx][source.row][source_beat],
-          source.round,
-          source_has_last,
-          source_last_round,
-          source_final_mask
-        );
       end else begin
-        beat_d.col = source_col;
+        beat_d.col = ColW'(source.beat);
         beat_d.restart = source.restart;
         beat_d.set = source.set;
-        beat_d.slot = pass_slots;
-        if (source.kind == BeatInject) begin
-          issue_cols = column_all_rounds(source_col);
-        end
       end
     end
   end
@@ -464,40 +357,40 @@ module kao_sched
     end
   end
 
-  // Track beats issued within the last W - 1 cycles, plus the beat in stage 0
-  always_comb begin
-    history_d = '0;
-    history_d.valid = issue;
-    history_d.ctx = source.ctx;
-    history_d.cols = issue_cols;
-
-    inflight_cols_d = '0;
-    inflight_any_d = '0;
-    for (int unsigned k = 0; k < HistoryDepth; k++) begin
-      if (WriteLatencyW'(k + 1) < write_latency_cycles && history_q[k].valid) begin
-        inflight_cols_d[history_q[k].ctx] = inflight_cols_d[history_q[k].ctx] | history_q[k].cols;
-        inflight_any_d[history_q[k].ctx]  = 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_q <= '0;
       beat_q <= '0;
-      history_q <= '0;
-      inflight_cols_q <= '0;
-      inflight_any_q <= '0;
     end else begin
       unit_q <= unit_d;
       beat_q <= beat_d;
-      history_q <= {history_q[HistoryDepth-2:0], history_d};
-      inflight_cols_q <= inflight_cols_d;
-      inflight_any_q <= inflight_any_d;
     end
   end
 
   assign beat_o = beat_q;
+
+  // Check layer columns against the beats in flight
+  logic [Contexts-1:0][WinCols-1:0] cand_cols;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      cand_cols[c] = steer_layer_cols[c][granted[c]&&ctx_q[c].phase==PhaseLayers];
+    end
+  end
+
+  kao_sched_board u_board (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_latency_i(write_latency_cycles),
+      .issue_i        (issue),
+      .issue_ctx_i    (source.ctx),
+      .issue_cols_i   (issue_cols),
+      .cand_cols_i    (cand_cols),
+      .conflict_o     (conflict),
+      .inflight_o     (ctx_inflight),
+      .beat_i         (beat_q)
+  );
+
 
   // Load the result register
   logic [Contexts-1:0] result_pending;
@@ -543,13 +436,12 @@ module kao_sched
   // Step the context state machines
   always_comb begin
     ctx_d = ctx_q;
-    cand_cols_d = '0;
+    cap_d = '0;
     win_start_d = '0;
     win_skip_d = '0;
 
     for (int unsigned c = 0; c < Contexts; c++) begin
       context_t state;
-      logic [LayerW-1:0] mask_step;
       logic leg_end;
       logic [Layers-1:0] active;
       logic skip;
@@ -558,7 +450,6 @@ module kao_sched
       logic deadline_stop;
       logic watermark_stop;
       state = ctx_q[c];
-      mask_step = state.step;
       leg_end = 1'b0;
       active = active_layers(
         win_i[c].rounds,
@@ -597,16 +488,15 @@ module kao_sched
         end
 
         PhaseInject: begin
-          if (grant && grant_ctx == c[0]) begin
+          if (granted[c]) begin
             state.phase = PhaseLayers;
           end
         end
 
         PhaseLayers: begin
           // Advance the walk
-          if (grant && grant_ctx == c[0]) begin
-            state.step = LayerW'(iter_last[c] ? state.first_step : next_step[c][LayerW-1:0]);
-            mask_step  = state.step;
+          if (granted[c]) begin
+            state.step = walk_step[c];
             if (iter_first[c]) begin
               state.issued = state.issued + 1'b1;
             end
@@ -643,7 +533,7 @@ module kao_sched
         end
 
         PhasePass: begin
-          if (grant && grant_ctx == c[0]) begin
+          if (granted[c]) begin
             state.phase = PhaseWaitDone;
           end
         end
@@ -699,33 +589,20 @@ module kao_sched
 
       ctx_d[c] = state;
 
-      // Load the column set of the candidate layer with the walk step
-      cand_cols_d[c] = round_cols(
-        row_same_q[c][step_row(
-          mask_step
-        )],
-        row_prev_q[c][step_row(
-          mask_step
-        )],
-        step_round(
-          mask_step[WinRoundW-1:0]
-        ),
-        ctx_q[c].window.has_last_round,
-        ctx_q[c].window.last_round,
-        geom_i[c].final_col_mask
-      );
+      // Look up the cap of the leg one cycle ahead
+      cap_d[c] = params_i.leg_cap[LegIndexW'(state.legs-1'b1)];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_q <= '0;
-      cand_cols_q <= '0;
+      cap_q <= '0;
       win_start_q <= '0;
       win_skip_q <= '0;
     end else begin
       ctx_q <= ctx_d;
-      cand_cols_q <= cand_cols_d;
+      cap_q <= cap_d;
       win_start_q <= win_start_d;
       win_skip_q <= win_skip_d;
     end
@@ -858,61 +735,6 @@ module kao_sched
   `KAO_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o))
 
 `ifndef KAO_ASSERTIONS_OFF
-  // Count cycles since the last issued write of every column
-  localparam int unsigned AgeW = WriteLatencyW + 1;
-  localparam logic [AgeW-1:0] AgeMax = '1;
-  logic [Contexts-1:0][WinCols-1:0][AgeW-1:0] write_age_q;
-  logic [Contexts-1:0][AgeW-1:0] issue_age_q;
-  logic [Contexts-1:0][WinCols-1:0] beat_reads;
-  logic [Contexts-1:0] hazard;
-  logic [Contexts-1:0] pass_too_early;
-
-  always_comb begin
-    beat_reads = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      if (beat_o.valid && beat_o.slot[s].valid) begin
-        beat_reads[beat_o.ctx][int'(beat_o.slot[s].round)*Cols+int'(beat_o.slot[s].col)] = 1'b1;
-      end
-    end
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      hazard[c] = 1'b0;
-      for (int unsigned col = 0; col < WinCols; col++) begin
-        // Skip columns written by an earlier beat of the same layer, because the merge covers them
-        if (beat_reads[c][col] && write_age_q[c][col] <= AgeW'(write_latency_cycles) &&
-            !(beat_o.kind == BeatLayer && write_age_q[c][col] <= AgeW'(beat_o.beat))) begin
-          hazard[c] = 1'b1;
-        end
-      end
-      pass_too_early[c] = beat_o.valid && beat_o.ctx == c[0] && beat_o.kind != BeatLayer &&
-          beat_o.first && issue_age_q[c] <= AgeW'(write_latency_cycles);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_age_q <= '1;
-      issue_age_q <= '1;
-    end else begin
-      for (int unsigned c = 0; c < Contexts; c++) begin
-        for (int unsigned col = 0; col < WinCols; col++) begin
-          if (beat_reads[c][col] && beat_o.kind inside {BeatLayer, BeatInject}) begin
-            write_age_q[c][col] <= AgeW'(1);
-          end else if (write_age_q[c][col] != AgeMax) begin
-            write_age_q[c][col] <= write_age_q[c][col] + 1'b1;
-          end
-        end
-        if (beat_o.valid && beat_o.ctx == c[0]) begin
-          issue_age_q[c] <= AgeW'(1);
-        end else if (issue_age_q[c] != AgeMax) begin
-          issue_age_q[c] <= issue_age_q[c] + 1'b1;
-        end
-      end
-    end
-  end
-
-  `KAO_ASSERT_NEVER(ColumnHazard, |hazard)
-  `KAO_ASSERT_NEVER(PassBeforeDrain, |pass_too_early)
-
   // Count started iterations against verdicts in each leg
   logic [Contexts-1:0][IterCountW-1:0] started_q;
   logic [Contexts-1:0][IterCountW-1:0] judged_q;

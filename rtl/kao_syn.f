@@ -8,6 +8,8 @@ rtl/kao_reset_sync.sv
 rtl/kao_shift.sv
 rtl/kao_ingress.sv
 rtl/kao_window.sv
+rtl/kao_sched_steer.sv
+rtl/kao_sched_board.sv
 rtl/kao_sched.sv
 rtl/kao_post_fifo.sv
 rtl/kao_post.sv

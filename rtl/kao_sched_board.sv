@@ -1,0 +1,167 @@
+// Column hazard scoreboard
+
+`include "kao_assert.svh"
+
+module kao_sched_board
+  import kao_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [WriteLatencyW-1:0] write_latency_i,
+
+    // Granted beat, in stage 0 in the next cycle
+    input logic               issue_i,
+    input logic               issue_ctx_i,
+    input logic [WinCols-1:0] issue_cols_i,
+
+    // Columns of the next candidate layer per context, checked in the next cycle
+    input  logic [Contexts-1:0][WinCols-1:0] cand_cols_i,
+    output logic [Contexts-1:0]              conflict_o,
+    output logic [Contexts-1:0]              inflight_o,
+
+    // Issued beat, for the checks
+    input beat_t beat_i
+);
+
+  localparam int unsigned HistoryDepth = WriteLatencyMax - 1;
+
+  typedef struct packed {
+    logic valid;
+    logic ctx;
+    logic [WinCols-1:0] cols;
+  } history_t;
+
+  logic [Contexts-1:0][WinCols-1:0] cand_cols_q;
+  history_t [HistoryDepth-1:0] history_q;
+  history_t history_d;
+  logic [Contexts-1:0][WinCols-1:0] inflight_cols_q, inflight_cols_d;
+  logic [Contexts-1:0] inflight_any_q, inflight_any_d;
+
+  // Track beats issued within the last W - 1 cycles, plus the beat in stage 0
+  always_comb begin
+    history_d = '0;
+    history_d.valid = issue_i;
+    history_d.ctx = issue_ctx_i;
+    history_d.cols = issue_cols_i;
+
+    inflight_cols_d = '0;
+    inflight_any_d = '0;
+    for (int unsigned k = 0; k < HistoryDepth; k++) begin
+      if (WriteLatencyW'(k + 1) < write_latency_i && history_q[k].valid) begin
+        inflight_cols_d[history_q[k].ctx] = inflight_cols_d[history_q[k].ctx] | history_q[k].cols;
+        inflight_any_d[history_q[k].ctx]  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_cols_q <= '0;
+      history_q <= '0;
+      inflight_cols_q <= '0;
+      inflight_any_q <= '0;
+    end else begin
+      cand_cols_q <= cand_cols_i;
+      history_q <= {history_q[HistoryDepth-2:0], history_d};
+      inflight_cols_q <= inflight_cols_d;
+      inflight_any_q <= inflight_any_d;
+    end
+  end
+
+  // Check the candidate columns against beats in flight
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      logic [WinCols-1:0] busy_cols;
+      logic stage0;
+      stage0 = history_q[0].valid && history_q[0].ctx == c[0];
+      busy_cols = inflight_cols_q[c] | (stage0 ? history_q[0].cols : '0);
+      conflict_o[c] = |(cand_cols_q[c] & busy_cols);
+      inflight_o[c] = inflight_any_q[c] | stage0;
+    end
+  end
+
+  // Mark the beat fields the checks do not look at
+  logic unused_beat;
+
+  always_comb begin
+    unused_beat = ^{
+      beat_i.layer,
+      beat_i.last,
+      beat_i.iter_first,
+      beat_i.iter_last,
+      beat_i.iter_tag,
+      beat_i.zero_msg,
+      beat_i.restart,
+      beat_i.set,
+      beat_i.col
+    };
+    for (int unsigned s = 0; s < Slots; s++) begin
+      unused_beat ^= ^{beat_i.slot[s].shift_x, beat_i.slot[s].shift_y, beat_i.slot[s].merge_next};
+    end
+  end
+
+  // Assertions
+
+  `KAO_ASSERT(
+      HistoryMatchesBeat,
+      history_q[0].valid == beat_i.valid && (!beat_i.valid || history_q[0].ctx == beat_i.ctx))
+
+`ifndef KAO_ASSERTIONS_OFF
+  // Count cycles since the last issued write of every column
+  localparam int unsigned AgeW = WriteLatencyW + 1;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+  logic [Contexts-1:0][WinCols-1:0][AgeW-1:0] write_age_q;
+  logic [Contexts-1:0][AgeW-1:0] issue_age_q;
+  logic [Contexts-1:0][WinCols-1:0] beat_reads;
+  logic [Contexts-1:0] hazard;
+  logic [Contexts-1:0] pass_too_early;
+
+  always_comb begin
+    beat_reads = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (beat_i.valid && beat_i.slot[s].valid) begin
+        beat_reads[beat_i.ctx][int'(beat_i.slot[s].round)*Cols+int'(beat_i.slot[s].col)] = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      hazard[c] = 1'b0;
+      for (int unsigned col = 0; col < WinCols; col++) begin
+        // Skip columns written by an earlier beat of the same layer, because the merge covers them
+        if (beat_reads[c][col] && write_age_q[c][col] <= AgeW'(write_latency_i) &&
+            !(beat_i.kind == BeatLayer && write_age_q[c][col] <= AgeW'(beat_i.beat))) begin
+          hazard[c] = 1'b1;
+        end
+      end
+      pass_too_early[c] = beat_i.valid && beat_i.ctx == c[0] && beat_i.kind != BeatLayer &&
+          beat_i.first && issue_age_q[c] <= AgeW'(write_latency_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_age_q <= '1;
+      issue_age_q <= '1;
+    end else begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        for (int unsigned col = 0; col < WinCols; col++) begin
+          if (beat_reads[c][col] && beat_i.kind inside {BeatLayer, BeatInject}) begin
+            write_age_q[c][col] <= AgeW'(1);
+          end else if (write_age_q[c][col] != AgeMax) begin
+            write_age_q[c][col] <= write_age_q[c][col] + 1'b1;
+          end
+        end
+        if (beat_i.valid && beat_i.ctx == c[0]) begin
+          issue_age_q[c] <= AgeW'(1);
+        end else if (issue_age_q[c] != AgeMax) begin
+          issue_age_q[c] <= issue_age_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  `KAO_ASSERT_NEVER(ColumnHazard, |hazard)
+  `KAO_ASSERT_NEVER(PassBeforeDrain, |pass_too_early)
+`endif
+
+endmodule
