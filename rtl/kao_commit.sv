@@ -170,7 +170,18 @@ module kao_commit
       .rdata_o(obs_line)
   );
 
-  assign sram_access_o = {1'b0, obs_req};
+  // Register the access count for the counter adder
+  logic obs_access_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_access_q <= 1'b0;
+    end else begin
+      obs_access_q <= obs_req & ~run_i;
+    end
+  end
+
+  assign sram_access_o = {1'b0, obs_access_q};
 
   // Derive the window fields
   assign lane_mask = geom_i[result_q.ctx].lane_mask;
@@ -309,15 +320,26 @@ module kao_commit
     end
   end
 
+  // Fold the selected mask words in pairs
+  function automatic logic [ObsW-1:0] xor_tree(logic [Lanes-1:0][ObsW-1:0] terms);
+    logic [Lanes-1:0][ObsW-1:0] level;
+    level = terms;
+    for (int unsigned width = Lanes / 2; width >= 1; width = width >> 1) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        level[k] = level[2*k] ^ level[2*k+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   // Project the committed rounds onto the observables
   always_comb begin
     for (int unsigned round = 0; round < CommitRounds; round++) begin
-      obs_sum[round] = obs_acc_q[round];
+      logic [Lanes-1:0][ObsW-1:0] terms;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (hard[round][lane]) begin
-          obs_sum[round] = obs_sum[round] ^ obs_line[lane*ObsW+:ObsW];
-        end
+        terms[lane] = hard[round][lane] ? obs_line[lane*ObsW+:ObsW] : '0;
       end
+      obs_sum[round] = obs_acc_q[round] ^ xor_tree(terms);
     end
   end
 
@@ -467,6 +489,7 @@ module kao_commit
   // Table loading
   `KAO_ASSERT(ObsWordOrder, cfg_obs |-> cfg_write_i.word == cfg_word_q || cfg_write_i.word == '0)
   `KAO_ASSERT_NEVER(TablePortConflict, cfg_line_done && obs_read)
+  `KAO_ASSERT_INIT(LanesPowerOfTwo, Lanes == 2 ** $clog2(Lanes))
   `KAO_ASSERT_KNOWN(CfgValidKnown, cfg_write_i.valid)
 
 endmodule
