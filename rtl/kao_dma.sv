@@ -210,7 +210,7 @@ module kao_dma
   logic bready_q;
 
   logic [EscIndexW:0] ring_next;
-  logic [EscIndexW:0] ring_wrapped;
+  logic [EscIndexW:0] full_slot;
   logic ring_full;
   logic record_start;
   logic record_take;
@@ -224,10 +224,18 @@ module kao_dma
   logic [AxiDataW-1:0] word_data;
 
   // Test the ring with every queued record counted
-  assign ring_next = (EscIndexW + 1)'(prod_q) + (EscIndexW + 1)'(queued_q) + 1'b1;
-  assign ring_wrapped = (ring_next >= (EscIndexW + 1)'(esc_size_i))
-      ? ring_next - (EscIndexW + 1)'(esc_size_i) : ring_next;
-  assign ring_full = ring_wrapped == (EscIndexW + 1)'(esc_cons_i);
+  // The wrapped slot is compared as ring_next == cons + size, which takes the
+  // subtract off the path into the record-take enables.
+  logic [3:0][EscIndexW:0] slot_ahead;
+  logic [EscIndexW:0] cons_wrapped;
+  for (genvar ahead = 0; ahead < 4; ahead++) begin : g_ahead
+    assign slot_ahead[ahead] = (EscIndexW + 1)'(prod_q) + (EscIndexW + 1)'(ahead + 1);
+  end
+  assign ring_next = slot_ahead[queued_q];
+  assign cons_wrapped = (EscIndexW + 1)'(esc_cons_i) + (EscIndexW + 1)'(esc_size_i);
+  assign full_slot = (ring_next >= (EscIndexW + 1)'(esc_size_i)) ? cons_wrapped
+      : (EscIndexW + 1)'(esc_cons_i);
+  assign ring_full = ring_next == full_slot;
 
   assign record_start = esc_i.valid && esc_i.first;
   assign record_take = record_start && esc_size_i != '0 && queued_q < 2'(EscQueueDepth)
