@@ -328,6 +328,20 @@ module kao_ingress
     end
   end
 
+  // Register the activity counts for the counter adders
+  logic round_done_q;
+  logic ram_access_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_done_q <= 1'b0;
+      ram_access_q <= 1'b0;
+    end else begin
+      round_done_q <= accept & syn_tlast_i & !run_i;
+      ram_access_q <= ram_req & !run_i;
+    end
+  end
+
   assign arrive_valid_o = arrive_valid_q;
   assign arrive_basis_o = arrive_basis_q;
   assign arrive_round_o = arrive_round_q;
@@ -340,8 +354,8 @@ module kao_ingress
   assign overflow_o = overflow_q;
   assign seq_err_o = seq_err_q;
   assign halted_o = halted_q;
-  assign round_done_o = accept & syn_tlast_i;
-  assign sram_access_o = 4'(ram_req);
+  assign round_done_o = round_done_q;
+  assign sram_access_o = 4'(ram_access_q);
 
   // Check FIFO invariants
   for (genvar basis = 0; basis < Bases; basis++) begin : g_check
