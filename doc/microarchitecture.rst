@@ -26,7 +26,7 @@ Units
    * - kao_sched
      - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), steers base entries to slots, keeps the hazard scoreboard, inserts injection, solution and capture passes, counts iterations, legs and solutions, and applies caps and cuts.
    * - kao_post
-     - Eight 1R1W posterior banks, injection, the forward and inverse two-stage shifters, Q, the line store for ``P_old`` and ``R_old``, DeltaR, merge and write-back.
+     - Eight 1R1W posterior banks, the line store for ``P_old`` and ``R_old``, the new-message FIFO and the beat descriptors of the write-back stages. kao_post_fwd holds injection, the forward two-stage shifter, Q and the read-time parity. kao_post_back holds DeltaR, the inverse two-stage shifter, merge, saturation and flip detection.
    * - kao_cnu
      - Per-lane min1, min2, index and signs over the beats of a layer, scaling and the new compressed message.
    * - kao_msg
@@ -75,12 +75,15 @@ Engine pipeline
    * - last + 9
      - cnu, msg
      - The layer's new message is valid in cycle ``t_last + 9``, where ``t_last`` is the issue cycle of its last beat. kao_msg writes it in that cycle.
+   * - W - 6, W - 5
+     - post
+     - ``R_old`` is read from the line store and registered.
    * - W - 4
      - post
-     - ``DeltaR = R_new - R_old`` per edge, from the layer's new message and the line store.
+     - ``DeltaR = R_new - R_old`` per edge, from the layer's new message and the registered ``R_old``.
    * - W - 3, W - 2
      - post
-     - Inverse y shift, then inverse x shift, into column order.
+     - Inverse y shift, then inverse x shift, into column order. ``P_old`` is read from the line store in W - 3 and registered in W - 2.
    * - W - 1
      - post
      - Merge of repeated columns, ``P_new = sat(P_old + sum)``, flip detection.
@@ -89,6 +92,10 @@ Engine pipeline
      - Bank write, unless the beat carries ``merge_next`` in that slot, is a solution or capture beat, or is a layer beat of a context whose drop flag is set. The write event reaches kao_conv.
 
 The write latency is ``W = max_beats + 12``, where ``max_beats`` is the longest layer of the image (1 to 4 beats), so W is 13 to 16. The first beat of a longest layer reaches stage ``W - 4`` exactly when the layer's new message appears. A shorter layer's message waits in a small FIFO in kao_post, which pops it at the layer's last beat.
+
+Stage W - 1 takes one add per lane. A slot that carries ``merge_next`` passes ``P_old`` plus its own DeltaR to the same slot of the next beat, which holds the same column, and that beat adds its DeltaR to it instead of to ``P_old``. The sign of the unsaturated sum is the sign of ``P_new``, so the flip is an OR tree over the lanes whose sign differs from the registered ``P_old``, and the saturation stays off that path. W must not grow, because at the full size ``W + 3`` is exactly the 18-cycle distance between dependent layers (see Hazards).
+
+Every engine unit registers its RAM access count, so CNT_SRAM sees an access one cycle after it happens. The engine clock runs at least 4 cycles past the last write-back, so no count is held while the clock is off.
 
 Hazards
 -------

@@ -53,7 +53,8 @@ commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_commit.sv dv/unit/ka
 commit_FLAGS :=
 
 post_TOP := kao_post_tb
-post_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv rtl/kao_post.sv \
+post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
+                rtl/kao_post_fwd.sv rtl/kao_post_back.sv rtl/kao_post.sv \
                 rtl/kao_msg.sv dv/unit/kao_post_tb.sv
 # Bound loop unrolling, which otherwise makes the generated model too large to compile
 post_FLAGS := --unroll-count 4

@@ -10,7 +10,10 @@ rtl/kao_window.sv
 rtl/kao_sched_steer.sv
 rtl/kao_sched_board.sv
 rtl/kao_sched.sv
+rtl/kao_post_pkg.sv
 rtl/kao_post_fifo.sv
+rtl/kao_post_fwd.sv
+rtl/kao_post_back.sv
 rtl/kao_post.sv
 rtl/kao_cnu.sv
 rtl/kao_msg.sv
