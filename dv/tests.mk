@@ -41,7 +41,8 @@ window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_shift.sv rtl/kao_ing
 window_FLAGS :=
 
 csr_TOP := kao_csr_tb
-csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_loader.sv rtl/kao_csr.sv dv/unit/kao_csr_tb.sv
+csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
+               rtl/kao_csr.sv dv/unit/kao_csr_tb.sv
 csr_FLAGS :=
 
 dma_TOP := kao_dma_tb

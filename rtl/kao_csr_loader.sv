@@ -35,89 +35,14 @@ module kao_csr_loader
     output cfg_write_t              cfg_write_o
 );
 
-  localparam int unsigned EntryW = 32;
-  localparam int unsigned PairWords = Rows * MaxBeats * Slots / 2;
-  localparam int unsigned PairW = $clog2(PairWords);
-  localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
-
-  typedef enum logic [3:0] {
-    RegionHeadMagic,
-    RegionHeadParams,
-    RegionHeadCaps,
-    RegionGeom,
-    RegionBanks,
-    RegionBase,
-    RegionPrior,
-    RegionObs,
-    RegionStrength,
-    RegionCrc
-  } region_e;
-
   typedef enum logic [1:0] {
     PhaseIdle,
     PhaseFetch,
     PhaseDrain
   } phase_e;
 
-  // Position of one word in the image
-  typedef struct packed {
-    region_e region;
-    basis_e basis;
-    logic [PairW-1:0] pair;
-    logic [3:0] word;
-    logic [ColW-1:0] col;
-    logic [SetW-1:0] set;
-  } cursor_t;
-
-  // Decoded base entry
-  typedef struct packed {
-    logic valid;
-    logic offset;
-    logic [ColW-1:0] col;
-    logic [LaneW-1:0] shift_x;
-    logic [LaneW-1:0] shift_y;
-    logic [SlotW-1:0] slot;
-    cfg_err_e error;
-  } decoded_t;
-
-  // One reflected CRC-32 step per data bit, least significant bit first
-  function automatic logic [31:0] crc_step64(logic [31:0] crc, logic [ImageWordW-1:0] data);
-    logic [31:0] state = crc;
-    for (int unsigned bit_index = 0; bit_index < ImageWordW; bit_index++) begin
-      logic feedback = state[0] ^ data[bit_index];
-      state = (state >> 1) ^ (feedback ? CrcPoly : 32'h0);
-    end
-    return state;
-  endfunction
-
   phase_e phase_q;
-  cursor_t cursor_q;
-  logic [ImageIndexW-1:0] index_q;
-
-  logic in_valid_q;
-  logic [ImageWordW-1:0] in_data_q;
-  logic in_err_q;
-  logic in_last_q;
-  logic [ImageIndexW-1:0] in_index_q;
-  cursor_t in_cursor_q;
-
-  logic check_valid_q;
-  logic [ImageIndexW-1:0] check_index_q;
-  cfg_err_e check_error_q;
-  logic check_base_q;
-  logic check_last_q;
-  basis_e check_basis_q;
-  logic [RowW-1:0] check_row_q;
-  logic [BeatW-1:0] check_beat_q;
-  decoded_t [1:0] check_entry_q;
-
-  logic [31:0] crc_q;
-  logic [Bases-1:0][EntryCountW:0] entry_count_q;
-
-  logic lane_busy_q;
-  basis_e lane_basis_q;
-  logic [LaneW-1:0] lane_index_q;
-  logic [LaneW-1:0] lane_value_q;
+  logic fetch;
 
   logic fetch_start_q;
   logic [AxiAddrW-1:0] fetch_base_q;
@@ -127,491 +52,60 @@ module kao_csr_loader
   cfg_err_e error_code_q;
   logic [ImageIndexW-1:0] error_index_q;
 
-  params_t params_q;
-  geom_t [Bases-1:0] geom_q;
-  base_table_t [Bases-1:0] table_q;
-  cfg_write_t cfg_write_q;
-  logic table_stop_q;
-
-  entry_t [MaxBeats-1:0][Slots-1:0] row_table;
-  cfg_err_e [1:0] entry_error;
-  logic [1:0][MaxBeats-1:0] pair_seen;
-  cfg_err_e check_error;
+  img_word_t word;
+  logic verdict_valid;
+  cfg_err_e verdict_error;
+  logic verdict_last;
+  logic [ImageIndexW-1:0] verdict_index;
 
   logic length_ok;
-  logic accept;
-  cursor_t cursor_d;
-  logic [3:0] last_word;
-  logic last_col;
 
   // Check length and alignment at LOAD
   assign length_ok = (cfg_len_i == ImageBytes) && (cfg_base_i[2:0] == 3'd0);
-  assign accept = img_valid_i && (phase_q == PhaseFetch);
+  assign fetch = phase_q == PhaseFetch;
 
-  // Find the last word of a table line
-  always_comb begin
-    case (cursor_q.region)
-      RegionPrior: last_word = 4'(PriorWordsPerCol - 1);
-      RegionObs: last_word = 4'(ObsWordsPerCol - 1);
-      default: last_word = 4'(StrengthWordsPerCol - 1);
-    endcase
-  end
+  // Parse the image words
+  kao_csr_parser u_parser (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start_i),
+      .fetch_i    (fetch),
+      .img_valid_i(img_valid_i),
+      .img_data_i (img_data_i),
+      .img_err_i  (img_err_i),
+      .img_last_i (img_last_i),
+      .word_o     (word),
+      .params_o   (params_o),
+      .geom_o     (geom_o),
+      .cfg_write_o(cfg_write_o)
+  );
 
-  assign last_col = cursor_q.col == ColW'(Cols - 1);
+  // Check and place the base table
+  kao_csr_checker u_checker (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .fetch_i        (fetch),
+      .word_i         (word),
+      .verdict_valid_o(verdict_valid),
+      .verdict_error_o(verdict_error),
+      .verdict_last_o (verdict_last),
+      .verdict_index_o(verdict_index),
+      .table_o        (table_o)
+  );
 
-  // Advance the image cursor by one word
-  always_comb begin
-    cursor_d = cursor_q;
-    case (cursor_q.region)
-      RegionHeadMagic: cursor_d.region = RegionHeadParams;
-      RegionHeadParams: cursor_d.region = RegionHeadCaps;
-      RegionHeadCaps: cursor_d.region = RegionGeom;
-      RegionGeom: cursor_d.region = RegionBanks;
-      RegionBanks: begin
-        cursor_d.region = RegionBase;
-        cursor_d.pair   = '0;
-      end
-      RegionBase: begin
-        cursor_d.pair = cursor_q.pair + 1'b1;
-        if (cursor_q.pair == PairW'(PairWords - 1)) begin
-          cursor_d.region = RegionPrior;
-          cursor_d.word = '0;
-          cursor_d.col = '0;
-        end
-      end
-      RegionPrior, RegionObs, RegionStrength: begin
-        cursor_d.word = cursor_q.word + 1'b1;
-        if (cursor_q.word == last_word) begin
-          cursor_d.word = '0;
-          cursor_d.col  = last_col ? '0 : cursor_q.col + 1'b1;
-          if (last_col) begin
-            case (cursor_q.region)
-              RegionPrior: cursor_d.region = RegionObs;
-              RegionObs: begin
-                cursor_d.region = RegionStrength;
-                cursor_d.set = '0;
-              end
-              default: begin
-                cursor_d.set = cursor_q.set + 1'b1;
-                if (cursor_q.set == SetW'(StrengthSets - 1)) begin
-                  cursor_d.region = (cursor_q.basis == BasisX) ? RegionGeom : RegionCrc;
-                  cursor_d.basis  = BasisZ;
-                end
-              end
-            endcase
-          end
-        end
-      end
-      default: cursor_d = cursor_q;
-    endcase
-  end
-
-  // Track phase, cursor and the input register
+  // Walk the load phases
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PhaseIdle;
-      cursor_q <= '0;
-      index_q <= '0;
-      in_valid_q <= 1'b0;
-      in_data_q <= '0;
-      in_err_q <= 1'b0;
-      in_last_q <= 1'b0;
-      in_index_q <= '0;
-      in_cursor_q <= '0;
-    end else begin
-      in_valid_q <= accept;
-      if (start_i) begin
-        phase_q <= length_ok ? PhaseFetch : PhaseDrain;
-        cursor_q <= '0;
-        index_q <= '0;
-        in_valid_q <= 1'b0;
-      end else begin
-        if (accept) begin
-          cursor_q <= cursor_d;
-          index_q <= index_q + 1'b1;
-          in_data_q <= img_data_i;
-          in_err_q <= img_err_i;
-          in_last_q <= img_last_i;
-          in_index_q <= index_q;
-          in_cursor_q <= cursor_q;
-        end
-        if (phase_q == PhaseFetch && check_valid_q && check_error != CfgOk) begin
-          phase_q <= PhaseDrain;
-        end else if (phase_q == PhaseFetch && check_valid_q && check_last_q) begin
-          phase_q <= PhaseIdle;
-        end else if (phase_q == PhaseDrain && !fetch_busy_i) begin
-          phase_q <= PhaseIdle;
-        end
-      end
-    end
-  end
-
-  // Decode stage
-  logic decode;
-  logic [ZW-1:0] field_z;
-  logic [ZW-1:0] field_l;
-  logic [ZW-1:0] field_m;
-  logic [Rows-1:0][BeatCountW-1:0] field_beats;
-  logic [2*ZW-1:0] size_product;
-  logic size_bad;
-  logic [BeatCountW-1:0] widest_beats;
-  logic [LegW-1:0] field_legs;
-  logic [SolW-1:0] field_sols;
-  scale_mode_e field_mode;
-  logic [ScaleW-1:0] field_scale;
-  logic scale_bad;
-  logic params_bad;
-  logic caps_bad;
-  cfg_err_e word_error;
-  decoded_t [1:0] entry;
-  logic [RowW-1:0] base_row;
-  logic [BeatW-1:0] base_beat;
-
-  assign decode = in_valid_q && (phase_q == PhaseFetch);
-  assign base_row = in_cursor_q.pair[PairW-1];
-  assign base_beat = in_cursor_q.pair[PairW-2-:BeatW];
-
-  // Split the geometry word
-  assign field_z = in_data_q[6:0];
-  assign field_l = in_data_q[14:8];
-  assign field_m = in_data_q[22:16];
-  assign field_beats[0] = in_data_q[26:24];
-  assign field_beats[1] = in_data_q[30:28];
-  assign widest_beats = (field_beats[1] > field_beats[0]) ? field_beats[1] : field_beats[0];
-  assign size_product = field_l * field_m;
-  assign size_bad = (field_z == '0) || (field_z > ZW'(Lanes)) || (field_l == '0)
-      || (field_l > ZW'(Lanes)) || (field_m == '0) || (field_m > ZW'(Lanes))
-      || (size_product != (2 * ZW)'(field_z)) || (field_beats[0] > BeatCountW'(MaxBeats))
-      || (field_beats[1] > BeatCountW'(MaxBeats));
-
-  // Split the parameter word
-  assign field_legs = in_data_q[7:4];
-  assign field_sols = in_data_q[11:8];
-  assign field_mode = scale_mode_e'(in_data_q[12]);
-  assign field_scale = in_data_q[20:16];
-  assign scale_bad = (field_mode == ScaleOffset) ? (field_scale > ScaleW'(7))
-      : ((field_scale < ScaleW'(8)) || (field_scale > ScaleW'(16)));
-  assign params_bad = (field_legs == '0) || (field_legs > LegW'(MaxLegs)) || (field_sols == '0)
-      || (field_sols > SolW'(MaxLegs)) || scale_bad;
-
-  // Check the cap of every leg below the limit
-  always_comb begin
-    caps_bad = 1'b0;
-    for (int unsigned leg = 0; leg < MaxLegs; leg++) begin
-      if ((LegW + 1)'(leg) < (LegW + 1)'(params_q.leg_limit)
-          && in_data_q[leg*CapW+:CapW] == '0) begin
-        caps_bad = 1'b1;
-      end
-    end
-  end
-
-  // Decode both entries of a base word
-  for (genvar position = 0; position < 2; position++) begin : g_decode
-    localparam int unsigned Base = position * EntryW;
-    logic [ColW-1:0] column;
-    logic [LaneW:0] exponent_x;
-    logic [LaneW:0] exponent_y;
-    logic [SlotW-1:0] bank;
-    logic [ZW-1:0] length_l;
-    logic [ZW-1:0] length_m;
-    logic [BeatCountW-1:0] row_beats;
-
-    assign column = in_data_q[Base+4+:ColW];
-    assign exponent_x = {1'b0, in_data_q[Base+8+:LaneW]};
-    assign exponent_y = {1'b0, in_data_q[Base+16+:LaneW]};
-    assign length_l = geom_q[in_cursor_q.basis].l;
-    assign length_m = geom_q[in_cursor_q.basis].m;
-    assign row_beats = geom_q[in_cursor_q.basis].row_beats[base_row];
-    assign bank = (column < ColW'(Cols)) ? geom_q[in_cursor_q.basis].col_bank[column] : '0;
-
-    always_comb begin
-      entry[position].valid = in_data_q[Base];
-      entry[position].offset = in_data_q[Base+1];
-      entry[position].col = column;
-      entry[position].shift_x = exponent_x[LaneW-1:0] * length_m[LaneW-1:0];
-      entry[position].shift_y = exponent_y[LaneW-1:0];
-      entry[position].slot = bank - SlotW'(in_data_q[Base+1]);
-      if (column >= ColW'(Cols)) begin
-        entry[position].error = CfgErrColumn;
-      end else if (exponent_x >= length_l || exponent_y >= length_m) begin
-        entry[position].error = CfgErrShift;
-      end else if (BeatCountW'(base_beat) >= row_beats) begin
-        entry[position].error = CfgErrDegree;
-      end else begin
-        entry[position].error = CfgOk;
-      end
-    end
-  end
-
-  // Pick the word-level error
-  always_comb begin
-    word_error = CfgOk;
-    if (in_err_q) begin
-      word_error = CfgErrBus;
-    end else begin
-      case (in_cursor_q.region)
-        RegionHeadMagic: begin
-          if (in_data_q[31:0] != ImageMagic || in_data_q[39:32] != ImageVersion) begin
-            word_error = CfgErrMagic;
-          end
-        end
-        RegionHeadParams: if (params_bad) word_error = CfgErrParam;
-        RegionHeadCaps: if (caps_bad) word_error = CfgErrParam;
-        RegionGeom: if (size_bad) word_error = CfgErrSize;
-        RegionCrc: if (in_data_q[31:0] != ~crc_q) word_error = CfgErrCrc;
-        default: word_error = CfgOk;
-      endcase
-    end
-  end
-
-  // Register the decoded word, forward tables, fold the CRC
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_valid_q <= 1'b0;
-      check_index_q <= '0;
-      check_error_q <= CfgOk;
-      check_base_q <= 1'b0;
-      check_last_q <= 1'b0;
-      check_basis_q <= BasisX;
-      check_row_q <= '0;
-      check_beat_q <= '0;
-      check_entry_q <= '0;
-      crc_q <= '1;
-      cfg_write_q <= '0;
-      table_stop_q <= 1'b0;
-    end else begin
-      check_valid_q <= decode && !start_i;
-      cfg_write_q.valid <= 1'b0;
-      if (start_i) begin
-        crc_q <= '1;
-        table_stop_q <= 1'b0;
-      end else if (decode) begin
-        // Stop table writes at a bus error, so no line is written out of order
-        if (in_err_q) begin
-          table_stop_q <= 1'b1;
-        end
-        check_index_q <= in_index_q;
-        check_error_q <= word_error;
-        check_base_q  <= in_cursor_q.region == RegionBase;
-        check_last_q  <= in_last_q;
-        check_basis_q <= in_cursor_q.basis;
-        check_row_q   <= base_row;
-        check_beat_q  <= base_beat;
-        check_entry_q <= entry;
-        if (in_cursor_q.region != RegionCrc) begin
-          crc_q <= crc_step64(crc_q, in_data_q);
-        end
-        if (in_cursor_q.region inside {RegionPrior, RegionObs, RegionStrength}) begin
-          cfg_write_q.valid <= !in_err_q && !table_stop_q;
-          case (in_cursor_q.region)
-            RegionPrior: begin
-              cfg_write_q.table_id <= TablePrior;
-              cfg_write_q.last <= in_cursor_q.word == 4'(PriorWordsPerCol - 1);
-            end
-            RegionObs: begin
-              cfg_write_q.table_id <= TableObs;
-              cfg_write_q.last <= in_cursor_q.word == 4'(ObsWordsPerCol - 1);
-            end
-            default: begin
-              cfg_write_q.table_id <= TableStrength;
-              cfg_write_q.last <= in_cursor_q.word == 4'(StrengthWordsPerCol - 1);
-            end
-          endcase
-          cfg_write_q.basis <= in_cursor_q.basis;
-          cfg_write_q.set   <= (in_cursor_q.region == RegionStrength) ? in_cursor_q.set : '0;
-          cfg_write_q.col   <= in_cursor_q.col;
-          cfg_write_q.word  <= in_cursor_q.word;
-          cfg_write_q.data  <= in_data_q;
-        end
-      end
-    end
-  end
-
-  // Capture parameters and geometry, fill lane columns one lane per cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      params_q <= '0;
-      params_q.max_beats <= BeatCountW'(1);
-      geom_q <= '0;
-      lane_busy_q <= 1'b0;
-      lane_basis_q <= BasisX;
-      lane_index_q <= '0;
-      lane_value_q <= '0;
     end else if (start_i) begin
-      params_q <= '0;
-      params_q.max_beats <= BeatCountW'(1);
-      geom_q <= '0;
-      lane_busy_q <= 1'b0;
-      lane_index_q <= '0;
-      lane_value_q <= '0;
-    end else begin
-      if (decode && !in_err_q) begin
-        case (in_cursor_q.region)
-          RegionHeadParams: begin
-            params_q.mem_basis   <= basis_e'(in_data_q[0]);
-            params_q.leg_limit   <= field_legs;
-            params_q.sol_count   <= field_sols;
-            params_q.scale_mode  <= field_mode;
-            params_q.scale_param <= field_scale;
-          end
-          RegionHeadCaps: begin
-            for (int unsigned leg = 0; leg < MaxLegs; leg++) begin
-              params_q.leg_cap[leg] <= in_data_q[leg*CapW+:CapW];
-            end
-          end
-          RegionGeom: begin
-            geom_q[in_cursor_q.basis].z <= field_z;
-            geom_q[in_cursor_q.basis].l <= field_l;
-            geom_q[in_cursor_q.basis].m <= field_m;
-            geom_q[in_cursor_q.basis].row_beats <= field_beats;
-            geom_q[in_cursor_q.basis].first_row_mask <= in_data_q[33:32];
-            geom_q[in_cursor_q.basis].final_col_mask <= in_data_q[47:36];
-            for (int unsigned lane = 0; lane < Lanes; lane++) begin
-              geom_q[in_cursor_q.basis].lane_mask[lane] <= ZW'(lane) < field_z;
-            end
-            if (widest_beats > params_q.max_beats) begin
-              params_q.max_beats <= widest_beats;
-            end
-            lane_busy_q  <= 1'b1;
-            lane_basis_q <= in_cursor_q.basis;
-            lane_index_q <= '0;
-            lane_value_q <= '0;
-          end
-          RegionBanks: begin
-            for (int unsigned col = 0; col < Cols; col++) begin
-              geom_q[in_cursor_q.basis].col_bank[col] <= in_data_q[col*SlotW+:SlotW];
-            end
-          end
-          default: ;
-        endcase
-      end
-      if (lane_busy_q) begin
-        geom_q[lane_basis_q].lane_col[lane_index_q] <= lane_value_q;
-        lane_index_q <= lane_index_q + 1'b1;
-        lane_value_q <= (ZW'(lane_value_q) + 1'b1 == geom_q[lane_basis_q].m) ? '0
-            : lane_value_q + 1'b1;
-        if (lane_index_q == LaneW'(Lanes - 1)) begin
-          lane_busy_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Table checks against earlier entries of the row
-
-  assign row_table = table_q[check_basis_q][check_row_q];
-
-  for (genvar position = 0; position < 2; position++) begin : g_check
-    decoded_t candidate;
-    logic conflict;
-    logic duplicate;
-    logic placement;
-    logic too_many;
-    logic [EntryCountW:0] count;
-
-    assign candidate = check_entry_q[position];
-
-    // Compare offset and column in every beat of this slot
-    for (genvar beat = 0; beat < MaxBeats; beat++) begin : g_beat
-      assign pair_seen[position][beat] = row_table[beat][candidate.slot].valid
-          && row_table[beat][candidate.slot].offset == candidate.offset
-          && row_table[beat][candidate.slot].col == candidate.col;
-    end
-
-    // Compare every field against every earlier entry of the row
-    always_comb begin
-      duplicate = 1'b0;
-      for (int unsigned beat = 0; beat < MaxBeats; beat++) begin
-        for (int unsigned slot = 0; slot < Slots; slot++) begin
-          if (row_table[beat][slot].valid && row_table[beat][slot].offset == candidate.offset
-              && row_table[beat][slot].col == candidate.col
-              && row_table[beat][slot].shift_x == candidate.shift_x
-              && row_table[beat][slot].shift_y == candidate.shift_y) begin
-            duplicate = 1'b1;
-          end
-        end
-      end
-    end
-
-    // Repeats of a column must sit in consecutive beats of one slot
-    always_comb begin
-      placement = 1'b0;
-      for (int unsigned beat = 0; beat + 2 < MaxBeats; beat++) begin
-        if (BeatW'(beat + 2) <= check_beat_q && pair_seen[position][beat]) begin
-          placement = 1'b1;
-        end
-      end
-      if (check_beat_q != '0 && pair_seen[position][check_beat_q-1'b1]) begin
-        placement = 1'b0;
-      end
-    end
-
-    if (position == 0) begin : g_low
-      assign conflict = row_table[check_beat_q][candidate.slot].valid;
-      assign count = entry_count_q[check_basis_q];
-    end else begin : g_high
-      assign conflict = row_table[check_beat_q][candidate.slot].valid
-          || (check_entry_q[0].valid && check_entry_q[0].slot == candidate.slot);
-      assign count = entry_count_q[check_basis_q] + (EntryCountW + 1)'(check_entry_q[0].valid);
-    end
-    assign too_many = count >= (EntryCountW + 1)'(MaxRoundEntries);
-
-    // Rank the checks of one entry
-    always_comb begin
-      if (!candidate.valid) begin
-        entry_error[position] = CfgOk;
-      end else if (candidate.error != CfgOk) begin
-        entry_error[position] = candidate.error;
-      end else if (conflict) begin
-        entry_error[position] = CfgErrConflict;
-      end else if (duplicate) begin
-        entry_error[position] = CfgErrDuplicate;
-      end else if (placement) begin
-        entry_error[position] = CfgErrPlacement;
-      end else if (too_many) begin
-        entry_error[position] = CfgErrEntries;
-      end else begin
-        entry_error[position] = CfgOk;
-      end
-    end
-  end
-
-  // Take the first error in stream order
-  always_comb begin
-    check_error = check_error_q;
-    if (check_error_q == CfgOk && check_base_q) begin
-      check_error = (entry_error[0] != CfgOk) ? entry_error[0] : entry_error[1];
-    end
-  end
-
-  // Place entries, mark merges, count entries
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_q <= '0;
-      entry_count_q <= '0;
-    end else if (start_i) begin
-      table_q <= '0;
-      entry_count_q <= '0;
-    end else if (phase_q == PhaseFetch && check_valid_q && check_base_q && check_error == CfgOk)
-    begin
-      for (int unsigned position = 0; position < 2; position++) begin
-        if (check_entry_q[position].valid) begin
-          table_q[check_basis_q][check_row_q][check_beat_q][check_entry_q[position].slot] <= '{
-              valid: 1'b1,
-              offset: check_entry_q[position].offset,
-              col: check_entry_q[position].col,
-              shift_x: check_entry_q[position].shift_x,
-              shift_y: check_entry_q[position].shift_y,
-              merge_next: 1'b0
-          };
-          if (check_beat_q != '0 && pair_seen[position][check_beat_q-1'b1]) begin
-            table_q[check_basis_q][check_row_q][check_beat_q-1'b1][check_entry_q[position].slot]
-                .merge_next <= 1'b1;
-          end
-        end
-      end
-      entry_count_q[check_basis_q] <= entry_count_q[check_basis_q]
-          + (EntryCountW + 1)'(check_entry_q[0].valid) + (EntryCountW + 1)'(check_entry_q[1].valid);
+      phase_q <= length_ok ? PhaseFetch : PhaseDrain;
+    end else if (phase_q == PhaseFetch && verdict_valid && verdict_error != CfgOk) begin
+      phase_q <= PhaseDrain;
+    end else if (phase_q == PhaseFetch && verdict_valid && verdict_last) begin
+      phase_q <= PhaseIdle;
+    end else if (phase_q == PhaseDrain && !fetch_busy_i) begin
+      phase_q <= PhaseIdle;
     end
   end
 
@@ -634,10 +128,10 @@ module kao_csr_loader
         finish_error_q <= 1'b0;
         error_code_q <= length_ok ? CfgOk : CfgErrLength;
         error_index_q <= '0;
-      end else if (phase_q == PhaseFetch && check_valid_q && check_error != CfgOk) begin
-        error_code_q  <= check_error;
-        error_index_q <= check_index_q;
-      end else if (phase_q == PhaseFetch && check_valid_q && check_last_q) begin
+      end else if (phase_q == PhaseFetch && verdict_valid && verdict_error != CfgOk) begin
+        error_code_q  <= verdict_error;
+        error_index_q <= verdict_index;
+      end else if (phase_q == PhaseFetch && verdict_valid && verdict_last) begin
         finish_q <= 1'b1;
         finish_error_q <= 1'b0;
       end else if (phase_q == PhaseDrain && !fetch_busy_i) begin
@@ -655,18 +149,11 @@ module kao_csr_loader
   assign fetch_base_o = fetch_base_q;
   assign fetch_len_o = fetch_len_q;
   assign fetch_abort_o = phase_q == PhaseDrain;
-  assign params_o = params_q;
-  assign geom_o = geom_q;
-  assign table_o = table_q;
-  assign cfg_write_o = cfg_write_q;
 
   `KAO_ASSERT_KNOWN(PhaseKnown, phase_q)
   `KAO_ASSERT_NEVER(StartWhileBusy, start_i && phase_q != PhaseIdle)
-  `KAO_ASSERT(LastIsCrcWord, in_valid_q && in_last_q |-> in_cursor_q.region == RegionCrc)
-  `KAO_ASSERT(LastIndex, in_valid_q && in_last_q |-> in_index_q == ImageIndexW'(ImageWords - 1))
-  `KAO_ASSERT(CountInRangeX, entry_count_q[BasisX] <= (EntryCountW + 1)'(MaxRoundEntries))
-  `KAO_ASSERT(CountInRangeZ, entry_count_q[BasisZ] <= (EntryCountW + 1)'(MaxRoundEntries))
-  `KAO_ASSERT(LaneColumnsBeforeEnd, check_valid_q && check_last_q |-> !lane_busy_q)
   `KAO_ASSERT(FinishOnce, finish_q |=> !finish_q)
+  `KAO_ASSERT(AbortUntilIdle, phase_q == PhaseDrain && fetch_busy_i |=> phase_q == PhaseDrain)
+  `KAO_ASSERT(ErrorHasCode, finish_q && finish_error_q |-> error_code_q != CfgOk)
 
 endmodule

@@ -273,6 +273,29 @@ package kao_pkg;
     logic [ImageWordW-1:0] data;
   } cfg_write_t;
 
+  // Decoded image word from the image parser to the table checker
+  typedef struct packed {
+    logic valid;
+    logic offset;
+    logic [ColW-1:0] col;
+    logic [LaneW-1:0] shift_x;
+    logic [LaneW-1:0] shift_y;
+    logic [SlotW-1:0] slot;
+    cfg_err_e error;
+  } img_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ImageIndexW-1:0] index;
+    cfg_err_e error;
+    logic base;
+    logic last;
+    basis_e basis;
+    logic [RowW-1:0] row;
+    logic [BeatW-1:0] beat;
+    img_entry_t [1:0] entry;
+  } img_word_t;
+
   // Engine beat descriptor, indexed by physical slot (bank)
   typedef enum logic [1:0] {
     BeatLayer,

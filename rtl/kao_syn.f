@@ -16,6 +16,8 @@ rtl/kao_msg.sv
 rtl/kao_conv.sv
 rtl/kao_relay.sv
 rtl/kao_commit.sv
+rtl/kao_csr_parser.sv
+rtl/kao_csr_checker.sv
 rtl/kao_csr_loader.sv
 rtl/kao_csr.sv
 rtl/kao_dma.sv
