@@ -90,6 +90,26 @@ module kao_csr
 
   typedef logic [Counters-1:0][CounterW-1:0] counters_t;
 
+  // Counter events, one cycle late
+  typedef struct packed {
+    logic round_done;
+    logic result_fire;
+    logic converged;
+    logic unconverged;
+    logic skipped;
+    logic watermark_cut;
+    logic deadline_cut;
+    logic [IterW-1:0] iterations;
+    logic [LegW-1:0] legs;
+    logic backpressure;
+    logic engine_active;
+    logic [5:0] sram_access;
+    logic escalation;
+    logic esc_drop;
+    logic latency_valid;
+    logic [TimeW-1:0] latency;
+  } activity_t;
+
   block_state_e state_q;
   logic run_q;
   logic stop_q;
@@ -114,7 +134,11 @@ module kao_csr
   logic seq_err_q;
   logic irq_q;
   counters_t counter_q;
+  activity_t activity_q;
+  logic [ApbDataW-1:0] prdata_q;
+  logic pslverr_q;
 
+  logic setup;
   logic access;
   logic write;
   logic read;
@@ -123,6 +147,7 @@ module kao_csr
   logic read_only;
   logic write_only;
   logic error;
+  logic setup_error;
   logic [ApbDataW-1:0] read_data;
   logic [CounterW-1:0] counter_read;
 
@@ -141,6 +166,7 @@ module kao_csr
   logic [ImageIndexW-1:0] loader_index;
 
   // Decode the access phase
+  assign setup  = psel_i && !penable_i;
   assign access = psel_i && penable_i;
   assign write  = access && pwrite_i;
   assign read   = access && !pwrite_i;
@@ -171,6 +197,7 @@ module kao_csr
   end
 
   assign error = !mapped || (write && read_only) || (read && write_only);
+  assign setup_error = !mapped || (pwrite_i && read_only) || (!pwrite_i && write_only);
 
   // Split the command bits of a CTRL write
   assign command = (write && paddr_i == RegCtrl && pstrb_i[0])
@@ -320,6 +347,30 @@ module kao_csr
     end
   end
 
+  // Register the counter events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      activity_q <= '0;
+    end else begin
+      activity_q.round_done <= round_done_i;
+      activity_q.result_fire <= result_fire_i;
+      activity_q.converged <= result_fire_i && result_i.flags.converged;
+      activity_q.unconverged <= result_fire_i && result_i.flags.unconverged;
+      activity_q.skipped <= result_fire_i && result_i.flags.skipped;
+      activity_q.watermark_cut <= result_fire_i && result_i.flags.watermark_cut;
+      activity_q.deadline_cut <= result_fire_i && result_i.flags.deadline_cut;
+      activity_q.iterations <= result_fire_i ? result_i.iterations : '0;
+      activity_q.legs <= result_fire_i ? result_i.legs : '0;
+      activity_q.backpressure <= backpressure_i;
+      activity_q.engine_active <= engine_active_i && state_q inside {StateRunning, StateDraining};
+      activity_q.sram_access <= sram_access_i;
+      activity_q.escalation <= escalation_i;
+      activity_q.esc_drop <= esc_drop_i;
+      activity_q.latency_valid <= latency_valid_i;
+      activity_q.latency <= latency_i;
+    end
+  end
+
   // Count events from RUN
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,45 +378,43 @@ module kao_csr
     end else if (take_run) begin
       counter_q <= '0;
     end else begin
-      if (round_done_i) begin
+      if (activity_q.round_done) begin
         counter_q[CntRounds] <= counter_q[CntRounds] + 1'b1;
       end
-      if (result_fire_i) begin
+      if (activity_q.result_fire) begin
         counter_q[CntWindows] <= counter_q[CntWindows] + 1'b1;
-        counter_q[CntConverged] <= counter_q[CntConverged] + CounterW'(result_i.flags.converged);
-        counter_q[CntUnconverged] <= counter_q[CntUnconverged]
-            + CounterW'(result_i.flags.unconverged);
-        counter_q[CntSkipped] <= counter_q[CntSkipped] + CounterW'(result_i.flags.skipped);
-        counter_q[CntIterations] <= counter_q[CntIterations] + CounterW'(result_i.iterations);
-        counter_q[CntLegs] <= counter_q[CntLegs] + CounterW'(result_i.legs);
-        counter_q[CntWatermarkCuts] <= counter_q[CntWatermarkCuts]
-            + CounterW'(result_i.flags.watermark_cut);
-        counter_q[CntDeadlineCuts] <= counter_q[CntDeadlineCuts]
-            + CounterW'(result_i.flags.deadline_cut);
       end
-      if (backpressure_i) begin
+      counter_q[CntConverged] <= counter_q[CntConverged] + CounterW'(activity_q.converged);
+      counter_q[CntUnconverged] <= counter_q[CntUnconverged] + CounterW'(activity_q.unconverged);
+      counter_q[CntSkipped] <= counter_q[CntSkipped] + CounterW'(activity_q.skipped);
+      counter_q[CntIterations] <= counter_q[CntIterations] + CounterW'(activity_q.iterations);
+      counter_q[CntLegs] <= counter_q[CntLegs] + CounterW'(activity_q.legs);
+      counter_q[CntWatermarkCuts] <= counter_q[CntWatermarkCuts]
+          + CounterW'(activity_q.watermark_cut);
+      counter_q[CntDeadlineCuts] <= counter_q[CntDeadlineCuts] + CounterW'(activity_q.deadline_cut);
+      if (activity_q.backpressure) begin
         counter_q[CntBackpressure] <= counter_q[CntBackpressure] + 1'b1;
       end
-      if (engine_active_i && state_q inside {StateRunning, StateDraining}) begin
+      if (activity_q.engine_active) begin
         counter_q[CntEngineActive] <= counter_q[CntEngineActive] + 1'b1;
       end
       if (state_q inside {StateRunning, StateDraining}) begin
         counter_q[CntTotal] <= counter_q[CntTotal] + 1'b1;
       end
-      counter_q[CntSramAccess] <= counter_q[CntSramAccess] + CounterW'(sram_access_i);
-      if (escalation_i) begin
+      counter_q[CntSramAccess] <= counter_q[CntSramAccess] + CounterW'(activity_q.sram_access);
+      if (activity_q.escalation) begin
         counter_q[CntEscalations] <= counter_q[CntEscalations] + 1'b1;
       end
-      if (esc_drop_i) begin
+      if (activity_q.esc_drop) begin
         counter_q[CntEscDrops] <= counter_q[CntEscDrops] + 1'b1;
       end
-      if (latency_valid_i && latency_i > counter_q[CntMaxLatency]) begin
-        counter_q[CntMaxLatency] <= latency_i;
+      if (activity_q.latency_valid && activity_q.latency > counter_q[CntMaxLatency]) begin
+        counter_q[CntMaxLatency] <= activity_q.latency;
       end
     end
   end
 
-  // Select the register read in the access phase
+  // Select the register read in the setup phase
   assign counter_read = counter_q[paddr_i[5:2]];
 
   always_comb begin
@@ -416,6 +465,19 @@ module kao_csr
     endcase
   end
 
+  // Hold the read data and the error for the access phase
+  // The address is stable from the setup phase on, so the decode and the read
+  // multiplexer get a cycle of their own and PREADY can stay high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (setup) begin
+      prdata_q  <= (!pwrite_i && !setup_error) ? read_data : '0;
+      pslverr_q <= setup_error;
+    end
+  end
+
   // Load and check the image
   kao_csr_loader u_loader (
       .clk_i         (clk_i),
@@ -447,8 +509,8 @@ module kao_csr
   // reset tree. It rises on the same edge as the reset, so the third edge after
   // release can still complete an access.
   assign pready_o = port_en_i;
-  assign prdata_o = read && !error ? read_data : '0;
-  assign pslverr_o = access && error;
+  assign prdata_o = read ? prdata_q : '0;
+  assign pslverr_o = access && pslverr_q;
   assign run_o = run_q;
   assign stop_o = stop_q;
   assign running_o = state_q == StateRunning;

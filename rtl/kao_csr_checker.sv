@@ -35,12 +35,28 @@ module kao_csr_checker
   logic [BeatW-1:0] check_beat_q;
   img_entry_t [1:0] check_entry_q;
 
+  logic place_valid_q;
+  logic [ImageIndexW-1:0] place_index_q;
+  cfg_err_e place_error_q;
+  logic place_base_q;
+  logic place_last_q;
+  basis_e place_basis_q;
+  logic [RowW-1:0] place_row_q;
+  logic [BeatW-1:0] place_beat_q;
+  img_entry_t [1:0] place_entry_q;
+  logic [1:0] place_conflict_q;
+  logic [1:0] place_duplicate_q;
+  logic [1:0][MaxBeats-1:0] place_seen_q;
+
   logic [Bases-1:0][EntryCountW:0] entry_count_q;
   base_table_t [Bases-1:0] table_q;
 
   entry_t [MaxBeats-1:0][Slots-1:0] row_table;
-  cfg_err_e [1:0] entry_error;
+  logic forward;
+  logic [1:0] conflict;
+  logic [1:0] duplicate;
   logic [1:0][MaxBeats-1:0] pair_seen;
+  cfg_err_e [1:0] entry_error;
   cfg_err_e check_error;
   logic place;
 
@@ -72,72 +88,150 @@ module kao_csr_checker
   end
 
   // Check against earlier entries of the row
+  // The word one stage ahead is placed at the end of this cycle, so it is
+  // compared here as well. Should it fail, the load stops before this word's
+  // verdict is used.
   assign row_table = table_q[check_basis_q][check_row_q];
+  assign forward = place_valid_q && place_base_q && place_basis_q == check_basis_q
+      && place_row_q == check_row_q;
 
   for (genvar position = 0; position < 2; position++) begin : g_check
     img_entry_t candidate;
-    logic conflict;
-    logic duplicate;
-    logic placement;
-    logic too_many;
-    logic [EntryCountW:0] count;
+    logic [MaxBeats-1:0] table_seen;
+    logic table_duplicate;
+    logic [MaxBeats-1:0] ahead_seen;
+    logic ahead_duplicate;
+    logic ahead_conflict;
+    logic unused_fields;
 
     assign candidate = check_entry_q[position];
+    assign unused_fields = ^{candidate.valid, candidate.error};
 
     // Compare offset and column in every beat of this slot
     for (genvar beat = 0; beat < MaxBeats; beat++) begin : g_beat
-      assign pair_seen[position][beat] = row_table[beat][candidate.slot].valid
+      assign table_seen[beat] = row_table[beat][candidate.slot].valid
           && row_table[beat][candidate.slot].offset == candidate.offset
           && row_table[beat][candidate.slot].col == candidate.col;
     end
 
     // Compare every field against every earlier entry of the row
     always_comb begin
-      duplicate = 1'b0;
+      table_duplicate = 1'b0;
       for (int unsigned beat = 0; beat < MaxBeats; beat++) begin
         for (int unsigned slot = 0; slot < Slots; slot++) begin
           if (row_table[beat][slot].valid && row_table[beat][slot].offset == candidate.offset
               && row_table[beat][slot].col == candidate.col
               && row_table[beat][slot].shift_x == candidate.shift_x
               && row_table[beat][slot].shift_y == candidate.shift_y) begin
-            duplicate = 1'b1;
+            table_duplicate = 1'b1;
           end
         end
       end
     end
 
+    // Compare against both entries of the word ahead
+    always_comb begin
+      ahead_seen = '0;
+      ahead_duplicate = 1'b0;
+      ahead_conflict = 1'b0;
+      for (int unsigned other = 0; other < 2; other++) begin
+        if (forward && place_entry_q[other].valid) begin
+          if (place_entry_q[other].slot == candidate.slot
+              && place_entry_q[other].offset == candidate.offset
+              && place_entry_q[other].col == candidate.col) begin
+            ahead_seen[place_beat_q] = 1'b1;
+          end
+          if (place_entry_q[other].offset == candidate.offset
+              && place_entry_q[other].col == candidate.col
+              && place_entry_q[other].shift_x == candidate.shift_x
+              && place_entry_q[other].shift_y == candidate.shift_y) begin
+            ahead_duplicate = 1'b1;
+          end
+          if (place_beat_q == check_beat_q && place_entry_q[other].slot == candidate.slot) begin
+            ahead_conflict = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign pair_seen[position] = table_seen | ahead_seen;
+    assign duplicate[position] = table_duplicate || ahead_duplicate;
+
+    if (position == 0) begin : g_low
+      assign conflict[position] = row_table[check_beat_q][candidate.slot].valid || ahead_conflict;
+    end else begin : g_high
+      assign conflict[position] = row_table[check_beat_q][candidate.slot].valid || ahead_conflict
+          || (check_entry_q[0].valid && check_entry_q[0].slot == candidate.slot);
+    end
+  end
+
+  // Register the comparisons
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_valid_q <= 1'b0;
+      place_index_q <= '0;
+      place_error_q <= CfgOk;
+      place_base_q <= 1'b0;
+      place_last_q <= 1'b0;
+      place_basis_q <= BasisX;
+      place_row_q <= '0;
+      place_beat_q <= '0;
+      place_entry_q <= '0;
+      place_conflict_q <= '0;
+      place_duplicate_q <= '0;
+      place_seen_q <= '0;
+    end else begin
+      place_valid_q <= check_valid_q && !start_i;
+      if (!start_i && check_valid_q) begin
+        place_index_q <= check_index_q;
+        place_error_q <= check_error_q;
+        place_base_q <= check_base_q;
+        place_last_q <= check_last_q;
+        place_basis_q <= check_basis_q;
+        place_row_q <= check_row_q;
+        place_beat_q <= check_beat_q;
+        place_entry_q <= check_entry_q;
+        place_conflict_q <= conflict;
+        place_duplicate_q <= duplicate;
+        place_seen_q <= pair_seen;
+      end
+    end
+  end
+
+  // Rank the checks of each entry
+  for (genvar position = 0; position < 2; position++) begin : g_rank
+    logic placement;
+    logic too_many;
+    logic [EntryCountW:0] count;
+
     // Repeats of a column must sit in consecutive beats of one slot
     always_comb begin
       placement = 1'b0;
       for (int unsigned beat = 0; beat + 2 < MaxBeats; beat++) begin
-        if (BeatW'(beat + 2) <= check_beat_q && pair_seen[position][beat]) begin
+        if (BeatW'(beat + 2) <= place_beat_q && place_seen_q[position][beat]) begin
           placement = 1'b1;
         end
       end
-      if (check_beat_q != '0 && pair_seen[position][check_beat_q-1'b1]) begin
+      if (place_beat_q != '0 && place_seen_q[position][place_beat_q-1'b1]) begin
         placement = 1'b0;
       end
     end
 
     if (position == 0) begin : g_low
-      assign conflict = row_table[check_beat_q][candidate.slot].valid;
-      assign count = entry_count_q[check_basis_q];
+      assign count = entry_count_q[place_basis_q];
     end else begin : g_high
-      assign conflict = row_table[check_beat_q][candidate.slot].valid
-          || (check_entry_q[0].valid && check_entry_q[0].slot == candidate.slot);
-      assign count = entry_count_q[check_basis_q] + (EntryCountW + 1)'(check_entry_q[0].valid);
+      assign count = entry_count_q[place_basis_q] + (EntryCountW + 1)'(place_entry_q[0].valid);
     end
     assign too_many = count >= (EntryCountW + 1)'(MaxRoundEntries);
 
-    // Rank the checks of one entry
     always_comb begin
-      if (!candidate.valid) begin
+      if (!place_entry_q[position].valid) begin
         entry_error[position] = CfgOk;
-      end else if (candidate.error != CfgOk) begin
-        entry_error[position] = candidate.error;
-      end else if (conflict) begin
+      end else if (place_entry_q[position].error != CfgOk) begin
+        entry_error[position] = place_entry_q[position].error;
+      end else if (place_conflict_q[position]) begin
         entry_error[position] = CfgErrConflict;
-      end else if (duplicate) begin
+      end else if (place_duplicate_q[position]) begin
         entry_error[position] = CfgErrDuplicate;
       end else if (placement) begin
         entry_error[position] = CfgErrPlacement;
@@ -151,14 +245,14 @@ module kao_csr_checker
 
   // Take the first error in stream order
   always_comb begin
-    check_error = check_error_q;
-    if (check_error_q == CfgOk && check_base_q) begin
+    check_error = place_error_q;
+    if (place_error_q == CfgOk && place_base_q) begin
       check_error = (entry_error[0] != CfgOk) ? entry_error[0] : entry_error[1];
     end
   end
 
   // Place entries, mark merges, count entries
-  assign place = fetch_i && check_valid_q && check_base_q && check_error == CfgOk;
+  assign place = fetch_i && place_valid_q && place_base_q && check_error == CfgOk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,40 +263,42 @@ module kao_csr_checker
       entry_count_q <= '0;
     end else if (place) begin
       for (int unsigned position = 0; position < 2; position++) begin
-        if (check_entry_q[position].valid) begin
-          table_q[check_basis_q][check_row_q][check_beat_q][check_entry_q[position].slot] <= '{
+        if (place_entry_q[position].valid) begin
+          table_q[place_basis_q][place_row_q][place_beat_q][place_entry_q[position].slot] <= '{
               valid: 1'b1,
-              offset: check_entry_q[position].offset,
-              col: check_entry_q[position].col,
-              shift_x: check_entry_q[position].shift_x,
-              shift_y: check_entry_q[position].shift_y,
+              offset: place_entry_q[position].offset,
+              col: place_entry_q[position].col,
+              shift_x: place_entry_q[position].shift_x,
+              shift_y: place_entry_q[position].shift_y,
               merge_next: 1'b0
           };
-          if (check_beat_q != '0 && pair_seen[position][check_beat_q-1'b1]) begin
-            table_q[check_basis_q][check_row_q][check_beat_q-1'b1][check_entry_q[position].slot]
+          if (place_beat_q != '0 && place_seen_q[position][place_beat_q-1'b1]) begin
+            table_q[place_basis_q][place_row_q][place_beat_q-1'b1][place_entry_q[position].slot]
                 .merge_next <= 1'b1;
           end
         end
       end
-      entry_count_q[check_basis_q] <= entry_count_q[check_basis_q]
-          + (EntryCountW + 1)'(check_entry_q[0].valid) + (EntryCountW + 1)'(check_entry_q[1].valid);
+      entry_count_q[place_basis_q] <= entry_count_q[place_basis_q]
+          + (EntryCountW + 1)'(place_entry_q[0].valid) + (EntryCountW + 1)'(place_entry_q[1].valid);
     end
   end
 
-  assign verdict_valid_o = check_valid_q;
+  assign verdict_valid_o = place_valid_q;
   assign verdict_error_o = check_error;
-  assign verdict_last_o = check_last_q;
-  assign verdict_index_o = check_index_q;
+  assign verdict_last_o = place_last_q;
+  assign verdict_index_o = place_index_q;
   assign table_o = table_q;
 
   `KAO_ASSERT(CountInRangeX, entry_count_q[BasisX] <= (EntryCountW + 1)'(MaxRoundEntries))
   `KAO_ASSERT(CountInRangeZ, entry_count_q[BasisZ] <= (EntryCountW + 1)'(MaxRoundEntries))
-  `KAO_ASSERT(PlaceOnlyBase, place |-> check_base_q)
+  `KAO_ASSERT(PlaceOnlyBase, place |-> place_base_q)
   `KAO_ASSERT(
-      PlacedSlotsFree,
-      place && check_entry_q[0].valid |-> !row_table[check_beat_q][check_entry_q[0].slot].valid)
+      PlacedSlotFree,
+      place && place_entry_q[0].valid |-> !table_q[place_basis_q][place_row_q][place_beat_q][place_entry_q[0].slot].valid)
   `KAO_ASSERT_NEVER(
       TwoInOneSlot,
-      place && check_entry_q[0].valid && check_entry_q[1].valid && check_entry_q[0].slot == check_entry_q[1].slot)
+      place && place_entry_q[0].valid && place_entry_q[1].valid && place_entry_q[0].slot == place_entry_q[1].slot)
+  `KAO_ASSERT(WordsInOrder,
+              place_valid_q && check_valid_q |-> check_index_q == place_index_q + 1'b1)
 
 endmodule

@@ -55,12 +55,35 @@ module kao_csr_parser
     logic [SetW-1:0] set;
   } cursor_t;
 
-  // One reflected CRC-32 step per data bit, least significant bit first
-  function automatic logic [31:0] crc_step64(logic [31:0] crc, logic [ImageWordW-1:0] data);
-    logic [31:0] state = crc;
+  localparam int unsigned CrcInW = 32 + ImageWordW;
+
+  typedef logic [31:0][CrcInW-1:0] crc_masks_t;
+
+  // Tabulate which state and data bits feed each CRC bit after one word
+  // The table replaces 64 chained reflected steps, least significant bit first,
+  // with one parity per CRC bit over the state and the word.
+  function automatic crc_masks_t crc_masks();
+    crc_masks_t state;
+    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+      state[bit_index] = CrcInW'(1) << bit_index;
+    end
     for (int unsigned bit_index = 0; bit_index < ImageWordW; bit_index++) begin
-      logic feedback = state[0] ^ data[bit_index];
-      state = (state >> 1) ^ (feedback ? CrcPoly : 32'h0);
+      logic [CrcInW-1:0] feedback = state[0] ^ (CrcInW'(1) << (32 + bit_index));
+      for (int unsigned position = 0; position < 32; position++) begin
+        state[position] = (position < 31) ? state[position+1] : '0;
+        if (CrcPoly[position]) state[position] = state[position] ^ feedback;
+      end
+    end
+    return state;
+  endfunction
+
+  localparam crc_masks_t CrcMasks = crc_masks();
+
+  // Fold one image word into the CRC
+  function automatic logic [31:0] crc_step64(logic [31:0] crc, logic [ImageWordW-1:0] data);
+    logic [31:0] state;
+    for (int unsigned position = 0; position < 32; position++) begin
+      state[position] = ^(CrcMasks[position] &{data, crc});
     end
     return state;
   endfunction
