@@ -1,5 +1,7 @@
 // kaolin-bpd top level
 
+`include "kao_assert.svh"
+
 module kao_top
   import kao_pkg::*;
 (
@@ -589,5 +591,134 @@ module kao_top
   // Activity sum
   assign sram_access = 6'(sram_ingress) + 6'(sram_post) + 6'(sram_msg) + 6'(sram_relay)
       + 6'(sram_commit);
+
+  // Port protocol checks
+`ifndef KAO_ASSERTIONS_OFF
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [2:0] BeatSize = 3'($clog2(AxiDataW / 8));
+  localparam logic [3:0] CacheModifiable = 4'b0011;
+  localparam int unsigned ReadsMax = 4;
+  localparam int unsigned CreditW = 12;
+
+  logic apb_access;
+  logic aw_fire;
+  logic w_fire;
+  logic ar_fire;
+  logic r_last_fire;
+  logic [CreditW-1:0] aw_pending;
+  logic [CreditW-1:0] w_room;
+  logic [CreditW-1:0] w_credit_q;
+  logic [AxiLenW-1:0] w_index_q;
+  logic [2:0] reads_open_q;
+
+  // Expect PSLVERR for unlisted addresses and the wrong direction
+  function automatic logic apb_error(logic [ApbAddrW-1:0] addr, logic write);
+    logic read_only;
+    logic write_only;
+    logic listed;
+    read_only = addr inside {RegId, RegVersion, RegStatus, RegCfgStatus, RegEscProd, RegFifoLevel,
+                             RegLastRound};
+    write_only = addr == RegIrqTest;
+    listed = read_only || write_only || addr inside {RegCtrl, RegCfgBase, RegCfgLen, RegEscBase,
+        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl};
+    if (addr >= RegCounterBase && addr < RegCounterBase + ApbAddrW'(4 * Counters)
+        && addr[1:0] == 2'b00) begin
+      listed = 1'b1;
+      read_only = 1'b1;
+    end
+    return !listed || (write && read_only) || (!write && write_only);
+  endfunction
+
+  assign apb_access = psel_i && penable_i;
+  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+  assign w_fire = m_axi_wvalid_o && m_axi_wready_i;
+  assign ar_fire = m_axi_arvalid_o && m_axi_arready_i;
+  assign r_last_fire = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
+  assign aw_pending = m_axi_awvalid_o ? CreditW'(m_axi_awlen_o) + 1'b1 : '0;
+  assign w_room = w_credit_q + aw_pending;
+
+  // Track announced write beats, the beat in the burst and open reads
+  // Write data may run ahead of its address, so a burst counts as announced
+  // from the cycle its AWVALID rises.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      w_credit_q <= '0;
+      w_index_q <= '0;
+      reads_open_q <= '0;
+    end else begin
+      w_credit_q <= w_credit_q + (aw_fire ? CreditW'(m_axi_awlen_o) + 1'b1 : '0)
+          - CreditW'(w_fire);
+      if (w_fire) begin
+        w_index_q <= m_axi_wlast_o ? '0 : w_index_q + 1'b1;
+      end
+      reads_open_q <= reads_open_q + 3'(ar_fire) - 3'(r_last_fire);
+    end
+  end
+
+  // Nothing is accepted in reset
+  `KAO_ASSERT_CLK(ClosedInReset, !rst_n |-> !syn_tready_o && !frm_tvalid_o && !m_axi_awvalid_o
+                  && !m_axi_wvalid_o && !m_axi_bready_o && !m_axi_arvalid_o && !m_axi_rready_o
+                  && !pready_o, clk_i, 1'b1)
+  `KAO_ASSERT_CLK(IrqLowInReset, !rst_n |-> !irq_o, clk_i, 1'b1)
+
+  // APB4 response
+  `KAO_ASSERT_CLK(ApbReadyInAccess, apb_access |-> pready_o, clk_i, rst_n)
+  `KAO_ASSERT_CLK(ApbErrorOnlyInAccess, pslverr_o |-> apb_access, clk_i, rst_n)
+  `KAO_ASSERT_CLK(ApbErrorAsListed, apb_access |-> pslverr_o == apb_error(paddr_i, pwrite_i), clk_i,
+                  rst_n)
+  `KAO_ASSERT_KNOWN_CLK(ApbResponseKnown, {pready_o, pslverr_o}, clk_i, rst_n)
+
+  // Syndrome stream
+  `KAO_ASSERT_CLK(SynReadyOnlyRunning, syn_tready_o |-> running, clk_i, rst_n)
+  `KAO_ASSERT_CLK(SynReadyNoStall, running && nostall |-> syn_tready_o, clk_i, rst_n)
+  `KAO_ASSERT_CLK(SynReadyHalted, running && halted |-> syn_tready_o, clk_i, rst_n)
+  `KAO_ASSERT_CLK(SynValidHeld, syn_tvalid_i && !syn_tready_o |=> syn_tvalid_i, clk_i, rst_n)
+  `KAO_ASSERT_CLK(SynPayloadHeld, syn_tvalid_i && !syn_tready_o |=> $stable(
+                  {syn_tdata_i, syn_tuser_i, syn_tlast_i}), clk_i, rst_n)
+  `KAO_ASSERT_KNOWN_CLK(SynReadyKnown, syn_tready_o, clk_i, rst_n)
+
+  // Frame stream
+  `KAO_ASSERT_CLK(FrmValidHeld, frm_tvalid_o && !frm_tready_i |=> frm_tvalid_o, clk_i, rst_n)
+  `KAO_ASSERT_CLK(FrmPayloadHeld, frm_tvalid_o && !frm_tready_i |=> $stable(
+                  {frm_tdata_o, frm_tuser_o, frm_tlast_o}), clk_i, rst_n)
+  `KAO_ASSERT_KNOWN_CLK(FrmValidKnown, frm_tvalid_o, clk_i, rst_n)
+  `KAO_ASSERT_KNOWN_CLK(FrmPayloadKnown, frm_tvalid_o ? {frm_tdata_o, frm_tuser_o, frm_tlast_o} : '0,
+                        clk_i, rst_n)
+
+  // AXI4 write address
+  `KAO_ASSERT_CLK(AwHeld, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(
+                  {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
+                   m_axi_awcache_o, m_axi_awprot_o}), clk_i, rst_n)
+  `KAO_ASSERT_CLK(AwRecordBurst, m_axi_awvalid_o |-> m_axi_awburst_o == BurstIncr
+                  && m_axi_awsize_o == BeatSize && m_axi_awlen_o == AxiLenW'(EscRecordWords - 1)
+                  && m_axi_awid_o == AxiIdW'(1), clk_i, rst_n)
+  `KAO_ASSERT_CLK(AwAttributes, m_axi_awvalid_o |-> m_axi_awcache_o == CacheModifiable
+                  && m_axi_awprot_o == '0, clk_i, rst_n)
+  `KAO_ASSERT_CLK(AwWithinPage, m_axi_awvalid_o |-> 13'(m_axi_awaddr_o[11:0])
+                  + 13'({m_axi_awlen_o, 3'b000}) + 13'd8 <= 13'd4096, clk_i, rst_n)
+
+  // AXI4 write data
+  `KAO_ASSERT_CLK(WHeld, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(
+                  {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}), clk_i, rst_n)
+  `KAO_ASSERT_CLK(WAllStrobes, m_axi_wvalid_o |-> &m_axi_wstrb_o, clk_i, rst_n)
+  `KAO_ASSERT_CLK(WLastOnLastBeat, w_fire |-> m_axi_wlast_o == (w_index_q == AxiLenW'(
+                  EscRecordWords - 1)), clk_i, rst_n)
+  `KAO_ASSERT_CLK(WNotPastAnnounced, w_fire |-> w_room != '0 && !w_room[CreditW-1], clk_i, rst_n)
+
+  // AXI4 read address
+  `KAO_ASSERT_CLK(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(
+                  {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o,
+                   m_axi_arcache_o, m_axi_arprot_o}), clk_i, rst_n)
+  `KAO_ASSERT_CLK(ArImageBurst, m_axi_arvalid_o |-> m_axi_arburst_o == BurstIncr
+                  && m_axi_arsize_o == BeatSize && m_axi_arid_o == '0, clk_i, rst_n)
+  `KAO_ASSERT_CLK(ArAttributes, m_axi_arvalid_o |-> m_axi_arcache_o == CacheModifiable
+                  && m_axi_arprot_o == '0, clk_i, rst_n)
+  `KAO_ASSERT_CLK(ArWithinPage, m_axi_arvalid_o |-> 13'(m_axi_araddr_o[11:0])
+                  + 13'({m_axi_arlen_o, 3'b000}) + 13'd8 <= 13'd4096, clk_i, rst_n)
+  `KAO_ASSERT_CLK(ReadsOutstanding, reads_open_q <= 3'(ReadsMax), clk_i, rst_n)
+
+  `KAO_ASSERT_KNOWN_CLK(AxiHandshakeKnown, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_bready_o,
+                        m_axi_arvalid_o, m_axi_rready_o}, clk_i, rst_n)
+`endif
 
 endmodule
