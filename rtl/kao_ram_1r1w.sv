@@ -2,6 +2,10 @@
 
 `include "kao_assert.svh"
 
+`ifndef KAO_LANES
+`define KAO_LANES 64
+`endif
+
 module kao_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
@@ -18,7 +22,10 @@ module kao_ram_1r1w #(
 );
 
 `ifdef KAO_ASAP7
-  localparam int unsigned MacroBitLimit = 4096;
+  // Scale the macro threshold with the lane count
+  // The width of every store scales with the lane count, so a reduced-lane
+  // build puts the same stores on macros as the full build.
+  localparam int unsigned MacroBitLimit = 4096 * `KAO_LANES / 64;
   localparam bit UseMacro = Depth * Width > MacroBitLimit;
 
   // List the 1R1W fakeregfile macros of the ASAP7 platform
@@ -87,9 +94,10 @@ module kao_ram_1r1w #(
     logic [PaddedWidth-1:0] wdata_padded;
     logic [2**SelectWidth-1:0][PaddedWidth-1:0] tile_rdata;
     logic [SelectWidth-1:0] read_select_q;
-    logic read_valid_q;
+    logic [WidthTiles-1:0] read_valid_q;
     logic [Width-1:0] hold_q;
     logic [Width-1:0] macro_rdata;
+    logic [Width-1:0] read_word;
 
     // Split both addresses into tile row and tile select
     if (AddrWidth > TileAddrWidth) begin : g_split
@@ -171,19 +179,38 @@ module kao_ram_1r1w #(
 
     // Hold read data between reads
     // The macro output is not defined in a cycle without a read, so the last
-    // read word is kept in flops and selected until the next read.
+    // read word is kept in flops and selected until the next read. Every tile
+    // column has its own copy of the read valid, which keeps the fan-out of
+    // one flop at one tile width on wide RAMs.
     always_ff @(posedge clk_i) begin
-      read_valid_q <= re_i;
       if (re_i) begin
         read_select_q <= read_select;
-      end
-      if (read_valid_q) begin
-        hold_q <= macro_rdata;
       end
     end
 
     assign macro_rdata = tile_rdata[read_select_q][Width-1:0];
-    assign rdata_o = read_valid_q ? macro_rdata : hold_q;
+
+    for (genvar column = 0; column < WidthTiles; column++) begin : g_hold
+      localparam int unsigned Low = column * TileWidth;
+      localparam int unsigned Bits = (Width - Low < TileWidth) ? Width - Low : TileWidth;
+
+      // Mark the copy kept, because synthesis merges equal flops otherwise
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        read_valid_q[column] <= re_i;
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (read_valid_q[column]) begin
+          hold_q[Low+:Bits] <= macro_rdata[Low+:Bits];
+        end
+      end
+
+      assign read_word[Low+:Bits] =
+          read_valid_q[column] ? macro_rdata[Low+:Bits] : hold_q[Low+:Bits];
+    end
+
+    assign rdata_o = read_word;
 `endif
   end
 
