@@ -90,6 +90,12 @@ module kao_conv
     if (verdict) begin
       armed_d[write_set] = 1'b1;
     end
+    // Arm both sets at the first injection write after a converged verdict. The iteration issued
+    // ahead of that verdict is abandoned, so its set would otherwise keep its flags unarmed.
+    if (inject && drop_q[write_i.ctx]) begin
+      armed_d[{write_i.ctx, 1'b0}] = 1'b1;
+      armed_d[{write_i.ctx, 1'b1}] = 1'b1;
+    end
   end
 
   // Set and clear the drop flags

@@ -60,6 +60,7 @@ module kao_conv_tb;
   int unsigned verdicts;
   int unsigned converged_verdicts;
   int unsigned suppressed;
+  int unsigned abandoned;
   int unsigned seed;
 
   initial begin
@@ -85,10 +86,18 @@ module kao_conv_tb;
     int iteration_end[Contexts][2];
     logic tag[Contexts];
     logic need_pass[Contexts];
+    logic new_leg[Contexts];
+    logic abandon_next[Contexts];
+    int abandon_after[Contexts];
+    int last_verdict[Contexts];
 
     next_iteration = 0;
     for (int ctx = 0; ctx < Contexts; ctx++) begin
       need_pass[ctx] = 1'b1;
+      new_leg[ctx] = 1'b1;
+      abandon_next[ctx] = 1'b0;
+      abandon_after[ctx] = 0;
+      last_verdict[ctx] = -100;
       last_issue[ctx] = -100;
       iteration_end[ctx][0] = -100;
       iteration_end[ctx][1] = -100;
@@ -113,8 +122,8 @@ module kao_conv_tb;
       end
 
       if (need_pass[ctx]) begin
-        // Passes wait until the context has nothing in flight
-        if (start_time <= last_issue[ctx] + int'(write_delay)) begin
+        // Passes wait for the verdict of the last whole iteration, not for the abandoned one
+        if (start_time <= last_verdict[ctx]) begin
           cycle++;
           continue;
         end
@@ -130,13 +139,15 @@ module kao_conv_tb;
           cycle++;
         end
         need_pass[ctx] = 1'b0;
+        new_leg[ctx] = 1'b1;
         leg_iterations[ctx] = $urandom_range(1, 7);
         continue;
       end
 
       // Open an iteration two verdicts after its namesake
       if (layers_left[ctx] == 0) begin
-        automatic logic next_tag = iteration[ctx] < 0 ? 1'b0 : ~tag[ctx];
+        // Every leg starts with tag 0, as the sequencer counts iterations per leg
+        automatic logic next_tag = new_leg[ctx] ? 1'b0 : ~tag[ctx];
         if (start_time <= iteration_end[ctx][next_tag] + int'(write_delay)) begin
           cycle++;
           continue;
@@ -146,6 +157,13 @@ module kao_conv_tb;
         iteration_clean[next_iteration] = $urandom_range(0, 2) != 0;
         next_iteration++;
         layers_left[ctx] = $urandom_range(1, 6);
+        new_leg[ctx] = 1'b0;
+        abandon_after[ctx] = 0;
+        if (abandon_next[ctx]) begin
+          layers_left[ctx]   = $urandom_range(2, 6);
+          abandon_after[ctx] = $urandom_range(1, layers_left[ctx] - 1);
+          abandon_next[ctx]  = 1'b0;
+        end
       end
 
       // One layer of consecutive beats
@@ -191,11 +209,22 @@ module kao_conv_tb;
           cycle++;
         end
         layers_left[ctx]--;
-        if (layers_left[ctx] == 0) begin
+        if (abandon_after[ctx] > 0) begin
+          // Abandon the iteration issued ahead of a converged verdict and start a pass
+          abandon_after[ctx]--;
+          if (abandon_after[ctx] == 0) begin
+            abandoned++;
+            layers_left[ctx] = 0;
+            need_pass[ctx]   = 1'b1;
+          end
+        end else if (layers_left[ctx] == 0) begin
           iteration_end[ctx][tag[ctx]] = last_issue[ctx];
+          last_verdict[ctx] = last_issue[ctx] + int'(write_delay);
           leg_iterations[ctx]--;
           if (leg_iterations[ctx] == 0) begin
             need_pass[ctx] = 1'b1;
+          end else if (clean && $urandom_range(0, 2) == 0) begin
+            abandon_next[ctx] = 1'b1;
           end
         end
       end
@@ -289,6 +318,7 @@ module kao_conv_tb;
     verdicts = 0;
     converged_verdicts = 0;
     suppressed = 0;
+    abandoned = 0;
     write_delay = $urandom_range(MaxBeats + 9 + 1, WriteLatencyMax);
     rst_n = 1'b0;
     parity = '0;
@@ -299,7 +329,7 @@ module kao_conv_tb;
 
     build_timeline();
     build_expectation();
-    $display("kao_conv_tb: timeline built");
+    $display("kao_conv_tb: timeline built, %0d iterations abandoned", abandoned);
 
     check_skip();
     $display("kao_conv_tb: skip checked, %0d errors", errors);
@@ -343,12 +373,13 @@ module kao_conv_tb;
       end
     end
 
-    if (verdicts < 100 || converged_verdicts < 20 || suppressed < 10) begin
+    if (verdicts < 100 || converged_verdicts < 20 || suppressed < 10 || abandoned < 20) begin
       fail($sformatf(
-           "weak stimulus: %0d verdicts, %0d converged, %0d suppressed",
+           "weak stimulus: %0d verdicts, %0d converged, %0d suppressed, %0d abandoned",
            verdicts,
            converged_verdicts,
-           suppressed
+           suppressed,
+           abandoned
            ));
     end
     if (errors != 0) begin
