@@ -24,7 +24,7 @@ Units
    * - kao_window
      - Holds two 8-round buffers per basis in flops, loads them from the FIFO, decides window starts, applies the boundary patch, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads.
    * - kao_sched
-     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), steers base entries to slots, keeps the hazard scoreboard, inserts injection, solution and capture passes, counts iterations, legs and solutions, and applies caps and cuts.
+     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, and applies caps and cuts. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
    * - kao_post
      - Eight 1R1W posterior banks, injection, the forward and inverse two-stage shifters, Q, the line store for ``P_old`` and ``R_old``, DeltaR, merge and write-back.
    * - kao_cnu
@@ -45,7 +45,7 @@ Units
 Engine pipeline
 ---------------
 
-``kao_sched`` issues at most one beat per cycle as a registered ``beat_t``. A beat is in stage ``k`` in the ``k``-th cycle after its issue cycle (stage 0). Every beat, pass beats included, passes through every stage, so write-back order equals issue order and no bank sees two writes in one cycle.
+``kao_sched`` issues at most one beat per cycle as a registered ``beat_t``. Each context offers one candidate unit (a layer or a pass) per cycle, and kao_sched_steer rotates the slots of both candidates and of the unit in progress before the grant is known, so the grant only selects among finished beats. A beat is in stage ``k`` in the ``k``-th cycle after its issue cycle (stage 0). Every beat, pass beats included, passes through every stage, so write-back order equals issue order and no bank sees two writes in one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +93,15 @@ The write latency is ``W = max_beats + 12``, where ``max_beats`` is the longest 
 Hazards
 -------
 
-A column written by a beat issued in cycle ``t`` can be read by a beat issued in cycle ``t + W + 1`` or later. kao_sched keeps a per-context scoreboard of window columns with a write in flight, and issues the first beat of a layer only when none of the layer's columns, in any of its beats, is in flight. The beats of a layer then issue in consecutive cycles, so a layer is never split by a stall and the new message is always ready for its first beat. Passes wait until the context has no beat in flight.
+A column written by a beat issued in cycle ``t`` can be read by a beat issued in cycle ``t + W + 1`` or later. kao_sched_board keeps a per-context scoreboard of window columns with a write in flight, and kao_sched issues the first beat of a layer only when none of the layer's columns, in any of its beats, is in flight. The beats of a layer then issue in consecutive cycles, so a layer is never split by a stall and the new message is always ready for its first beat. Injection beats enter the scoreboard like layer beats.
+
+Passes do not wait for the context to drain. Every pass starts at a point where no write of the context that is still in flight can change a posterior:
+
+* A solution pass starts in the cycle after the converged verdict. Every layer write of the context that reaches write-back after the verdict is dropped.
+* An injection or capture pass after an unconverged leg starts after the verdict of the leg's last iteration, and that iteration's last write is the last write of the leg.
+* An injection pass after a solution pass follows it directly. The solution pass only reads, and because write-back is in order, every dropped layer write lands before the first injection write clears the drop flag.
+
+The assertion ``ColumnHazard`` in kao_sched_board checks every issued beat, passes included, against the age of the last write of each column it reads, with the writes dropped after a converged verdict left out.
 
 Two consecutive layers of one context never share a column in the layer order, and dependent layers are 3 layers apart. At the full size (3-beat layers, both contexts alternating) the distance between dependent layers is 18 cycles, and ``W + 3 - 1 = 17`` cycles after the first beat of a layer its last write has been done, so a full iteration over both windows takes 96 cycles without a stall.
 
@@ -104,6 +112,8 @@ Convergence and write drop
 
 kao_conv clears the flag set of an iteration when the iteration's first beat reaches stage 6. It accumulates, per layer, the parity of every beat and records a failure at the layer's last beat. At write-back it records any flip. At the write event of the beat marked ``iter_last`` it gives the verdict, which kao_sched sees in the next cycle. A converged verdict sets the context's drop flag at the same edge, so the next write-back of the context is already dropped. The drop flag clears when an injection beat of the context reaches write-back. Verdicts of a context whose drop flag is set are not reported.
 
+The iteration issued ahead of a converged verdict is abandoned when the solution pass starts, so its flag set is disarmed and never reaches a verdict. At the first injection write-back after the converged verdict (the one that clears the drop flag), kao_conv therefore arms both flag sets of the context again. That write-back comes before the first parity event of the next leg: the first injection beat, issued in cycle ``t``, writes back in cycle ``t + W`` (at most ``t + 16``), and the first layer of the next leg reaches stage 6 in cycle ``t + 18`` at the earliest, because the injection pass is 12 beats long.
+
 Passes
 ------
 
@@ -113,12 +123,38 @@ A pass is 12 consecutive beats, one per block column ``j``. Beat ``j`` reads ban
 * Solution: sends the hard decisions to kao_relay, which adds the weight, writes the candidate store and selects at the end.
 * Capture: like a solution pass, but the result always becomes the committed hard decision, for a window without solutions.
 
-kao_relay reports ``solve_done`` for the context once the pass has been absorbed and the selection is made.
+kao_relay reports ``solve_done`` for the context once the pass has been absorbed and the selection is made, about 8 cycles after the last beat.
+
+kao_sched decides how a leg ends in the cycle its solution pass is granted, so the injection pass of the next leg follows the solution pass without a gap. It counts the solution and capture passes whose ``solve_done`` is still to come, and presents the window result only once that count is zero. For a leg that ends converged, the watermark and the deadline are sampled in that cycle.
 
 Slot steering
 -------------
 
 The csr image loader places each base entry in the slot ``(bank_j - o) mod 8`` of its beat, so the base table is indexed by row, beat and base slot. At issue, the entries of a layer of window round ``r`` are rotated by ``r`` into physical slots, ``s = (base slot + r) mod 8``. Only the descriptors move. Bank ``s`` feeds datapath slot ``s``, so the datapath has no crossbar. The x shift of an entry is held in lanes (``a * m``).
+
+Observing the issue
+-------------------
+
+Testbenches can watch the issued beat at ``u_sched.beat_o`` below the ``kao_top`` instance (the net ``beat`` in kao_top). It is a registered ``beat_t`` in the ``clk_i`` domain, holds at most one beat per cycle and is valid in stage 0 of the beat. kao_sched keeps this signal and the meaning of its fields stable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition on ``beat_o``
+     - Meaning
+   * - ``valid``
+     - A beat issues in this cycle, for context ``ctx``
+   * - ``valid``, ``kind == BeatLayer``, ``first``, ``iter_first``
+     - Context ``ctx`` starts an iteration (the first beat of the first layer of its walk)
+   * - ``valid``, ``kind == BeatLayer``, ``last``, ``iter_last``
+     - Context ``ctx`` issues the last beat of an iteration
+   * - ``valid``, ``kind != BeatLayer``, ``first``
+     - Context ``ctx`` starts a pass of kind ``kind``
+
+An iteration can start and then be abandoned, when it was issued ahead of the converged verdict of the iteration before it. It is not counted in the window's iteration count.
+
+With 3-beat layers, both contexts in their layers and no pass of either context in between, the iteration starts of one context are exactly 96 cycles apart. The kao_sched unit test checks this spacing.
 
 Detector FIFO
 -------------

@@ -171,7 +171,6 @@ module kao_sched
   logic [Contexts-1:0] verdict_now;
   logic [Contexts-1:0] run_ahead_ok;
   logic [Contexts-1:0] conflict;
-  logic [Contexts-1:0] ctx_inflight;
   logic [Contexts-1:0][LayerW:0] next_step;
   logic [Contexts-1:0][LayerW-1:0] walk_step;
   logic [Contexts-1:0] iter_first;
@@ -209,13 +208,13 @@ module kao_sched
       unique case (ctx_q[c].phase)
         PhaseInject: begin
           cand[c].kind = BeatInject;
-          cand_eligible[c] = !ctx_inflight[c];
+          cand_eligible[c] = 1'b1;
         end
         PhasePass: begin
           cand[c].kind = ctx_q[c].capture ? BeatCapture : BeatSolve;
           cand[c].restart = 1'b0;
           cand[c].set = '0;
-          cand_eligible[c] = !ctx_inflight[c];
+          cand_eligible[c] = 1'b1;
         end
         PhaseLayers: begin
           cand[c].kind = BeatLayer;
@@ -379,16 +378,18 @@ module kao_sched
   end
 
   kao_sched_board u_board (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_latency_i(write_latency_cycles),
-      .issue_i        (issue),
-      .issue_ctx_i    (source.ctx),
-      .issue_cols_i   (issue_cols),
-      .cand_cols_i    (cand_cols),
-      .conflict_o     (conflict),
-      .inflight_o     (ctx_inflight),
-      .beat_i         (beat_q)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_latency_i    (write_latency_cycles),
+      .issue_i            (issue),
+      .issue_ctx_i        (source.ctx),
+      .issue_cols_i       (issue_cols),
+      .cand_cols_i        (cand_cols),
+      .conflict_o         (conflict),
+      .verdict_valid_i    (verdict_valid_i),
+      .verdict_ctx_i      (verdict_ctx_i),
+      .verdict_converged_i(verdict_converged_i),
+      .beat_i             (beat_q)
   );
 
 
@@ -432,6 +433,29 @@ module kao_sched
 
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
+
+  // Count solution and capture passes whose selection is still to come
+  logic [Contexts-1:0][1:0] solves_pending_q, solves_pending_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      solves_pending_d[c] = solves_pending_q[c];
+      if (granted[c] && ctx_q[c].phase == PhasePass) begin
+        solves_pending_d[c] = solves_pending_d[c] + 1'b1;
+      end
+      if (solve_done_i && solve_done_ctx_i == c[0]) begin
+        solves_pending_d[c] = solves_pending_d[c] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solves_pending_q <= '0;
+    end else begin
+      solves_pending_q <= solves_pending_d;
+    end
+  end
 
   // Step the context state machines
   always_comb begin
@@ -532,19 +556,20 @@ module kao_sched
           end
         end
 
+        // End the leg as the solution pass issues, because its selection needs no wait
         PhasePass: begin
           if (granted[c]) begin
-            state.phase = PhaseWaitDone;
+            if (state.capture) begin
+              state.phase = PhaseWaitDone;
+            end else begin
+              leg_end = 1'b1;
+            end
           end
         end
 
         PhaseWaitDone: begin
-          if (solve_done_i && solve_done_ctx_i == c[0]) begin
-            if (state.capture) begin
-              state.phase = PhaseResult;
-            end else begin
-              leg_end = 1'b1;
-            end
+          if (solves_pending_d[c] == '0) begin
+            state.phase = PhaseResult;
           end
         end
 
@@ -570,7 +595,7 @@ module kao_sched
         if (natural_end || leg_cut || deadline_stop || watermark_stop) begin
           if (state.solutions != '0) begin
             state.flags.converged = 1'b1;
-            state.phase = PhaseResult;
+            state.phase = solves_pending_d[c] == '0 ? PhaseResult : PhaseWaitDone;
           end else begin
             state.flags.unconverged = 1'b1;
             state.capture = 1'b1;
@@ -730,7 +755,9 @@ module kao_sched
                 verdict_valid_i && verdict_ctx_i == 1'(c) |->
                     ctx_q[c].phase == PhaseLayers && !ctx_q[c].converged)
     `KAO_ASSERT(SolveDoneExpected,
-                solve_done_i && solve_done_ctx_i == 1'(c) |-> ctx_q[c].phase == PhaseWaitDone)
+                solve_done_i && solve_done_ctx_i == 1'(c) |-> solves_pending_q[c] != '0)
+    `KAO_ASSERT(SolvesPendingBounded,
+                granted[c] && ctx_q[c].phase == PhasePass |-> solves_pending_q[c] != '1)
   end
   `KAO_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o))
 

@@ -18,9 +18,11 @@ module kao_sched_board
     // Columns of the next candidate layer per context, checked in the next cycle
     input  logic [Contexts-1:0][WinCols-1:0] cand_cols_i,
     output logic [Contexts-1:0]              conflict_o,
-    output logic [Contexts-1:0]              inflight_o,
 
-    // Issued beat, for the checks
+    // Verdicts and the issued beat, for the checks
+    input logic  verdict_valid_i,
+    input logic  verdict_ctx_i,
+    input logic  verdict_converged_i,
     input beat_t beat_i
 );
 
@@ -36,7 +38,6 @@ module kao_sched_board
   history_t [HistoryDepth-1:0] history_q;
   history_t history_d;
   logic [Contexts-1:0][WinCols-1:0] inflight_cols_q, inflight_cols_d;
-  logic [Contexts-1:0] inflight_any_q, inflight_any_d;
 
   // Track beats issued within the last W - 1 cycles, plus the beat in stage 0
   always_comb begin
@@ -46,11 +47,9 @@ module kao_sched_board
     history_d.cols = issue_cols_i;
 
     inflight_cols_d = '0;
-    inflight_any_d = '0;
     for (int unsigned k = 0; k < HistoryDepth; k++) begin
       if (WriteLatencyW'(k + 1) < write_latency_i && history_q[k].valid) begin
         inflight_cols_d[history_q[k].ctx] = inflight_cols_d[history_q[k].ctx] | history_q[k].cols;
-        inflight_any_d[history_q[k].ctx]  = 1'b1;
       end
     end
   end
@@ -60,12 +59,10 @@ module kao_sched_board
       cand_cols_q <= '0;
       history_q <= '0;
       inflight_cols_q <= '0;
-      inflight_any_q <= '0;
     end else begin
       cand_cols_q <= cand_cols_i;
       history_q <= {history_q[HistoryDepth-2:0], history_d};
       inflight_cols_q <= inflight_cols_d;
-      inflight_any_q <= inflight_any_d;
     end
   end
 
@@ -77,7 +74,6 @@ module kao_sched_board
       stage0 = history_q[0].valid && history_q[0].ctx == c[0];
       busy_cols = inflight_cols_q[c] | (stage0 ? history_q[0].cols : '0);
       conflict_o[c] = |(cand_cols_q[c] & busy_cols);
-      inflight_o[c] = inflight_any_q[c] | stage0;
     end
   end
 
@@ -87,6 +83,7 @@ module kao_sched_board
   always_comb begin
     unused_beat = ^{
       beat_i.layer,
+      beat_i.first,
       beat_i.last,
       beat_i.iter_first,
       beat_i.iter_last,
@@ -109,13 +106,17 @@ module kao_sched_board
 
 `ifndef KAO_ASSERTIONS_OFF
   // Count cycles since the last issued write of every column
+  // Passes issue without a check, relying on the write drop after a converged verdict and on
+  // the last verdict of an unconverged leg. A converged verdict therefore retires every write
+  // of its context still in flight, and layer beats up to the next injection pass record none.
   localparam int unsigned AgeW = WriteLatencyW + 1;
   localparam logic [AgeW-1:0] AgeMax = '1;
   logic [Contexts-1:0][WinCols-1:0][AgeW-1:0] write_age_q;
-  logic [Contexts-1:0][AgeW-1:0] issue_age_q;
   logic [Contexts-1:0][WinCols-1:0] beat_reads;
+  logic [Contexts-1:0] converged_now;
+  logic [Contexts-1:0] dropping_q;
+  logic [Contexts-1:0] dropping;
   logic [Contexts-1:0] hazard;
-  logic [Contexts-1:0] pass_too_early;
 
   always_comb begin
     beat_reads = '0;
@@ -125,6 +126,9 @@ module kao_sched_board
       end
     end
     for (int unsigned c = 0; c < Contexts; c++) begin
+      converged_now[c] = verdict_valid_i && verdict_ctx_i == c[0] && verdict_converged_i;
+      dropping[c] = (dropping_q[c] || converged_now[c]) &&
+          !(beat_i.valid && beat_i.ctx == c[0] && beat_i.kind == BeatInject);
       hazard[c] = 1'b0;
       for (int unsigned col = 0; col < WinCols; col++) begin
         // Skip columns written by an earlier beat of the same layer, because the merge covers them
@@ -133,35 +137,31 @@ module kao_sched_board
           hazard[c] = 1'b1;
         end
       end
-      pass_too_early[c] = beat_i.valid && beat_i.ctx == c[0] && beat_i.kind != BeatLayer &&
-          beat_i.first && issue_age_q[c] <= AgeW'(write_latency_i);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_age_q <= '1;
-      issue_age_q <= '1;
+      dropping_q  <= '0;
     end else begin
+      dropping_q <= dropping;
       for (int unsigned c = 0; c < Contexts; c++) begin
         for (int unsigned col = 0; col < WinCols; col++) begin
-          if (beat_reads[c][col] && beat_i.kind inside {BeatLayer, BeatInject}) begin
+          if (beat_reads[c][col] && (beat_i.kind == BeatInject ||
+                                     (beat_i.kind == BeatLayer && !dropping[c]))) begin
             write_age_q[c][col] <= AgeW'(1);
+          end else if (converged_now[c] && write_age_q[c][col] <= AgeW'(write_latency_i)) begin
+            write_age_q[c][col] <= AgeMax;
           end else if (write_age_q[c][col] != AgeMax) begin
             write_age_q[c][col] <= write_age_q[c][col] + 1'b1;
           end
-        end
-        if (beat_i.valid && beat_i.ctx == c[0]) begin
-          issue_age_q[c] <= AgeW'(1);
-        end else if (issue_age_q[c] != AgeMax) begin
-          issue_age_q[c] <= issue_age_q[c] + 1'b1;
         end
       end
     end
   end
 
   `KAO_ASSERT_NEVER(ColumnHazard, |hazard)
-  `KAO_ASSERT_NEVER(PassBeforeDrain, |pass_too_early)
 `endif
 
 endmodule

@@ -236,6 +236,8 @@ module kao_sched_tb;
   int capture_passes[Contexts];
   bit drop[Contexts];
   int drop_clear_at[Contexts];
+  bit dropping[Contexts];
+  int early_passes;
   longint last_write[Contexts][WinRounds][Cols];
   longint last_issue[Contexts];
   longint deadline_from[Contexts];
@@ -383,9 +385,12 @@ module kao_sched_tb;
       check(!beat.iter_last, "iter_last before the last beat");
     end
 
-    for (int s = 0; s < Slots; s++) begin
-      if (beat.slot[s].valid) begin
-        last_write[ctx][beat.slot[s].round][beat.slot[s].col] = longint'(cycle);
+    // Layer beats between a converged verdict and the next injection pass are dropped
+    if (!dropping[ctx]) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (beat.slot[s].valid) begin
+          last_write[ctx][beat.slot[s].round][beat.slot[s].col] = longint'(cycle);
+        end
       end
     end
   endtask
@@ -400,10 +405,11 @@ module kao_sched_tb;
       check(!unit_open, "pass starts inside another unit");
       check(col == 0, "pass starts at column 0");
       if (last_issue[ctx] >= 0 && longint'(cycle) < last_issue[ctx] + Latency + 1) begin
-        fail($sformatf("ctx %0d pass before drain (last issue %0d)", ctx, last_issue[ctx]));
+        early_passes++;
       end
       unit_open = 1'b1;
       if (beat.kind == BeatInject) begin
+        dropping[ctx] = 1'b0;
         leg_seen[ctx]++;
         iteration_seen[ctx] = 0;
         walk_index[ctx] = 0;
@@ -432,6 +438,23 @@ module kao_sched_tb;
     check(!beat.iter_first && !beat.iter_last, "pass carries iteration flags");
     check(slots_match(beat.slot, pass_slots(ctx, active_window[ctx], col)), $sformatf(
           "ctx %0d pass column %0d slots", ctx, col));
+
+    // A pass may follow layers at once, but never reads a write that still lands
+    for (int s = 0; s < Slots; s++) begin
+      if (beat.slot[s].valid) begin
+        longint written;
+        written = last_write[ctx][beat.slot[s].round][beat.slot[s].col];
+        if (written >= 0 && longint'(cycle) < written + Latency + 1) begin
+          fail($sformatf(
+               "ctx %0d pass reads column (%0d, %0d) written at %0d",
+               ctx,
+               beat.slot[s].round,
+               beat.slot[s].col,
+               written
+               ));
+        end
+      end
+    end
     if (beat.kind == BeatInject) begin
       for (int s = 0; s < Slots; s++) begin
         if (beat.slot[s].valid) begin
@@ -484,6 +507,16 @@ module kao_sched_tb;
         verdicts_sent[verdict_ctx]++;
         last_verdict_cycle[verdict_ctx] = longint'(cycle);
         if (verdict_converged) begin
+          // Writes that land from this cycle on are dropped
+          dropping[verdict_ctx] = 1'b1;
+          for (int q = 0; q < WinRounds; q++) begin
+            for (int j = 0; j < Cols; j++) begin
+              if (last_write[verdict_ctx][q][j] >= 0 &&
+                  last_write[verdict_ctx][q][j] + Latency + 1 > longint'(cycle)) begin
+                last_write[verdict_ctx][q][j] = -1;
+              end
+            end
+          end
           drop[verdict_ctx] = 1'b1;
           drop_clear_at[verdict_ctx] = -1;
           leg_converged[verdict_ctx][verdict_leg] = verdict_iteration;
@@ -629,6 +662,7 @@ module kao_sched_tb;
     beats_seen = 0;
     stalls_seen = 0;
     run_ahead_waits = 0;
+    early_passes = 0;
     measuring = 1'b0;
     idle_cycles = 0;
     unit_open = 1'b0;
@@ -647,6 +681,7 @@ module kao_sched_tb;
     watermark_from = -1;
     for (int c = 0; c < Contexts; c++) begin
       drop[c] = 1'b0;
+      dropping[c] = 1'b0;
       drop_clear_at[c] = -1;
       last_issue[c] = -1;
       last_verdict_cycle[c] = -1;
@@ -849,8 +884,9 @@ module kao_sched_tb;
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
     check(stalls_seen > 0, "no layer ever waited for its columns");
-    $display("beats %0d, layer waits %0d, run-ahead waits %0d, checks %0d", beats_seen,
-             stalls_seen, run_ahead_waits, checks);
+    check(early_passes > 0, "no pass followed the layers of its context without a drain");
+    $display("beats %0d, layer waits %0d, run-ahead waits %0d, early passes %0d, checks %0d",
+             beats_seen, stalls_seen, run_ahead_waits, early_passes, checks);
     if (errors == 0 && checks > 0) begin
       $display("PASS kao_sched_tb");
     end else begin
