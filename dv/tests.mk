@@ -37,7 +37,8 @@ ingress_FLAGS :=
 
 window_TOP := kao_window_tb
 window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_shift.sv rtl/kao_ingress.sv \
-                  rtl/kao_window.sv dv/unit/kao_window_tb.sv
+                  rtl/kao_window_patch.sv rtl/kao_window_store.sv rtl/kao_window.sv \
+                  dv/unit/kao_window_tb.sv
 window_FLAGS :=
 
 csr_TOP := kao_csr_tb

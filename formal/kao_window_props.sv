@@ -193,8 +193,9 @@ module kao_window_props
   end
 
   // Check buffer ownership and FIFO use
-  // LoadWhileDecoding and PatchWhileDecoding in the RTL check the same
-  // against the window's own state; here the owner is the consumer.
+  // LoadWhileDecoding, PatchWhileDecoding and ReturnWhileDecoding in
+  // kao_window_store check the same against the window's own state; here the
+  // owner is the consumer.
   for (genvar basis = 0; basis < Bases; basis++) begin : g_check
     logic load_write;
     logic patch_write;
@@ -202,10 +203,10 @@ module kao_window_props
 
     assign load_write = u_dut.load_pending_q && u_dut.load_basis_q == basis_e'(basis) &&
         u_dut.load_buffer_q == owned_buffer_q[basis];
-    assign patch_write = u_dut.walk_apply_valid_q[basis] &&
-        u_dut.walk_target_q[basis] == owned_buffer_q[basis];
-    assign return_write = u_dut.g_basis[basis].return_now &&
-        u_dut.return_buffer_q[basis] == owned_buffer_q[basis];
+    assign patch_write = u_dut.walk_apply_valid[basis] &&
+        u_dut.walk_target[basis] == owned_buffer_q[basis];
+    assign return_write = u_dut.g_basis[basis].u_store.return_now &&
+        u_dut.return_buffer[basis] == owned_buffer_q[basis];
 
     always_ff @(posedge clk_i) begin
       if (rst_ni && !run_i) begin
@@ -217,10 +218,87 @@ module kao_window_props
 `ifdef KAO_RELEASE_CHECK
         // No RTL counterpart: a release never finds the previous buffer unreturned
         return_before_release :
-        assert (!(release_valid_i && release_ctx_i == basis[0] && u_dut.return_pending_q[basis]));
+        assert (!(release_valid_i && release_ctx_i == basis[0] && u_dut.return_pending[basis]));
 `endif
         // FreeAhead and FreeAfterLoad in the RTL
         free_after_arrival : assert (!fifo_free[basis] || arrived_q[basis] != freed_q[basis]);
+      end
+    end
+  end
+
+  // Strengthen the induction with the window and buffer state
+  // Each assertion names its RTL counterpart in kao_window or kao_window_store.
+  // The ones on owned_q, arrived_q and freed_q tie harness state to the block
+  // and have none.
+  localparam logic [RoundW-1:0] RoundHalf = RoundW'(1) << (RoundW - 1);
+
+  for (genvar basis = 0; basis < Bases; basis++) begin : g_strengthen
+    logic [WindowW-1:0] window;
+    logic current;
+    logic offer;
+    logic decoding;
+    logic return_pending;
+    logic return_buffer;
+    logic [RoundW-1:0] free_round;
+    logic [WindowW-1:0] other_window;
+
+    assign window = u_dut.window_q[basis];
+    assign current = window[0];
+    assign offer = u_dut.offer_q[basis];
+    assign decoding = u_dut.decoding_q[basis];
+    assign return_pending = u_dut.return_pending[basis];
+    assign return_buffer = u_dut.return_buffer[basis];
+    assign free_round = u_dut.free_round_q[basis];
+    assign other_window = return_pending ? window - WindowW'(1) : window + WindowW'(1);
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && !run_i) begin
+        // No RTL counterpart
+        owned_is_decoding : assert (owned_q[basis] == decoding);
+        owned_buffer_current : assert (!decoding || owned_buffer_q[basis] == current);
+        freed_matches : assert (free_round == freed_q[basis]);
+        arrived_matches :
+        assert (u_dut.arrived_any_q[basis] ?
+                u_dut.arrived_last_q[basis] + RoundW'(1) == arrived_q[basis] :
+                arrived_q[basis] == '0 && freed_q[basis] == '0);
+        arrived_bounded : assert (arrived_q[basis] - freed_q[basis] <= RoundW'(FifoRounds));
+
+        // OfferWhileDecoding
+        assert (!(offer && decoding));
+        // CurrentBufferWindow and OtherBufferWindow
+        assert (u_dut.buffer_window[basis][current] == window);
+        assert (u_dut.buffer_window[basis][!current] == other_window);
+        // WalkIntoNextWindow
+        assert (u_dut.walk_done[basis] ||
+                (u_dut.walk_target[basis] == current && !offer && !decoding));
+        // ReturnOfOtherBuffer
+        assert (!return_pending || (return_buffer != current && !offer && !decoding));
+        // LoadWhileDecoding
+        assert (!(u_dut.load_pending_q && u_dut.load_basis_q == basis_e'(basis) &&
+                  (offer || decoding) && u_dut.load_buffer_q == current));
+        // FreeInsideWindow and FreeBeforeReturn
+        assert ({window, 2'b00} + RoundW'(WinRounds) - free_round < RoundHalf);
+        assert (!return_pending || {window + WindowW'(1), 2'b00} - free_round < RoundHalf);
+        // OfferedWindowLoaded
+        assert (!(offer || decoding) || u_dut.loaded[basis][current] != '0);
+        // FreeNearWindow
+        assert (free_round + RoundW'(FifoRounds + CommitRounds) - {window, 2'b00} < RoundHalf);
+        // FreeCompareBelowHalf
+        free_compare : assert (!u_dut.arrived_any_q[basis] ||
+                               u_dut.arrived_last_q[basis] - free_round != RoundHalf);
+        for (int unsigned index = 0; index < 2; index++) begin
+          // AssignedUnlessReturning
+          assert (u_dut.assigned[basis][index] == !(return_pending && return_buffer == index[0]));
+          // NextRoundMatches and LoadedAtMostWindow
+          assert (u_dut.next_round[basis][index] ==
+                  {u_dut.buffer_window[basis][index], 2'b00} + RoundW'(u_dut.loaded[basis][index]));
+          assert (u_dut.loaded[basis][index] <= 4'(WinRounds));
+          // FreeBehindLoad
+          assert (u_dut.next_round[basis][index] - free_round < RoundHalf);
+          // LoadedArrived
+          assert (u_dut.loaded[basis][index] == '0 ||
+                  arrived_q[basis] - u_dut.next_round[basis][index] < RoundHalf);
+        end
       end
     end
   end

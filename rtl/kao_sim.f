@@ -6,6 +6,8 @@ rtl/kao_clk_gate.sv
 rtl/kao_reset_sync.sv
 rtl/kao_shift.sv
 rtl/kao_ingress.sv
+rtl/kao_window_patch.sv
+rtl/kao_window_store.sv
 rtl/kao_window.sv
 rtl/kao_sched.sv
 rtl/kao_post_fifo.sv

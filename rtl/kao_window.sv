@@ -67,14 +67,10 @@ module kao_window
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned LoadW = WinRoundW + 1;
-  localparam int unsigned Entries = Rows * MaxBeats * Slots;
-  localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned TimeSlots = FifoRounds / CommitRounds;
   localparam int unsigned TimeSlotW = $clog2(TimeSlots);
   localparam logic [RoundW-1:0] RoundHalf = RoundW'(1) << (RoundW - 1);
   localparam logic [WindowW-1:0] WindowHalf = WindowW'(1) << (WindowW - 1);
-
-  typedef logic [WinRounds-1:0][DetW-1:0] buffer_t;
 
   // Ignore the memory basis, the ingress already clears round 0 of the other basis
   logic unused_mem_basis;
@@ -91,13 +87,16 @@ module kao_window
     end
   end
 
-  // Per-basis state
-  buffer_t [Bases-1:0][Buffers-1:0] buffer_q;
-  logic [Bases-1:0][Buffers-1:0][Rows-1:0][Lanes-1:0] patch_q;
-  logic [Bases-1:0][Buffers-1:0][WindowW-1:0] buffer_window_q;
-  logic [Bases-1:0][Buffers-1:0] assigned_q;
-  logic [Bases-1:0][Buffers-1:0][LoadW-1:0] loaded_q;
+  // Buffer state per basis
+  logic [Bases-1:0][Buffers-1:0][WinRounds-1:0][DetW-1:0] buffer_word;
+  logic [Bases-1:0][Buffers-1:0][WindowW-1:0] buffer_window;
+  logic [Bases-1:0][Buffers-1:0] assigned;
+  logic [Bases-1:0][Buffers-1:0][LoadW-1:0] loaded;
+  logic [Bases-1:0][Buffers-1:0][RoundW-1:0] next_round;
+  logic [Bases-1:0] return_pending;
+  logic [Bases-1:0] return_buffer;
 
+  // Window state per basis
   logic [Bases-1:0][WindowW-1:0] window_q;
   logic [Bases-1:0] offer_q;
   logic [Bases-1:0] decoding_q;
@@ -120,17 +119,13 @@ module kao_window
   logic load_turn_q;
 
   // Patch walk
-  logic [Bases-1:0][Cols-1:0][Lanes-1:0] hard_q;
-  logic [Bases-1:0][Entries-1:0] walk_mask_q;
-  logic [Bases-1:0] walk_target_q;
-  logic [Bases-1:0] walk_select_valid_q;
-  logic [Bases-1:0] walk_shift_valid_q;
-  logic [Bases-1:0] walk_apply_valid_q;
+  logic [Bases-1:0] walk_apply_valid;
+  logic [Bases-1:0] walk_target;
+  logic [Bases-1:0] walk_row;
+  logic [Bases-1:0][Lanes-1:0] walk_data;
   logic [Bases-1:0] walk_done;
 
-  // Escalation and buffer return
-  logic [Bases-1:0] return_pending_q;
-  logic [Bases-1:0] return_buffer_q;
+  // Escalation
   logic [Bases-1:0] esc_pending_q;
   esc_header_t [Bases-1:0] esc_header_q;
   logic [Bases-1:0][WinRoundW:0] esc_rounds_q;
@@ -141,23 +136,12 @@ module kao_window
   // Deadline pipeline
   logic [Bases-1:0][TimeW-1:0] reference_q;
   logic [Bases-1:0] reference_ok_q;
-  logic [Bases-1:0][1:0] later_q;
+  logic [Bases-1:0][DeadlineW-1:0] allowance_q;
   logic [Bases-1:0][WindowW-1:0] reference_window_q;
   logic [Bases-1:0][TimeW-1:0] deadline_q;
   logic [Bases-1:0] deadline_ok_q;
   logic [Bases-1:0][WindowW-1:0] deadline_window_q;
   logic [Bases-1:0] deadline_hit_q;
-
-  // Read round q of a buffer with its patch
-  function automatic logic [DetW-1:0] patched_round(
-      buffer_t data, logic [Rows-1:0][Lanes-1:0] patch, logic [WinRoundW-1:0] position);
-    logic [DetW-1:0] word;
-    word = data[position];
-    if (position == '0) begin
-      word = word ^ patch;
-    end
-    return word;
-  endfunction
 
   // Window bookkeeping per basis
   logic [Bases-1:0] last_known;
@@ -208,14 +192,14 @@ module kao_window
       logic arrived;
       logic in_range;
       logic busy;
-      assign round = {buffer_window_q[basis][index], 2'b00} + RoundW'(loaded_q[basis][index]);
+      assign round = next_round[basis][index];
       assign arrived = arrived_any_q[basis] && (arrived_last_q[basis] - round) < RoundHalf;
       assign in_range = !last_valid_i[basis] ||
           (!last_empty_i[basis] && (last_round_i[basis] - round) < RoundHalf);
       assign busy = (decoding_q[basis] || offer_q[basis]) && current_buffer == index;
       assign want_round[basis][index] = round;
-      assign want_load[basis][index] = assigned_q[basis][index] && !busy &&
-          loaded_q[basis][index] < LoadW'(WinRounds) && arrived && in_range;
+      assign want_load[basis][index] = assigned[basis][index] && !busy &&
+          loaded[basis][index] < LoadW'(WinRounds) && arrived && in_range;
     end
 
     // Load the older window first
@@ -230,8 +214,8 @@ module kao_window
     // Hold the next offer while the previous buffer waits to return, because a second
     // release of the basis would overwrite the pending return
     assign offer_ready[basis] = !offer_q[basis] && !decoding_q[basis] && window_exists &&
-        assigned_q[basis][current_buffer] && loaded_q[basis][current_buffer] == rounds &&
-        !pending_here && walk_done[basis] && !return_pending_q[basis];
+        assigned[basis][current_buffer] && loaded[basis][current_buffer] == rounds &&
+        !pending_here && walk_done[basis] && !return_pending[basis];
 
     always_comb begin
       offer_window[basis] = '0;
@@ -255,9 +239,9 @@ module kao_window
     assign free_from_current = free_round_q[basis] - current_first;
     for (genvar index = 0; index < Buffers; index++) begin : g_free
       logic [RoundW-1:0] position;
-      assign position = free_round_q[basis] - {buffer_window_q[basis][index], 2'b00};
-      assign free_ok[index] = assigned_q[basis][index] && (position >= RoundW'(WinRounds) ||
-          position < RoundW'(loaded_q[basis][index]));
+      assign position = free_round_q[basis] - {buffer_window[basis][index], 2'b00};
+      assign free_ok[index] = assigned[basis][index] && (position >= RoundW'(WinRounds) ||
+          position < RoundW'(loaded[basis][index]));
     end
     assign can_free[basis] = arrived_any_q[basis] &&
         (arrived_last_q[basis] - free_round_q[basis]) < RoundHalf && &free_ok &&
@@ -370,19 +354,22 @@ module kao_window
     end
 
     // Compute the deadline in three register stages
-    logic [TimeW-1:0] quarter;
-    logic [TimeW-1:0] allowance;
+    // The allowance is registered apart from the reference, so the reference
+    // add does not follow the allowance subtract in one cycle. A quarter of
+    // the deadline never exceeds it, so the subtract stays in DeadlineW bits.
+    logic [DeadlineW-1:0] quarter;
+    logic [DeadlineW-1:0] allowance;
     logic [TimeW-1:0] overdue;
-    assign quarter = TimeW'(deadline_i >> 2);
-    assign allowance = TimeW'(deadline_i) - (later_q[basis] == 2'd2 ? quarter << 1
-                                           : later_q[basis] == 2'd1 ? quarter : '0);
+    assign quarter = deadline_i >> 2;
+    assign allowance = deadline_i - (later_windows == 2'd2 ? quarter << 1
+                                   : later_windows == 2'd1 ? quarter : '0);
     assign overdue = now_q - deadline_q[basis];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         reference_q[basis] <= '0;
         reference_ok_q[basis] <= 1'b0;
-        later_q[basis] <= '0;
+        allowance_q[basis] <= '0;
         reference_window_q[basis] <= '0;
         deadline_q[basis] <= '0;
         deadline_ok_q[basis] <= 1'b0;
@@ -396,10 +383,10 @@ module kao_window
           reference_q[basis] <= end_time_q;
           reference_ok_q[basis] <= end_ok_q;
         end
-        later_q[basis] <= later_windows;
+        allowance_q[basis] <= allowance;
         reference_window_q[basis] <= window_q[basis];
 
-        deadline_q[basis] <= reference_q[basis] + allowance;
+        deadline_q[basis] <= reference_q[basis] + TimeW'(allowance_q[basis]);
         deadline_ok_q[basis] <= reference_ok_q[basis] && !run_i;
         deadline_window_q[basis] <= reference_window_q[basis];
 
@@ -419,203 +406,66 @@ module kao_window
     // Flag nonzero rounds of the offered or decoding window
     for (genvar position = 0; position < WinRounds; position++) begin : g_nonzero
       logic [DetW-1:0] word;
-      assign word = patched_round(
-          buffer_q[basis][current_buffer], patch_q[basis][current_buffer], WinRoundW'(position)
-      );
+      assign word = buffer_word[basis][current_buffer][position];
       assign round_nonzero_o[basis][position] = (|word) &&
           position < int'(offer_window_q[basis].rounds) && (offer_q[basis] || decoding_q[basis]);
     end
 
-    // Walk the offset-1 entries, one per cycle
-    logic [Entries-1:0] offset_mask;
-    logic [EntryW-1:0] pick;
-    logic walk_busy;
-    logic [ColW-1:0] pick_col;
-    logic [LaneW-1:0] pick_shift_x;
-    logic [LaneW-1:0] pick_shift_y;
-    logic [ColW-1:0] select_col_q;
-    logic [LaneW-1:0] select_shift_x_q;
-    logic [LaneW-1:0] select_shift_y_q;
-    logic select_row_q;
-    logic [Lanes-1:0] shift_y_data;
-    logic [Lanes-1:0] shift_y_q;
-    logic [LaneW-1:0] shift_x_amount_q;
-    logic shift_row_q;
-    logic [Lanes-1:0] shift_x_data;
-    logic [Lanes-1:0] apply_data_q;
-    logic apply_row_q;
-    logic walk_go;
-
-    for (genvar entry = 0; entry < Entries; entry++) begin : g_offset
-      assign offset_mask[entry] =
-          table_i[basis][entry/(MaxBeats*Slots)][(entry/Slots)%MaxBeats][entry%Slots].valid &&
-          table_i[basis][entry/(MaxBeats*Slots)][(entry/Slots)%MaxBeats][entry%Slots].offset;
-    end
-
-    always_comb begin
-      pick = '0;
-      for (int entry = Entries - 1; entry >= 0; entry--) begin
-        if (walk_mask_q[basis][entry]) begin
-          pick = EntryW'(entry);
-        end
-      end
-    end
-
-    logic pick_row;
-    logic [BeatW-1:0] pick_beat;
-    logic [SlotW-1:0] pick_slot;
-    assign pick_row = pick[EntryW-1];
-    assign pick_beat = pick[SlotW+:BeatW];
-    assign pick_slot = pick[SlotW-1:0];
-    assign pick_col = table_i[basis][pick_row][pick_beat][pick_slot].col;
-    assign pick_shift_x = table_i[basis][pick_row][pick_beat][pick_slot].shift_x;
-    assign pick_shift_y = table_i[basis][pick_row][pick_beat][pick_slot].shift_y;
-    assign walk_go = walk_mask_q[basis] != '0 && assigned_q[basis][walk_target_q[basis]];
-    assign walk_busy = walk_mask_q[basis] != '0 || walk_select_valid_q[basis] ||
-        walk_shift_valid_q[basis] || walk_apply_valid_q[basis];
-    assign walk_done[basis] = !walk_busy;
-
-    kao_shift #(
-        .ElemWidth(1),
-        .Lanes    (Lanes)
-    ) u_shift_y (
-        .data_i    (hard_q[basis][select_col_q]),
-        .axis_i    (1'b0),
-        .amount_i  (select_shift_y_q),
-        .z_i       (geom_i[basis].z),
-        .m_i       (geom_i[basis].m),
-        .lane_col_i(geom_i[basis].lane_col),
-        .data_o    (shift_y_data)
+    // Walk the offset-1 entries into the buffer of the next window
+    kao_window_patch u_patch (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .run_i         (run_i),
+        .z_i           (geom_i[basis].z),
+        .m_i           (geom_i[basis].m),
+        .lane_col_i    (geom_i[basis].lane_col),
+        .table_i       (table_i[basis]),
+        .hard_valid_i  (patch_valid_i && patch_ctx_i == basis[0]),
+        .hard_col_i    (patch_col_i),
+        .hard_data_i   (patch_data_i),
+        .start_i       (release_basis[basis]),
+        .start_target_i(!current_buffer),
+        .assigned_i    (assigned[basis]),
+        .apply_valid_o (walk_apply_valid[basis]),
+        .apply_target_o(walk_target[basis]),
+        .apply_row_o   (walk_row[basis]),
+        .apply_data_o  (walk_data[basis]),
+        .done_o        (walk_done[basis])
     );
-
-    kao_shift #(
-        .ElemWidth(1),
-        .Lanes    (Lanes)
-    ) u_shift_x (
-        .data_i    (shift_y_q),
-        .axis_i    (1'b1),
-        .amount_i  (shift_x_amount_q),
-        .z_i       (geom_i[basis].z),
-        .m_i       (geom_i[basis].m),
-        .lane_col_i(geom_i[basis].lane_col),
-        .data_o    (shift_x_data)
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hard_q[basis] <= '0;
-        walk_mask_q[basis] <= '0;
-        walk_target_q[basis] <= 1'b0;
-        walk_select_valid_q[basis] <= 1'b0;
-        walk_shift_valid_q[basis] <= 1'b0;
-        walk_apply_valid_q[basis] <= 1'b0;
-        select_col_q <= '0;
-        select_shift_x_q <= '0;
-        select_shift_y_q <= '0;
-        select_row_q <= 1'b0;
-        shift_y_q <= '0;
-        shift_x_amount_q <= '0;
-        shift_row_q <= 1'b0;
-        apply_data_q <= '0;
-        apply_row_q <= 1'b0;
-      end else if (run_i) begin
-        walk_mask_q[basis] <= '0;
-        walk_select_valid_q[basis] <= 1'b0;
-        walk_shift_valid_q[basis] <= 1'b0;
-        walk_apply_valid_q[basis] <= 1'b0;
-      end else begin
-        // Keep the committed round-3 words
-        if (patch_valid_i && patch_ctx_i == basis[0]) begin
-          hard_q[basis][patch_col_i] <= patch_data_i;
-        end
-
-        // Start the walk at release
-        if (release_basis[basis]) begin
-          walk_mask_q[basis]   <= offset_mask;
-          walk_target_q[basis] <= !current_buffer;
-        end else if (walk_go) begin
-          walk_mask_q[basis][pick] <= 1'b0;
-        end
-
-        // Select, shift y, shift x, apply
-        walk_select_valid_q[basis] <= walk_go;
-        if (walk_go) begin
-          select_col_q <= pick_col;
-          select_shift_x_q <= pick_shift_x;
-          select_shift_y_q <= pick_shift_y;
-          select_row_q <= pick[EntryW-1];
-        end
-        walk_shift_valid_q[basis] <= walk_select_valid_q[basis];
-        if (walk_select_valid_q[basis]) begin
-          shift_y_q <= shift_y_data;
-          shift_x_amount_q <= select_shift_x_q;
-          shift_row_q <= select_row_q;
-        end
-        walk_apply_valid_q[basis] <= walk_shift_valid_q[basis];
-        if (walk_shift_valid_q[basis]) begin
-          apply_data_q <= shift_x_data;
-          apply_row_q  <= shift_row_q;
-        end
-      end
-    end
 
     // Load, patch and return buffers
-    logic return_now;
-    assign return_now = return_pending_q[basis] && !esc_pending_q[basis] &&
-        !(esc_active_q && esc_basis_q == basis_e'(basis));
+    logic return_enable;
+    assign return_enable = !esc_pending_q[basis] && !(esc_active_q && esc_basis_q == basis_e'(basis));
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        buffer_window_q[basis] <= '0;
-        assigned_q[basis] <= '0;
-        loaded_q[basis] <= '0;
-        patch_q[basis] <= '0;
-        return_pending_q[basis] <= 1'b0;
-        return_buffer_q[basis] <= 1'b0;
-      end else if (run_i) begin
-        buffer_window_q[basis][0] <= WindowW'(0);
-        buffer_window_q[basis][1] <= WindowW'(1);
-        assigned_q[basis] <= '1;
-        loaded_q[basis] <= '0;
-        patch_q[basis] <= '0;
-        return_pending_q[basis] <= 1'b0;
-      end else begin
-        if (fifo_rd_gnt_i && fifo_rd_basis_o == basis_e'(basis)) begin
-          loaded_q[basis][basis_buffer[basis]] <= loaded_q[basis][basis_buffer[basis]] + LoadW'(1);
-        end
-        if (walk_apply_valid_q[basis]) begin
-          patch_q[basis][walk_target_q[basis]][apply_row_q] <=
-              patch_q[basis][walk_target_q[basis]][apply_row_q] ^ apply_data_q;
-        end
-        if (release_basis[basis]) begin
-          assigned_q[basis][current_buffer] <= 1'b0;
-          return_pending_q[basis] <= 1'b1;
-          return_buffer_q[basis] <= current_buffer;
-        end else if (return_now) begin
-          return_pending_q[basis] <= 1'b0;
-          assigned_q[basis][return_buffer_q[basis]] <= 1'b1;
-          buffer_window_q[basis][return_buffer_q[basis]] <=
-              buffer_window_q[basis][return_buffer_q[basis]] + WindowW'(Buffers);
-          loaded_q[basis][return_buffer_q[basis]] <= '0;
-          patch_q[basis][return_buffer_q[basis]] <= '0;
-        end
-      end
-    end
+    kao_window_store u_store (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .run_i           (run_i),
+        .grant_i         (fifo_rd_gnt_i && fifo_rd_basis_o == basis_e'(basis)),
+        .grant_buffer_i  (basis_buffer[basis]),
+        .write_i         (load_pending_q && load_basis_q == basis_e'(basis)),
+        .write_buffer_i  (load_buffer_q),
+        .write_position_i(load_position_q),
+        .write_data_i    (fifo_rd_data_i),
+        .apply_valid_i   (walk_apply_valid[basis]),
+        .apply_target_i  (walk_target[basis]),
+        .apply_row_i     (walk_row[basis]),
+        .apply_data_i    (walk_data[basis]),
+        .release_i       (release_basis[basis]),
+        .release_buffer_i(current_buffer),
+        .return_enable_i (return_enable),
+        .busy_i          (decoding_q[basis] || offer_q[basis]),
+        .busy_buffer_i   (current_buffer),
+        .window_o        (buffer_window[basis]),
+        .assigned_o      (assigned[basis]),
+        .loaded_o        (loaded[basis]),
+        .next_round_o    (next_round[basis]),
+        .return_pending_o(return_pending[basis]),
+        .return_buffer_o (return_buffer[basis]),
+        .word_o          (buffer_word[basis])
+    );
 
-    // Write rounds from the FIFO into the buffers
-    always_ff @(posedge clk_i) begin
-      if (load_pending_q && load_basis_q == basis_e'(basis)) begin
-        buffer_q[basis][load_buffer_q][load_position_q] <= fifo_rd_data_i;
-      end
-    end
-
-    // Check that a window buffer is never written while it decodes
-    `KAO_ASSERT_NEVER(LoadWhileDecoding,
-                      load_pending_q && load_basis_q == basis_e'(basis) &&
-        (decoding_q[basis] || offer_q[basis]) && load_buffer_q == current_buffer)
-    `KAO_ASSERT_NEVER(PatchWhileDecoding,
-                      walk_apply_valid_q[basis] &&
-        (decoding_q[basis] || offer_q[basis]) && walk_target_q[basis] == current_buffer)
+    // Check the window sequence
     `KAO_ASSERT_NEVER(ReleaseWithoutWindow, release_basis[basis] && !decoding_q[basis])
     `KAO_ASSERT(OfferStable,
                 offer_q[basis] && !win_ready_i[basis] |=>
@@ -625,8 +475,51 @@ module kao_window
     `KAO_ASSERT(OfferInOrder,
                 offer_q[basis] |->
         offer_window_q[basis].index == window_q[basis] &&
-        buffer_window_q[basis][current_buffer] == window_q[basis])
+        buffer_window[basis][current_buffer] == window_q[basis])
     `KAO_ASSERT_NEVER(FreeAhead, can_free[basis] && !arrived_any_q[basis])
+
+    // Check the buffer invariants that the ownership proof uses
+    logic [WindowW-1:0] other_window;
+    logic [ RoundW-1:0] free_limit;
+    logic [ RoundW-1:0] return_limit;
+    logic [ RoundW-1:0] free_behind;
+    assign other_window = return_pending[basis] ? window_q[basis] - WindowW'(1)
+                                                : window_q[basis] + WindowW'(1);
+    assign free_limit = current_first + RoundW'(WinRounds);
+    assign return_limit = {window_q[basis] + WindowW'(1), 2'b00};
+    assign free_behind = arrived_last_q[basis] - free_round_q[basis] + RoundW'(1);
+
+    `KAO_ASSERT_NEVER(OfferWhileDecoding, offer_q[basis] && decoding_q[basis])
+    `KAO_ASSERT(CurrentBufferWindow, buffer_window[basis][current_buffer] == window_q[basis])
+    `KAO_ASSERT(OtherBufferWindow, buffer_window[basis][!current_buffer] == other_window)
+    `KAO_ASSERT(WalkIntoNextWindow,
+                !walk_done[basis] |->
+        walk_target[basis] == current_buffer && !offer_q[basis] && !decoding_q[basis])
+    `KAO_ASSERT(ReturnOfOtherBuffer,
+                return_pending[basis] |->
+        return_buffer[basis] != current_buffer && !offer_q[basis] && !decoding_q[basis])
+    `KAO_ASSERT(FreeInsideWindow, free_limit - free_round_q[basis] < RoundHalf)
+    `KAO_ASSERT(FreeBeforeReturn,
+                return_pending[basis] |-> return_limit - free_round_q[basis] < RoundHalf)
+    `KAO_ASSERT(FreeNothingBeforeArrival, !arrived_any_q[basis] |-> free_round_q[basis] == '0)
+    `KAO_ASSERT(FreeBehindArrival, arrived_any_q[basis] |-> free_behind <= RoundW'(FifoRounds))
+    `KAO_ASSERT(OfferedWindowLoaded,
+                offer_q[basis] || decoding_q[basis] |-> loaded[basis][current_buffer] != '0)
+    `KAO_ASSERT(
+        FreeNearWindow,
+        free_round_q[basis] + RoundW'(FifoRounds + CommitRounds) - current_first < RoundHalf)
+    `KAO_ASSERT(FreeCompareBelowHalf,
+                arrived_any_q[basis] |-> arrived_last_q[basis] - free_round_q[basis] != RoundHalf)
+    for (genvar index = 0; index < Buffers; index++) begin : g_buffer_check
+      `KAO_ASSERT(
+          AssignedUnlessReturning,
+          assigned[basis][index] == !(return_pending[basis] && return_buffer[basis] == index))
+      `KAO_ASSERT(FreeBehindLoad, next_round[basis][index] - free_round_q[basis] < RoundHalf)
+      `KAO_ASSERT(LoadedArrived,
+                  loaded[basis][index] != '0 |->
+          arrived_any_q[basis] && free_behind + free_round_q[basis] - next_round[basis][index]
+          < RoundHalf)
+    end
   end
 
   assign last_known = last_valid_i & ~last_empty_i;
@@ -650,7 +543,7 @@ module kao_window
       if (fifo_rd_gnt_i) begin
         load_basis_q <= fifo_rd_basis_o;
         load_buffer_q <= basis_buffer[load_basis];
-        load_position_q <= WinRoundW'(loaded_q[load_basis][basis_buffer[load_basis]]);
+        load_position_q <= WinRoundW'(loaded[load_basis][basis_buffer[load_basis]]);
         load_turn_q <= !load_basis;
       end
     end
@@ -661,12 +554,10 @@ module kao_window
   basis_e esc_next;
   logic [DetW-1:0] esc_word;
   logic esc_buffer;
-  assign esc_next = esc_pending_q[BasisX] ? BasisX : BasisZ;
-  assign esc_start = !esc_active_q && esc_pending_q != '0;
-  assign esc_buffer = return_buffer_q[esc_basis_q];
-  assign esc_word = patched_round(
-      buffer_q[esc_basis_q][esc_buffer], patch_q[esc_basis_q][esc_buffer], esc_round_q
-  );
+  assign esc_next   = esc_pending_q[BasisX] ? BasisX : BasisZ;
+  assign esc_start  = !esc_active_q && esc_pending_q != '0;
+  assign esc_buffer = return_buffer[esc_basis_q];
+  assign esc_word   = buffer_word[esc_basis_q][esc_buffer][esc_round_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -718,11 +609,7 @@ module kao_window
   logic read_buffer;
   logic [DetW-1:0] read_word;
   assign read_buffer = window_q[syn_rd_ctx_i][0];
-  assign read_word = patched_round(
-      buffer_q[syn_rd_ctx_i][read_buffer],
-      patch_q[syn_rd_ctx_i][read_buffer],
-      syn_rd_layer_i[WinRoundW-1:0]
-  );
+  assign read_word   = buffer_word[syn_rd_ctx_i][read_buffer][syn_rd_layer_i[WinRoundW-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -752,12 +639,11 @@ module kao_window
 
   assign latency_valid_o = latency_valid_q;
   assign latency_o = latency_q;
-  assign drained_o = &basis_done && !esc_active_q && esc_pending_q == '0 && return_pending_q == '0;
+  assign drained_o = &basis_done && !esc_active_q && esc_pending_q == '0 && return_pending == '0;
 
   `KAO_ASSERT_NEVER(SyndromeReadIdle,
                     syn_rd_i && !decoding_q[syn_rd_ctx_i] && !handover[syn_rd_ctx_i])
   `KAO_ASSERT(EscalationConsecutive, esc_o.valid && !esc_o.last |=> esc_o.valid && !esc_o.first)
-  `KAO_ASSERT(PatchHeldDuringWalk, patch_valid_i |-> walk_done[patch_ctx_i])
   `KAO_ASSERT(EscalationHeader, esc_o.valid |-> esc_o.header.basis == esc_basis_q)
 `ifndef KAO_ASSERTIONS_OFF
   // Count loads per FIFO round

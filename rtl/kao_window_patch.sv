@@ -1,0 +1,196 @@
+// Window boundary patch walk
+
+`include "kao_assert.svh"
+
+module kao_window_patch
+  import kao_pkg::*;
+#(
+    localparam int unsigned Buffers = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Control and configuration
+    input logic                               run_i,
+    input logic        [   ZW-1:0]            z_i,
+    input logic        [   ZW-1:0]            m_i,
+    input logic        [Lanes-1:0][LaneW-1:0] lane_col_i,
+    input base_table_t                        table_i,
+
+    // Committed round-3 words of the released window
+    input logic             hard_valid_i,
+    input logic [ ColW-1:0] hard_col_i,
+    input logic [Lanes-1:0] hard_data_i,
+
+    // Walk start at release, into the buffer of the next window
+    input logic               start_i,
+    input logic               start_target_i,
+    input logic [Buffers-1:0] assigned_i,
+
+    // Patch word for the target buffer
+    output logic             apply_valid_o,
+    output logic             apply_target_o,
+    output logic             apply_row_o,
+    output logic [Lanes-1:0] apply_data_o,
+    output logic             done_o
+);
+
+  localparam int unsigned Entries = Rows * MaxBeats * Slots;
+  localparam int unsigned EntryW = $clog2(Entries);
+
+  logic [Cols-1:0][Lanes-1:0] hard_q;
+  logic [Entries-1:0] mask_q;
+  logic target_q;
+  logic select_valid_q;
+  logic shift_valid_q;
+  logic apply_valid_q;
+
+  // Mark the offset-1 entries
+  logic [Entries-1:0] offset_mask;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_offset
+    assign offset_mask[entry] =
+        table_i[entry/(MaxBeats*Slots)][(entry/Slots)%MaxBeats][entry%Slots].valid &&
+        table_i[entry/(MaxBeats*Slots)][(entry/Slots)%MaxBeats][entry%Slots].offset;
+  end
+
+  // Pick the lowest pending entry
+  logic [EntryW-1:0] pick;
+
+  always_comb begin
+    pick = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (mask_q[entry]) begin
+        pick = EntryW'(entry);
+      end
+    end
+  end
+
+  logic pick_row;
+  logic [BeatW-1:0] pick_beat;
+  logic [SlotW-1:0] pick_slot;
+  logic [ColW-1:0] pick_col;
+  logic [LaneW-1:0] pick_shift_x;
+  logic [LaneW-1:0] pick_shift_y;
+  logic go;
+  logic busy;
+
+  assign pick_row = pick[EntryW-1];
+  assign pick_beat = pick[SlotW+:BeatW];
+  assign pick_slot = pick[SlotW-1:0];
+  assign pick_col = table_i[pick_row][pick_beat][pick_slot].col;
+  assign pick_shift_x = table_i[pick_row][pick_beat][pick_slot].shift_x;
+  assign pick_shift_y = table_i[pick_row][pick_beat][pick_slot].shift_y;
+  assign go = mask_q != '0 && assigned_i[target_q];
+  assign busy = mask_q != '0 || select_valid_q || shift_valid_q || apply_valid_q;
+
+  // Shift by y, then by x
+  logic [ColW-1:0] select_col_q;
+  logic [LaneW-1:0] select_shift_x_q;
+  logic [LaneW-1:0] select_shift_y_q;
+  logic select_row_q;
+  logic [Lanes-1:0] shift_y_data;
+  logic [Lanes-1:0] shift_y_q;
+  logic [LaneW-1:0] shift_x_amount_q;
+  logic shift_row_q;
+  logic [Lanes-1:0] shift_x_data;
+  logic [Lanes-1:0] apply_data_q;
+  logic apply_row_q;
+
+  kao_shift #(
+      .ElemWidth(1),
+      .Lanes    (Lanes)
+  ) u_shift_y (
+      .data_i    (hard_q[select_col_q]),
+      .axis_i    (1'b0),
+      .amount_i  (select_shift_y_q),
+      .z_i       (z_i),
+      .m_i       (m_i),
+      .lane_col_i(lane_col_i),
+      .data_o    (shift_y_data)
+  );
+
+  kao_shift #(
+      .ElemWidth(1),
+      .Lanes    (Lanes)
+  ) u_shift_x (
+      .data_i    (shift_y_q),
+      .axis_i    (1'b1),
+      .amount_i  (shift_x_amount_q),
+      .z_i       (z_i),
+      .m_i       (m_i),
+      .lane_col_i(lane_col_i),
+      .data_o    (shift_x_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hard_q <= '0;
+      mask_q <= '0;
+      target_q <= 1'b0;
+      select_valid_q <= 1'b0;
+      shift_valid_q <= 1'b0;
+      apply_valid_q <= 1'b0;
+      select_col_q <= '0;
+      select_shift_x_q <= '0;
+      select_shift_y_q <= '0;
+      select_row_q <= 1'b0;
+      shift_y_q <= '0;
+      shift_x_amount_q <= '0;
+      shift_row_q <= 1'b0;
+      apply_data_q <= '0;
+      apply_row_q <= 1'b0;
+    end else if (run_i) begin
+      mask_q <= '0;
+      select_valid_q <= 1'b0;
+      shift_valid_q <= 1'b0;
+      apply_valid_q <= 1'b0;
+    end else begin
+      // Keep the committed round-3 words
+      if (hard_valid_i) begin
+        hard_q[hard_col_i] <= hard_data_i;
+      end
+
+      // Start the walk at release
+      if (start_i) begin
+        mask_q   <= offset_mask;
+        target_q <= start_target_i;
+      end else if (go) begin
+        mask_q[pick] <= 1'b0;
+      end
+
+      // Select, shift y, shift x, apply
+      select_valid_q <= go;
+      if (go) begin
+        select_col_q <= pick_col;
+        select_shift_x_q <= pick_shift_x;
+        select_shift_y_q <= pick_shift_y;
+        select_row_q <= pick[EntryW-1];
+      end
+      shift_valid_q <= select_valid_q;
+      if (select_valid_q) begin
+        shift_y_q <= shift_y_data;
+        shift_x_amount_q <= select_shift_x_q;
+        shift_row_q <= select_row_q;
+      end
+      apply_valid_q <= shift_valid_q;
+      if (shift_valid_q) begin
+        apply_data_q <= shift_x_data;
+        apply_row_q  <= shift_row_q;
+      end
+    end
+  end
+
+  assign apply_valid_o = apply_valid_q;
+  assign apply_target_o = target_q;
+  assign apply_row_o = apply_row_q;
+  assign apply_data_o = apply_data_q;
+  assign done_o = !busy;
+
+  // Check the walk against its inputs
+  `KAO_ASSERT(HardHeldDuringWalk, hard_valid_i |-> done_o)
+  `KAO_ASSERT(StartWhenDone, start_i |-> done_o)
+  `KAO_ASSERT(ApplyFollowsSelect, apply_valid_q |-> $past(select_valid_q, 2))
+  `KAO_ASSERT_KNOWN(ApplyValidKnown, apply_valid_q)
+
+endmodule
