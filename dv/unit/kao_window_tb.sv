@@ -152,6 +152,7 @@ module kao_window_tb;
 
   // Test state
   int unsigned seed;
+  int unsigned experiments;
   int unsigned rounds_total;
   bit use_readout;
   int unsigned slow;
@@ -171,6 +172,10 @@ module kao_window_tb;
   int known_cycle[Bases];
   int next_window[Bases];
   int released[Bases];
+  int watch_window[Bases];
+  int watch_start[Bases];
+  int watch_arrivals[Bases];
+  bit watch_decoding[Bases];
 
   // Handed-over windows waiting for the engine model
   int queue_ctx[$];
@@ -477,26 +482,20 @@ module kao_window_tb;
 
   // Arrival times, deadline and latency checks
   task automatic watch_times();
-    int decoding_window[Bases];
-    int start_cycle[Bases];
-    int arrivals[Bases];
-    bit decoding[Bases];
-    decoding = '{0, 0};
-    arrivals = '{0, 0};
     forever begin
       @(negedge clk_i);
       #3;
       if (arrive_valid) begin
-        check(arrive_round == RoundW'(arrivals[arrive_basis]), "arrival order");
-        arrival_cycle[arrive_basis][arrivals[arrive_basis]] = cycle;
-        arrivals[arrive_basis]++;
+        check(arrive_round == RoundW'(watch_arrivals[arrive_basis]), "arrival order");
+        arrival_cycle[arrive_basis][watch_arrivals[arrive_basis]] = cycle;
+        watch_arrivals[arrive_basis]++;
       end
       for (int basis = 0; basis < Bases; basis++) begin
         if (last_valid[basis] && known_cycle[basis] < 0) known_cycle[basis] = cycle;
       end
       for (int basis = 0; basis < Bases; basis++) begin
-        if (decoding[basis]) begin
-          int index = decoding_window[basis];
+        if (watch_decoding[basis]) begin
+          int index = watch_window[basis];
           int reference;
           int later;
           int due;
@@ -517,30 +516,89 @@ module kao_window_tb;
             check(cycle >= due, $sformatf(
                   "deadline early b%0d k%0d at %0d due %0d", basis, index, cycle, due));
           else if (!deadline_hit[basis] && cycle >= due + 4 && cycle > known_cycle[basis] + 4 &&
-                   cycle > start_cycle[basis] + 4)
+                   cycle > watch_start[basis] + 4)
             check(1'b0, $sformatf("deadline missed b%0d k%0d due %0d", basis, index, due));
           if (release_valid && int'(release_ctx) == basis && cycle > known_cycle[basis] + 2) begin
             check_latency(basis, index, cycle - reference);
           end
         end
         if (win_valid[basis] && win_ready[basis]) begin
-          decoding[basis] = 1'b1;
-          decoding_window[basis] = next_window[basis] - 1;
-          start_cycle[basis] = cycle;
+          watch_decoding[basis] = 1'b1;
+          watch_window[basis] = next_window[basis] - 1;
+          watch_start[basis] = cycle;
         end
-        if (release_valid && int'(release_ctx) == basis) decoding[basis] = 1'b0;
+        if (release_valid && int'(release_ctx) == basis) watch_decoding[basis] = 1'b0;
       end
     end
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    if (!$value$plusargs("rounds=%d", rounds_total)) rounds_total = $urandom_range(1, 160);
+  // Clear the expected state of one experiment
+  task automatic reset_expected();
+    next_window = '{0, 0};
+    released = '{0, 0};
+    known_cycle = '{-1, -1};
+    watch_window = '{0, 0};
+    watch_start = '{0, 0};
+    watch_arrivals = '{0, 0};
+    watch_decoding = '{0, 0};
+  endtask
+
+  // Run one experiment from RUN to drain and check its windows
+  task automatic run_experiment(int unsigned experiment, int unsigned rounds_first);
+    rounds_total = experiment == 0 ? rounds_first : $urandom_range(1, 160);
     use_readout = $urandom_range(0, 1);
     slow = $urandom_range(0, 1) ? 300 : 10;
-    $display("kao_window_tb: seed %0d, %0d rounds, %s, engine delay up to %0d", seed, rounds_total,
-             use_readout ? "readout" : "stop", slow);
+    $display("kao_window_tb: experiment %0d, %0d rounds, %s, engine delay up to %0d", experiment,
+             rounds_total, use_readout ? "readout" : "stop", slow);
+    make_config();
+    make_stream();
+
+    // Pulse RUN, then clear the expected state, because the end-of-stream
+    // outputs of the previous experiment stay up until RUN
+    repeat (2) @(negedge clk_i);
+    #2;
+    run = 1'b1;
+    @(negedge clk_i);
+    #2;
+    run = 1'b0;
+    running = 1'b1;
+    reset_expected();
+
+    drive_stream();
+    $display("kao_window_tb: experiment %0d stream sent, waiting for drain", experiment);
+
+    begin
+      int waited;
+      waited = 0;
+      while (!drained && waited < 200000) begin
+        @(negedge clk_i);
+        #2;
+        waited++;
+      end
+      check(drained, "drained");
+    end
+    repeat (40) @(negedge clk_i);
+    #2;
+
+    for (int basis = 0; basis < Bases; basis++) begin
+      int windows;
+      windows = empty_of[basis] ? 0 : last_of[basis] / 4 + 1;
+      check(next_window[basis] == windows, $sformatf(
+            "windows of basis %0d: %0d of %0d", basis, next_window[basis], windows));
+      check(fifo_level[basis] == '0, $sformatf("FIFO %0d empty at the end", basis));
+    end
+    check(queue_ctx.size() == 0, "every window released");
+    check(!seq_err && !overflow && !halted, "no stream error");
+    running = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned rounds_first;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("experiments=%d", experiments)) experiments = 3;
+    if (!$value$plusargs("rounds=%d", rounds_first)) rounds_first = $urandom_range(1, 160);
+    $display("kao_window_tb: seed %0d, %0d experiments after one reset", seed, experiments);
     checks = 0;
     errors = 0;
     hits_seen = 0;
@@ -566,21 +624,10 @@ module kao_window_tb;
     release_ctx = 1'b0;
     release_escalate = 1'b0;
     release_header = '0;
-    next_window = '{0, 0};
-    released = '{0, 0};
-    known_cycle = '{-1, -1};
-    make_config();
-    make_stream();
+    reset_expected();
 
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
-    repeat (2) @(negedge clk_i);
-    #2;
-    run = 1'b1;
-    @(negedge clk_i);
-    #2;
-    run = 1'b0;
-    running = 1'b1;
 
     fork
       take_windows();
@@ -588,30 +635,10 @@ module kao_window_tb;
       watch_times();
     join_none
 
-    drive_stream();
-    $display("kao_window_tb: stream sent, waiting for drain");
-
-    begin
-      int waited;
-      waited = 0;
-      while (!drained && waited < 200000) begin
-        @(negedge clk_i);
-        #2;
-        waited++;
-      end
-      check(drained, "drained");
+    // Run the experiments back to back without a reset
+    for (int unsigned experiment = 0; experiment < experiments; experiment++) begin
+      run_experiment(experiment, rounds_first);
     end
-    repeat (40) @(negedge clk_i);
-    #2;
-
-    for (int basis = 0; basis < Bases; basis++) begin
-      int windows;
-      windows = empty_of[basis] ? 0 : last_of[basis] / 4 + 1;
-      check(next_window[basis] == windows, $sformatf(
-            "windows of basis %0d: %0d of %0d", basis, next_window[basis], windows));
-      check(fifo_level[basis] == '0, $sformatf("FIFO %0d empty at the end", basis));
-    end
-    check(!seq_err && !overflow && !halted, "no stream error");
 
     $display("kao_window_tb: %0d deadline-hit cycles, %0d escalations, %0d patched windows",
              hits_seen, escalations_seen, patched_rounds);
@@ -623,7 +650,10 @@ module kao_window_tb;
 
   // Watchdog, about twenty times the normal run
   initial begin
-    longint unsigned limit_ns = 2000;
+    longint unsigned limit_ns;
+    int unsigned count;
+    if (!$value$plusargs("experiments=%d", count)) count = 3;
+    limit_ns = 2000 * longint'(count);
     void'($value$plusargs("watchdog_ns=%d", limit_ns));
     repeat (limit_ns) #1ns;
     $display("FAIL kao_window_tb: watchdog after %0d ns", limit_ns);
