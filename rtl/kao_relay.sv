@@ -279,6 +279,7 @@ module kao_relay
   // Sum the groups in stage 4
   always_comb begin
     tree_terms_t terms;
+    terms = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
       terms[g] = BeatWeightW'(group_sum_q[g]);
     end
@@ -460,7 +461,7 @@ module kao_relay
 
   // Assertions
 
-  `KAO_ASSERT_INIT(TreeFitsSlots, Groups == Slots && GroupLanes == Slots)
+  `KAO_ASSERT_INIT(TreeFitsSlots, Groups <= Slots && GroupLanes == Slots)
 
   `KAO_ASSERT_KNOWN(SolveDoneKnown, solve_done_o)
   `KAO_ASSERT_KNOWN(HardValidKnown, hard_i.valid)
