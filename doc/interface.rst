@@ -153,7 +153,7 @@ Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, wi
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. An access to an address not listed here, a write to a read-only register, or a read of a write-only register completes with PSLVERR and has no effect. Reserved bits read as 0. The block decodes the address and selects the read data in the setup phase and holds both for the access phase, so a read returns the register value at the setup phase. A write takes effect at the end of its access phase and is seen by a read whose setup phase follows.
+Registers are 32 bits wide at word addresses. An access to an address not listed here, a write to a read-only register, or a read of a write-only register completes with PSLVERR and has no effect. Reserved bits read as 0. The block selects the read data in the setup phase and holds it for the access phase, so a read returns the register value at the setup phase. A write takes effect at the end of its access phase and is seen by a read whose setup phase follows.
 
 .. list-table::
    :header-rows: 1

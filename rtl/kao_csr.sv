@@ -136,7 +136,6 @@ module kao_csr
   counters_t counter_q;
   activity_t activity_q;
   logic [ApbDataW-1:0] prdata_q;
-  logic pslverr_q;
 
   logic setup;
   logic access;
@@ -465,16 +464,14 @@ module kao_csr
     endcase
   end
 
-  // Hold the read data and the error for the access phase
-  // The address is stable from the setup phase on, so the decode and the read
-  // multiplexer get a cycle of their own and PREADY can stay high.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else if (setup) begin
-      prdata_q  <= (!pwrite_i && !setup_error) ? read_data : '0;
-      pslverr_q <= setup_error;
+  // Hold the read data for the access phase
+  // The address is stable from the setup phase on, so the read multiplexer gets
+  // a cycle of its own and PREADY stays high. The flop has no reset because a
+  // setup phase in the last cycle of the reset synchronizer must still load it,
+  // and an access phase only follows a setup phase.
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      prdata_q <= (!pwrite_i && !setup_error) ? read_data : '0;
     end
   end
 
@@ -510,7 +507,7 @@ module kao_csr
   // release can still complete an access.
   assign pready_o = port_en_i;
   assign prdata_o = read ? prdata_q : '0;
-  assign pslverr_o = access && pslverr_q;
+  assign pslverr_o = access && error;
   assign run_o = run_q;
   assign stop_o = stop_q;
   assign running_o = state_q == StateRunning;
@@ -543,6 +540,7 @@ module kao_csr
   `KAO_ASSERT(ValidOnlyWhenGood,
               cfg_valid_q |-> cfg_done_q && !cfg_err_q && state_q != StateLoading)
   `KAO_ASSERT(LoaderOnlyWhenLoading, loader_finish |-> state_q == StateLoading)
+  `KAO_ASSERT(ReadDecodeHeld, access |-> error == $past(setup_error))
   `KAO_ASSERT_CLK(NoAccessInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `KAO_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)))
 
