@@ -62,8 +62,9 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)"
 	@echo "make mutants   each mutant of dv/mutants/table.tsv against its test"
 	@echo "make formal    SymbiYosys proofs of formal/*.sby"
-	@echo "make synth     full-size synthesis and timing in ASAP7 (outside CI)"
-	@echo "make pnr       OpenROAD flow on single units (outside CI)"
+	@echo "make synth     full-size synthesis and timing at both corners in ASAP7 (outside CI)"
+	@echo "make pnr       layout of the reduced-lane top through detailed routing (outside CI)"
+	@echo "make gate      gate-level test and reset check of the reduced-lane netlists (outside CI)"
 	@echo "TOPS=...    override the modules linted and elaborated (now: $(TOPS))"
 
 # Tool checks
@@ -140,16 +141,16 @@ elab: tools-elab
 	  [ "$$run" != "$$top" ] && params=$${run#*@}; \
 	  name=$(ELAB_DIR)/$$(echo "$$run" | tr '@,=' '___'); \
 	  rm -f $$name.log $$name.json; \
-	  echo "KAO_ELAB_TOP=$$top KAO_ELAB_PARAMS=$$params KAO_ELAB_NETLIST=$$name.json $(YOSYS) -q -l $$name.log -c syn/elab.tcl"; \
+	  echo "KAO_ELAB_TOP=$$top KAO_ELAB_PARAMS=$$params KAO_ELAB_NETLIST=$$name.json $(YOSYS) -q -l $$name.log -c lint/elab.tcl"; \
 	  KAO_ELAB_TOP=$$top KAO_ELAB_PARAMS=$$params KAO_ELAB_NETLIST=$$name.json \
-	    timeout $(ELAB_TIMEOUT) $(YOSYS) -q -l $$name.log -c syn/elab.tcl >/dev/null 2>&1 || code=$$?; \
+	    timeout $(ELAB_TIMEOUT) $(YOSYS) -q -l $$name.log -c lint/elab.tcl >/dev/null 2>&1 || code=$$?; \
 	  if [ "$${code:-0}" -eq 124 ]; then \
 	    echo "elab: yosys did not finish $$run within $(ELAB_TIMEOUT) s"; status=1; \
 	  elif [ "$${code:-0}" -ne 0 ]; then \
 	    echo "elab: yosys failed for $$run"; tail -20 $$name.log || true; status=1; \
 	  fi; \
 	  code=0; \
-	  $(PYTHON) syn/elab_check.py $$name.log $$name.json || status=1; \
+	  $(PYTHON) lint/elab_check.py $$name.log $$name.json || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "== elab: passed"; else echo "== elab: FAILED"; fi; \
 	exit $$status

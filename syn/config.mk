@@ -2,17 +2,20 @@
 
 KAO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-# Design and unit
-export KAO_UNIT ?= kao_top
-export DESIGN_NAME = $(KAO_UNIT)
-export DESIGN_NICKNAME = $(KAO_UNIT)
+# Design
+# KAO_LANES selects the reduced-lane build, which gets its own nickname so
+# that both builds can share one work folder.
+export KAO_LANES ?=
+export DESIGN_NAME = kao_top
+export DESIGN_NICKNAME = kao_top$(if $(KAO_LANES),_l$(KAO_LANES))
 export PLATFORM = asap7
 
 # Sources, include folders and defines from the synthesis list
 KAO_SYN_LIST := $(shell cat $(KAO_ROOT)/rtl/kao_syn.f)
 export VERILOG_FILES = $(addprefix $(KAO_ROOT)/,$(filter %.sv,$(KAO_SYN_LIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(KAO_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(KAO_SYN_LIST))))
-export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(KAO_SYN_LIST)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(KAO_SYN_LIST))) \
+  $(if $(KAO_LANES),-DKAO_LANES=$(KAO_LANES))
 export SDC_FILE = $(KAO_ROOT)/syn/constraint.sdc
 
 # Memory macros named by the ASAP7 wrapper list
@@ -22,31 +25,28 @@ export ADDITIONAL_LIBS = $(foreach macro,$(KAO_MACROS),$(FLOW_HOME)/platforms/as
 export GDS_ALLOW_EMPTY = fake.*
 
 # Synthesis
+# The platform adder map is left out, so adders go through the Kogge-Stone
+# map of the flow.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SCRIPT = $(KAO_ROOT)/syn/synth.tcl
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
 
-# Corners, slow for synthesis and both for signoff
+# Map the full-size top with the area script of the flow
+# Its single mapping pass replaces the five passes of the speed script, which
+# do not finish on the flat million-cell top within the run time of make synth.
+ifeq ($(KAO_LANES),)
+export ABC_AREA = 1
+endif
+
+# Corners, slow for synthesis and repair, both for the reports
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-# A unit laid out on its own can have thousands of ports. Such a unit gets a
-# die sized for its pin slots on M4 and M5 instead of for its cells.
-ifeq ($(KAO_UNIT),kao_sched)
-export DIE_AREA = 0 0 170 170
-export CORE_AREA = 2 2 168 168
-else
+# Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
-endif
-
-# Placement
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-
-# Repair margins
-export HOLD_SLACK_MARGIN ?= 20
-export SETUP_SLACK_MARGIN ?= 0

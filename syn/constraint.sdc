@@ -2,11 +2,11 @@
 
 # Clock
 set clk_period 1876
-set clk_port_name clk_i
-set reset_port_name rst_ni
-create_clock -name clk -period $clk_period [get_ports $clk_port_name]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 
-# I/O budgets
+# Input and output budgets
+# Every port but the clock gets a late budget of a fifth of the period and an
+# early budget of a twentieth.
 set io_max [expr {$clk_period * 0.20}]
 set io_min [expr {$clk_period * 0.05}]
 set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
@@ -14,10 +14,17 @@ set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# Reset
+# Reset port
 # Assertion of rst_ni is asynchronous and its release is synchronized in
-# kao_reset_sync, so no path from the port is timed. A unit run sees the
-# synchronized reset on the same port, whose recovery is timed at the top.
-if {[llength [get_ports -quiet $reset_port_name]] > 0} {
-  set_false_path -from [get_ports $reset_port_name]
+# kao_reset_sync, so no path from the port is timed. The synchronized reset
+# is timed from the synchronizer flops.
+set_false_path -from [get_ports rst_ni]
+
+# Reset pins before placement
+# The synchronized reset is one unbuffered net until placement buffers it,
+# so its recovery and removal checks mean nothing before then. The synthesis
+# reports set KAO_DATA_PINS_ONLY to time data pins only. Every later stage
+# times the reset pins.
+if {[info exists ::env(KAO_DATA_PINS_ONLY)] && $::env(KAO_DATA_PINS_ONLY)} {
+  set_false_path -to [all_registers -async_pins]
 }

@@ -1,85 +1,140 @@
-# Synthesis and layout on ASAP7
+# Synthesis, layout and gate-level runs on ASAP7
 
-SYN_DIR := $(BUILD_DIR)/syn
-SYN_CONFIG := $(abspath syn/config.mk)
-SYN_TOP ?= $(TOP)
-SYN_WORK := $(abspath $(SYN_DIR)/top)
-SYN_OUT = $(SYN_WORK)/sta/$(SYN_TOP)
-SYN_CORNERS := WC BC
-SYN_CORES ?= 4
-SYN_PATHS ?= 2000
-SYN_TIMEOUT ?= 7200
-SYN_ABC_FAST ?= 1
-SYN_SCRIPTS := syn/synth.tcl
-PNR_UNITS ?= kao_ingress kao_conv
-PNR_STEP ?= finish
-PNR_TIMEOUT ?= 14400
-STA ?= sta
+FLOW_DIR := $(abspath $(BUILD_DIR)/flow)
+FLOW_CONFIG := $(abspath syn/config.mk)
+FLOW_CORNERS := WC BC
+FLOW_CORES ?= 3
+PNR_LANES ?= 8
+SYNTH_TIMEOUT ?= 14400
+PNR_TIMEOUT ?= 21600
 OPENROAD ?= openroad
 
-# The flow gets a clean make environment, a short TMPDIR and a real TERM,
-# because yosys-abc hangs on a long TMPDIR with TERM unset or dumb.
-ORFS = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm \
-  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES)
+# Folders of one build, full size or reduced lanes
+flow_nickname = kao_top$(if $(1),_l$(1))
+flow_results = $(FLOW_DIR)/results/asap7/$(call flow_nickname,$(1))/base
+flow_reports = $(FLOW_DIR)/reports/asap7/$(call flow_nickname,$(1))/base
+flow_logs = $(FLOW_DIR)/logs/asap7/$(call flow_nickname,$(1))/base
 
-.PHONY: synth pnr tools-syn
+# Run the flow with a clean make environment, a short TMPDIR and a real TERM
+# yosys-abc hangs on a long TMPDIR with TERM unset or dumb.
+FLOW = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm \
+  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_DIR) \
+  NUM_CORES=$(FLOW_CORES)
 
-tools-syn:
+.PHONY: synth pnr tools-flow
+
+tools-flow:
 	@[ -n "$${FLOW_HOME:-}" ] && [ -f "$${FLOW_HOME}/Makefile" ] || \
-	  { echo "synth: FLOW_HOME does not point at OpenROAD flow scripts"; exit 1; }
-	@[ -d "$${FLOW_HOME}/platforms/asap7" ] || { echo "synth: no asap7 platform in $$FLOW_HOME"; exit 1; }
-	@for tool in $(YOSYS) $(STA) $(OPENROAD) $(PYTHON); do \
-	  command -v $$tool >/dev/null || { echo "synth: $$tool not found on PATH"; exit 1; }; \
+	  { echo "flow: FLOW_HOME does not point at OpenROAD flow scripts"; exit 1; }
+	@[ -d "$${FLOW_HOME}/platforms/asap7" ] || { echo "flow: no asap7 platform in $$FLOW_HOME"; exit 1; }
+	@for tool in $(YOSYS) $(OPENROAD) $(PYTHON); do \
+	  command -v $$tool >/dev/null || { echo "flow: $$tool not found on PATH"; exit 1; }; \
 	done
-	@$(YOSYS) -q -p 'help read_slang' >/dev/null 2>&1 || \
-	  { echo "synth: $(YOSYS) has no read_slang command"; exit 1; }
 
-# Print the library list of one corner as the flow resolves it
-syn_libs = { $(ORFS) KAO_UNIT=$(1) WORK_HOME=$(2) print-$(3)_LIB_FILES | sed -n "s/^$(3)_LIB_FILES: //p"; } || true
-
-synth: tools-syn
-	@mkdir -p $(SYN_OUT)
-	@netlist=$(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v; \
-	if [ -f $$netlist ] && [ -n "$$(find $(SYN_SCRIPTS) -newer $$netlist)" ]; then \
-	  echo "== synth: synthesis scripts changed, netlist removed"; rm -f $$netlist; \
-	fi
-	@echo "== synth: flow synthesis of $(SYN_TOP), log in $(SYN_OUT)/flow.log"
-	@code=0; KAO_ABC_FAST=$(SYN_ABC_FAST) timeout $(SYN_TIMEOUT) \
-	  $(ORFS) KAO_UNIT=$(SYN_TOP) WORK_HOME=$(SYN_WORK) synth \
-	  > $(SYN_OUT)/flow.log 2>&1 || code=$$?; \
-	if [ $$code -eq 124 ]; then echo "synth: not finished within $(SYN_TIMEOUT) s"; exit 1; fi; \
-	if [ $$code -ne 0 ]; then tail -30 $(SYN_OUT)/flow.log; echo "synth: flow synthesis failed"; exit 1; fi
-	@netlist=$(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v; \
-	[ -s $$netlist ] || { echo "synth: $$netlist not written"; exit 1; }; \
-	for corner in $(SYN_CORNERS); do \
-	  libs=$$($(call syn_libs,$(SYN_TOP),$(SYN_WORK),$${corner})); \
-	  [ -n "$$libs" ] || { echo "synth: no libraries for corner $$corner"; exit 1; }; \
-	  echo "== synth: OpenSTA at corner $$corner"; \
-	  KAO_TOP=$(SYN_TOP) KAO_CORNER=$$corner KAO_OUT_DIR=$(SYN_OUT) KAO_PATH_COUNT=$(SYN_PATHS) \
-	  KAO_LIBS="$$libs" KAO_NETLIST=$$netlist KAO_SDC=$(abspath syn/constraint.sdc) \
-	    $(STA) -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta_$$corner.log 2>&1 || \
-	    { tail -20 $(SYN_OUT)/sta_$$corner.log; echo "synth: OpenSTA failed at $$corner"; exit 1; }; \
+# Report the timing of one stage at each corner on its own
+# The flow's report script times every corner in one run and prints only the
+# worst of them, so it is run once per corner with CORNERS set to that corner.
+# $(1) lanes, $(2) report target, $(3) report file, $(4) extra variables
+define flow_corner_reports
+	@for corner in $(FLOW_CORNERS); do \
+	  echo "== flow: $(2) at corner $$corner"; \
+	  code=0; $(FLOW) KAO_LANES=$(1) CORNERS=$$corner $(4) $(2) \
+	    > $(call flow_logs,$(1))/report_$$corner.log 2>&1 || code=$$?; \
+	  if [ $$code -ne 0 ]; then \
+	    tail -20 $(call flow_logs,$(1))/report_$$corner.log; echo "flow: $(2) failed at $$corner"; exit 1; \
+	  fi; \
+	  cp $(call flow_reports,$(1))/$(3) $(call flow_reports,$(1))/$(basename $(3))_$$corner.rpt; \
 	done
-	@$(PYTHON) syn/timing_report.py --stat $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base/synth_stat.txt \
-	  --dir $(SYN_OUT) --corners $(SYN_CORNERS) --top-source rtl/$(SYN_TOP).sv
+endef
 
-# Layout of each unit, one after the other to stay within the core budget
-pnr: tools-syn
+# Full-size synthesis and timing
+synth: tools-flow
+	@mkdir -p $(call flow_logs,)
+	@echo "== synth: stock flow synthesis of kao_top, log in $(call flow_logs,)/synth.log"
+	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) synth > $(call flow_logs,)/synth.log 2>&1 || code=$$?; \
+	if [ $$code -eq 124 ]; then echo "synth: not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,)/synth.log; echo "synth: flow synthesis failed"; exit 1; fi
+	$(call flow_corner_reports,,do-synth-report,1_Post_synthesis.rpt,KAO_DATA_PINS_ONLY=1)
+	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
+
+# Reduced-lane layout through detailed routing
+pnr: tools-flow
+	@mkdir -p $(call flow_logs,$(PNR_LANES))
+	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_LANES))/flow.log"
+	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) KAO_LANES=$(PNR_LANES) finish \
+	  > $(call flow_logs,$(PNR_LANES))/flow.log 2>&1 || code=$$?; \
+	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	$(call flow_corner_reports,$(PNR_LANES),do-6_report,6_finish.rpt,)
+	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES)) \
+	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
+
+# Gate-level runs of the reduced-lane netlists
+# Every top-level test of the testbench opens a code of more than 8 lanes, so
+# GATE_TEST runs with its generated case replaced by GATE_CASE. long_run is
+# used because it runs without the debug correction beats, whose count the
+# reference model takes from the lane count instead of the stream format.
+GATE_DIR := $(abspath $(BUILD_DIR)/gate)
+GATE_STAGES ?= synth route
+GATE_TEST ?= long_run
+GATE_CASE ?= lanes8
+GATE_SEED ?= 118
+GATE_CYCLES ?= 2000000
+IVERILOG ?= iverilog
+VVP ?= vvp
+GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MACROS := $(sort $(wildcard dv/unit/asap7/fake*.sv))
+GATE_TB := rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv \
+  dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv
+GATE_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+  --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs 2 --top-module kao_tb_top \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+KAO_LANES=$(PNR_LANES)
+
+# Netlist of a stage, or the reduced-lane RTL as a reference
+gate_design = $(if $(filter rtl,$(1)),$(filter-out rtl/kao_pkg.sv,$(shell grep -E '^rtl/.*\.sv$$' $(SIM_LIST))),\
+  $(if $(filter synth,$(1)),$(call flow_results,$(PNR_LANES))/1_2_yosys.v,\
+  $(call flow_results,$(PNR_LANES))/6_final.v) $(GATE_CELLS) $(GATE_MACROS))
+
+.PHONY: gate
+
+gate:
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  work=$(abspath $(SYN_DIR))/pnr/$$unit; \
-	  mkdir -p $$work; \
-	  echo "== pnr: $$unit to $(PNR_STEP), log in $$work/flow.log"; \
-	  code=0; timeout $(PNR_TIMEOUT) $(ORFS) KAO_UNIT=$$unit WORK_HOME=$$work $(PNR_STEP) \
-	    > $$work/flow.log 2>&1 || code=$$?; \
-	  if [ $$code -ne 0 ]; then tail -20 $$work/flow.log; echo "pnr: $$unit failed ($$code)"; status=1; continue; fi; \
-	  for corner in $(SYN_CORNERS); do \
-	    libs=$$($(call syn_libs,$${unit},$${work},$${corner})); \
-	    KAO_CORNER=$$corner KAO_LIBS="$$libs" KAO_RESULTS=$$work/results/asap7/$$unit/base KAO_OUT_DIR=$$work \
-	      $(OPENROAD) -no_init -exit syn/pnr_sta.tcl > $$work/sta_$$corner.log 2>&1 || \
-	      { tail -20 $$work/sta_$$corner.log; echo "pnr: timing of $$unit failed at $$corner"; status=1; continue; }; \
-	    grep -q "KAO-STA done" $$work/sta_$$corner.log || { echo "pnr: $$unit $$corner report incomplete"; status=1; continue; }; \
-	    echo "   $$unit $$corner: $$(grep -E '^(cells|area|setup_|hold_)' $$work/sta_$$corner.log | tr '\n' ' ')"; \
-	  done; \
+	for stage in $(GATE_STAGES); do \
+	  dir=$(GATE_DIR)/$$stage; mkdir -p $$dir/extra; \
+	  case $$stage in \
+	    rtl) design="$(call gate_design,rtl)";; \
+	    synth) design="$(call gate_design,synth)";; \
+	    route) design="$(call gate_design,route)";; \
+	    *) echo "gate: unknown stage $$stage"; status=1; continue;; \
+	  esac; \
+	  netlist=$${design%% *}; \
+	  [ -f $$netlist ] || { echo "gate: $$stage: $$netlist not found"; status=1; continue; }; \
+	  echo "== gate: $$stage: building the testbench on $$netlist"; \
+	  if ! $(VERILATOR) $(GATE_FLAGS) --Mdir $$dir/obj $(GATE_TB) $$design > $$dir/build.log 2>&1; then \
+	    grep -m 20 "%Error" $$dir/build.log || tail -20 $$dir/build.log; \
+	    echo "gate: $$stage: testbench build failed"; status=1; continue; \
+	  fi; \
+	  ln -sfn $(abspath dv/tests/cases/$(GATE_CASE)) $$dir/extra/$(GATE_TEST); \
+	  echo "== gate: $$stage: test $(GATE_TEST) on case $(GATE_CASE), seed $(GATE_SEED)"; \
+	  start=$$(date +%s); \
+	  if $$dir/obj/Vkao_tb_top +test=$(GATE_TEST) +seed=$(GATE_SEED) +max_cycles=$(GATE_CYCLES) \
+	      +extra_cases=$$dir/extra +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2 > $$dir/run.log 2>&1 \
+	      && grep -q "^PASS $(GATE_TEST)" $$dir/run.log && ! grep -qE "^FAIL|%Error|%Fatal" $$dir/run.log; then \
+	    echo "gate: $$stage: PASS $(GATE_TEST) on $(GATE_CASE) ($$(( $$(date +%s) - start )) s)"; \
+	  else \
+	    tail -20 $$dir/run.log; echo "gate: $$stage: FAIL $(GATE_TEST) on $(GATE_CASE)"; status=1; \
+	  fi; \
+	  [ $$stage = rtl ] && continue; \
+	  echo "== gate: $$stage: reset from X in Icarus Verilog"; \
+	  if ! $(IVERILOG) -g2012 -o $$dir/reset.vvp -s kao_gate_reset_tb syn/kao_gate_reset_tb.sv \
+	      $$design > $$dir/reset_build.log 2>&1; then \
+	    tail -20 $$dir/reset_build.log; echo "gate: $$stage: Icarus build failed"; status=1; continue; \
+	  fi; \
+	  if $(VVP) -n $$dir/reset.vvp > $$dir/reset.log 2>&1 && grep -q "^PASS kao_gate_reset_tb" $$dir/reset.log; then \
+	    grep "^reset:" $$dir/reset.log | sed "s/^/gate: $$stage: /"; echo "gate: $$stage: PASS reset from X"; \
+	  else \
+	    tail -20 $$dir/reset.log; echo "gate: $$stage: FAIL reset from X"; status=1; \
+	  fi; \
 	done; \
 	exit $$status

@@ -50,6 +50,10 @@ def build_cases():
         cases[f"short_{total}"] = css_case("bb72", 0, 0.01, total - 1, 200 + total)
         cases[f"short_z_{total}"] = css_case("bb72", 1, 0.01, total - 1, 220 + total)
     cases["all_zero"] = css_case("bb72", 0, 0.0, 12, 107)
+    cases["lanes8"] = dict(kind="lanes8", memory_basis=1, p=0.003, rounds=24, seed=130,
+                           readout=True, garbage=False, params=dict(DEFAULT_PARAMS),
+                           notes=["Both bases have Z at most 8, so the reduced-lane build of",
+                                  "the block decodes this case."])
     cases["stop_after_4k3"] = css_case("bb72", 1, 0.01, 12, 108, readout=False)
     for fault in ("magic", "version", "param", "cap", "size", "beats", "column", "shift", "degree",
                   "conflict", "duplicate", "placement", "crc", "reserved_crc"):
@@ -175,6 +179,11 @@ def make_image(case):
         return image
     if case["kind"] == "full_size":
         return kao_dem.full_size_image(case["memory_basis"], case["p"], case["seed"], **case["params"])
+    if case["kind"] == "lanes8":
+        rng = random.Random(case["seed"])
+        bases = [kao_dem.random_basis(4, 2, [2, 2], case["p"], rng),
+                 kao_dem.random_basis(2, 4, [2, 1], case["p"], rng)]
+        return kao_dem.ImageModel(case["memory_basis"], bases, **case["params"])
     return kao_dem.mixed_image(case["memory_basis"], case["p"], case["seed"], **case["params"])
 
 
