@@ -153,7 +153,7 @@ Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, wi
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. An access to an address not listed here, or a write to a read-only register, completes with PSLVERR and has no effect. Reserved bits read as 0.
+Registers are 32 bits wide at word addresses. An access to an address not listed here, a write to a read-only register, or a read of a write-only register completes with PSLVERR and has no effect. Reserved bits read as 0. The block decodes the address and selects the read data in the setup phase and holds both for the access phase, so a read returns the register value at the setup phase. A write takes effect at the end of its access phase and is seen by a read whose setup phase follows.
 
 .. list-table::
    :header-rows: 1
@@ -265,7 +265,7 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - 0
      - See below
 
-Counters are 32 bits, count from RUN (which clears them) and wrap. A read returns the value at the cycle of the access phase, and an event in that cycle appears in the next read.
+Counters are 32 bits, count from RUN (which clears them) and wrap. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later appears in the next read.
 
 .. list-table::
    :header-rows: 1
@@ -532,4 +532,4 @@ Errors
 Reset
 -----
 
-``rst_ni`` resets every control register of the block, the state machines, the FIFO pointers, the window state and the configuration (CFG_VALID is clear after reset, so an image must be loaded again). RAM contents are not reset and are never read before they are written. While ``rst_ni`` is low, and in the two cycles of the reset synchronizer after it rises, ``syn_tready_o`` is low, ``frm_tvalid_o`` is low, every AXI valid and ready output is low, ``pready_o`` is low and ``irq_o`` is low. The third rising edge of ``clk_i`` after ``rst_ni`` rises is the first at which any port accepts a transfer. APB is the only port that can then do something, because the stream waits for RUN and AXI waits for LOAD. An AXI transaction in flight when reset is asserted is abandoned, so the host memory model must be reset with the block.
+``rst_ni`` resets every control register of the block, the state machines, the FIFO pointers, the window state and the configuration (CFG_VALID is clear after reset, so an image must be loaded again). RAM contents are not reset and are never read before they are written. While ``rst_ni`` is low, and in the two cycles of the reset synchronizer after it rises, ``syn_tready_o`` is low, ``frm_tvalid_o`` is low, every AXI valid and ready output is low, ``pready_o`` is low and ``irq_o`` is low. The third rising edge of ``clk_i`` after ``rst_ni`` rises is the first at which any port accepts a transfer. These handshake outputs are gated by a port enable that the reset synchronizer keeps in a flop of its own, a copy of its last stage, so they release on the same edge as the internal reset. In scan mode (``test_en_i`` high) the port enable, like the internal reset, follows ``rst_ni`` directly. APB is the only port that can then do something, because the stream waits for RUN and AXI waits for LOAD. An AXI transaction in flight when reset is asserted is abandoned, so the host memory model must be reset with the block.
