@@ -103,6 +103,10 @@ package kao_model_pkg;
     int natural_iterations;
     int natural_legs;
     int solutions;
+    int better;
+    int natural_better;
+    bit better_seen;
+    bit natural_better_seen;
     int extra_flips;
     int extra_flip_leg;
     int extra_flip_iteration;
@@ -632,11 +636,14 @@ package kao_model_pkg;
                           output bit leg0_cut_inside);
       logic [Lanes-1:0] best[WinRounds][Cols];
       logic [Lanes-1:0] candidate[WinRounds][Cols];
+      logic [Lanes-1:0] first[WinRounds][Cols];
       bit stopped;
       w.legs = 0;
       w.iterations = 0;
       w.solutions = 0;
       w.best_weight = 0;
+      w.better = 0;
+      w.better_seen = 0;
       w.extra_flips = 0;
       w.extra_flip_leg = -1;
       w.extra_flip_iteration = -1;
@@ -671,6 +678,8 @@ package kao_model_pkg;
           hard_decision(w.basis, candidate);
           if (!cut) check_extra_iteration(w, candidate);
           candidate_weight = weight(w.basis, candidate);
+          if (w.solutions > 0 && candidate_weight < w.best_weight) w.better++;
+          if (w.solutions == 0) first = candidate;
           if (w.solutions == 0 || candidate_weight < w.best_weight) begin
             best = candidate;
             w.best_weight = candidate_weight;
@@ -681,6 +690,13 @@ package kao_model_pkg;
       end
 
       counting = 0;
+
+      // Note whether a later, lighter solution changes a committed round
+      for (int q = 0; q < CommitRounds && q < w.held; q++) begin
+        for (int j = 0; j < Cols; j++) begin
+          if (w.better > 0 && best[q][j] != first[q][j]) w.better_seen = 1;
+        end
+      end
 
       // Committed hard decision
       if (w.solutions > 0) w.hard = best;
@@ -767,6 +783,8 @@ package kao_model_pkg;
         w.solutions = 0;
         w.natural_legs = 0;
         w.natural_iterations = 0;
+        w.natural_better = 0;
+        w.natural_better_seen = 0;
         w.hard = '{default: '0};
         if (watermark_cut || deadline_cut) begin
           why = $sformatf("window %0d is all-zero and is never decoded, but a cut is reported", k);
@@ -776,6 +794,8 @@ package kao_model_pkg;
         void'(run_legs(w, 0, 0, 0, leg0_cut_inside));
         w.natural_legs = w.legs;
         w.natural_iterations = w.iterations;
+        w.natural_better = w.better;
+        w.natural_better_seen = w.better_seen;
         if (watermark_cut && deadline_cut) begin
           why = "both cut flags are set";
           return 0;
@@ -921,6 +941,18 @@ package kao_model_pkg;
     function int solution_count(bit basis, int unsigned k);
       if (k >= windows[basis].size()) return -1;
       return windows[basis][k].solutions;
+    endfunction
+
+    // Later solutions of the natural run that strictly beat the best one before them
+    function int later_better(bit basis, int unsigned k);
+      if (k >= windows[basis].size()) return -1;
+      return windows[basis][k].natural_better;
+    endfunction
+
+    // True when that lighter solution differs from the first in a committed round
+    function bit later_better_seen(bit basis, int unsigned k);
+      if (k >= windows[basis].size()) return 0;
+      return windows[basis][k].natural_better_seen;
     endfunction
 
     function int windows_predicted(bit basis);

@@ -46,6 +46,15 @@ def build_cases():
     cases["mixed_beats"] = dict(kind="mixed", memory_basis=0, p=0.01, rounds=20, seed=106,
                                 readout=True, garbage=True,
                                 params=dict(DEFAULT_PARAMS, scale_mode=1, scale_param=16))
+    cases["mixed_beats_z"] = dict(
+        kind="mixed", swap=True, memory_basis=1, p=0.01, rounds=16, seed=953, readout=True,
+        garbage=True, check="better_solution",
+        params=dict(DEFAULT_PARAMS, leg_limit=6, sol_count=4, scale_mode=1, scale_param=16,
+                    caps=[12, 10, 10, 10, 10, 10, 0, 0]),
+        notes=["The bases of mixed_beats swapped: X has one row of 1 beat, Z rows of 4 and 2",
+               "beats. A later leg finds a solution of strictly lower weight than the first in",
+               "the windows listed by better_x and better_z (seed found by a search with the",
+               "bit-exact model)."])
     for total in range(1, 14):
         cases[f"short_{total}"] = css_case("bb72", 0, 0.01, total - 1, 200 + total)
         cases[f"short_z_{total}"] = css_case("bb72", 1, 0.01, total - 1, 220 + total)
@@ -158,6 +167,14 @@ def review_check(name, case, words, experiment):
         need(events["ties"] > 0 and events["ties_below_max"] > 0, "no check-node ties")
     elif check == "saturated":
         need(events["q_saturated"] > 0 and events["post_saturated"] > 0, "no saturation")
+    elif check == "better_solution":
+        for basis, tag in ((0, "x"), (1, "z")):
+            better = [str(result["k"]) for result in results[basis] if result["better"]]
+            seen = [str(result["k"]) for result in results[basis] if result["better_seen"]]
+            lines.append(f"better_{tag} {','.join(better) if better else 'none'}")
+            lines.append(f"better_seen_{tag} {','.join(seen) if seen else 'none'}")
+        need(any(result["better_seen"] for basis in (0, 1) for result in results[basis]),
+             "no later solution beats the first in a committed round")
     for key in kao_decode.EVENTS:
         lines.append(f"events_{key} {events[key]}")
     return lines
@@ -175,7 +192,8 @@ def make_image(case):
         return image
     if case["kind"] == "full_size":
         return kao_dem.full_size_image(case["memory_basis"], case["p"], case["seed"], **case["params"])
-    return kao_dem.mixed_image(case["memory_basis"], case["p"], case["seed"], **case["params"])
+    return kao_dem.mixed_image(case["memory_basis"], case["p"], case["seed"],
+                               swap=case.get("swap", False), **case["params"])
 
 
 def write_case(name, case, out_dir):

@@ -126,7 +126,8 @@ class Decoder:
         result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4))
         if not syndrome.any():
             result.update(iterations=0, legs=0, solutions=0, skipped=True,
-                          hard=np.zeros((8, COLS, LANES), dtype=np.int64), extra_flips=[])
+                          hard=np.zeros((8, COLS, LANES), dtype=np.int64), extra_flips=[],
+                          weights=[], better=0, better_seen=False)
             return result
 
         # Layers with their unmasked edges, sorted by edge number
@@ -158,6 +159,9 @@ class Decoder:
         best = None
         best_weight = None
         extra_flips = []
+        weights = []
+        better = 0
+        first = None
         while legs < self.leg_limit and solutions < self.sol_count:
             if legs == 0:
                 post = prior.copy()
@@ -186,13 +190,20 @@ class Decoder:
                     extra_flips.append((legs - 1, iterations, changed))
 
                 weight = int((hard * prior).sum())
+                weights.append(weight)
+                if first is None:
+                    first = hard
+                if best is not None and weight < best_weight:
+                    better += 1
                 if best is None or weight < best_weight:
                     best = hard
                     best_weight = weight
                 solutions += 1
         hard = best if best is not None else (post < 0).astype(np.int64)
-        result.update(iterations=iterations, legs=legs, solutions=solutions, skipped=False,
-                      hard=hard, extra_flips=extra_flips)
+        commit = min(4, held)
+        better_seen = bool(better and (best[:commit] != first[:commit]).any())
+        result.update(better_seen=better_seen, iterations=iterations, legs=legs, solutions=solutions, skipped=False,
+                      hard=hard, extra_flips=extra_flips, weights=weights, better=better)
         return result
 
     # One layered iteration in place; returns (held, flipped) and counts events when asked

@@ -200,14 +200,17 @@ def full_size_image(memory_basis, p, seed, **params):
     return ImageModel(memory_basis, bases, **params)
 
 
-def mixed_image(memory_basis, p, seed, **params):
+def mixed_image(memory_basis, p, seed, swap=False, **params):
     rng = random.Random(seed)
-    x_model = random_basis(4, 5, [4, 2], p, rng, fill=0.6)
-    x_model.row_mask = 0b10
-    x_model.final_mask = 0b1010_1010_1010
-    z_model = random_basis(7, 1, [1, 0], p, rng, fill=0.7)
-    z_model.row_mask = 0b01
-    return ImageModel(memory_basis, [x_model, z_model], **params)
+    long_model = random_basis(4, 5, [4, 2], p, rng, fill=0.6)
+    long_model.row_mask = 0b10
+    long_model.final_mask = 0b1010_1010_1010
+    short_model = random_basis(7, 1, [1, 0], p, rng, fill=0.7)
+    short_model.row_mask = 0b01
+
+    # Swap the bases to put the 1-beat row in X and the 4-beat and 2-beat rows in Z
+    bases = [short_model, long_model] if swap else [long_model, short_model]
+    return ImageModel(memory_basis, bases, **params)
 
 
 def describe(model):
