@@ -50,8 +50,16 @@ Test plan
      - Memory basis Z, the [[108,8,10]] code and a hypergraph-product code
    * - ``full_size``
      - Synthetic Z = 64 image with 3-beat layers; reports cycles per iteration over both windows against 96
+   * - ``bb72_x_op``, ``bb72_z_op``, ``bb108_op``, ``hgp_op``, ``full_size_op``
+     - The code cases above in the operating mode (CTRL.DEBUG clear, round beats only), checked against the model
+   * - ``full_size_rate``
+     - ``full_size`` at 533-cycle pacing in the operating mode. Iteration starts of a context at the issue point must be 96 cycles apart while both contexts run full 16-layer iterations, and CNT_ENGINE per iteration over both windows (from CNT_ITERATIONS) must be at most 106
    * - ``mixed_beats``
      - Rows of 4 and 2 beats with restart legs, so passes and layers of both contexts interleave
+   * - ``mixed_beats_z``
+     - The bases of ``mixed_beats`` swapped, so X has 1-beat layers and Z has 4-beat and 2-beat layers, with windows in which a later leg finds a strictly lighter solution that changes a committed round. The deadline is set to its largest value so that every window runs to its natural end
+   * - ``watermark_leg``
+     - ``full_size`` with FIFO_WMARK at 4 and no deadline. The stream holds the round that would lift the FIFO level above the watermark until a restart leg runs (in X, and in Z after a solution), then sends it. The leg must issue no iteration and no leg after the crossing, and the window must commit with the watermark flag as the model predicts
    * - ``short_rounds``
      - Experiments of 1 to 13 rounds with each memory basis
    * - ``all_zero``
@@ -71,7 +79,9 @@ Test plan
    * - ``dma_errors``
      - Write error responses, a full ring, long host latency, records compared with the model
    * - ``reset_mid_traffic``
-     - Reset in the middle of decoding, an APB access in the first accepting cycle after reset, then a normal run
+     - Reset during an image fetch with read bursts in flight, and during decoding with an escalation write in flight, a frame beat waiting and a syndrome beat offered. Both resets fall inside the access phase of an APB write, which must have no effect. After each release an APB write on the third edge must take effect, the registers must read their reset values and no AXI request or stream activity may follow. A normal run follows
+   * - ``round0_before_run``
+     - Round 0 offered from the first edge after a reset release. TREADY must stay low through the image load, and the beat, taken after RUN, must open a normal run as round 0
    * - ``long_run``
      - Several hundred rounds at low noise, no backpressure, FIFO level checked every round
    * - ``commands``
@@ -117,8 +127,11 @@ Every test of the plan passes in ``make test``, with all block assertions on. Th
      - Figure
      - Customer figure
    * - ``full_size``
-     - 111.6 engine-active cycles per iteration over both windows, passes and drains included
+     - 111.6 engine-active cycles per iteration over both windows, passes and drains included (debug mode)
      - 96 cycles per iteration
+   * - ``full_size_rate``
+     - 108.2 engine-active cycles per iteration over both windows in the operating mode, 96 cycles between iteration starts on every steady-state interval checked
+     - At most 106 engine-active cycles per iteration, 96 in steady state
    * - ``long_run`` (300 rounds, p = 0.1 %, [[72,12,6]])
      - 484 RAM accesses per round, engine active 12.7 % of cycles, no backpressure, largest commit latency 430 cycles
      - Budget 2,000 per round, at most 25 %
@@ -126,7 +139,7 @@ Every test of the plan passes in ``make test``, with all block assertions on. Th
      - Largest commit latency 3,678 cycles after a window's last round
      - 4,264 cycles
 
-The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test.
+The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and, at the top level, by ``full_size_rate`` on every interval between iteration starts of a context in which both contexts run full iterations. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
 ``make coverage`` runs every top-level test on a coverage build. It measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with the exclusions listed in ``dv/coverage/exclusions.txt``, and 57 of the 62 cover points hit. The target fails on the five cover points that are not hit (see the known issues).
 
@@ -141,8 +154,9 @@ This list is updated with every landing.
 
 * The customer targets are not yet measured as specified. Targets 1 and 3 need 20,000 rounds at 533-cycle pacing per run (over 10 million cycles), which takes more than half an hour per run in Verilator here, and target 2 needs the floating-point model (``dv/py/kao_targets.py``) to be run against a hardware run of the same length. The figures above come from short runs and are not the targets' measurement.
 * The 20,000-round run of design review finding 2 is not in the suite for the same reason. Long runs are covered by ``round_wrap`` (65,600 all-zero rounds at fast pacing) and ``long_run`` (300 rounds).
-* ``full_size`` measures 111.6 engine-active cycles per iteration against the 96 of the sizing, because its windows run restart legs whose injection and solution passes and pipeline drains count as engine cycles. The 96-cycle steady state is shown only by the kao_sched unit test.
-* Coverage, formal proofs and mutants are not part of CI yet. ``make coverage`` fails because five cover points are never hit: 1-beat X layers, 2-beat and 4-beat Z layers (``mixed_beats`` puts its 4-beat and 2-beat rows in X only), a later solution that strictly beats the first (later legs only tie in the current cases), and the watermark crossing during a restart leg (both watermark cuts in ``backpressure`` start with the FIFO already above the watermark). ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction.
+* ``full_size_rate`` fails. It measures 108.2 engine-active cycles per iteration over both windows against the budget of 106 (2,132 cycles for 20 iterations), because its windows run restart legs whose injection and solution passes and pipeline drains count as engine cycles. The steady state between those passes holds 96 cycles on all 31 intervals that the test checks.
+* ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken in the first cycle after the RUN write, and the block sets STATUS.SEQ_ERR and HALTED on it, so nothing of the run is decoded. The interface chapter keeps TREADY low outside RUNNING and takes the first beat after RUN as round 0, so the beat must open the run.
+* Coverage, formal proofs and mutants are not part of CI yet. ``make coverage`` fails because five cover points are never hit: 1-beat X layers, 2-beat and 4-beat Z layers (``mixed_beats`` puts its 4-beat and 2-beat rows in X only), a later solution that strictly beats the first (later legs only tie in the current cases), and the watermark crossing during a restart leg (both watermark cuts in ``backpressure`` start with the FIFO already above the watermark). ``mixed_beats_z`` and ``watermark_leg`` were added for these five points and check them at the issue point and against the model, but ``make coverage`` has not been run with them yet. ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction.
 * Three mutants survive their unit tests. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) differs only at half the round range, which the 64-round FIFO never reaches, and needs an equivalence proof. Row 7 (kao_window, a patch-walk valid flag set at RUN) is not seen because the kao_window test runs one experiment per reset. Row 18 (kao_post, negative saturation to +127) is not seen because the kao_post test never drives a posterior or Q below -127. Each needs a new test or a proof.
 * CI (``bash .ci/run``) took about 8 minutes from a clean clone on an 8-core machine, and 26.5 minutes while other jobs shared it, against the aim of ten minutes. Most of it is Verilator building the top-level testbench and the kao_csr and kao_cnu unit testbenches, which will weigh more on a 2-core machine.
 * Timing at 533 MHz is not met. A first synthesis of the full block in ASAP7 (the steps of ``make synth``, run by hand on the RTL before the last fixes: 1,172,420 cells, 184,353 um2 with macros) gave a worst setup slack of -88.2 ns at the slow corner and -40.6 ns at the fast one, and a fast-corner hold slack of -2.0 ps before hold repair. The worst path runs from ``test_en_i`` through the reset multiplexer to ``pready_o``, which kao_csr drives from the synchronized reset (19,846 loads). Next come 1,999 endpoints at -7.9 ns in stage W - 1 of kao_post, where one line-store valid flop selects 4,140 bits and the flip detection is a serial OR chain after the adder and saturation. kao_msg alone misses by 320.6 ps on an unregistered access count. Part of the figures is unbuffered pre-placement fan-out, but the three structures need RTL changes (a registered ``pready_o``, a replicated valid and a registered line-store output with an OR tree for ``flip``, a registered access count).

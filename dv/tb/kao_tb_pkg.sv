@@ -310,6 +310,18 @@ package kao_tb_pkg;
     return status[24:21];
   endfunction
 
+  // Engine beat seen at the issue point of the engine pipeline
+  typedef struct {
+    longint unsigned cycle;
+    bit ctx;
+    beat_kind_e kind;
+    logic [BeatW-1:0] beat;
+    bit first;
+    bit last;
+    bit iter_first;
+    bit restart;
+  } tb_issue_t;
+
   // One window as it left the frame stream
   class kao_tb_window;
     int unsigned basis;

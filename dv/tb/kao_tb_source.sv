@@ -26,6 +26,7 @@ module kao_tb_source
 
   // Observed stream
   longint unsigned stall_cycles;
+  longint unsigned count_from;
   longint unsigned halted_stalls;
   int unsigned sent_beats;
   int unsigned sent_rounds;
@@ -169,7 +170,7 @@ module kao_tb_source
           void'(queue_last.pop_front());
           void'(queue_injected.pop_front());
         end
-      end else if (syn_tvalid_o) begin
+      end else if (syn_tvalid_o && cycle > count_from) begin
         stall_cycles++;
         if (sb != null && sb.halted) halted_stalls++;
       end

@@ -268,6 +268,76 @@ module kao_tb_top;
     end
   end
 
+  // Issued engine beats, taken from the issue point that the microarchitecture chapter names
+  `define KAO_TB_ISSUED u_dut.u_sched.beat_o
+
+  bit issue_log_on;
+  tb_issue_t issued[$];
+  int unsigned issue_restarts[Contexts];
+  int unsigned issue_iterations[Contexts];
+  int unsigned issue_leg0[Contexts];
+  longint unsigned issue_pass_cycle[Contexts];
+  bit issue_solved[Contexts];
+
+  always @(posedge clk_i) begin
+    if (issue_log_on && rst_ni && `KAO_TB_ISSUED.valid) begin
+      tb_issue_t event_now;
+      event_now.cycle = cycle;
+      event_now.ctx = `KAO_TB_ISSUED.ctx;
+      event_now.kind = `KAO_TB_ISSUED.kind;
+      event_now.beat = `KAO_TB_ISSUED.beat;
+      event_now.first = `KAO_TB_ISSUED.first;
+      event_now.last = `KAO_TB_ISSUED.last;
+      event_now.iter_first = `KAO_TB_ISSUED.iter_first;
+      event_now.restart = `KAO_TB_ISSUED.restart;
+      issued.push_back(event_now);
+
+      // Keep the tallies that adaptive stimulus waits on
+      if (event_now.kind != BeatLayer) issue_pass_cycle[event_now.ctx] = cycle;
+      if (event_now.first && event_now.kind == BeatInject) begin
+        if (event_now.restart) begin
+          issue_restarts[event_now.ctx]++;
+        end else begin
+          issue_leg0[event_now.ctx]++;
+          issue_solved[event_now.ctx] = 0;
+        end
+      end
+      if (event_now.first && event_now.kind == BeatSolve) issue_solved[event_now.ctx] = 1;
+      if (event_now.first && event_now.iter_first && event_now.kind == BeatLayer) begin
+        issue_iterations[event_now.ctx]++;
+      end
+    end
+  end
+
+  function automatic void issue_log_start();
+    issued.delete();
+    issue_log_on = 1;
+    for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+      issue_restarts[ctx] = 0;
+      issue_iterations[ctx] = 0;
+      issue_leg0[ctx] = 0;
+      issue_pass_cycle[ctx] = 0;
+      issue_solved[ctx] = 0;
+    end
+  endfunction
+
+  // No AXI request while the test expects the manager to be idle
+  bit axi_quiet;
+
+  always @(posedge clk_i) begin
+    if (axi_quiet && rst_ni && (m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o)) begin
+      tb_error($sformatf("AXI request while idle: ar %0b aw %0b w %0b", m_axi_arvalid_o,
+                         m_axi_awvalid_o, m_axi_wvalid_o));
+    end
+  end
+
+  // No syndrome beat taken while the test expects the block out of RUNNING
+  bit stream_closed;
+
+  always @(posedge clk_i) begin
+    if (stream_closed && rst_ni && syn_tready_o) tb_error("TREADY high outside RUNNING");
+  end
+
   // Outputs stay quiet in reset and in the two synchronizer cycles after it
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -526,7 +596,11 @@ module kao_tb_top;
     sb.start_run(cfg_debug, cfg_ring_size != 0);
     u_source.stall_cycles  = 0;
     u_source.halted_stalls = 0;
+
+    // Count stream stalls from the first cycle in RUNNING, as CNT_BACKPRESSURE does
+    u_source.count_from = '1;
     apb_write(RegCtrl, CtrlRun | (cfg_debug ? CtrlDebug : 0) | (cfg_nostall ? CtrlNostall : 0));
+    u_source.count_from = cycle;
     run_cycle = cycle;
     apb_read(RegStatus, status);
     if (status[1:0] != StateRunning)
@@ -865,14 +939,25 @@ module kao_tb_top;
   `include "long_run.sv"
   `include "commands.sv"
   `include "review_cases.sv"
+  `include "engine_rate.sv"
+  `include "watermark_leg.sv"
 
   task automatic run_test();
     case (test_name)
       "smoke_bb72_x": test_smoke_bb72_x();
+      "bb72_x_op": test_decode_case_op("bb72_x");
+      "bb72_z_op": test_decode_case_op("bb72_z");
+      "bb108_op": test_decode_case_op("bb108");
+      "hgp_op": test_decode_case_op("hgp");
+      "full_size_op": test_full_size(0);
+      "full_size_rate": test_full_size_rate();
+      "mixed_beats_z": test_mixed_beats_z();
+      "watermark_leg": test_watermark_leg();
+      "round0_before_run": test_round0_before_run();
       "bb72_z": test_decode_case("bb72_z");
       "bb108": test_decode_case("bb108");
       "hgp": test_decode_case("hgp");
-      "full_size": test_full_size();
+      "full_size": test_full_size(1);
       "mixed_beats": test_decode_case("mixed_beats");
       "all_zero": test_all_zero();
       "min1_eq_min2": test_decode_case("min1_eq_min2");
