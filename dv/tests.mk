@@ -37,11 +37,13 @@ ingress_FLAGS :=
 
 window_TOP := kao_window_tb
 window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_shift.sv rtl/kao_ingress.sv \
-                  rtl/kao_window.sv dv/unit/kao_window_tb.sv
+                  rtl/kao_window_patch.sv rtl/kao_window_store.sv rtl/kao_window.sv \
+                  dv/unit/kao_window_tb.sv
 window_FLAGS :=
 
 csr_TOP := kao_csr_tb
-csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_loader.sv rtl/kao_csr.sv dv/unit/kao_csr_tb.sv
+csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
+               rtl/kao_csr.sv dv/unit/kao_csr_tb.sv
 csr_FLAGS :=
 
 dma_TOP := kao_dma_tb
@@ -59,7 +61,7 @@ post_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_shift.sv rtl/kao_post
 post_FLAGS := --unroll-count 4
 
 sched_TOP := kao_sched_tb
-sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched.sv dv/unit/kao_sched_tb.sv
+sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_steer.sv rtl/kao_sched_board.sv rtl/kao_sched.sv dv/unit/kao_sched_tb.sv
 sched_FLAGS :=
 
 relay_TOP := kao_relay_tb

@@ -941,6 +941,7 @@ module kao_tb_top;
   `include "review_cases.sv"
   `include "engine_rate.sv"
   `include "watermark_leg.sv"
+  `include "targets.sv"
 
   task automatic run_test();
     case (test_name)
@@ -978,6 +979,7 @@ module kao_tb_top;
       "reset_mid_traffic": test_reset_mid_traffic();
       "long_run": test_long_run();
       "commands": test_commands();
+      "targets": test_targets();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
