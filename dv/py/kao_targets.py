@@ -589,6 +589,9 @@ def main():
         prepare(plan, args.out)
         return
 
+    # Round beats carry the round modulo 65,536
+    if not 0 < args.rounds < 65535:
+        sys.exit(f"targets: {args.rounds} rounds per experiment, expected 1 to 65,534")
     plans = make_plan(args.codes.replace(",", " ").split(), args.rounds, args.experiments)
     if args.command == "score":
         passed = {}

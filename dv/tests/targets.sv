@@ -11,6 +11,9 @@ task automatic targets_progress(int unsigned total);
     if (u_source.sent_rounds >= shown + TargetsProgressRounds) begin
       shown = u_source.sent_rounds - u_source.sent_rounds % TargetsProgressRounds;
       tb_note($sformatf("targets: round %0d of %0d", u_source.sent_rounds, total));
+
+      // Flush so the runner can follow a log that is not a terminal
+      $fflush;
     end
   end
 endtask
