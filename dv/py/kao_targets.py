@@ -357,7 +357,6 @@ def score(args, plans, passed):
                        f"worst port latency {worst}, CNT_MAX_LATENCY "
                        f"{counters.get('CNT_MAX_LATENCY', 0)}")
         complete = len(chosen) > 0 and all(plan.name in runs for plan in chosen)
-        whole = complete and all(passed.get(plan.name) for plan in chosen)
         short = rounds < ROUNDS_PER_FIGURE or any(plan.rounds < MIN_EXPERIMENT_ROUNDS
                                                  for plan in chosen)
         if short:
@@ -365,19 +364,23 @@ def score(args, plans, passed):
                        f"experiments of at least {MIN_EXPERIMENT_ROUNDS} of the targets, so the "
                        f"figures below are not the target measurement")
         if group == "p3":
-            score_latency(report, chosen, runs, complete and whole and not short)
-            score_failures(report, args, chosen, runs, complete and whole and not short)
+            score_latency(report, chosen, runs, complete and not short)
+            score_failures(report, args, chosen, runs, complete and not short)
         else:
-            score_activity(report, chosen, runs, complete and whole and not short)
+            score_activity(report, chosen, runs, complete and not short)
 
+    # A failed testbench check does not void the port figures, but the run does not pass
     report.say()
     report.say("== summary")
     for name, word in report.verdicts:
         report.say(f"{word:13s} {name}")
+    failed = [plan.name for plan in plans if not passed.get(plan.name, False)]
+    report.say(f"{'PASS' if not failed else 'FAIL':13s} testbench checks of every experiment"
+               + (f" (failed: {', '.join(failed)})" if failed else ""))
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(report.lines) + "\n")
     print(f"summary written to {os.path.join(args.out, 'summary.txt')}")
-    return all(word == "MET" for _, word in report.verdicts)
+    return not failed and all(word == "MET" for _, word in report.verdicts)
 
 
 def score_latency(report, chosen, runs, valid):
