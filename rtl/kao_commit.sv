@@ -51,7 +51,8 @@ module kao_commit
   localparam int unsigned ObsAddrW = $clog2(BankDepth);
   localparam int unsigned ObsWordsW = $clog2(ObsWordsPerCol);
   localparam int unsigned CommitW = $clog2(CommitRounds);
-  localparam int unsigned HalfW = Lanes / 2;
+  localparam int unsigned HalfW = FrmDataW;
+  localparam int unsigned LowLanes = (Lanes < HalfW) ? Lanes : HalfW;
   localparam int unsigned StatusIndexW = 12;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoPtrW = $clog2(FifoDepth);
@@ -166,11 +167,22 @@ module kao_commit
       .req_i  (obs_req),
       .we_i   (obs_we),
       .addr_i (obs_addr),
-      .wdata_i({cfg_write_i.data, line_q}),
+      .wdata_i(ObsWordW'({cfg_write_i.data, line_q})),
       .rdata_o(obs_line)
   );
 
-  assign sram_access_o = {1'b0, obs_req};
+  // Register the access count for the counter adder
+  logic obs_access_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_access_q <= 1'b0;
+    end else begin
+      obs_access_q <= obs_req & ~run_i;
+    end
+  end
+
+  assign sram_access_o = {1'b0, obs_access_q};
 
   // Derive the window fields
   assign lane_mask = geom_i[result_q.ctx].lane_mask;
@@ -262,7 +274,7 @@ module kao_commit
       StCorrLow: begin
         push = 1'b1;
         push_frame.user = {FrameCorrection, result_q.ctx};
-        push_frame.data = hard[round_q][HalfW-1:0];
+        push_frame.data = HalfW'(hard[round_q][LowLanes-1:0]);
         state_d = StCorrHigh;
       end
 
@@ -309,15 +321,26 @@ module kao_commit
     end
   end
 
+  // Fold the selected mask words in pairs
+  function automatic logic [ObsW-1:0] xor_tree(logic [Lanes-1:0][ObsW-1:0] terms);
+    logic [Lanes-1:0][ObsW-1:0] level;
+    level = terms;
+    for (int unsigned width = Lanes / 2; width >= 1; width = width >> 1) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        level[k] = level[2*k] ^ level[2*k+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   // Project the committed rounds onto the observables
   always_comb begin
     for (int unsigned round = 0; round < CommitRounds; round++) begin
-      obs_sum[round] = obs_acc_q[round];
+      logic [Lanes-1:0][ObsW-1:0] terms;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (hard[round][lane]) begin
-          obs_sum[round] = obs_sum[round] ^ obs_line[lane*ObsW+:ObsW];
-        end
+        terms[lane] = hard[round][lane] ? obs_line[lane*ObsW+:ObsW] : '0;
       end
+      obs_sum[round] = obs_acc_q[round] ^ xor_tree(terms);
     end
   end
 
@@ -377,7 +400,7 @@ module kao_commit
       patch_data_q <= hard[CommitRounds-1];
     end
     if (state_q == StCorrLow) begin
-      corr_high_q <= hard[round_q][Lanes-1:HalfW];
+      corr_high_q <= HalfW'((2 * HalfW)'(hard[round_q]) >> HalfW);
     end
   end
 
@@ -467,6 +490,7 @@ module kao_commit
   // Table loading
   `KAO_ASSERT(ObsWordOrder, cfg_obs |-> cfg_write_i.word == cfg_word_q || cfg_write_i.word == '0)
   `KAO_ASSERT_NEVER(TablePortConflict, cfg_line_done && obs_read)
+  `KAO_ASSERT_INIT(LanesPowerOfTwo, Lanes == 2 ** $clog2(Lanes))
   `KAO_ASSERT_KNOWN(CfgValidKnown, cfg_write_i.valid)
 
 endmodule
