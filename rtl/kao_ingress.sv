@@ -336,14 +336,17 @@ module kao_ingress
   // Register the activity counts for the counter adders
   logic round_done_q;
   logic ram_access_q;
+  logic backpressure_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_done_q <= 1'b0;
-      ram_access_q <= 1'b0;
+      round_done_q   <= 1'b0;
+      ram_access_q   <= 1'b0;
+      backpressure_q <= 1'b0;
     end else begin
-      round_done_q <= accept & syn_tlast_i & !run_i;
-      ram_access_q <= ram_req & !run_i;
+      round_done_q   <= accept & syn_tlast_i & !run_i;
+      ram_access_q   <= ram_req & !run_i;
+      backpressure_q <= syn_tvalid_i & !syn_tready_o & running_i & !halted_q & !run_i;
     end
   end
 
@@ -355,7 +358,7 @@ module kao_ingress
   assign last_round_o = last_round_q;
   assign readout_o = readout_q;
   assign fifo_level_o = level;
-  assign backpressure_o = syn_tvalid_i & !syn_tready_o & running_i & !halted_q;
+  assign backpressure_o = backpressure_q;
   assign overflow_o = overflow_q;
   assign seq_err_o = seq_err_q;
   assign halted_o = halted_q;
