@@ -135,7 +135,8 @@ module kao_ingress
 
   assign stall = round_start ? full[BasisX] | full[mem_basis_i] : full[BasisZ];
 
-  assign syn_tready_o = running_i & (halted_q | nostall_i | !stall);
+  // Hold TREADY low in the RUN cycle, which clears the sequence state
+  assign syn_tready_o = running_i & !run_i & (halted_q | nostall_i | !stall);
 
   assign offered = syn_tvalid_i & syn_tready_o;
   assign take = offered & !halted_q;
@@ -333,6 +334,23 @@ module kao_ingress
     end
   end
 
+  // Register the activity counts for the counter adders
+  logic round_done_q;
+  logic ram_access_q;
+  logic backpressure_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_done_q   <= 1'b0;
+      ram_access_q   <= 1'b0;
+      backpressure_q <= 1'b0;
+    end else begin
+      round_done_q   <= accept & syn_tlast_i & !run_i;
+      ram_access_q   <= ram_req & !run_i;
+      backpressure_q <= syn_tvalid_i & !syn_tready_o & running_i & !halted_q & !run_i;
+    end
+  end
+
   assign arrive_valid_o = arrive_valid_q;
   assign arrive_basis_o = arrive_basis_q;
   assign arrive_round_o = arrive_round_q;
@@ -341,12 +359,12 @@ module kao_ingress
   assign last_round_o = last_round_q;
   assign readout_o = readout_q;
   assign fifo_level_o = level;
-  assign backpressure_o = syn_tvalid_i & !syn_tready_o & running_i & !halted_q;
+  assign backpressure_o = backpressure_q;
   assign overflow_o = overflow_q;
   assign seq_err_o = seq_err_q;
   assign halted_o = halted_q;
-  assign round_done_o = accept & syn_tlast_i;
-  assign sram_access_o = 4'(ram_req);
+  assign round_done_o = round_done_q;
+  assign sram_access_o = 4'(ram_access_q);
 
   // Check FIFO invariants
   for (genvar basis = 0; basis < Bases; basis++) begin : g_check

@@ -7,15 +7,24 @@ rtl/kao_clk_gate.sv
 rtl/kao_reset_sync.sv
 rtl/kao_shift.sv
 rtl/kao_ingress.sv
+rtl/kao_window_patch.sv
+rtl/kao_window_store.sv
 rtl/kao_window.sv
+rtl/kao_sched_steer.sv
+rtl/kao_sched_board.sv
 rtl/kao_sched.sv
+rtl/kao_post_pkg.sv
 rtl/kao_post_fifo.sv
+rtl/kao_post_fwd.sv
+rtl/kao_post_back.sv
 rtl/kao_post.sv
 rtl/kao_cnu.sv
 rtl/kao_msg.sv
 rtl/kao_conv.sv
 rtl/kao_relay.sv
 rtl/kao_commit.sv
+rtl/kao_csr_parser.sv
+rtl/kao_csr_checker.sv
 rtl/kao_csr_loader.sv
 rtl/kao_csr.sv
 rtl/kao_dma.sv
