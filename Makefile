@@ -170,9 +170,13 @@ elab: tools-elab
 	exit $$status
 
 # Tests
+# Share the unit testbench objects with the mutant builds through ccache
+CCACHE_ENV := $(if $(shell command -v ccache 2>/dev/null),OBJCACHE=ccache \
+  CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1)
+
 test-unit:
 	@[ -f dv/tests.mk ] || { echo "test: dv/tests.mk not found"; exit 1; }
-	$(MAKE) -f dv/tests.mk unit JOBS=$(JOBS) TEST_DIR=$(BUILD_DIR)/test
+	$(CCACHE_ENV) $(MAKE) -f dv/tests.mk unit JOBS=$(JOBS) TEST_DIR=$(BUILD_DIR)/test
 
 test:
 	@[ -f dv/tests.mk ] || { echo "test: dv/tests.mk not found"; exit 1; }
@@ -190,7 +194,7 @@ MUTANT_TIMEOUT ?= 1800
 mutants:
 	@command -v $(PYTHON) >/dev/null || { echo "mutants: $(PYTHON) not found on PATH"; exit 1; }
 	@command -v $(VERILATOR) >/dev/null || { echo "mutants: $(VERILATOR) not found on PATH"; exit 1; }
-	$(PYTHON) dv/mutants/run.py --build $(BUILD_DIR) --parallel $(MUTANT_PARALLEL) \
+	$(CCACHE_ENV) $(PYTHON) dv/mutants/run.py --build $(BUILD_DIR) --parallel $(MUTANT_PARALLEL) \
 	  --jobs $(MUTANT_BUILD_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 mutants-check:
