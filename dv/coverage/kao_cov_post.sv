@@ -70,7 +70,7 @@ module kao_cov_post
 
 endmodule
 
-bind kao_post kao_cov_post u_cov (
+bind kao_post_fwd kao_cov_post u_cov (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .beat_i       (beat_i),

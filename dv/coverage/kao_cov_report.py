@@ -24,11 +24,11 @@ PLAN = [
         "u_sched.u_cov.AlternateZToX",
     ]),
     ("Scoreboard stall", ["u_sched.u_cov.ScoreboardStall"]),
-    ("Merge of a repeated column", ["u_post.u_cov.ColumnMerge"]),
+    ("Merge of a repeated column", ["u_post.u_fwd.u_cov.ColumnMerge"]),
     ("min1 equal to min2, |Q| clipped and saturated", [
         "u_cnu.u_cov.Min1EqualsMin2",
         "u_cnu.u_cov.QClipped",
-        "u_post.u_cov.QSaturated",
+        "u_post.u_fwd.u_cov.QSaturated",
     ]),
     ("Window outcomes, restart leg and solution selection", [
         "u_sched.u_cov.WindowConverged",
