@@ -120,9 +120,9 @@ def read_exclusions(path):
             if not line or line.startswith("#"):
                 continue
             parts = [part.strip() for part in line.split("|")]
-            if len(parts) != 4 or parts[1] not in ("region", "line", "taken") or not parts[3]:
-                sys.exit(f"coverage: {path}:{number}: expected 'files | region, line or taken | "
-                         "text | reason'")
+            if len(parts) != 4 or parts[1] not in ("region", "function", "line", "taken") or not parts[3]:
+                sys.exit(f"coverage: {path}:{number}: expected 'files | region, function, line or "
+                         "taken | text | reason'")
             entries.append({"files": parts[0], "kind": parts[1], "text": parts[2],
                             "reason": parts[3], "where": number, "lines": 0})
     return entries
@@ -141,6 +141,13 @@ def excluded_lines(entries, relative):
             if entry["kind"] in ("line", "taken") and entry["text"] in text[index]:
                 excluded[index + 1] = entry
                 entry["lines"] += 1
+            elif entry["kind"] == "function" and stripped.startswith(entry["text"]):
+                start = index
+                while index < len(text) and not text[index].strip().startswith("endfunction"):
+                    index += 1
+                for line in range(start + 1, index + 2):
+                    excluded[line] = entry
+                entry["lines"] += index + 1 - start
             elif entry["kind"] == "region" and stripped.startswith(entry["text"]):
                 depth = 0
                 start = index
@@ -302,6 +309,13 @@ def main():
     print(f"  line {line_percent:.2f} %, branch {branch_percent:.2f} %, "
           f"{sum(1 for name in planned if user.get(name, 0) > 0)} of {len(planned)} cover points "
           "hit")
+    listed = []
+    if os.path.isfile(os.path.join(args.rtl, "kao_sim.f")):
+        with open(os.path.join(args.rtl, "kao_sim.f"), encoding="utf-8") as handle:
+            listed = [os.path.normpath(line.strip()) for line in handle if line.strip().endswith(".sv")]
+    for relative in listed:
+        if relative not in files:
+            print(f"  note: {relative} has no line or branch points, so it is not measured")
     for where in stale:
         print(f"  note: the exclusion on line {where} of {args.exclusions} matches no RTL line")
     for failure in failures:
