@@ -141,7 +141,7 @@ Every test of the plan passes in ``make test``, with all block assertions on. Th
 
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and, at the top level, by ``full_size_rate`` on every interval between iteration starts of a context in which both contexts run full iterations. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It ends with one line that gives the verdict, both figures, the cover points hit and the test count. Before the unit splits it measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with 57 of the 62 cover points hit and all 25 top-level tests passing. After the splits, with 34 top-level tests, it measured 99.92 % of the lines (1,330 of 1,331) and 98.84 % of the branches (681 of 689), with 61 of the 62 cover points hit. The Overflow cover point was missed because ``nostall_overflow`` failed and was left out of the merge. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files. With ``JOBS=2`` on a shared machine that other jobs loaded to about three times its cores, it took 30 minutes, of which the testbench build took 16. It used 13.5 minutes of processor time.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It ends with one line that gives the verdict, both figures, the cover points hit and the test count. Before the unit splits it measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with 57 of the 62 cover points hit and all 25 top-level tests passing. After the splits, with 34 top-level tests, the run printed 99.25 % of the lines and 98.13 % of the branches. The report of that run's database with the exclusions as they stand now (an elaboration-time CRC function and a second scan bypass added) gives 99.92 % of the lines (1,330 of 1,331) and 98.84 % of the branches (681 of 689), with 61 of the 62 cover points hit. The Overflow cover point was missed because ``nostall_overflow`` failed and was left out of the merge. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files. With ``JOBS=2`` on a shared machine that other jobs loaded to about three times its cores, it took 30 minutes, of which the testbench build took 16. It used 13.5 minutes of processor time.
 
 The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can also name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers. When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``), two in control logic and two in the datapath.
 
