@@ -70,7 +70,7 @@ module kao_post
   late_t [LateLast:LateFirst+1] late_q;
   late_t [LateLast:LateFirst] late_stage;
   late_t late_tap;
-  late_t [TailLast:0] tail_q;
+  tail_t tail_q;
 
   // Issue bank and syndrome reads in stage 0
   logic [Slots-1:0] bank_read;

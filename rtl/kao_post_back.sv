@@ -13,7 +13,7 @@ module kao_post_back
     input geom_t [Bases-1:0] geom_i,
 
     // Beat descriptors, tail k in stage W - k
-    input late_t [TailLast:0] tail_i,
+    input tail_t tail_i,
 
     // New message at the FIFO head, stage W - 4
     input cmsg_word_t head_msg_i,

@@ -39,6 +39,8 @@ module kao_post_fwd
     output late_t late_o
 );
 
+  localparam int unsigned InjectW = DiffW + StrengthW + 1;
+
   beat_t [StageQ:StageBankData] beat_q;
 
   // Register the operands in stage 1

@@ -10,7 +10,6 @@ package kao_post_pkg;
   localparam int unsigned DeltaW = 8;
   localparam int unsigned SumW = 11;
   localparam int unsigned WideW = 16;
-  localparam int unsigned InjectW = DiffW + StrengthW + 1;
   localparam logic signed [WideW-1:0] WideMax = WideW'(PostMax);
   localparam logic signed [WideW-1:0] WideMin = -WideW'(PostMax);
 
@@ -53,6 +52,8 @@ package kao_post_pkg;
     logic [ColW-1:0] col;
     late_slot_t [Slots-1:0] slot;
   } late_t;
+
+  typedef late_t [TailLast:0] tail_t;
 
   // Shifter geometry of one context
   typedef struct packed {
