@@ -154,7 +154,7 @@ Testbenches can watch the issued beat at ``u_sched.beat_o`` below the ``kao_top`
 
 An iteration can start and then be abandoned, when it was issued ahead of the converged verdict of the iteration before it. It is not counted in the window's iteration count.
 
-With 3-beat layers, both contexts in their layers and no pass of either context in between, the iteration starts of one context are exactly 96 cycles apart. The kao_sched unit test checks this spacing.
+At the full size (3-beat layers, 8-round windows), with both contexts in their layers and no pass of either context in between, the iteration starts of one context are exactly 96 cycles apart. The kao_sched unit test checks this spacing.
 
 Detector FIFO
 -------------
