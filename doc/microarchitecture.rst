@@ -22,7 +22,7 @@ Units
    * - kao_ingress
      - Accepts the syndrome stream, checks the sequence, forms detectors and writes them to one 1RW SRAM of 2 x 64 rounds x 128 bits. It serves one read per cycle to kao_window when no write is pending and frees rounds in order when kao_window says so.
    * - kao_window
-     - Holds two 8-round buffers per basis in flops, loads them from the FIFO, decides window starts, applies the boundary patch, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads.
+     - Decides window starts, shares the FIFO read port between the bases, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads. Per basis, kao_window_store holds the two 8-round buffers in flops with their patch words and ownership state, and kao_window_patch walks the offset-1 base entries to form the boundary patch.
    * - kao_sched
      - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), steers base entries to slots, keeps the hazard scoreboard, inserts injection, solution and capture passes, counts iterations, legs and solutions, and applies caps and cuts.
    * - kao_post
@@ -36,7 +36,7 @@ Units
    * - kao_relay
      - Prior and strength tables, solution weight, candidate and best stores with selection, and the read port for the committed hard decision.
    * - kao_commit
-     - Observable-mask table, projection, the frame stream with its output FIFO, patch beats to kao_window and escalation headers.
+     - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), the frame stream with its output FIFO, patch beats to kao_window and escalation headers.
    * - kao_csr
      - APB registers, block state, the image loader and checker, static configuration (parameters, geometry, base table), interrupts and counters.
    * - kao_dma
@@ -130,7 +130,11 @@ Window hand-over
 
 kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the boundary patch is applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, emits the frames, sends the 12 round-3 patch words to kao_window and then releases the window. kao_window pushes the escalation record when asked, patches the next buffer and returns the released buffer to loading.
 
-A window buffer is never written between hand-over and release. An assertion in kao_window checks it.
+A window buffer is never written between hand-over and release. Assertions in kao_window_store check that no FIFO load, patch word or buffer return reaches the buffer of the offered or decoding window.
+
+Window ``k`` always sits in buffer ``k mod 2``. Each buffer keeps its window index, the number of rounds loaded and, in a register of its own, the next round it loads (``4k`` plus the rounds loaded), so the FIFO request compares start from flops. At release the buffer of window ``k`` waits for its escalation record, if any, and then returns as the buffer of window ``k + 2``. The patch walk starts at the same release and patches the buffer of window ``k + 1``, one offset-1 entry per cycle through a select, a y-shift and an x-shift stage. Window ``k + 1`` is offered only after the walk and the return are done.
+
+The deadline of a window is formed in three register stages: the reference time and the allowance (the deadline less a quarter for each later window of the stream, at most two), their sum, and the compare with the cycle count.
 
 Stores
 ------

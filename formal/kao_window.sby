@@ -1,16 +1,17 @@
-# Window buffer ownership between hand-over and release, and FIFO use
-# Bounded check only, depth 20: k-induction does not close with the
-# invariants in the harness, and PDR does not converge within the budget.
+# Window buffer ownership between hand-over and release, FIFO use and the
+# free compare, proved by k-induction at depth 3 with the strengthening
+# invariants of the harness. The lanes are cut to 2, because the buffer
+# control does not depend on the lane count, and the FIFO keeps its 64 rounds.
 
 [options]
-mode bmc
-depth 20
+mode prove
+depth 3
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS kao_pkg.sv kao_shift.sv kao_window_patch.sv kao_window_store.sv kao_window.sv kao_window_props.sv --top kao_window_props
+read_slang -DSYNTHESIS -DKAO_LANES=2 kao_pkg.sv kao_shift.sv kao_window_patch.sv kao_window_store.sv kao_window.sv kao_window_props.sv --top kao_window_props
 prep -top kao_window_props
 
 [files]

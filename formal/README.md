@@ -20,8 +20,11 @@ folders, with any counterexample trace, in `build/formal/<proof>/`.
 
 The ingress and post FIFO proofs use a copy of `kao_pkg` with 2 lanes and an
 8-round detector FIFO per basis (`FifoRounds = 8`), which `make formal`
-writes to `build/formal/small/kao_pkg.sv`. The DMA and window proofs use the
-full package, because kao_dma packs one detector word into two bus beats.
+writes to `build/formal/small/kao_pkg.sv`. The DMA proofs use the full
+package, because kao_dma packs one detector word into two bus beats. The
+window proofs read the package with `KAO_LANES` set to 2 and keep the 64-round
+FIFO, because the buffer control and the free compare depend on the FIFO
+depth and not on the lane count.
 
 ## Proofs
 
@@ -31,8 +34,8 @@ full package, because kao_dma packs one detector word into two bus beats.
 | dma | kao_dma | k-induction | 24 | bitwuzla | At most 4 read bursts outstanding, no read or write burst crosses 4 KB, WLAST exactly on the 17th beat, AWLEN 16, no W beat before its AW |
 | dma_progress | kao_dma | BMC | 60 | bitwuzla | A completed record's AWVALID follows its last beat within 21 cycles |
 | ingress | kao_ingress | k-induction | 12 | yices | Level at most `FifoRounds`, level output matches, words arrive in round order with none lost or repeated, a watched round reads back as written, no overflow in stall mode |
-| window | kao_window | BMC | 20 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds |
-| window_release | kao_window | BMC | 20 | yices | No release of a basis while the previous buffer of that basis waits for its return |
+| window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range |
+| window_release | kao_window | k-induction | 3 | yices | The window properties, and no release of a basis while the previous buffer of that basis waits for its return |
 
 ## Environment
 
@@ -59,6 +62,20 @@ A release comes only for a context that holds a window, reads of the window
 syndrome only while it is held, patches only while the patch walk of that
 context is idle, and grants only for a request. The geometry and base tables
 are fixed from reset.
+
+The window invariants tie each buffer's window index to the current window
+(window `k` in buffer `k mod 2`, the other buffer at `k + 1`, or at `k - 1`
+while it waits to return), keep the next round of each buffer equal to
+`4 * window + loaded`, and keep the patch walk, a pending return and a pending
+FIFO write away from the offered or decoding window. The free pointer is
+bounded on both sides: it is never past the current window's last round, never
+more than 68 rounds behind its first, never past a buffer's next round and
+never more than 64 rounds behind the last arrival. The last bound is what
+keeps `arrived_last - free_round` below half the round range, so the `<` of the
+free test and a `<=` in its place give the same result in every reachable
+state (assertion `free_compare`). Each invariant is also a concurrent assertion
+in kao_window or kao_window_store, named in the harness, except the ones that
+relate harness counters to the block.
 
 ## Cases found
 
