@@ -117,7 +117,7 @@ Every test of the plan passes in ``make test``, with all block assertions on. Th
      - Figure
      - Customer figure
    * - ``full_size``
-     - 111.6 engine-active cycles per iteration over both windows, passes and drains included
+     - 109.4 engine-active cycles per iteration over both windows, passes included
      - 96 cycles per iteration
    * - ``long_run`` (300 rounds, p = 0.1 %, [[72,12,6]])
      - 484 RAM accesses per round, engine active 12.7 % of cycles, no backpressure, largest commit latency 430 cycles
@@ -141,7 +141,7 @@ This list is updated with every landing.
 
 * The customer targets are not yet measured as specified. Targets 1 and 3 need 20,000 rounds at 533-cycle pacing per run (over 10 million cycles), which takes more than half an hour per run in Verilator here, and target 2 needs the floating-point model (``dv/py/kao_targets.py``) to be run against a hardware run of the same length. The figures above come from short runs and are not the targets' measurement.
 * The 20,000-round run of design review finding 2 is not in the suite for the same reason. Long runs are covered by ``round_wrap`` (65,600 all-zero rounds at fast pacing) and ``long_run`` (300 rounds).
-* ``full_size`` measures 111.6 engine-active cycles per iteration against the 96 of the sizing, because its windows run restart legs whose injection and solution passes and pipeline drains count as engine cycles. The 96-cycle steady state is shown only by the kao_sched unit test.
+* ``full_size`` measures 109.4 engine-active cycles per iteration, above the limit of 106 for a whole run (2,132 cycles for 20 iterations) and the 96 of the steady state. Passes no longer wait for the pipeline to drain. Most of the remaining cycles without an issued beat are column hazards of one context decoding alone, while the other waits for its next window or for the verdict and injection at a leg boundary, and of the short last windows. The injection and solution passes and the iterations abandoned after a converged verdict also count. The 96-cycle steady state is shown only by the kao_sched unit test.
 * Coverage, formal proofs and mutants are not part of CI yet. ``make coverage`` fails because five cover points are never hit: 1-beat X layers, 2-beat and 4-beat Z layers (``mixed_beats`` puts its 4-beat and 2-beat rows in X only), a later solution that strictly beats the first (later legs only tie in the current cases), and the watermark crossing during a restart leg (both watermark cuts in ``backpressure`` start with the FIFO already above the watermark). ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction.
 * Three mutants survive their unit tests. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) differs only at half the round range, which the 64-round FIFO never reaches, and needs an equivalence proof. Row 7 (kao_window, a patch-walk valid flag set at RUN) is not seen because the kao_window test runs one experiment per reset. Row 18 (kao_post, negative saturation to +127) is not seen because the kao_post test never drives a posterior or Q below -127. Each needs a new test or a proof.
 * CI (``bash .ci/run``) took about 8 minutes from a clean clone on an 8-core machine, and 26.5 minutes while other jobs shared it, against the aim of ten minutes. Most of it is Verilator building the top-level testbench and the kao_csr and kao_cnu unit testbenches, which will weigh more on a 2-core machine.
