@@ -37,11 +37,13 @@ ingress_FLAGS :=
 
 window_TOP := kao_window_tb
 window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_shift.sv rtl/kao_ingress.sv \
-                  rtl/kao_window.sv dv/unit/kao_window_tb.sv
+                  rtl/kao_window_patch.sv rtl/kao_window_store.sv rtl/kao_window.sv \
+                  dv/unit/kao_window_tb.sv
 window_FLAGS :=
 
 csr_TOP := kao_csr_tb
-csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_loader.sv rtl/kao_csr.sv dv/unit/kao_csr_tb.sv
+csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
+               rtl/kao_csr.sv dv/unit/kao_csr_tb.sv
 csr_FLAGS :=
 
 dma_TOP := kao_dma_tb
@@ -53,7 +55,8 @@ commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_commit.sv dv/unit/ka
 commit_FLAGS :=
 
 post_TOP := kao_post_tb
-post_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv rtl/kao_post.sv \
+post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
+                rtl/kao_post_fwd.sv rtl/kao_post_back.sv rtl/kao_post.sv \
                 rtl/kao_msg.sv dv/unit/kao_post_tb.sv
 # Bound loop unrolling, which otherwise makes the generated model too large to compile
 post_FLAGS := --unroll-count 4
@@ -81,7 +84,8 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              backpressure:112 nostall_overflow:113 seq_err:114 bad_images:115 dma_errors:116 \
              reset_mid_traffic:117 long_run:118 commands:119 flip_after_converge:120 \
              hgp_cascade:121 fifo_last_window:122 last_windows_deadline:123 stop_flush_deadline:124 \
-             round_wrap:125
+             round_wrap:125 bb72_x_op:126 bb72_z_op:127 bb108_op:128 hgp_op:129 full_size_op:130 \
+             full_size_rate:131 mixed_beats_z:132 watermark_leg:133 round0_before_run:134
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 
