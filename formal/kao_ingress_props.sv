@@ -250,6 +250,8 @@ module kao_ingress_props
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         assert (u_dut.accepted_q[basis] == sent_q[basis]);
         assert (u_dut.freed_q[basis] == freed_q[basis]);
+        // LevelMatches
+        assert (u_dut.level_q[basis] == FifoLevelW'(sent_q[basis] - freed_q[basis]));
         assert (u_dut.stored_q[basis] == arrived_q[basis] +
                 RoundW'(arrive_valid && arrive_basis == basis_e'(basis)));
         assert (sent_q[basis] == u_dut.stored_q[basis] +

@@ -123,9 +123,13 @@ module kao_ingress
   end
 
   // Count FIFO levels
+  // level_q follows accepted_q - freed_q in a register of its own, so TREADY
+  // and the accept enables start from a 7-bit compare instead of a subtract.
+  logic [Bases-1:0][FifoLevelW-1:0] level_q;
+
   for (genvar basis = 0; basis < Bases; basis++) begin : g_level
-    assign level[basis] = FifoLevelW'(accepted_q[basis] - freed_q[basis]);
-    assign full[basis]  = level[basis] == FifoLevelW'(FifoRounds);
+    assign level[basis] = level_q[basis];
+    assign full[basis]  = level_q[basis] == FifoLevelW'(FifoRounds);
   end
 
   // Stall on the FIFO the next beat can go to
@@ -263,14 +267,19 @@ module kao_ingress
       stored_q <= '0;
       freed_q <= '0;
       any_round_q <= '0;
+      level_q <= '0;
     end else if (run_i) begin
       accepted_q <= '0;
       stored_q <= '0;
       freed_q <= '0;
       any_round_q <= '0;
+      level_q <= '0;
     end else begin
       for (int unsigned basis = 0; basis < Bases; basis++) begin
-        if (accept && beat_basis == basis_e'(basis)) begin
+        logic accept_here;
+        accept_here = accept && beat_basis == basis_e'(basis);
+        level_q[basis] <= level_q[basis] + FifoLevelW'(accept_here) - FifoLevelW'(fifo_free_i[basis]);
+        if (accept_here) begin
           accepted_q[basis]  <= accepted_q[basis] + RoundW'(1);
           any_round_q[basis] <= 1'b1;
         end
@@ -372,6 +381,7 @@ module kao_ingress
     assign stored_level = stored_q[basis] - freed_q[basis];
     assign read_offset  = fifo_rd_round_i - freed_q[basis];
 
+    `KAO_ASSERT(LevelMatches, level_q[basis] == FifoLevelW'(accepted_q[basis] - freed_q[basis]))
     `KAO_ASSERT(LevelInRange,
                 level[basis] <= FifoLevelW'(FifoRounds) &&
         accepted_q[basis] - freed_q[basis] <= RoundW'(FifoRounds))
