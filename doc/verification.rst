@@ -156,7 +156,7 @@ This list is updated with every landing.
 * The 20,000-round run of design review finding 2 is not in the suite for the same reason. Long runs are covered by ``round_wrap`` (65,600 all-zero rounds at fast pacing) and ``long_run`` (300 rounds).
 * ``full_size_rate`` fails. It measures 106.9 engine-active cycles per iteration over both windows against the budget of 106 (2,132 cycles for 20 iterations), Its X windows run all 8 legs and its Z windows up to 8, and the passes and the cycles around them count as engine cycles. The steady state between passes holds 96 cycles on all 32 intervals that the test checks, so the excess lies around the passes.
 * ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken in the first cycle after the RUN write, and the block sets STATUS.SEQ_ERR and HALTED on it, so nothing of the run is decoded. The interface chapter keeps TREADY low outside RUNNING and takes the first beat after RUN as round 0, so the beat must open the run.
-* Coverage, formal proofs and mutants are not part of CI yet. ``make coverage`` fails because five cover points are never hit: 1-beat X layers, 2-beat and 4-beat Z layers (``mixed_beats`` puts its 4-beat and 2-beat rows in X only), a later solution that strictly beats the first (later legs only tie in the current cases), and the watermark crossing during a restart leg (both watermark cuts in ``backpressure`` start with the FIFO already above the watermark). ``mixed_beats_z`` and ``watermark_leg`` were added for these five points and check them at the issue point and against the model, but ``make coverage`` has not been run with them yet. ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction.
+* Coverage, formal proofs and mutants are not part of CI yet. ``make coverage`` fails because five cover points are never hit: 1-beat X layers, 2-beat and 4-beat Z layers (``mixed_beats`` puts its 4-beat and 2-beat rows in X only), a later solution that strictly beats the first (later legs only tie in the current cases), and the watermark crossing during a restart leg (both watermark cuts in ``backpressure`` start with the FIFO already above the watermark). ``mixed_beats_z`` and ``watermark_leg`` were added for these five points. On the coverage build (``coverage-build`` of ``dv/coverage/coverage.mk``), run for these two tests alone, ``mixed_beats_z`` hit LayerX1Beat 1,012 times, LayerZ2Beats 1,756, LayerZ4Beats 1,711 and SecondSolutionWins 3 times, and ``watermark_leg`` hit WatermarkInRestartLeg 4 times. The whole ``make coverage`` has not been run with them yet. ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction.
 * Three mutants survive their unit tests. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) differs only at half the round range, which the 64-round FIFO never reaches, and needs an equivalence proof. Row 7 (kao_window, a patch-walk valid flag set at RUN) is not seen because the kao_window test runs one experiment per reset. Row 18 (kao_post, negative saturation to +127) is not seen because the kao_post test never drives a posterior or Q below -127. Each needs a new test or a proof.
 * CI (``bash .ci/run``) took about 8 minutes from a clean clone on an 8-core machine, and 26.5 minutes while other jobs shared it, against the aim of ten minutes. Most of it is Verilator building the top-level testbench and the kao_csr and kao_cnu unit testbenches, which will weigh more on a 2-core machine.
 * Timing at 533 MHz is not met. A first synthesis of the full block in ASAP7 (the steps of ``make synth``, run by hand on the RTL before the last fixes: 1,172,420 cells, 184,353 um2 with macros) gave a worst setup slack of -88.2 ns at the slow corner and -40.6 ns at the fast one, and a fast-corner hold slack of -2.0 ps before hold repair. The worst path runs from ``test_en_i`` through the reset multiplexer to ``pready_o``, which kao_csr drives from the synchronized reset (19,846 loads). Next come 1,999 endpoints at -7.9 ns in stage W - 1 of kao_post, where one line-store valid flop selects 4,140 bits and the flip detection is a serial OR chain after the adder and saturation. kao_msg alone misses by 320.6 ps on an unregistered access count. Part of the figures is unbuffered pre-placement fan-out, but the three structures need RTL changes (a registered ``pready_o``, a replicated valid and a registered line-store output with an OR tree for ``flip``, a registered access count).

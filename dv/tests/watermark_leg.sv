@@ -3,7 +3,8 @@
 localparam int unsigned LegWatermark = 4;
 localparam int unsigned HoldLimit = 40000;
 
-// Cycles the fill level may take from the accepted beat to the sequencer
+// Allowance for the fill level to reach the sequencer after a beat is taken. The interface
+// chapter gives no figure for it.
 localparam int unsigned WatermarkReach = 8;
 
 typedef struct {
