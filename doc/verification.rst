@@ -141,11 +141,11 @@ Every test of the plan passes in ``make test``, with all block assertions on. Th
 
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and, at the top level, by ``full_size_rate`` on every interval between iteration starts of a context in which both contexts run full iterations. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
-``make coverage`` runs every top-level test on a coverage build. It measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with the exclusions listed in ``dv/coverage/exclusions.txt``, and 57 of the 62 cover points hit. The target fails on the five cover points that are not hit (see the known issues).
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It ends with one line that gives the verdict, both figures, the cover points hit and the test count. It measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with 57 of the 62 cover points hit and all 25 top-level tests passing, so the target fails on the five cover points that are not hit (see the known issues). With ``JOBS=2`` on a shared machine that other jobs loaded to about three times its cores, it took 30 minutes, of which the testbench build took 16. It used 13.5 minutes of processor time.
 
-``make mutants`` was run once on the committed table of 30 mutants, each against its unit's own test: 27 killed and 3 survived (rows 5, 7 and 18). Rows 3 and 23 first hit the wall-clock limit, because the kao_window test had no watchdog then. With the watchdog added, their reruns were killed by it.
+The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can also name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
-``make formal`` runs six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (bounded, depth 20, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests.
+``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. There are six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (bounded, depth 20, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests. All six passed with ``JOBS=2`` on the loaded shared machine. The two kao_window proofs took 11.5 minutes each there (3.3 minutes of processor time each), and the four others 4 minutes together.
 
 Known issues
 ------------

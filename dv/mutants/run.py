@@ -11,7 +11,7 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 COPY_ITEMS = ["rtl", "dv"]
@@ -171,10 +171,10 @@ def run_test(tree, test, jobs, timeout, environment):
     first = ""
     if os.path.isfile(log):
         with open(log, encoding="utf-8", errors="replace") as handle:
-            for text in handle:
-                if re.match(r"^(FAIL|PASS)|%Error|%Fatal", text):
-                    first = text.strip()[:90]
-                    break
+            text = handle.read().splitlines()
+        failures = [line for line in text if re.match(r"^FAIL|.*(%Error|%Fatal)", line)]
+        passes = [line for line in text if line.startswith("PASS")]
+        first = (failures[0] if failures else passes[-1] if passes else "").strip()[:90]
         shutil.copy(log, os.path.join(tree, "..", "run.log"))
     if verdict == "PASS":
         return "PASS", first
@@ -325,13 +325,14 @@ def main():
         for test in tests:
             pool.submit(run_baseline, test)
         futures = [pool.submit(run_mutant, row) for row in rows]
-        for future in futures:
+        for future in as_completed(futures):
             row, verdict, detail, seconds = future.result()
             results.append((row, verdict, detail))
             say(f"mutant {row['id']:>3} {verdict:<9} {row['test']:<8} {row['file']}:{row['line']} "
                 f"({seconds:.0f} s) {detail}")
 
     # Print the verdict table
+    results.sort(key=lambda result: int(result[0]["id"]))
     print("mutants: verdicts (deliberate test bugs, each applied to a copy of the tree)")
     print(f"  {'id':>3}  {'kind':<8}  {'test':<8}  {'verdict':<9}  {'line':<28}  old -> new")
     for row, verdict, detail in results:
