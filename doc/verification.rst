@@ -145,9 +145,9 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 
 The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can also name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers. When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``), two in control logic and two in the datapath.
 
-Before the splits, ``make mutants`` with ``JOBS=2`` passed every one of the eight tests without its mutant and killed rows 1 to 3 (row 1 by a kao_cnu assertion, row 3 by the kao_window watchdog) before it was stopped for the splits. After the splits, the rows that had moved into new files or survived (5, 18 and 22) and the four new rows (31 to 34) were run with ``JOBS=2``. Rows 18, 22, 31 and 33 were killed, and rows 5, 32 and 34 survived. Row 34 (the reset value of ``abort_q`` in kao_dma) is waived in the table, because no burst can launch before a fetch start clears the flag and a read beat with no burst outstanding breaks the ReadResponseExpected assertion. The other 23 rows have not been run since the splits.
+Before the splits, ``make mutants`` with ``JOBS=2`` passed every one of the eight tests without its mutant and killed rows 1 to 3 (row 1 by a kao_cnu assertion, row 3 by the kao_window watchdog) before it was stopped for the splits. After the splits, the rows that had moved into new files or survived (5, 18 and 22) and the four new rows (31 to 34) were run with ``JOBS=2``. Rows 18, 22, 31 and 33 were killed, and rows 5, 32 and 34 survived. Rows 5 and 34 are waived in the table. Row 34 (the reset value of ``abort_q`` in kao_dma) is waived because no burst can launch before a fetch start clears the flag and a read beat with no burst outstanding breaks the ReadResponseExpected assertion. The other 23 rows have not been run since the splits.
 
-``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. There are six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (bounded, depth 20, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests. All six passed with ``JOBS=2`` on the loaded shared machine before the unit splits, when the two kao_window proofs took 11.5 minutes each (3.3 minutes of processor time each) and the four others 4 minutes together. After the splits all six passed again, one at a time, in 13 minutes and 3.5 minutes of processor time, of which the kao_window proofs took 72 s and 59 s.
+``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. There are six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (k-induction, depth 3 at 2 lanes, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests. All six passed with ``JOBS=2`` on the loaded shared machine before the unit splits, when the two kao_window proofs took 11.5 minutes each (3.3 minutes of processor time each) and the four others 4 minutes together. After the splits all six passed again, one at a time, in 13 minutes and 3.5 minutes of processor time, with the kao_window proofs still bounded at depth 20. The kao_window proof by k-induction, merged after that, passed in 3.5 minutes (165 s of processor time).
 
 Known issues
 ------------
@@ -158,8 +158,8 @@ This list is updated with every landing.
 * The 20,000-round run of design review finding 2 is not in the suite for the same reason. Long runs are covered by ``round_wrap`` (65,600 all-zero rounds at fast pacing) and ``long_run`` (300 rounds).
 * ``full_size_rate`` fails. It measures 106.9 engine-active cycles per iteration over both windows against the budget of 106 (2,132 cycles for 20 iterations), Its X windows run all 8 legs and its Z windows up to 8, and the passes and the cycles around them count as engine cycles. The steady state between passes holds 96 cycles on all 32 intervals that the test checks, so the excess lies around the passes.
 * ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken in the first cycle after the RUN write, and the block sets STATUS.SEQ_ERR and HALTED on it, so nothing of the run is decoded. The interface chapter keeps TREADY low outside RUNNING and takes the first beat after RUN as round 0, so the beat must open the run.
-* ``make coverage`` fails, and with it ``make ci``. After the unit splits, ``nostall_overflow`` fails on the SynReadyNoStall assertion of kao_top and ``round0_before_run`` on its backpressure count (CNT_BACKPRESSURE 0), so neither is merged and the Overflow cover point is not hit. ``mixed_beats_z`` and ``watermark_leg`` now hit the four cover points that were missed before the splits. ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction. Some proved properties have no concurrent SVA counterpart run in Verilator yet (listed in ``formal/README.md``).
-* Rows 5 and 32 of the mutant table survive their unit tests, so ``make mutants`` and ``make ci`` fail until each is killed, proved equivalent or waived. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) differs only at half the round range, which the 64-round FIFO never reaches, and needs an equivalence proof. Row 32 (kao_cnu, the reset value of ``acc_valid_q`` set to 1) is not seen by the kao_cnu test. Row 18, which survived before the splits, is now killed by the negative saturation test of kao_post. Row 7 (a patch-walk valid flag set at RUN), which also survived, left the table when the kao_window split rewrote its line. The same fault on ``select_valid_q`` in kao_window_patch is not in the table.
+* ``make coverage`` fails, and with it ``make ci``. After the unit splits, ``nostall_overflow`` fails on the SynReadyNoStall assertion of kao_top and ``round0_before_run`` on its backpressure count (CNT_BACKPRESSURE 0), so neither is merged and the Overflow cover point is not hit. ``mixed_beats_z`` and ``watermark_leg`` now hit the four cover points that were missed before the splits. Some proved properties have no concurrent SVA counterpart run in Verilator yet (listed in ``formal/README.md``).
+* Row 32 of the mutant table survives its unit test, so ``make mutants`` and ``make ci`` fail until it is killed, proved equivalent or waived. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) also survives, and is waived because the kao_window proof shows by k-induction that the compared difference never equals half the round range (``free_compare``), where alone the two operators differ. Row 32 (kao_cnu, the reset value of ``acc_valid_q`` set to 1) is not seen by the kao_cnu test. Row 18, which survived before the splits, is now killed by the negative saturation test of kao_post. Row 7 (a patch-walk valid flag set at RUN), which also survived, left the table when the kao_window split rewrote its line. The same fault on ``select_valid_q`` in kao_window_patch is not in the table.
 * ``make ci`` with coverage, formal and mutants has not been run start to finish. Each new target was run on its own with ``JOBS=2`` on a shared 8-core machine that other jobs loaded to two to three times its cores. ``make coverage`` took 30 minutes (13.5 minutes of processor time, 16 minutes of wall time for the testbench build). ``make formal`` took 13 minutes after the splits, one proof at a time, for 3.5 minutes of processor time. In ``make mutants`` the eight tests without a mutant took 25 minutes two at a time, and a mutant took from 24 s (kao_dma) to 6.5 minutes (kao_window). Scaled by that load, ``make ci`` is estimated at about 25 minutes on an idle 8-core machine and about an hour on 2 cores, against the aim of half an hour. Most of the excess on 2 cores is ``make mutants``, in which Verilator rebuilds the kao_csr and kao_cnu testbenches for each of their rows, and the unit testbench builds.
 * Timing at 533 MHz is not met. A first synthesis of the full block in ASAP7 (the steps of ``make synth``, run by hand on the RTL before the last fixes: 1,172,420 cells, 184,353 um2 with macros) gave a worst setup slack of -88.2 ns at the slow corner and -40.6 ns at the fast one, and a fast-corner hold slack of -2.0 ps before hold repair. The worst path runs from ``test_en_i`` through the reset multiplexer to ``pready_o``, which kao_csr drives from the synchronized reset (19,846 loads). Next come 1,999 endpoints at -7.9 ns in stage W - 1 of kao_post, where one line-store valid flop selects 4,140 bits and the flip detection is a serial OR chain after the adder and saturation. kao_msg alone misses by 320.6 ps on an unregistered access count. Part of the figures is unbuffered pre-placement fan-out, but the three structures need RTL changes (a registered ``pready_o``, a replicated valid and a registered line-store output with an OR tree for ``flip``, a registered access count).
 * ``make pnr`` took kao_ingress and kao_conv to routing with no DRC and no negative setup or hold slack at either corner. kao_sched did not finish routing in the session, and the other units were not run. The ``make synth`` and ``make pnr`` targets themselves were not run start to finish.
