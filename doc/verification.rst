@@ -147,7 +147,7 @@ The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They ar
 
 Before the splits, ``make mutants`` with ``JOBS=2`` passed every one of the eight tests without its mutant and killed rows 1 to 3 (row 1 by a kao_cnu assertion, row 3 by the kao_window watchdog) before it was stopped for the splits. After the splits, the rows that had moved into new files or survived (5, 18 and 22) and the four new rows (31 to 34) were run with ``JOBS=2``. Rows 18, 22, 31 and 33 were killed, and rows 5, 32 and 34 survived. Rows 5 and 34 are waived in the table. Row 34 (the reset value of ``abort_q`` in kao_dma) is waived because no burst can launch before a fetch start clears the flag and a read beat with no burst outstanding breaks the ReadResponseExpected assertion. The other 23 rows have not been run since the splits.
 
-``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. There are six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (k-induction, depth 3 at 2 lanes, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests. All six passed with ``JOBS=2`` on the loaded shared machine before the unit splits, when the two kao_window proofs took 11.5 minutes each (3.3 minutes of processor time each) and the four others 4 minutes together. After the splits all six passed again, one at a time, in 13 minutes and 3.5 minutes of processor time, with the kao_window proofs still bounded at depth 20. The kao_window proof by k-induction, merged after that, passed in 3.5 minutes (165 s of processor time).
+``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. There are six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (k-induction, depth 3 at 2 lanes, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests. All six passed with ``JOBS=2`` on the loaded shared machine before the unit splits, when the two kao_window proofs took 11.5 minutes each (3.3 minutes of processor time each) and the four others 4 minutes together. After the splits all six passed again, one at a time, in 13 minutes and 3.5 minutes of processor time, with the kao_window proofs still bounded at depth 20. The kao_window proofs by k-induction, merged after that, passed two at a time in 3.5 and 5 minutes (165 s and 249 s of processor time).
 
 Known issues
 ------------
