@@ -134,12 +134,124 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 
 ``make formal`` runs six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (bounded, depth 20, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests.
 
+Targets
+-------
+
+``make targets`` measures the customer's three targets on the top-level testbench, outside CI. It builds the testbench in ``$(BUILD_DIR)/test/tb`` when needed, runs 16 experiments from RUN to STOP, at most ``TARGETS_JOBS`` (3 by default) at a time, and prints each figure against its target, followed by a summary with one line per target. While it runs, it reports every experiment as it starts and ends, and once a minute the round each running simulation has reached. The command exits with an error when a target is missed or could not be measured.
+
+.. code-block:: sh
+
+   make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=3
+
+Every experiment of the table below has its own named seed. It uses the seed for its image (bank placement and restart strengths), the seed plus 1 for its faults and the seed again for the testbench (pacing jitter, host memory). Each figure is taken over 20,000 rounds in eight experiments of 2,500 rounds, four in each memory basis. Every experiment counts, and none is rerun or left out. A testbench failure in an experiment fails the run, but its figures at the ports and counters still count.
+
+.. list-table:: Experiments
+   :header-rows: 1
+
+   * - Experiments
+     - Code
+     - Memory basis
+     - p
+     - Targets
+   * - ``p3_bb72_x_3001`` to ``3004``
+     - [[72,12,6]]
+     - X
+     - 0.3 %
+     - 1 and 2
+   * - ``p3_bb72_z_3101`` to ``3104``
+     - [[72,12,6]]
+     - Z
+     - 0.3 %
+     - 1 and 2
+   * - ``p1_bb72_x_1001`` to ``1004``
+     - [[72,12,6]]
+     - X
+     - 0.1 %
+     - 3
+   * - ``p1_bb72_z_1101`` to ``1104``
+     - [[72,12,6]]
+     - Z
+     - 0.1 %
+     - 3
+
+The stimulus is the phenomenological space-time model of ``dv/py/kao_dem.py``. In every round each lane of the two data blocks and of the measurement column of each basis flips independently with probability p, and the experiment ends with a readout round in its memory basis. The testbench sends one round every 533 cycles with a jitter of up to 40 cycles either way, keeps the frame consumer ready, runs without debug mode and frees escalation ring slots as firmware would. The reference model checks every window, and every block assertion is on.
+
+The figures are computed as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Figure
+   * - 1, backpressure
+     - CNT_BACKPRESSURE summed over the p = 0.3 % experiments, and the cycles in which the testbench held TVALID without TREADY. Both must be 0.
+   * - 1, latency
+     - For every window of both bases, the cycles from the accepted beat of its last round (round ``min(4k + 7, L)`` of its basis) to its accepted TLAST beat on the frame stream. At most ``floor(0.001 n)`` of the ``n`` windows may exceed 2,132 cycles, and none may exceed 4,264.
+   * - 1, cross-check
+     - In each experiment, the largest port latency measured from the block's own reference (for the last windows of the other basis, the readout beat, from which the block learns their last round) must lie within 32 cycles of CNT_MAX_LATENCY. The 32 cycles allow for the frame path between the commit and TLAST.
+   * - 2
+     - A trial is one experiment in its memory basis. Observable ``i`` fails when the XOR of bit ``i`` of every round beat's frame update differs from the XOR of bit ``i`` of the observable masks of every sampled fault. The floating-point model ``dv/py/kao_float.py`` decodes the same samples with the same windows, layer order, legs, iteration caps, boundary patch and solution selection, with real priors ``log((1 - p) / p)`` and no quantization. The hardware count must lie inside ``n`` times the 95 % Wilson score interval of the model's failure count at the same ``n`` trials.
+   * - 3
+     - CNT_ENGINE over CNT_CYCLES, and CNT_SRAM over CNT_ROUNDS, each summed over the p = 0.1 % experiments. CNT_ROUNDS includes the readout round.
+
+The summary also gives, not as a target, the failures per committed window (rounds ``4k`` to ``4k + 3``) in both bases against the same kind of interval. These are many more trials, but they are not independent, because a window that fails spoils the boundary patch of the windows after it.
+
+``TARGETS_CODES="bb72 bb108"`` adds the same experiments on the [[108,8,10]] code, with seeds 3201 to 3204 and 3301 to 3304 at p = 0.3 % and 1201 to 1204 and 1301 to 1304 at p = 0.1 %. ``TARGETS_ROUNDS`` and ``TARGETS_EXPERIMENTS`` change the length and number of experiments for a quick check, and the summary then states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them. Every experiment folder holds its stimulus, the testbench log (``run.log``), the observations the test writes (``hw.txt``) and the model's frames (``float.txt``), and ``summary.txt`` holds the printed figures.
+
+The first complete pass ran on the RTL and testbench of commit f0436f0 with ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=3``, and was scored again with ``make targets-score`` after the scoring change of commit 67a38a3. It took 71 minutes, the testbench build included, on a machine shared with other jobs.
+
+.. list-table:: Figures measured by ``make targets`` (commit f0436f0)
+   :header-rows: 1
+   :widths: 22 48 20 10
+
+   * - Target
+     - Measured
+     - Customer figure
+     - Result
+   * - 1, backpressure at p = 0.3 %
+     - CNT_BACKPRESSURE 0 in all eight experiments, and the stream never waited
+     - 0
+     - Met
+   * - 1, latency at p = 0.3 %
+     - 9,995 of 10,008 windows (99.870 %) within 2,132 cycles, 13 above, 99.9th percentile 2,309 cycles
+     - At most 2,132 cycles for 99.9 % of windows
+     - Missed
+   * - 1, largest latency at p = 0.3 %
+     - 2,815 cycles
+     - Never above 4,264
+     - Met
+   * - 1, cross-check
+     - Port figure 2 to 5 cycles above CNT_MAX_LATENCY in every experiment
+     - Within 32 cycles
+     - Met
+   * - 2, logical failures at p = 0.3 %
+     - 16 of 24 observables inside the model's interval over 4 experiments each. Outside: observables 3, 5, 7 and 11 in memory basis X, 2, 6, 7 and 9 in memory basis Z
+     - Inside the 95 % interval
+     - Missed
+   * - 3, engine activity at p = 0.1 %
+     - 21.50 % (2,294,217 of 10,669,892 cycles)
+     - At most 25 %
+     - Met
+   * - 3, SRAM accesses at p = 0.1 %
+     - 807.8 per round (16,161,549 over 20,008 rounds)
+     - Below 2,000
+     - Met
+
+Two of the sixteen experiments failed their testbench checks on one window each (see the known issues), so the pass as a whole failed. Their figures are included above. In the other fourteen, every window matched the reference model.
+
+Half of the windows at p = 0.3 % (5,055 of 10,008) and 1,357 of 10,008 at p = 0.1 % ended unconverged. Every one of them is next to another unconverged window of its basis. Once a window fails, its boundary patch leaves a syndrome that the following windows of the basis cannot resolve either, and each of them runs every leg to its cap. The floating-point model shows runs of the same kind on the same samples (4,536 unconverged windows at p = 0.3 %), so they come from the decoding algorithm rather than from the RTL. They also account for most of the engine activity at p = 0.1 %, which is concentrated in the three experiments with such runs.
+
+All 13 windows above 2,132 cycles are among the last two windows of a basis at the end of an experiment, each unconverged after 28 iterations in three legs. For six of them, in the basis other than the memory basis, the count includes the round that passes before the readout beat tells the block which round was the last. Because the 20,000 rounds are split into eight experiments, the pass has eight experiment ends where one 20,000-round experiment would have one.
+
 Known issues
 ------------
 
 This list is updated with every landing.
 
-* The customer targets are not yet measured as specified. Targets 1 and 3 need 20,000 rounds at 533-cycle pacing per run (over 10 million cycles), which takes more than half an hour per run in Verilator here, and target 2 needs the floating-point model (``dv/py/kao_targets.py``) to be run against a hardware run of the same length. The figures above come from short runs and are not the targets' measurement.
+* ``make targets`` at commit f0436f0 missed two of the customer's targets (see Targets). At p = 0.3 %, 13 of 10,008 windows committed more than 2,132 cycles after their last round, where 10 are allowed. All 13 were last windows of an experiment inside a run of unconverged windows. The hardware's logical failure count lay outside the floating-point model's 95 % interval for 8 of 24 observables. With the runs of unconverged windows, an observable fails in about half of the 2,500-round experiments, in the model and the hardware alike, and four experiments per observable give a coarse interval. The hardware matched the bit-exact reference model in every window of 14 of the 16 experiments, so in those the difference from the floating-point model comes from the fixed-point arithmetic and not from the RTL.
+* Once a window ends unconverged, the following windows of its basis usually end unconverged too, each after every leg has run to its cap, until the experiment ends. The floating-point model does the same on the same samples. This is the largest contributor to the latency tail and to the engine activity in ``make targets``.
+* In two experiments of ``make targets`` at commit f0436f0, the RTL ran one iteration more than the reference model in one converged window with two legs, and the testbench failed. In ``p3_bb72_x_3004`` ([[72,12,6]], memory basis X, p = 0.3 %, seed 3004) window 49 of basis Z gave the status beat 0x02404031 where the model expects 0x02403031 (4 iterations against 3). In ``p3_bb72_z_3102`` (memory basis Z, seed 3102) window 616 of basis X gave 0x02406268 against 0x02405268 (6 against 5). The bit-exact NumPy decoder agrees with the model on the first window.
 * The 20,000-round run of design review finding 2 is not in the suite for the same reason. Long runs are covered by ``round_wrap`` (65,600 all-zero rounds at fast pacing) and ``long_run`` (300 rounds).
 * ``full_size`` measures 111.6 engine-active cycles per iteration against the 96 of the sizing, because its windows run restart legs whose injection and solution passes and pipeline drains count as engine cycles. The 96-cycle steady state is shown only by the kao_sched unit test.
 * Coverage, formal proofs and mutants are not part of CI yet. ``make coverage`` fails because five cover points are never hit: 1-beat X layers, 2-beat and 4-beat Z layers (``mixed_beats`` puts its 4-beat and 2-beat rows in X only), a later solution that strictly beats the first (later legs only tie in the current cases), and the watermark crossing during a restart leg (both watermark cuts in ``backpressure`` start with the FIFO already above the watermark). ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction.

@@ -50,12 +50,13 @@ You need Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy, and G
 | `make test` | Unit and top-level tests with assertions on, fixed seeds |
 | `make ci` | lint, elab and test in that order |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test (not part of CI yet) |
+| `make targets` | The customer's three target measurements, 20,000 rounds per figure on the top-level testbench, `TARGETS_JOBS=` runs at a time (outside CI, about an hour) |
 
 `BUILD_DIR=` moves the outputs, and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
 
 ## Measured results
 
-These come from short runs in `make test`. The customer's target measurements over 20,000 rounds have not been run yet (see the known issues in `doc/verification.rst`).
+The first four rows come from short runs in `make test`. The others come from `make targets` at commit f0436f0, over 20,000 rounds per figure of the [[72,12,6]] code in both memory bases. Two of its sixteen experiments failed their testbench checks, and targets 1 (latency) and 2 are missed (see Targets and Known issues in the verification document).
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
@@ -63,5 +64,11 @@ These come from short runs in `make test`. The customer's target measurements ov
 | RAM accesses per round at p = 0.1 %, 300 rounds | 484 | below 2,000 | `make test` (`long_run`) |
 | Engine-active fraction at p = 0.1 %, 300 rounds | 12.7 % | at most 25 % | `make test` (`long_run`) |
 | Largest commit latency of the last windows | 3,678 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
+| No backpressure at p = 0.3 % | CNT_BACKPRESSURE 0 | 0 | `make targets` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 % | 99.870 % (13 of 10,008 above) | at least 99.9 % | `make targets` |
+| Largest commit latency at p = 0.3 % | 2,815 cycles | at most 4,264 | `make targets` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 % | 16 of 24 | all | `make targets` |
+| Engine-active fraction at p = 0.1 % | 21.50 % | at most 25 % | `make targets` |
+| SRAM accesses per round at p = 0.1 % | 807.8 | below 2,000 | `make targets` |
 
 Timing at 533 MHz in ASAP7 is not met yet: the first full-block synthesis gave a worst setup slack of -88.2 ns at the slow corner, from paths whose fixes are listed in `doc/verification.rst`. kao_ingress and kao_conv route clean at both corners (`make pnr`).
