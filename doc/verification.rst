@@ -264,7 +264,7 @@ This list is updated with every landing.
 
 * ``make targets`` at commit f0436f0 missed two of the customer's targets (see Targets). At p = 0.3 %, 13 of 10,008 windows committed more than 2,132 cycles after their last round, where 10 are allowed. All 13 were last windows of an experiment inside a run of unconverged windows. The hardware's logical failure count lay outside the floating-point model's 95 % interval for 8 of 24 observables. With the runs of unconverged windows, an observable fails in about half of the 2,500-round experiments, in the model and the hardware alike, and four experiments per observable give a coarse interval. The hardware matched the bit-exact reference model in every window of 14 of the 16 experiments, so in those the difference from the floating-point model comes from the fixed-point arithmetic and not from the RTL.
 * Once a window ends unconverged, the following windows of its basis usually end unconverged too, each after every leg has run to its cap, until the experiment ends. The floating-point model does the same on the same samples. This is the largest contributor to the latency tail and to the engine activity in ``make targets``.
-* In two experiments of ``make targets`` at commit f0436f0, the RTL ran one iteration more than the reference model in one converged window with two legs, and the testbench failed. In ``p3_bb72_x_3004`` ([[72,12,6]], memory basis X, p = 0.3 %, seed 3004) window 49 of basis Z gave the status beat 0x02404031 where the model expects 0x02403031 (4 iterations against 3). In ``p3_bb72_z_3102`` (memory basis Z, seed 3102) window 616 of basis X gave 0x02406268 against 0x02405268 (6 against 5). The bit-exact NumPy decoder agrees with the model on the first window. Both experiments were run again alone on the testbench and RTL of commit 5669544, which arms the convergence flags of a context at its first injection write after a converged verdict, and passed there with every window matching the model.
+* In two experiments of ``make targets`` at commit f0436f0, the RTL ran one iteration more than the reference model in one converged window with two legs, and the testbench failed. In ``p3_bb72_x_3004`` ([[72,12,6]], memory basis X, p = 0.3 %, seed 3004) window 49 of basis Z gave the status beat 0x02404031 where the model expects 0x02403031 (4 iterations against 3). In ``p3_bb72_z_3102`` (memory basis Z, seed 3102) window 616 of basis X gave 0x02406268 against 0x02405268 (6 against 5). The bit-exact NumPy decoder agrees with the model on the first window. Both experiments were run again alone on the testbench and RTL of commit 5669544, which includes the later change to arm the convergence flags of a context at its first injection write after a converged verdict, and passed there with every window matching the model.
 * The 20,000-round run of design review finding 2 is not in the suite for the same reason. Long runs are covered by ``round_wrap`` (65,600 all-zero rounds at fast pacing) and ``long_run`` (300 rounds).
 * ``full_size_rate`` fails. It measures 106.9 engine-active cycles per iteration over both windows against the budget of 106 (2,132 cycles for 20 iterations), Its X windows run all 8 legs and its Z windows up to 8, and the passes and the cycles around them count as engine cycles. The steady state between passes holds 96 cycles on all 32 intervals that the test checks, so the excess lies around the passes.
 * ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken in the first cycle after the RUN write, and the block sets STATUS.SEQ_ERR and HALTED on it, so nothing of the run is decoded. The interface chapter keeps TREADY low outside RUNNING and takes the first beat after RUN as round 0, so the beat must open the run.
