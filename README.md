@@ -59,7 +59,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The first four rows come from short runs in `make test`. The others come from `make targets` at commit f0436f0, over 20,000 rounds per figure of the [[72,12,6]] code in both memory bases. Two of its sixteen experiments failed their testbench checks, and targets 1 (latency) and 2 are missed (see Targets and Known issues in the verification document).
+The first four rows come from short runs in `make test`. The others come from `make targets` at commit f0436f0, over 20,000 rounds per figure of the [[72,12,6]] code in both memory bases. Two of its sixteen experiments failed their testbench checks (both pass on a later commit), and targets 1 (latency) and 2 are missed (see Targets and Known issues in the verification document).
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
