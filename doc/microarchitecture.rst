@@ -124,11 +124,13 @@ The iteration issued ahead of a converged verdict is abandoned when the solution
 Passes
 ------
 
-A pass is 12 consecutive beats, one per block column ``j``. Beat ``j`` reads bank ``s`` at address ``ctx * 12 + j`` for every slot, which holds window round ``q = (s - bank_j) mod 8``. Slots of columns that do not exist are marked invalid. The kinds are:
+A pass is 12 consecutive beats, one per block column ``j``. The beat of column ``j`` reads bank ``s`` at address ``ctx * 12 + j`` for every slot, which holds window round ``q = (s - bank_j) mod 8``. Slots of columns that do not exist are marked invalid. The kinds are:
 
 * Injection: writes ``Lambda`` (leg 0) or the restart value (``restart`` set, strength set ``set``) at stage W.
 * Solution: sends the hard decisions to kao_relay, which adds the weight, writes the candidate store and selects at the end.
 * Capture: like a solution pass, but the result always becomes the committed hard decision, for a window without solutions.
+
+Solution and capture passes take the columns in ascending order, because kao_relay expects its hard decisions that way. An injection pass first takes the columns of the same-round entries of row 0 (row 1 when row 0 has no beats), which are the columns of the first layer of an ordinary window, and then the other columns, each group in ascending order. The first layer of the leg can then start before the last injection write has landed. kao_sched_steer derives the order from the base table.
 
 kao_relay reports ``solve_done`` for the context once the pass has been absorbed and the selection is made, about 8 cycles after the last beat.
 

@@ -274,6 +274,7 @@ module kao_sched
   window_t [Contexts-1:0] steer_window;
   logic [Contexts-1:0][1:0][LayerW-1:0] steer_step;
   logic [Contexts-1:0][1:0][WinCols-1:0] steer_layer_cols;
+  logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col;
 
   always_comb begin
     steer_unit = {unit_q, cand};
@@ -284,6 +285,9 @@ module kao_sched
       steer_row[u] = steer_unit[u].row;
       steer_round[u] = steer_unit[u].round;
       steer_beat[u] = steer_unit[u].beat;
+      if (steer_inject[u] && steer_unit[u].beat < UnitBeatW'(PassBeats)) begin
+        steer_beat[u] = inject_col[steer_ctx[u]][steer_unit[u].beat];
+      end
     end
     for (int unsigned c = 0; c < Contexts; c++) begin
       steer_window[c]  = ctx_q[c].window;
@@ -309,7 +313,8 @@ module kao_sched
       .unit_slots_o (steer_slots),
       .unit_cols_o  (steer_cols),
       .step_i       (steer_step),
-      .layer_cols_o (steer_layer_cols)
+      .layer_cols_o (steer_layer_cols),
+      .inject_col_o (inject_col)
   );
 
   // Select the unit in progress or the granted candidate
@@ -340,7 +345,7 @@ module kao_sched
         beat_d.iter_tag = source.iter_tag;
         beat_d.zero_msg = source.zero_msg;
       end else begin
-        beat_d.col = ColW'(source.beat);
+        beat_d.col = steer_beat[source_index];
         beat_d.restart = source.restart;
         beat_d.set = source.set;
       end
@@ -714,6 +719,24 @@ module kao_sched
   logic [BeatCountW-1:0] beat_row_beats;
   logic beat_last_column;
   logic layer_beat_last;
+  logic [ColW-1:0] pass_index_q;
+  logic [ColW-1:0] pass_index;
+  logic [Cols-1:0] pass_cols_q;
+  logic [Cols-1:0] pass_cols;
+
+  // Count the beats of a pass and collect its columns
+  assign pass_index = beat_o.first ? '0 : pass_index_q + 1'b1;
+  assign pass_cols  = (beat_o.first ? '0 : pass_cols_q) | (Cols'(1) << beat_o.col);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_index_q <= '0;
+      pass_cols_q  <= '0;
+    end else if (beat_o.valid && beat_o.kind != BeatLayer) begin
+      pass_index_q <= pass_index;
+      pass_cols_q  <= pass_cols;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -733,9 +756,9 @@ module kao_sched
   assign beat_follows = beat_o.valid && !beat_o.first && beat_o.ctx == beat_past_q.ctx &&
       beat_o.kind == beat_past_q.kind && (beat_o.kind == BeatLayer ?
       beat_o.layer == beat_past_q.layer && beat_o.beat == beat_past_q.beat + 1'b1 :
-      beat_o.col == beat_past_q.col + 1'b1);
+      beat_o.kind == BeatInject || beat_o.col == beat_past_q.col + 1'b1);
   assign beat_row_beats = geom_i[beat_o.ctx].row_beats[beat_o.layer[LayerW-1]];
-  assign beat_last_column = beat_o.col == ColW'(PassBeats - 1);
+  assign beat_last_column = pass_index == ColW'(PassBeats - 1);
   assign layer_beat_last = BeatCountW'(beat_o.beat) + 1'b1 == beat_row_beats;
 
   `KAO_ASSERT(BeatsConsecutive, beat_continues |-> beat_follows)
@@ -743,6 +766,11 @@ module kao_sched
               beat_o.valid && beat_o.kind == BeatLayer |-> beat_o.last == layer_beat_last)
   `KAO_ASSERT(PassLength,
               beat_o.valid && beat_o.kind != BeatLayer |-> beat_o.last == beat_last_column)
+  `KAO_ASSERT(
+      PassStartsAtColumn0,
+      beat_o.valid && beat_o.kind inside {BeatSolve, BeatCapture} && beat_o.first |-> beat_o.col == '0)
+  `KAO_ASSERT(PassCoversColumns,
+              beat_o.valid && beat_o.kind != BeatLayer && beat_o.last |-> &pass_cols)
   `KAO_ASSERT(IterFirstOnFirstBeat,
               beat_o.valid && beat_o.kind == BeatLayer && beat_o.iter_first |-> beat_o.first)
 `endif

@@ -29,7 +29,10 @@ module kao_sched_steer
 
     // Whole-layer column sets of two walk steps per context
     input  logic [Contexts-1:0][1:0][ LayerW-1:0] step_i,
-    output logic [Contexts-1:0][1:0][WinCols-1:0] layer_cols_o
+    output logic [Contexts-1:0][1:0][WinCols-1:0] layer_cols_o,
+
+    // Column of each injection beat
+    output logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col_o
 );
 
   typedef logic [Cols-1:0] col_set_t;
@@ -125,6 +128,51 @@ module kao_sched_steer
       row_prev_q  <= row_prev_d;
     end
   end
+
+  // Inject the columns of the first layer of the walk first, so that it can start early
+  logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col_d, inject_col_q;
+
+  always_comb begin
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      col_set_t first_cols;
+      logic [ColW-1:0] early;
+      logic [ColW-1:0] late;
+      logic [Cols-1:0][ColW-1:0] rank;
+      first_cols = geom_i[basis].row_beats[0] != '0 ? row_same_q[basis][0] : row_same_q[basis][1];
+      early = '0;
+      late = '0;
+      for (int unsigned j = 0; j < Cols; j++) begin
+        late = late + ColW'(first_cols[j]);
+      end
+      for (int unsigned j = 0; j < Cols; j++) begin
+        if (first_cols[j]) begin
+          rank[j] = early;
+          early   = early + 1'b1;
+        end else begin
+          rank[j] = late;
+          late    = late + 1'b1;
+        end
+      end
+      for (int unsigned k = 0; k < Cols; k++) begin
+        inject_col_d[basis][k] = '0;
+        for (int unsigned j = 0; j < Cols; j++) begin
+          if (rank[j] == ColW'(k)) begin
+            inject_col_d[basis][k] = ColW'(j);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_col_q <= '0;
+    end else begin
+      inject_col_q <= inject_col_d;
+    end
+  end
+
+  assign inject_col_o = inject_col_q;
 
   // Steer each beat
   for (genvar u = 0; u < Units; u++) begin : g_unit

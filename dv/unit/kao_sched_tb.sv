@@ -395,15 +395,55 @@ module kao_sched_tb;
     end
   endtask
 
+  // Reference injection order: the same-round columns of the first row with beats, then the rest
+  function automatic int inject_column(int ctx, int index);
+    bit first_cols[Cols];
+    int row;
+    int order[$];
+    row = geom[ctx].row_beats[0] != 0 ? 0 : 1;
+    for (int j = 0; j < Cols; j++) begin
+      first_cols[j] = 1'b0;
+    end
+    for (int b = 0; b < int'(geom[ctx].row_beats[row]); b++) begin
+      for (int p = 0; p < Slots; p++) begin
+        if (base_table[ctx][row][b][p].valid && !base_table[ctx][row][b][p].offset) begin
+          first_cols[base_table[ctx][row][b][p].col] = 1'b1;
+        end
+      end
+    end
+    for (int j = 0; j < Cols; j++) begin
+      if (first_cols[j]) order.push_back(j);
+    end
+    for (int j = 0; j < Cols; j++) begin
+      if (!first_cols[j]) order.push_back(j);
+    end
+    return order[index];
+  endfunction
+
   // Check one pass beat
+  int pass_index;
+
   task automatic check_pass_beat();
     int ctx;
     int col;
     ctx = int'(beat.ctx);
     col = int'(beat.col);
+    pass_index = beat.first ? 0 : pass_index + 1;
+    if (beat.kind == BeatInject) begin
+      check(col == inject_column(ctx, pass_index), $sformatf(
+            "ctx %0d injection beat %0d column %0d, expected %0d",
+            ctx,
+            pass_index,
+            col,
+            inject_column(
+                ctx, pass_index
+            )
+            ));
+    end else begin
+      check(col == pass_index, "solution or capture beats out of column order");
+    end
     if (beat.first) begin
       check(!unit_open, "pass starts inside another unit");
-      check(col == 0, "pass starts at column 0");
       if (last_issue[ctx] >= 0 && longint'(cycle) < last_issue[ctx] + Latency + 1) begin
         early_passes++;
       end
@@ -428,13 +468,11 @@ module kao_sched_tb;
         capture_passes[ctx]++;
       end
     end else begin
-      check(
-          unit_open && unit_beat.kind == beat.kind && unit_beat.ctx == beat.ctx &&
-            int'(unit_beat.col) + 1 == col,
-          "pass beats not consecutive");
+      check(unit_open && unit_beat.kind == beat.kind && unit_beat.ctx == beat.ctx,
+            "pass beats not consecutive");
     end
     unit_beat = beat;
-    check(beat.last == (col == Cols - 1), "pass last flag");
+    check(beat.last == (pass_index == Cols - 1), "pass last flag");
     check(!beat.iter_first && !beat.iter_last, "pass carries iteration flags");
     check(slots_match(beat.slot, pass_slots(ctx, active_window[ctx], col)), $sformatf(
           "ctx %0d pass column %0d slots", ctx, col));

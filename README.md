@@ -62,7 +62,8 @@ These come from short runs in `make test`. The customer's target measurements ov
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
-| Engine-active cycles per iteration over both windows, passes included | 109.4 | 96 | `make test` (`full_size`) |
+| Engine-active cycles per iteration over both windows, passes included | 108.4 | 96 | `make test` (`full_size`) |
+| Engine-active cycles per iteration over both windows in the operating mode | 104.9 | at most 106 | `make test` (`full_size_rate`) |
 | RAM accesses per round at p = 0.1 %, 300 rounds | 484 | below 2,000 | `make test` (`long_run`) |
 | Engine-active fraction at p = 0.1 %, 300 rounds | 12.7 % | at most 25 % | `make test` (`long_run`) |
 | Largest commit latency of the last windows | 3,678 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
