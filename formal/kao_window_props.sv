@@ -216,7 +216,7 @@ module kao_window_props
           no_return : assert (!return_write);
         end
 `ifdef KAO_RELEASE_CHECK
-        // No RTL counterpart: a release never finds the previous buffer unreturned
+        // ReleaseAfterReturn in kao_window_store
         return_before_release :
         assert (!(release_valid_i && release_ctx_i == basis[0] && u_dut.return_pending[basis]));
 `endif
@@ -283,7 +283,8 @@ module kao_window_props
         assert (!(offer || decoding) || u_dut.loaded[basis][current] != '0);
         // FreeNearWindow
         assert (free_round + RoundW'(FifoRounds + CommitRounds) - {window, 2'b00} < RoundHalf);
-        // FreeCompareBelowHalf
+        // FreeCompareBelowHalf, which also shows that the free test gives the
+        // same result with <= in place of its < RoundHalf
         free_compare : assert (!u_dut.arrived_any_q[basis] ||
                                u_dut.arrived_last_q[basis] - free_round != RoundHalf);
         for (int unsigned index = 0; index < 2; index++) begin

@@ -126,10 +126,12 @@ module kao_ingress
   // level_q follows accepted_q - freed_q in a register of its own, so TREADY
   // and the accept enables start from a 7-bit compare instead of a subtract.
   logic [Bases-1:0][FifoLevelW-1:0] level_q;
+  logic [Bases-1:0] accept_basis;
 
   for (genvar basis = 0; basis < Bases; basis++) begin : g_level
+    assign accept_basis[basis] = accept && beat_basis == basis_e'(basis);
     assign level[basis] = level_q[basis];
-    assign full[basis]  = level_q[basis] == FifoLevelW'(FifoRounds);
+    assign full[basis] = level_q[basis] == FifoLevelW'(FifoRounds);
   end
 
   // Stall on the FIFO the next beat can go to
@@ -277,10 +279,9 @@ module kao_ingress
       level_q <= '0;
     end else begin
       for (int unsigned basis = 0; basis < Bases; basis++) begin
-        logic accept_here;
-        accept_here = accept && beat_basis == basis_e'(basis);
-        level_q[basis] <= level_q[basis] + FifoLevelW'(accept_here) - FifoLevelW'(fifo_free_i[basis]);
-        if (accept_here) begin
+        level_q[basis] <= level_q[basis] + FifoLevelW'(accept_basis[basis])
+            - FifoLevelW'(fifo_free_i[basis]);
+        if (accept_basis[basis]) begin
           accepted_q[basis]  <= accepted_q[basis] + RoundW'(1);
           any_round_q[basis] <= 1'b1;
         end

@@ -7,14 +7,17 @@ immediate assertions. The RTL is read with `SYNTHESIS` defined, so the
 concurrent assertions of the RTL are not part of the proofs. Each assertion
 in a harness names the RTL assertion that checks the same in simulation, or
 says that none exists. The assertions grouped under "Strengthen the
-induction" are invariants that let k-induction close. They have no RTL
-counterpart and are proved along with the rest.
+induction" are invariants that let k-induction close. They are proved along
+with the rest. Those of the window proofs are also concurrent assertions in
+kao_window and kao_window_store, except the ones that relate harness counters
+to the block. The other harnesses' invariants have no RTL counterpart.
 
 Some proved properties have no concurrent SVA counterpart in the RTL yet, so
 Verilator does not check them in simulation. Among them are the arrival order
 and read-back of kao_ingress, the head order and read-back of kao_post_fifo,
-the release rule of kao_window, and address before data and the write
-progress bound of kao_dma.
+and address before data and the write progress bound of kao_dma. The release
+rule of kao_window is checked in simulation by `ReleaseAfterReturn` in
+kao_window_store.
 
 Run all proofs with `make formal` (`formal/formal.mk`). Every
 `formal/kao_*.sby` is run, `JOBS` at a time, each with a limit of 900 s
@@ -84,9 +87,7 @@ more than 68 rounds behind its first, never past a buffer's next round and
 never more than 64 rounds behind the last arrival. The last bound is what
 keeps `arrived_last - free_round` below half the round range, so the `<` of the
 free test and a `<=` in its place give the same result in every reachable
-state (assertion `free_compare`). Each invariant is also a concurrent assertion
-in kao_window or kao_window_store, named in the harness, except the ones that
-relate harness counters to the block.
+state (assertion `free_compare`).
 
 ## Cases found
 
