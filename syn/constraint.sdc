@@ -22,9 +22,11 @@ set_false_path -from [get_ports rst_ni]
 
 # Reset pins before placement
 # The synchronized reset is one unbuffered net until placement buffers it,
-# so its recovery and removal checks mean nothing before then. The synthesis
-# reports set KAO_DATA_PINS_ONLY to time data pins only. Every later stage
-# times the reset pins.
+# so its recovery and removal checks mean nothing before then. make synth sets
+# KAO_DATA_PINS_ONLY, which must already be set when the flow writes its copy
+# of these constraints at the end of synthesis. make pnr leaves it unset, so
+# every stage of the layout times the reset pins.
 if {[info exists ::env(KAO_DATA_PINS_ONLY)] && $::env(KAO_DATA_PINS_ONLY)} {
+  puts "constraint.sdc: reset pins untimed before placement"
   set_false_path -to [all_registers -async_pins]
 }

@@ -48,12 +48,19 @@ define flow_corner_reports
 endef
 
 # Full-size synthesis and timing
+# The flow writes its own copy of the constraints at the end of synthesis, and
+# the reports read that copy. Writing it again with KAO_DATA_PINS_ONLY set
+# makes sure that the reports leave the reset pins untimed, also when the
+# netlist was made without the setting.
 synth: tools-flow
 	@mkdir -p $(call flow_logs,)
 	@echo "== synth: stock flow synthesis of kao_top, log in $(call flow_logs,)/synth.log"
-	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) synth > $(call flow_logs,)/synth.log 2>&1 || code=$$?; \
+	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) KAO_DATA_PINS_ONLY=1 synth > $(call flow_logs,)/synth.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "synth: not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,)/synth.log; echo "synth: flow synthesis failed"; exit 1; fi
+	@echo "== synth: constraints with the reset pins untimed, log in $(call flow_logs,)/synth_sdc.log"
+	@$(FLOW) KAO_DATA_PINS_ONLY=1 do-1_synth > $(call flow_logs,)/synth_sdc.log 2>&1 || \
+	  { tail -20 $(call flow_logs,)/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
 	$(call flow_corner_reports,,do-synth-report,1_Post_synthesis.rpt,KAO_DATA_PINS_ONLY=1)
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
 
@@ -108,7 +115,7 @@ gate:
 	    route) design="$(call gate_design,route)";; \
 	    *) echo "gate: unknown stage $$stage"; status=1; continue;; \
 	  esac; \
-	  netlist=$${design%% *}; \
+	  set -- $$design; netlist=$$1; \
 	  [ -f $$netlist ] || { echo "gate: $$stage: $$netlist not found"; status=1; continue; }; \
 	  echo "== gate: $$stage: building the testbench on $$netlist"; \
 	  if ! $(VERILATOR) $(GATE_FLAGS) --Mdir $$dir/obj $(GATE_TB) $$design > $$dir/build.log 2>&1; then \
