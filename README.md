@@ -64,4 +64,44 @@ These come from short runs in `make test`. The customer's target measurements ov
 | Engine-active fraction at p = 0.1 %, 300 rounds | 12.7 % | at most 25 % | `make test` (`long_run`) |
 | Largest commit latency of the last windows | 3,678 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
 
-Timing at 533 MHz in ASAP7 is not met yet: the first full-block synthesis gave a worst setup slack of -88.2 ns at the slow corner, from paths whose fixes are listed in `doc/verification.rst`. kao_ingress and kao_conv route clean at both corners (`make pnr`).
+## Synthesis and layout
+
+The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME`. `syn/config.mk` and `syn/constraint.sdc` set up the flow, and `syn/flow_report.py` prints the figures below from the flow's own reports. These targets are not part of CI.
+
+| Command | What it runs |
+| --- | --- |
+| `make synth` | The full-size top (64 lanes) through Yosys with the slang front end, then the flow's post-synthesis timing report at the slow (WC) and the fast (BC) corner |
+| `make pnr` | The top built with `KAO_LANES=8` through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report at each corner |
+| `make gate` | The 8-lane netlists after synthesis and after routing in the top-level testbench, and a reset from X in Icarus Verilog |
+
+The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. `FLOW_CORES` (3 by default) sets the cores of the flow. The outputs go to `build/flow` and `build/gate`.
+
+### Reduced-lane build
+
+The full-size top was synthesized and timed, but it was not laid out. It has over a million cells, and these machines route about 30,000 cells in an hour and need 18 GB of memory for 60,000. The layout runs on a reduced-lane build instead. With `KAO_LANES=8` the engine has 8 check lanes in place of 64, and the image format, the 128-bit syndrome stream, the frame stream and the register map stay as they are. Lanes 8 to 63 of stream words and image tables are ignored, and an image whose Z exceeds 8 is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store that is built from macros at full size is built from macros in the reduced build too.
+
+### Flow settings
+
+Settings that differ from the flow's defaults:
+
+* `SYNTH_ARGS = -noabc` and an empty `ADDER_MAP_FILE`, so that cell mapping is left to the flow's own ABC step and adders use the flow's Kogge-Stone map.
+* `ABC_AREA = 1` for the full-size top only. The five mapping passes of the speed script took 810 s of processor time on the 8-lane top of 186,000 cells, and the full-size top is about six times larger. The area script maps it in one pass to keep `make synth` within a few hours.
+* `CORNER = WC` for synthesis and repair, and `CORNERS = WC BC` with the macro libraries added to both corners.
+* `MACRO_PLACE_HALO = 2 2` and `GDS_ALLOW_EMPTY = fake.*`, because the fakeram and fakeregfile macros have no layout.
+
+Timing exceptions in `syn/constraint.sdc`:
+
+* Paths from `rst_ni` are not timed. Its assertion is asynchronous and its release is synchronized in kao_reset_sync, whose flops start the timed reset paths.
+* Before placement the reset pins of the flops are not timed, because the synchronized reset is one unbuffered net until placement buffers it. `make synth` sets `KAO_DATA_PINS_ONLY` for this, and `make pnr` times the reset pins at every stage.
+
+### Results
+
+The clock target is 1,876 ps (533 MHz) at both corners. At the time of writing the stock flow had produced these figures:
+
+| Figure | Value | Command |
+| --- | --- | --- |
+| 8-lane top after synthesis | 185,768 cells and 42 macros, 31,171 um2 | `make pnr` (synthesis step) |
+| 8-lane top after floorplan repair, slow corner | setup -31.8 ns on 10,952 reset pins of the unbuffered synchronized reset | `make pnr` (floorplan step) |
+| Reset from X of the 8-lane netlist after synthesis, Icarus Verilog | every control output known in every cycle after the release | the reset step of `make gate`, run by hand |
+
+These were made on an earlier revision of the RTL, before the port handshakes were moved off the reset tree. The full-size `make synth` (64 lanes), the routing of the 8-lane top and the gate-level test of its netlists had not finished, so their figures are not given here yet. The first full-size synthesis, made with a custom script before the move to the stock flow, gave 1,172,420 cells and a worst setup slack of -88.2 ns at the slow corner.
