@@ -22,11 +22,11 @@ Units
    * - kao_ingress
      - Accepts the syndrome stream, checks the sequence, forms detectors and writes them to one 1RW SRAM of 2 x 64 rounds x 128 bits. It serves one read per cycle to kao_window when no write is pending and frees rounds in order when kao_window says so.
    * - kao_window
-     - Holds two 8-round buffers per basis in flops, loads them from the FIFO, decides window starts, applies the boundary patch, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads.
+     - Decides window starts, shares the FIFO read port between the bases, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads. Per basis, kao_window_store holds the two 8-round buffers in flops with their patch words and ownership state, and kao_window_patch walks the offset-1 base entries to form the boundary patch.
    * - kao_sched
      - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, and applies caps and cuts. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
    * - kao_post
-     - Eight 1R1W posterior banks, injection, the forward and inverse two-stage shifters, Q, the line store for ``P_old`` and ``R_old``, DeltaR, merge and write-back.
+     - Eight 1R1W posterior banks, the line store for ``P_old`` and ``R_old``, the new-message FIFO and the beat descriptors of the write-back stages. kao_post_fwd holds injection, the forward two-stage shifter, Q and the read-time parity. kao_post_back holds DeltaR, the inverse two-stage shifter, merge, saturation and flip detection.
    * - kao_cnu
      - Per-lane min1, min2, index and signs over the beats of a layer, scaling and the new compressed message.
    * - kao_msg
@@ -36,7 +36,7 @@ Units
    * - kao_relay
      - Prior and strength tables, solution weight, candidate and best stores with selection, and the read port for the committed hard decision.
    * - kao_commit
-     - Observable-mask table, projection, the frame stream with its output FIFO, patch beats to kao_window and escalation headers.
+     - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), the frame stream with its output FIFO, patch beats to kao_window and escalation headers.
    * - kao_csr
      - APB registers, block state, the image loader and checker, static configuration (parameters, geometry, base table), interrupts and counters.
    * - kao_dma
@@ -75,12 +75,15 @@ Engine pipeline
    * - last + 9
      - cnu, msg
      - The layer's new message is valid in cycle ``t_last + 9``, where ``t_last`` is the issue cycle of its last beat. kao_msg writes it in that cycle.
+   * - W - 6, W - 5
+     - post
+     - ``R_old`` is read from the line store and registered.
    * - W - 4
      - post
-     - ``DeltaR = R_new - R_old`` per edge, from the layer's new message and the line store.
+     - ``DeltaR = R_new - R_old`` per edge, from the layer's new message and the registered ``R_old``.
    * - W - 3, W - 2
      - post
-     - Inverse y shift, then inverse x shift, into column order.
+     - Inverse y shift, then inverse x shift, into column order. ``P_old`` is read from the line store in W - 3 and registered in W - 2.
    * - W - 1
      - post
      - Merge of repeated columns, ``P_new = sat(P_old + sum)``, flip detection.
@@ -89,6 +92,10 @@ Engine pipeline
      - Bank write, unless the beat carries ``merge_next`` in that slot, is a solution or capture beat, or is a layer beat of a context whose drop flag is set. The write event reaches kao_conv.
 
 The write latency is ``W = max_beats + 12``, where ``max_beats`` is the longest layer of the image (1 to 4 beats), so W is 13 to 16. The first beat of a longest layer reaches stage ``W - 4`` exactly when the layer's new message appears. A shorter layer's message waits in a small FIFO in kao_post, which pops it at the layer's last beat.
+
+Stage W - 1 takes one add per lane. A slot that carries ``merge_next`` passes ``P_old`` plus its own DeltaR to the same slot of the next beat, which holds the same column, and that beat adds its DeltaR to it instead of to ``P_old``. The sign of the unsaturated sum is the sign of ``P_new``, so the flip is an OR tree over the lanes whose sign differs from the registered ``P_old``, and the saturation stays off that path. W must not grow, because at the full size ``W + 3`` is exactly the 18-cycle distance between dependent layers (see Hazards).
+
+Every engine unit registers its RAM access count, so CNT_SRAM sees an access one cycle after it happens. The engine clock runs at least 4 cycles past the last write-back, so no count is held while the clock is off.
 
 Hazards
 -------
@@ -154,7 +161,7 @@ Testbenches can watch the issued beat at ``u_sched.beat_o`` below the ``kao_top`
 
 An iteration can start and then be abandoned, when it was issued ahead of the converged verdict of the iteration before it. It is not counted in the window's iteration count.
 
-With 3-beat layers, both contexts in their layers and no pass of either context in between, the iteration starts of one context are exactly 96 cycles apart. The kao_sched unit test checks this spacing.
+At the full size (3-beat layers, 8-round windows), with both contexts in their layers and no pass of either context in between, the iteration starts of one context are exactly 96 cycles apart. The kao_sched unit test checks this spacing.
 
 Detector FIFO
 -------------
@@ -166,7 +173,11 @@ Window hand-over
 
 kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the boundary patch is applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, emits the frames, sends the 12 round-3 patch words to kao_window and then releases the window. kao_window pushes the escalation record when asked, patches the next buffer and returns the released buffer to loading.
 
-A window buffer is never written between hand-over and release. An assertion in kao_window checks it.
+A window buffer is never written between hand-over and release. Assertions in kao_window_store check that no FIFO load, patch word or buffer return reaches the buffer of the offered or decoding window.
+
+Window ``k`` always sits in buffer ``k mod 2``. Each buffer keeps its window index, the number of rounds loaded and, in a register of its own, the next round it loads (``4k`` plus the rounds loaded), so the FIFO request compares start from flops. At release the buffer of window ``k`` waits for its escalation record, if any, and then returns as the buffer of window ``k + 2``. The patch walk starts at the same release and patches the buffer of window ``k + 1``, one offset-1 entry per cycle through a select, a y-shift and an x-shift stage. Window ``k + 1`` is offered only after the walk and the return are done.
+
+The deadline of a window is formed in three register stages: the reference time and the allowance (the deadline less a quarter for each later window of the stream, at most two), their sum, and the compare with the cycle count.
 
 Stores
 ------

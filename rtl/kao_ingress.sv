@@ -123,9 +123,13 @@ module kao_ingress
   end
 
   // Count FIFO levels
+  // level_q follows accepted_q - freed_q in a register of its own, so TREADY
+  // and the accept enables start from a 7-bit compare instead of a subtract.
+  logic [Bases-1:0][FifoLevelW-1:0] level_q;
+
   for (genvar basis = 0; basis < Bases; basis++) begin : g_level
-    assign level[basis] = FifoLevelW'(accepted_q[basis] - freed_q[basis]);
-    assign full[basis]  = level[basis] == FifoLevelW'(FifoRounds);
+    assign level[basis] = level_q[basis];
+    assign full[basis]  = level_q[basis] == FifoLevelW'(FifoRounds);
   end
 
   // Stall on the FIFO the next beat can go to
@@ -135,7 +139,8 @@ module kao_ingress
 
   assign stall = round_start ? full[BasisX] | full[mem_basis_i] : full[BasisZ];
 
-  assign syn_tready_o = running_i & (halted_q | nostall_i | !stall);
+  // Hold TREADY low in the RUN cycle, which clears the sequence state
+  assign syn_tready_o = running_i & !run_i & (halted_q | nostall_i | !stall);
 
   assign offered = syn_tvalid_i & syn_tready_o;
   assign take = offered & !halted_q;
@@ -263,14 +268,19 @@ module kao_ingress
       stored_q <= '0;
       freed_q <= '0;
       any_round_q <= '0;
+      level_q <= '0;
     end else if (run_i) begin
       accepted_q <= '0;
       stored_q <= '0;
       freed_q <= '0;
       any_round_q <= '0;
+      level_q <= '0;
     end else begin
       for (int unsigned basis = 0; basis < Bases; basis++) begin
-        if (accept && beat_basis == basis_e'(basis)) begin
+        logic accept_here;
+        accept_here = accept && beat_basis == basis_e'(basis);
+        level_q[basis] <= level_q[basis] + FifoLevelW'(accept_here) - FifoLevelW'(fifo_free_i[basis]);
+        if (accept_here) begin
           accepted_q[basis]  <= accepted_q[basis] + RoundW'(1);
           any_round_q[basis] <= 1'b1;
         end
@@ -336,14 +346,17 @@ module kao_ingress
   // Register the activity counts for the counter adders
   logic round_done_q;
   logic ram_access_q;
+  logic backpressure_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_done_q <= 1'b0;
-      ram_access_q <= 1'b0;
+      round_done_q   <= 1'b0;
+      ram_access_q   <= 1'b0;
+      backpressure_q <= 1'b0;
     end else begin
-      round_done_q <= accept & syn_tlast_i & !run_i;
-      ram_access_q <= ram_req & !run_i;
+      round_done_q   <= accept & syn_tlast_i & !run_i;
+      ram_access_q   <= ram_req & !run_i;
+      backpressure_q <= syn_tvalid_i & !syn_tready_o & running_i & !halted_q & !run_i;
     end
   end
 
@@ -355,7 +368,7 @@ module kao_ingress
   assign last_round_o = last_round_q;
   assign readout_o = readout_q;
   assign fifo_level_o = level;
-  assign backpressure_o = syn_tvalid_i & !syn_tready_o & running_i & !halted_q;
+  assign backpressure_o = backpressure_q;
   assign overflow_o = overflow_q;
   assign seq_err_o = seq_err_q;
   assign halted_o = halted_q;
@@ -369,6 +382,7 @@ module kao_ingress
     assign stored_level = stored_q[basis] - freed_q[basis];
     assign read_offset  = fifo_rd_round_i - freed_q[basis];
 
+    `KAO_ASSERT(LevelMatches, level_q[basis] == FifoLevelW'(accepted_q[basis] - freed_q[basis]))
     `KAO_ASSERT(LevelInRange,
                 level[basis] <= FifoLevelW'(FifoRounds) &&
         accepted_q[basis] - freed_q[basis] <= RoundW'(FifoRounds))
