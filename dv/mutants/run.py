@@ -183,9 +183,9 @@ def run_test(tree, test, jobs, timeout, environment):
     return ERROR, f"unexpected result '{verdict}'"
 
 
-def run_eqy(tree, script, timeout):
+def run_eqy(tree, script, jobs, timeout):
     """Prove the mutant equal to the unchanged RTL, which the tree holds in gold/rtl."""
-    command = ["eqy", "-f", "-d", "eqy", script]
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "eqy", script]
     try:
         done = subprocess.run(command, cwd=tree, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -304,7 +304,7 @@ def main():
         with open(path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         if proof:
-            verdict, detail = run_eqy(tree, proof, args.timeout)
+            verdict, detail = run_eqy(tree, proof, args.jobs, args.timeout)
         else:
             verdict, detail = run_test(tree, row["test"], args.jobs, args.timeout, environment)
         shutil.rmtree(tree, ignore_errors=True)
