@@ -57,7 +57,7 @@ ci:
 	for step in $(CI_STEPS); do \
 	  begin=$$(date +%s); \
 	  echo "== ci: $$step"; \
-	  if $(MAKE) $$step JOBS=$(JOBS); then result=passed; else result=FAILED; failed="$$failed $$step"; fi; \
+	  if $(MAKE) $$step JOBS=$(JOBS) CI_START=$$start; then result=passed; else result=FAILED; failed="$$failed $$step"; fi; \
 	  summary="$$summary$$step $$result in $$(( $$(date +%s) - begin )) s\n"; \
 	done; \
 	printf "$$summary" | sed 's/^/ci: /'; \
@@ -190,12 +190,16 @@ MUTANT_PARALLEL ?= $(JOBS)
 MUTANT_BUILD_JOBS ?= 1
 MUTANT_TIMEOUT ?= 1800
 
+# Inside make ci, take the unchanged verdict of a unit test from test-unit when it
+# passed there after the CI run began and after the last source edit
+MUTANT_REUSE := $(if $(CI_START),--reuse $(BUILD_DIR)/test --since $(CI_START))
+
 .PHONY: mutants mutants-check
 mutants:
 	@command -v $(PYTHON) >/dev/null || { echo "mutants: $(PYTHON) not found on PATH"; exit 1; }
 	@command -v $(VERILATOR) >/dev/null || { echo "mutants: $(VERILATOR) not found on PATH"; exit 1; }
 	$(CCACHE_ENV) $(PYTHON) dv/mutants/run.py --build $(BUILD_DIR) --parallel $(MUTANT_PARALLEL) \
-	  --jobs $(MUTANT_BUILD_JOBS) --timeout $(MUTANT_TIMEOUT)
+	  --jobs $(MUTANT_BUILD_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_REUSE)
 
 mutants-check:
 	$(PYTHON) dv/mutants/run.py --check

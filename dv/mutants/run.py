@@ -27,6 +27,15 @@ EQUIVALENT = "equivalent"
 UNPROVED = "unproved"
 
 
+# Tests by the wall time of one mutant build and run, slowest first, so that the
+# long runs start early and the short ones fill the end. Proofs and unlisted tests go last.
+SLOW_FIRST = ["window", "csr", "cnu", "post", "sched", "commit", "ingress", "dma"]
+
+
+def build_rank(test):
+    return SLOW_FIRST.index(test) if test in SLOW_FIRST else len(SLOW_FIRST)
+
+
 def read_table(path):
     """Rows of the table, with every column filled in as the format asks."""
     problems = []
@@ -183,6 +192,36 @@ def run_test(tree, test, jobs, timeout, environment):
     return ERROR, f"unexpected result '{verdict}'"
 
 
+def newest_source(root):
+    """Modification time of the newest file that a mutant tree copies."""
+    newest = 0.0
+    for item in COPY_ITEMS:
+        for folder, names, files in os.walk(os.path.join(root, item)):
+            names[:] = [name for name in names if name not in ("build", "__pycache__")]
+            for name in files:
+                newest = max(newest, os.path.getmtime(os.path.join(folder, name)))
+    return newest
+
+
+def earlier_pass(root, results, test, since):
+    """Detail of a PASS of the unchanged test written after since and after every source edit, or None."""
+    folder = os.path.join(root, results, test)
+    try:
+        with open(os.path.join(folder, "result"), encoding="utf-8") as handle:
+            verdict = handle.read().strip()
+        with open(os.path.join(folder, "run.log"), encoding="utf-8", errors="replace") as handle:
+            text = handle.read().splitlines()
+        written = os.path.getmtime(os.path.join(folder, "result"))
+    except OSError:
+        return None
+    if verdict != "PASS" or written < since or written <= newest_source(root):
+        return None
+    if any(re.match(r"^FAIL|.*(%Error|%Fatal)", line) for line in text):
+        return None
+    passes = [line.strip() for line in text if line.startswith("PASS")]
+    return passes[-1][:90] if passes else None
+
+
 def run_eqy(tree, script, jobs, timeout):
     """Prove the mutant equal to the unchanged RTL, which the tree holds in gold/rtl."""
     command = ["eqy", "-f", "-j", str(jobs), "-d", "eqy", script]
@@ -206,6 +245,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="build jobs of each mutant")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run in s")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    parser.add_argument("--reuse", metavar="DIR", default="",
+                        help="take the unchanged verdict of a test from DIR/<test> when it passed there")
+    parser.add_argument("--since", type=float, default=0.0,
+                        help="reuse only verdicts written after this time (seconds since the epoch)")
     parser.add_argument("--check", action="store_true", help="check the old text of every row and stop")
     parser.add_argument("--follow", metavar="REVISION",
                         help="update the file and line of rows whose text moved since REVISION, and stop")
@@ -254,12 +297,25 @@ def main():
     work_root = os.path.join(root, args.build, "mutants")
     os.makedirs(work_root, exist_ok=True)
 
-    # Run each test once unchanged before its mutants
+    # Run each test once unchanged before its mutants, unless this CI run already passed it
     tests = sorted({row["test"] for row in rows
-                    if located[row["id"]][0] is not None and not row["test"].startswith("eqy:")})
+                    if located[row["id"]][0] is not None and not row["test"].startswith("eqy:")},
+                   key=build_rank)
     baseline = {test: threading.Event() for test in tests}
     baseline_verdict = {}
     print_lock = threading.Lock()
+    if args.reuse:
+        for test in list(tests):
+            detail = earlier_pass(root, args.reuse, test, args.since)
+            if detail is None:
+                print(f"mutants: test {test} has no reusable verdict in {args.reuse}, it runs unchanged first",
+                      flush=True)
+                continue
+            baseline_verdict[test] = ("PASS", detail)
+            baseline[test].set()
+            tests.remove(test)
+            print(f"mutants: test {test} without mutant: PASS {detail} (reused from {args.reuse}/{test})",
+                  flush=True)
 
     def say(text):
         with print_lock:
@@ -324,7 +380,8 @@ def main():
     with ThreadPoolExecutor(max_workers=args.parallel) as pool:
         for test in tests:
             pool.submit(run_baseline, test)
-        futures = [pool.submit(run_mutant, row) for row in rows]
+        order = sorted(rows, key=lambda row: (build_rank(row["test"]), int(row["id"])))
+        futures = [pool.submit(run_mutant, row) for row in order]
         for future in as_completed(futures):
             row, verdict, detail, seconds = future.result()
             results.append((row, verdict, detail))
