@@ -10,8 +10,12 @@ SEED ?= 1
 TEST_DIR ?= build/test
 KNOWN_ISSUES := dv/known_issues.txt
 
+# Compile the unit models with light C++ optimisation. Every unit test runs for about
+# a second, so the build dominates, in test-unit and in each mutant run alike.
+UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique --x-initial unique \
-                   -Irtl -Idv/unit --build-jobs $(JOBS)
+                   -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
 UNIT_TESTS := shift ram ram_asap7 cnu ingress window csr dma commit conv post sched relay
