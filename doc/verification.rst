@@ -143,7 +143,7 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 
 ``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It ends with one line that gives the verdict, both figures, the cover points hit and the test count. Before the unit splits it measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with 57 of the 62 cover points hit and all 25 top-level tests passing. After the splits, with 34 top-level tests, the run printed 99.25 % of the lines and 98.13 % of the branches. The report of that run's database with the exclusions as they stand now (an elaboration-time CRC function and a second scan bypass added) gives 99.92 % of the lines (1,330 of 1,331) and 98.84 % of the branches (681 of 689), with 61 of the 62 cover points hit. The Overflow cover point was missed because ``nostall_overflow`` failed and was left out of the merge. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files. With ``JOBS=2`` on a shared machine that other jobs loaded to about three times its cores, it took 30 minutes, of which the testbench build took 16. It used 13.5 minutes of processor time.
 
-The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof in its test column (``eqy:<script>``). The runner then copies the unchanged RTL into ``gold/rtl`` of the mutant tree, runs the script there and passes the row only when eqy reports PASS. Row 32 (kao_cnu, the reset value of ``acc_valid_q`` set to 1) is proved equivalent this way by ``dv/mutants/kao_cnu.eqy`` at 2 lanes. Both designs start from their reset values and the reset input stays free afterwards. The stage 7 flops and the edge flags are left unmatched, so the reset state of stage 7 is carried into the partitions that read it, and property-directed reachability (abc pdr) closes them. On a scratch copy the same script found a difference for three changes that are not equivalent (the reset value of ``out_valid_q``, the reset values of ``acc_valid_q`` and ``acc_last_q`` together, and ``edge_valid_d`` without its clear on the first beat), so it can fail. It proved the reset value of ``acc_last_q`` alone equivalent, as expected, because ``final_valid_q`` also needs ``acc_valid_q``. Row 34 (kao_dma, the reset value of ``abort_q`` set to 1) is proved equivalent by ``dv/mutants/kao_dma.eqy`` at 2 lanes in the same way. Both designs sit in one harness, which drops read beats until the first read burst after reset is issued, as an AXI4 subordinate must. The harness presents the read address valid one cycle late, because eqy cuts every matched net and a cut at that port would hide the burst launch from the harness. A difference on that port still shows one cycle later. Inside ``make ci``, a unit test that passed in the test-unit step of the same run, after the last edit under ``rtl`` and ``dv``, is not run again without a mutant. The runner prints the reused verdict and the folder it came from, and it runs the test unchanged whenever the result is missing, failed, older than the run or older than a source file. ``make mutants`` on its own always runs every test unchanged first. The unit testbenches are compiled with light C++ optimisation (``UNIT_OPT`` in ``dv/tests.mk``, ``-O1`` and ``-O0`` for the slow code), in test-unit and in every mutant run alike, because each unit test runs for about a second while its build takes minutes. The runner starts the rows of the slowest tests first (kao_window, kao_csr, kao_cnu) and the short ones last. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers. When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``), two in control logic and two in the datapath.
+The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof in its test column (``eqy:<script>``). The runner then copies the unchanged RTL into ``gold/rtl`` of the mutant tree, runs the script there and passes the row only when eqy reports PASS. Row 32 (kao_cnu, the reset value of ``acc_valid_q`` set to 1) is proved equivalent this way by ``dv/mutants/kao_cnu.eqy`` at 2 lanes. Both designs start from their reset values and the reset input stays free afterwards. The stage 7 flops and the edge flags are left unmatched, so the reset state of stage 7 is carried into the partitions that read it, and property-directed reachability (abc pdr) closes them. On a scratch copy the same script found a difference for three changes that are not equivalent (the reset value of ``out_valid_q``, the reset values of ``acc_valid_q`` and ``acc_last_q`` together, and ``edge_valid_d`` without its clear on the first beat), so it can fail. It proved the reset value of ``acc_last_q`` alone equivalent, as expected, because ``final_valid_q`` also needs ``acc_valid_q``. Row 34 (kao_dma, the reset value of ``abort_q`` set to 1) is proved equivalent by ``dv/mutants/kao_dma.eqy`` at 2 lanes in the same way. Both designs sit in one harness, which drops read beats until the first read burst after reset is issued, as an AXI4 subordinate must. The harness presents the read address valid one cycle late, because eqy cuts every matched net and a cut at that port would hide the burst launch from the harness. A difference on that port still shows one cycle later. Without the read beat rule the script fails on ``img_valid_q``, because a beat that arrives with no burst outstanding passes through the RTL but is dropped by the mutant. It also fails on rows 9 and 25, which change the logic of kao_dma. Inside ``make ci``, a unit test that passed in the test-unit step of the same run, after the last edit under ``rtl`` and ``dv``, is not run again without a mutant. The runner prints the reused verdict and the folder it came from, and it runs the test unchanged whenever the result is missing, failed, older than the run or older than a source file. ``make mutants`` on its own always runs every test unchanged first. The unit testbenches are compiled with light C++ optimisation (``UNIT_OPT`` in ``dv/tests.mk``, ``-O1`` and ``-O0`` for the slow code), in test-unit and in every mutant run alike, because each unit test runs for about a second while its build takes minutes. The runner starts the rows of the slowest tests first (kao_window, kao_csr, kao_cnu) and the short ones last. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers. When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``), two in control logic and two in the datapath.
 
 Before the splits, ``make mutants`` with ``JOBS=2`` passed every one of the eight tests without its mutant and killed rows 1 to 3 (row 1 by a kao_cnu assertion, row 3 by the kao_window watchdog) before it was stopped for the splits. After the splits, the rows that had moved into new files or survived (5, 18 and 22) and the four new rows (31 to 34) were run with ``JOBS=2``. Rows 18, 22, 31 and 33 were killed, and rows 5, 32 and 34 survived. Row 5 is waived in the table, and rows 32 and 34 are now proved equivalent by eqy. The other 23 rows have not been run since the splits.
 
