@@ -325,7 +325,7 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. An event is r
 Block states and commands
 -------------------------
 
-The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and CFG_ERR, enters LOADING and fetches the image. The state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CTRL.RUN in IDLE with CFG_VALID set clears the FIFOs, the window state, the counters, STATUS.OVERFLOW, SEQ_ERR and DMA_ERR, and the escalation producer index, and enters RUNNING. CTRL.STOP in RUNNING sets the last round of each basis that has none yet and enters DRAINING. DRAINING returns to IDLE, with IRQ_STATUS.DRAINED, once every window has committed, the frame FIFO is empty and no escalation write is outstanding.
+The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and CFG_ERR, enters LOADING and fetches the image. The state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CTRL.RUN in IDLE with CFG_VALID set clears the FIFOs, the window state, the counters, STATUS.OVERFLOW, SEQ_ERR and DMA_ERR, and the escalation producer index, and enters RUNNING. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP in RUNNING sets the last round of each basis that has none yet and enters DRAINING. DRAINING returns to IDLE, with IRQ_STATUS.DRAINED, once every window has committed, the frame FIFO is empty and no escalation write is outstanding.
 
 .. list-table:: Commands that meet another operation
    :header-rows: 1

@@ -111,7 +111,7 @@ module kao_csr
   } activity_t;
 
   block_state_e state_q;
-  logic run_q;
+  logic run_request_q;
   logic stop_q;
   logic debug_q;
   logic nostall_q;
@@ -205,7 +205,11 @@ module kao_csr
   // Rank STOP, then LOAD, then RUN
   assign take_stop = command[2] && state_q == StateRunning;
   assign take_load = command[0] && !take_stop && state_q == StateIdle;
-  assign take_run = command[1] && !take_stop && !take_load && state_q == StateIdle && cfg_valid_q;
+  // Take RUN in the access phase from a decode registered in the setup phase.
+  // The units clear on the same edge as the state enters RUNNING, so a beat
+  // offered in the first RUNNING cycle meets cleared sequence state, and the
+  // wide clear fan-out starts from a flop.
+  assign take_run = run_request_q && state_q == StateIdle && cfg_valid_q;
 
   // A lone STOP that does not apply is ignored without error
   assign command_refused = (command & ~{take_stop, take_run, take_load}) != 3'b000
@@ -218,13 +222,14 @@ module kao_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StateIdle;
-      run_q <= 1'b0;
+      run_request_q <= 1'b0;
       stop_q <= 1'b0;
       cfg_valid_q <= 1'b0;
       cfg_done_q <= 1'b0;
       cfg_err_q <= 1'b0;
     end else begin
-      run_q  <= take_run;
+      run_request_q <= setup && pwrite_i && paddr_i == RegCtrl && pstrb_i[0] &&
+          pwdata_i[CtrlRun] && !pwdata_i[CtrlLoad];
       stop_q <= take_stop;
       case (state_q)
         StateIdle: begin
@@ -508,7 +513,7 @@ module kao_csr
   assign pready_o = port_en_i;
   assign prdata_o = read ? prdata_q : '0;
   assign pslverr_o = access && error;
-  assign run_o = run_q;
+  assign run_o = take_run;
   assign stop_o = stop_q;
   assign running_o = state_q == StateRunning;
   assign debug_o = debug_q;
@@ -531,10 +536,11 @@ module kao_csr
   `KAO_ASSERT(ApbStableInAccess, access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable
                                  (pwdata_i))
   `KAO_ASSERT_KNOWN(ApbControlKnown, {psel_i, penable_i})
-  `KAO_ASSERT_NEVER(OneCommandPulse, run_q && stop_q)
-  `KAO_ASSERT(RunPulse, run_q |=> !run_q)
+  `KAO_ASSERT_NEVER(OneCommandPulse, take_run && stop_q)
+  `KAO_ASSERT(RunPulse, take_run |=> !take_run)
+  `KAO_ASSERT(RunRequestInAccess, run_request_q |-> access)
   `KAO_ASSERT(StopPulse, stop_q |=> !stop_q)
-  `KAO_ASSERT(RunEntersRunning, run_q |-> state_q == StateRunning)
+  `KAO_ASSERT(RunEntersRunning, take_run |=> state_q == StateRunning)
   `KAO_ASSERT(StopEntersDraining, stop_q |-> state_q == StateDraining)
   `KAO_ASSERT_KNOWN(StateKnown, state_q)
   `KAO_ASSERT(ValidOnlyWhenGood,

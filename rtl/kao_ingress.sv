@@ -141,8 +141,7 @@ module kao_ingress
 
   assign stall = round_start ? full[BasisX] | full[mem_basis_i] : full[BasisZ];
 
-  // Hold TREADY low in the RUN cycle, which clears the sequence state
-  assign syn_tready_o = running_i & !run_i & (halted_q | nostall_i | !stall);
+  assign syn_tready_o = running_i & (halted_q | nostall_i | !stall);
 
   assign offered = syn_tvalid_i & syn_tready_o;
   assign take = offered & !halted_q;
