@@ -1,7 +1,8 @@
-# Window buffer ownership between hand-over and release, FIFO use and the
-# free compare, proved by k-induction at depth 3 with the strengthening
-# invariants of the harness. The lanes are cut to 2, because the buffer
-# control does not depend on the lane count, and the FIFO keeps its 64 rounds.
+# Window buffer ownership between hand-over and release, FIFO use, the free
+# compare, and no release while the previous buffer of the basis waits to
+# return, proved by k-induction at depth 3 with the strengthening invariants
+# of the harness. The lanes are cut to 2, because the buffer control does not
+# depend on the lane count, and the FIFO keeps its 64 rounds.
 
 [options]
 mode prove

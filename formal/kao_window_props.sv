@@ -215,11 +215,9 @@ module kao_window_props
           no_patch : assert (!patch_write);
           no_return : assert (!return_write);
         end
-`ifdef KAO_RELEASE_CHECK
         // ReleaseAfterReturn in kao_window_store
         return_before_release :
         assert (!(release_valid_i && release_ctx_i == basis[0] && u_dut.return_pending[basis]));
-`endif
         // FreeAhead and FreeAfterLoad in the RTL
         free_after_arrival : assert (!fifo_free[basis] || arrived_q[basis] != freed_q[basis]);
       end

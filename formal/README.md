@@ -48,8 +48,7 @@ lane count.
 | dma | kao_dma | k-induction | 24 | bitwuzla | At most 4 read bursts outstanding, no read or write burst crosses 4 KB, WLAST exactly on the 17th beat, AWLEN 16, no W beat before its AW |
 | dma_progress | kao_dma | BMC | 60 | bitwuzla | A completed record's AWVALID follows its last beat within 21 cycles |
 | ingress | kao_ingress | k-induction | 12 | yices | Level at most `FifoRounds`, level output matches, words arrive in round order with none lost or repeated, a watched round reads back as written, no overflow in stall mode |
-| window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range |
-| window_release | kao_window | k-induction | 3 | yices | The window properties, and no release of a basis while the previous buffer of that basis waits for its return |
+| window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range, no release of a basis while the previous buffer of that basis waits for its return |
 
 ## Environment
 
@@ -93,7 +92,7 @@ state (assertion `free_compare`).
 
 ### kao_window: a second release overwrote a pending buffer return
 
-Trace (window_release proof, 15 cycles): run, then window 0 of one basis is
+Trace (a bounded release check, now part of the window proof, 15 cycles): run, then window 0 of one basis is
 handed over and released with escalation, so its buffer return waits until
 the escalation record has been sent. Window 1 of the same basis is handed
 over at once and released three cycles later. The second release overwrote
