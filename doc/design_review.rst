@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Memory basis Z with rounds 0 to 7 and readout round 8. X learns its last round only from the Z readout beat, after its window 0 has started as an ordinary window. Rounds 4 to 7 of X were never committed, and the outcome depended on timing.
      - High
      - Windows 0 to ``floor(L / 4)`` exist and window ``k`` always commits rounds ``4k`` to ``min(4k + 3, L)``. A window shorter than 8 rounds starts only once ``L`` is known.
-     - ``short_rounds`` (1 to 13 rounds, both memory bases), ``stop_after_4k3``, ``round_wrap`` (65,600 rounds). The 20,000-round run at 533-cycle pacing is not in the suite (see the known issues)
+     - ``short_rounds`` (1 to 13 rounds, both memory bases), ``stop_after_4k3``, ``round_wrap`` (65,600 rounds), and ``make targets`` (16 experiments of 2,500 rounds at 533-cycle pacing, both memory bases, outside CI). No single experiment of 20,000 rounds is run (see the known issues)
    * - 3
      - The writes of iteration ``i + 1`` land before the solution pass of a converged iteration ``i`` and flip a hard decision, so a window flagged converged commits a correction that violates its syndrome.
      - High
@@ -46,7 +46,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Dependent layers are 3 layers apart, 18 cycles at the full size. Realistic stage latencies leave almost no margin, so the 96-cycle iteration was at risk.
      - Medium
      - The pipeline stages and ``W`` are fixed in the specification (``W = 15`` for 3-beat layers, exactly within 18 cycles). The scoreboard stalls when needed.
-     - ``full_size`` reports cycles per iteration over both windows against 96
+     - ``full_size_rate`` asserts 96 cycles between iteration starts in steady state and at most 106 engine cycles per iteration over the run, and the kao_sched unit test checks the 96-cycle steady state
    * - 8
      - STOP releases windows 1 and 2 long after their last round arrived. Their deadlines have already passed, so each is cut after one iteration and commits an unconverged guess with the engine idle.
      - Medium
