@@ -143,7 +143,7 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 
 ``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It ends with one line that gives the verdict, both figures, the cover points hit and the test count. Before the unit splits it measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with 57 of the 62 cover points hit and all 25 top-level tests passing. After the splits, with 34 top-level tests, the run printed 99.25 % of the lines and 98.13 % of the branches. The report of that run's database with the exclusions as they stand now (an elaboration-time CRC function and a second scan bypass added) gives 99.92 % of the lines (1,330 of 1,331) and 98.84 % of the branches (681 of 689), with 61 of the 62 cover points hit. The Overflow cover point was missed because ``nostall_overflow`` failed and was left out of the merge. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files. With ``JOBS=2`` on a shared machine that other jobs loaded to about three times its cores, it took 30 minutes, of which the testbench build took 16. It used 13.5 minutes of processor time.
 
-The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof in its test column (``eqy:<script>``). The runner then copies the unchanged RTL into ``gold/rtl`` of the mutant tree, runs the script there and passes the row only when eqy reports PASS. Row 32 (kao_cnu, the reset value of ``acc_valid_q`` set to 1) is proved equivalent this way by ``dv/mutants/kao_cnu.eqy`` at 2 lanes. Both designs start from their reset values and the reset input stays free afterwards. The stage 7 flops and the edge flags are left unmatched, so the reset state of stage 7 is carried into the partitions that read it, and property-directed reachability (abc pdr) closes them. On a scratch copy the same script found a difference for three changes that are not equivalent (the reset value of ``out_valid_q``, the reset values of ``acc_valid_q`` and ``acc_last_q`` together, and ``edge_valid_d`` without its clear on the first beat), so it can fail. It proved the reset value of ``acc_last_q`` alone equivalent, as expected, because ``final_valid_q`` also needs ``acc_valid_q``. Row 34 (kao_dma, the reset value of ``abort_q`` set to 1) is proved equivalent by ``dv/mutants/kao_dma.eqy`` at 2 lanes in the same way. Both designs sit in one harness, which drops read beats until the first read burst after reset is issued, as an AXI4 subordinate must. The harness presents the read address valid one cycle late, because eqy cuts every matched net and a cut at that port would hide the burst launch from the harness. A difference on that port still shows one cycle later. Without the read beat rule the script fails on ``img_valid_q``, because a beat that arrives with no burst outstanding passes through the RTL but is dropped by the mutant. It also fails on rows 9 and 25, which change the logic of kao_dma. Inside ``make ci``, a unit test that passed in the test-unit step of the same run, after the last edit under ``rtl`` and ``dv``, is not run again without a mutant. The runner prints the reused verdict and the folder it came from, and it runs the test unchanged whenever the result is missing, failed, older than the run or older than a source file. ``make mutants`` on its own always runs every test unchanged first. The unit testbenches are compiled with light C++ optimisation (``UNIT_OPT`` in ``dv/tests.mk``, ``-O1`` and ``-O0`` for the slow code), in test-unit and in every mutant run alike, because each unit test runs for about a second while its build takes minutes. The runner starts the rows of the slowest tests first (kao_window, kao_csr, kao_cnu) and the short ones last. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers. When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``), two in control logic and two in the datapath.
+The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof in its test column (``eqy:<script>``). The runner then copies the unchanged RTL into ``gold/rtl`` of the mutant tree, runs the script there and passes the row only when eqy reports PASS. Row 32 (kao_cnu, the reset value of ``acc_valid_q`` set to 1) is proved equivalent this way by ``dv/mutants/kao_cnu.eqy`` at 2 lanes. Both designs start from their reset values and the reset input stays free afterwards. The stage 7 flops and the edge flags are left unmatched, so the reset state of stage 7 is carried into the partitions that read it, and property-directed reachability (abc pdr) closes them. On a scratch copy the same script found a difference for three changes that are not equivalent (the reset value of ``out_valid_q``, the reset values of ``acc_valid_q`` and ``acc_last_q`` together, and ``edge_valid_d`` without its clear on the first beat), so it can fail. It proved the reset value of ``acc_last_q`` alone equivalent, as expected, because ``final_valid_q`` also needs ``acc_valid_q``. Row 34 (kao_dma, the reset value of ``abort_q`` set to 1) is proved equivalent by ``dv/mutants/kao_dma.eqy`` at 2 lanes in the same way. Both designs sit in one harness, which drops read beats until the first read burst after reset is issued, as an AXI4 subordinate must. The harness presents the read address valid one cycle late, because eqy cuts every matched net and a cut at that port would hide the burst launch from the harness. A difference on that port still shows one cycle later. Without the read beat rule the script fails on ``img_valid_q``, because a beat that arrives with no burst outstanding passes through the RTL but is dropped by the mutant. It also fails on rows 9 and 25, which change the logic of kao_dma. Inside ``make ci``, a unit test that passed in the test-unit step of the same run, after the last edit under ``rtl`` and ``dv``, is not run again without a mutant. The runner prints the reused verdict and the folder it came from, and it runs the test unchanged whenever the result is missing, failed, older than the run or older than a source file. ``make mutants`` on its own always runs every test unchanged first. The unit testbenches are compiled with light C++ optimisation (``UNIT_OPT`` in ``dv/tests.mk``, ``-O1`` and ``-O0`` for the slow code), in test-unit and in every mutant run alike, because each unit test runs for about a second while its build takes minutes. The runner starts the rows of the slowest tests and proofs first (kao_csr, then the kao_dma proof and kao_sched) and the short ones last. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers. When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``), two in control logic and two in the datapath.
 
 Before the splits, ``make mutants`` with ``JOBS=2`` passed every one of the eight tests without its mutant and killed rows 1 to 3 (row 1 by a kao_cnu assertion, row 3 by the kao_window watchdog) before it was stopped for the splits. After the splits, the rows that had moved into new files or survived (5, 18 and 22) and the four new rows (31 to 34) were run with ``JOBS=2``. Rows 18, 22, 31 and 33 were killed, and rows 5, 32 and 34 survived. Row 5 is waived in the table, and rows 32 and 34 are now proved equivalent by eqy. The other 23 rows have not been run since the splits.
 
@@ -279,7 +279,7 @@ This list is updated with every landing.
 * ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken in the first cycle after the RUN write, and the block sets STATUS.SEQ_ERR and HALTED on it, so nothing of the run is decoded. The interface chapter keeps TREADY low outside RUNNING and takes the first beat after RUN as round 0, so the beat must open the run.
 * ``make coverage`` fails, and with it ``make ci``. After the unit splits, ``nostall_overflow`` fails on the SynReadyNoStall assertion of kao_top and ``round0_before_run`` on its backpressure count (CNT_BACKPRESSURE 0), so neither is merged and the Overflow cover point is not hit. ``mixed_beats_z`` and ``watermark_leg`` now hit the four cover points that were missed before the splits. Some proved properties have no concurrent SVA counterpart run in Verilator yet (listed in ``formal/README.md``).
 * Row 32 of the mutant table (kao_cnu, the reset value of ``acc_valid_q`` set to 1) survives its unit test and is proved equivalent by eqy at 2 lanes, not at the full 64. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) also survives, and is waived because the kao_window proof shows by k-induction that the compared difference never equals half the round range (``free_compare``), where alone the two operators differ. Row 18, which survived before the splits, is now killed by the negative saturation test of kao_post. Row 7 (a patch-walk valid flag set at RUN), which also survived, left the table when the kao_window split rewrote its line. The same fault on ``select_valid_q`` in kao_window_patch is not in the table.
-* ``make ci`` with coverage, formal and mutants has not been run start to finish. Each new target was run on its own with ``JOBS=2`` on a shared 8-core machine that other jobs loaded to two to three times its cores. ``make coverage`` took 30 minutes (13.5 minutes of processor time, 16 minutes of wall time for the testbench build). ``make formal`` took 13 minutes after the splits, one proof at a time, for 3.5 minutes of processor time. In ``make mutants`` the eight tests without a mutant took 25 minutes two at a time, and a mutant took from 24 s (kao_dma) to 6.5 minutes (kao_window). Scaled by that load, ``make ci`` is estimated at about 25 minutes on an idle 8-core machine and about an hour on 2 cores, against the aim of half an hour. Most of the excess on 2 cores is ``make mutants``, in which Verilator rebuilds the kao_csr and kao_cnu testbenches for each of their rows, and the unit testbench builds.
+* ``make ci`` with coverage, formal and mutants has not been run start to finish. Each new target was run on its own with ``JOBS=2`` on a shared 8-core machine that other jobs loaded to two to three times its cores. ``make coverage`` took 30 minutes (13.5 minutes of processor time, 16 minutes of wall time for the testbench build). ``make formal`` took 13 minutes after the splits, one proof at a time, for 3.5 minutes of processor time. In ``make mutants`` the eight tests without a mutant took 25 minutes two at a time, and a mutant took from 24 s (kao_dma) to 6.5 minutes (kao_window). Scaled by that load, ``make ci`` is estimated at about 25 minutes on an idle 8-core machine and about an hour on 2 cores, against the aim of half an hour. Most of the excess on 2 cores is ``make mutants``, in which Verilator rebuilds the kao_csr and kao_cnu testbenches for each of their rows, and the unit testbench builds. Later, with the light unit builds, ``make mutants`` with ``JOBS=3`` on its own passed all 30 rows on the merged tree in 19 minutes (1,135 s, 43 minutes of processor time) while another mutant run shared the machine. It killed 27 rows, proved rows 32 and 34 equivalent and passed row 5 on its waiver. The eight unchanged runs took from 25 s (kao_commit) to 172 s (kao_csr), apart from kao_dma at 4 s, whose objects ccache still held from earlier runs. A mutant took from 5 s (kao_dma, also from the cache) to 299 s (kao_csr), and the kao_dma proof took 180 s. Inside ``make ci`` the eight unchanged runs are skipped when test-unit passed them, and ``make ci`` as a whole has not been run with these changes.
 * Timing at 533 MHz is not met. A first synthesis of the full block in ASAP7 (the steps of ``make synth``, run by hand on the RTL before the last fixes: 1,172,420 cells, 184,353 um2 with macros) gave a worst setup slack of -88.2 ns at the slow corner and -40.6 ns at the fast one, and a fast-corner hold slack of -2.0 ps before hold repair. The worst path runs from ``test_en_i`` through the reset multiplexer to ``pready_o``, which kao_csr drives from the synchronized reset (19,846 loads). Next come 1,999 endpoints at -7.9 ns in stage W - 1 of kao_post, where one line-store valid flop selects 4,140 bits and the flip detection is a serial OR chain after the adder and saturation. kao_msg alone misses by 320.6 ps on an unregistered access count. Part of the figures is unbuffered pre-placement fan-out, but the three structures need RTL changes (a registered ``pready_o``, a replicated valid and a registered line-store output with an OR tree for ``flip``, a registered access count).
 * ``make pnr`` took kao_ingress and kao_conv to routing with no DRC and no negative setup or hold slack at either corner. kao_sched did not finish routing in the session, and the other units were not run. The ``make synth`` and ``make pnr`` targets themselves were not run start to finish.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.

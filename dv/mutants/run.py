@@ -27,9 +27,10 @@ EQUIVALENT = "equivalent"
 UNPROVED = "unproved"
 
 
-# Tests by the wall time of one mutant build and run, slowest first, so that the
-# long runs start early and the short ones fill the end. Proofs and unlisted tests go last.
-SLOW_FIRST = ["window", "csr", "cnu", "post", "sched", "commit", "ingress", "dma"]
+# Tests and proofs by the wall time of one mutant run, slowest first, so that the
+# long runs start early and the short ones fill the end. Unlisted tests go last.
+SLOW_FIRST = ["csr", "eqy:dv/mutants/kao_dma.eqy", "sched", "cnu", "window", "post", "ingress",
+              "eqy:dv/mutants/kao_cnu.eqy", "commit", "dma"]
 
 
 def build_rank(test):
