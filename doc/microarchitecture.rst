@@ -253,4 +253,4 @@ The counter CNT_SRAM counts every read or write enable of every RAM wrapper inst
    * - Budget
      - 2,000
 
-The customer target is that SRAM accesses per round stay below this budget at p = 0.1 %.
+The performance target is that SRAM accesses per round stay below this budget at p = 0.1 %.

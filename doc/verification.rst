@@ -29,7 +29,7 @@ The three invariants of the block are checked as follows:
 
 * Each round enters and leaves exactly once, in order, per basis: the scoreboard checks that the round tags of each basis run from 0 to ``L`` without gap or repeat.
 * Every converged window's correction reproduces its patched syndrome: in debug mode the scoreboard recomputes the syndrome from the correction beats and the code alone.
-* A window buffer is never written while it decodes: an assertion in kao_window.
+* A window buffer is never written while it decodes: assertions in kao_window_store, and the k-induction proof of kao_window in ``formal/kao_window.sby`` (at 2 lanes).
 
 The NumPy tools in ``dv/py`` build bivariate-bicycle codes ([[72,12,6]] and [[108,8,10]]) and a hypergraph-product code from cyclic shifts, the space-time phenomenological detector error model, a full-size synthetic quasi-cyclic model (Z = 64, 2 rows of 24 entries per round), images with their CRC and deliberately faulty images, and the stimulus from fixed seeds. ``dv/py/gen_cases.py`` regenerates every case in ``dv/tests/cases``.
 
@@ -115,44 +115,89 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * FIFO full, overflow, every sequence error kind, every image error code,
 * an escalation record written, dropped for a full queue and for a full ring, and a write error.
 
+Port checks
+-----------
+
+kao_top carries concurrent assertions on its ports, on ``clk_i``. The reset checks are always enabled, and the others are disabled while the synchronized reset is low. Every top-level test runs with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Checks
+   * - Reset
+     - ``ClosedInReset``: no TREADY, frame TVALID, AXI valid or ready, or PREADY while the internal reset is low. ``IrqLowInReset``
+   * - APB4
+     - ``ApbReadyInAccess``, ``ApbErrorOnlyInAccess``, ``ApbErrorAsListed`` (PSLVERR for an unlisted address, a write to a read-only register and a read of IRQ_TEST, decoded from the register table), ``ApbResponseKnown``
+   * - Syndrome stream
+     - ``SynReadyOnlyRunning``, ``SynReadyNoStall``, ``SynReadyHalted``, ``SynReadyKnown``. ``SynValidHeld`` and ``SynPayloadHeld`` check the source side
+   * - Frame stream
+     - ``FrmValidHeld``, ``FrmPayloadHeld``: TVALID and the payload stay stable until TREADY. ``FrmValidKnown``, ``FrmPayloadKnown``
+   * - AXI4 write
+     - ``AwHeld``, ``WHeld``: every field stable until ready. ``AwRecordBurst`` (INCR, 8-byte beats, AWLEN 16), ``AwAttributes``, ``AwWithinPage`` (no 4 KB crossing), ``WAllStrobes``, ``WLastOnLastBeat``, ``WNotPastAnnounced`` (a burst counts as announced from its AWVALID, because write data may lead its address)
+   * - AXI4 read
+     - ``ArHeld``, ``ArImageBurst`` (INCR, 8-byte beats), ``ArAttributes``, ``ArWithinPage``, ``ReadsOutstanding`` (at most 4), ``AxiHandshakeKnown``
+
+Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLastOnLastBeat``. The other port checks were not tried against a planted fault.
+
 Results
 -------
 
-Every test of the plan passes in ``make test``, with all block assertions on. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case.
+Every test of the plan passes, with all block assertions on, both in ``make test`` and in the coverage build that ``make ci`` uses. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case.
 
-.. list-table:: Figures measured by ``make test``
+.. list-table:: Figures measured by ``make test`` and ``make coverage``
    :header-rows: 1
+   :widths: 25 45 30
 
    * - Test
      - Figure
-     - Customer figure
-   * - ``full_size``
-     - 108.4 engine-active cycles per iteration over both windows, passes included (debug mode)
-     - 96 cycles per iteration
+     - Specified
    * - ``full_size_rate``
-     - 104.9 engine-active cycles per iteration over both windows in the operating mode, 96 cycles between iteration starts on all 30 steady-state intervals checked
-     - At most 106 engine-active cycles per iteration, 96 in steady state
+     - 104.9 engine-active cycles per iteration over both windows in the operating mode (241 iterations, 12,639 engine cycles), and 96 cycles between iteration starts on all 30 steady-state intervals checked
+     - At most 106, and 96 in steady state
+   * - ``full_size_op``
+     - 104.9 engine-active cycles per iteration over both windows (240 iterations, 67 legs)
+     - At most 106
+   * - ``full_size``
+     - 108.4 engine-active cycles per iteration over both windows in debug mode (229 iterations, 64 legs)
+     - At most 106
    * - ``long_run`` (300 rounds, p = 0.1 %, [[72,12,6]])
-     - 484 RAM accesses per round, engine active 12.7 % of cycles, no backpressure, largest commit latency 430 cycles
-     - Budget 2,000 per round, at most 25 %
+     - 479 SRAM accesses per round, engine active 11.1 % of cycles, no backpressure, largest commit latency 409 cycles
+     - Below 2,000 per round, at most 25 %
    * - ``last_windows_deadline``
-     - Largest commit latency 3,678 cycles after a window's last round
-     - 4,264 cycles
+     - Largest commit latency 3,657 cycles after a window's last round
+     - At most 4,264 cycles
 
-The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and, at the top level, by ``full_size_rate`` on every interval between iteration starts of a context in which both contexts run full iterations. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
+In debug mode kao_commit sends the full correction of every window, 96 beats more per window at full size, before it releases the window's buffer. The other basis's next window then waits, and the engine runs one context alone for longer, which is where ``full_size`` loses against ``full_size_op``. The budget of 106 cycles is asserted in ``full_size_rate``, in the operating mode.
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It ends with one line that gives the verdict, both figures, the cover points hit and the test count. Before the unit splits it measured 99.92 % of the RTL's lines (1,236 of 1,237) and 98.90 % of its branches (632 of 639), with 57 of the 62 cover points hit and all 25 top-level tests passing. After the splits, with 34 top-level tests, the run printed 99.25 % of the lines and 98.13 % of the branches. The report of that run's database with the exclusions as they stand now (an elaboration-time CRC function and a second scan bypass added) gives 99.92 % of the lines (1,330 of 1,331) and 98.84 % of the branches (681 of 689), with 61 of the 62 cover points hit. The Overflow cover point was missed because ``nostall_overflow`` failed and was left out of the merge. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files. With ``JOBS=2`` on a shared machine that other jobs loaded to about three times its cores, it took 30 minutes, of which the testbench build took 16. It used 13.5 minutes of processor time.
+The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and at the top level by ``full_size_rate``. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
-The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn once with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, then runs each named test once without a mutant, and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof in its test column (``eqy:<script>``). The runner then copies the unchanged RTL into ``gold/rtl`` of the mutant tree, runs the script there and passes the row only when eqy reports PASS. Row 32 (kao_cnu, the reset value of ``acc_valid_q`` set to 1) is proved equivalent this way by ``dv/mutants/kao_cnu.eqy`` at 2 lanes. Both designs start from their reset values and the reset input stays free afterwards. The stage 7 flops and the edge flags are left unmatched, so the reset state of stage 7 is carried into the partitions that read it, and property-directed reachability (abc pdr) closes them. On a scratch copy the same script found a difference for three changes that are not equivalent (the reset value of ``out_valid_q``, the reset values of ``acc_valid_q`` and ``acc_last_q`` together, and ``edge_valid_d`` without its clear on the first beat), so it can fail. It proved the reset value of ``acc_last_q`` alone equivalent, as expected, because ``final_valid_q`` also needs ``acc_valid_q``. Row 34 (kao_dma, the reset value of ``abort_q`` set to 1) is proved equivalent by ``dv/mutants/kao_dma.eqy`` at 2 lanes in the same way. Both designs sit in one harness, which drops read beats until the first read burst after reset is issued, as an AXI4 subordinate must. The harness presents the read address valid one cycle late, because eqy cuts every matched net and a cut at that port would hide the burst launch from the harness. A difference on that port still shows one cycle later. Without the read beat rule the script fails on ``img_valid_q``, because a beat that arrives with no burst outstanding passes through the RTL but is dropped by the mutant. It also fails on rows 9 and 25, which change the logic of kao_dma. Inside ``make ci``, a unit test that passed in the test-unit step of the same run, after the last edit under ``rtl`` and ``dv``, is not run again without a mutant. The runner prints the reused verdict and the folder it came from, and it runs the test unchanged whenever the result is missing, failed, older than the run or older than a source file. ``make mutants`` on its own always runs every test unchanged first. The unit testbenches are compiled with light C++ optimisation (``UNIT_OPT`` in ``dv/tests.mk``, ``-O1`` and ``-O0`` for the slow code), in test-unit and in every mutant run alike, because each unit test runs for about a second while its build takes minutes. The runner starts the rows of the slowest tests and proofs first (kao_csr, then the kao_dma proof and kao_sched) and the short ones last. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers. When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``), two in control logic and two in the datapath.
+Coverage
+~~~~~~~~
 
-Before the splits, ``make mutants`` with ``JOBS=2`` passed every one of the eight tests without its mutant and killed rows 1 to 3 (row 1 by a kao_cnu assertion, row 3 by the kao_window watchdog) before it was stopped for the splits. After the splits, the rows that had moved into new files or survived (5, 18 and 22) and the four new rows (31 to 34) were run with ``JOBS=2``. Rows 18, 22, 31 and 33 were killed, and rows 5, 32 and 34 survived. Row 5 is waived in the table, and rows 32 and 34 are now proved equivalent by eqy. The other 23 rows have not been run since the splits.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.00 % of the branches, with 62 of the 62 cover points hit and all 34 top-level tests passing. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
 
-``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. There are six SymbiYosys proofs, described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at a reduced size of 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24) and its write progress (bounded, depth 60), and buffer ownership in kao_window (k-induction, depth 3 at 2 lanes, twice). The second kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return. kao_window now holds the next offer until the return is done. The kao_dma proof also showed that a fetch start in the cycle of a burst launch counted a burst that was never issued. That launch is now suppressed. Neither case showed in the top-level tests. All six passed with ``JOBS=2`` on the loaded shared machine before the unit splits, when the two kao_window proofs took 11.5 minutes each (3.3 minutes of processor time each) and the four others 4 minutes together. After the splits all six passed again, one at a time, in 13 minutes and 3.5 minutes of processor time, with the kao_window proofs still bounded at depth 20. The kao_window proofs by k-induction, merged after that, passed two at a time in 3.5 and 5 minutes (165 s and 249 s of processor time).
+Mutants
+~~~~~~~
+
+The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+
+When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran.
+
+The last complete ``make mutants`` on the current table ran with ``JOBS=3`` in 19 minutes (1,135 s) on a machine shared with other jobs: 27 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``make ci`` with ``JOBS=4`` in 207 s. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and ``formal/README.md`` lists them.
+
+The row 32 proof (``dv/mutants/eqy``) is an eqy check of kao_cnu at 2 lanes, run by ``make mutants``.
 
 Targets
 -------
 
-``make targets`` measures the customer's three targets on the top-level testbench, outside CI. It builds the testbench in ``$(BUILD_DIR)/test/tb`` when needed, runs 16 experiments from RUN to STOP, at most ``TARGETS_JOBS`` (3 by default) at a time, and prints each figure against its target, followed by a summary with one line per target. While it runs, it reports every experiment as it starts and ends, and once a minute the round each running simulation has reached. The command exits with an error when a target is missed or could not be measured.
+``make targets`` measures the block's three performance targets on the top-level testbench, outside CI. It builds the testbench in ``$(BUILD_DIR)/test/tb`` when needed, runs 16 experiments from RUN to STOP, at most ``TARGETS_JOBS`` (3 by default) at a time, and prints each figure against its target, followed by a summary with one line per target. While it runs, it reports every experiment as it starts and ends, and once a minute the round each running simulation has reached. The command exits with an error when a target is missed or could not be measured.
 
 .. code-block:: sh
 
@@ -214,22 +259,22 @@ The summary also gives, not as a target, the failures per committed window (roun
 
 ``TARGETS_CODES="bb72 bb108"`` adds the same experiments on the [[108,8,10]] code, with seeds 3201 to 3204 and 3301 to 3304 at p = 0.3 % and 1201 to 1204 and 1301 to 1304 at p = 0.1 %. ``TARGETS_ROUNDS`` and ``TARGETS_EXPERIMENTS`` change the length and number of experiments for a quick check, and the summary then states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them. Every experiment folder holds its stimulus, the testbench log (``run.log``), the observations the test writes (``hw.txt``) and the model's frames (``float.txt``), and ``summary.txt`` holds the printed figures.
 
-The first complete pass ran on the RTL and testbench of commit f0436f0 with ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=3``, and was scored again with ``make targets-score`` after the scoring change of commit 67a38a3. It took 71 minutes, the testbench build included, on a machine shared with other jobs.
+The figures below come from ``make targets BUILD_DIR=build JOBS=3 TARGETS_JOBS=4`` on commit 8b9f6be. The run took 20 minutes, the testbench build included, and every window of all sixteen experiments matched the reference model. An earlier pass on an older commit gave the same verdict for every target. Two of its experiments then showed the RTL one iteration ahead of the model in one window each, which the change that arms both convergence flag sets at the first injection write after a converged verdict has fixed.
 
-.. list-table:: Figures measured by ``make targets`` (commit f0436f0)
+.. list-table:: Figures measured by ``make targets`` (commit 8b9f6be)
    :header-rows: 1
    :widths: 22 48 20 10
 
    * - Target
      - Measured
-     - Customer figure
+     - Specified
      - Result
    * - 1, backpressure at p = 0.3 %
      - CNT_BACKPRESSURE 0 in all eight experiments, and the stream never waited
      - 0
      - Met
    * - 1, latency at p = 0.3 %
-     - 9,995 of 10,008 windows (99.870 %) within 2,132 cycles, 13 above, 99.9th percentile 2,309 cycles
+     - 9,995 of 10,008 windows (99.870 %) within 2,132 cycles, 13 above where 10 are allowed, 99.9th percentile 2,317 cycles, mean 863 cycles
      - At most 2,132 cycles for 99.9 % of windows
      - Missed
    * - 1, largest latency at p = 0.3 %
@@ -245,41 +290,31 @@ The first complete pass ran on the RTL and testbench of commit f0436f0 with ``ma
      - Inside the 95 % interval
      - Missed
    * - 3, engine activity at p = 0.1 %
-     - 21.50 % (2,294,217 of 10,669,892 cycles)
+     - 20.46 % (2,182,630 of 10,669,881 cycles)
      - At most 25 %
      - Met
    * - 3, SRAM accesses at p = 0.1 %
-     - 807.8 per round (16,161,549 over 20,008 rounds)
+     - 803.7 per round (16,079,537 over 20,008 rounds)
      - Below 2,000
      - Met
 
-Two of the sixteen experiments failed their testbench checks on one window each (see the known issues), so the pass as a whole failed. Their figures are included above. In the other fourteen, every window matched the reference model.
+Of the 10,008 windows at p = 0.3 %, 5,055 ended unconverged, and 1,357 of 10,008 at p = 0.1 %. Almost every one of them is next to another unconverged window of its basis. Once a window fails, its boundary patch leaves a syndrome that the following windows of the basis cannot resolve either, and each of them runs every leg to its cap. The floating-point model shows runs of the same kind on the same samples, so they come from the decoding algorithm rather than from the RTL. They also account for most of the engine activity at p = 0.1 %, which is concentrated in the three experiments with such runs.
 
-Half of the windows at p = 0.3 % (5,055 of 10,008) and 1,357 of 10,008 at p = 0.1 % ended unconverged. Every one of them is next to another unconverged window of its basis. Once a window fails, its boundary patch leaves a syndrome that the following windows of the basis cannot resolve either, and each of them runs every leg to its cap. The floating-point model shows runs of the same kind on the same samples (4,536 unconverged windows at p = 0.3 %), so they come from the decoding algorithm rather than from the RTL. They also account for most of the engine activity at p = 0.1 %, which is concentrated in the three experiments with such runs.
-
-All 13 windows above 2,132 cycles are among the last two windows of a basis at the end of an experiment, each unconverged after 28 iterations in three legs. For six of them, in the basis other than the memory basis, the count includes the round that passes before the readout beat tells the block which round was the last. Because the 20,000 rounds are split into eight experiments, the pass has eight experiment ends where one 20,000-round experiment would have one.
+All 13 windows above 2,132 cycles are among the last windows of a basis at the end of an experiment inside such a run. For some of them, in the basis other than the memory basis, the count includes the round that passes before the readout beat tells the block which round was the last. Because the 20,000 rounds are split into eight experiments, the pass has eight experiment ends where one 20,000-round experiment would have one.
 
 Known issues
 ------------
 
-This list is updated with every landing.
+This list is updated with every landing. It holds every missed target, every check that was not run or did not finish, and every weakness that is known.
 
-* ``make targets`` at commit f0436f0 missed two of the customer's targets (see Targets). At p = 0.3 %, 13 of 10,008 windows committed more than 2,132 cycles after their last round, where 10 are allowed. All 13 were last windows of an experiment inside a run of unconverged windows. The hardware's logical failure count lay outside the floating-point model's 95 % interval for 8 of 24 observables. With the runs of unconverged windows, an observable fails in about half of the 2,500-round experiments, in the model and the hardware alike, and four experiments per observable give a coarse interval. The hardware matched the bit-exact reference model in every window of 14 of the 16 experiments, so in those the difference from the floating-point model comes from the fixed-point arithmetic and not from the RTL.
-* Once a window ends unconverged, the following windows of its basis usually end unconverged too, each after every leg has run to its cap, until the experiment ends. The floating-point model does the same on the same samples. This is the largest contributor to the latency tail and to the engine activity in ``make targets``.
-* In two experiments of ``make targets`` at commit f0436f0, the RTL ran one iteration more than the reference model in one converged window with two legs, and the testbench failed. In ``p3_bb72_x_3004`` ([[72,12,6]], memory basis X, p = 0.3 %, seed 3004) window 49 of basis Z gave the status beat 0x02404031 where the model expects 0x02403031 (4 iterations against 3). In ``p3_bb72_z_3102`` (memory basis Z, seed 3102) window 616 of basis X gave 0x02406268 against 0x02405268 (6 against 5). The bit-exact NumPy decoder agrees with the model on the first window. Both experiments were run again alone on the testbench and RTL of commit 5669544, which includes the later change to arm the convergence flags of a context at its first injection write after a converged verdict, and passed there with every window matching the model.
-* The 20,000-round run of design review finding 2 is not in the suite for the same reason. Long runs are covered by ``round_wrap`` (65,600 all-zero rounds at fast pacing) and ``long_run`` (300 rounds).
-* ``full_size_rate`` fails. It measures 106.9 engine-active cycles per iteration over both windows against the budget of 106 (2,132 cycles for 20 iterations). Its X windows run all 8 legs and its Z windows up to 8, and the passes and the cycles around them count as engine cycles. The steady state between passes holds 96 cycles on all 32 intervals that the test checks, so the excess lies around the passes.
-* ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken as round 0 two cycles after the edge that ends the RUN write. In the cycle between, TVALID is high and TREADY low, and CNT_BACKPRESSURE does not count it (the test counts 1 cycle, the counter reads 0). The interface chapter has the state RUNNING from the end of the RUN write, lets TREADY fall in RUNNING only for a full FIFO, and counts every cycle with TVALID high and TREADY low from RUN.
-* ``nostall_overflow`` fails. The block assertion SynReadyNoStall fires at simulation time 2,531,662 ps (cycle 1,349), right after the RUN write with CTRL.NOSTALL set and before the stream starts. The same RTL holds TREADY low in the first cycle after RUN (see ``round0_before_run``), which is the likely cause. The interface chapter keeps TREADY high in no-stall mode.
-* ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken in the first cycle after the RUN write, and the block sets STATUS.SEQ_ERR and HALTED on it, so nothing of the run is decoded. The interface chapter keeps TREADY low outside RUNNING and takes the first beat after RUN as round 0, so the beat must open the run.
-* Coverage, formal proofs and mutants are not part of CI yet. ``make coverage`` fails because five cover points are never hit: 1-beat X layers, 2-beat and 4-beat Z layers (``mixed_beats`` puts its 4-beat and 2-beat rows in X only), a later solution that strictly beats the first (later legs only tie in the current cases), and the watermark crossing during a restart leg (both watermark cuts in ``backpressure`` start with the FIFO already above the watermark). ``mixed_beats_z`` and ``watermark_leg`` were added for these five points. On the coverage build (``coverage-build`` of ``dv/coverage/coverage.mk``), run for these two tests alone, ``mixed_beats_z`` hit LayerX1Beat 1,012 times, LayerZ2Beats 1,756, LayerZ4Beats 1,711 and SecondSolutionWins 3 times, and ``watermark_leg`` hit WatermarkInRestartLeg 4 times. The whole ``make coverage`` has not been run with them yet. ``make formal`` passes its proofs only as bounded checks for kao_window, whose ownership property did not close by induction.
-* Three mutants survive their unit tests. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) differs only at half the round range, which the 64-round FIFO never reaches, and needs an equivalence proof. Row 7 (kao_window, a patch-walk valid flag set at RUN) is not seen because the kao_window test runs one experiment per reset. Row 18 (kao_post, negative saturation to +127) is not seen because the kao_post test never drives a posterior or Q below -127. Each needs a new test or a proof.
-* CI (``bash .ci/run``) took about 8 minutes from a clean clone on an 8-core machine, and 26.5 minutes while other jobs shared it, against the aim of ten minutes. Most of it is Verilator building the top-level testbench and the kao_csr and kao_cnu unit testbenches, which will weigh more on a 2-core machine.
-* ``full_size_rate`` fails. It measures 106.9 engine-active cycles per iteration over both windows against the budget of 106 (2,132 cycles for 20 iterations), Its X windows run all 8 legs and its Z windows up to 8, and the passes and the cycles around them count as engine cycles. The steady state between passes holds 96 cycles on all 32 intervals that the test checks, so the excess lies around the passes.
-* ``round0_before_run`` fails. A round-0 X beat that waits on the stream from before RUN is taken in the first cycle after the RUN write, and the block sets STATUS.SEQ_ERR and HALTED on it, so nothing of the run is decoded. The interface chapter keeps TREADY low outside RUNNING and takes the first beat after RUN as round 0, so the beat must open the run.
-* ``make coverage`` fails, and with it ``make ci``. After the unit splits, ``nostall_overflow`` fails on the SynReadyNoStall assertion of kao_top and ``round0_before_run`` on its backpressure count (CNT_BACKPRESSURE 0), so neither is merged and the Overflow cover point is not hit. ``mixed_beats_z`` and ``watermark_leg`` now hit the four cover points that were missed before the splits. Some proved properties have no concurrent SVA counterpart run in Verilator yet (listed in ``formal/README.md``).
-* Row 32 of the mutant table (kao_cnu, the reset value of ``acc_valid_q`` set to 1) survives its unit test and is proved equivalent by eqy at 2 lanes, not at the full 64. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) also survives, and is waived because the kao_window proof shows by k-induction that the compared difference never equals half the round range (``free_compare``), where alone the two operators differ. Row 18, which survived before the splits, is now killed by the negative saturation test of kao_post. Row 7 (a patch-walk valid flag set at RUN), which also survived, left the table when the kao_window split rewrote its line. The same fault on ``select_valid_q`` in kao_window_patch is not in the table.
-* ``make ci`` with coverage, formal and mutants has not been run start to finish. Each new target was run on its own with ``JOBS=2`` on a shared 8-core machine that other jobs loaded to two to three times its cores. ``make coverage`` took 30 minutes (13.5 minutes of processor time, 16 minutes of wall time for the testbench build). ``make formal`` took 13 minutes after the splits, one proof at a time, for 3.5 minutes of processor time. In ``make mutants`` the eight tests without a mutant took 25 minutes two at a time, and a mutant took from 24 s (kao_dma) to 6.5 minutes (kao_window). Scaled by that load, ``make ci`` is estimated at about 25 minutes on an idle 8-core machine and about an hour on 2 cores, against the aim of half an hour. Most of the excess on 2 cores is ``make mutants``, in which Verilator rebuilds the kao_csr and kao_cnu testbenches for each of their rows, and the unit testbench builds. Later, with the light unit builds, ``make mutants`` with ``JOBS=3`` on its own passed all 30 rows on the merged tree in 19 minutes (1,135 s, 43 minutes of processor time) while another mutant run shared the machine. It killed 27 rows, proved rows 32 and 34 equivalent and passed row 5 on its waiver. The eight unchanged runs took from 25 s (kao_commit) to 172 s (kao_csr), apart from kao_dma at 4 s, whose objects ccache still held from earlier runs. A mutant took from 5 s (kao_dma, also from the cache) to 299 s (kao_csr), and the kao_dma proof took 180 s. Inside ``make ci`` the eight unchanged runs are skipped when test-unit passed them, and ``make ci`` as a whole has not been run with these changes.
-* Timing at 533 MHz is not met. A first synthesis of the full block in ASAP7 (the steps of ``make synth``, run by hand on the RTL before the last fixes: 1,172,420 cells, 184,353 um2 with macros) gave a worst setup slack of -88.2 ns at the slow corner and -40.6 ns at the fast one, and a fast-corner hold slack of -2.0 ps before hold repair. The worst path runs from ``test_en_i`` through the reset multiplexer to ``pready_o``, which kao_csr drives from the synchronized reset (19,846 loads). Next come 1,999 endpoints at -7.9 ns in stage W - 1 of kao_post, where one line-store valid flop selects 4,140 bits and the flip detection is a serial OR chain after the adder and saturation. kao_msg alone misses by 320.6 ps on an unregistered access count. Part of the figures is unbuffered pre-placement fan-out, but the three structures need RTL changes (a registered ``pready_o``, a replicated valid and a registered line-store output with an OR tree for ``flip``, a registered access count).
-* ``make pnr`` took kao_ingress and kao_conv to routing with no DRC and no negative setup or hold slack at either corner. kao_sched did not finish routing in the session, and the other units were not run. The ``make synth`` and ``make pnr`` targets themselves were not run start to finish.
+* Timing at 533 MHz in ASAP7 is not met, or not shown to be met. Two attempts were made. The first synthesis of the full block, with a custom script before the move to the stock flow, gave 1,172,420 cells and a worst setup slack of -88.2 ns at the slow corner, led by ``pready_o`` driven from the synchronized reset, then -7.9 ns over about 2,000 endpoints in stage W - 1 of kao_post and -320.6 ps at kao_msg's access count. The RTL fixes for all three are in (a port enable of its own for every port handshake, registered line-store outputs with a replicated valid and an OR tree for the flip, registered activity counts), with further pipelining in kao_sched, kao_relay, kao_post, kao_cnu, kao_csr, kao_window, kao_commit and kao_ingress. The second attempt, the full-size ``make synth`` on the stock flow, gave no timing report. Its first run was stopped at the technology mapping step, and its second ended there after 30 minutes when ABC was killed (status 9) at a peak of 11 GB for Yosys on a machine of 24 GB that other jobs shared. A third run with ``SYNTH_HIERARCHICAL=1``, which maps each kept module on its own, was started and did not finish in the session. Synthesis of single units with the earlier script, before placement, gave a worst setup slack of +460.2 ps for kao_shift, +357.6 ps for kao_cnu (at the beat minimum tree of stage 6) and +750.9 ps for kao_post_back at 8 lanes. The 8-lane top after stock synthesis, on RTL before the port-enable change, missed by 23.7 ns at the slow corner on the single ``test_en_i`` to ``pready_o`` path that this change removed.
+* ``make pnr`` did not finish. The 8-lane top has 185,768 cells and 42 macros after synthesis, about six times the size that these machines route in an hour, and its layout was stopped in global placement. After the floorplan repair its slow corner showed -31.8 ns on the 10,952 reset pins of the still unbuffered synchronized reset. No routed figure, DRC count or post-route slack exists for this release, and the full size (over a million cells) was never meant to be laid out here.
+* The gate-level check is incomplete. The 8-lane netlist after synthesis, started from X in Icarus Verilog, left reset with every control output known (run by hand with the commands of ``make gate``, on RTL before the port-enable change). The top-level test on that netlist in Verilator did not finish building in the session. The reference model takes its correction-beat count and fault layout from the lane count, so debug-mode tests cannot run at 8 lanes, and ``make gate`` runs ``long_run`` in the operating mode on the ``lanes8`` case.
+* ``make targets`` misses two of the block's targets (see Targets). At p = 0.3 %, 13 of 10,008 windows committed more than 2,132 cycles after their last round, where 10 are allowed, and the hardware's logical failure count lay outside the floating-point model's 95 % interval for 8 of 24 observables. With runs of unconverged windows, an observable fails in about half of the 2,500-round experiments, in the model and the hardware alike, and four experiments per observable give a coarse interval. The hardware matched the bit-exact reference model in every window, so the difference from the floating-point model comes from the fixed-point arithmetic and not from an RTL fault.
+* Once a window ends unconverged, the following windows of its basis usually end unconverged too, each after every leg has run to its cap, until the experiment ends. The floating-point model does the same on the same samples, because a window has no way to explain a defect that the boundary patch of a failed window leaves in its first round. This is the largest contributor to the latency tail and to the engine activity in ``make targets``, and it changes the decoding algorithm, so it is not addressed in this release.
+* ``make targets`` splits each figure into eight experiments of 2,500 rounds, and no single experiment of 20,000 rounds at 533-cycle pacing is in a passing run (design review finding 2). The floating-point model ignores watermark and deadline cuts, and none occurred in these runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
+* ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.9). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
+* Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
+* ``make ci`` took 27 minutes (1,610 s) with ``JOBS=4`` on commit 43f12cf on an 8-core machine that other jobs shared, against the aim of half an hour. On 2 cores it is estimated at about an hour, most of it in Verilator builds of the unit testbenches for the mutants.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
+* The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.

@@ -19,6 +19,16 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
  32 bit                                                       +----------+   committed    +-----------+
 ```
 
+## Release 1.0
+
+This is release 1.0 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. `make ci` passes.
+
+The release does not meet every figure that the block was specified for. The known issues in `doc/verification.rst` list each miss with its best figure. The main ones are:
+
+- Timing closure at 533 MHz in ASAP7 is not shown. The full-size synthesis on the stock flow did not finish here, the first attempt missed by 88.2 ns before the timing fixes, and no layout was completed (see Synthesis and layout).
+- At p = 0.3 %, 99.870 % of windows commit within 2,132 cycles of their last round against the 99.9 % asked, and 16 of 24 observables fall inside the floating-point model's 95 % interval.
+- Once a window ends unconverged, the following windows of its basis tend to fail too, which the floating-point model with the same schedule shows as well.
+
 ## Features
 
 - Up to 128 detectors, 768 fault columns and 3,072 edges per basis per round, Z = l * m up to 64 with permutations x^a y^b on the l x m grid
@@ -53,27 +63,27 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
 | `make ci` | lint, elab, the unit tests, coverage (which gives every top-level test its verdict), formal and mutants |
-| `make targets` | The customer's three target measurements, 20,000 rounds per figure on the top-level testbench, `TARGETS_JOBS=` runs at a time (outside CI, about an hour) |
+| `make targets` | The three performance targets of the specification, 20,000 rounds per figure on the top-level testbench, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time) |
 
 `BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
 
 ## Measured results
 
-The first four rows come from short runs in `make test`. The others come from `make targets` at commit f0436f0, over 20,000 rounds per figure of the [[72,12,6]] code in both memory bases. Two of its sixteen experiments failed their testbench checks (both pass on a later commit), and targets 1 (latency) and 2 are missed (see Targets and Known issues in the verification document).
+The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures, and `make targets` gives the three performance targets, each over 20,000 rounds of the [[72,12,6]] code in both memory bases (eight experiments of 2,500 rounds per noise rate). The `make targets` figures below were measured at commit 8b9f6be.
 
-| Figure | Measured | Target | Test |
+| Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Engine-active cycles per iteration over both windows, passes included | 108.4 | 96 | `make test` (`full_size`) |
-| Engine-active cycles per iteration over both windows in the operating mode | 104.9 | at most 106 | `make test` (`full_size_rate`) |
-| RAM accesses per round at p = 0.1 %, 300 rounds | 484 | below 2,000 | `make test` (`long_run`) |
-| Engine-active fraction at p = 0.1 %, 300 rounds | 12.7 % | at most 25 % | `make test` (`long_run`) |
-| Largest commit latency of the last windows | 3,678 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
-| No backpressure at p = 0.3 % | CNT_BACKPRESSURE 0 | 0 | `make targets` |
+| Engine-active cycles per iteration over both windows, operating mode | 104.9 | at most 106 | `make test` (`full_size_rate`) |
+| Cycles between iteration starts of a context in steady state | 96 on all 30 intervals | 96 | `make test` (`full_size_rate`) |
+| Engine-active cycles per iteration over both windows, debug mode | 108.4 | at most 106 | `make test` (`full_size`) |
+| Largest commit latency of the last windows | 3,657 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
+| Backpressure at p = 0.3 % | CNT_BACKPRESSURE 0 | 0 | `make targets` |
 | Windows committed within 2,132 cycles of their last round at p = 0.3 % | 99.870 % (13 of 10,008 above) | at least 99.9 % | `make targets` |
 | Largest commit latency at p = 0.3 % | 2,815 cycles | at most 4,264 | `make targets` |
 | Observables inside the floating-point model's 95 % interval at p = 0.3 % | 16 of 24 | all | `make targets` |
-| Engine-active fraction at p = 0.1 % | 21.50 % | at most 25 % | `make targets` |
-| SRAM accesses per round at p = 0.1 % | 807.8 | below 2,000 | `make targets` |
+| Engine-active fraction at p = 0.1 % | 20.46 % | at most 25 % | `make targets` |
+| SRAM accesses per round at p = 0.1 % | 803.7 | below 2,000 | `make targets` |
+| Line and branch coverage of the RTL | 99.93 % and 99.00 %, 62 of 62 cover points | 90 %, every cover point | `make coverage` |
 
 ## Synthesis and layout
 
@@ -107,12 +117,15 @@ Timing exceptions in `syn/constraint.sdc`:
 
 ### Results
 
-The clock target is 1,876 ps (533 MHz) at both corners. At the time of writing the stock flow had produced these figures:
+The clock target is 1,876 ps (533 MHz) at both corners. Two attempts at the clock were made, and neither produced a timing report of the current full-size RTL:
 
-| Figure | Value | Command |
+| Figure | Value | Measured by |
 | --- | --- | --- |
-| 8-lane top after synthesis | 185,768 cells and 42 macros, 31,171 um2 | `make pnr` (synthesis step) |
+| Full-size top, first attempt (custom script, RTL before the timing fixes) | 1,172,420 cells, worst setup slack -88.2 ns at the slow corner (`pready_o` from the synchronized reset), then -7.9 ns in kao_post stage W - 1 | the steps of `make synth`, run by hand |
+| Full-size top, second attempt (stock flow, current RTL) | not finished: ABC was killed at the mapping step after 30 minutes (11 GB for Yosys on a shared 24 GB machine), and a hierarchical run did not finish in time | `make synth` |
+| 8-lane top after synthesis (RTL before the port-enable change) | 185,768 cells and 42 macros, 31,171 um2, setup -23.7 ns at the slow corner on the `test_en_i` to `pready_o` path since removed | `make pnr` (synthesis step) |
 | 8-lane top after floorplan repair, slow corner | setup -31.8 ns on 10,952 reset pins of the unbuffered synchronized reset | `make pnr` (floorplan step) |
+| 8-lane layout | stopped in global placement, not routed | `make pnr` |
 | Reset from X of the 8-lane netlist after synthesis, Icarus Verilog | every control output known in every cycle after the release | the reset step of `make gate`, run by hand |
 
-These were made on an earlier revision of the RTL, before the port handshakes were moved off the reset tree. The full-size `make synth` (64 lanes), the routing of the 8-lane top and the gate-level test of its netlists had not finished, so their figures are not given here yet. The first full-size synthesis, made with a custom script before the move to the stock flow, gave 1,172,420 cells and a worst setup slack of -88.2 ns at the slow corner.
+The top-level test on a gate-level netlist did not finish building in Verilator, so no netlist has passed a top-level test yet.
