@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Memory basis Z with rounds 0 to 7 and readout round 8. X learns its last round only from the Z readout beat, after its window 0 has started as an ordinary window. Rounds 4 to 7 of X were never committed, and the outcome depended on timing.
      - High
      - Windows 0 to ``floor(L / 4)`` exist and window ``k`` always commits rounds ``4k`` to ``min(4k + 3, L)``. A window shorter than 8 rounds starts only once ``L`` is known.
-     - ``short_rounds`` (1 to 13 rounds, both memory bases), ``stop_after_4k3``, ``round_wrap`` (65,600 rounds), and ``make targets`` (16 experiments of 2,500 rounds at 533-cycle pacing, both memory bases, outside CI). No single experiment of 20,000 rounds is run (see the known issues)
+     - ``short_rounds`` (1 to 13 rounds, both memory bases), ``stop_after_4k3``, ``round_wrap`` (65,600 rounds), and ``make targets`` outside CI, which ran 16 experiments of 2,500 rounds and, with ``TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1``, one experiment of 20,000 rounds and a readout round in each memory basis at each noise rate, all at 533-cycle pacing with every window checked against the model
    * - 3
      - The writes of iteration ``i + 1`` land before the solution pass of a converged iteration ``i`` and flip a hard decision, so a window flagged converged commits a correction that violates its syndrome.
      - High

@@ -302,6 +302,43 @@ Of the 10,008 windows at p = 0.3 %, 5,055 ended unconverged, and 1,357 of 10,008
 
 All 13 windows above 2,132 cycles are among the last windows of a basis at the end of an experiment inside such a run. For some of them, in the basis other than the memory basis, the count includes the round that passes before the readout beat tells the block which round was the last. Because the 20,000 rounds are split into eight experiments, the pass has eight experiment ends where one 20,000-round experiment would have one.
 
+The same command with ``TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1 TARGETS_DIR=build/targets20k`` runs one experiment of 20,000 rounds and a readout round in each memory basis at each rate (seeds 3001, 3101, 1001 and 1101). It ran on commit 8b9f6be in 33 minutes with four runs at a time, and every window of the four experiments matched the reference model, with every round of both bases committed once and in order. The verdicts differ from the split run in two places, and both runs count:
+
+.. list-table:: Figures of one 20,000-round experiment per memory basis (commit 8b9f6be)
+   :header-rows: 1
+   :widths: 22 48 20 10
+
+   * - Target
+     - Measured
+     - Specified
+     - Result
+   * - 1, backpressure at p = 0.3 %
+     - CNT_BACKPRESSURE 0 in both experiments
+     - 0
+     - Met
+   * - 1, latency at p = 0.3 %
+     - 20,001 of 20,002 windows (99.995 %) within 2,132 cycles, 99.9th percentile 1,515 cycles, mean 959 cycles
+     - At most 2,132 cycles for 99.9 % of windows
+     - Met
+   * - 1, largest latency at p = 0.3 %
+     - 2,475 cycles, CNT_MAX_LATENCY 2 to 5 cycles below the port figure
+     - Never above 4,264
+     - Met
+   * - 2, logical failures at p = 0.3 %
+     - 8 of 24 observables inside the model's interval, with one trial per observable
+     - Inside the 95 % interval
+     - Missed
+   * - 3, engine activity at p = 0.1 %
+     - 37.56 % (8,008,719 of 21,322,954 cycles)
+     - At most 25 %
+     - Missed
+   * - 3, SRAM accesses at p = 0.1 %
+     - 1,362.9 per round (54,518,589 over 40,002 rounds)
+     - Below 2,000
+     - Met
+
+The runs of unconverged windows explain the difference. In a 20,000-round experiment a run, once started, lasts until the experiment ends, so 5,125 of the 10,001 windows of the memory-basis X experiment at p = 0.1 % ended unconverged, each after every leg ran to its cap. The engine-active fraction therefore grows with the length of an experiment, and the target is met only over the shorter experiments.
+
 Known issues
 ------------
 
@@ -310,11 +347,11 @@ This list is updated with every landing. It holds every missed target, every che
 * Timing at 533 MHz in ASAP7 is not met, or not shown to be met. Two attempts were made. The first synthesis of the full block, with a custom script before the move to the stock flow, gave 1,172,420 cells and a worst setup slack of -88.2 ns at the slow corner, led by ``pready_o`` driven from the synchronized reset, then -7.9 ns over about 2,000 endpoints in stage W - 1 of kao_post and -320.6 ps at kao_msg's access count. The RTL fixes for all three are in (a port enable of its own for every port handshake, registered line-store outputs with a replicated valid and an OR tree for the flip, registered activity counts), with further pipelining in kao_sched, kao_relay, kao_post, kao_cnu, kao_csr, kao_window, kao_commit and kao_ingress. The second attempt, the full-size ``make synth`` on the stock flow, gave no timing report. Its first run was stopped at the technology mapping step, and its second ended there after 30 minutes when ABC was killed (status 9) at a peak of 11 GB for Yosys on a machine of 24 GB that other jobs shared. A third run with ``SYNTH_HIERARCHICAL=1``, which maps each kept module on its own, was started and did not finish in the session. Synthesis of single units with the earlier script, before placement, gave a worst setup slack of +460.2 ps for kao_shift, +357.6 ps for kao_cnu (at the beat minimum tree of stage 6) and +750.9 ps for kao_post_back at 8 lanes. The 8-lane top after stock synthesis, on RTL before the port-enable change, missed by 23.7 ns at the slow corner on the single ``test_en_i`` to ``pready_o`` path that this change removed.
 * ``make pnr`` did not finish. The 8-lane top has 185,768 cells and 42 macros after synthesis, about six times the size that these machines route in an hour, and its layout was stopped in global placement. After the floorplan repair its slow corner showed -31.8 ns on the 10,952 reset pins of the still unbuffered synchronized reset. No routed figure, DRC count or post-route slack exists for this release, and the full size (over a million cells) was never meant to be laid out here.
 * The gate-level check is incomplete. The 8-lane netlist after synthesis, started from X in Icarus Verilog, left reset with every control output known (run by hand with the commands of ``make gate``, on RTL before the port-enable change). The top-level test on that netlist in Verilator did not finish building in the session. The reference model takes its correction-beat count and fault layout from the lane count, so debug-mode tests cannot run at 8 lanes, and ``make gate`` runs ``long_run`` in the operating mode on the ``lanes8`` case.
-* ``make targets`` misses two of the block's targets (see Targets). At p = 0.3 %, 13 of 10,008 windows committed more than 2,132 cycles after their last round, where 10 are allowed, and the hardware's logical failure count lay outside the floating-point model's 95 % interval for 8 of 24 observables. With runs of unconverged windows, an observable fails in about half of the 2,500-round experiments, in the model and the hardware alike, and four experiments per observable give a coarse interval. The hardware matched the bit-exact reference model in every window, so the difference from the floating-point model comes from the fixed-point arithmetic and not from an RTL fault.
-* Once a window ends unconverged, the following windows of its basis usually end unconverged too, each after every leg has run to its cap, until the experiment ends. The floating-point model does the same on the same samples, because a window has no way to explain a defect that the boundary patch of a failed window leaves in its first round. This is the largest contributor to the latency tail and to the engine activity in ``make targets``, and it changes the decoding algorithm, so it is not addressed in this release.
-* ``make targets`` splits each figure into eight experiments of 2,500 rounds, and no single experiment of 20,000 rounds at 533-cycle pacing is in a passing run (design review finding 2). The floating-point model ignores watermark and deadline cuts, and none occurred in these runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
+* ``make targets`` misses targets (see Targets). Over eight experiments of 2,500 rounds per basis and rate, 13 of 10,008 windows at p = 0.3 % committed more than 2,132 cycles after their last round, where 10 are allowed, and the hardware's logical failure count lay outside the floating-point model's 95 % interval for 8 of 24 observables. Over one experiment of 20,000 rounds per basis and rate, the latency target is met (99.995 %), but the engine was active 37.56 % of the cycles at p = 0.1 %, against at most 25 %, and 16 of 24 observables lay outside the interval of a single trial. With runs of unconverged windows, an observable fails in about half of the 2,500-round experiments, in the model and the hardware alike, and four experiments per observable give a coarse interval. The hardware matched the bit-exact reference model in every window, so the difference from the floating-point model comes from the fixed-point arithmetic and not from an RTL fault.
+* Once a window ends unconverged, the following windows of its basis usually end unconverged too, each after every leg has run to its cap, until the experiment ends. The floating-point model does the same on the same samples, because a window has no way to explain a defect that the boundary patch of a failed window leaves in its first round. This is the largest contributor to the latency tail and to the engine activity in ``make targets``, and the reason why the engine-active target is missed over 20,000-round experiments. A fix changes the decoding algorithm (for example an open upper boundary in each window), so it is not addressed in this release.
+* Target 2 is statistically weak in both runs, with four trials or one trial per observable, because a trial is one whole experiment in its memory basis. The floating-point model ignores watermark and deadline cuts, and none occurred in these runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.9). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
-* ``make ci`` took 27 minutes (1,610 s) with ``JOBS=4`` on commit 43f12cf on an 8-core machine that other jobs shared, against the aim of half an hour. On 2 cores it is estimated at about an hour, most of it in Verilator builds of the unit testbenches for the mutants.
+* ``bash .ci/run`` from a clean clone with an empty HOME passed on commit 1ed908f in 19.5 minutes (``make ci`` 1,169 s with 8 jobs) on an 8-core machine that other jobs shared, within the aim of half an hour. On 2 cores it is estimated at about an hour, most of it in Verilator builds of the unit testbenches for the mutants, and that has not been measured.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.

@@ -27,7 +27,7 @@ The release does not meet every figure that the block was specified for. The kno
 
 - Timing closure at 533 MHz in ASAP7 is not shown. The full-size synthesis on the stock flow did not finish here, the first attempt missed by 88.2 ns before the timing fixes, and no layout was completed (see Synthesis and layout).
 - At p = 0.3 %, 99.870 % of windows commit within 2,132 cycles of their last round against the 99.9 % asked, and 16 of 24 observables fall inside the floating-point model's 95 % interval.
-- Once a window ends unconverged, the following windows of its basis tend to fail too, which the floating-point model with the same schedule shows as well.
+- Once a window ends unconverged, the following windows of its basis tend to fail too, which the floating-point model with the same schedule shows as well. Over one 20,000-round experiment per basis this keeps the engine active 37.56 % of the time at p = 0.1 %, against at most 25 %.
 
 ## Features
 
@@ -69,7 +69,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures, and `make targets` gives the three performance targets, each over 20,000 rounds of the [[72,12,6]] code in both memory bases (eight experiments of 2,500 rounds per noise rate). The `make targets` figures below were measured at commit 8b9f6be.
+The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures, and `make targets` gives the three performance targets, each over 20,000 rounds of the [[72,12,6]] code in both memory bases (eight experiments of 2,500 rounds per noise rate). The `make targets` figures below were measured at commit 8b9f6be, first as specified by default and then as one 20,000-round experiment per memory basis and noise rate.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
@@ -83,6 +83,9 @@ The figures come from the make target named in each row. `make test` and `make c
 | Observables inside the floating-point model's 95 % interval at p = 0.3 % | 16 of 24 | all | `make targets` |
 | Engine-active fraction at p = 0.1 % | 20.46 % | at most 25 % | `make targets` |
 | SRAM accesses per round at p = 0.1 % | 803.7 | below 2,000 | `make targets` |
+| Windows within 2,132 cycles at p = 0.3 %, one 20,000-round experiment per basis | 99.995 % | at least 99.9 % | `make targets TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1` |
+| Engine-active fraction at p = 0.1 %, one 20,000-round experiment per basis | 37.56 % | at most 25 % | `make targets TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1` |
+| SRAM accesses per round at p = 0.1 %, one 20,000-round experiment per basis | 1,362.9 | below 2,000 | `make targets TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1` |
 | Line and branch coverage of the RTL | 99.93 % and 99.00 %, 62 of 62 cover points | 90 %, every cover point | `make coverage` |
 
 ## Synthesis and layout
