@@ -185,7 +185,7 @@ The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They ar
 
 When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran.
 
-The last complete ``make mutants`` on the current table ran with ``JOBS=3`` in 19 minutes (1,135 s) on a machine shared with other jobs: 27 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
+In ``bash .ci/run`` on commit 1ed908f, ``make mutants`` took 385 s with 8 jobs, reusing the unit test verdicts of the same run. Alone, with ``JOBS=3`` on a machine shared with other jobs, it took 19 minutes (1,135 s). Both runs gave the same verdicts: 27 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
 
 Formal proofs
 ~~~~~~~~~~~~~
