@@ -27,6 +27,8 @@ The first round after RUN is round 0 of the experiment, whatever the round count
 
 The readout round carries one word, in the memory basis only, holding the stabilizer parities computed from the data readout. It is an ordinary round of the memory basis for detector formation, except that the final-round column mask removes the columns that do not exist in it. The readout round sets the last round ``L`` of both bases: ``L`` is the readout round for the memory basis and the round before it for the other basis. CTRL.STOP without a readout round sets ``L`` of each basis to its last round whose word of that basis was received, so STOP between the X and Z beats of a round leaves X one round longer than Z. A basis that received no round has no windows.
 
+The control system should also set the last-round flag on both beats of the last syndrome round. The other basis then takes that round as its ``L`` when its beat arrives, instead of waiting for the readout beat. The flag does not set ``L`` of the memory basis, whose last round is still the readout round, or the last round received when STOP comes first. A stream that never sets the flag is decoded exactly as described above. Only the time at which ``L`` becomes known, and so the deadlines, depend on the flag.
+
 Windows
 -------
 
@@ -128,7 +130,38 @@ When a leg converges, its hard decision is a solution. Its weight is the sum of 
 
 The window stops when the number of solutions reaches ``sol_count``, when ``leg_limit`` legs have run, or when it is cut. Otherwise the next leg starts. Note that a leg that ends unconverged also starts the next leg, seeded from its own final posterior.
 
-A window that ends with at least one solution commits its best solution and is flagged converged. A window that ends without one commits the hard decision of its final posterior and is flagged unconverged.
+A window that ends with at least one solution commits its best solution and is flagged converged. A window that ends without one commits its best hard decision (below) and is flagged unconverged.
+
+Best hard decision
+------------------
+
+A leg ends in one of three ways. It converges, it completes (it runs ``leg_cap[n]`` iterations without converging), or it is cut (a cut ends it before its cap, also right after its injection pass with zero iterations). A leg whose cap-th iteration is the one at which a cut is taken has completed. The iteration and leg counts of the status beat tell which case applies to every leg of a window.
+
+The score ``U`` of a completed leg is the number of pairs (layer, lane ``c < Z``) of the leg's last iteration whose read-time parity is 1. Only layers of the iteration order count, so ``U`` is 0 to ``16 * Z``.
+
+A window that ends without a solution commits the end-of-leg hard decision of the completed leg with the smallest ``U``. On a tie the earlier leg wins. When no leg has completed, which happens only when leg 0 is cut, the window commits the hard decision of its final posterior. A cut restart leg is therefore never committed. Its decision can be dense and meaningless, for example after a first iteration with negative strengths.
+
+Residual forward
+----------------
+
+A window without a solution leaves some detectors of its committed rounds unexplained. If they were dropped, window ``k + 1`` would see a defect in its first round that no low-weight error inside it explains, and the failure would repeat in every later window of the basis. Such a window therefore forwards its residual to the next window as a chain of measurement errors that ends in round ``4k + 4``.
+
+The residual is formed when window ``k`` commits without a solution (flagged unconverged) and is not the last window of its basis. For every block row ``i`` and lane ``c < Z``:
+
+.. code-block:: text
+
+   F(i, c) = XOR over q in 0..3 with layer (i, q) in the iteration order of
+             s(q, i, c) XOR (XOR over the unmasked edges (o, j, a, b) of the layer of hard(q - o, j, pi(c)))
+
+Here ``s`` is the patched detector that window ``k`` decoded and ``hard`` is its committed hard decision. Layers outside the iteration order contribute nothing: round 0 without detectors, rows cleared by the first-round row mask, and rows with zero beats. Lanes at or above Z contribute nothing. Because window ``k`` is not the last one, it holds rounds ``4k`` to ``4k + 3``, and a committed round is never the readout round.
+
+``F`` is XORed into the detectors of round ``4k + 4`` held for window ``k + 1``, together with the boundary patch and before window ``k + 1`` starts:
+
+.. code-block:: text
+
+   syndrome(k+1, q=0, i, c) ^= F(i, c)
+
+The forward completes the committed correction with measurement errors on detectors ``(i, c)`` from the round of each residual up to round ``4k + 3``. These virtual faults carry no observable, are not part of the frame updates and do not appear in the correction beats. A window with a solution has no residual, and the last window of a basis, a skipped window and a converged window forward nothing. Window ``k + 1`` decodes, tests for all-zero and reports in its escalation record its syndrome after the patch and the forward.
 
 Cuts
 ----
@@ -144,16 +177,16 @@ The deadline of a window is a cycle count from a reference time:
 
 .. code-block:: text
 
-   deadline = reference + DEADLINE - n * (DEADLINE / 4)
+   deadline = reference + max(0, DEADLINE - n * (DEADLINE / 4 + 128))
 
-The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
+The 128 cycles for each later window are the allowance for the boundary patch and the residual forward of the window before it, so that the last window of a basis still has its share of the budget after a hard window ahead of it. The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
 
 All-zero windows
 ----------------
 
 A window whose patched syndrome is zero in every round it holds is not decoded. It commits the zero hard decision with zero iterations and zero legs and is flagged skipped only (neither converged nor unconverged).
 
-A restart leg that is cut right after its injection pass has zero iterations and ends unconverged. Its final posterior is the injected one.
+A restart leg that is cut right after its injection pass has zero iterations and ends unconverged. Its final posterior is the injected one, and as a cut leg it is never committed.
 
 Commit
 ------

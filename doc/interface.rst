@@ -60,8 +60,8 @@ Ports
      - Measurement word of one basis. Bit ``i * 64 + c`` is block row ``i``, lane ``c``
    * - ``syn_tuser_i``
      - in
-     - 18
-     - ``[15:0]`` round number, ``[16]`` basis (0 X, 1 Z), ``[17]`` final (readout round)
+     - 19
+     - ``[15:0]`` round number, ``[16]`` basis (0 X, 1 Z), ``[17]`` final (readout round), ``[18]`` last (last syndrome round)
    * - ``frm_tvalid_o``, ``frm_tready_i``, ``frm_tlast_o``
      - out, in, out
      - 1
@@ -86,7 +86,7 @@ Ports
 Syndrome stream
 ---------------
 
-Each syndrome round carries two beats, the X measurement word and then the Z measurement word, with TLAST on the Z beat. The readout round carries one beat in the memory basis, with ``final`` and TLAST set. Round numbers count modulo 65,536. The first beat after RUN must carry round 0, and every later round must carry the previous round number plus one, modulo 65,536. The first round is recognized by its position after RUN, not by its number, so the count may wrap in a long experiment.
+Each syndrome round carries two beats, the X measurement word and then the Z measurement word, with TLAST on the Z beat. The readout round carries one beat in the memory basis, with ``final`` and TLAST set. The control system should set ``last`` on both beats of the last syndrome round. The other basis then knows its last round when that round arrives, so its last windows are timed from the arrival and not from the readout beat. A stream that leaves ``last`` clear everywhere is still legal, and its last rounds are set by the readout beat or by STOP. Round numbers count modulo 65,536. The first beat after RUN must carry round 0, and every later round must carry the previous round number plus one, modulo 65,536. The first round is recognized by its position after RUN, not by its number, so the count may wrap in a long experiment.
 
 A beat is a sequence error when any of these hold:
 
@@ -94,6 +94,9 @@ A beat is a sequence error when any of these hold:
 * its basis is not the expected one (X first, then Z),
 * TLAST is set on an X beat of a syndrome round, or clear on a Z beat or on a readout beat,
 * ``final`` is set on a beat that is not in the memory basis at the start of a round,
+* ``last`` is set on a readout beat,
+* ``last`` on the Z beat of a syndrome round differs from ``last`` on its X beat,
+* a syndrome beat arrives after a round with ``last`` set (only the readout beat may follow it),
 * any beat arrives after the readout round.
 
 A sequence error drops the beat, sets STATUS.SEQ_ERR and IRQ_STATUS.SEQ_ERR, and halts the ingress. While halted, TREADY is high and every beat is dropped. Windows that can still complete with the rounds already received are decoded. CTRL.STOP then flushes the rest.
@@ -228,7 +231,7 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - DEADLINE
      - RW
      - 3,500
-     - ``[15:0]`` window deadline in cycles. The reset value leaves 764 cycles of the 4,264-cycle limit for one round (the other basis learns its last round one round after it arrived) and for the last iteration, capture pass and commit
+     - ``[15:0]`` window deadline in cycles. The reset value leaves 764 cycles of the 4,264-cycle limit for the last iteration, capture pass and commit, and for one round when the stream does not set ``last`` (the other basis then learns its last round from the readout beat, one round after it arrived)
    * - 0x038
      - IRQ_STATUS
      - W1C
@@ -258,8 +261,8 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - LAST_ROUND
      - RO
      - 0
-     - ``[15:0]`` last round of X, ``[31:16]`` last round of Z, valid once the readout round or STOP has set them
-   * - 0x080 to 0x0BC
+     - ``[15:0]`` last round of X, ``[31:16]`` last round of Z, valid once the ``last`` flag, the readout round or STOP has set them
+   * - 0x080 to 0x0C0
      - counters
      - RO
      - 0
@@ -321,6 +324,9 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. An event is r
    * - 0x0BC
      - CNT_MAX_LATENCY
      - Largest cycle count from a window's deadline reference (the arrival of its last round, or the cycle in which that round became known as the last) to its commit
+   * - 0x0C0
+     - CNT_FORWARDS
+     - Windows that forwarded a residual (unconverged windows that are not the last of their basis)
 
 Block states and commands
 -------------------------
@@ -352,6 +358,8 @@ The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and 
      - Returns the value before the increment
    * - Readout round and STOP in the same cycle
      - The readout round sets the last rounds, and STOP finds them set
+   * - STOP after a round with ``last`` set, before the readout round
+     - The other basis keeps the last round from the flag. STOP sets the last round of the memory basis to the last round received
 
 Configuration image
 -------------------

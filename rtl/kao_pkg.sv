@@ -45,6 +45,9 @@ package kao_pkg;
   localparam int unsigned DeadlineW = 16;
   localparam int unsigned RoundCycles = 533;
 
+  // Deadline allowance of each later window for the patch and forward walks
+  localparam int unsigned ForwardAllowance = 128;
+
   // Arithmetic
   localparam int unsigned PostW = 8;
   localparam int PostMax = 127;
@@ -113,7 +116,7 @@ package kao_pkg;
   localparam int unsigned AxiIdW = 2;
   localparam int unsigned AxiLenW = 8;
   localparam int unsigned SynDataW = 128;
-  localparam int unsigned SynUserW = RoundW + 2;
+  localparam int unsigned SynUserW = RoundW + 3;
   localparam int unsigned FrmDataW = 32;
   localparam int unsigned FrmUserW = 3;
   localparam int unsigned ApbAddrW = 12;
@@ -150,7 +153,7 @@ package kao_pkg;
   localparam logic [DeadlineW-1:0] DeadlineReset = 16'd3500;
 
   // Counters, in register order from RegCounterBase
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CntRounds,
     CntWindows,
     CntConverged,
@@ -166,9 +169,10 @@ package kao_pkg;
     CntSramAccess,
     CntEscalations,
     CntEscDrops,
-    CntMaxLatency
+    CntMaxLatency,
+    CntForwards
   } counter_e;
-  localparam int unsigned Counters = 16;
+  localparam int unsigned Counters = 17;
   localparam int unsigned CounterW = 32;
 
   // Interrupt sources, bit positions in IRQ_STATUS
