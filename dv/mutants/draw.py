@@ -139,6 +139,17 @@ def mutate(text, rng):
     return None, None
 
 
+def added_lines(path, revision):
+    """Line numbers of a file that were added or changed since a revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, size = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + size))
+    return numbers
+
+
 def shuf(items, count, seed):
     """Draw lines with shuf from a fixed random source."""
     source = f"/tmp/kao_mutant_seed_{seed}"
@@ -156,6 +167,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only from lines added or changed since REVISION")
     args = parser.parse_args()
 
     control, datapath = [], []
@@ -164,7 +177,10 @@ def main():
             if not (name == unit + ".sv" or name.startswith(unit + "_")) or not name.endswith(".sv"):
                 continue
             path = os.path.join(args.rtl, name)
+            fresh = added_lines(path, args.since) if args.since else None
             for number, text in candidate_lines(path):
+                if fresh is not None and number not in fresh:
+                    continue
                 key = f"{path}:{number}"
                 (control if is_control(text.split("//")[0]) else datapath).append(key)
     print(f"draw: {len(control)} control lines, {len(datapath)} datapath lines")
