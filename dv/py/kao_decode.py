@@ -73,6 +73,7 @@ class Decoder:
         self.bases = [Basis(words, kao_image.SECTION_BASE[b]) for b in range(2)]
         self.events = dict.fromkeys(EVENTS, 0)
         self.readout = True
+        self.cuts = {}
 
     def scale(self, values):
         if self.scale_mode == 0:
@@ -102,6 +103,7 @@ class Decoder:
         dets = self.detectors(basis, raw)
         results = []
         previous_hard = None
+        residual = None
         for k in range(last // 4 + 1 if last >= 0 else 0):
             held = min(8, last - 4 * k + 1)
             syndrome = np.zeros((8, 2, LANES), dtype=np.int64)
@@ -111,32 +113,60 @@ class Decoder:
                     if entry["o"] == 1:
                         perm = model.permutation(entry["a"], entry["b"])
                         syndrome[0, entry["row"], :model.z] ^= previous_hard[3, entry["j"], perm]
+                if residual is not None:
+                    syndrome[0] ^= residual
             result = self.window(basis, k, held, last, syndrome)
+
+            # Forward the residual of an unconverged window that is not the last
+            residual = None
+            if not result["skipped"] and result["solutions"] == 0 and k < last // 4:
+                residual = self.forward(basis, k, last, result["syndrome"], result["hard"])
+            result["forwarded"] = residual is not None
+            result["forward"] = (residual if residual is not None
+                                 else np.zeros((2, LANES), dtype=np.int64))
             previous_hard = result["hard"]
             results.append(result)
         return results
 
-    def window(self, basis, k, held, last, syndrome):
+    # Layer (row, q) of window k takes part in decoding
+    def in_order(self, basis, k, held, row, q):
         model = self.bases[basis]
-        exists = np.zeros((8, COLS), dtype=bool)
-        for q in range(held):
-            for j in range(COLS):
-                exists[q, j] = (4 * k + q != last or not self.readout or basis != self.memory
-                                or (model.final_mask >> j) & 1)
-        result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4))
-        if not syndrome.any():
-            result.update(iterations=0, legs=0, solutions=0, skipped=True,
-                          hard=np.zeros((8, COLS, LANES), dtype=np.int64), extra_flips=[],
-                          weights=[], better=0, better_seen=False)
-            return result
+        if q >= held or model.beats[row] == 0:
+            return False
+        if 4 * k + q == 0 and (basis != self.memory or not (model.row_mask >> row) & 1):
+            return False
+        return True
 
-        # Layers with their unmasked edges, sorted by edge number
-        layers = []
+    # Residual F(i, c) of window k, walked layer by layer and edge by edge
+    def forward(self, basis, k, last, syndrome, hard):
+        model = self.bases[basis]
+        z = model.z
+        residual = np.zeros((2, LANES), dtype=np.int64)
+        for row in range(2):
+            for q in range(4):
+                if not self.in_order(basis, k, 8, row, q):
+                    continue
+                parity = syndrome[q, row, :z].copy()
+                for entry in model.entries:
+                    if entry["row"] != row:
+                        continue
+                    fault_q = q - entry["o"]
+                    if fault_q < 0:
+                        continue
+                    if (self.readout and basis == self.memory and 4 * k + fault_q == last
+                            and not (model.final_mask >> entry["j"]) & 1):
+                        continue
+                    perm = model.permutation(entry["a"], entry["b"])
+                    parity ^= hard[fault_q, entry["j"], perm]
+                residual[row, :z] ^= parity
+        return residual
+
+    def layers(self, basis, k, held, exists):
+        model = self.bases[basis]
+        found = []
         for row in range(2):
             for q in ROUND_ORDER:
-                if q >= held or model.beats[row] == 0:
-                    continue
-                if 4 * k + q == 0 and (basis != self.memory or not (model.row_mask >> row) & 1):
+                if not self.in_order(basis, k, held, row, q):
                     continue
                 edges = []
                 for entry in model.entries:
@@ -147,9 +177,27 @@ class Decoder:
                     edges.append((entry["beat"] * 8 + slot, fault_q, entry["j"],
                                   model.permutation(entry["a"], entry["b"])))
                 edges.sort(key=lambda item: item[0])
-                layers.append((row, q, edges))
+                found.append((row, q, edges))
+        return found
 
-        z = model.z
+    def window(self, basis, k, held, last, syndrome):
+        model = self.bases[basis]
+        exists = np.zeros((8, COLS), dtype=bool)
+        for q in range(held):
+            for j in range(COLS):
+                exists[q, j] = (4 * k + q != last or not self.readout or basis != self.memory
+                                or (model.final_mask >> j) & 1)
+        cut = self.cuts.get((basis, k))
+        result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4),
+                      cut=cut[0] if cut else None)
+        if not syndrome.any():
+            result.update(iterations=0, legs=0, solutions=0, skipped=True,
+                          hard=np.zeros((8, COLS, LANES), dtype=np.int64), extra_flips=[],
+                          weights=[], better=0, better_seen=False, leg_ends=[], scores=[],
+                          committed_leg=None, cut=None)
+            return result
+
+        layers = self.layers(basis, k, held, exists)
         prior = np.where(exists[:, :, None], model.prior[None, :, :], 0)
         post = np.zeros((8, COLS, LANES), dtype=np.int64)
         messages = {}
@@ -162,7 +210,14 @@ class Decoder:
         weights = []
         better = 0
         first = None
+        leg_ends = []
+        scores = []
+        leg_hard = []
         while legs < self.leg_limit and solutions < self.sol_count:
+            if cut and legs == cut[2]:
+                break
+
+            # Inject the priors or the restart value
             if legs == 0:
                 post = prior.copy()
             else:
@@ -170,16 +225,35 @@ class Decoder:
                 post = np.clip(prior + (gamma * (post - prior)) // 8, -POST_MAX, POST_MAX)
                 post = np.where(exists[:, :, None], post, 0)
             legs += 1
+
+            # Run the leg up to its cap or the cut
+            cap = self.caps[legs - 1]
             converged = False
-            for leg_iteration in range(self.caps[legs - 1]):
-                held_all, flipped = self.iterate(basis, layers, syndrome, post, messages,
-                                                 leg_iteration == 0, self.events)
+            unsatisfied = None
+            leg_iterations = 0
+            while leg_iterations < cap and not (cut and iterations == cut[1]):
+                unsatisfied, flipped = self.iterate(basis, layers, syndrome, post, messages,
+                                                    leg_iterations == 0, self.events)
                 iterations += 1
-                if held_all and not flipped:
+                leg_iterations += 1
+                if unsatisfied == 0 and not flipped:
                     converged = True
                     break
+
+            # Classify the leg and keep its end-of-leg decision
             if converged:
-                hard = (post < 0).astype(np.int64)
+                leg_ends.append("converged")
+                scores.append(None)
+            elif leg_iterations == cap:
+                leg_ends.append("completed")
+                scores.append(unsatisfied)
+            else:
+                leg_ends.append("cut")
+                scores.append(None)
+            leg_hard.append((post < 0).astype(np.int64))
+
+            if converged:
+                hard = leg_hard[-1]
 
                 # Run one more iteration on copies to see whether it would flip a decision
                 trial_post = post.copy()
@@ -199,23 +273,50 @@ class Decoder:
                     best = hard
                     best_weight = weight
                 solutions += 1
-        hard = best if best is not None else (post < 0).astype(np.int64)
+
+            if cut and leg_ends[-1] == "cut":
+                break
+
+        # Reject a cut point that the decode never reaches
+        if cut:
+            if cut[0] not in ("watermark", "deadline") or cut[1] < 1:
+                raise ValueError(f"window {k} of basis {basis}: bad cut {cut}")
+            if (iterations, legs) != (cut[1], cut[2]):
+                raise ValueError(f"window {k} of basis {basis}: cut at {cut[1]} iterations and "
+                                 f"{cut[2]} legs, decode ends at {iterations} and {legs}")
+            if cut[0] == "watermark" and leg_ends[0] == "cut":
+                raise ValueError(f"window {k} of basis {basis}: watermark cuts leg 0")
+
+        # Commit the best solution, else the completed leg with the smallest score
+        committed_leg = None
+        if best is not None:
+            hard = best
+        else:
+            completed = [n for n, score in enumerate(scores) if score is not None]
+            if completed:
+                committed_leg = min(completed, key=lambda n: (scores[n], n))
+                hard = leg_hard[committed_leg]
+            else:
+                hard = (post < 0).astype(np.int64)
         commit = min(4, held)
         better_seen = bool(better and (best[:commit] != first[:commit]).any())
-        result.update(better_seen=better_seen, iterations=iterations, legs=legs, solutions=solutions, skipped=False,
-                      hard=hard, extra_flips=extra_flips, weights=weights, better=better)
+        result.update(better_seen=better_seen, iterations=iterations, legs=legs,
+                      solutions=solutions, skipped=False, hard=hard, extra_flips=extra_flips,
+                      weights=weights, better=better, leg_ends=leg_ends, scores=scores,
+                      committed_leg=committed_leg)
         return result
 
-    # One layered iteration in place; returns (held, flipped) and counts events when asked
+    # One layered iteration in place; returns the count of failed parities and whether a
+    # write-back flipped, and counts events when asked
     def iterate(self, basis, layers, syndrome, post, messages, first, events):
         z = self.bases[basis].z
-        held_all = True
+        unsatisfied = 0
         flipped = False
         for row, q, edges in layers:
             s = syndrome[q, row, :z]
             count = len(edges)
             if count == 0:
-                held_all &= not s.any()
+                unsatisfied += int(s.sum())
                 continue
             p_old = np.array([post[fq, j, perm] for _, fq, j, perm in edges])
             if first:
@@ -223,7 +324,7 @@ class Decoder:
             else:
                 r_old = messages[(row, q)]
             parity = (s + (p_old < 0).sum(axis=0)) % 2
-            held_all &= not parity.any()
+            unsatisfied += int(parity.sum())
             unsaturated = p_old - r_old
             q_values = np.clip(unsaturated, -POST_MAX, POST_MAX)
             magnitude = np.minimum(np.abs(q_values), MAG_MAX)
@@ -258,7 +359,7 @@ class Decoder:
                     events["post_saturated"] += int((np.abs(unsaturated_post[:z]) > POST_MAX).sum())
                 flipped |= bool(((new < 0) != (post[fq, j] < 0)).any())
                 post[fq, j] = new
-        return held_all, flipped
+        return unsatisfied, flipped
 
     def record(self, basis, result, esc):
         status = self.frames(basis, result, 0, esc)[0][1]
@@ -280,7 +381,9 @@ class Decoder:
         converged = not skipped and result["solutions"] > 0
         unconverged = not skipped and result["solutions"] == 0
         status = ((result["k"] & 0xFFF) | (result["iterations"] << 12) | (result["legs"] << 21)
-                  | (converged << 25) | (unconverged << 26) | (skipped << 29)
+                  | (converged << 25) | (unconverged << 26)
+                  | ((result.get("cut") == "watermark") << 27)
+                  | ((result.get("cut") == "deadline") << 28) | (skipped << 29)
                   | (int(result["final"]) << 30) | (int(unconverged and esc) << 31))
         beats = [(0, status)]
         for q in range(min(4, result["held"])):
@@ -310,11 +413,15 @@ def read_rounds(path):
             if line == "stop":
                 stopped = True
                 continue
-            _, basis, final, data = line.split()
-            basis = int(basis)
-            value = int(data, 16)
+
+            # Ignore any field after the data, such as the last-round flag, which only moves
+            # the time at which L is known
+            fields = line.split()
+            basis = int(fields[1])
+            final = int(fields[2])
+            value = int(fields[3], 16)
             raw[basis].append((value & ((1 << 64) - 1), value >> 64))
-            if int(final):
+            if final:
                 last[basis] = len(raw[basis]) - 1
                 last[1 - basis] = len(raw[basis]) - 2
     for basis in range(2):
@@ -323,15 +430,184 @@ def read_rounds(path):
     return raw, last, stopped
 
 
+def parse_cut(text):
+    fields = text.split(",")
+    if len(fields) != 5 or fields[2] not in ("watermark", "deadline"):
+        raise argparse.ArgumentTypeError("cut must be BASIS,WINDOW,watermark|deadline,"
+                                         "ITERATIONS,LEGS")
+    return (int(fields[0]), int(fields[1])), (fields[2], int(fields[3]), int(fields[4]))
+
+
+def lane_word(bits):
+    value = 0
+    for c in range(LANES):
+        value |= int(bits[c]) << c
+    return value
+
+
+# Self-check on tiny codes
+
+def tiny_words(z, l, m, entries, banks, prior, strengths, leg_limit, caps, memory=0,
+               row_mask=1):
+    """Image with one row of one beat in both bases, offset scaling with beta 0."""
+    words = [0] * kao_image.IMAGE_WORDS
+    words[0] = kao_image.MAGIC | (kao_image.VERSION << 32)
+    words[1] = memory | (leg_limit << 4) | (1 << 8)
+    for leg, cap in enumerate(caps):
+        words[2] |= cap << (6 * leg)
+    for base in kao_image.SECTION_BASE:
+        words[base] = z | (l << 8) | (m << 16) | (1 << 24) | (row_mask << 32) | (0xFFF << 36)
+        for j, bank in banks.items():
+            words[base + 1] |= bank << (3 * j)
+        for position, entry in enumerate(entries):
+            index = kao_image.table_word_index(base, 0, 0, position)
+            words[index] |= kao_image.entry_word(entry) << (32 * (position % 2))
+        for (j, c), value in prior.items():
+            words[base + 34 + 8 * j + c // 8] |= value << (8 * (c % 8))
+        for (s, j, c), value in strengths.items():
+            words[base + 322 + 4 * (12 * s + j) + c // 16] |= (value & 0xF) << (4 * (c % 16))
+    return kao_image.seal(words)
+
+
+def ones(shape, *points):
+    array = np.zeros(shape, dtype=np.int64)
+    for point in points:
+        array[point] = 1
+    return array
+
+
+def selftest():
+    failures = 0
+
+    def expect(name, got, want):
+        nonlocal failures
+        same = got == want
+        print(f"{'PASS' if same else 'FAIL'} {name}: got {got!r}, expected {want!r}", flush=True)
+        failures += not same
+
+    def hard_bits(result):
+        return sorted(tuple(int(x) for x in point) for point in np.argwhere(result["hard"]))
+
+    # Forward: Z = 3 (l 3, m 1), one row with (0, 0, 0, 0), (1, 0, 1, 0) and (0, 2, 2, 0)
+    words = tiny_words(3, 3, 1, [(0, 0, 0, 0), (1, 0, 1, 0), (0, 2, 2, 0)], {0: 0, 2: 2},
+                       {}, {}, 1, [1])
+    decoder = Decoder(words)
+    decoder.readout = False
+    shape = (8, COLS, LANES)
+    hard = ones(shape, (0, 0, 0), (0, 0, 1), (1, 0, 1), (3, 0, 2), (1, 2, 2), (2, 2, 0))
+    hard[4, 0, :3] = 1
+    hard[7, 0, :3] = 1
+    syndrome = ones((8, 2, LANES), (0, 0, 0), (2, 0, 1), (2, 0, 2), (0, 1, 0), (0, 1, 2))
+    syndrome[5, 0, :3] = 1
+    expect("forward, window 1 of the memory basis",
+           decoder.forward(0, 1, 40, syndrome, hard)[:, :3].tolist(), [[1, 0, 1], [0, 0, 0]])
+    expect("forward, window 0 of the memory basis",
+           decoder.forward(0, 0, 40, syndrome, hard)[:, :3].tolist(), [[1, 0, 1], [0, 0, 0]])
+    expect("forward, window 0 of the other basis",
+           decoder.forward(1, 0, 40, syndrome, hard)[:, :3].tolist(), [[1, 1, 1], [0, 0, 0]])
+
+    # Scores: Z = 2 (l 1, m 2), one edge (0, 0, 0, 1), prior 5, detectors at window round 1
+    def single_edge(strengths, leg_limit, caps, lanes):
+        decoder = Decoder(tiny_words(2, 1, 2, [(0, 0, 0, 1)], {0: 0},
+                                     {(0, 0): 5, (0, 1): 5}, strengths, leg_limit, caps))
+        syndrome = np.zeros((8, 2, LANES), dtype=np.int64)
+        syndrome[1, 0, list(lanes)] = 1
+        return decoder, syndrome
+
+    negative = {(0, 0, 0): -8, (0, 0, 1): -8}
+    decoder, syndrome = single_edge(negative, 2, [1, 1], [0])
+    result = decoder.window(0, 1, 8, 40, syndrome)
+    expect("scores with a negative restart", result["scores"], [1, 16])
+    expect("committed leg with a negative restart", result["committed_leg"], 0)
+    expect("committed decision with a negative restart", hard_bits(result), [(1, 0, 1)])
+
+    decoder, syndrome = single_edge({}, 2, [1, 1], [0])
+    result = decoder.window(0, 1, 8, 40, syndrome)
+    expect("scores on a tie", result["scores"], [1, 1])
+    expect("committed leg on a tie", result["committed_leg"], 0)
+
+    mixed = {(0, 0, 0): 7, (1, 0, 0): -8, (1, 0, 1): -8}
+    decoder, syndrome = single_edge(mixed, 3, [1, 1, 1], [0, 1])
+    result = decoder.window(0, 1, 8, 40, syndrome)
+    expect("scores with a better second leg", result["scores"], [2, 1, 16])
+    expect("committed leg with a better second leg", result["committed_leg"], 1)
+    expect("committed decision with a better second leg", hard_bits(result),
+           [(1, 0, 0), (1, 0, 1)])
+
+    # Cuts: the cap-th iteration completes a leg, a cut restart leg is never committed
+    decoder, syndrome = single_edge(mixed, 3, [1, 1, 1], [0, 1])
+    decoder.cuts[(0, 1)] = ("watermark", 2, 2)
+    result = decoder.window(0, 1, 8, 40, syndrome)
+    expect("leg ends with a cut on the cap", result["leg_ends"], ["completed", "completed"])
+    expect("committed leg with a cut on the cap", result["committed_leg"], 1)
+
+    decoder, syndrome = single_edge(negative, 2, [1, 3], [0])
+    decoder.cuts[(0, 1)] = ("deadline", 2, 2)
+    result = decoder.window(0, 1, 8, 40, syndrome)
+    expect("leg ends with a cut restart leg", result["leg_ends"], ["completed", "cut"])
+    expect("committed decision with a cut restart leg", hard_bits(result), [(1, 0, 1)])
+
+    decoder, syndrome = single_edge(negative, 2, [1, 3], [0])
+    decoder.cuts[(0, 1)] = ("watermark", 1, 2)
+    result = decoder.window(0, 1, 8, 40, syndrome)
+    expect("leg ends with a restart cut after injection", result["leg_ends"],
+           ["completed", "cut"])
+    expect("committed decision with a restart cut after injection", hard_bits(result),
+           [(1, 0, 1)])
+
+    decoder, syndrome = single_edge({}, 1, [3], [0])
+    decoder.cuts[(0, 1)] = ("deadline", 1, 1)
+    result = decoder.window(0, 1, 8, 40, syndrome)
+    expect("committed leg with leg 0 cut", result["committed_leg"], None)
+    expect("committed decision with leg 0 cut", hard_bits(result), [(1, 0, 1)])
+
+    # Stream: prior 63 leaves detectors unexplained, so windows 0 and 1 forward
+    def stream(prior, caps):
+        decoder = Decoder(tiny_words(2, 1, 2, [(0, 0, 0, 1)], {0: 0},
+                                     {(0, 0): prior, (0, 1): prior}, {}, 1, caps))
+        decoder.readout = False
+        raw = [[(1, 0)] + [(2, 0)] * 8, [(0, 0)] * 9]
+        return [decoder.decode(basis, raw[basis], 8) for basis in range(2)]
+
+    results = stream(63, [1])
+    x = results[0]
+    expect("stream scores", [result["scores"] for result in x], [[3], [1], [1]])
+    expect("stream forwards", [result["forwarded"] for result in x], [True, True, False])
+    expect("stream residual of window 0", x[0]["forward"][:, :2].tolist(), [[0, 1], [0, 0]])
+    expect("stream syndrome of window 1", x[1]["syndrome"][:, 0, :2].tolist(),
+           [[0, 1]] + [[0, 0]] * 7)
+    expect("stream syndrome of window 2", x[2]["syndrome"][:, 0, :2].tolist(),
+           [[0, 1]] + [[0, 0]] * 7)
+    expect("stream skips in the other basis", [result["skipped"] for result in results[1]],
+           [True, True, True])
+
+    results = stream(5, [3])
+    x = results[0]
+    expect("converged stream", [(result["solutions"], result["forwarded"], result["skipped"])
+                                for result in x],
+           [(1, False, False), (0, False, True), (0, False, True)])
+
+    print(f"selftest: {failures} failed", flush=True)
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Decode one case and write the expected frames")
-    parser.add_argument("case_dir")
-    parser.add_argument("--out", required=True)
+    parser.add_argument("case_dir", nargs="?")
+    parser.add_argument("--out")
     parser.add_argument("--debug", type=int, default=0)
     parser.add_argument("--esc", type=int, default=1)
+    parser.add_argument("--cut", type=parse_cut, action="append", default=[],
+                        help="BASIS,WINDOW,watermark|deadline,ITERATIONS,LEGS")
+    parser.add_argument("--selftest", action="store_true")
     args = parser.parse_args()
+    if args.selftest:
+        sys.exit(1 if selftest() else 0)
+    if not args.case_dir or not args.out:
+        parser.error("case_dir and --out are needed")
     words = kao_image.read_hex(f"{args.case_dir}/image.hex")
     decoder = Decoder(words)
+    decoder.cuts = dict(args.cut)
     raw, last, stopped = read_rounds(f"{args.case_dir}/rounds.txt")
     decoder.readout = not stopped
     lines = [f"image 0 0"]
@@ -350,13 +626,37 @@ def main():
             if not result["skipped"] and result["solutions"] == 0:
                 lines.append(f"record {basis} {result['k']} " + " ".join(
                     f"{word:016x}" for word in decoder.record(basis, result, args.esc)))
+            if result["forwarded"]:
+                lines.append(f"forward {basis} {result['k']} "
+                             f"{lane_word(result['forward'][0]):016x} "
+                             f"{lane_word(result['forward'][1]):016x}")
             print(f"basis {basis} window {result['k']}: iterations {result['iterations']} "
-                  f"legs {result['legs']} solutions {result['solutions']}", flush=True)
+                  f"legs {result['legs']} solutions {result['solutions']} "
+                  f"forwarded {int(result['forwarded'])}", flush=True)
+            if not result["skipped"] and result["solutions"] == 0:
+                scores = " ".join("-" if score is None else str(score)
+                                  for score in result["scores"])
+                committed = ("final posterior" if result["committed_leg"] is None
+                             else f"leg {result['committed_leg']}")
+                print(f"basis {basis} window {result['k']}: leg scores {scores}, "
+                      f"commits {committed}")
             if result["extra_flips"]:
                 leg, iteration, lanes = result["extra_flips"][0]
                 print(f"flip_after_converge basis {basis} window {result['k']}: "
                       f"{len(result['extra_flips'])} converged legs flip, first in leg {leg} "
                       f"after iteration {iteration} ({lanes} lanes)")
+
+        # Summarize the basis and what follows each forward
+        unconverged = sum(1 for result in results
+                          if not result["skipped"] and result["solutions"] == 0)
+        forwarded = [result["k"] for result in results if result["forwarded"]]
+        print(f"basis {basis}: {len(results)} windows, {unconverged} unconverged, "
+              f"{len(forwarded)} forwarded")
+        for k in forwarded:
+            after = results[k + 1]
+            state = ("skipped" if after["skipped"]
+                     else "converged" if after["solutions"] else "unconverged")
+            print(f"basis {basis}: window {k + 1} after the forward of window {k} is {state}")
         if basis == decoder.memory:
             truth = 0
             with open(f"{args.case_dir}/faults.txt") as handle:
