@@ -58,7 +58,7 @@ def skipped(window):
     return bool(window["status"] >> 29 & 1)
 
 
-# Committed fault bits of each round, decision[q][j] as a 64-lane word
+# Unpack the committed fault bits of each round by column
 def decision(window):
     rounds = []
     for beats in window["rounds"]:
@@ -71,7 +71,7 @@ def decision(window):
     return rounds
 
 
-# Patched detectors of each window round, syndrome[q][row] as a 64-lane word
+# Unpack the patched detectors of each window round by row
 def record_syndrome(window):
     words = window["record"]
     return [[words[1 + 2 * q], words[2 + 2 * q]] for q in range(8)]

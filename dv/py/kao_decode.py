@@ -128,7 +128,7 @@ class Decoder:
             results.append(result)
         return results
 
-    # Layer (row, q) of window k takes part in decoding
+    # Tell whether layer (row, q) of window k is decoded
     def in_order(self, basis, k, held, row, q):
         model = self.bases[basis]
         if q >= held or model.beats[row] == 0:
@@ -137,7 +137,7 @@ class Decoder:
             return False
         return True
 
-    # Residual F(i, c) of window k, walked layer by layer and edge by edge
+    # Form the residual F(i, c) of window k layer by layer and edge by edge
     def forward(self, basis, k, last, syndrome, hard):
         model = self.bases[basis]
         z = model.z
@@ -306,8 +306,8 @@ class Decoder:
                       committed_leg=committed_leg)
         return result
 
-    # One layered iteration in place; returns the count of failed parities and whether a
-    # write-back flipped, and counts events when asked
+    # Run one layered iteration in place and return the failed parity count and the flip flag.
+    # Events are counted only when a dictionary is given.
     def iterate(self, basis, layers, syndrome, post, messages, first, events):
         z = self.bases[basis].z
         unsatisfied = 0
@@ -488,7 +488,7 @@ def selftest():
     def hard_bits(result):
         return sorted(tuple(int(x) for x in point) for point in np.argwhere(result["hard"]))
 
-    # Forward: Z = 3 (l 3, m 1), one row with (0, 0, 0, 0), (1, 0, 1, 0) and (0, 2, 2, 0)
+    # Check forwards with Z 3 (l 3, m 1) and entries (0, 0, 0, 0), (1, 0, 1, 0), (0, 2, 2, 0)
     words = tiny_words(3, 3, 1, [(0, 0, 0, 0), (1, 0, 1, 0), (0, 2, 2, 0)], {0: 0, 2: 2},
                        {}, {}, 1, [1])
     decoder = Decoder(words)
@@ -506,7 +506,7 @@ def selftest():
     expect("forward, window 0 of the other basis",
            decoder.forward(1, 0, 40, syndrome, hard)[:, :3].tolist(), [[1, 1, 1], [0, 0, 0]])
 
-    # Scores: Z = 2 (l 1, m 2), one edge (0, 0, 0, 1), prior 5, detectors at window round 1
+    # Check scores with Z 2 (l 1, m 2), one entry (0, 0, 0, 1) and prior 5
     def single_edge(strengths, leg_limit, caps, lanes):
         decoder = Decoder(tiny_words(2, 1, 2, [(0, 0, 0, 1)], {0: 0},
                                      {(0, 0): 5, (0, 1): 5}, strengths, leg_limit, caps))
@@ -534,7 +534,7 @@ def selftest():
     expect("committed decision with a better second leg", hard_bits(result),
            [(1, 0, 0), (1, 0, 1)])
 
-    # Cuts: the cap-th iteration completes a leg, a cut restart leg is never committed
+    # Check leg classes under cuts
     decoder, syndrome = single_edge(mixed, 3, [1, 1, 1], [0, 1])
     decoder.cuts[(0, 1)] = ("watermark", 2, 2)
     result = decoder.window(0, 1, 8, 40, syndrome)
@@ -561,7 +561,8 @@ def selftest():
     expect("committed leg with leg 0 cut", result["committed_leg"], None)
     expect("committed decision with leg 0 cut", hard_bits(result), [(1, 0, 1)])
 
-    # Stream: prior 63 leaves detectors unexplained, so windows 0 and 1 forward
+    # Check forwards over a stream. Prior 63 leaves the detectors unexplained after one
+    # iteration, so windows 0 and 1 forward.
     def stream(prior, caps):
         decoder = Decoder(tiny_words(2, 1, 2, [(0, 0, 0, 1)], {0: 0},
                                      {(0, 0): prior, (0, 1): prior}, {}, 1, caps))
