@@ -32,8 +32,13 @@ def real_priors(model):
 
 
 class FloatDecoder(kao_decode.Decoder):
-    """Same windows, layer order, legs, caps, patch and selection as the fixed-point decoder,
-    with real posteriors and messages and no clipping or saturation."""
+    """Same windows, layer order, legs, caps, patch, residual forward, selection and best hard
+    decision as the fixed-point decoder, with real posteriors and messages and no clipping or
+    saturation.
+
+    Watermark and deadline cuts are not modelled. Every leg runs until it converges or reaches
+    its cap, so an unconverged window always has completed legs to choose from.
+    """
 
     def __init__(self, words, priors=None, prior_scale=kao_dem.PRIOR_SCALE):
         super().__init__(words)
@@ -73,21 +78,24 @@ class FloatDecoder(kao_decode.Decoder):
                 found.append((row, q, edges))
         return found
 
-    # One layered iteration; returns (held, flipped)
+    # One layered iteration; returns (held, flipped, failed parities)
     def iterate(self, basis, layers, syndrome, post, messages, first, events=None):
         z = self.bases[basis].z
         held_all = True
         flipped = False
+        failures = 0
         for row, q, edges in layers:
             s = syndrome[q, row, :z]
             count = len(edges)
             if count == 0:
                 held_all &= not s.any()
+                failures += int(s.sum())
                 continue
             p_old = np.array([post[fq, j, perm] for _, fq, j, perm in edges])
             r_old = np.zeros((count, z)) if first else messages[(row, q)]
             parity = (s + (p_old < 0).sum(axis=0)) % 2
             held_all &= not parity.any()
+            failures += int(parity.sum())
             q_values = p_old - r_old
             magnitude = np.abs(q_values)
             signs = (q_values < 0).astype(np.int64)
@@ -113,7 +121,7 @@ class FloatDecoder(kao_decode.Decoder):
                 new = post[fq, j] + total
                 flipped |= bool(((new < 0) != (post[fq, j] < 0)).any())
                 post[fq, j] = new
-        return held_all, flipped
+        return held_all, flipped, failures
 
     def window(self, basis, k, held, last, syndrome):
         model = self.bases[basis]
@@ -122,13 +130,14 @@ class FloatDecoder(kao_decode.Decoder):
             for j in range(COLS):
                 exists[q, j] = (4 * k + q != last or not self.readout or basis != self.memory
                                 or (model.final_mask >> j) & 1)
-        result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4))
+        result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4), layers=[])
         if not syndrome.any():
             result.update(iterations=0, legs=0, solutions=0, skipped=True,
                           hard=np.zeros((8, COLS, LANES), dtype=np.int64))
             return result
 
         layers = self.layers(basis, k, held, exists)
+        result["layers"] = layers
         prior = np.where(exists[:, :, None], self.real_prior[basis][None, :, :], 0.0)
         post = np.zeros((8, COLS, LANES))
         messages = {}
@@ -137,6 +146,8 @@ class FloatDecoder(kao_decode.Decoder):
         solutions = 0
         best = None
         best_weight = None
+        fallback = None
+        fallback_score = None
         while legs < self.leg_limit and solutions < self.sol_count:
             # Inject the priors or the restart value
             if legs == 0:
@@ -148,12 +159,17 @@ class FloatDecoder(kao_decode.Decoder):
             legs += 1
             converged = False
             for leg_iteration in range(self.caps[legs - 1]):
-                held_all, flipped = self.iterate(basis, layers, syndrome, post, messages,
-                                                 leg_iteration == 0)
+                held_all, flipped, failures = self.iterate(basis, layers, syndrome, post,
+                                                           messages, leg_iteration == 0)
                 iterations += 1
                 if held_all and not flipped:
                     converged = True
                     break
+
+            # Keep the completed leg with the fewest failed parities, the earlier on a tie
+            if not converged and (fallback is None or failures < fallback_score):
+                fallback = (post < 0).astype(np.int64)
+                fallback_score = failures
 
             # Keep the lightest solution, the earlier one on a tie
             if converged:
@@ -163,10 +179,50 @@ class FloatDecoder(kao_decode.Decoder):
                     best = hard
                     best_weight = weight
                 solutions += 1
-        hard = best if best is not None else (post < 0).astype(np.int64)
+        hard = best if best is not None else fallback
         result.update(iterations=iterations, legs=legs, solutions=solutions, skipped=False,
-                      hard=hard)
+                      hard=hard, score=fallback_score)
         return result
+
+    def decode(self, basis, raw, last):
+        """All windows of one basis with the boundary patch and the residual forward."""
+        model = self.bases[basis]
+        dets = self.detectors(basis, raw)
+        results = []
+        previous = None
+        for k in range(last // 4 + 1 if last >= 0 else 0):
+            held = min(8, last - 4 * k + 1)
+            syndrome = np.zeros((8, 2, LANES), dtype=np.int64)
+            syndrome[:held] = dets[4 * k:4 * k + held]
+            if previous is not None:
+                self.patch(basis, previous, syndrome)
+                if not previous["skipped"] and previous["solutions"] == 0:
+                    syndrome[0, :, :model.z] ^= self.residual(basis, previous)
+            previous = self.window(basis, k, held, last, syndrome)
+            results.append(previous)
+        return results
+
+    # Round 3 of the committed decision through the offset-1 entries
+    def patch(self, basis, previous, syndrome):
+        model = self.bases[basis]
+        for entry in model.entries:
+            if entry["o"] == 1:
+                perm = model.permutation(entry["a"], entry["b"])
+                syndrome[0, entry["row"], :model.z] ^= previous["hard"][3, entry["j"], perm]
+
+    def residual(self, basis, result):
+        """Parity left by the committed decision on the layers of rounds 0 to 3."""
+        z = self.bases[basis].z
+        forward = np.zeros((2, z), dtype=np.int64)
+        hard = result["hard"]
+        for row, q, edges in result["layers"]:
+            if q > 3:
+                continue
+            parity = result["syndrome"][q, row, :z].copy()
+            for _, fault_q, j, perm in edges:
+                parity ^= hard[fault_q, j, perm]
+            forward[row] ^= parity
+        return forward
 
     def observable_flips(self, basis, results):
         """Frame update of every committed round, in round order."""
