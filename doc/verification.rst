@@ -197,69 +197,100 @@ The row 32 proof (``dv/mutants/eqy``) is an eqy check of kao_cnu at 2 lanes, run
 Targets
 -------
 
-``make targets`` measures the block's three performance targets on the top-level testbench, outside CI. It builds the testbench in ``$(BUILD_DIR)/test/tb`` when needed, runs 16 experiments from RUN to STOP, at most ``TARGETS_JOBS`` (3 by default) at a time, and prints each figure against its target, followed by a summary with one line per target. While it runs, it reports every experiment as it starts and ends, and once a minute the round each running simulation has reached. The command exits with an error when a target is missed or could not be measured.
+``make targets`` measures the three performance targets of the block on the top-level testbench, outside CI. It builds the testbench in ``$(BUILD_DIR)/test/tb`` when needed, runs the experiments below at most ``TARGETS_JOBS`` (4 by default) simulations at a time, and prints each figure against its target, followed by a summary with one line per figure. While it runs, it reports every simulation as it starts and ends, and once a minute the round or experiment that each running simulation has reached. The command exits with an error when a figure is missed or could not be measured, when a testbench check fails, and after a cut-down run.
 
 .. code-block:: sh
 
-   make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=3
+   make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4
 
-Every experiment of the table below has its own named seed. It uses the seed for its image (bank placement and restart strengths), the seed plus 1 for its faults and the seed again for the testbench (pacing jitter, host memory). Each figure is taken over 20,000 rounds in eight experiments of 2,500 rounds, four in each memory basis. Every experiment counts, and none is rerun or left out. A testbench failure in an experiment fails the run, but its figures at the ports and counters still count.
+Protocol
+~~~~~~~~
+
+Every experiment uses the [[72,12,6]] code and the phenomenological space-time model of ``dv/py/kao_dem.py``. In every round each lane of the two data blocks and of the measurement column of each basis flips independently with probability p, and the experiment ends with a readout round in its memory basis. An experiment uses its seed for its image (bank placement and restart strengths) and the seed plus 1 for its faults.
 
 .. list-table:: Experiments
    :header-rows: 1
 
    * - Experiments
-     - Code
      - Memory basis
      - p
-     - Targets
-   * - ``p3_bb72_x_3001`` to ``3004``
-     - [[72,12,6]]
+     - Rounds
+     - Target
+   * - ``t1_bb72_x_3001``
      - X
      - 0.3 %
-     - 1 and 2
-   * - ``p3_bb72_z_3101`` to ``3104``
-     - [[72,12,6]]
+     - 20,000
+     - 1
+   * - ``t1_bb72_z_3101``
      - Z
      - 0.3 %
-     - 1 and 2
-   * - ``p1_bb72_x_1001`` to ``1004``
-     - [[72,12,6]]
+     - 20,000
+     - 1
+   * - ``t3_bb72_x_1001``
      - X
      - 0.1 %
+     - 20,000
      - 3
-   * - ``p1_bb72_z_1101`` to ``1104``
-     - [[72,12,6]]
+   * - ``t3_bb72_z_1101``
      - Z
      - 0.1 %
+     - 20,000
      - 3
+   * - ``t2_bb72_x_5001`` to ``5799``, odd seeds (400)
+     - X
+     - 0.3 %
+     - 50
+     - 2
+   * - ``t2_bb72_z_6001`` to ``6799``, odd seeds (400)
+     - Z
+     - 0.3 %
+     - 50
+     - 2
 
-The stimulus is the phenomenological space-time model of ``dv/py/kao_dem.py``. In every round each lane of the two data blocks and of the measurement column of each basis flips independently with probability p, and the experiment ends with a readout round in its memory basis. The testbench sends one round every 533 cycles with a jitter of up to 40 cycles either way, keeps the frame consumer ready, runs without debug mode and frees escalation ring slots as firmware would. The reference model checks every window, and every block assertion is on.
+Each experiment of targets 1 and 3 is one continuous run from RUN to its readout round. The target 2 experiments are run in batches of ``TARGETS_BATCH`` (20) per simulation, in seed order, with a reset, an image load, RUN, the stream, STOP and the drain for each. A simulation uses the seed of its first experiment for the testbench (pacing jitter, host memory). The testbench sends one round every 533 cycles with a jitter of up to 40 cycles either way, keeps the frame consumer ready, runs without debug mode and frees escalation ring slots as firmware would. The reference model checks every window, and every block assertion is on.
 
-The figures are computed as follows:
-
-.. list-table::
+.. list-table:: Figures
    :header-rows: 1
-   :widths: 20 80
+   :widths: 20 50 30
 
    * - Target
      - Figure
+     - Pass
    * - 1, backpressure
-     - CNT_BACKPRESSURE summed over the p = 0.3 % experiments, and the cycles in which the testbench held TVALID without TREADY. Both must be 0.
+     - CNT_BACKPRESSURE summed over the two target 1 experiments, and the cycles in which the testbench held TVALID without TREADY
+     - Both 0
    * - 1, latency
-     - For every window of both bases, the cycles from the accepted beat of its last round (round ``min(4k + 7, L)`` of its basis) to its accepted TLAST beat on the frame stream. At most ``floor(0.001 n)`` of the ``n`` windows may exceed 2,132 cycles, and none may exceed 4,264.
-   * - 1, cross-check
-     - In each experiment, the largest port latency measured from the block's own reference (for the last windows of the other basis, the readout beat, from which the block learns their last round) must lie within 32 cycles of CNT_MAX_LATENCY. The 32 cycles allow for the frame path between the commit and TLAST.
+     - For every window of both bases of the two target 1 experiments, the end windows included, the cycles from the accepted beat of its last round (round ``min(4k + 7, L)`` of its basis) to its accepted TLAST beat on the frame stream
+     - At most ``floor(0.001 n)`` of the ``n`` windows above 2,132 cycles, and none above 4,264
    * - 2
-     - A trial is one experiment in its memory basis. Observable ``i`` fails when the XOR of bit ``i`` of every round beat's frame update differs from the XOR of bit ``i`` of the observable masks of every sampled fault. The floating-point model ``dv/py/kao_float.py`` decodes the same samples with the same windows, layer order, legs, iteration caps, boundary patch and solution selection, with real priors ``log((1 - p) / p)`` and no quantization. The hardware count must lie inside ``n`` times the 95 % Wilson score interval of the model's failure count at the same ``n`` trials.
-   * - 3
-     - CNT_ENGINE over CNT_CYCLES, and CNT_SRAM over CNT_ROUNDS, each summed over the p = 0.1 % experiments. CNT_ROUNDS includes the readout round.
+     - A trial is one experiment in its memory basis. Observable ``i`` fails when the XOR of bit ``i`` of every frame update of that basis differs from the XOR of bit ``i`` of the observable masks of every sampled fault. The floating-point model decodes the same samples, and the 95 % Wilson score interval of its failure count is taken at the same 400 trials
+     - For each of the 12 observables of each memory basis, the block's failure count lies inside ``n`` times the model's interval
+   * - 3, engine activity
+     - CNT_ENGINE over CNT_CYCLES, each summed over the two target 3 experiments
+     - At most 25 %
+   * - 3, SRAM accesses
+     - CNT_SRAM over CNT_ROUNDS, each summed over the two target 3 experiments. CNT_ROUNDS includes the readout round
+     - Below 2,000
 
-The summary also gives, not as a target, the failures per committed window (rounds ``4k`` to ``4k + 3``) in both bases against the same kind of interval. These are many more trials, but they are not independent, because a window that fails spoils the boundary patch of the windows after it.
+The end windows are the windows whose last round is ``L`` of their basis. Their latencies count in the target 1 figures like every other window and are also listed on their own. Every experiment that is run is reported, and none is dropped or rerun for its figure. A testbench failure in an experiment fails the run, but its figures still count.
 
-``TARGETS_CODES="bb72 bb108"`` adds the same experiments on the [[108,8,10]] code, with seeds 3201 to 3204 and 3301 to 3304 at p = 0.3 % and 1201 to 1204 and 1301 to 1304 at p = 0.1 %. ``TARGETS_ROUNDS`` and ``TARGETS_EXPERIMENTS`` change the length and number of experiments for a quick check, and the summary then states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them. Every experiment folder holds its stimulus, the testbench log (``run.log``), the observations the test writes (``hw.txt``) and the model's frames (``float.txt``), and ``summary.txt`` holds the printed figures.
+The floating-point model ``dv/py/kao_float.py`` decodes with the same windows, layer order, legs, iteration caps, boundary patch, residual forward, solution selection and best hard decision as the block, with real priors ``log((1 - p) / p)`` and no quantization. It does not model watermark or deadline cuts, so every leg runs to its natural end. The summary states how many experiments have observable flips that differ between the block and the model.
 
-The figures below come from ``make targets BUILD_DIR=build JOBS=3 TARGETS_JOBS=4`` on commit 8b9f6be. The run took 20 minutes, the testbench build included, and every window of all sixteen experiments matched the reference model. An earlier pass on an older commit gave the same verdict for every target. Two of its experiments then showed the RTL one iteration ahead of the model in one window each, which the change that arms both convergence flag sets at the first injection write after a converged verdict has fixed.
+The summary also gives, not as a target, the largest port latency of each target 1 experiment measured from the block's own reference against CNT_MAX_LATENCY. That reference assumes a stream without the last-round flag, so the two can differ by up to one round when the testbench sets the flag.
+
+Running
+~~~~~~~
+
+On the block before the best hard decision and the residual forward, a 2,500-round experiment at p = 0.3 % simulated in 63 s and a 50-round experiment in 1.2 s, with 0.4 s to write its stimulus and decode it in floating point. The protocol therefore needs about 4 times 9 minutes for the long experiments and 800 times 1.6 s for the short ones, or about 20 minutes on four parallel runs. The long experiments are started first.
+
+``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``TARGETS_CODES="bb72 bb108"`` adds the same experiments on the [[108,8,10]] code, with seeds 3201, 3301, 1201, 1301, 7001 to 7799 and 8001 to 8799. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
+
+Earlier release
+~~~~~~~~~~~~~~~
+
+The figures in this section belong to the release before the best hard decision and the residual forward (commit 8b9f6be), measured with an earlier protocol. They are kept for comparison and are not results of the protocol above.
+
+The earlier protocol ran eight experiments of 2,500 rounds per noise rate, four in each memory basis, from seeds 3001 to 3004, 3101 to 3104, 1001 to 1004 and 1101 to 1104, and took each figure over all of them. The run took 20 minutes, the testbench build included, and every window of all sixteen experiments matched the reference model. An earlier pass on an older commit gave the same verdict for every target. Two of its experiments then showed the RTL one iteration ahead of the model in one window each, which the change that arms both convergence flag sets at the first injection write after a converged verdict has fixed.
 
 .. list-table:: Figures measured by ``make targets`` (commit 8b9f6be)
    :header-rows: 1
