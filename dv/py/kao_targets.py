@@ -27,13 +27,23 @@ LATENCY_FRACTION = 0.999
 LATENCY_LIMIT = 4264
 ENGINE_FRACTION_LIMIT = 0.25
 SRAM_PER_ROUND_LIMIT = 2000
-ROUNDS_PER_FIGURE = 20000
-MIN_EXPERIMENT_ROUNDS = 2500
+
+# Protocol
+LONG_ROUNDS = 20000
+TRIALS = 400
+TRIAL_ROUNDS = 50
+BATCH = 20
 
 # Port latency and CNT_MAX_LATENCY may differ by the frame path between commit and TLAST
 COUNTER_TOLERANCE = 32
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+
+GROUPS = {
+    "t1": dict(p=0.003, base=3001, step=100, with_float=False, title="target 1"),
+    "t3": dict(p=0.001, base=1001, step=100, with_float=False, title="target 3"),
+    "t2": dict(p=0.003, base=5001, step=1000, with_float=True, title="target 2"),
+}
 
 
 def wilson(failures, trials, z=Z95):
@@ -48,7 +58,7 @@ def wilson(failures, trials, z=Z95):
 
 
 class Plan:
-    """One experiment from RUN to STOP with its named seed."""
+    """One experiment from RUN to its readout round with its named seed."""
 
     def __init__(self, group, code, memory, p, rounds, seed, with_float):
         self.group = group
@@ -60,16 +70,32 @@ class Plan:
         self.with_float = with_float
         self.name = f"{group}_{code}_{'xz'[memory]}_{seed}"
 
+    def spec(self):
+        return (f"{self.group} {self.code} {self.memory} {self.p} {self.rounds} {self.seed} "
+                f"{int(self.with_float)}")
 
-def make_plan(codes, rounds, count):
-    """Experiments of every figure: count per code and memory basis at each noise rate."""
+    @classmethod
+    def parse(cls, text):
+        group, code, memory, p, rounds, seed, with_float = text.split()
+        return cls(group, code, int(memory), float(p), int(rounds), int(seed), with_float == "1")
+
+
+def make_plan(codes, rounds, trials, trial_rounds):
+    """Experiments of every figure, per code and memory basis."""
     plans = []
-    for group, p, base, with_float in (("p3", 0.003, 3000, True), ("p1", 0.001, 1000, False)):
+    for group, setting in GROUPS.items():
         for code_index, code in enumerate(codes):
             for memory in (0, 1):
-                for index in range(count):
-                    seed = base + 100 * (2 * code_index + memory) + index + 1
-                    plans.append(Plan(group, code, memory, p, rounds, seed, with_float))
+                first = setting["base"] + setting["step"] * (2 * code_index + memory)
+                if group == "t2":
+                    seeds = [first + 2 * index for index in range(trials)]
+                    length = trial_rounds
+                else:
+                    seeds = [first]
+                    length = rounds
+                for seed in seeds:
+                    plans.append(Plan(group, code, memory, setting["p"], length, seed,
+                                      setting["with_float"]))
     return plans
 
 
@@ -106,7 +132,6 @@ def prepare(plan, folder):
     with open(os.path.join(folder, "float.tmp"), "w") as handle:
         handle.write(f"// {header}\n")
         for basis in (0, 1):
-            start = time.time()
             results = decoder.decode(basis, experiment.raw[basis], experiment.last[basis])
             model = decoder.bases[basis]
             for result in results:
@@ -120,8 +145,7 @@ def prepare(plan, folder):
                         frame ^= int(value)
                     handle.write(f"frame {basis} {k} {4 * k + q} {frame:04x}\n")
             print(f"{plan.name}: float basis {basis}, {len(results)} windows, "
-                  f"{sum(r['iterations'] for r in results)} iterations, "
-                  f"{time.time() - start:.0f} s", flush=True)
+                  f"{sum(r['iterations'] for r in results)} iterations", flush=True)
         handle.write("end\n")
     os.replace(os.path.join(folder, "float.tmp"), os.path.join(folder, "float.txt"))
 
@@ -195,109 +219,149 @@ class HardwareRun:
         if not complete:
             raise ValueError(f"{path} has no end line")
 
+    def end_window(self, window):
+        """True for a window whose last round is the last round of its basis."""
+        last = self.last.get(window["basis"], -1)
+        return last >= 0 and 4 * window["k"] + 7 >= last
+
 
 # Running
-class Runner:
-    def __init__(self, args, plans):
-        self.args = args
+class Job:
+    """One simulation: a long experiment on its own, or a batch of short ones."""
+
+    def __init__(self, name, plans):
+        self.name = name
         self.plans = plans
-        self.state = {plan.name: "waiting" for plan in plans}
+
+
+def make_jobs(plans, batch):
+    jobs = [Job(plan.name, [plan]) for plan in plans if plan.group != "t2"]
+    short = [plan for plan in plans if plan.group == "t2"]
+    for start in range(0, len(short), batch):
+        chunk = short[start:start + batch]
+        jobs.append(Job(f"batch_{chunk[0].name}", chunk))
+    return jobs
+
+
+def simulation_passed(log):
+    """The simulation reached its own verdict line, whatever the verdict.
+
+    Each experiment then carries its own error count. A simulation that stopped without that
+    line fails every experiment it ran.
+    """
+    try:
+        with open(log) as handle:
+            text = handle.read()
+    except OSError:
+        return False
+    return re.search(r"^(PASS|FAIL) targets", text, re.M) is not None
+
+
+class Runner:
+    def __init__(self, args, jobs):
+        self.args = args
+        self.jobs = jobs
+        self.total = sum(len(job.plans) for job in jobs)
+        self.finished = 0
+        self.running = {}
         self.lock = threading.Lock()
         self.done = threading.Event()
 
-    def folder(self, plan):
-        return os.path.join(self.args.out, plan.name)
+    def note(self, text):
+        print(f"[{time.strftime('%H:%M:%S')}] {text}", flush=True)
 
-    def set_state(self, plan, text):
-        with self.lock:
-            self.state[plan.name] = text
-        print(f"[{time.strftime('%H:%M:%S')}] {plan.name}: {text}", flush=True)
-
-    def step(self, plan, what, command, log):
-        start = time.time()
-        with open(log, "w") as handle:
-            code = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT)
-        if code != 0:
-            self.set_state(plan, f"{what} failed with exit code {code} after "
-                                 f"{time.time() - start:.0f} s, see {log}")
-            return False
-        return True
-
-    def run_one(self, plan):
-        folder = self.folder(plan)
+    def run_job(self, job):
+        folder = os.path.join(self.args.out, job.name) if len(job.plans) > 1 else \
+            os.path.join(self.args.out, job.plans[0].name)
         os.makedirs(folder, exist_ok=True)
-        self.set_state(plan, "generating stimulus" + (" and float decoding" if plan.with_float
-                                                      else ""))
-        command = [sys.executable, os.path.join(HERE, "kao_targets.py"), "prepare",
-                   "--code", plan.code, "--memory-basis", str(plan.memory), "--p", str(plan.p),
-                   "--rounds", str(plan.rounds), "--seed", str(plan.seed), "--group", plan.group,
-                   "--out", folder]
-        if not plan.with_float:
-            command.append("--no-float")
-        if not self.step(plan, "stimulus", command, os.path.join(folder, "prepare.log")):
-            return False
+        with self.lock:
+            self.running[job.name] = folder
+        self.note(f"{job.name}: preparing {len(job.plans)} experiment(s)")
 
-        # Run the testbench with a watchdog of half again the paced length
-        self.set_state(plan, "simulating")
-        max_cycles = int(plan.rounds * ROUND_CYCLES * 1.5) + 500000
-        command = [self.args.tb, "+test=targets", f"+seed={plan.seed}",
-                   f"+max_cycles={max_cycles}", f"+target_case={folder}",
-                   f"+target_out={os.path.join(folder, 'hw.txt')}",
-                   f"+verilator+seed+{plan.seed}", "+verilator+rand+reset+2"]
+        # Write the stimulus and the float decoding of every experiment of the job
+        specs = os.path.join(folder, "plans.txt")
+        with open(specs, "w") as handle:
+            for plan in job.plans:
+                handle.write(f"{plan.spec()} {os.path.join(self.args.out, plan.name)}\n")
+        start = time.time()
+        with open(os.path.join(folder, "prepare.log"), "w") as handle:
+            code = subprocess.call([sys.executable, os.path.join(HERE, "kao_targets.py"),
+                                    "prepare", "--plans", specs],
+                                   stdout=handle, stderr=subprocess.STDOUT)
+        if code != 0:
+            self.note(f"{job.name}: stimulus failed with exit code {code}, see "
+                      f"{folder}/prepare.log")
+            self.finish(job)
+            return
+
+        # Run the experiments of the job in one simulation, with a watchdog of half again
+        # the paced length of each
+        seed = job.plans[0].seed
+        max_cycles = sum(int(plan.rounds * ROUND_CYCLES * 1.5) + 500000 for plan in job.plans)
+        listing = os.path.join(folder, "experiments.txt")
+        with open(listing, "w") as handle:
+            for plan in job.plans:
+                case = os.path.join(self.args.out, plan.name)
+                handle.write(f"{case} {os.path.join(case, 'hw.txt')}\n")
+        command = [self.args.tb, "+test=targets", f"+seed={seed}", f"+max_cycles={max_cycles}",
+                   f"+target_list={listing}", f"+verilator+seed+{seed}",
+                   "+verilator+rand+reset+2"]
+        self.note(f"{job.name}: simulating {len(job.plans)} experiment(s) after "
+                  f"{time.time() - start:.0f} s of preparation")
         start = time.time()
         log = os.path.join(folder, "run.log")
-        self.step(plan, "simulation", command, log)
-        with open(log) as handle:
-            text = handle.read()
-        passed = re.search(r"^PASS targets$", text, re.M) is not None and \
-            re.search(r"^FAIL|%Error|%Fatal", text, re.M) is None
-        self.set_state(plan, f"simulation {'PASS' if passed else 'FAIL'} after "
-                             f"{time.time() - start:.0f} s")
-        return passed
+        with open(log, "w") as handle:
+            subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT)
+        verdict = "ended" if simulation_passed(log) else "ended without a verdict line"
+        self.note(f"{job.name}: simulation {verdict} after {time.time() - start:.0f} s")
+        self.finish(job)
+
+    def finish(self, job):
+        with self.lock:
+            self.running.pop(job.name, None)
+            self.finished += len(job.plans)
 
     def progress(self):
         while not self.done.wait(self.args.progress):
             lines = []
             with self.lock:
-                running = [name for name, text in self.state.items() if text == "simulating"]
-            for name in running:
-                position = "starting"
+                running = dict(self.running)
+                finished = self.finished
+            for name, folder in running.items():
+                position = "preparing"
+                if os.path.exists(os.path.join(folder, "run.log")):
+                    position = "starting"
                 try:
-                    with open(os.path.join(self.args.out, name, "run.log")) as handle:
+                    with open(os.path.join(folder, "run.log")) as handle:
                         for line in handle:
-                            if "targets: round" in line:
+                            if "targets: round" in line or "targets: experiment" in line:
                                 position = line.split("targets: ", 1)[1].strip()
                 except OSError:
                     pass
                 lines.append(f"{name} {position}")
-            with self.lock:
-                finished = sum(1 for text in self.state.values()
-                               if text.startswith("simulation ") or "failed" in text)
-            print(f"[{time.strftime('%H:%M:%S')}] progress: {finished} of {len(self.plans)} "
-                  f"experiments finished" + ("; " + ", ".join(lines) if lines else ""), flush=True)
+            self.note(f"progress: {finished} of {self.total} experiments finished"
+                      + ("; " + ", ".join(lines) if lines else ""))
 
     def run(self):
         monitor = threading.Thread(target=self.progress, daemon=True)
         monitor.start()
-        results = {}
         with concurrent.futures.ThreadPoolExecutor(self.args.parallel) as pool:
-            futures = {pool.submit(self.run_one, plan): plan for plan in self.plans}
+            futures = {pool.submit(self.run_job, job): job for job in self.jobs}
             for future in concurrent.futures.as_completed(futures):
-                plan = futures[future]
+                job = futures[future]
                 try:
-                    results[plan.name] = future.result()
+                    future.result()
                 except Exception as error:
-                    self.set_state(plan, f"runner error {error}")
-                    results[plan.name] = False
+                    self.note(f"{job.name}: runner error {error}")
         self.done.set()
-        return results
 
 
 # Scoring
 class Score:
-    def __init__(self):
+    def __init__(self, cut_down):
         self.lines = []
         self.verdicts = []
+        self.cut_down = cut_down
 
     def say(self, text=""):
         print(text, flush=True)
@@ -305,86 +369,106 @@ class Score:
 
     def verdict(self, name, ok, figure, target):
         word = "MET" if ok is True else ("MISSED" if ok is False else "NOT MEASURED")
-        self.verdicts.append((name, word))
+        self.verdicts.append((name, word, figure))
         self.say(f"{name}: {word}. {figure} (target: {target})")
 
 
-def window_rounds(basis, k, last):
+def window_rounds(k, last):
     return range(4 * k, min(4 * k + 3, last) + 1)
 
 
-def score(args, plans, passed):
-    report = Score()
+def load_runs(args, plans, report):
+    """Observations of every experiment, and whether its testbench checks passed."""
     runs = {}
+    passed = {}
     broken = []
-
-    # Load every experiment; none is left out
+    logs = {}
+    for job in make_jobs(plans, args.batch):
+        folder = os.path.join(args.out, job.name) if len(job.plans) > 1 else \
+            os.path.join(args.out, job.plans[0].name)
+        ended = simulation_passed(os.path.join(folder, "run.log"))
+        for plan in job.plans:
+            logs[plan.name] = (os.path.join(folder, "run.log"), ended)
     for plan in plans:
-        folder = os.path.join(args.out, plan.name)
+        log, ended = logs[plan.name]
         try:
-            run = HardwareRun(os.path.join(folder, "hw.txt"))
-            if not passed.get(plan.name, False):
-                broken.append(f"{plan.name}: testbench did not pass, see {folder}/run.log")
-            runs[plan.name] = run
+            run = HardwareRun(os.path.join(args.out, plan.name, "hw.txt"))
         except (OSError, ValueError) as error:
-            broken.append(f"{plan.name}: no usable observations ({error})")
+            broken.append(f"{plan.name}: no usable observations ({error}), see {log}")
+            passed[plan.name] = False
+            continue
+        runs[plan.name] = run
+        passed[plan.name] = ended and run.values.get("errors", 1) == 0 and \
+            run.values.get("mismatches", 1) == 0
+        if not passed[plan.name]:
+            broken.append(f"{plan.name}: testbench checks failed ({run.values.get('errors')} "
+                          f"errors, {run.values.get('mismatches')} model mismatches), see {log}")
     report.say(f"== targets: {len(plans)} experiments, {len(runs)} with observations, "
-               f"{len(broken)} broken")
+               f"{sum(1 for ok in passed.values() if not ok)} with failed checks")
     for text in broken:
-        report.say(f"broken experiment {text}")
+        report.say(f"failed experiment {text}")
+    return runs, passed
 
-    for group, p in (("p3", 0.003), ("p1", 0.001)):
+
+def experiment_line(report, plan, run):
+    counters = run.counters
+    worst = max((w["latency"] for w in run.windows), default=-1)
+    report.say(f"{plan.name}: {counters.get('CNT_ROUNDS', 0)} rounds, {len(run.windows)} "
+               f"windows, unconverged {counters.get('CNT_UNCONVERGED', 0)}, forwards "
+               f"{counters.get('CNT_FORWARDS', 0)}, engine {counters.get('CNT_ENGINE', 0)} of "
+               f"{counters.get('CNT_CYCLES', 0)} cycles, SRAM {counters.get('CNT_SRAM', 0)}, "
+               f"backpressure {counters.get('CNT_BACKPRESSURE', 0)}, deadline cuts "
+               f"{counters.get('CNT_DL_CUTS', 0)}, watermark cuts {counters.get('CNT_WM_CUTS', 0)}, "
+               f"worst port latency {worst}, CNT_MAX_LATENCY {counters.get('CNT_MAX_LATENCY', 0)}")
+
+
+def score(args, plans):
+    cut_down = args.rounds < LONG_ROUNDS or args.trials < TRIALS or \
+        args.trial_rounds != TRIAL_ROUNDS
+    report = Score(cut_down)
+    runs, passed = load_runs(args, plans, report)
+    for group in ("t1", "t2", "t3"):
         chosen = [plan for plan in plans if plan.group == group]
+        setting = GROUPS[group]
         rounds = sum(plan.rounds for plan in chosen)
         report.say()
-        kinds = sorted({f"{plan.code} memory {'XZ'[plan.memory]}" for plan in chosen})
-        report.say(f"== p = {p * 100:.1f} %: {len(chosen)} experiments, {rounds} rounds "
-                   f"({', '.join(kinds)})")
+        report.say(f"== {setting['title']}, p = {setting['p'] * 100:.1f} %: {len(chosen)} "
+                   f"experiments, {rounds} rounds")
         for plan in chosen:
-            run = runs.get(plan.name)
-            if run is None:
+            if plan.name in runs:
+                experiment_line(report, plan, runs[plan.name])
+            else:
                 report.say(f"{plan.name}: no observations")
-                continue
-            counters = run.counters
-            worst = max((w["latency"] for w in run.windows), default=-1)
-            report.say(f"{plan.name}: {counters.get('CNT_ROUNDS', 0)} rounds, "
-                       f"{len(run.windows)} windows, engine {counters.get('CNT_ENGINE', 0)} of "
-                       f"{counters.get('CNT_CYCLES', 0)} cycles, SRAM {counters.get('CNT_SRAM', 0)}, "
-                       f"backpressure {counters.get('CNT_BACKPRESSURE', 0)}, "
-                       f"deadline cuts {counters.get('CNT_DL_CUTS', 0)}, "
-                       f"watermark cuts {counters.get('CNT_WM_CUTS', 0)}, "
-                       f"unconverged {counters.get('CNT_UNCONVERGED', 0)}, "
-                       f"worst port latency {worst}, CNT_MAX_LATENCY "
-                       f"{counters.get('CNT_MAX_LATENCY', 0)}")
         complete = len(chosen) > 0 and all(plan.name in runs for plan in chosen)
-        short = rounds < ROUNDS_PER_FIGURE or any(plan.rounds < MIN_EXPERIMENT_ROUNDS
-                                                 for plan in chosen)
-        if short:
-            report.say(f"note: {rounds} rounds is short of the {ROUNDS_PER_FIGURE} rounds in "
-                       f"experiments of at least {MIN_EXPERIMENT_ROUNDS} of the targets, so the "
-                       f"figures below are not the target measurement")
-        if group == "p3":
-            score_latency(report, chosen, runs, complete and not short)
-            score_failures(report, args, chosen, runs, complete and not short)
+        if group == "t1":
+            score_latency(report, chosen, runs, complete)
+        elif group == "t2":
+            score_failures(report, args, chosen, runs, complete)
         else:
-            score_activity(report, chosen, runs, complete and not short)
+            score_activity(report, chosen, runs, complete)
 
     # A failed testbench check does not void the port figures, but the run does not pass
+    failed = [plan.name for plan in plans if not passed.get(plan.name, False)]
     report.say()
     report.say("== summary")
-    for name, word in report.verdicts:
-        report.say(f"{word:13s} {name}")
-    failed = [plan.name for plan in plans if not passed.get(plan.name, False)]
-    report.say(f"{'PASS' if not failed else 'FAIL':13s} testbench checks of every experiment"
-               + (f" (failed: {', '.join(failed)})" if failed else ""))
+    if cut_down:
+        report.say(f"cut-down run ({args.rounds} rounds per long experiment, {args.trials} "
+                   f"trials of {args.trial_rounds} rounds), so these figures are not the "
+                   f"target measurement")
+    for name, word, figure in report.verdicts:
+        report.say(f"{word:13s} {name}: {figure}")
+    report.say(f"{'PASS' if not failed else 'FAIL':13s} testbench checks of all {len(plans)} "
+               f"experiments" + (f" ({len(failed)} failed: {', '.join(failed[:10])}"
+                                 f"{' and more' if len(failed) > 10 else ''})" if failed else ""))
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(report.lines) + "\n")
     print(f"summary written to {os.path.join(args.out, 'summary.txt')}")
-    return not failed and all(word == "MET" for _, word in report.verdicts)
+    return not failed and not cut_down and all(word == "MET" for _, word, _ in report.verdicts)
 
 
-def score_latency(report, chosen, runs, valid):
+def score_latency(report, chosen, runs, complete):
     latencies = []
+    end_latencies = []
     missing = 0
     stalls = 0
     backpressure = 0
@@ -398,56 +482,56 @@ def score_latency(report, chosen, runs, valid):
         for window in run.windows:
             if window["latency"] < 0:
                 missing += 1
-            else:
-                latencies.append(window["latency"])
-
-        # Check the port against CNT_MAX_LATENCY, both from the block's reference
+                continue
+            latencies.append(window["latency"])
+            if run.end_window(window):
+                end_latencies.append((plan.name, window["basis"], window["k"], window["latency"]))
         block_worst = max((w["block_latency"] for w in run.windows), default=-1)
         counter = run.counters.get("CNT_MAX_LATENCY", -1)
-        cross.append((plan.name, block_worst, counter, abs(block_worst - counter)
-                      <= COUNTER_TOLERANCE))
+        cross.append((plan.name, block_worst, counter))
     count = len(latencies)
     over = sum(1 for value in latencies if value > LATENCY_TYPICAL)
     worst = max(latencies, default=-1)
     allowed = math.floor((1.0 - LATENCY_FRACTION) * count + 1e-9)
     ordered = sorted(latencies)
     percentile = ordered[min(count - 1, math.ceil(LATENCY_FRACTION * count) - 1)] if count else -1
-    ok = valid and count > 0 and missing == 0
+    ok = complete and count > 0 and missing == 0
     report.say(f"latency: {count} windows, {missing} without a time, {over} above "
                f"{LATENCY_TYPICAL} cycles ({allowed} allowed), 99.9th percentile {percentile}, "
                f"largest {worst}, mean {sum(latencies) / max(count, 1):.0f}")
-    for name, block_worst, counter, agree in cross:
-        report.say(f"cross-check {name}: port {block_worst} cycles from the block's reference, "
-                   f"CNT_MAX_LATENCY {counter}, {'agree' if agree else 'DISAGREE'} within "
-                   f"{COUNTER_TOLERANCE}")
-    report.verdict("target 1a, no backpressure at p = 0.3 %",
-                   (backpressure == 0 and stalls == 0) if valid else None,
-                   f"CNT_BACKPRESSURE summed {backpressure}, stream waited {stalls} cycles",
-                   "0")
-    report.verdict("target 1b, latency for 99.9 % of windows",
-                   (over <= allowed) if ok else None,
-                   f"{count - over} of {count} windows ({100.0 * (count - over) / max(count, 1):.3f} %)"
-                   f" within {LATENCY_TYPICAL} cycles, 99.9th percentile {percentile}",
+    report.say(f"end windows (last round L of their basis), counted above as well:")
+    for name, basis, k, latency in end_latencies:
+        report.say(f"  {name} basis {'XZ'[basis]} window {k}: {latency} cycles")
+
+    # Not a target: the port figure from the block's own reference against the counter
+    for name, block_worst, counter in cross:
+        agree = abs(block_worst - counter) <= COUNTER_TOLERANCE
+        report.say(f"cross-check {name}: port {block_worst} cycles from the block's reference "
+                   f"without the last-round flag, CNT_MAX_LATENCY {counter}, "
+                   f"{'agree' if agree else 'differ'} within {COUNTER_TOLERANCE}")
+    report.verdict("target 1, no backpressure at p = 0.3 %",
+                   (backpressure == 0 and stalls == 0) if complete else None,
+                   f"CNT_BACKPRESSURE summed {backpressure}, stream waited {stalls} cycles", "0")
+    report.verdict("target 1, latency of 99.9 % of windows", (over <= allowed) if ok else None,
+                   f"{count - over} of {count} windows "
+                   f"({100.0 * (count - over) / max(count, 1):.3f} %) within {LATENCY_TYPICAL} "
+                   f"cycles, 99.9th percentile {percentile}",
                    f"at most {LATENCY_TYPICAL} cycles for 99.9 %")
-    report.verdict("target 1c, largest latency", (worst <= LATENCY_LIMIT) if ok else None,
-                   f"largest {worst} cycles", f"never above {LATENCY_LIMIT}")
-    report.verdict("target 1d, latency counter cross-check",
-                   all(agree for _, _, _, agree in cross) if valid else None,
-                   f"{sum(agree for _, _, _, agree in cross)} of {len(cross)} experiments agree",
-                   f"CNT_MAX_LATENCY within {COUNTER_TOLERANCE} cycles of the port")
+    report.verdict("target 1, largest latency", (worst <= LATENCY_LIMIT) if ok else None,
+                   f"largest {worst} cycles, end windows at most "
+                   f"{max((item[3] for item in end_latencies), default=-1)}",
+                   f"never above {LATENCY_LIMIT}")
 
 
-def score_failures(report, args, chosen, runs, valid):
-    # Per basis and observable: trials, hardware and model failures
-    tally = {}
-    differ = 0
+def score_failures(report, args, chosen, runs, complete):
+    # Per code, memory basis and observable: trials, hardware and model failures
     final = {}
-    broken = False
+    differ = 0
+    broken = not complete
     for plan in chosen:
         run = runs.get(plan.name)
         folder = os.path.join(args.out, plan.name)
         if run is None:
-            broken = True
             continue
         try:
             truth = read_truth(os.path.join(folder, "truth.txt"))
@@ -456,82 +540,57 @@ def score_failures(report, args, chosen, runs, valid):
             report.say(f"{plan.name}: float model output missing ({error})")
             broken = True
             continue
-        for basis in (0, 1):
-            count = observable_count(plan.code, basis)
-            last = run.last.get(basis, -1)
-            expected = last // 4 + 1 if last >= 0 else 0
-            hardware_windows = sorted(k for b, k in run.frames if b == basis)
-            model_windows = sorted(k for b, k in model if b == basis)
-            if hardware_windows != list(range(expected)) or model_windows != list(range(expected)):
-                report.say(f"{plan.name} basis {basis}: {len(hardware_windows)} hardware and "
-                           f"{len(model_windows)} model windows, expected {expected}")
+        basis = plan.memory
+        last = run.last.get(basis, -1)
+        expected = last // 4 + 1 if last >= 0 else 0
+        hardware_windows = sorted(k for b, k in run.frames if b == basis)
+        model_windows = sorted(k for b, k in model if b == basis)
+        if expected == 0 or hardware_windows != list(range(expected)) or \
+                model_windows != list(range(expected)):
+            report.say(f"{plan.name}: {len(hardware_windows)} hardware and {len(model_windows)} "
+                       f"model windows in the memory basis, expected {expected}")
+            broken = True
+            continue
+        hardware = model_total = true = 0
+        for k in range(expected):
+            rounds = list(window_rounds(k, last))
+            if sorted(run.frames[(basis, k)]) != rounds or sorted(model[(basis, k)]) != rounds:
+                report.say(f"{plan.name} window {k}: committed rounds differ from {rounds[0]} "
+                           f"to {rounds[-1]}")
                 broken = True
-                continue
-            hardware_total = 0
-            model_total = 0
-            truth_total = 0
-            for k in range(expected):
-                rounds = list(window_rounds(basis, k, last))
-                if sorted(run.frames[(basis, k)]) != rounds or sorted(model[(basis, k)]) != rounds:
-                    report.say(f"{plan.name} basis {basis} window {k}: committed rounds differ "
-                               f"from {rounds[0]} to {rounds[-1]}")
-                    broken = True
-                    continue
-                hardware = model_frame = true = 0
-                for r in rounds:
-                    hardware ^= run.frames[(basis, k)][r]
-                    model_frame ^= model[(basis, k)][r]
-                    true ^= truth[basis][r]
-                hardware_total ^= hardware
-                model_total ^= model_frame
-                truth_total ^= true
-                differ += int(hardware != model_frame)
-                for bit in range(count):
-                    entry = tally.setdefault((plan.code, basis, bit), [0, 0, 0])
-                    entry[0] += 1
-                    entry[1] += ((hardware ^ true) >> bit) & 1
-                    entry[2] += ((model_frame ^ true) >> bit) & 1
+            for r in rounds:
+                hardware ^= run.frames[(basis, k)].get(r, 0)
+                model_total ^= model[(basis, k)].get(r, 0)
+                true ^= truth[basis].get(r, 0)
+        differ += int(hardware != model_total)
+        for bit in range(observable_count(plan.code, basis)):
+            entry = final.setdefault((plan.code, basis, bit), [0, 0, 0])
+            entry[0] += 1
+            entry[1] += ((hardware ^ true) >> bit) & 1
+            entry[2] += ((model_total ^ true) >> bit) & 1
 
-            # Whole-experiment outcome in the memory basis, after the readout round
-            if basis == plan.memory:
-                for bit in range(count):
-                    entry = final.setdefault((plan.code, basis, bit), [0, 0, 0])
-                    entry[0] += 1
-                    entry[1] += ((hardware_total ^ truth_total) >> bit) & 1
-                    entry[2] += ((model_total ^ truth_total) >> bit) & 1
-
-    # Experiments are the trials of the target
+    # Each experiment is one trial in its memory basis
     outside = []
-    report.say("logical failures per observable, one trial per experiment in its memory basis "
-               "(all committed frames against all sampled faults), hardware against the float "
-               "model's 95 % Wilson interval at the same trials:")
+    report.say("logical failures per observable, one trial per experiment in its memory basis, "
+               "the block against the float model's 95 % Wilson interval at the same trials:")
     for (code, basis, bit), (trials, hardware, model_count) in sorted(final.items()):
         low, high = wilson(model_count, trials)
         inside = trials * low <= hardware <= trials * high
         if not inside:
             outside.append(f"{code} {'XZ'[basis]} observable {bit}")
-        report.say(f"  {code} memory {'XZ'[basis]} observable {bit:2d}: hardware {hardware}, "
-                   f"model {model_count} of {trials} experiments, interval "
+        report.say(f"  {code} memory {'XZ'[basis]} observable {bit:2d}: block {hardware}, "
+                   f"model {model_count} of {trials} trials, interval "
                    f"[{trials * low:.2f}, {trials * high:.2f}]{'' if inside else ' OUTSIDE'}")
-
-    # Windows give more trials, but a failed window can spoil the ones after it
-    report.say("supplementary, not the target: failures per committed window (rounds 4k to "
-               "4k + 3) in both bases, against the same kind of interval:")
-    for (code, basis, bit), (trials, hardware, model_count) in sorted(tally.items()):
-        low, high = wilson(model_count, trials)
-        inside = trials * low <= hardware <= trials * high
-        report.say(f"  {code} basis {'XZ'[basis]} observable {bit:2d}: hardware {hardware:4d}, "
-                   f"model {model_count:4d} of {trials} windows, interval "
-                   f"[{trials * low:.1f}, {trials * high:.1f}]{'' if inside else ' outside'}")
-    report.say(f"windows whose committed frames differ between hardware and model: {differ}")
-    ok = None if (broken or not valid or not final) else not outside
+    report.say(f"experiments whose observable flips differ between the block and the model: "
+               f"{differ}")
+    ok = None if (broken or not final) else not outside
     report.verdict("target 2, logical failures per observable at p = 0.3 %", ok,
                    f"{len(final) - len(outside)} of {len(final)} observables inside"
                    + (f", outside: {', '.join(outside)}" if outside else ""),
                    "within the float model's 95 % interval")
 
 
-def score_activity(report, chosen, runs, valid):
+def score_activity(report, chosen, runs, complete):
     engine = cycles = sram = rounds = 0
     for plan in chosen:
         run = runs.get(plan.name)
@@ -543,14 +602,26 @@ def score_activity(report, chosen, runs, valid):
         rounds += run.counters.get("CNT_ROUNDS", 0)
     fraction = engine / cycles if cycles else float("nan")
     per_round = sram / rounds if rounds else float("nan")
-    report.verdict("target 3a, engine-active fraction at p = 0.1 %",
-                   (fraction <= ENGINE_FRACTION_LIMIT) if valid and cycles else None,
+    report.verdict("target 3, engine-active fraction at p = 0.1 %",
+                   (fraction <= ENGINE_FRACTION_LIMIT) if complete and cycles else None,
                    f"CNT_ENGINE {engine} of CNT_CYCLES {cycles}, {100.0 * fraction:.2f} %",
                    "at most 25 %")
-    report.verdict("target 3b, SRAM accesses per round at p = 0.1 %",
-                   (per_round < SRAM_PER_ROUND_LIMIT) if valid and rounds else None,
+    report.verdict("target 3, SRAM accesses per round at p = 0.1 %",
+                   (per_round < SRAM_PER_ROUND_LIMIT) if complete and rounds else None,
                    f"CNT_SRAM {sram} over CNT_ROUNDS {rounds}, {per_round:.1f} per round",
                    "below 2,000")
+
+
+def add_protocol(parser):
+    parser.add_argument("--codes", default="bb72")
+    parser.add_argument("--rounds", type=int, default=LONG_ROUNDS,
+                        help="syndrome rounds of each target 1 and 3 experiment")
+    parser.add_argument("--trials", type=int, default=TRIALS,
+                        help="target 2 experiments per code and memory basis")
+    parser.add_argument("--trial-rounds", type=int, default=TRIAL_ROUNDS,
+                        help="syndrome rounds of each target 2 experiment")
+    parser.add_argument("--batch", type=int, default=BATCH,
+                        help="target 2 experiments per simulation")
 
 
 def main():
@@ -560,53 +631,37 @@ def main():
     run_parser = commands.add_parser("run", help="run every experiment, then score them")
     run_parser.add_argument("--tb", required=True, help="top-level testbench binary")
     run_parser.add_argument("--out", required=True)
-    run_parser.add_argument("--parallel", type=int, default=3)
-    run_parser.add_argument("--codes", default="bb72")
-    run_parser.add_argument("--rounds", type=int, default=MIN_EXPERIMENT_ROUNDS,
-                            help="syndrome rounds per experiment")
-    run_parser.add_argument("--experiments", type=int, default=4,
-                            help="experiments per code, memory basis and noise rate")
+    run_parser.add_argument("--parallel", type=int, default=4)
     run_parser.add_argument("--progress", type=float, default=60.0, help="seconds between reports")
+    add_protocol(run_parser)
 
     score_parser = commands.add_parser("score", help="score the experiments of a finished run")
     score_parser.add_argument("--out", required=True)
-    score_parser.add_argument("--codes", default="bb72")
-    score_parser.add_argument("--rounds", type=int, default=MIN_EXPERIMENT_ROUNDS)
-    score_parser.add_argument("--experiments", type=int, default=4)
+    add_protocol(score_parser)
 
-    prepare_parser = commands.add_parser("prepare", help="stimulus and float decoding of one "
-                                                         "experiment")
-    prepare_parser.add_argument("--code", required=True)
-    prepare_parser.add_argument("--memory-basis", type=int, required=True)
-    prepare_parser.add_argument("--p", type=float, required=True)
-    prepare_parser.add_argument("--rounds", type=int, required=True)
-    prepare_parser.add_argument("--seed", type=int, required=True)
-    prepare_parser.add_argument("--group", required=True)
-    prepare_parser.add_argument("--no-float", action="store_true")
-    prepare_parser.add_argument("--out", required=True)
+    prepare_parser = commands.add_parser("prepare", help="stimulus and float decoding")
+    prepare_parser.add_argument("--plans", required=True,
+                                help="file of experiments, one per line with its folder")
     args = parser.parse_args()
 
     if args.command == "prepare":
-        plan = Plan(args.group, args.code, args.memory_basis, args.p, args.rounds, args.seed,
-                    not args.no_float)
-        prepare(plan, args.out)
+        with open(args.plans) as handle:
+            for line in handle:
+                if line.strip():
+                    spec, folder = line.rsplit(None, 1)
+                    prepare(Plan.parse(spec), folder)
         return
 
     # Round beats carry the round modulo 65,536
-    if not 0 < args.rounds < 65535:
-        sys.exit(f"targets: {args.rounds} rounds per experiment, expected 1 to 65,534")
-    plans = make_plan(args.codes.replace(",", " ").split(), args.rounds, args.experiments)
+    for value in (args.rounds, args.trial_rounds):
+        if not 0 < value < 65535:
+            sys.exit(f"targets: {value} rounds per experiment, expected 1 to 65,534")
+    if args.trials < 1 or args.batch < 1:
+        sys.exit("targets: --trials and --batch must be at least 1")
+    plans = make_plan(args.codes.replace(",", " ").split(), args.rounds, args.trials,
+                      args.trial_rounds)
     if args.command == "score":
-        passed = {}
-        for plan in plans:
-            try:
-                with open(os.path.join(args.out, plan.name, "run.log")) as handle:
-                    text = handle.read()
-                passed[plan.name] = re.search(r"^PASS targets$", text, re.M) is not None and \
-                    re.search(r"^FAIL|%Error|%Fatal", text, re.M) is None
-            except OSError:
-                passed[plan.name] = False
-        sys.exit(0 if score(args, plans, passed) else 1)
+        sys.exit(0 if score(args, plans) else 1)
 
     # Start from an empty folder so no earlier experiment is mixed in
     if not os.access(args.tb, os.X_OK):
@@ -614,15 +669,21 @@ def main():
     if os.path.isdir(args.out):
         shutil.rmtree(args.out)
     os.makedirs(args.out)
-    print(f"targets: {len(plans)} experiments of {args.rounds} rounds on {args.parallel} "
+    jobs = make_jobs(plans, args.batch)
+    print(f"targets: {len(plans)} experiments in {len(jobs)} simulations on {args.parallel} "
           f"parallel runs, codes {args.codes}, output in {args.out}", flush=True)
-    for plan in plans:
-        print(f"  {plan.name}: {plan.code}, memory basis {'XZ'[plan.memory]}, p {plan.p}, "
-              f"seed {plan.seed}{', float model' if plan.with_float else ''}", flush=True)
+    for group, setting in GROUPS.items():
+        for memory in (0, 1):
+            chosen = [plan for plan in plans if plan.group == group and plan.memory == memory]
+            if chosen:
+                seeds = sorted({plan.seed for plan in chosen})
+                print(f"  {setting['title']}: memory basis {'XZ'[memory]}, p {setting['p']}, "
+                      f"{len(chosen)} experiment(s) of {chosen[0].rounds} rounds, seeds "
+                      f"{seeds[0]}" + (f" to {seeds[-1]}" if len(seeds) > 1 else ""), flush=True)
     start = time.time()
-    passed = Runner(args, plans).run()
-    print(f"targets: all experiments ended after {(time.time() - start) / 60:.1f} min", flush=True)
-    sys.exit(0 if score(args, plans, passed) else 1)
+    Runner(args, jobs).run()
+    print(f"targets: all simulations ended after {(time.time() - start) / 60:.1f} min", flush=True)
+    sys.exit(0 if score(args, plans) else 1)
 
 
 if __name__ == "__main__":

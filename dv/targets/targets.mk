@@ -1,11 +1,15 @@
 # Customer target measurements
 
 TARGETS_DIR ?= $(BUILD_DIR)/targets
-TARGETS_JOBS ?= 3
+TARGETS_JOBS ?= 4
 TARGETS_CODES ?= bb72
-TARGETS_ROUNDS ?= 2500
-TARGETS_EXPERIMENTS ?= 4
+TARGETS_ROUNDS ?= 20000
+TARGETS_TRIALS ?= 400
+TARGETS_TRIAL_ROUNDS ?= 50
+TARGETS_BATCH ?= 20
 TARGETS_TB := $(BUILD_DIR)/test/tb/obj/Vkao_tb_top
+TARGETS_PROTOCOL = --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) --trials $(TARGETS_TRIALS) \
+  --trial-rounds $(TARGETS_TRIAL_ROUNDS) --batch $(TARGETS_BATCH)
 
 .PHONY: targets targets-score
 
@@ -15,10 +19,8 @@ targets:
 	@echo "== targets: testbench build in $(BUILD_DIR)/test/tb, $(TARGETS_JOBS) parallel runs"
 	$(MAKE) -f dv/tests.mk TEST_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) $(TARGETS_TB)
 	$(PYTHON) dv/py/kao_targets.py run --tb $(TARGETS_TB) --out $(TARGETS_DIR) \
-	  --parallel $(TARGETS_JOBS) --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) \
-	  --experiments $(TARGETS_EXPERIMENTS)
+	  --parallel $(TARGETS_JOBS) $(TARGETS_PROTOCOL)
 
 # Score the experiments of the last run again without running them
 targets-score:
-	$(PYTHON) dv/py/kao_targets.py score --out $(TARGETS_DIR) --codes "$(TARGETS_CODES)" \
-	  --rounds $(TARGETS_ROUNDS) --experiments $(TARGETS_EXPERIMENTS)
+	$(PYTHON) dv/py/kao_targets.py score --out $(TARGETS_DIR) $(TARGETS_PROTOCOL)

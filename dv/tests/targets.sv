@@ -1,8 +1,8 @@
-// Customer target experiment
+// Customer target experiments
 
-localparam int unsigned TargetsProgressRounds = 250;
+localparam int unsigned TargetsProgressRounds = 1000;
 
-// Print the stream position while the experiment runs
+// Print the stream position while a long experiment runs
 task automatic targets_progress(int unsigned total);
   int unsigned shown = 0;
   wait (u_source.busy);
@@ -27,7 +27,7 @@ function automatic longint targets_block_latency(int unsigned basis, int unsigne
   if (k >= sb.windows[basis].size() || last >= sb.arrival[basis].size()) return -1;
   reference = longint'(sb.arrival[basis][last]);
 
-  // The other basis learns its last round from the readout beat
+  // Without the last-round flag the other basis learns its last round from the readout beat
   if (basis != memory && last == sb.last_round[basis] && sb.readout_seen &&
       sb.last_round[memory] >= 0 && sb.last_round[memory] < sb.arrival[memory].size()) begin
     if (longint'(sb.arrival[memory][sb.last_round[memory]]) > reference) begin
@@ -37,43 +37,10 @@ function automatic longint targets_block_latency(int unsigned basis, int unsigne
   return longint'(sb.windows[basis][k].end_cycle) - reference;
 endfunction
 
-task automatic test_targets();
-  string dir;
-  string out_path;
-  kao_tb_case tcase;
+// Write the observations of one experiment for the scoring script
+task automatic targets_write(string out_path, int unsigned errors_before);
   kao_tb_window window;
-  int fd;
-  int unsigned rounds;
-
-  if (!$value$plusargs("target_case=%s", dir)) begin
-    tb_error("targets: +target_case=<folder> is missing");
-    return;
-  end
-  if (!$value$plusargs("target_out=%s", out_path)) begin
-    tb_error("targets: +target_out=<file> is missing");
-    return;
-  end
-  tcase = new(dir);
-  if (!tcase.load() || tcase.image.size() != ImageWords || tcase.lines.size() == 0) begin
-    tb_error($sformatf("targets: case %s cannot be used", dir));
-    return;
-  end
-  rounds = 0;
-  foreach (tcase.lines[index]) rounds += tcase.lines[index].basis || tcase.lines[index].final_flag;
-
-  // Run at the round pacing with the consumer always ready
-  cfg_debug = 0;
-  u_source.pace = RoundCycles;
-  u_sink.ready_percent = 100;
-  tb_note($sformatf("targets: %0d rounds at %0d-cycle pacing, jitter %0d", rounds, u_source.pace,
-                    u_source.jitter));
-  fork
-    targets_progress(rounds);
-  join_none
-  run_case(tcase);
-
-  // Write the observations for the scoring script
-  fd = $fopen(out_path, "w");
+  int fd = $fopen(out_path, "w");
   if (fd == 0) begin
     tb_error($sformatf("targets: cannot write %s", out_path));
     return;
@@ -98,6 +65,7 @@ task automatic test_targets();
   $fdisplay(fd, "counter CNT_ESCALATIONS %0d", counters[CntEscalations]);
   $fdisplay(fd, "counter CNT_ESC_DROPS %0d", counters[CntEscDrops]);
   $fdisplay(fd, "counter CNT_MAX_LATENCY %0d", counters[CntMaxLatency]);
+  $fdisplay(fd, "counter CNT_FORWARDS %0d", counters[CntForwards]);
   for (int unsigned basis = 0; basis < Bases; basis++) begin
     $fdisplay(fd, "last %0d %0d", basis, sb.last_round[basis]);
     for (int unsigned k = 0; k < sb.windows[basis].size(); k++) begin
@@ -112,8 +80,87 @@ task automatic test_targets();
     end
   end
   $fdisplay(fd, "mismatches %0d", sb.mismatches);
-  $fdisplay(fd, "errors %0d", errors);
+  $fdisplay(fd, "errors %0d", errors - errors_before);
   $fdisplay(fd, "end");
   $fclose(fd);
-  tb_note($sformatf("targets: wrote %s", out_path));
+endtask
+
+// One experiment from reset to the drain
+task automatic targets_experiment(string dir, string out_path);
+  kao_tb_case  tcase = new(dir);
+  int unsigned rounds = 0;
+  int unsigned errors_before = errors;
+  if (!tcase.load() || tcase.image.size() != ImageWords || tcase.lines.size() == 0) begin
+    tb_error($sformatf("targets: case %s cannot be used", dir));
+    return;
+  end
+  foreach (tcase.lines[index]) rounds += tcase.lines[index].basis || tcase.lines[index].final_flag;
+
+  // Run at the round pacing with the consumer always ready
+  cfg_debug = 0;
+  u_source.pace = RoundCycles;
+  u_sink.ready_percent = 100;
+  tb_note($sformatf(
+          "targets: %s, %0d rounds at %0d-cycle pacing, jitter %0d",
+          dir,
+          rounds,
+          u_source.pace,
+          u_source.jitter
+          ));
+  fork
+    targets_progress(rounds);
+  join_none
+  run_case(tcase);
+  targets_write(out_path, errors_before);
+  tb_note($sformatf("targets: wrote %s, %0d errors", out_path, errors - errors_before));
+  $fflush;
+endtask
+
+// One experiment, or a list of them run one after the other in this simulation
+task automatic test_targets();
+  string dir;
+  string out_path;
+  string list_path;
+  string text;
+  string dirs[$];
+  string outs[$];
+  int fd;
+
+  if ($value$plusargs("target_list=%s", list_path)) begin
+    fd = $fopen(list_path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("targets: cannot read %s", list_path));
+      return;
+    end
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      if ($sscanf(text, "%s %s", dir, out_path) == 2) begin
+        dirs.push_back(dir);
+        outs.push_back(out_path);
+      end
+    end
+    $fclose(fd);
+    if (dirs.size() == 0) begin
+      tb_error($sformatf("targets: %s lists no experiment", list_path));
+      return;
+    end
+  end else begin
+    if (!$value$plusargs("target_case=%s", dir)) begin
+      tb_error("targets: +target_case=<folder> or +target_list=<file> is missing");
+      return;
+    end
+    if (!$value$plusargs("target_out=%s", out_path)) begin
+      tb_error("targets: +target_out=<file> is missing");
+      return;
+    end
+    dirs.push_back(dir);
+    outs.push_back(out_path);
+  end
+
+  // Run every experiment in turn
+  foreach (dirs[index]) begin
+    tb_note($sformatf("targets: experiment %0d of %0d", index + 1, dirs.size()));
+    targets_experiment(dirs[index], outs[index]);
+  end
 endtask
