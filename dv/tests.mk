@@ -89,7 +89,8 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              reset_mid_traffic:117 long_run:118 commands:119 flip_after_converge:120 \
              hgp_cascade:121 fifo_last_window:122 last_windows_deadline:123 stop_flush_deadline:124 \
              round_wrap:125 bb72_x_op:126 bb72_z_op:127 bb108_op:128 hgp_op:129 full_size_op:130 \
-             full_size_rate:131 mixed_beats_z:132 watermark_leg:133 round0_before_run:134
+             full_size_rate:131 mixed_beats_z:132 watermark_leg:133 round0_before_run:134 \
+             cascade_stream:150
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 
@@ -106,9 +107,11 @@ MAX_CYCLES ?= 4000000
 
 # Cases made at test time from the stimulus generator
 GEN_DIR := $(TEST_DIR)/cases
-GEN_CASES := $(GEN_DIR)/long_run/rounds.txt $(GEN_DIR)/bb72_120/rounds.txt
+GEN_CASES := $(GEN_DIR)/long_run/rounds.txt $(GEN_DIR)/bb72_120/rounds.txt \
+             $(GEN_DIR)/cascade_stream/rounds.txt
 long_run_GEN := --code bb72 --memory-basis 1 --p 0.001 --rounds 300 --seed 31
 bb72_120_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 32
+cascade_stream_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 2500 --seed 150
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS := $(foreach test,$(TESTS),$(TEST_DIR)/$(test)/result)
@@ -194,6 +197,7 @@ $(foreach test,$(TOP_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: $
 	echo "test $*: $$line ($$(( $$(date +%s) - start )) s)"
 
 $(TEST_DIR)/long_run/result: $(GEN_DIR)/long_run/rounds.txt
+$(TEST_DIR)/cascade_stream/result: $(GEN_DIR)/cascade_stream/rounds.txt
 $(TEST_DIR)/nostall_overflow/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure/result: $(GEN_DIR)/bb72_120/rounds.txt
 

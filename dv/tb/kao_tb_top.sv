@@ -978,6 +978,7 @@ module kao_tb_top;
       "dma_errors": test_dma_errors();
       "reset_mid_traffic": test_reset_mid_traffic();
       "long_run": test_long_run();
+      "cascade_stream": test_cascade_stream();
       "commands": test_commands();
       "targets": test_targets();
       default: tb_error($sformatf("unknown test %s", test_name));

@@ -164,3 +164,5 @@ task automatic test_targets();
     targets_experiment(dirs[index], outs[index]);
   end
 endtask
+
+`include "cascade_stream.sv"
