@@ -285,6 +285,8 @@ On the block before the best hard decision and the residual forward, a 2,500-rou
 
 ``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``TARGETS_CODES="bb72 bb108"`` adds the same experiments on the [[108,8,10]] code, with seeds 3201, 3301, 1201, 1301, 7001 to 7799 and 8001 to 8799. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
 
+The full protocol has not been run on this release. The flow was checked end to end with ``TARGETS_ROUNDS=2000 TARGETS_TRIALS=20 TARGETS_JOBS=1`` on the RTL before the best hard decision and the residual forward. The 44 experiments in 6 simulations took 11.7 minutes on one run on a loaded machine, and all of them passed the testbench checks with no model mismatch. Its figures are not target measurements and are not given here.
+
 Earlier release
 ~~~~~~~~~~~~~~~
 
