@@ -6,6 +6,8 @@ import os
 import random
 import sys
 
+import numpy as np
+
 import kao_decode
 import kao_dem
 import kao_image
@@ -22,11 +24,11 @@ HARD_PARAMS = dict(leg_limit=8, sol_count=1, caps=[63] * 8)
 
 
 def css_case(code, memory_basis, p, rounds, seed, readout=True, garbage=False, round_p=None,
-             prior_p=None, check=None, notes=(), **params):
+             prior_p=None, check=None, notes=(), faults=(), **params):
     merged = dict(DEFAULT_PARAMS, **params)
     return dict(kind="css", code=code, memory_basis=memory_basis, p=p, rounds=rounds, seed=seed,
                 readout=readout, garbage=garbage, params=merged, round_p=round_p or {},
-                prior_p=prior_p, check=check, notes=list(notes))
+                prior_p=prior_p, check=check, notes=list(notes), faults=list(faults))
 
 
 def build_cases():
@@ -106,7 +108,118 @@ def build_cases():
         notes=["Priors of 2e-7 (near the top of the prior range) with faults drawn at 0.004.",
                "Weight-3 columns collect three messages on top of the prior, so posteriors",
                "and Q saturate at 127. Counts are from the bit-exact model."])
+
+    # Residual forward and best hard decision, faults placed by hand as (basis, round, column, lane)
+    placed = [(0, 0, 2, 5), (0, 0, 0, 5), (0, 2, 0, 19), (0, 2, 0, 2), (0, 7, 0, 27),
+              (1, 3, 1, 32), (1, 2, 1, 32), (1, 2, 0, 1), (1, 6, 1, 20)]
+    cases["residual_first"] = css_case(
+        "bb72", 0, 0.0, 14, 811, garbage=True, prior_p=0.003, faults=placed,
+        check="residual_first", leg_limit=2, sol_count=1, caps=[1, 24, 0, 0, 0, 0, 0, 0],
+        notes=["Memory basis X. X has a measurement error in round 0 (column 2, lane 5), so",
+               "round 0 holds a detector event, and both bases have data errors in rounds 0 to 3",
+               "and one in window 1. Leg 0 has a cap of 1, and the test holds DEADLINE at 0",
+               "until window 0 of both bases has committed, so window 0 ends after its completed",
+               "leg 0 without a solution and forwards its residual. Window 1 then runs with a",
+               "large deadline and must converge. The placement was found by a search with the",
+               "screen of this generator (kao_decode.py with the patch and the forward added)."])
+    placed = [(basis, r, j, c) for basis in (0, 1)
+              for r, j, c in ((3, 2, 9), (6, 0, 14), (9, 1, 31))]
+    cases["converged_patch"] = css_case(
+        "bb72", 1, 0.0, 14, 812, garbage=True, prior_p=0.003, faults=placed,
+        check="converged_patch", leg_limit=3, sol_count=1, caps=[12, 8, 8, 0, 0, 0, 0, 0],
+        notes=["Memory basis Z. A measurement error in round 3 (column 2, lane 9) is explained",
+               "by window 0, so its boundary patch clears the event in round 4 of window 1. The",
+               "test sets DEADLINE to 0 once window 0 of both bases has committed, so window 1",
+               "ends after one iteration and is escalated with its round-0 syndrome, which must",
+               "be the patch XOR its own detectors."])
+    cases["last_window_late"] = css_case(
+        "bb72", 0, 0.003, 16, 850, round_p={r: 0.03 for r in range(12, 17)},
+        check="last_window_late",
+        notes=["Readout round 16 = 4K + 4 with K = 3, so the last window of X holds one round.",
+               "Dense faults in rounds 12 to 16 make window 3 of X and windows 2 and 3 of Z",
+               "hard. The test pauses before the readout beat with the last flag set on round",
+               "15. Seed found by a search with the screen below."],
+        **HARD_PARAMS)
+    cases["wm_negative"] = dict(
+        kind="full_size", memory_basis=0, p=0.002, prior_p=0.05, strength=-4, rounds=24,
+        seed=814, readout=True, garbage=False,
+        params=dict(DEFAULT_PARAMS, leg_limit=4, sol_count=1, caps=[1, 8, 8, 8, 0, 0, 0, 0]),
+        notes=["Full size with priors near 12 and every strength of set 0 at -4, so a restart",
+               "leg after a marginal posterior injects a dense decision. Leg 0 has a cap of 1,",
+               "so every window that is not skipped completes leg 0 without a solution."])
     return cases
+
+
+def place_faults(experiment, faults):
+    """Replace the drawn faults by the listed ones and form the stream again."""
+    for basis in (0, 1):
+        experiment.faults[basis][:] = 0
+    for basis, r, j, c in faults:
+        experiment.faults[basis][r, j, c] = 1
+    experiment.detectors = [experiment.syndrome(basis) for basis in (0, 1)]
+    experiment.raw = [experiment.measurements(basis) for basis in (0, 1)]
+
+
+def layer_in_order(decoder, basis, k, held, row, q):
+    model = decoder.bases[basis]
+    if q >= held or model.beats[row] == 0:
+        return False
+    if 4 * k + q == 0:
+        return basis == decoder.memory and bool((model.row_mask >> row) & 1)
+    return True
+
+
+def residual(decoder, basis, k, held, syndrome, hard):
+    """F(i, c) of the residual forward, straight from the formula of the decoding chapter."""
+    model = decoder.bases[basis]
+    forward = np.zeros((2, kao_decode.LANES), dtype=np.int64)
+    for row in range(2):
+        for q in range(4):
+            if not layer_in_order(decoder, basis, k, held, row, q):
+                continue
+            parity = syndrome[q, row, :model.z].copy()
+            for entry in model.entries:
+                if entry["row"] != row or q - entry["o"] < 0:
+                    continue
+                perm = model.permutation(entry["a"], entry["b"])
+                parity ^= hard[q - entry["o"], entry["j"], perm]
+            forward[row, :model.z] ^= parity
+    return forward
+
+
+def screen_windows(decoder, basis, raw, last, one_iteration):
+    """Decode one basis with the boundary patch and the residual forward. Windows in
+    one_iteration end after one iteration of leg 0, as a cut there leaves them. Every
+    window that runs its legs must end with a solution or after its completed legs, so
+    its commit is the same under the best-hard-decision rule."""
+    model = decoder.bases[basis]
+    dets = decoder.detectors(basis, raw)
+    results = []
+    previous = None
+    for k in range(last // 4 + 1):
+        held = min(8, last - 4 * k + 1)
+        syndrome = np.zeros((8, 2, kao_decode.LANES), dtype=np.int64)
+        syndrome[:held] = dets[4 * k:4 * k + held]
+        forward = np.zeros((2, kao_decode.LANES), dtype=np.int64)
+        if previous is not None:
+            for entry in model.entries:
+                if entry["o"] == 1:
+                    perm = model.permutation(entry["a"], entry["b"])
+                    syndrome[0, entry["row"], :model.z] ^= previous["hard"][3, entry["j"], perm]
+            if previous["solutions"] == 0 and not previous["skipped"]:
+                forward = residual(decoder, basis, k - 1, previous["held"], previous["syndrome"],
+                                   previous["hard"])
+                syndrome[0] ^= forward
+        saved = (decoder.leg_limit, list(decoder.caps))
+        if k in one_iteration:
+            decoder.leg_limit = 1
+            decoder.caps = [1] + decoder.caps[1:]
+        result = decoder.window(basis, k, held, last, syndrome)
+        decoder.leg_limit, decoder.caps = saved
+        result["forward_in"] = forward
+        results.append(result)
+        previous = result
+    return results
 
 
 def decode_all(words, experiment):
@@ -179,9 +292,64 @@ def review_check(name, case, words, experiment):
             lines.append(f"better_seen_{tag} {','.join(seen) if seen else 'none'}")
         need(any(result["better_seen"] for basis in (0, 1) for result in results[basis]),
              "no later solution beats the first in a committed round")
+    elif check == "residual_first":
+        forwarded = 0
+        for basis, tag in ((0, "x"), (1, "z")):
+            raw = [tuple(word) for word in experiment.raw[basis]]
+            screen = screen_windows(decoder, basis, raw, experiment.last[basis], {0})
+            need(screen[0]["solutions"] == 0 and not screen[0]["skipped"],
+                 f"window 0 of basis {basis} ends with a solution")
+            need(screen[1]["solutions"] > 0,
+                 f"window 1 of basis {basis} does not converge after the forward")
+            bits = int(screen[1]["forward_in"].sum())
+            forwarded += bits
+            lines.append(f"forward_bits_{tag} {bits}")
+            lines.append(f"window1_{tag} {screen[1]['iterations']}/{screen[1]['legs']}")
+        need(forwarded > 0, "window 0 leaves no residual in either basis")
+    elif check == "converged_patch":
+        for basis, tag in ((0, "x"), (1, "z")):
+            raw = [tuple(word) for word in experiment.raw[basis]]
+            last = experiment.last[basis]
+            screen = screen_windows(decoder, basis, raw, last, set(range(1, last // 4 + 1)))
+            dets = decoder.detectors(basis, raw)
+            need(screen[0]["solutions"] > 0, f"window 0 of basis {basis} does not converge")
+            need(not screen[1]["skipped"] and screen[1]["solutions"] == 0,
+                 f"window 1 of basis {basis} is skipped or converges in one iteration")
+            patch = screen[1]["syndrome"][0] ^ dets[4]
+            need(patch.any(), f"window 0 of basis {basis} patches nothing into round 4")
+            lines.append(f"patch_bits_{tag} {int(patch.sum())}")
+    elif check == "last_window_late":
+        last = experiment.last[memory]
+        need(last % 4 == 0, f"last round {last} is not 4K + 4")
+        for basis, tag in ((0, "x"), (1, "z")):
+            raw = [tuple(word) for word in experiment.raw[basis]]
+            screen = screen_windows(decoder, basis, raw, experiment.last[basis], set())
+            lines.append(f"screen_{tag} {iteration_summary(screen)}")
+            need(screen[-2]["iterations"] >= 100,
+                 f"window {screen[-2]['k']} of basis {basis} runs only "
+                 f"{screen[-2]['iterations']} iterations")
     for key in kao_decode.EVENTS:
         lines.append(f"events_{key} {events[key]}")
     return lines
+
+
+def restart_density(words, experiment):
+    """Share of existing column lanes that the injection of leg 1 sets to 1, per window."""
+    decoder = kao_decode.Decoder(words)
+    decoder.leg_limit = 2
+    decoder.sol_count = 1
+    decoder.caps = [1, 0] + decoder.caps[2:]
+    shares = []
+    for basis in (0, 1):
+        model = decoder.bases[basis]
+        raw = [tuple(word) for word in experiment.raw[basis]]
+        for result in decoder.decode(basis, raw, experiment.last[basis]):
+            if result["skipped"] or result["solutions"]:
+                continue
+            held = result["held"]
+            ones = int(result["hard"][:held, :, :model.z].sum())
+            shares.append(ones / (held * kao_decode.COLS * model.z))
+    return shares
 
 
 def make_image(case):
@@ -195,7 +363,14 @@ def make_image(case):
             model.fault_prob[model.fault_prob > 0.0] = case["p"]
         return image
     if case["kind"] == "full_size":
-        return kao_dem.full_size_image(case["memory_basis"], case["p"], case["seed"], **case["params"])
+        prior_p = case.get("prior_p") or case["p"]
+        image = kao_dem.full_size_image(case["memory_basis"], prior_p, case["seed"],
+                                        **case["params"])
+        for model in image.bases:
+            model.fault_prob[model.fault_prob > 0.0] = case["p"]
+            if "strength" in case:
+                model.strength[0, :, :model.z] = case["strength"]
+        return image
     if case["kind"] == "lanes8":
         rng = random.Random(case["seed"])
         bases = [kao_dem.random_basis(4, 2, [2, 2], case["p"], rng),
@@ -237,9 +412,18 @@ def write_case(name, case, out_dir):
     experiment = kao_stim.Experiment(image, case["rounds"], case["readout"], case["seed"] + 1,
                                      garbage=case.get("garbage", False),
                                      round_p=case.get("round_p"))
+    if case.get("faults"):
+        place_faults(experiment, case["faults"])
     review = []
     if case.get("check"):
         review = review_check(name, case, words, experiment)
+    if "strength" in case:
+        shares = restart_density(words, experiment)
+        dense = [share for share in shares if share >= 0.25]
+        if len(dense) * 4 < len(shares) * 3:
+            raise SystemExit(f"{name}: restart injections are not dense ({shares})")
+        review.append(f"restart_dense_windows {len(dense)} of {len(shares)}")
+        review.append(f"restart_share {min(shares):.3f} to {max(shares):.3f}")
     kao_image.write_hex(os.path.join(path, "image.hex"), words, header)
     experiment.write(os.path.join(path, "rounds.txt"), os.path.join(path, "faults.txt"), header)
     params = case["params"]
@@ -261,6 +445,10 @@ def write_case(name, case, out_dir):
     ]
     if case.get("prior_p"):
         info.append(f"prior_p {case['prior_p']}")
+    if "strength" in case:
+        info.append(f"strength_set0 {case['strength']}")
+    if case.get("faults"):
+        info.append("placed_faults " + ",".join(f"{b}/{r}/{j}/{c}" for b, r, j, c in case["faults"]))
     if case.get("round_p"):
         rounds = sorted(case["round_p"])
         info.append(f"dense_rounds {rounds[0]}-{rounds[-1]}")
