@@ -89,7 +89,9 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              reset_mid_traffic:117 long_run:118 commands:119 flip_after_converge:120 \
              hgp_cascade:121 fifo_last_window:122 last_windows_deadline:123 stop_flush_deadline:124 \
              round_wrap:125 bb72_x_op:126 bb72_z_op:127 bb108_op:128 hgp_op:129 full_size_op:130 \
-             full_size_rate:131 mixed_beats_z:132 watermark_leg:133 round0_before_run:134
+             full_size_rate:131 mixed_beats_z:132 watermark_leg:133 round0_before_run:134 \
+             residual_first:135 residual_first_op:136 converged_patch:137 converged_patch_op:138 \
+             last_window_late:139 last_window_late_op:140 wm_negative:141 wm_negative_op:142
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 

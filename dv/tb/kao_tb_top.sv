@@ -942,6 +942,7 @@ module kao_tb_top;
   `include "engine_rate.sv"
   `include "watermark_leg.sv"
   `include "targets.sv"
+  `include "review_forward.sv"
 
   task automatic run_test();
     case (test_name)
@@ -980,6 +981,14 @@ module kao_tb_top;
       "long_run": test_long_run();
       "commands": test_commands();
       "targets": test_targets();
+      "residual_first": test_residual_first(1);
+      "residual_first_op": test_residual_first(0);
+      "converged_patch": test_converged_patch(1);
+      "converged_patch_op": test_converged_patch(0);
+      "last_window_late": test_last_window_late(1);
+      "last_window_late_op": test_last_window_late(0);
+      "wm_negative": test_wm_negative(1);
+      "wm_negative_op": test_wm_negative(0);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
