@@ -116,12 +116,9 @@ endtask
 
 // Run a case with one DEADLINE up to the commit of window 0 and another after it
 task automatic run_deadline_switch(kao_tb_case tcase, int unsigned first, int unsigned later);
-  tb_line_t head[$];
   tb_line_t tail[$];
   foreach (tcase.lines[index]) begin
-    if (!tcase.lines[index].final_flag && tcase.lines[index].round < 2 * CommitRounds) begin
-      head.push_back(tcase.lines[index]);
-    end else begin
+    if (tcase.lines[index].final_flag || tcase.lines[index].round >= 2 * CommitRounds) begin
       tail.push_back(tcase.lines[index]);
     end
   end
@@ -137,10 +134,10 @@ task automatic run_deadline_switch(kao_tb_case tcase, int unsigned first, int un
     if (ring_consumer_on) ring_consumer();
   join_none
 
-  // Send rounds 0 to 7 and let window 0 of both bases commit
+  // Play rounds 0 to 7 from the whole list, so the source sees where the stream ends
   tb_note($sformatf(
           "DEADLINE %0d for window 0, sending rounds 0 to %0d", first, 2 * CommitRounds - 1));
-  u_source.play(head);
+  u_source.play(tcase.lines, 2 * CommitRounds);
   wait_first_windows();
   apb_write(RegDeadline, later);
   tb_note($sformatf("window 0 committed in both bases, DEADLINE now %0d", later));
@@ -325,8 +322,8 @@ endtask
 // R2: hard next-to-last window, one-round last window and a pause before the readout
 task automatic test_last_window_late(bit debug);
   kao_tb_case tcase = open_case("last_window_late");
-  tb_line_t head[$];
   tb_line_t tail[$];
+  int unsigned syndrome_rounds = 0;
   int last_round[Bases];
   int flagged_round[Bases];
   longint port_max = 0;
@@ -338,7 +335,7 @@ task automatic test_last_window_late(bit debug);
   last_round[1] = tcase.info_int("last_round_z", -1);
   foreach (tcase.lines[index]) begin
     if (tcase.lines[index].final_flag) tail.push_back(tcase.lines[index]);
-    else head.push_back(tcase.lines[index]);
+    else if (tcase.lines[index].basis) syndrome_rounds++;
   end
   tb_note($sformatf(
           "last_window_late in the %s mode: last rounds X %0d Z %0d, pause %0d cycles before the readout",
@@ -361,8 +358,8 @@ task automatic test_last_window_late(bit debug);
   join_none
   port_watch_start();
 
-  // Send the syndrome rounds, pause, then the readout round
-  u_source.play(head);
+  // Send the syndrome rounds from the whole list, pause, then the readout round
+  u_source.play(tcase.lines, syndrome_rounds);
   tb_note($sformatf("syndrome rounds done, holding the readout beat for %0d cycles", LastRoundPause
           ));
   wait_cycles(LastRoundPause);
