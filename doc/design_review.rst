@@ -72,3 +72,18 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Medium
      - Round numbers are 16 bits modulo 65,536, checked modulo that, and the first round is known by its position after RUN.
      - ``round_wrap`` (65,600 rounds at fast pacing)
+   * - 13
+     - A window without a solution took its residual over every detector it holds, also over detectors that are never decoded: round 0 of the other basis, rows cleared by the first-round row mask, rows with zero beats and lanes at or above Z. The forward then puts defects into window ``k + 1`` that no fault of the code explains.
+     - High
+     - The residual is taken only over the layers of the iteration order and over lanes below Z.
+     - ``residual_first`` and ``residual_first_op`` ([[72,12,6]] with random bits in the row without beats and in the lanes above Z, a round-0 measurement error in the memory basis, window 0 of each basis ended after its one-iteration leg 0, window 1 must converge on the forwarded syndrome). A row with beats that the first-round row mask clears is not part of this case
+   * - 14
+     - The end of a stream broke the 4,264-cycle limit. A cut next-to-last window delays the last window by its residual forward and its boundary patch, and the other basis learns its last round only from the readout beat, so a pause before that beat counts against its last windows.
+     - High
+     - Each later window of the basis takes 128 cycles off the deadline as an allowance for the patch and the forward, and the last-round flag (TUSER[18]) on the last syndrome round gives the other basis its last round on arrival.
+     - ``last_window_late`` and ``last_window_late_op`` (readout round ``4K + 4``, hard last windows, 4,000 cycles between the last syndrome round and the readout beat, latency measured at the ports and compared with CNT_MAX_LATENCY)
+   * - 15
+     - A window without a solution committed the hard decision of its final posterior, which after a cut restart leg is meaningless. With the watermark raised in the first iteration of leg 1 and negative strengths, a prior of 12, a marginal posterior of 127 and a strength of -2 give ``P = 12 - 29 = -17``, and most column lanes are committed as faults.
+     - High
+     - The window commits the end-of-leg decision of the completed leg with the smallest score ``U`` (the earlier leg on a tie). A cut leg is never committed.
+     - ``wm_negative`` and ``wm_negative_op`` (full size, priors near 12, strength set 0 at -4, watermark raised in the first iteration of leg 1 in each context)

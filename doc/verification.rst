@@ -98,6 +98,14 @@ Test plan
      - ``L = 11`` with a slow window 0, so rounds 8 to 11 must wait in the FIFO for window 2
    * - ``round_wrap``
      - 65,600 all-zero rounds at fast pacing, so round numbers wrap
+   * - ``residual_first``, ``residual_first_op``
+     - [[72,12,6]] with faults placed by hand and a leg-0 cap of 1. DEADLINE is 0 until window 0 of both bases has committed, so window 0 ends unconverged after one iteration, and is then raised to 65,535. Window 0 must carry the deadline flag and an escalation record that matches the model, and window 1 must converge. In debug mode the test forms the forward of window 0 from its correction beats and requires the model's round-0 syndrome of window 1 and the correction of window 1 to agree with it
+   * - ``converged_patch``, ``converged_patch_op``
+     - A converged window 0 whose correction patches round 4, followed by a window 1 that DEADLINE 0 ends unconverged. In debug mode the round-0 syndrome in the escalation record of window 1 must equal the detectors of round 4 XOR the patch from the correction beats, with no forward
+   * - ``last_window_late``, ``last_window_late_op``
+     - Readout round 16, a hard next-to-last window and a one-round last window in the memory basis, and 4,000 cycles between the last syndrome round and the readout beat. Both beats of round 15, and no other beat, must carry the last flag. Every window's TLAST must come within 4,264 cycles of the arrival of its last round, measured at the ports, and the largest of these must lie at most 32 cycles above CNT_MAX_LATENCY (128 in debug mode, for the correction beats)
+   * - ``wm_negative``, ``wm_negative_op``
+     - Full size with priors near 12, strength set 0 at -4 and a leg-0 cap of 1, FIFO_WMARK 0. The stream holds round ``4k + 8`` until leg 1 of window ``k`` issues its first iteration, once per context. The window must end unconverged with the watermark flag after two iterations and two legs, match the model, and in debug mode commit fault bits on at most 5 % of its column lanes, where the injection of the cut leg sets a quarter or more
 
 Cover points
 ------------
