@@ -80,22 +80,19 @@ function automatic kao_tb_record find_record(int unsigned basis, int unsigned k)
   return null;
 endfunction
 
+function automatic bit counts_are(logic [31:0] status, int unsigned legs, int unsigned iterations);
+  return status_legs(status) == legs && status_iterations(status) == iterations;
+endfunction
+
 function automatic string mode_name(bit debug);
   if (debug) return "debug";
   return "operating";
 endfunction
 
 function automatic string status_text(logic [31:0] status);
-  return $sformatf(
-      "%0d legs, %0d iterations, flags 0x%02h",
-      status_legs(
-          status
-      ),
-      status_iterations(
-          status
-      ),
-      status[31:25]
-  );
+  int unsigned legs = status_legs(status);
+  int unsigned iterations = status_iterations(status);
+  return $sformatf("%0d legs, %0d iterations, flags 0x%02h", legs, iterations, status[31:25]);
 endfunction
 
 // Wait until window 0 of both bases has left the frame stream
@@ -159,6 +156,8 @@ task automatic test_residual_first(bit debug);
   for (int unsigned basis = 0; basis < Bases; basis++) begin
     logic [31:0] first_status;
     logic [31:0] next_status;
+    string first_text;
+    string next_text;
     kao_tb_record record;
     if (sb.windows[basis].size() < 2) begin
       tb_error($sformatf("basis %0d: %0d windows left the block", basis, sb.windows[basis].size()));
@@ -170,27 +169,18 @@ task automatic test_residual_first(bit debug);
     tb_note($sformatf("basis %0d window 1: %s", basis, status_text(next_status)));
 
     // Check window 0 ended after its completed leg 0 without a solution
-    if (!first_status[26] || status_legs(
-            first_status
-        ) != 1 || status_iterations(
-            first_status
-        ) != 1 || !first_status[28]) begin
+    first_text = status_text(first_status);
+    if (!first_status[26] || !first_status[28] || !counts_are(first_status, 1, 1)) begin
       tb_error($sformatf(
-               "basis %0d window 0 did not end unconverged after one iteration by its deadline: %s",
+               "basis %0d window 0 did not end unconverged by its deadline after one leg of one iteration: %s",
                basis,
-               status_text(
-                   first_status
-               )
+               first_text
                ));
     end
     if (!next_status[25]) begin
+      next_text = status_text(next_status);
       tb_error($sformatf(
-               "basis %0d window 1 did not converge after the forward: %s",
-               basis,
-               status_text(
-                   next_status
-               )
-               ));
+               "basis %0d window 1 did not converge after the forward: %s", basis, next_text));
     end
 
     // Check window 0 was escalated; check_records compares the record with the model
@@ -207,45 +197,44 @@ task automatic test_residual_first(bit debug);
     logic [DetW-1:0] forward = '0;
     logic [DetW-1:0] wanted;
     logic [DetW-1:0] found;
+    logic [DetW-1:0] model_view;
+    int unsigned forward_count;
     committed_rounds(basis, rounds);
     if (rounds.size() < 2 * CommitRounds || sb.meas[basis].size() <= 2 * CommitRounds) continue;
     for (int unsigned q = 0; q < CommitRounds; q++) begin
       forward ^= round_detectors(basis, q) ^
           code.syndrome(basis, q, sb.last_round[basis], rounds[q], q == 0 ? '0 : rounds[q-1]);
     end
-    forward_bits += $countones(forward);
+    forward_count = $countones(forward);
+    forward_bits += forward_count;
     tb_note($sformatf(
             "basis %0d: window 0 forwards %0d detectors, rows 0x%016h 0x%016h",
             basis,
-            $countones(
-                forward
-            ),
+            forward_count,
             forward[Lanes+:Lanes],
             forward[0+:Lanes]
             ));
 
     // Check the model holds the patch and the forward in round 4
     wanted = round_detectors(basis, 4) ^ boundary_patch(basis, 0, rounds) ^ forward;
-    if (model_round0(basis, 1) != wanted) begin
+    model_view = model_round0(basis, 1);
+    if (model_view != wanted) begin
       tb_error($sformatf(
                "basis %0d window 1 round 0: model syndrome 0x%032h, patch and forward give 0x%032h",
                basis,
-               model_round0(
-                   basis, 1
-               ),
+               model_view,
                wanted
                ));
     end
 
     // Check the converged correction of window 1 explains its detectors and the forward
     found = code.syndrome(basis, 4, sb.last_round[basis], rounds[4], rounds[3]);
-    if (sb.windows[basis][1].beats[0][25] && found != (round_detectors(basis, 4) ^ forward)) begin
+    found ^= round_detectors(basis, 4) ^ forward;
+    if (sb.windows[basis][1].beats[0][25] && found != '0) begin
       tb_error($sformatf(
                "basis %0d round 4: correction leaves 0x%032h against the detectors and the forward",
                basis,
-               found ^ round_detectors(
-                   basis, 4
-               ) ^ forward
+               found
                ));
     end
   end
@@ -268,6 +257,9 @@ task automatic test_converged_patch(bit debug);
     logic [31:0] next_status;
     logic [DetW-1:0] wanted;
     logic [DetW-1:0] recorded;
+    logic [DetW-1:0] patch;
+    string first_text;
+    string next_text;
     if (sb.windows[basis].size() < 2) begin
       tb_error($sformatf("basis %0d: %0d windows left the block", basis, sb.windows[basis].size()));
       continue;
@@ -278,15 +270,14 @@ task automatic test_converged_patch(bit debug);
     tb_note($sformatf("basis %0d window 1: %s", basis, status_text(next_status)));
 
     // Check the scenario: window 0 converged, window 1 escalated after one iteration
+    first_text = status_text(first_status);
+    next_text  = status_text(next_status);
     if (!first_status[25]) begin
-      tb_error($sformatf("basis %0d window 0 did not converge: %s", basis, status_text(first_status)
-               ));
+      tb_error($sformatf("basis %0d window 0 did not converge: %s", basis, first_text));
     end
     record = find_record(basis, 1);
     if (!next_status[26] || !next_status[31] || record == null) begin
-      tb_error(
-          $sformatf(
-          "basis %0d window 1 was not escalated unconverged: %s", basis, status_text(next_status)));
+      tb_error($sformatf("basis %0d window 1 was not escalated unconverged: %s", basis, next_text));
       continue;
     end
     recorded = {record.words[2], record.words[1]};
@@ -295,15 +286,12 @@ task automatic test_converged_patch(bit debug);
     // Check the record holds exactly the patch XOR the detectors of round 4
     committed_rounds(basis, rounds);
     if (rounds.size() < CommitRounds || sb.meas[basis].size() <= CommitRounds) continue;
-    wanted = round_detectors(basis, 4) ^ boundary_patch(basis, 0, rounds);
+    patch  = boundary_patch(basis, 0, rounds);
+    wanted = round_detectors(basis, 4) ^ patch;
     tb_note($sformatf(
-            "basis %0d: patch of window 0 flips %0d detectors of round 4",
-            basis,
-            $countones(
-                boundary_patch(basis, 0, rounds)
-            )
+            "basis %0d: patch of window 0 flips %0d detectors of round 4", basis, $countones(patch)
             ));
-    if ($countones(boundary_patch(basis, 0, rounds)) == 0) begin
+    if (patch == '0) begin
       tb_error($sformatf("basis %0d: window 0 patches nothing, the case misses its point", basis));
     end
     if (recorded != wanted) begin
@@ -337,11 +325,9 @@ task automatic test_last_window_late(bit debug);
     if (tcase.lines[index].final_flag) tail.push_back(tcase.lines[index]);
     else if (tcase.lines[index].basis) syndrome_rounds++;
   end
+  tb_note($sformatf("last_window_late in the %s mode", mode_name(debug)));
   tb_note($sformatf(
-          "last_window_late in the %s mode: last rounds X %0d Z %0d, pause %0d cycles before the readout",
-          mode_name(
-              debug
-          ),
+          "last rounds X %0d Z %0d, pause of %0d cycles before the readout beat",
           last_round[0],
           last_round[1],
           LastRoundPause
@@ -582,6 +568,7 @@ task automatic test_wm_negative(bit debug);
     int unsigned ordinal = 0;
     int k = -1;
     logic [31:0] status;
+    string status_now;
     check_crossing(crossings[index], counted);
     foreach (sb.windows[ctx][position_k]) begin
       if (sb.windows[ctx][position_k].beats[0][29]) continue;
@@ -593,18 +580,13 @@ task automatic test_wm_negative(bit debug);
     end
     if (k < 0) continue;
     status = sb.windows[ctx][k].beats[0];
-    if (!status[26] || !status[27] || status_legs(
-            status
-        ) != 2 || status_iterations(
-            status
-        ) != 2) begin
+    status_now = status_text(status);
+    if (!status[26] || !status[27] || !counts_are(status, 2, 2)) begin
       tb_error($sformatf(
                "context %0d window %0d: expected an unconverged watermark cut after leg 0 and one iteration of leg 1, got %s",
                ctx,
                k,
-               status_text(
-                   status
-               )
+               status_now
                ));
       continue;
     end
