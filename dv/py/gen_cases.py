@@ -136,9 +136,9 @@ def build_cases():
         "bb72", 0, 0.003, 16, 850, round_p={r: 0.03 for r in range(12, 17)},
         check="last_window_late",
         notes=["Readout round 16 = 4K + 4 with K = 3, so the last window of X holds one round.",
-               "Dense faults in rounds 12 to 16 make window 3 of X and windows 2 and 3 of Z",
-               "hard. The test pauses before the readout beat with the last flag set on round",
-               "15. Seed found by a search with the screen below."],
+               "Dense faults in rounds 12 to 16 make windows 2 and 3 of both bases hard. The",
+               "test pauses before the readout beat with the last flag set on round 15. The",
+               "seed was found by a search with the screen of this generator."],
         **HARD_PARAMS)
     cases["wm_negative"] = dict(
         kind="full_size", memory_basis=0, p=0.002, prior_p=0.05, strength=-4, rounds=24,
@@ -321,6 +321,8 @@ def review_check(name, case, words, experiment):
     elif check == "last_window_late":
         last = experiment.last[memory]
         need(last % 4 == 0, f"last round {last} is not 4K + 4")
+        lines.append("// screen_x and screen_z add the residual forward, with the final posterior "
+                     "committed by a window without a solution")
         for basis, tag in ((0, "x"), (1, "z")):
             raw = [tuple(word) for word in experiment.raw[basis]]
             screen = screen_windows(decoder, basis, raw, experiment.last[basis], set())
