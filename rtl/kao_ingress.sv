@@ -354,9 +354,9 @@ module kao_ingress
       ram_access_q   <= 1'b0;
       backpressure_q <= 1'b0;
     end else begin
-      round_done_q   <= accept & syn_tlast_i & !run_i;
+      round_done_q   <= accept & syn_tlast_i;
       ram_access_q   <= ram_req & !run_i;
-      backpressure_q <= syn_tvalid_i & !syn_tready_o & running_i & !halted_q & !run_i;
+      backpressure_q <= syn_tvalid_i & !syn_tready_o & running_i & !halted_q;
     end
   end
 
@@ -396,6 +396,8 @@ module kao_ingress
   `KAO_ASSERT(GrantOnlyWithoutWrite, fifo_rd_gnt_o |-> fifo_rd_req_i && !ram_write)
   `KAO_ASSERT(HeldWordWritten, hold_valid_q && take |-> ram_write)
   `KAO_ASSERT(ReadyLowUnlessRunning, !running_i |-> !syn_tready_o)
+  // RUN is taken in IDLE, so no beat is accepted or stalled while it clears the counts
+  `KAO_ASSERT(RunOnlyWhenIdle, run_i |-> !running_i)
   `KAO_ASSERT(LastHeldUntilRun, ($past(last_valid_q) & ~last_valid_q) != '0 |-> $past(run_i))
   `KAO_ASSERT_KNOWN(ReadyKnown, syn_tready_o)
   `KAO_ASSERT(ResetValues,
