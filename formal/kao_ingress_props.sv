@@ -8,6 +8,7 @@ module kao_ingress_props
     input logic                  syn_tvalid_i,
     input logic   [SynDataW-1:0] syn_tdata_i,
     input logic                  syn_final_i,
+    input logic                  syn_flag_i,
     input logic                  stop_i,
     input basis_e                mem_basis_i,
     input geom_t  [   Bases-1:0] geom_i,
@@ -45,16 +46,22 @@ module kao_ingress_props
   end
 
   // Send rounds in order, X then Z, or the readout beat at a round start
+  // A round may carry the last-round flag on both beats, and only the readout
+  // beat may follow it.
   logic [RoundW-1:0] send_round_q;
   basis_e send_basis_q;
   logic send_done_q;
   logic round_seen_q;
+  logic flag_x_q;
+  logic flag_done_q;
   logic [SynUserW-1:0] tuser;
   logic tlast;
   logic readout_beat;
+  logic flag_beat;
 
-  assign readout_beat = send_basis_q == BasisX && syn_final_i;
-  assign tuser = {readout_beat, readout_beat ? mem_basis_q : send_basis_q, send_round_q};
+  assign readout_beat = send_basis_q == BasisX && (syn_final_i || flag_done_q);
+  assign flag_beat = !readout_beat && (send_basis_q == BasisX ? syn_flag_i : flag_x_q);
+  assign tuser = {flag_beat, readout_beat, readout_beat ? mem_basis_q : send_basis_q, send_round_q};
   assign tlast = send_basis_q == BasisZ || readout_beat;
 
   logic tready;
@@ -68,15 +75,20 @@ module kao_ingress_props
       send_basis_q <= BasisX;
       send_done_q  <= 1'b0;
       round_seen_q <= 1'b0;
+      flag_x_q     <= 1'b0;
+      flag_done_q  <= 1'b0;
     end else if (handshake) begin
       round_seen_q <= round_seen_q || tlast;
       if (readout_beat) begin
         send_done_q <= 1'b1;
+        flag_done_q <= 1'b0;
       end else if (send_basis_q == BasisZ) begin
         send_basis_q <= BasisX;
         send_round_q <= send_round_q + RoundW'(1);
+        flag_done_q  <= flag_beat;
       end else begin
         send_basis_q <= BasisZ;
+        flag_x_q     <= flag_beat;
       end
     end
   end
@@ -109,6 +121,30 @@ module kao_ingress_props
         if (fifo_free_i[basis]) begin
           freed_q[basis] <= freed_q[basis] + RoundW'(1);
         end
+      end
+    end
+  end
+
+  // Expect the flag to set the last round of the other basis only
+  basis_e other_basis;
+  logic stop_seen_q;
+  logic flag_hit_q;
+  logic [RoundW-1:0] flag_round_q;
+
+  assign other_basis = basis_e'(!mem_basis_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_seen_q  <= 1'b0;
+      flag_hit_q   <= 1'b0;
+      flag_round_q <= '0;
+    end else begin
+      if (stop_i) begin
+        stop_seen_q <= 1'b1;
+      end
+      if (handshake && flag_beat && sent_basis == other_basis && !stop_seen_q && !flag_hit_q) begin
+        flag_hit_q   <= 1'b1;
+        flag_round_q <= send_round_q;
       end
     end
   end
@@ -222,6 +258,19 @@ module kao_ingress_props
           assert (arrive_round == arrived_q[basis]);
         end
       end
+      // No RTL counterpart: the flag sets the last round of the other basis
+      if (flag_hit_q) begin
+        flag_sets_other :
+        assert (last_valid[other_basis] && !last_empty[other_basis] &&
+                last_round[other_basis] == flag_round_q);
+      end
+      // MemoryLastNotFlagged in the RTL, no counterpart for the other basis
+      if (!stop_seen_q && !send_done_q) begin
+        flag_spares_memory : assert (!last_valid[mem_basis_q]);
+        if (!flag_hit_q) begin
+          flag_only_sets : assert (!last_valid[other_basis]);
+        end
+      end
       // StallOverflow in the RTL
       no_overflow : assert (!overflow);
       no_sequence_error : assert (!seq_err);
@@ -247,6 +296,7 @@ module kao_ingress_props
                                u_dut.expect_basis_q == send_basis_q &&
                                u_dut.first_round_q == !round_seen_q &&
                                u_dut.readout_seen_q == send_done_q && !u_dut.halted_q);
+      flag_matches : assert (u_dut.flag_x_q == flag_x_q && u_dut.flag_seen_q == flag_done_q);
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         assert (u_dut.accepted_q[basis] == sent_q[basis]);
         assert (u_dut.freed_q[basis] == freed_q[basis]);

@@ -60,16 +60,20 @@ module kao_ingress
   logic [RoundW-1:0] beat_round;
   basis_e beat_basis;
   logic beat_final;
+  logic beat_last;
 
   assign beat_round = syn_tuser_i[RoundW-1:0];
   assign beat_basis = basis_e'(syn_tuser_i[RoundW]);
   assign beat_final = syn_tuser_i[RoundW+1];
+  assign beat_last  = syn_tuser_i[RoundW+2];
 
   // Sequence state
   logic [RoundW-1:0] expect_round_q;
   basis_e expect_basis_q;
   logic first_round_q;
   logic readout_seen_q;
+  logic flag_x_q;
+  logic flag_seen_q;
   logic halted_q;
   logic overflow_q;
   logic seq_err_q;
@@ -114,11 +118,12 @@ module kao_ingress
   always_comb begin
     seq_ok = !readout_seen_q && beat_round == expect_round_q;
     if (round_start && beat_final) begin
-      seq_ok = seq_ok && beat_basis == mem_basis_i && syn_tlast_i;
+      seq_ok = seq_ok && beat_basis == mem_basis_i && syn_tlast_i && !beat_last;
     end else if (round_start) begin
-      seq_ok = seq_ok && beat_basis == BasisX && !syn_tlast_i;
+      seq_ok = seq_ok && beat_basis == BasisX && !syn_tlast_i && !flag_seen_q;
     end else begin
-      seq_ok = seq_ok && beat_basis == BasisZ && !beat_final && syn_tlast_i;
+      seq_ok = seq_ok && beat_basis == BasisZ && !beat_final && syn_tlast_i &&
+          beat_last == flag_x_q;
     end
   end
 
@@ -208,6 +213,8 @@ module kao_ingress
       expect_basis_q <= BasisX;
       first_round_q <= 1'b1;
       readout_seen_q <= 1'b0;
+      flag_x_q <= 1'b0;
+      flag_seen_q <= 1'b0;
       halted_q <= 1'b0;
       overflow_q <= 1'b0;
       seq_err_q <= 1'b0;
@@ -221,6 +228,8 @@ module kao_ingress
       expect_basis_q <= BasisX;
       first_round_q <= 1'b1;
       readout_seen_q <= 1'b0;
+      flag_x_q <= 1'b0;
+      flag_seen_q <= 1'b0;
       halted_q <= 1'b0;
       overflow_q <= 1'b0;
       seq_err_q <= 1'b0;
@@ -233,10 +242,12 @@ module kao_ingress
         if (syn_tlast_i) begin
           expect_round_q <= expect_round_q + RoundW'(1);
           expect_basis_q <= BasisX;
-          first_round_q  <= 1'b0;
+          first_round_q <= 1'b0;
           readout_seen_q <= beat_final;
+          flag_seen_q <= beat_last;
         end else begin
           expect_basis_q <= BasisZ;
+          flag_x_q <= beat_last;
         end
       end
 
@@ -294,7 +305,15 @@ module kao_ingress
     end
   end
 
-  // Set the last rounds from the readout round or STOP
+  // Set the last rounds from the flag, the readout round or STOP
+  // The flag counts only on the beat of the other basis, because the memory
+  // basis still ends with the readout round.
+  logic [Bases-1:0] flag_last;
+
+  for (genvar basis = 0; basis < Bases; basis++) begin : g_flag
+    assign flag_last[basis] = accept_basis[basis] && beat_last && basis_e'(basis) != mem_basis_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_valid_q <= '0;
@@ -306,23 +325,30 @@ module kao_ingress
       last_empty_q <= '0;
       last_round_q <= '0;
       readout_q <= 1'b0;
-    end else if (accept && beat_final) begin
-      readout_q <= 1'b1;
-      for (int unsigned basis = 0; basis < Bases; basis++) begin
-        last_valid_q[basis] <= 1'b1;
-        if (basis_e'(basis) == mem_basis_i) begin
-          last_round_q[basis] <= beat_round;
-        end else begin
-          last_round_q[basis] <= beat_round - RoundW'(1);
-          last_empty_q[basis] <= first_round_q;
-        end
+    end else begin
+      if (accept && beat_final) begin
+        readout_q <= 1'b1;
       end
-    end else if (stop_i) begin
+
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         if (!last_valid_q[basis]) begin
-          last_valid_q[basis] <= 1'b1;
-          last_empty_q[basis] <= !any_round_q[basis];
-          last_round_q[basis] <= accepted_q[basis] - RoundW'(1);
+          if (accept && beat_final) begin
+            last_valid_q[basis] <= 1'b1;
+            if (basis_e'(basis) == mem_basis_i) begin
+              last_round_q[basis] <= beat_round;
+            end else begin
+              last_round_q[basis] <= beat_round - RoundW'(1);
+              last_empty_q[basis] <= first_round_q;
+            end
+          end else if (flag_last[basis]) begin
+            last_valid_q[basis] <= 1'b1;
+            last_empty_q[basis] <= 1'b0;
+            last_round_q[basis] <= beat_round;
+          end else if (stop_i) begin
+            last_valid_q[basis] <= 1'b1;
+            last_empty_q[basis] <= !any_round_q[basis];
+            last_round_q[basis] <= accepted_q[basis] - RoundW'(1);
+          end
         end
       end
     end
@@ -390,6 +416,12 @@ module kao_ingress
     `KAO_ASSERT_NEVER(FreeWhenEmpty, fifo_free_i[basis] && stored_level == '0)
     `KAO_ASSERT(ReadStoredRound,
                 fifo_rd_gnt_o && fifo_rd_basis_i == basis_e'(basis) |-> read_offset < stored_level)
+    `KAO_ASSERT(MemoryLastNotFlagged,
+                $rose(
+                    last_valid_q[basis]
+                ) && basis_e'(basis) == mem_basis_i |-> $past(
+                    accept && beat_final || stop_i
+                ))
   end
 
   `KAO_ASSERT_NEVER(StallOverflow, overflow_fail && !nostall_i)
@@ -398,6 +430,7 @@ module kao_ingress
   `KAO_ASSERT(ReadyLowUnlessRunning, !running_i |-> !syn_tready_o)
   // RUN is taken in IDLE, so no beat is accepted or stalled while it clears the counts
   `KAO_ASSERT(RunOnlyWhenIdle, run_i |-> !running_i)
+  `KAO_ASSERT(OnlyReadoutAfterFlag, flag_seen_q && accept |-> beat_final)
   `KAO_ASSERT(LastHeldUntilRun, ($past(last_valid_q) & ~last_valid_q) != '0 |-> $past(run_i))
   `KAO_ASSERT_KNOWN(ReadyKnown, syn_tready_o)
   `KAO_ASSERT(ResetValues,

@@ -172,10 +172,11 @@ module kao_ingress_tb;
   endtask
 
   // Present one beat until it is taken
-  task automatic send(int basis, int round, bit final_beat, bit last_beat, logic [DetW-1:0] data);
+  task automatic send(int basis, int round, bit final_beat, bit last_beat, logic [DetW-1:0] data,
+                      bit flag = 1'b0);
     syn_tvalid = 1'b1;
     syn_tdata  = data;
-    syn_tuser  = {final_beat, 1'(basis), RoundW'(round)};
+    syn_tuser  = {flag, final_beat, 1'(basis), RoundW'(round)};
     syn_tlast  = last_beat;
     #1;
     while (!syn_tready) begin
@@ -187,13 +188,13 @@ module kao_ingress_tb;
     syn_tvalid = 1'b0;
   endtask
 
-  task automatic send_round(int round, bit readout);
+  task automatic send_round(int round, bit readout, bit flag = 1'b0);
     repeat (gap) tick();
     if (readout) begin
       send(int'(mem_basis), round, 1'b1, 1'b1, measure[mem_basis][round]);
     end else begin
-      send(0, round, 1'b0, 1'b0, measure[0][round]);
-      send(1, round, 1'b0, 1'b1, measure[1][round]);
+      send(0, round, 1'b0, 1'b0, measure[0][round], flag);
+      send(1, round, 1'b0, 1'b1, measure[1][round], flag);
     end
   endtask
 
@@ -278,6 +279,7 @@ module kao_ingress_tb;
     consumer_on = 1'b1;
     gap = no_stall ? 12 : 0;
     for (int round = 0; round < count; round++) begin
+      if (round == count - 1) check(last_valid == '0, "no last round without the flag");
       send_round(round, readout && round == count - 1);
       if (round % 80 == 10 && !no_stall) pause_consumer();
     end
@@ -299,6 +301,7 @@ module kao_ingress_tb;
     if (no_stall) check(!ready_seen_low, "TREADY high in no-stall mode");
     check(!overflow, "no overflow");
     if (!readout) begin
+      check(last_valid == '0, "no last round before STOP");
       stop_run();
       check(last_valid == 2'b11 && last_empty == 2'b00, "STOP sets the last rounds");
       check(int'(last_round[0]) == count - 1 && int'(last_round[1]) == count - 1,
@@ -309,7 +312,7 @@ module kao_ingress_tb;
 
   // One sequence error of each kind
   task automatic test_errors();
-    for (int kind = 0; kind < 5; kind++) begin
+    for (int kind = 0; kind < 9; kind++) begin
       int count = 3;
       make_stream(count + 1, 1'b0);
       start_run(1'b0);
@@ -323,9 +326,28 @@ module kao_ingress_tb;
           send(0, count, 1'b0, 1'b0, measure[0][count]);
           send(1, count, 1'b0, 1'b0, '0);
         end
-        default: send(int'(!mem_basis), count, 1'b1, 1'b1, '0);
+        4: send(int'(!mem_basis), count, 1'b1, 1'b1, '0);
+        5: send(int'(mem_basis), count, 1'b1, 1'b1, '0, 1'b1);
+        6: begin
+          send(0, count, 1'b0, 1'b0, measure[0][count], 1'b1);
+          send(1, count, 1'b0, 1'b1, '0, 1'b0);
+        end
+        7: begin
+          send(0, count, 1'b0, 1'b0, measure[0][count], 1'b0);
+          send(1, count, 1'b0, 1'b1, '0, 1'b1);
+        end
+        default: begin
+          send_round(count, 1'b0, 1'b1);
+          check(!seq_err && last_valid[!mem_basis] && !last_valid[mem_basis],
+                "flagged round accepted");
+          send(0, count + 1, 1'b0, 1'b0, '0);
+        end
       endcase
       check(seq_err && halted, $sformatf("sequence error kind %0d", kind));
+      if (kind == 6) begin
+        check(last_valid == (mem_basis == BasisZ ? 2'b01 : 2'b00),
+              "flag on a refused round sets only the X last round");
+      end
       for (int extra = 0; extra < 4; extra++) begin
         check(syn_tready, "TREADY high while halted");
         send(0, count + 1 + extra, 1'b0, 1'b0, '0);
@@ -334,11 +356,61 @@ module kao_ingress_tb;
       check(backpressure_cycles == 0, "halted beats are not backpressure");
       stop_run();
       check(
-          int'(last_round[0]) == count - 1 + (kind == 3 ? 1 : 0) &&
-            int'(last_round[1]) == count - 1,
+          int'(last_round[0]) == count - 1 + (kind inside {3, 6, 7, 8} ? 1 : 0) &&
+            int'(last_round[1]) == count - 1 + (kind == 8 ? 1 : 0),
           $sformatf("last rounds after error kind %0d", kind));
       check(!overflow, "error is not overflow");
     end
+  endtask
+
+  // Last-round flag on both beats of the final syndrome round
+  task automatic test_flag(int count, basis_e memory, bit with_readout);
+    basis_e other = basis_e'(!memory);
+    $display("kao_ingress_tb: flag on round %0d, memory basis %0d, %s", count - 1, memory,
+             with_readout ? "readout" : "stop");
+    mem_basis = memory;
+    make_stream(count + int'(with_readout), with_readout);
+    start_run(1'b0);
+    consumer_on = 1'b1;
+    for (int round = 0; round < count - 1; round++) send_round(round, 1'b0);
+    check(last_valid == '0, "no last round before the flagged round");
+
+    // Send the X beat, which is the flagged beat of the other basis for Z memory
+    send(0, count - 1, 1'b0, 1'b0, measure[0][count-1], 1'b1);
+    if (memory == BasisZ) begin
+      check(last_valid == 2'b01 && int'(last_round[BasisX]) == count - 1 && !last_empty[BasisX],
+            "flag on the X beat sets the X last round");
+      check(arrived[BasisX] <= count - 1, "X last round known before it arrives");
+    end else begin
+      check(last_valid == '0, "flag on the memory-basis X beat sets nothing");
+    end
+
+    // Send the Z beat
+    send(1, count - 1, 1'b0, 1'b1, measure[1][count-1], 1'b1);
+    check(!seq_err && !halted, "flagged round accepted");
+    check(last_valid[other] && !last_valid[memory], "flag sets the other basis only");
+    check(int'(last_round[other]) == count - 1 && !last_empty[other], "other basis last round");
+    check(!readout, "flag is not the readout");
+    if (memory == BasisX) begin
+      check(arrived[BasisZ] <= count - 1, "Z last round known before it arrives");
+    end
+
+    // End with the readout beat or STOP
+    if (with_readout) begin
+      send_round(count, 1'b1);
+      check(!seq_err && readout && last_valid == 2'b11 && last_empty == '0,
+            "readout after the flagged round");
+      check(int'(last_round[memory]) == count && int'(last_round[other]) == count - 1,
+            "last rounds after flag and readout");
+    end
+    wait_empty();
+    check(rounds_done == count + int'(with_readout), $sformatf(
+          "rounds counted %0d of %0d", rounds_done, count + int'(with_readout)));
+    stop_run();
+    check(last_valid == 2'b11 && last_empty == '0, "both last rounds set after STOP");
+    check(int'(last_round[other]) == count - 1, "STOP keeps the flagged last round");
+    check(int'(last_round[memory]) == count - 1 + int'(with_readout),
+          "memory basis last round after STOP");
   endtask
 
   // Overflow in no-stall mode
@@ -417,7 +489,19 @@ module kao_ingress_tb;
     test_normal(130, 1'b0, 1'b0);
     test_normal(1, 1'b1, 1'b0);
     test_normal(90, 1'b0, 1'b1);
-    test_errors();
+    begin
+      basis_e drawn;
+      drawn = mem_basis;
+      for (int memory = 0; memory < Bases; memory++) begin
+        mem_basis = basis_e'(memory);
+        test_errors();
+        test_flag(5, basis_e'(memory), 1'b1);
+        test_flag(6, basis_e'(memory), 1'b0);
+        test_flag(1, basis_e'(memory), 1'b1);
+        test_flag(1, basis_e'(memory), 1'b0);
+      end
+      mem_basis = drawn;
+    end
     test_overflow();
     test_stop_edges();
 
