@@ -87,6 +87,7 @@ module kao_csr
   localparam int unsigned CtrlDebug = 4;
   localparam int unsigned CtrlNostall = 5;
   localparam logic [ApbAddrW-1:0] CounterLast = RegCounterBase + ApbAddrW'(4 * (Counters - 1));
+  localparam int unsigned CounterIndexW = $clog2(Counters);
 
   typedef logic [Counters-1:0][CounterW-1:0] counters_t;
 
@@ -99,6 +100,7 @@ module kao_csr
     logic skipped;
     logic watermark_cut;
     logic deadline_cut;
+    logic forward;
     logic [IterW-1:0] iterations;
     logic [LegW-1:0] legs;
     logic backpressure;
@@ -363,6 +365,8 @@ module kao_csr
       activity_q.skipped <= result_fire_i && result_i.flags.skipped;
       activity_q.watermark_cut <= result_fire_i && result_i.flags.watermark_cut;
       activity_q.deadline_cut <= result_fire_i && result_i.flags.deadline_cut;
+      activity_q.forward <= result_fire_i && result_i.flags.unconverged &&
+          !result_i.flags.final_window;
       activity_q.iterations <= result_fire_i ? result_i.iterations : '0;
       activity_q.legs <= result_fire_i ? result_i.legs : '0;
       activity_q.backpressure <= backpressure_i;
@@ -396,6 +400,7 @@ module kao_csr
       counter_q[CntWatermarkCuts] <= counter_q[CntWatermarkCuts]
           + CounterW'(activity_q.watermark_cut);
       counter_q[CntDeadlineCuts] <= counter_q[CntDeadlineCuts] + CounterW'(activity_q.deadline_cut);
+      counter_q[CntForwards] <= counter_q[CntForwards] + CounterW'(activity_q.forward);
       if (activity_q.backpressure) begin
         counter_q[CntBackpressure] <= counter_q[CntBackpressure] + 1'b1;
       end
@@ -419,7 +424,7 @@ module kao_csr
   end
 
   // Select the register read in the setup phase
-  assign counter_read = counter_q[paddr_i[5:2]];
+  assign counter_read = counter_q[paddr_i[2+:CounterIndexW]];
 
   always_comb begin
     read_data = '0;
@@ -528,8 +533,7 @@ module kao_csr
   assign irq_o = irq_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated,
-      result_i.flags.final_window};
+  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated};
 
   `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past(psel_i && !penable_i))
   `KAO_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
@@ -547,6 +551,7 @@ module kao_csr
               cfg_valid_q |-> cfg_done_q && !cfg_err_q && state_q != StateLoading)
   `KAO_ASSERT(LoaderOnlyWhenLoading, loader_finish |-> state_q == StateLoading)
   `KAO_ASSERT(ReadDecodeHeld, access |-> error == $past(setup_error))
+  `KAO_ASSERT_INIT(CounterIndexFits, RegCounterBase[CounterIndexW+1:0] == '0)
   `KAO_ASSERT_CLK(NoAccessInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `KAO_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)))
 

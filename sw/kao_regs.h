@@ -41,7 +41,8 @@
 #define KAO_REG_CNT_ESCALATIONS 0x0B4u
 #define KAO_REG_CNT_ESC_DROPS 0x0B8u
 #define KAO_REG_CNT_MAX_LATENCY 0x0BCu
-#define KAO_COUNTERS 16u
+#define KAO_REG_CNT_FORWARDS 0x0C0u
+#define KAO_COUNTERS 17u
 
 /* Reset and fixed values */
 #define KAO_ID_VALUE 0x4B414F42u

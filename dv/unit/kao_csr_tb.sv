@@ -709,8 +709,14 @@ module kao_csr_tb;
     check(error, "write to ID refused");
     apb_write(12'h01C, 32'h0, 4'hF, error);
     check(error, "write to a hole refused");
-    apb_read(12'h0C0, value, error);
+    apb_read(12'h0C4, value, error);
     check(error, "read past the counters refused");
+    apb_write(12'h0C4, 32'h0, 4'hF, error);
+    check(error, "write past the counters refused");
+    apb_read(12'h0C0, value, error);
+    check(!error && value == 32'h0, "CNT_FORWARDS readable at 0x0C0");
+    apb_write(12'h0C0, 32'h0, 4'hF, error);
+    check(error, "CNT_FORWARDS write refused");
     apb_read(RegIrqTest, value, error);
     check(error, "IRQ_TEST read refused");
     apb_write(RegCounterBase + 12'h4, 32'h0, 4'hF, error);
@@ -862,6 +868,31 @@ module kao_csr_tb;
     check(value == 1, "CNT_ESC_DROPS");
     read_ok(RegCounterBase + 4 * CntMaxLatency, value);
     check(value == 90, "CNT_MAX_LATENCY");
+    read_ok(12'h0C0, value);
+    check(value == 1, "CNT_FORWARDS after one unconverged window");
+
+    // Count forwards only for unconverged windows that are not final
+    $display("kao_csr_tb: forward counter");
+    for (int kind = 0; kind < 5; kind++) begin
+      @(negedge clk);
+      result = '0;
+      result.flags.converged = kind == 0;
+      result.flags.unconverged = kind inside {1, 3, 4};
+      result.flags.skipped = kind == 2;
+      result.flags.final_window = kind inside {0, 1, 2};
+      result.flags.watermark_cut = kind == 4;
+      result_fire = 1'b1;
+      @(negedge clk);
+      result_fire = 1'b0;
+      result = '0;
+    end
+    repeat (2) @(negedge clk);
+    read_ok(12'h0C0, value);
+    check(value == 3, $sformatf("CNT_FORWARDS %0d, expected 3", value));
+    read_ok(RegCounterBase + 4 * CntWindows, value);
+    check(value == 7, "CNT_WINDOWS with the forward cases");
+    read_ok(RegCounterBase + 4 * CntUnconverged, value);
+    check(value == 4, "CNT_UNCONVERGED with the forward cases");
 
     // Read a counter while it counts
     @(negedge clk);
@@ -911,6 +942,8 @@ module kao_csr_tb;
     check(value[1:0] == 2'(StateRunning) && !value[7], "RUN clears DMA_ERR");
     read_ok(RegCounterBase + 4 * CntWindows, value);
     check(value == 0, "counters clear at RUN");
+    read_ok(12'h0C0, value);
+    check(value == 0, "CNT_FORWARDS clears at RUN");
     read_ok(RegCounterBase + 4 * CntTotal, value);
     check(value > 0 && value < 10, "CNT_CYCLES counts from RUN");
     write_ok(RegCtrl, 32'h4);
