@@ -147,8 +147,7 @@ module kao_csr
   logic mapped;
   logic read_only;
   logic write_only;
-  logic error;
-  logic setup_error;
+  logic decode_error;
   logic [ApbDataW-1:0] read_data;
   logic [CounterW-1:0] counter_read;
 
@@ -197,8 +196,10 @@ module kao_csr
     endcase
   end
 
-  assign error = !mapped || (write && read_only) || (read && write_only);
-  assign setup_error = !mapped || (pwrite_i && read_only) || (!pwrite_i && write_only);
+  // Refuse unmapped addresses and the wrong direction
+  // One decode serves both phases, because APB holds the address and direction
+  // from the setup phase on.
+  assign decode_error = !mapped || (pwrite_i ? read_only : write_only);
 
   // Split the command bits of a CTRL write
   assign command = (write && paddr_i == RegCtrl && pstrb_i[0])
@@ -273,7 +274,7 @@ module kao_csr
       deadline_q <= DeadlineReset;
       irq_enable_q <= '0;
       clk_ctrl_q <= 2'b01;
-    end else if (write && !error) begin
+    end else if (write && !decode_error) begin
       case (paddr_i)
         RegCtrl: begin
           if (pstrb_i[0]) begin
@@ -481,7 +482,7 @@ module kao_csr
   // and an access phase only follows a setup phase.
   always_ff @(posedge clk_i) begin
     if (setup) begin
-      prdata_q <= (!pwrite_i && !setup_error) ? read_data : '0;
+      prdata_q <= (!pwrite_i && !decode_error) ? read_data : '0;
     end
   end
 
@@ -517,7 +518,7 @@ module kao_csr
   // release can still complete an access.
   assign pready_o = port_en_i;
   assign prdata_o = read ? prdata_q : '0;
-  assign pslverr_o = access && error;
+  assign pslverr_o = access && decode_error;
   assign run_o = take_run;
   assign stop_o = stop_q;
   assign running_o = state_q == StateRunning;
@@ -550,7 +551,7 @@ module kao_csr
   `KAO_ASSERT(ValidOnlyWhenGood,
               cfg_valid_q |-> cfg_done_q && !cfg_err_q && state_q != StateLoading)
   `KAO_ASSERT(LoaderOnlyWhenLoading, loader_finish |-> state_q == StateLoading)
-  `KAO_ASSERT(ReadDecodeHeld, access |-> error == $past(setup_error))
+  `KAO_ASSERT(ReadDecodeHeld, access |-> decode_error == $past(decode_error))
   `KAO_ASSERT_INIT(CounterIndexFits, RegCounterBase[CounterIndexW+1:0] == '0)
   `KAO_ASSERT_CLK(NoAccessInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `KAO_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)))
