@@ -514,8 +514,8 @@ module kao_csr
 
   // Drive the outputs
   // PREADY comes from the port enable of the reset synchronizer rather than the
-  // reset tree. It rises on the same edge as the reset, so the third edge after
-  // release can still complete an access.
+  // reset tree. It rises on the same edge as the reset, so the fourth edge after
+  // release can already complete an access.
   assign pready_o = port_en_i;
   assign prdata_o = read ? prdata_q : '0;
   assign pslverr_o = access && decode_error;

@@ -10,36 +10,38 @@ module kao_reset_sync (
     output logic port_en_o
 );
 
-  logic [1:0] sync_q;
+  logic [2:0] sync_q;
   logic port_en_q;
 
-  // Assert at once, release after two edges
+  // Assert at once, release after three edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= 2'b00;
+      sync_q <= '0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      sync_q <= {sync_q[1:0], 1'b1};
     end
   end
 
-  // Duplicate the last stage for the port handshakes. They then release on
-  // the same edge as the logic behind them without loading the reset tree.
+  // Duplicate the last stage for the port handshakes
+  // The copy samples the second stage, so the first stage, the only one that
+  // can go metastable, drives a single flop. The ports then release on the
+  // same edge as the logic behind them without loading the reset tree.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_en_q <= 1'b0;
     end else begin
-      port_en_q <= sync_q[0];
+      port_en_q <= sync_q[1];
     end
   end
 
   // Pass the raw reset through in scan mode
-  assign rst_no = test_en_i ? rst_ni : sync_q[1];
+  assign rst_no = test_en_i ? rst_ni : sync_q[2];
   assign port_en_o = test_en_i ? rst_ni : port_en_q;
 
   `KAO_ASSERT_KNOWN_CLK(TestEnKnown, test_en_i, clk_i, 1'b1)
   `KAO_ASSERT_CLK(HeldWhileReset, !rst_ni && !test_en_i |-> !rst_no, clk_i, 1'b1)
-  `KAO_ASSERT_CLK(ReleaseAfterTwo, $rose(rst_no) && !test_en_i |-> $past(rst_ni, 1) && $past
-                                   (rst_ni, 2), clk_i, 1'b1)
+  `KAO_ASSERT_CLK(ReleaseAfterThree, $rose(rst_no) && !test_en_i |-> $past(rst_ni, 1) && $past
+                                     (rst_ni, 2) && $past(rst_ni, 3), clk_i, 1'b1)
   `KAO_ASSERT_CLK(PortsClosedInReset, !rst_ni |-> !port_en_o, clk_i, 1'b1)
   `KAO_ASSERT_CLK(PortsFollowReset, port_en_o == rst_no, clk_i, 1'b1)
 
