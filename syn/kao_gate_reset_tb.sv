@@ -79,7 +79,7 @@ module kao_gate_reset_tb;
       .syn_tvalid_i   (1'b0),
       .syn_tready_o   (syn_tready_o),
       .syn_tdata_i    (128'h0),
-      .syn_tuser_i    (18'h0),
+      .syn_tuser_i    (19'h0),
       .syn_tlast_i    (1'b0),
       .frm_tvalid_o   (frm_tvalid_o),
       .frm_tready_i   (1'b1),
