@@ -536,7 +536,9 @@ module kao_csr
   logic unused_inputs;
   assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated};
 
-  `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past(psel_i && !penable_i))
+  // Allow an access phase that the reset release held with PREADY low
+  `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past
+                                   (psel_i && (!penable_i || !pready_o)))
   `KAO_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
   `KAO_ASSERT(ApbStableInAccess, access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable
                                  (pwdata_i))
