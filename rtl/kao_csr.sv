@@ -87,6 +87,7 @@ module kao_csr
   localparam int unsigned CtrlDebug = 4;
   localparam int unsigned CtrlNostall = 5;
   localparam logic [ApbAddrW-1:0] CounterLast = RegCounterBase + ApbAddrW'(4 * (Counters - 1));
+  localparam int unsigned CounterIndexW = $clog2(Counters);
 
   typedef logic [Counters-1:0][CounterW-1:0] counters_t;
 
@@ -99,6 +100,7 @@ module kao_csr
     logic skipped;
     logic watermark_cut;
     logic deadline_cut;
+    logic forward;
     logic [IterW-1:0] iterations;
     logic [LegW-1:0] legs;
     logic backpressure;
@@ -145,8 +147,7 @@ module kao_csr
   logic mapped;
   logic read_only;
   logic write_only;
-  logic error;
-  logic setup_error;
+  logic decode_error;
   logic [ApbDataW-1:0] read_data;
   logic [CounterW-1:0] counter_read;
 
@@ -195,8 +196,10 @@ module kao_csr
     endcase
   end
 
-  assign error = !mapped || (write && read_only) || (read && write_only);
-  assign setup_error = !mapped || (pwrite_i && read_only) || (!pwrite_i && write_only);
+  // Refuse unmapped addresses and the wrong direction
+  // One decode serves both phases, because APB holds the address and direction
+  // from the setup phase on.
+  assign decode_error = !mapped || (pwrite_i ? read_only : write_only);
 
   // Split the command bits of a CTRL write
   assign command = (write && paddr_i == RegCtrl && pstrb_i[0])
@@ -271,7 +274,7 @@ module kao_csr
       deadline_q <= DeadlineReset;
       irq_enable_q <= '0;
       clk_ctrl_q <= 2'b01;
-    end else if (write && !error) begin
+    end else if (write && !decode_error) begin
       case (paddr_i)
         RegCtrl: begin
           if (pstrb_i[0]) begin
@@ -363,6 +366,8 @@ module kao_csr
       activity_q.skipped <= result_fire_i && result_i.flags.skipped;
       activity_q.watermark_cut <= result_fire_i && result_i.flags.watermark_cut;
       activity_q.deadline_cut <= result_fire_i && result_i.flags.deadline_cut;
+      activity_q.forward <= result_fire_i && result_i.flags.unconverged &&
+          !result_i.flags.final_window;
       activity_q.iterations <= result_fire_i ? result_i.iterations : '0;
       activity_q.legs <= result_fire_i ? result_i.legs : '0;
       activity_q.backpressure <= backpressure_i;
@@ -396,6 +401,7 @@ module kao_csr
       counter_q[CntWatermarkCuts] <= counter_q[CntWatermarkCuts]
           + CounterW'(activity_q.watermark_cut);
       counter_q[CntDeadlineCuts] <= counter_q[CntDeadlineCuts] + CounterW'(activity_q.deadline_cut);
+      counter_q[CntForwards] <= counter_q[CntForwards] + CounterW'(activity_q.forward);
       if (activity_q.backpressure) begin
         counter_q[CntBackpressure] <= counter_q[CntBackpressure] + 1'b1;
       end
@@ -419,7 +425,7 @@ module kao_csr
   end
 
   // Select the register read in the setup phase
-  assign counter_read = counter_q[paddr_i[5:2]];
+  assign counter_read = counter_q[paddr_i[2+:CounterIndexW]];
 
   always_comb begin
     read_data = '0;
@@ -476,7 +482,7 @@ module kao_csr
   // and an access phase only follows a setup phase.
   always_ff @(posedge clk_i) begin
     if (setup) begin
-      prdata_q <= (!pwrite_i && !setup_error) ? read_data : '0;
+      prdata_q <= (!pwrite_i && !decode_error) ? read_data : '0;
     end
   end
 
@@ -508,11 +514,11 @@ module kao_csr
 
   // Drive the outputs
   // PREADY comes from the port enable of the reset synchronizer rather than the
-  // reset tree. It rises on the same edge as the reset, so the third edge after
-  // release can still complete an access.
+  // reset tree. It rises on the same edge as the reset, so the fourth edge after
+  // release can already complete an access.
   assign pready_o = port_en_i;
   assign prdata_o = read ? prdata_q : '0;
-  assign pslverr_o = access && error;
+  assign pslverr_o = access && decode_error;
   assign run_o = take_run;
   assign stop_o = stop_q;
   assign running_o = state_q == StateRunning;
@@ -528,10 +534,11 @@ module kao_csr
   assign irq_o = irq_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated,
-      result_i.flags.final_window};
+  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated};
 
-  `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past(psel_i && !penable_i))
+  // Allow an access phase that the reset release held with PREADY low
+  `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past
+                                   (psel_i && (!penable_i || !pready_o)))
   `KAO_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
   `KAO_ASSERT(ApbStableInAccess, access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable
                                  (pwdata_i))
@@ -546,7 +553,8 @@ module kao_csr
   `KAO_ASSERT(ValidOnlyWhenGood,
               cfg_valid_q |-> cfg_done_q && !cfg_err_q && state_q != StateLoading)
   `KAO_ASSERT(LoaderOnlyWhenLoading, loader_finish |-> state_q == StateLoading)
-  `KAO_ASSERT(ReadDecodeHeld, access |-> error == $past(setup_error))
+  `KAO_ASSERT(ReadDecodeHeld, access |-> decode_error == $past(decode_error))
+  `KAO_ASSERT_INIT(CounterIndexFits, RegCounterBase[CounterIndexW+1:0] == '0)
   `KAO_ASSERT_CLK(NoAccessInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `KAO_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)))
 
