@@ -79,7 +79,7 @@ Test plan
    * - ``dma_errors``
      - Write error responses, a full ring, long host latency, records compared with the model
    * - ``reset_mid_traffic``
-     - Reset during an image fetch with read bursts in flight, and during decoding with an escalation write in flight, a frame beat waiting and a syndrome beat offered. Both resets fall inside the access phase of an APB write, which must have no effect. After each release an APB write on the third edge must take effect, the registers must read their reset values and no AXI request or stream activity may follow. A normal run follows
+     - Reset during an image fetch with read bursts in flight, and during decoding with an escalation write in flight, a frame beat waiting and a syndrome beat offered. Both resets fall inside the access phase of an APB write, which must have no effect. After each release an APB write whose access phase ends on the fourth edge must take effect, the registers must read their reset values and no AXI request or stream activity may follow. A normal run follows
    * - ``round0_before_run``
      - Round 0 offered from the first edge after a reset release. TREADY must stay low through the image load, and the beat, taken after RUN, must open a normal run as round 0
    * - ``long_run``

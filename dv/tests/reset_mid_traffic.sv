@@ -37,10 +37,11 @@ task automatic release_and_check(string label);
   logic [ApbDataW-1:0] data;
   int unsigned waited;
 
-  // Place the access phase of a write on the third edge after the release
+  // Place the access phase of a write on the fourth edge after the release
   #(rng.between(100, 1700));
   rst_ni = 1'b1;
   axi_quiet = 1;
+  @(posedge clk_i);
   @(posedge clk_i);
   psel_i <= 1'b1;
   penable_i <= 1'b0;
