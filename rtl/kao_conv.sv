@@ -16,6 +16,7 @@ module kao_conv
     output logic                verdict_valid_o,
     output logic                verdict_ctx_o,
     output logic                verdict_converged_o,
+    output logic [  ScoreW-1:0] verdict_score_o,
     output logic [Contexts-1:0] drop_o,
 
     // All-zero window skip
@@ -26,6 +27,10 @@ module kao_conv
 
   localparam int unsigned Sets = Contexts * 2;
   localparam int unsigned SetIndexW = $clog2(Sets);
+  localparam int unsigned GroupLanes = 8;
+  localparam int unsigned Groups = (Lanes + GroupLanes - 1) / GroupLanes;
+  localparam int unsigned GroupCountW = $clog2(GroupLanes + 1);
+  localparam int unsigned LayerCountW = $clog2(Lanes + 1);
 
   // Flag sets, indexed by context and iteration tag
   logic [     Sets-1:0] fail_q;
@@ -52,6 +57,7 @@ module kao_conv
   logic                 verdict_valid_q;
   logic                 verdict_ctx_q;
   logic                 verdict_converged_q;
+  logic [   ScoreW-1:0] verdict_score_q;
   logic [ Contexts-1:0] drop_q;
   logic [ Contexts-1:0] drop_d;
 
@@ -98,6 +104,73 @@ module kao_conv
     end
   end
 
+  // Count the failing lanes of each layer
+  // The count trails the parity event by three cycles. The set it lands in
+  // cannot restart before its verdict, which is at least seven cycles later.
+  typedef struct packed {
+    logic valid;
+    logic [SetIndexW-1:0] set;
+  } score_tag_t;
+
+  score_tag_t score_tag_q;
+  score_tag_t sum_tag_q;
+  logic [Groups-1:0][GroupCountW-1:0] group_count_d;
+  logic [Groups-1:0][GroupCountW-1:0] group_count_q;
+  logic [LayerCountW-1:0] layer_count_d;
+  logic [LayerCountW-1:0] layer_count_q;
+  logic [Sets-1:0][ScoreW-1:0] score_q;
+  logic [Sets-1:0][ScoreW-1:0] score_d;
+
+  always_comb begin
+    logic [Groups*GroupLanes-1:0] lanes;
+    lanes = (Groups * GroupLanes)'(layer_parity_d);
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_count_d[g] = '0;
+      for (int unsigned b = 0; b < GroupLanes; b++) begin
+        group_count_d[g] = group_count_d[g] + GroupCountW'(lanes[g*GroupLanes+b]);
+      end
+    end
+  end
+
+  always_comb begin
+    layer_count_d = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      layer_count_d = layer_count_d + LayerCountW'(group_count_q[g]);
+    end
+  end
+
+  // Clear the score with its flag set, then add each layer count
+  always_comb begin
+    score_d = score_q;
+    if (start_set) begin
+      score_d[parity_set] = '0;
+    end
+    if (sum_tag_q.valid) begin
+      score_d[sum_tag_q.set] = score_d[sum_tag_q.set] + ScoreW'(layer_count_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      score_tag_q   <= '0;
+      sum_tag_q     <= '0;
+      group_count_q <= '0;
+      layer_count_q <= '0;
+      score_q       <= '0;
+    end else begin
+      score_tag_q.valid <= parity_i.valid & parity_i.last;
+      score_tag_q.set   <= parity_set;
+      sum_tag_q         <= score_tag_q;
+      score_q           <= score_d;
+      if (parity_i.valid && parity_i.last) begin
+        group_count_q <= group_count_d;
+      end
+      if (score_tag_q.valid) begin
+        layer_count_q <= layer_count_d;
+      end
+    end
+  end
+
   // Set and clear the drop flags
   always_comb begin
     drop_d = drop_q;
@@ -119,6 +192,7 @@ module kao_conv
       verdict_valid_q     <= 1'b0;
       verdict_ctx_q       <= 1'b0;
       verdict_converged_q <= 1'b0;
+      verdict_score_q     <= '0;
       drop_q              <= '0;
     end else begin
       fail_q          <= fail_d;
@@ -133,6 +207,7 @@ module kao_conv
       if (report) begin
         verdict_ctx_q       <= write_i.ctx;
         verdict_converged_q <= converged;
+        verdict_score_q     <= score_q[write_set];
       end
     end
   end
@@ -140,6 +215,7 @@ module kao_conv
   assign verdict_valid_o     = verdict_valid_q;
   assign verdict_ctx_o       = verdict_ctx_q;
   assign verdict_converged_o = verdict_converged_q;
+  assign verdict_score_o     = verdict_score_q;
   assign drop_o              = drop_q;
 
   // Skip a window with no detector set in any round it holds
@@ -166,6 +242,11 @@ module kao_conv
   `KAO_ASSERT(IterLastOnLayerBeat, write_i.valid && write_i.iter_last |-> write_i.kind == BeatLayer)
   `KAO_ASSERT(VerdictAtIterLast, verdict_valid_o |-> $past
                                  (write_i.valid && write_i.kind == BeatLayer && write_i.iter_last))
+  `KAO_ASSERT_NEVER(
+      ScoreLateAtVerdict,
+      verdict && ((score_tag_q.valid && score_tag_q.set == write_set) || (sum_tag_q.valid && sum_tag_q.set == write_set)))
+  `KAO_ASSERT(ScoreZeroWhenConverged,
+              verdict_valid_o && verdict_converged_o |-> verdict_score_o == '0)
   `KAO_ASSERT(DropOnConvergedVerdict,
               verdict_valid_o && verdict_converged_o |-> drop_o[verdict_ctx_o])
 

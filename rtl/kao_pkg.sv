@@ -67,6 +67,7 @@ package kao_pkg;
   localparam int unsigned CapW = 6;
   localparam int unsigned SolW = 4;
   localparam int unsigned ScaleW = 5;
+  localparam int unsigned ScoreW = $clog2(Layers * Lanes + 1);
 
   // Store words
   localparam int unsigned PostWordW = Lanes * PostW;
@@ -331,6 +332,7 @@ package kao_pkg;
     logic zero_msg;
     logic restart;
     logic [SetW-1:0] set;
+    logic fallback;
     logic [ColW-1:0] col;
     slot_t [Slots-1:0] slot;
   } beat_t;
@@ -438,6 +440,8 @@ package kao_pkg;
   } write_ev_t;
 
   // Hard decisions of one pass beat, stage StageInject
+  // An injection beat carries them only with fallback set, and then holds the
+  // posterior read from the bank, before injection.
   typedef struct packed {
     logic valid;
     logic ctx;

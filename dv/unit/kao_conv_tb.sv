@@ -18,6 +18,7 @@ module kao_conv_tb;
   logic verdict_valid;
   logic verdict_ctx;
   logic verdict_converged;
+  logic [ScoreW-1:0] verdict_score;
   logic [Contexts-1:0] drop;
   window_t [Contexts-1:0] win;
   logic [Contexts-1:0][WinRounds-1:0] round_nonzero;
@@ -31,6 +32,7 @@ module kao_conv_tb;
       .verdict_valid_o    (verdict_valid),
       .verdict_ctx_o      (verdict_ctx),
       .verdict_converged_o(verdict_converged),
+      .verdict_score_o    (verdict_score),
       .drop_o             (drop),
       .win_i              (win),
       .round_nonzero_i    (round_nonzero),
@@ -47,12 +49,14 @@ module kao_conv_tb;
   logic expect_valid[Horizon];
   logic expect_ctx[Horizon];
   logic expect_converged[Horizon];
+  int expect_score[Horizon];
   logic [Contexts-1:0] expect_drop[Horizon];
 
   // Iteration bookkeeping of the model
   logic iteration_fail[int];
   logic iteration_flip[int];
   logic iteration_clean[int];
+  int iteration_score[int];
 
   int unsigned write_delay;
   int unsigned errors;
@@ -61,6 +65,8 @@ module kao_conv_tb;
   int unsigned converged_verdicts;
   int unsigned suppressed;
   int unsigned abandoned;
+  int unsigned max_score;
+  int unsigned zero_scores;
   int unsigned seed;
 
   initial begin
@@ -245,16 +251,21 @@ module kao_conv_tb;
       expect_valid[time_index] = 1'b0;
       expect_ctx[time_index] = 1'b0;
       expect_converged[time_index] = 1'b0;
+      expect_score[time_index] = 0;
 
       if (event_parity.valid) begin
         automatic int id = parity_iteration[time_index];
         if (!iteration_fail.exists(id)) begin
-          iteration_fail[id] = 1'b0;
-          iteration_flip[id] = 1'b0;
+          iteration_fail[id]  = 1'b0;
+          iteration_flip[id]  = 1'b0;
+          iteration_score[id] = 0;
         end
         layer_parity = (event_parity.first ? '0 : layer_parity) ^ event_parity.parity;
         if (event_parity.last && layer_parity != '0) begin
           iteration_fail[id] = 1'b1;
+        end
+        if (event_parity.last) begin
+          iteration_score[id] += $countones(layer_parity);
         end
       end
 
@@ -267,6 +278,7 @@ module kao_conv_tb;
           expect_valid[time_index] = 1'b1;
           expect_ctx[time_index] = event_write.ctx;
           expect_converged[time_index] = !iteration_fail[id] && !iteration_flip[id];
+          expect_score[time_index] = iteration_score[id];
           if (expect_converged[time_index]) begin
             drop_model[event_write.ctx] = 1'b1;
           end
@@ -319,6 +331,8 @@ module kao_conv_tb;
     converged_verdicts = 0;
     suppressed = 0;
     abandoned = 0;
+    max_score = 0;
+    zero_scores = 0;
     write_delay = $urandom_range(MaxBeats + 9 + 1, WriteLatencyMax);
     rst_n = 1'b0;
     parity = '0;
@@ -344,24 +358,33 @@ module kao_conv_tb;
         checks++;
         if (verdict_valid !== expect_valid[time_index-1] ||
             (expect_valid[time_index-1] && (verdict_ctx !== expect_ctx[time_index-1] ||
-             verdict_converged !== expect_converged[time_index-1])) ||
+             verdict_converged !== expect_converged[time_index-1] ||
+             int'(verdict_score) != expect_score[time_index-1])) ||
             drop !== expect_drop[time_index-1]) begin
           fail($sformatf(
-               "cycle %0d: verdict %0d ctx %0d converged %0d drop %b, expected %0d %0d %0d %b",
+               "cycle %0d: verdict %0d ctx %0d converged %0d score %0d drop %b, expected %0d %0d %0d %0d %b",
                time_index - 1,
                verdict_valid,
                verdict_ctx,
                verdict_converged,
+               verdict_score,
                drop,
                expect_valid[time_index-1],
                expect_ctx[time_index-1],
                expect_converged[time_index-1],
+               expect_score[time_index-1],
                expect_drop[time_index-1]
                ));
         end
         if (expect_valid[time_index-1]) begin
           verdicts++;
           converged_verdicts += expect_converged[time_index-1] ? 1 : 0;
+          if (expect_score[time_index-1] > int'(max_score)) begin
+            max_score = expect_score[time_index-1];
+          end
+          if (!expect_converged[time_index-1] && expect_score[time_index-1] == 0) begin
+            zero_scores++;
+          end
         end else if (write_line[time_index-1].valid && write_line[time_index-1].iter_last) begin
           suppressed++;
         end
@@ -373,21 +396,26 @@ module kao_conv_tb;
       end
     end
 
-    if (verdicts < 100 || converged_verdicts < 20 || suppressed < 10 || abandoned < 20) begin
+    // Require scores above one layer and unconverged verdicts that fail only on flips
+    if (verdicts < 100 || converged_verdicts < 20 || suppressed < 10 || abandoned < 20 ||
+        max_score <= Lanes || zero_scores < 5) begin
       fail($sformatf(
-           "weak stimulus: %0d verdicts, %0d converged, %0d suppressed, %0d abandoned",
+           "weak stimulus: %0d verdicts, %0d converged, %0d suppressed, %0d abandoned, score up to %0d, %0d zero",
            verdicts,
            converged_verdicts,
            suppressed,
-           abandoned
+           abandoned,
+           max_score,
+           zero_scores
            ));
     end
     if (errors != 0) begin
       $display("FAIL kao_conv_tb: %0d errors in %0d checks", errors, checks);
       $fatal(1);
     end
-    $display("PASS kao_conv_tb: %0d checks, %0d verdicts (%0d converged), %0d suppressed", checks,
-             verdicts, converged_verdicts, suppressed);
+    $display(
+        "PASS kao_conv_tb: %0d checks, %0d verdicts (%0d converged), %0d suppressed, score up to %0d",
+        checks, verdicts, converged_verdicts, suppressed, max_score);
     $finish;
   end
 
