@@ -234,71 +234,52 @@ module kao_relay
   logic [Groups-1:0][GroupSumW-1:0] group_sum_d, group_sum_q;
   logic [BeatWeightW-1:0] beat_weight_d, beat_weight_q;
 
-  // Add eight terms in three levels of pairs, each level one bit wider
-  function automatic logic [LaneSumW-1:0] add_lane(logic [Slots-1:0][PriorW-1:0] terms);
-    logic [3:0][  PriorW:0] pairs;
-    logic [1:0][PriorW+1:0] quads;
-    for (int unsigned k = 0; k < 4; k++) begin
-      pairs[k] = (PriorW + 1)'(terms[2*k]) + (PriorW + 1)'(terms[2*k+1]);
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      quads[k] = (PriorW + 2)'(pairs[2*k]) + (PriorW + 2)'(pairs[2*k+1]);
-    end
-    return LaneSumW'(quads[0]) + LaneSumW'(quads[1]);
-  endfunction
-
-  function automatic logic [GroupSumW-1:0] add_group(logic [GroupLanes-1:0][LaneSumW-1:0] terms);
-    logic [3:0][  LaneSumW:0] pairs;
-    logic [1:0][LaneSumW+1:0] quads;
-    for (int unsigned k = 0; k < 4; k++) begin
-      pairs[k] = (LaneSumW + 1)'(terms[2*k]) + (LaneSumW + 1)'(terms[2*k+1]);
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      quads[k] = (LaneSumW + 2)'(pairs[2*k]) + (LaneSumW + 2)'(pairs[2*k+1]);
-    end
-    return GroupSumW'(quads[0]) + GroupSumW'(quads[1]);
-  endfunction
-
-  function automatic logic [BeatWeightW-1:0] add_beat(logic [Slots-1:0][GroupSumW-1:0] terms);
-    logic [3:0][  GroupSumW:0] pairs;
-    logic [1:0][GroupSumW+1:0] quads;
-    for (int unsigned k = 0; k < 4; k++) begin
-      pairs[k] = (GroupSumW + 1)'(terms[2*k]) + (GroupSumW + 1)'(terms[2*k+1]);
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      quads[k] = (GroupSumW + 2)'(pairs[2*k]) + (GroupSumW + 2)'(pairs[2*k+1]);
-    end
-    return BeatWeightW'(quads[0]) + BeatWeightW'(quads[1]);
-  endfunction
-
   // Sum each lane over the eight slots in stage 2
+  logic [Lanes-1:0][Slots-1:0][PriorW-1:0] lane_terms;
+
   always_comb begin
-    logic [Slots-1:0][PriorW-1:0] terms;
-    terms = '0;
     for (int unsigned c = 0; c < Lanes; c++) begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        terms[s] = hard_i.bits[s][c] ? prior_s2_q[c*PriorW+:PriorW] : '0;
+        lane_terms[c][s] = hard_i.bits[s][c] ? prior_s2_q[c*PriorW+:PriorW] : '0;
       end
-      lane_sum_d[c] = add_lane(terms);
     end
+  end
+
+  for (genvar c = 0; c < Lanes; c++) begin : g_lane_sum
+    kao_adder_tree #(
+        .Width(PriorW)
+    ) u_lane_sum (
+        .terms_i(lane_terms[c]),
+        .sum_o  (lane_sum_d[c])
+    );
   end
 
   // Sum eight lanes per group in stage 3
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_sum_d[g] = add_group(lane_sum_q[g*GroupLanes+:GroupLanes]);
-    end
+  for (genvar g = 0; g < Groups; g++) begin : g_group_sum
+    kao_adder_tree #(
+        .Width(LaneSumW)
+    ) u_group_sum (
+        .terms_i(lane_sum_q[g*GroupLanes+:GroupLanes]),
+        .sum_o  (group_sum_d[g])
+    );
   end
 
   // Sum the groups in stage 4
+  logic [Slots-1:0][GroupSumW-1:0] group_terms;
+
   always_comb begin
-    logic [Slots-1:0][GroupSumW-1:0] terms;
-    terms = '0;
+    group_terms = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      terms[g] = group_sum_q[g];
+      group_terms[g] = group_sum_q[g];
     end
-    beat_weight_d = add_beat(terms);
   end
+
+  kao_adder_tree #(
+      .Width(GroupSumW)
+  ) u_beat_sum (
+      .terms_i(group_terms),
+      .sum_o  (beat_weight_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
