@@ -226,6 +226,7 @@ module kao_relay
     logic valid;
     logic ctx;
     logic capture;
+    logic fallback;
     logic last;
   } weight_tag_t;
 
@@ -293,6 +294,7 @@ module kao_relay
       tag_s3_q.valid <= hard_i.valid;
       tag_s3_q.ctx <= hard_i.ctx;
       tag_s3_q.capture <= hard_i.kind == BeatCapture;
+      tag_s3_q.fallback <= hard_i.kind == BeatInject;
       tag_s3_q.last <= hard_i.last;
       tag_s4_q <= tag_s3_q;
       tag_s5_q <= tag_s4_q;
@@ -348,7 +350,9 @@ module kao_relay
 
     for (int unsigned c = 0; c < Contexts; c++) begin
       if (select_q.valid && select_q.ctx == c[0]) begin
-        if (select_q.capture) begin
+        // Take a fallback without a weight. It never meets a solution, because
+        // kao_sched stops capturing fallbacks once the window has one.
+        if (select_q.capture || select_q.fallback) begin
           select_swap[c] = 1'b1;
           committed_d[c] = 1'b1;
         end else if (!has_best_q[c] || select_weight_q < best_weight_q[c]) begin
@@ -463,6 +467,7 @@ module kao_relay
     beat_i.iter_last,
     beat_i.iter_tag,
     beat_i.zero_msg,
+    beat_i.fallback,
     beat_i.slot
   };
 
@@ -490,11 +495,41 @@ module kao_relay
 `endif
 
   // Check that a pass arrives as twelve hard-decision beats in column order
+  logic hard_ordered;
+  assign hard_ordered = hard_i.kind inside {BeatSolve, BeatCapture};
+
   `KAO_ASSERT(PassColumnsInOrder,
-              hard_i.valid && !hard_i.last |=> hard_i.valid && hard_i.ctx == $past(hard_i.ctx)
-              && hard_i.col == $past(hard_i.col) + 1'b1)
-  `KAO_ASSERT(PassEndsAtLastColumn, hard_i.valid |-> hard_i.last == (hard_i.col == ColW'(Cols - 1)))
-  `KAO_ASSERT(HardOnlyForPasses, hard_i.valid |-> hard_i.kind inside {BeatSolve, BeatCapture})
+              hard_i.valid && hard_ordered && !hard_i.last |=> hard_i.valid && hard_i.ctx == $past
+              (hard_i.ctx) && hard_i.col == $past(hard_i.col) + 1'b1)
+  `KAO_ASSERT(PassEndsAtLastColumn,
+              hard_i.valid && hard_ordered |-> hard_i.last == (hard_i.col == ColW'(Cols - 1)))
+  `KAO_ASSERT(HardOnlyForPasses,
+              hard_i.valid |-> hard_i.kind inside {BeatSolve, BeatCapture, BeatInject})
+
+`ifndef KAO_ASSERTIONS_OFF
+  // Check that a fallback pass covers every column once, in consecutive beats
+  logic [Cols-1:0] fallback_cols_q;
+  logic [Cols-1:0] fallback_cols;
+  logic fallback_beat;
+
+  assign fallback_beat = hard_i.valid && hard_i.kind == BeatInject;
+  assign fallback_cols = fallback_cols_q | (Cols'(1) << hard_i.col);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallback_cols_q <= '0;
+    end else if (fallback_beat) begin
+      fallback_cols_q <= hard_i.last ? '0 : fallback_cols;
+    end
+  end
+
+  `KAO_ASSERT_NEVER(FallbackColumnTwice, fallback_beat && fallback_cols_q[hard_i.col])
+  `KAO_ASSERT(FallbackCoversColumns, fallback_beat && hard_i.last |-> &fallback_cols)
+  `KAO_ASSERT(
+      FallbackBeatsConsecutive,
+      fallback_beat && !hard_i.last |=> hard_i.valid && hard_i.kind == BeatInject && hard_i.ctx == $past
+      (hard_i.ctx))
+`endif
 
   for (genvar c = 0; c < Contexts; c++) begin : g_checks
     // Check that the best pointer moves only at a selection, never during a pass
@@ -506,6 +541,8 @@ module kao_relay
                 ) && $past(
                     select_q.ctx
                 ) == 1'(c))
+    `KAO_ASSERT_NEVER(FallbackAfterSolution,
+                      select_q.valid && select_q.fallback && select_q.ctx == 1'(c) && has_best_q[c])
     `KAO_ASSERT_NEVER(SwapDuringPass, select_swap[c] && hard_i.valid && hard_i.ctx == 1'(c))
     `KAO_ASSERT_NEVER(CandidateIsBest,
                       hard_i.valid && hard_i.ctx == 1'(c) && store_we[c][best_ptr_q[c]])

@@ -165,6 +165,55 @@ module kao_relay_tb;
     hard = '0;
   endtask
 
+  // Issue a restart injection pass that keeps its bank data as the fallback,
+  // with the columns in the given order
+  task automatic run_fallback(int ctx, int set, pass_bits_t bits, int order[Cols]);
+    for (int j = 0; j < Cols + 2; j++) begin
+      @(negedge clk);
+      beat = '0;
+      hard = '0;
+      if (j < Cols) begin
+        beat.valid = 1'b1;
+        beat.ctx = ctx[0];
+        beat.kind = BeatInject;
+        beat.col = ColW'(order[j]);
+        beat.first = j == 0;
+        beat.last = j == Cols - 1;
+        beat.restart = 1'b1;
+        beat.set = SetW'(set);
+        beat.fallback = 1'b1;
+      end
+      if (j >= 2) begin
+        hard.valid = 1'b1;
+        hard.ctx = ctx[0];
+        hard.kind = BeatInject;
+        hard.col = ColW'(order[j-2]);
+        hard.last = j - 2 == Cols - 1;
+        hard.bits = bits[order[j-2]];
+      end
+      if (j >= 1 && j <= Cols) begin
+        for (int c = 0; c < Lanes; c++) begin
+          check(int'(inj_strength[4*c+:4]) == strength[ctx][set][order[j-1]][c],
+                $sformatf("fallback strength ctx %0d set %0d col %0d lane %0d", ctx, set,
+                          order[j-1], c));
+        end
+      end
+    end
+    @(negedge clk);
+    beat = '0;
+    hard = '0;
+  endtask
+
+  function automatic void shuffle_columns(ref int order[Cols]);
+    for (int j = 0; j < Cols; j++) order[j] = j;
+    for (int j = Cols - 1; j > 0; j--) begin
+      int k = $urandom_range(0, j);
+      int held = order[j];
+      order[j] = order[k];
+      order[k] = held;
+    end
+  endfunction
+
   task automatic wait_done(int ctx);
     int waited = 0;
     while (!(solve_done && int'(solve_done_ctx) == ctx) && waited < 50) begin
@@ -197,6 +246,9 @@ module kao_relay_tb;
     int weight_a;
     int weight_b;
     int weight_c;
+    pass_bits_t fallback_a;
+    pass_bits_t fallback_b;
+    int order[Cols];
 
     errors = 0;
     checks = 0;
@@ -289,6 +341,58 @@ module kao_relay_tb;
     check_committed(1, pass_e, 1'b1);
     check_committed(0, pass_b, 1'b0);
 
+    $display("fallback kept during injection, in injection column order");
+    @(negedge clk);
+    win_start = 2'b11;
+    @(negedge clk);
+    win_start = '0;
+    fallback_a = random_pass(50);
+    fallback_b = random_pass(15);
+    shuffle_columns(order);
+    run_fallback(0, 0, fallback_a, order);
+    wait_done(0);
+    check_committed(0, fallback_a, 1'b0);
+
+    $display("a later fallback replaces the held one");
+    shuffle_columns(order);
+    run_fallback(0, 1, fallback_b, order);
+    wait_done(0);
+    check_committed(0, fallback_b, 1'b0);
+
+    $display("a first solution replaces a lighter fallback");
+    pass_a = random_pass(90);
+    check(pass_weight(0, pass_a) > pass_weight(0, fallback_b), "fallback test weights");
+    run_pass(0, BeatSolve, -1, pass_a);
+    wait_done(0);
+    check_committed(0, pass_a, 1'b0);
+    run_pass(0, BeatSolve, -1, pass_b);
+    wait_done(0);
+    check_committed(0, pass_b, 1'b0);
+
+    $display("a capture replaces a fallback, and the other context keeps its own");
+    shuffle_columns(order);
+    run_fallback(1, 3, fallback_a, order);
+    wait_done(1);
+    check_committed(1, fallback_a, 1'b0);
+    run_pass(1, BeatCapture, -1, pass_c);
+    wait_done(1);
+    check_committed(1, pass_c, 1'b0);
+    check_committed(0, pass_b, 1'b0);
+
+    $display("a new window starts without the fallback of the last one");
+    @(negedge clk);
+    win_start = 2'b01;
+    @(negedge clk);
+    win_start = '0;
+    shuffle_columns(order);
+    run_fallback(0, 2, fallback_b, order);
+    wait_done(0);
+    check_committed(0, fallback_b, 1'b0);
+    pass_d = random_pass(95);
+    run_pass(0, BeatSolve, -1, pass_d);
+    wait_done(0);
+    check_committed(0, pass_d, 1'b0);
+
     repeat (5) @(negedge clk);
     $display("checks %0d", checks);
     if (errors == 0) $display("PASS kao_relay_tb");
@@ -297,7 +401,7 @@ module kao_relay_tb;
   end
   // Watchdog, about twenty times the normal run
   initial begin
-    longint unsigned limit_ns = 200;
+    longint unsigned limit_ns = 400;
     void'($value$plusargs("watchdog_ns=%d", limit_ns));
     repeat (limit_ns) #1ns;
     $display("FAIL kao_relay_tb: watchdog after %0d ns", limit_ns);
