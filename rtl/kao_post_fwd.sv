@@ -68,10 +68,16 @@ module kao_post_fwd
     end
   end
 
-  // Take the sign bits for solution and capture passes
+  // Take the sign bits for solution, capture and fallback passes
+  // A fallback pass sends the bank data before injection, the end-of-leg posterior.
+  logic hard_pass;
+  logic fallback_pass;
+  assign fallback_pass = beat_q[1].kind == BeatInject && beat_q[1].fallback;
+  assign hard_pass = is_pass_read(beat_q[1].kind) || fallback_pass;
+
   always_comb begin
     hard_d       = '0;
-    hard_d.valid = beat_q[1].valid && is_pass_read(beat_q[1].kind);
+    hard_d.valid = beat_q[1].valid && hard_pass;
     hard_d.ctx   = beat_q[1].ctx;
     hard_d.kind  = beat_q[1].kind;
     hard_d.col   = beat_q[1].col;

@@ -21,6 +21,7 @@ module kao_post_tb;
     logic iter_tag;
     logic restart;
     logic [SetW-1:0] set;
+    logic fallback;
     logic drop;
     logic hand_check;
   } job_t;
@@ -112,6 +113,7 @@ module kao_post_tb;
   int unsigned fifo_peak;
   int unsigned q_clips;
   int unsigned low_clips;
+  int unsigned fallback_sign_changes;
   int unsigned seed;
 
   // Clock
@@ -584,6 +586,7 @@ module kao_post_tb;
       beats[col].last = col == Cols - 1;
       beats[col].restart = job.restart;
       beats[col].set = job.set;
+      beats[col].fallback = job.fallback;
       beats[col].col = ColW'(col);
       hard = '0;
       hard.valid = 1'b1;
@@ -599,9 +602,11 @@ module kao_post_tb;
             int prior;
             int strength;
             int value;
+            int bank_value;
             prior = int'(prior_word[ctx][col][lane*PriorW+:PriorW]);
             strength = int'($signed(strength_word[ctx][job.set][col][lane*StrengthW+:StrengthW]));
             value = ref_post[ctx][slot][col][lane];
+            bank_value = lane < size_z[ctx] ? value : 0;
             if (lane >= size_z[ctx]) begin
               value = 0;
             end else if (job.kind == BeatInject) begin
@@ -611,11 +616,13 @@ module kao_post_tb;
               ref_post[ctx][slot][col][lane] = value;
               write_done[ctx][slot][col] = start + col + write_latency_cycles;
             end
-            hard.bits[slot][lane] = value < 0;
+            // Send the sign of the bank data, not of the injected value, for a fallback
+            hard.bits[slot][lane] = job.kind == BeatInject ? bank_value < 0 : value < 0;
+            if (job.fallback && (bank_value < 0) != (value < 0)) fallback_sign_changes++;
           end
         end
       end
-      if (job.kind inside {BeatSolve, BeatCapture}) begin
+      if (job.kind inside {BeatSolve, BeatCapture} || job.fallback) begin
         exp_hard[start+col+StageInject] = hard;
       end
       event_value = '0;
@@ -730,6 +737,7 @@ module kao_post_tb;
     job.kind = BeatInject;
     job.restart = 1'b1;
     job.set = SetW'($urandom);
+    job.fallback = ctx == 0 || $urandom_range(0, 1) == 0;
     jobs.push_back(job);
     for (int iteration = 0; iteration < restart_iterations; iteration++) begin
       for (int index = 0; index < LayersPerCtx; index++) begin
@@ -844,6 +852,7 @@ module kao_post_tb;
     fifo_peak = 0;
     q_clips = 0;
     low_clips = 0;
+    fallback_sign_changes = 0;
     peek_addr = '0;
     rst_n = 1'b0;
     beat = '0;
@@ -865,8 +874,10 @@ module kao_post_tb;
              dropped_layers, fifo_peak);
     $display("kao_post_tb: %0d clipped Q values, %0d Q or posterior values clipped at -%0d",
              q_clips, low_clips, PostMax);
+    $display("kao_post_tb: %0d fallback lanes whose injection changes the sign",
+             fallback_sign_changes);
     if (checks == 0 || merges == 0 || dropped_layers == 0 || fifo_peak < MaxBeats - 1 ||
-        q_clips == 0 || low_clips == 0) begin
+        q_clips == 0 || low_clips == 0 || fallback_sign_changes == 0) begin
       $display("FAIL kao_post_tb: a scenario was not exercised");
       $fatal(1);
     end
