@@ -32,6 +32,7 @@ module kao_sched
     input logic verdict_valid_i,
     input logic verdict_ctx_i,
     input logic verdict_converged_i,
+    input logic [ScoreW-1:0] verdict_score_i,
     input logic solve_done_i,
     input logic solve_done_ctx_i,
 
@@ -79,6 +80,10 @@ module kao_sched
     logic cut_deadline;
     logic cut_watermark;
     logic capture;
+    logic [ScoreW-1:0] last_score;
+    logic fallback;
+    logic [ScoreW-1:0] fallback_score;
+    logic fallback_next;
     win_flags_t flags;
   } context_t;
 
@@ -97,6 +102,7 @@ module kao_sched
     logic zero_msg;
     logic restart;
     logic [SetW-1:0] set;
+    logic fallback;
   } unit_t;
 
   // Map walk steps 0 to 7 to rounds 0, 2, 4, 6, 1, 3, 5, 7
@@ -191,8 +197,9 @@ module kao_sched
       at_boundary[c] = ctx_q[c].phase == PhaseLayers && iter_first[c] && !ctx_q[c].converged &&
           !ctx_q[c].halted;
       cap_reached[c] = ctx_q[c].issued >= IterCountW'(cap_q[c]);
-      cut_deadline[c] = ctx_q[c].issued != '0 && deadline_hit_i[c];
-      cut_watermark[c] = ctx_q[c].issued != '0 && leg_index[c] != '0 && watermark_hit_i;
+      // A restart leg can be cut before its first iteration, leg 0 never
+      cut_deadline[c] = (ctx_q[c].issued != '0 || leg_index[c] != '0) && deadline_hit_i[c];
+      cut_watermark[c] = leg_index[c] != '0 && watermark_hit_i;
 
       // Count a verdict arriving in this cycle
       verdict_now[c] = verdict_valid_i && verdict_ctx_i == c[0];
@@ -208,6 +215,7 @@ module kao_sched
       unique case (ctx_q[c].phase)
         PhaseInject: begin
           cand[c].kind = BeatInject;
+          cand[c].fallback = ctx_q[c].fallback_next;
           cand_eligible[c] = 1'b1;
         end
         PhasePass: begin
@@ -348,6 +356,7 @@ module kao_sched
         beat_d.col = steer_beat[source_index];
         beat_d.restart = source.restart;
         beat_d.set = source.set;
+        beat_d.fallback = source.fallback;
       end
     end
   end
@@ -439,13 +448,16 @@ module kao_sched
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
 
-  // Count solution and capture passes whose selection is still to come
+  // Count solution, capture and fallback passes whose selection is still to come
   logic [Contexts-1:0][1:0] solves_pending_q, solves_pending_d;
+  logic [Contexts-1:0] selecting_grant;
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
+      selecting_grant[c] = granted[c] && (ctx_q[c].phase == PhasePass ||
+                                          (ctx_q[c].phase == PhaseInject && ctx_q[c].fallback_next));
       solves_pending_d[c] = solves_pending_q[c];
-      if (granted[c] && ctx_q[c].phase == PhasePass) begin
+      if (selecting_grant[c]) begin
         solves_pending_d[c] = solves_pending_d[c] + 1'b1;
       end
       if (solve_done_i && solve_done_ctx_i == c[0]) begin
@@ -472,6 +484,8 @@ module kao_sched
     for (int unsigned c = 0; c < Contexts; c++) begin
       context_t state;
       logic leg_end;
+      logic leg_completed;
+      logic leg_better;
       logic [Layers-1:0] active;
       logic skip;
       logic natural_end;
@@ -480,6 +494,7 @@ module kao_sched
       logic watermark_stop;
       state = ctx_q[c];
       leg_end = 1'b0;
+      leg_completed = 1'b0;
       active = active_layers(
         win_i[c].rounds,
         win_i[c].first_window,
@@ -518,6 +533,7 @@ module kao_sched
 
         PhaseInject: begin
           if (granted[c]) begin
+            state.fallback_next = 1'b0;
             state.phase = PhaseLayers;
           end
         end
@@ -544,7 +560,8 @@ module kao_sched
 
           // Take verdicts
           if (verdict_valid_i && verdict_ctx_i == c[0] && !state.converged) begin
-            state.verdicts = state.verdicts + 1'b1;
+            state.verdicts   = state.verdicts + 1'b1;
+            state.last_score = verdict_score_i;
             if (verdict_converged_i) begin
               state.converged = 1'b1;
               state.cut_deadline = 1'b0;
@@ -558,6 +575,7 @@ module kao_sched
                        ctx_q[c].verdicts == ctx_q[c].issued) begin
             state.iterations = state.iterations + IterW'(ctx_q[c].issued);
             leg_end = 1'b1;
+            leg_completed = !ctx_q[c].cut_deadline && !ctx_q[c].cut_watermark;
           end
         end
 
@@ -589,6 +607,10 @@ module kao_sched
         end
       endcase
 
+      // Rank a completed leg against the held fallback, the earlier leg winning a tie
+      leg_better = leg_completed &&
+          (!ctx_q[c].fallback || ctx_q[c].last_score < ctx_q[c].fallback_score);
+
       // Start the next leg or end the window
       if (leg_end) begin
         natural_end = state.solutions >= params_i.sol_count || state.legs >= params_i.leg_limit;
@@ -601,12 +623,22 @@ module kao_sched
           if (state.solutions != '0) begin
             state.flags.converged = 1'b1;
             state.phase = solves_pending_d[c] == '0 ? PhaseResult : PhaseWaitDone;
-          end else begin
+          end else if (leg_better || !state.fallback) begin
             state.flags.unconverged = 1'b1;
             state.capture = 1'b1;
             state.phase = PhasePass;
+          end else begin
+            // Commit the held fallback, whose selection may still be on its way
+            state.flags.unconverged = 1'b1;
+            state.phase = solves_pending_d[c] == '0 ? PhaseResult : PhaseWaitDone;
           end
         end else begin
+          // Keep the end of this leg as the fallback while its posterior is injected
+          if (state.solutions == '0 && leg_better) begin
+            state.fallback = 1'b1;
+            state.fallback_score = ctx_q[c].last_score;
+            state.fallback_next = 1'b1;
+          end
           state.legs = state.legs + 1'b1;
           state.issued = '0;
           state.verdicts = '0;
@@ -784,8 +816,13 @@ module kao_sched
                     ctx_q[c].phase == PhaseLayers && !ctx_q[c].converged)
     `KAO_ASSERT(SolveDoneExpected,
                 solve_done_i && solve_done_ctx_i == 1'(c) |-> solves_pending_q[c] != '0)
-    `KAO_ASSERT(SolvesPendingBounded,
-                granted[c] && ctx_q[c].phase == PhasePass |-> solves_pending_q[c] != '1)
+    `KAO_ASSERT(SolvesPendingBounded, selecting_grant[c] |-> solves_pending_q[c] != '1)
+    `KAO_ASSERT_NEVER(
+        FallbackAfterSolution,
+        ctx_q[c].phase == PhaseInject && ctx_q[c].fallback_next && ctx_q[c].solutions != '0)
+    `KAO_ASSERT(FallbackOnRestart,
+                beat_o.valid && beat_o.ctx == 1'(c) && beat_o.fallback |->
+                    beat_o.kind == BeatInject && beat_o.restart)
   end
   `KAO_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o))
 

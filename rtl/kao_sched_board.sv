@@ -91,6 +91,7 @@ module kao_sched_board
       beat_i.zero_msg,
       beat_i.restart,
       beat_i.set,
+      beat_i.fallback,
       beat_i.col
     };
     for (int unsigned s = 0; s < Slots; s++) begin

@@ -160,6 +160,7 @@ module kao_top
   logic verdict_valid;
   logic verdict_ctx;
   logic verdict_converged;
+  logic [ScoreW-1:0] verdict_score;
   logic [Contexts-1:0] drop;
   logic solve_done;
   logic solve_done_ctx;
@@ -399,6 +400,7 @@ module kao_top
     .verdict_valid_i     (verdict_valid),
     .verdict_ctx_i       (verdict_ctx),
     .verdict_converged_i (verdict_converged),
+    .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
     .result_valid_o      (result_valid),
@@ -459,6 +461,7 @@ module kao_top
     .verdict_valid_o     (verdict_valid),
     .verdict_ctx_o       (verdict_ctx),
     .verdict_converged_o (verdict_converged),
+    .verdict_score_o     (verdict_score),
     .drop_o              (drop),
     .win_i               (win),
     .round_nonzero_i     (round_nonzero),

@@ -26,6 +26,7 @@ module kao_sched_tb;
   logic verdict_valid;
   logic verdict_ctx;
   logic verdict_converged;
+  logic [ScoreW-1:0] verdict_score;
   logic solve_done;
   logic solve_done_ctx;
   logic result_valid;
@@ -53,6 +54,7 @@ module kao_sched_tb;
       .verdict_valid_i    (verdict_valid),
       .verdict_ctx_i      (verdict_ctx),
       .verdict_converged_i(verdict_converged),
+      .verdict_score_i    (verdict_score),
       .solve_done_i       (solve_done),
       .solve_done_ctx_i   (solve_done_ctx),
       .result_valid_o     (result_valid),
@@ -234,6 +236,13 @@ module kao_sched_tb;
   int verdicts_sent[Contexts];
   int solve_passes[Contexts];
   int capture_passes[Contexts];
+  int fallback_passes[Contexts];
+  int leg_score[Contexts][MaxLegs];
+  int score_plan[Contexts][MaxLegs];
+  bit model_fallback[Contexts];
+  int model_fallback_score[Contexts];
+  bit expect_fallback[Contexts];
+  int zero_iteration_cuts;
   bit drop[Contexts];
   int drop_clear_at[Contexts];
   bit dropping[Contexts];
@@ -277,11 +286,33 @@ module kao_sched_tb;
     verdicts_sent[ctx] = 0;
     solve_passes[ctx] = 0;
     capture_passes[ctx] = 0;
+    fallback_passes[ctx] = 0;
+    model_fallback[ctx] = 1'b0;
+    model_fallback_score[ctx] = 0;
     for (int leg = 0; leg < MaxLegs; leg++) begin
       leg_iterations[ctx][leg] = 0;
-      leg_converged[ctx][leg]  = -1;
+      leg_converged[ctx][leg] = -1;
+      leg_score[ctx][leg] = -1;
     end
   endtask
+
+  // A leg completes when it runs its cap without converging
+  function automatic bit leg_completed(int ctx, int leg);
+    return leg_converged[ctx][leg] < 0 && leg_iterations[ctx][leg] == int'(params.leg_cap[leg]);
+  endfunction
+
+  function automatic bit any_solution(int ctx, int legs);
+    for (int leg = 0; leg < legs; leg++) begin
+      if (leg_converged[ctx][leg] >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Keep the ended leg as the fallback when it completed with a lower score
+  function automatic bit takes_fallback(int ctx, int leg);
+    return leg_completed(ctx, leg) &&
+        (!model_fallback[ctx] || leg_score[ctx][leg] < model_fallback_score[ctx]);
+  endfunction
 
   // Check one layer beat against the reference walk, steering and scoreboard
   task automatic check_layer_beat();
@@ -449,6 +480,17 @@ module kao_sched_tb;
       end
       unit_open = 1'b1;
       if (beat.kind == BeatInject) begin
+        expect_fallback[ctx] = 1'b0;
+        if (leg_seen[ctx] > 0 && !any_solution(
+                ctx, leg_seen[ctx]
+            ) && takes_fallback(
+                ctx, leg_seen[ctx] - 1
+            )) begin
+          expect_fallback[ctx] = 1'b1;
+          model_fallback[ctx] = 1'b1;
+          model_fallback_score[ctx] = leg_score[ctx][leg_seen[ctx]-1];
+          fallback_passes[ctx]++;
+        end
         dropping[ctx] = 1'b0;
         leg_seen[ctx]++;
         iteration_seen[ctx] = 0;
@@ -474,6 +516,8 @@ module kao_sched_tb;
     unit_beat = beat;
     check(beat.last == (pass_index == Cols - 1), "pass last flag");
     check(!beat.iter_first && !beat.iter_last, "pass carries iteration flags");
+    check(beat.fallback == (beat.kind == BeatInject && expect_fallback[ctx]), $sformatf(
+          "ctx %0d leg %0d pass fallback flag %0d", ctx, leg_seen[ctx], beat.fallback));
     check(slots_match(beat.slot, pass_slots(ctx, active_window[ctx], col)), $sformatf(
           "ctx %0d pass column %0d slots", ctx, col));
 
@@ -505,7 +549,7 @@ module kao_sched_tb;
     end
     if (beat.last) begin
       unit_open = 1'b0;
-      if (beat.kind != BeatInject) begin
+      if (beat.kind != BeatInject || beat.fallback) begin
         solve_queue.push_back(longint'(cycle) + SolveDelay);
         solve_ctx_queue.push_back(ctx);
       end
@@ -572,6 +616,19 @@ module kao_sched_tb;
           verdict_valid <= 1'b1;
           verdict_ctx <= verdict.ctx[0];
           verdict_converged <= verdict.iteration == converge_at[verdict.ctx][verdict.leg];
+          if (verdict.iteration == converge_at[verdict.ctx][verdict.leg]) begin
+            verdict_score <= '0;
+          end else begin
+            // Draw small scores so that ties are frequent
+            automatic
+            int
+            score = score_plan[verdict.ctx][verdict.leg] >= 0 ?
+                score_plan[verdict.ctx][verdict.leg] : $urandom_range(
+                0, 3
+            );
+            verdict_score <= ScoreW'(score);
+            leg_score[verdict.ctx][verdict.leg] = score;
+          end
           verdict_leg <= verdict.leg;
           verdict_iteration <= verdict.iteration;
         end
@@ -586,6 +643,11 @@ module kao_sched_tb;
 
       if (result_valid && result_ready) begin
         results[result.ctx].push_back(result);
+        foreach (solve_ctx_queue[index]) begin
+          if (solve_ctx_queue[index] == int'(result.ctx)) begin
+            fail($sformatf("ctx %0d result ahead of its pass selection", result.ctx));
+          end
+        end
       end
       // The engine clock must run until the verdict of the last beat has been taken
       if (!engine_busy && last_any_issue >= 0 &&
@@ -659,10 +721,29 @@ module kao_sched_tb;
     check(window_result.flags.final_window == active_window[ctx].final_window, "final flag");
     check(!window_result.flags.escalated, "escalated flag");
     if (!skipped) begin
+      int capture_expected;
       check(observed_iterations(ctx) == iterations, "observed iterations disagree");
       check(leg_seen[ctx] == legs, "observed legs disagree");
-      check(capture_passes[ctx] == (converged ? 0 : 1), "capture pass count");
+      // Capture the last leg when no leg completed or it beats the held fallback
+      capture_expected = 0;
+      if (!converged && (!model_fallback[ctx] || takes_fallback(ctx, legs - 1))) begin
+        capture_expected = 1;
+      end
+      check(capture_passes[ctx] == capture_expected, $sformatf(
+            "ctx %0d capture passes %0d, expected %0d", ctx, capture_passes[ctx], capture_expected
+            ));
+      if (!converged && legs > 1 && leg_iterations[ctx][legs-1] == 0) begin
+        zero_iteration_cuts++;
+      end
     end
+  endtask
+
+  // Check the fallback and capture passes of an unconverged window against a hand count
+  task automatic check_choice(int ctx, int fallbacks, int captures);
+    check(fallback_passes[ctx] == fallbacks, $sformatf(
+          "ctx %0d fallback passes %0d, expected %0d", ctx, fallback_passes[ctx], fallbacks));
+    check(capture_passes[ctx] == captures, $sformatf(
+          "ctx %0d capture passes %0d, expected %0d", ctx, capture_passes[ctx], captures));
   endtask
 
   function automatic window_t make_window(int index, int rounds, bit first, bit final_window,
@@ -682,6 +763,7 @@ module kao_sched_tb;
   task automatic set_plan(int ctx, int leg0, int leg1, int leg2);
     for (int leg = 0; leg < MaxLegs; leg++) begin
       converge_at[ctx][leg] = -1;
+      score_plan[ctx][leg]  = -1;
     end
     converge_at[ctx][0] = leg0;
     converge_at[ctx][1] = leg1;
@@ -713,6 +795,8 @@ module kao_sched_tb;
     verdict_valid = 1'b0;
     verdict_ctx = 1'b0;
     verdict_converged = 1'b0;
+    verdict_score = '0;
+    zero_iteration_cuts = 0;
     solve_done = 1'b0;
     solve_done_ctx = 1'b0;
     result_ready = 1'b1;
@@ -919,10 +1003,74 @@ module kao_sched_tb;
     end
     check(idle_cycles == 0, "idle cycles while both contexts iterate");
 
+    // Scored legs without a solution: the completed leg with the lowest score is committed
+    $display("test 8: best completed leg, lower score later");
+    params.leg_limit  = LegW'(3);
+    params.leg_cap[0] = CapW'(2);
+    params.leg_cap[1] = CapW'(2);
+    params.leg_cap[2] = CapW'(2);
+    set_plan(0, -1, -1, -1);
+    score_plan[0][0] = 50;
+    score_plan[0][1] = 20;
+    score_plan[0][2] = 30;
+    offer(0, make_window(10, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    wait_result(0, result_x);
+    check_result(0, result_x, 6, 3, 1'b0, 1'b0, 1'b0, 1'b0);
+    check_choice(0, 2, 0);
+
+    $display("test 8b: a tie keeps the earlier leg, a lower last leg is captured");
+    set_plan(0, -1, -1, -1);
+    score_plan[0][0] = 20;
+    score_plan[0][1] = 20;
+    score_plan[0][2] = 10;
+    offer(0, make_window(11, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    wait_result(0, result_x);
+    check_result(0, result_x, 6, 3, 1'b0, 1'b0, 1'b0, 1'b0);
+    check_choice(0, 1, 1);
+
+    $display("test 8c: a last leg that ties the fallback is not captured");
+    set_plan(0, -1, -1, -1);
+    score_plan[0][0] = 20;
+    score_plan[0][1] = 30;
+    score_plan[0][2] = 20;
+    offer(0, make_window(12, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    wait_result(0, result_x);
+    check_result(0, result_x, 6, 3, 1'b0, 1'b0, 1'b0, 1'b0);
+    check_choice(0, 1, 0);
+
+    $display("test 8d: a restart leg cut after its injection pass");
+    set_plan(0, -1, -1, -1);
+    score_plan[0][0] = 7;
+    fork
+      offer(0, make_window(13, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        wait (leg_seen[0] == 2);
+        @(negedge clk);
+        deadline_hit[0]  = 1'b1;
+        deadline_from[0] = longint'(cycle);
+      end
+    join
+    wait_result(0, result_x);
+    check_result(0, result_x, 2, 2, 1'b0, 1'b1, 1'b0, 1'b0);
+    check(leg_iterations[0][1] == 0, "restart leg ran an iteration after the deadline");
+    check_choice(0, 1, 0);
+    deadline_hit[0]  = 1'b0;
+    deadline_from[0] = -1;
+
+    $display("test 8e: no fallback once a leg has converged");
+    params.sol_count = SolW'(2);
+    set_plan(0, 0, -1, -1);
+    offer(0, make_window(14, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    wait_result(0, result_x);
+    check_result(0, result_x, 5, 3, 1'b1, 1'b0, 1'b0, 1'b0);
+    check_choice(0, 0, 0);
+    params.sol_count = SolW'(1);
+
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
     check(stalls_seen > 0, "no layer ever waited for its columns");
     check(early_passes > 0, "no pass followed the layers of its context without a drain");
+    check(zero_iteration_cuts > 0, "no restart leg was cut before its first iteration");
     $display("beats %0d, layer waits %0d, run-ahead waits %0d, early passes %0d, checks %0d",
              beats_seen, stalls_seen, run_ahead_waits, early_passes, checks);
     if (errors == 0 && checks > 0) begin
