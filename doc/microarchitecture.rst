@@ -24,7 +24,7 @@ Units
    * - kao_window
      - Decides window starts, shares the FIFO read port between the bases, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads. Per basis, kao_window_store holds the two 8-round buffers in flops with their patch words and ownership state, and kao_window_patch walks the offset-1 base entries to form the boundary patch.
    * - kao_sched
-     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, and applies caps and cuts. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
+     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, applies caps and cuts, and chooses the fallback of a window without a solution. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
    * - kao_post
      - Eight 1R1W posterior banks, the line store for ``P_old`` and ``R_old``, the new-message FIFO and the beat descriptors of the write-back stages. kao_post_fwd holds injection, the forward two-stage shifter, Q and the read-time parity. kao_post_back holds DeltaR, the inverse two-stage shifter, merge, saturation and flip detection.
    * - kao_cnu
@@ -32,9 +32,9 @@ Units
    * - kao_msg
      - The compressed message store, 1R1W, 32 words of 64 messages.
    * - kao_conv
-     - Layer parity and flip accumulation per context and iteration, the convergence verdict, the write-drop flags and the all-zero skip.
+     - Layer parity and flip accumulation per context and iteration, the convergence verdict with the iteration score, the write-drop flags and the all-zero skip.
    * - kao_relay
-     - Prior and strength tables, solution weight, candidate and best stores with selection, and the read port for the committed hard decision.
+     - Prior and strength tables, solution weight, candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
    * - kao_commit
      - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), the frame stream with its output FIFO, patch beats to kao_window and escalation headers.
    * - kao_csr
@@ -62,7 +62,7 @@ Engine pipeline
      - Bank, message, table and syndrome data arrive and are registered.
    * - 2
      - post, relay
-     - Injection for pass beats. ``P_old`` in column order and the beat's ``R_old`` are written to the line store. Pass beats send their hard decisions to kao_relay (``hard_beat_t``).
+     - Injection for pass beats. ``P_old`` in column order and the beat's ``R_old`` are written to the line store. Solution, capture and fallback beats send the hard decisions of the bank data to kao_relay (``hard_beat_t``).
    * - 3, 4
      - post
      - Forward y shift, then x shift, of every slot into detector order.
@@ -119,6 +119,8 @@ Convergence and write drop
 
 kao_conv clears the flag set of an iteration when the iteration's first beat reaches stage 6. It accumulates, per layer, the parity of every beat and records a failure at the layer's last beat. At write-back it records any flip. At the write event of the beat marked ``iter_last`` it gives the verdict, which kao_sched sees in the next cycle. A converged verdict sets the context's drop flag at the same edge, so the next write-back of the context is already dropped. The drop flag clears when an injection beat of the context reaches write-back. Verdicts of a context whose drop flag is set are not reported.
 
+kao_conv also scores every iteration with the number of failing lanes summed over its layers, 0 to ``16 * Z`` (``ScoreW`` = 11 bits at 64 lanes). Lanes at or above Z arrive as 0. The count of a layer is formed in three register stages after its last parity event: eight-lane group counts (stage 7), the layer count (stage 8) and the add into the score of the flag set (stage 9). The score clears with the flag set. The verdict at stage W (13 or later) carries the score as ``verdict_score_o``, so the verdict timing is unchanged. A converged verdict always has score 0.
+
 The iteration issued ahead of a converged verdict is abandoned when the solution pass starts, so its flag set is disarmed and never reaches a verdict. At the first injection write-back after the converged verdict (the one that clears the drop flag), kao_conv therefore arms both flag sets of the context again. That write-back comes before the first parity event of the next leg: the first injection beat, issued in cycle ``t``, writes back in cycle ``t + W`` (at most ``t + 16``), and the first layer of the next leg reaches stage 6 in cycle ``t + 18`` at the earliest, because the injection pass is 12 beats long.
 
 Passes
@@ -130,11 +132,39 @@ A pass is 12 consecutive beats, one per block column ``j``. The beat of column `
 * Solution: sends the hard decisions to kao_relay, which adds the weight, writes the candidate store and selects at the end.
 * Capture: like a solution pass, but the result always becomes the committed hard decision, for a window without solutions.
 
+An injection pass of a restart leg can also carry ``fallback``. Its beats then send the hard decisions of the bank data, which is the posterior ``M`` at the end of the previous leg before injection, to kao_relay. The pass takes no extra beats and keeps its injection column order.
+
 Solution and capture passes take the columns in ascending order, because kao_relay expects its hard decisions that way. An injection pass first takes the columns of the same-round entries of row 0 (row 1 when row 0 has no beats), which are the columns of the first layer of an ordinary window, and then the other columns, each group in ascending order. The first layer of the leg can then start before the last injection write has landed. kao_sched_steer derives the order from the base table.
 
 kao_relay reports ``solve_done`` for the context once the pass has been absorbed and the selection is made, about 8 cycles after the last beat.
 
-kao_sched decides how a leg ends in the cycle its solution pass is granted, so the injection pass of the next leg follows the solution pass without a gap. It counts the solution and capture passes whose ``solve_done`` is still to come, and presents the window result only once that count is zero. For a leg that ends converged, the watermark and the deadline are sampled in that cycle.
+kao_sched decides how a leg ends in the cycle its solution pass is granted, so the injection pass of the next leg follows the solution pass without a gap. It counts the solution, capture and fallback passes whose ``solve_done`` is still to come, and presents the window result only once that count is zero. For a leg that ends converged, the watermark and the deadline are sampled in that cycle.
+
+Fallback
+--------
+
+A window that ends without a solution commits the end-of-leg hard decision of its completed leg with the lowest score. kao_sched classifies every leg as it ends. A leg that ends on its cap, also when a cut arrives at that boundary, has completed. A leg halted by a cut before its cap is cut, and a restart leg can be cut before its first iteration once its injection pass has been granted. Leg 0 is never cut before its first iteration. The score of a completed leg is the score of its last verdict.
+
+Each context keeps a fallback flag and the score of the held fallback, both cleared when a window is taken. When a completed leg ends without a solution in the window and another leg starts, kao_sched compares the leg with the held fallback. The leg is kept when no fallback is held or its score is strictly lower, so the earlier leg wins a tie. The injection pass of the next leg is then issued with ``fallback`` set. kao_relay writes its hard decisions to the candidate store and swaps the stores at the end of the pass without a weight. It reports ``solve_done`` about 8 cycles after the last beat, as for a solution pass.
+
+When the window ends without a solution, kao_sched chooses as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Last leg
+     - Committed hard decision
+   * - Completed, and no fallback held or its score strictly lower
+     - A capture pass of the last leg
+   * - Completed with a score equal to or above the held fallback
+     - The fallback, without a capture pass
+   * - Cut, with a fallback held
+     - The fallback, without a capture pass
+   * - Leg 0 cut, so no leg completed
+     - A capture pass of the final posterior
+
+A cut restart leg is never committed. kao_relay only ever holds a fallback while the window has no solution, so a first solution always replaces it through the ordinary selection. The committed read port returns the store under the best pointer, which is the fallback when the window ends on it.
 
 Slot steering
 -------------
@@ -160,6 +190,8 @@ Testbenches can watch the issued beat at ``u_sched.beat_o`` below the ``kao_top`
      - Context ``ctx`` issues the last beat of an iteration
    * - ``valid``, ``kind != BeatLayer``, ``first``
      - Context ``ctx`` starts a pass of kind ``kind``
+   * - ``valid``, ``kind == BeatInject``, ``fallback``
+     - The injection pass also keeps the end of the previous leg as the fallback
 
 An iteration can start and then be abandoned, when it was issued ahead of the converged verdict of the iteration before it. It is not counted in the window's iteration count.
 
