@@ -226,6 +226,7 @@ module kao_relay
     logic valid;
     logic ctx;
     logic capture;
+    logic fallback;
     logic last;
   } weight_tag_t;
 
@@ -234,71 +235,52 @@ module kao_relay
   logic [Groups-1:0][GroupSumW-1:0] group_sum_d, group_sum_q;
   logic [BeatWeightW-1:0] beat_weight_d, beat_weight_q;
 
-  // Add eight terms in three levels of pairs, each level one bit wider
-  function automatic logic [LaneSumW-1:0] add_lane(logic [Slots-1:0][PriorW-1:0] terms);
-    logic [3:0][  PriorW:0] pairs;
-    logic [1:0][PriorW+1:0] quads;
-    for (int unsigned k = 0; k < 4; k++) begin
-      pairs[k] = (PriorW + 1)'(terms[2*k]) + (PriorW + 1)'(terms[2*k+1]);
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      quads[k] = (PriorW + 2)'(pairs[2*k]) + (PriorW + 2)'(pairs[2*k+1]);
-    end
-    return LaneSumW'(quads[0]) + LaneSumW'(quads[1]);
-  endfunction
-
-  function automatic logic [GroupSumW-1:0] add_group(logic [GroupLanes-1:0][LaneSumW-1:0] terms);
-    logic [3:0][  LaneSumW:0] pairs;
-    logic [1:0][LaneSumW+1:0] quads;
-    for (int unsigned k = 0; k < 4; k++) begin
-      pairs[k] = (LaneSumW + 1)'(terms[2*k]) + (LaneSumW + 1)'(terms[2*k+1]);
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      quads[k] = (LaneSumW + 2)'(pairs[2*k]) + (LaneSumW + 2)'(pairs[2*k+1]);
-    end
-    return GroupSumW'(quads[0]) + GroupSumW'(quads[1]);
-  endfunction
-
-  function automatic logic [BeatWeightW-1:0] add_beat(logic [Slots-1:0][GroupSumW-1:0] terms);
-    logic [3:0][  GroupSumW:0] pairs;
-    logic [1:0][GroupSumW+1:0] quads;
-    for (int unsigned k = 0; k < 4; k++) begin
-      pairs[k] = (GroupSumW + 1)'(terms[2*k]) + (GroupSumW + 1)'(terms[2*k+1]);
-    end
-    for (int unsigned k = 0; k < 2; k++) begin
-      quads[k] = (GroupSumW + 2)'(pairs[2*k]) + (GroupSumW + 2)'(pairs[2*k+1]);
-    end
-    return BeatWeightW'(quads[0]) + BeatWeightW'(quads[1]);
-  endfunction
-
   // Sum each lane over the eight slots in stage 2
+  logic [Lanes-1:0][Slots-1:0][PriorW-1:0] lane_terms;
+
   always_comb begin
-    logic [Slots-1:0][PriorW-1:0] terms;
-    terms = '0;
     for (int unsigned c = 0; c < Lanes; c++) begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        terms[s] = hard_i.bits[s][c] ? prior_s2_q[c*PriorW+:PriorW] : '0;
+        lane_terms[c][s] = hard_i.bits[s][c] ? prior_s2_q[c*PriorW+:PriorW] : '0;
       end
-      lane_sum_d[c] = add_lane(terms);
     end
+  end
+
+  for (genvar c = 0; c < Lanes; c++) begin : g_lane_sum
+    kao_adder_tree #(
+        .Width(PriorW)
+    ) u_lane_sum (
+        .terms_i(lane_terms[c]),
+        .sum_o  (lane_sum_d[c])
+    );
   end
 
   // Sum eight lanes per group in stage 3
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_sum_d[g] = add_group(lane_sum_q[g*GroupLanes+:GroupLanes]);
-    end
+  for (genvar g = 0; g < Groups; g++) begin : g_group_sum
+    kao_adder_tree #(
+        .Width(LaneSumW)
+    ) u_group_sum (
+        .terms_i(lane_sum_q[g*GroupLanes+:GroupLanes]),
+        .sum_o  (group_sum_d[g])
+    );
   end
 
   // Sum the groups in stage 4
+  logic [Slots-1:0][GroupSumW-1:0] group_terms;
+
   always_comb begin
-    logic [Slots-1:0][GroupSumW-1:0] terms;
-    terms = '0;
+    group_terms = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      terms[g] = group_sum_q[g];
+      group_terms[g] = group_sum_q[g];
     end
-    beat_weight_d = add_beat(terms);
   end
+
+  kao_adder_tree #(
+      .Width(GroupSumW)
+  ) u_beat_sum (
+      .terms_i(group_terms),
+      .sum_o  (beat_weight_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,6 +294,7 @@ module kao_relay
       tag_s3_q.valid <= hard_i.valid;
       tag_s3_q.ctx <= hard_i.ctx;
       tag_s3_q.capture <= hard_i.kind == BeatCapture;
+      tag_s3_q.fallback <= hard_i.kind == BeatInject;
       tag_s3_q.last <= hard_i.last;
       tag_s4_q <= tag_s3_q;
       tag_s5_q <= tag_s4_q;
@@ -367,7 +350,9 @@ module kao_relay
 
     for (int unsigned c = 0; c < Contexts; c++) begin
       if (select_q.valid && select_q.ctx == c[0]) begin
-        if (select_q.capture) begin
+        // Take a fallback without a weight. It never meets a solution, because
+        // kao_sched stops capturing fallbacks once the window has one.
+        if (select_q.capture || select_q.fallback) begin
           select_swap[c] = 1'b1;
           committed_d[c] = 1'b1;
         end else if (!has_best_q[c] || select_weight_q < best_weight_q[c]) begin
@@ -482,6 +467,7 @@ module kao_relay
     beat_i.iter_last,
     beat_i.iter_tag,
     beat_i.zero_msg,
+    beat_i.fallback,
     beat_i.slot
   };
 
@@ -509,11 +495,41 @@ module kao_relay
 `endif
 
   // Check that a pass arrives as twelve hard-decision beats in column order
+  logic hard_ordered;
+  assign hard_ordered = hard_i.kind inside {BeatSolve, BeatCapture};
+
   `KAO_ASSERT(PassColumnsInOrder,
-              hard_i.valid && !hard_i.last |=> hard_i.valid && hard_i.ctx == $past(hard_i.ctx)
-              && hard_i.col == $past(hard_i.col) + 1'b1)
-  `KAO_ASSERT(PassEndsAtLastColumn, hard_i.valid |-> hard_i.last == (hard_i.col == ColW'(Cols - 1)))
-  `KAO_ASSERT(HardOnlyForPasses, hard_i.valid |-> hard_i.kind inside {BeatSolve, BeatCapture})
+              hard_i.valid && hard_ordered && !hard_i.last |=> hard_i.valid && hard_i.ctx == $past
+              (hard_i.ctx) && hard_i.col == $past(hard_i.col) + 1'b1)
+  `KAO_ASSERT(PassEndsAtLastColumn,
+              hard_i.valid && hard_ordered |-> hard_i.last == (hard_i.col == ColW'(Cols - 1)))
+  `KAO_ASSERT(HardOnlyForPasses,
+              hard_i.valid |-> hard_i.kind inside {BeatSolve, BeatCapture, BeatInject})
+
+`ifndef KAO_ASSERTIONS_OFF
+  // Check that a fallback pass covers every column once, in consecutive beats
+  logic [Cols-1:0] fallback_cols_q;
+  logic [Cols-1:0] fallback_cols;
+  logic fallback_beat;
+
+  assign fallback_beat = hard_i.valid && hard_i.kind == BeatInject;
+  assign fallback_cols = fallback_cols_q | (Cols'(1) << hard_i.col);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallback_cols_q <= '0;
+    end else if (fallback_beat) begin
+      fallback_cols_q <= hard_i.last ? '0 : fallback_cols;
+    end
+  end
+
+  `KAO_ASSERT_NEVER(FallbackColumnTwice, fallback_beat && fallback_cols_q[hard_i.col])
+  `KAO_ASSERT(FallbackCoversColumns, fallback_beat && hard_i.last |-> &fallback_cols)
+  `KAO_ASSERT(
+      FallbackBeatsConsecutive,
+      fallback_beat && !hard_i.last |=> hard_i.valid && hard_i.kind == BeatInject && hard_i.ctx == $past
+      (hard_i.ctx))
+`endif
 
   for (genvar c = 0; c < Contexts; c++) begin : g_checks
     // Check that the best pointer moves only at a selection, never during a pass
@@ -525,6 +541,8 @@ module kao_relay
                 ) && $past(
                     select_q.ctx
                 ) == 1'(c))
+    `KAO_ASSERT_NEVER(FallbackAfterSolution,
+                      select_q.valid && select_q.fallback && select_q.ctx == 1'(c) && has_best_q[c])
     `KAO_ASSERT_NEVER(SwapDuringPass, select_swap[c] && hard_i.valid && hard_i.ctx == 1'(c))
     `KAO_ASSERT_NEVER(CandidateIsBest,
                       hard_i.valid && hard_i.ctx == 1'(c) && store_we[c][best_ptr_q[c]])
