@@ -112,6 +112,12 @@ package kao_model_pkg;
     int extra_flip_iteration;
     int extra_flip_lanes;
     int best_weight;
+    int leg_unsat[$];
+    int committed_leg;
+    bit exists[WinRounds][Cols];
+    bit in_order[Rows][WinRounds];
+    logic [Lanes-1:0] forward[Rows];
+    bit forward_in;
     logic [31:0] status;
     logic [31:0] beats[$];
     logic [63:0] record[EscRecordWords];
@@ -147,6 +153,7 @@ package kao_model_pkg;
     int layer_q[$];
     model_edge_t layer_edges[Layers][$];
     logic [Lanes-1:0] cur_syndrome[WinRounds][Rows];
+    int last_unsat;
 
     // Check-node and saturation events of natural runs
     bit counting;
@@ -313,8 +320,15 @@ package kao_model_pkg;
       readout_seen = 0;
     endfunction
 
-    function void push_beat(logic [127:0] data, logic [15:0] round, bit basis, bit final_flag);
+    function void push_beat(logic [127:0] data, logic [15:0] round, bit basis, bit final_flag,
+                            bit last_flag = 0);
       raw[basis].push_back(data);
+
+      // Take the last round of the other basis from its flagged beat
+      if (last_flag && !final_flag && basis != mem_basis[0] && !last_set[basis]) begin
+        last_set[basis]   = 1;
+        last_round[basis] = raw[basis].size() - 1;
+      end
       if (final_flag) begin
         readout_seen = 1;
         last_set[basis] = 1;
@@ -471,6 +485,7 @@ package kao_model_pkg;
       c = cfg[basis];
       held = 1;
       flipped = 0;
+      last_unsat = 0;
       foreach (layer_row[n]) begin
         int row;
         int q;
@@ -532,7 +547,10 @@ package kao_model_pkg;
               min2 = magnitude;
             end
           end
-          if (parity) held = 0;
+          if (parity) begin
+            held = 0;
+            last_unsat++;
+          end
           if (counting && count > 1 && min1 == min2) begin
             event_ties++;
             if (min1 < int'(MagMax)) event_ties_below_max++;
@@ -604,10 +622,12 @@ package kao_model_pkg;
       int saved_msg[Layers][Lanes][LayerEdges];
       logic [Lanes-1:0] trial[WinRounds][Cols];
       bit saved_counting;
+      int saved_unsat;
       int lanes_changed;
       saved_post = post;
       saved_msg = msg;
       saved_counting = counting;
+      saved_unsat = last_unsat;
       counting = 0;
       void'(iterate(w.basis, 0));
       hard_decision(w.basis, trial);
@@ -628,6 +648,7 @@ package kao_model_pkg;
       post = saved_post;
       msg = saved_msg;
       counting = saved_counting;
+      last_unsat = saved_unsat;
     endfunction
 
     // Run the legs of a window. With cut set, no leg starts once cut_legs have started and no
@@ -637,6 +658,8 @@ package kao_model_pkg;
       logic [Lanes-1:0] best[WinRounds][Cols];
       logic [Lanes-1:0] candidate[WinRounds][Cols];
       logic [Lanes-1:0] first[WinRounds][Cols];
+      logic [Lanes-1:0] fallback[WinRounds][Cols];
+      int fallback_unsat;
       bit stopped;
       w.legs = 0;
       w.iterations = 0;
@@ -648,12 +671,16 @@ package kao_model_pkg;
       w.extra_flip_leg = -1;
       w.extra_flip_iteration = -1;
       w.extra_flip_lanes = 0;
+      w.leg_unsat = {};
+      w.committed_leg = -1;
+      fallback_unsat = 0;
       stopped = 0;
       leg0_cut_inside = 0;
       counting = !cut;
       while (w.legs < leg_limit && w.solutions < sol_count) begin
         int leg_iterations;
         bit converged;
+        bit leg_cut;
         if (cut && w.legs == cut_legs) begin
           stopped = 1;
           break;
@@ -662,9 +689,11 @@ package kao_model_pkg;
         w.legs++;
         leg_iterations = 0;
         converged = 0;
+        leg_cut = 0;
         while (leg_iterations < leg_cap[w.legs-1]) begin
           if (cut && w.iterations == cut_iterations) begin
             stopped = 1;
+            leg_cut = 1;
             leg0_cut_inside = (w.legs == 1);
             break;
           end
@@ -686,6 +715,18 @@ package kao_model_pkg;
           end
           w.solutions++;
         end
+
+        // Score a completed leg, keep the first with the fewest failing parities
+        if (!converged && !leg_cut) begin
+          if (w.committed_leg < 0 || last_unsat < fallback_unsat) begin
+            hard_decision(w.basis, fallback);
+            fallback_unsat  = last_unsat;
+            w.committed_leg = w.legs - 1;
+          end
+          w.leg_unsat.push_back(last_unsat);
+        end else begin
+          w.leg_unsat.push_back(-1);
+        end
         if (stopped) break;
       end
 
@@ -698,10 +739,41 @@ package kao_model_pkg;
         end
       end
 
-      // Committed hard decision
-      if (w.solutions > 0) w.hard = best;
-      else hard_decision(w.basis, w.hard);
+      // Committed hard decision. The final posterior counts only when leg 0 was cut.
+      if (w.solutions > 0) begin
+        w.hard = best;
+        w.committed_leg = -1;
+      end else if (w.committed_leg >= 0) begin
+        w.hard = fallback;
+      end else begin
+        hard_decision(w.basis, w.hard);
+      end
       return stopped;
+    endfunction
+
+    // Residual of a window over the layers of its committed rounds, from its decoded syndrome
+    // and its committed hard decision
+    function void residual(kao_window_state w, output logic [Lanes-1:0] forward[Rows]);
+      kao_basis_cfg c;
+      c = cfg[w.basis];
+      forward = '{default: '0};
+      for (int row = 0; row < Rows; row++) begin
+        for (int q = 0; q < CommitRounds; q++) begin
+          if (!w.in_order[row][q]) continue;
+          for (int lane = 0; lane < c.z; lane++) begin
+            bit parity;
+            parity = w.syndrome[q][row][lane];
+            foreach (c.entries[n]) begin
+              int fault_q;
+              if (c.entries[n].row != row) continue;
+              fault_q = q - c.entries[n].o;
+              if (fault_q < 0 || !w.exists[fault_q][c.entries[n].j]) continue;
+              parity ^= w.hard[fault_q][c.entries[n].j][c.pi(lane, c.entries[n].a, c.entries[n].b)];
+            end
+            forward[row][lane] ^= parity;
+          end
+        end
+      end
     endfunction
 
     // Prediction
@@ -754,6 +826,8 @@ package kao_model_pkg;
           w.syndrome[q][row] = (q < held) ? detector(int'(basis), 4 * k + q, row) : '0;
         end
       end
+      w.forward = '{default: '0};
+      w.forward_in = 0;
       if (k > 0) begin
         kao_window_state previous;
         previous = windows[basis][k-1];
@@ -764,6 +838,13 @@ package kao_model_pkg;
                 previous.hard[3][c.entries[n].j][c.pi(lane, c.entries[n].a, c.entries[n].b)];
           end
         end
+
+        // Forward the residual of an unconverged window
+        if (previous.status[26]) begin
+          residual(previous, w.forward);
+          w.forward_in = 1;
+          for (int row = 0; row < Rows; row++) w.syndrome[0][row] ^= w.forward[row];
+        end
       end
       for (int q = 0; q < WinRounds; q++) begin
         for (int row = 0; row < Rows; row++) begin
@@ -772,6 +853,9 @@ package kao_model_pkg;
         end
       end
       build_layers(int'(basis), k, held, known_last);
+      w.exists   = exists;
+      w.in_order = '{default: 0};
+      foreach (layer_row[n]) w.in_order[layer_row[n]][layer_q[n]] = 1;
 
       // Natural run first, then the cut run if the DUT reports one
       watermark_cut = dut_status[27];
@@ -785,6 +869,8 @@ package kao_model_pkg;
         w.natural_iterations = 0;
         w.natural_better = 0;
         w.natural_better_seen = 0;
+        w.committed_leg = -1;
+        w.leg_unsat = {};
         w.hard = '{default: '0};
         if (watermark_cut || deadline_cut) begin
           why = $sformatf("window %0d is all-zero and is never decoded, but a cut is reported", k);
@@ -953,6 +1039,34 @@ package kao_model_pkg;
     function bit later_better_seen(bit basis, int unsigned k);
       if (k >= windows[basis].size()) return 0;
       return windows[basis][k].natural_better_seen;
+    endfunction
+
+    // Windows that forwarded a residual: unconverged and not the last of their basis
+    function int unsigned forward_count();
+      int unsigned total;
+      total = 0;
+      for (int b = 0; b < Bases; b++) begin
+        foreach (windows[b][k]) total += (windows[b][k].status[26] && !windows[b][k].status[30]);
+      end
+      return total;
+    endfunction
+
+    // Residual XORed into round 0 of window k, zero when none was forwarded
+    function logic [Lanes-1:0] forwarded_residual(bit basis, int unsigned k, int row);
+      if (k >= windows[basis].size()) return '0;
+      return windows[basis][k].forward[row];
+    endfunction
+
+    // Score of leg n of window k, or -1 when that leg converged, was cut or did not run
+    function int leg_score(bit basis, int unsigned k, int leg);
+      if (k >= windows[basis].size() || leg >= windows[basis][k].leg_unsat.size()) return -1;
+      return windows[basis][k].leg_unsat[leg];
+    endfunction
+
+    // Leg whose hard decision an unconverged window committed, or -1 for its final posterior
+    function int committed_leg(bit basis, int unsigned k);
+      if (k >= windows[basis].size()) return -1;
+      return windows[basis][k].committed_leg;
     endfunction
 
     function int windows_predicted(bit basis);

@@ -458,6 +458,174 @@ module kao_model_selftest;
     check("patch_no_window3", !ok, "window 3 was predicted");
   endtask
 
+  // Two rows on column 0 that disagree (row 0 has s = 1 and also column 1, row 1 has s = 0)
+  function automatic image_builder split_image(int caps[8], int leg_limit);
+    image_builder image;
+    image = new();
+    image.params(0, leg_limit, 1, 0, 0, caps);
+    image.geometry(0, 1, 1, 1, 1, 1, 2'b11, 12'hFFF);
+    image.bank(0, 0, 0);
+    image.bank(0, 1, 1);
+    image.entry(0, 0, 0, 0, 0, 0, 0, 0);
+    image.entry(0, 0, 0, 1, 0, 1, 0, 0);
+    image.entry(0, 1, 0, 0, 0, 0, 0, 0);
+    image.prior(0, 0, 0, 10);
+    image.prior(0, 1, 0, 20);
+    image.obs(0, 1, 0, 16'h0F00);
+    return image;
+  endfunction
+
+  // Scores of completed legs and the best hard decision of a window without a solution.
+  // From P = (10, 20), iteration 1: row 0 fails, R = (-20, -10) gives P = (-10, 10), row 1
+  // fails, R = +31 gives P0 = 21, so U = 2 and the decision is 00. Iteration 2: row 0 fails,
+  // Q = (41, 20) gives R = (-20, -31) and P1 = -11, row 1 holds, so U = 1 and the decision is
+  // 01, which iteration 3 would find converged. Zero strengths restart every leg from the priors.
+  task automatic test_best_decision();
+    kao_model model;
+    image_builder image;
+    logic [31:0] beats[$];
+    logic [31:0] cut_status;
+    string why;
+    bit ok;
+    int caps[8] = '{2, 1, 0, 0, 0, 0, 0, 0};
+
+    // Leg 0 (U = 1) beats leg 1 (U = 2), so the decision of leg 0 is committed
+    model = new();
+    image = split_image(caps, 2);
+    ok = run_single(model, image, 128'h1, 1'b0, '0, beats, why);
+    check("best_predicts", ok, why);
+    if (!ok) return;
+    check("best_scores", model.leg_score(1'b0, 0, 0) == 1 && model.leg_score(1'b0, 0, 1) == 2,
+          $sformatf("got %0d %0d", model.leg_score(1'b0, 0, 0), model.leg_score(1'b0, 0, 1)));
+    check("best_status", beats[0] == status_word(0, 3, 2, 0, 1, 1, 0), $sformatf(
+          "got %08h", beats[0]));
+    check("best_leg0_committed", model.committed_leg(1'b0, 0) == 0 && beats[1] == 32'h0000_0F00,
+          $sformatf("leg %0d, frame %08h", model.committed_leg(1'b0, 0), beats[1]));
+
+    // Equal scores of two legs of cap 1: the earlier leg wins
+    caps = '{1, 1, 0, 0, 0, 0, 0, 0};
+    image = split_image(caps, 2);
+    ok = run_single(model, image, 128'h1, 1'b0, '0, beats, why);
+    check("best_tie_earlier", ok && model.leg_score(1'b0, 0, 0) == 2 && model.leg_score(1'b0, 0, 1
+          ) == 2 && model.committed_leg(1'b0, 0) == 0 && beats[1] == 32'h0, {why, beats_text(beats)
+          });
+
+    // Caps 2 and 2: leg 1 cut after one iteration is never committed, leg 0 gives 01
+    caps = '{2, 2, 0, 0, 0, 0, 0, 0};
+    image = split_image(caps, 2);
+    cut_status = status_word(0, 3, 2, 0, 1, 1, 0);
+    cut_status[28] = 1'b1;
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("best_cut_restart_skipped", ok && beats[0] == cut_status && model.leg_score(1'b0, 0, 1
+          ) == -1 && model.committed_leg(1'b0, 0) == 0 && beats[1] == 32'h0000_0F00, {
+          why, beats_text(beats)});
+
+    // Leg 1 cut right after its injection: still leg 0
+    cut_status = status_word(0, 2, 2, 0, 1, 1, 0);
+    cut_status[28] = 1'b1;
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("best_cut_after_injection", ok && model.committed_leg(1'b0, 0
+          ) == 0 && beats[1] == 32'h0000_0F00, {why, beats_text(beats)});
+
+    // A cut at the cap of leg 0 leaves leg 0 completed
+    cut_status = status_word(0, 2, 1, 0, 1, 1, 0);
+    cut_status[28] = 1'b1;
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("best_cut_at_cap", ok && model.leg_score(1'b0, 0, 0) == 1 && model.committed_leg(1'b0, 0
+          ) == 0 && beats[1] == 32'h0000_0F00, {why, beats_text(beats)});
+
+    // Leg 0 cut after one iteration: no leg completed, the final posterior (21, 10) gives 00
+    cut_status = status_word(0, 1, 1, 0, 1, 1, 0);
+    cut_status[28] = 1'b1;
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("best_leg0_cut_final_posterior", ok && model.committed_leg(1'b0, 0
+          ) == -1 && beats[1] == 32'h0, {why, beats_text(beats)});
+  endtask
+
+  // Residual forward from window 0 to window 1 of X, rounds 0 to 4 and STOP. Only round 1 has
+  // a detector (row 0). Window 0 runs one iteration, so round 1 ends as in the case above with
+  // U = 2 and decision 00, and the other rounds hold. F(0) = s(1, 0) ^ hard(1, 0) ^ hard(1, 1)
+  // = 1 and F(1) = s(1, 1) ^ hard(1, 0) = 0. Window 1 holds only round 4, whose detectors are
+  // zero, so without the forward it would be skipped. With it, row 0 reads 1 and the window
+  // fails the same way. It is the last window and forwards nothing.
+  task automatic test_forward();
+    kao_model model;
+    image_builder image;
+    logic [31:0] beats[$];
+    logic [63:0] record[17];
+    string why;
+    bit ok;
+    int unsigned index;
+    int caps[8] = '{1, 0, 0, 0, 0, 0, 0, 0};
+    model = new();
+    image = split_image(caps, 1);
+    image.seal();
+    check("forward_image", model.load_image(image.words, index) == 0);
+    model.set_esc_enable(1'b1);
+    model.start_run();
+    for (int n = 0; n < 5; n++) begin
+      model.push_beat((n >= 1) ? 128'h1 : 128'h0, 16'(n), 1'b0, 1'b0);
+      model.push_beat('0, 16'(n), 1'b1, 1'b0);
+    end
+    model.stop();
+    check("forward_window_counts", model.window_count(1'b0) == 2 && model.window_count(1'b1) == 2);
+
+    ok = model.predict_window(1'b0, 0, '0, 1'b0, beats, why);
+    check("forward_window0", ok && beats.size() == 5 && beats[0] == status_word(0, 1, 1, 0, 1, 0, 1
+          ) && model.leg_score(1'b0, 0, 0) == 2, {why, beats_text(beats)});
+    ok = model.predict_window(1'b0, 1, '0, 1'b0, beats, why);
+    check("forward_window1", ok && beats.size() == 2 && beats[0] == status_word(1, 1, 1, 0, 1, 1, 1
+          ) && beats[1] == {16'd4, 16'h0}, {why, beats_text(beats)});
+    check("forward_residual", model.forwarded_residual(1'b0, 1, 0
+          ) == 64'h1 && model.forwarded_residual(1'b0, 1, 1) == '0 && model.patched_syndrome(
+          1'b0, 1, 0, 0) == 64'h1, $sformatf(
+          "got %016h %016h",
+          model.forwarded_residual(
+              1'b0, 1, 0
+          ),
+          model.forwarded_residual(
+              1'b0, 1, 1
+          )
+          ));
+    model.escalation_record(1'b0, 1, record);
+    check("forward_record", record[1] == 64'h1 && record[2] == '0 && record[3] == '0, $sformatf(
+          "got %016h %016h", record[1], record[2]));
+
+    // Z has no beats in either row, so its windows are skipped and forward nothing
+    ok = model.predict_window(1'b1, 0, '0, 1'b0, beats, why);
+    ok &= model.predict_window(1'b1, 1, '0, 1'b0, beats, why);
+    check("forward_count", ok && model.forward_count() == 1, $sformatf(
+          "got %0d", model.forward_count()));
+  endtask
+
+  // Last-round flag: only the other basis takes it, and the readout or STOP sets the memory basis
+  task automatic test_last_flag();
+    kao_model model;
+    image_builder image;
+    int unsigned index;
+    int caps[8] = '{1, 0, 0, 0, 0, 0, 0, 0};
+    model = new();
+    image = split_image(caps, 1);
+    image.seal();
+    void'(model.load_image(image.words, index));
+    model.start_run();
+    for (int n = 0; n < 6; n++) begin
+      model.push_beat('0, 16'(n), 1'b0, 1'b0, n == 5);
+      model.push_beat('0, 16'(n), 1'b1, 1'b0, n == 5);
+    end
+    check("last_flag_other_basis", !model.last_known(1'b0) && model.last_known(1'b1
+          ) && model.last_round[1] == 5 && model.window_count(1'b1) == 2);
+    model.push_beat('0, 16'd6, 1'b0, 1'b1);
+    check("last_flag_readout", model.last_round[0] == 6 && model.last_round[1] == 5);
+    model.start_run();
+    for (int n = 0; n < 6; n++) begin
+      model.push_beat('0, 16'(n), 1'b0, 1'b0, n == 5);
+      model.push_beat('0, 16'(n), 1'b1, 1'b0, n == 5);
+    end
+    model.stop();
+    check("last_flag_stop", model.last_round[0] == 5 && model.last_round[1] == 5);
+  endtask
+
   // CRC of a fixed pattern, value from zlib.crc32
   task automatic test_crc();
     logic [63:0] words[$];
@@ -617,6 +785,9 @@ module kao_model_selftest;
     test_weight3_saturation();
     test_injection_limits();
     test_patch();
+    test_best_decision();
+    test_forward();
+    test_last_flag();
     test_crc();
     test_image_codes();
     $display("%0d passed, %0d failed", passed, failed);
