@@ -62,14 +62,25 @@ package kao_tb_pkg;
     InjectLastOnX,
     InjectReadoutWrongBasis,
     InjectReadoutNoLast,
+    InjectLastOnReadout,
+    InjectLastMismatch,
+    InjectAfterLast,
     InjectAfterReadout
   } tb_inject_e;
+
+  // Rounds on which the control system sets the last-round flag
+  typedef enum int unsigned {
+    LastAtReadout,
+    LastClear,
+    LastAtEnd
+  } tb_last_mode_e;
 
   // Stream beat of a case file
   typedef struct {
     logic [RoundW-1:0] round;
     bit basis;
     bit final_flag;
+    bit last_flag;
     logic [SynDataW-1:0] data;
   } tb_line_t;
 
@@ -126,6 +137,7 @@ package kao_tb_pkg;
             line.round = RoundW'(round_value);
             line.basis = basis_value[0];
             line.final_flag = final_value[0];
+            line.last_flag = 1'b0;
             line.data = data;
             lines.push_back(line);
           end
@@ -345,7 +357,12 @@ package kao_tb_pkg;
     logic [RoundW-1:0] round;
     bit basis;
     bit final_flag;
+    bit last_flag;
+    longint unsigned cycle;
   } tb_beat_t;
+
+  // Testbench processes at one edge may disagree on the cycle count by one
+  localparam int unsigned DeadlineSlack = 2;
 
   // Scoreboard
   class kao_tb_sb;
@@ -369,9 +386,11 @@ package kao_tb_pkg;
     int unsigned next_round[Bases];
     int unsigned mismatches;
 
-    // Arrival cycle of every round taken, per basis
+    // Arrival cycle of every round taken, per basis, and the cycle its last round became known
     longint unsigned cycle_now;
     longint unsigned arrival[Bases][$];
+    longint unsigned known_cycle[Bases];
+    longint unsigned stop_cycle;
 
     // Tallies of the status beats
     int unsigned count_windows;
@@ -394,6 +413,7 @@ package kao_tb_pkg;
       this.esc_enable = esc_enable;
       halted = 0;
       stopped = 0;
+      stop_cycle = 0;
       readout_seen = 0;
       deferred.delete();
       accepted_beats = 0;
@@ -415,8 +435,9 @@ package kao_tb_pkg;
         meas[basis].delete();
         arrival[basis].delete();
         windows[basis].delete();
-        last_round[basis] = -1;
-        next_round[basis] = 0;
+        last_round[basis]  = -1;
+        known_cycle[basis] = 0;
+        next_round[basis]  = 0;
       end
       model.set_esc_enable(esc_enable);
       model.start_run();
@@ -442,6 +463,8 @@ package kao_tb_pkg;
       beat.round = user[RoundW-1:0];
       beat.basis = user[RoundW];
       beat.final_flag = user[RoundW+1];
+      beat.last_flag = user[RoundW+2];
+      beat.cycle = cycle_now;
       if (defer) deferred.push_back(beat);
       else take(beat);
     endfunction
@@ -449,13 +472,26 @@ package kao_tb_pkg;
     function void take(tb_beat_t beat);
       pushed_beats++;
       if (beat.basis || beat.final_flag) accepted_rounds++;
-      model.push_beat(beat.data, beat.round, beat.basis, beat.final_flag);
+      model.push_beat(beat.data, beat.round, beat.basis, beat.final_flag, beat.last_flag);
       meas[beat.basis].push_back(beat.data);
-      arrival[beat.basis].push_back(cycle_now);
+      arrival[beat.basis].push_back(beat.cycle);
+
+      // Only the other basis takes its last round from the flag
+      if (beat.last_flag && !beat.final_flag && beat.basis != code.memory_basis[0] &&
+          last_round[beat.basis] < 0) begin
+        last_round[beat.basis]  = meas[beat.basis].size() - 1;
+        known_cycle[beat.basis] = beat.cycle;
+        tb_note($sformatf(
+                "basis %0d: last round %0d set by the flag", beat.basis, last_round[beat.basis]));
+      end
       if (beat.final_flag) begin
         readout_seen = 1;
         last_round[beat.basis] = meas[beat.basis].size() - 1;
-        last_round[!beat.basis] = meas[beat.basis].size() - 2;
+        known_cycle[beat.basis] = beat.cycle;
+        if (last_round[!beat.basis] < 0) begin
+          last_round[!beat.basis]  = meas[beat.basis].size() - 2;
+          known_cycle[!beat.basis] = beat.cycle;
+        end
       end
     endfunction
 
@@ -472,9 +508,10 @@ package kao_tb_pkg;
       if (stopped) return;
       stopped = 1;
       model.stop();
-      if (!readout_seen) begin
-        for (int unsigned basis = 0; basis < Bases; basis++) begin
-          last_round[basis] = meas[basis].size() - 1;
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        if (last_round[basis] < 0) begin
+          last_round[basis]  = meas[basis].size() - 1;
+          known_cycle[basis] = (stop_cycle != 0) ? stop_cycle : cycle_now;
         end
       end
     endfunction
@@ -486,6 +523,89 @@ package kao_tb_pkg;
       if (last_round[basis] >= 0 && last > last_round[basis]) last = last_round[basis];
       if (k >= windows[basis].size() || last >= arrival[basis].size()) return -1;
       return longint'(windows[basis][k].end_cycle) - longint'(arrival[basis][last]);
+    endfunction
+
+    // Deadline reference of window k: the arrival of its last round, or for a window ending at
+    // the last round, the later of that arrival and the cycle in which it became known
+    function longint deadline_reference(int unsigned basis, int unsigned k);
+      int last;
+      longint reference;
+      last = CommitRounds * k + WinRounds - 1;
+      if (last_round[basis] >= 0 && last > last_round[basis]) last = last_round[basis];
+      if (last >= arrival[basis].size()) return -1;
+      reference = longint'(arrival[basis][last]);
+      if (last == last_round[basis] && longint'(known_cycle[basis]) > reference) begin
+        reference = longint'(known_cycle[basis]);
+      end
+      return reference;
+    endfunction
+
+    // Earliest reference the block can use for window k. A window of 8 rounds can start before
+    // the last round is known, so it is timed from the arrival alone.
+    function longint earliest_reference(int unsigned basis, int unsigned k);
+      int last;
+      last = CommitRounds * k + WinRounds - 1;
+      if (last_round[basis] < 0) return -1;
+      if (last > last_round[basis]) return deadline_reference(basis, k);
+      if (last >= arrival[basis].size()) return -1;
+      return longint'(arrival[basis][last]);
+    endfunction
+
+    // Earliest cycle at which window k may see its deadline pass, with the final count of later
+    // windows, which gives the smallest allowance
+    function longint deadline_floor(int unsigned basis, int unsigned k, int unsigned deadline);
+      int later;
+      int allowance;
+      longint reference;
+      reference = earliest_reference(basis, k);
+      if (reference < 0) return -1;
+      later = int'(expected_windows(basis)) - 1 - int'(k);
+      if (later > 2) later = 2;
+      if (later < 0) later = 0;
+      allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance));
+      if (allowance < 0) allowance = 0;
+      return reference + longint'(allowance);
+    endfunction
+
+    // Largest latency any window can have from its reference to its last frame beat, which
+    // CNT_MAX_LATENCY must not exceed because every commit comes before that beat
+    function longint latency_bound();
+      longint bound = 0;
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        foreach (windows[basis][k]) begin
+          longint reference = earliest_reference(basis, k);
+          if (reference >= 0 && longint'(windows[basis][k].end_cycle) - reference > bound) begin
+            bound = longint'(windows[basis][k].end_cycle) - reference;
+          end
+        end
+      end
+      return bound + DeadlineSlack;
+    endfunction
+
+    // Every deadline cut must come after the deadline of its window
+    function void check_deadline_cuts(int unsigned deadline);
+      int unsigned cuts = 0;
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        foreach (windows[basis][k]) begin
+          longint floor_cycle;
+          if (!windows[basis][k].beats[0][28]) continue;
+          cuts++;
+          floor_cycle = deadline_floor(basis, k, deadline);
+          if (floor_cycle < 0) begin
+            tb_error($sformatf(
+                     "basis %0d window %0d: deadline cut with no deadline reference", basis, k));
+          end else if (longint'(windows[basis][k].end_cycle) + DeadlineSlack < floor_cycle) begin
+            tb_error($sformatf(
+                     "basis %0d window %0d: deadline cut, but the window ended at %0d, before its deadline at %0d",
+                     basis,
+                     k,
+                     windows[basis][k].end_cycle,
+                     floor_cycle
+                     ));
+          end
+        end
+      end
+      tb_note($sformatf("%0d deadline cuts checked against DEADLINE %0d", cuts, deadline));
     endfunction
 
     function int unsigned expected_windows(int unsigned basis);

@@ -20,7 +20,8 @@ module kao_tb_source
   int unsigned pause_cycles = 3000;
   int unsigned seed = 1;
 
-  // Error injection, set by the test
+  // Last-round flag and error injection, set by the test
+  tb_last_mode_e last_mode = LastAtReadout;
   tb_inject_e inject_kind = InjectNone;
   int unsigned inject_round = 0;
 
@@ -62,12 +63,35 @@ module kao_tb_source
     queue_injected.delete();
   endfunction
 
+  // Position of the X beat of the last syndrome round, or -1 when no round is flagged
+  function automatic int last_round_position(tb_line_t lines[$]);
+    int readout = -1;
+    int z_beat;
+    if (last_mode == LastClear) return -1;
+    foreach (lines[position]) begin
+      if (lines[position].final_flag) begin
+        readout = position;
+        break;
+      end
+    end
+    if (readout < 0 && last_mode != LastAtEnd) return -1;
+    z_beat = (readout < 0) ? lines.size() - 1 : readout - 1;
+    if (z_beat < 1 || !lines[z_beat].basis || lines[z_beat-1].basis ||
+        lines[z_beat-1].final_flag) begin
+      return -1;
+    end
+    return z_beat - 1;
+  endfunction
+
   // Play a list of stream beats, one round per pacing interval
   task automatic play(tb_line_t lines[$], int unsigned max_rounds = 32'hFFFF_FFFF);
     longint unsigned start;
     longint unsigned offset = 0;
     int unsigned position = 0;
     int unsigned round_index = 0;
+    int flagged = last_round_position(lines);
+    bit x_flag = 0;
+    bit after_last = 0;
     rng = new(seed, 11);
     busy = 1;
     abort = 0;
@@ -79,6 +103,7 @@ module kao_tb_source
     while (position < lines.size() && round_index < max_rounds && !abort) begin
       tb_line_t round_lines[$];
       longint signed due;
+      int unsigned round_start = position;
 
       // Gather the beats of one round
       do begin
@@ -95,9 +120,13 @@ module kao_tb_source
       // Send the round, corrupted where the test asks
       foreach (round_lines[beat]) begin
         tb_line_t line = round_lines[beat];
-        bit last = line.basis || line.final_flag;
+        bit tlast = line.basis || line.final_flag;
         bit injected = 0;
-        if (!injected_done && (round_index == inject_round || inject_kind >= InjectReadoutWrongBasis)) begin
+        bit readout_kind = inject_kind inside {InjectReadoutWrongBasis, InjectReadoutNoLast,
+                                               InjectLastOnReadout};
+        line.last_flag = (flagged >= 0) && (round_start + beat == flagged ||
+                                             round_start + beat == flagged + 1);
+        if (!injected_done && (round_index == inject_round || readout_kind)) begin
           case (inject_kind)
             InjectWrongRound:
             if (beat == 0) begin
@@ -107,17 +136,17 @@ module kao_tb_source
             InjectWrongBasis:
             if (beat == 0 && !line.final_flag) begin
               line.basis = 1'b1;
-              last = 1'b0;
+              tlast = 1'b0;
               injected = 1;
             end
             InjectMissingLast:
             if (line.basis && !line.final_flag) begin
-              last = 1'b0;
+              tlast = 1'b0;
               injected = 1;
             end
             InjectLastOnX:
             if (!line.basis && !line.final_flag) begin
-              last = 1'b1;
+              tlast = 1'b1;
               injected = 1;
             end
             InjectReadoutWrongBasis:
@@ -127,14 +156,34 @@ module kao_tb_source
             end
             InjectReadoutNoLast:
             if (line.final_flag) begin
-              last = 1'b0;
+              tlast = 1'b0;
               injected = 1;
+            end
+            InjectLastOnReadout:
+            if (line.final_flag) begin
+              line.last_flag = 1'b1;
+              injected = 1;
+            end
+            InjectLastMismatch:
+            if (line.basis && !line.final_flag) begin
+              line.last_flag = !x_flag;
+              injected = 1;
+            end
+            InjectAfterLast:
+            if (!line.final_flag) begin
+              line.last_flag = 1'b1;
+              after_last = line.basis;
             end
             default: ;
           endcase
+        end else if (!injected_done && after_last && beat == 0 && !line.final_flag) begin
+
+          // Offer the X beat of the round after the flagged one
+          injected = 1;
         end
+        if (!line.basis && !line.final_flag) x_flag = line.last_flag;
         if (injected) injected_done = 1;
-        queue_beat(line, last, injected);
+        queue_beat(line, tlast, injected);
       end
       while (queue_line.size() != 0 && !abort) @(posedge clk_i);
       round_done_cycle = cycle;
@@ -176,9 +225,14 @@ module kao_tb_source
       end
       if (queue_line.size() != 0) begin
         syn_tvalid_o <= 1'b1;
-        syn_tdata_o  <= queue_line[0].data;
-        syn_tuser_o  <= {queue_line[0].final_flag, queue_line[0].basis, queue_line[0].round};
-        syn_tlast_o  <= queue_last[0];
+        syn_tdata_o <= queue_line[0].data;
+        syn_tuser_o <= {
+          queue_line[0].last_flag,
+          queue_line[0].final_flag,
+          queue_line[0].basis,
+          queue_line[0].round
+        };
+        syn_tlast_o <= queue_last[0];
         injected_now <= queue_injected[0];
       end else begin
         syn_tvalid_o <= 1'b0;

@@ -27,7 +27,8 @@ module kao_tb_top;
       12'h0B0,
       12'h0B4,
       12'h0B8,
-      12'h0BC
+      12'h0BC,
+      12'h0C0
   };
   localparam logic [31:0] CtrlLoad = 32'h1;
   localparam logic [31:0] CtrlRun = 32'h2;
@@ -235,6 +236,7 @@ module kao_tb_top;
   longint unsigned max_cycles = 3_000_000;
   string case_root = "dv/tests/cases";
   string extra_root = "build/test/cases";
+  string last_text;
 
   // Run settings, set by the test before run_case
   bit cfg_debug;
@@ -417,6 +419,12 @@ module kao_tb_top;
           if (!pready_o) tb_error($sformatf("APB: no PREADY for 0x%03h", apb_request_addr));
           apb_response_data  = prdata_o;
           apb_response_error = pslverr_o;
+
+          // Note when STOP takes effect, which sets the last rounds still unknown
+          if (pready_o && apb_request_write && apb_request_addr == RegCtrl &&
+              apb_request_wdata[2] && sb != null) begin
+            sb.stop_cycle = cycle;
+          end
           psel_i <= 1'b0;
           penable_i <= 1'b0;
           apb_request = 0;
@@ -740,6 +748,20 @@ module kao_tb_top;
                counters[CntEscDrops]
                ));
     end
+    if (counters[CntForwards] != model.forward_count()) begin
+      tb_error($sformatf(
+               "CNT_FORWARDS %0d, the model forwards %0d residuals",
+               counters[CntForwards],
+               model.forward_count()
+               ));
+    end
+    if (longint'(counters[CntMaxLatency]) > sb.latency_bound()) begin
+      tb_error($sformatf(
+               "CNT_MAX_LATENCY %0d, but no window took more than %0d cycles to its last frame beat",
+               counters[CntMaxLatency],
+               sb.latency_bound()
+               ));
+    end
     if (counters[CntTotal] == 0 || counters[CntTotal] > idle_cycle - run_cycle + 2) begin
       tb_error(
           $sformatf(
@@ -771,7 +793,7 @@ module kao_tb_top;
             counters[CntLegs]
             ));
     tb_note($sformatf(
-            "counters: wm cuts %0d dl cuts %0d backpressure %0d engine %0d cycles %0d sram %0d escalations %0d drops %0d max latency %0d",
+            "counters: wm cuts %0d dl cuts %0d backpressure %0d engine %0d cycles %0d sram %0d escalations %0d drops %0d max latency %0d forwards %0d",
             counters[CntWatermarkCuts],
             counters[CntDeadlineCuts],
             counters[CntBackpressure],
@@ -780,7 +802,8 @@ module kao_tb_top;
             counters[CntSramAccess],
             counters[CntEscalations],
             counters[CntEscDrops],
-            counters[CntMaxLatency]
+            counters[CntMaxLatency],
+            counters[CntForwards]
             ));
   endtask
 
@@ -911,6 +934,7 @@ module kao_tb_top;
     logic [ApbDataW-1:0] status;
     sb.check_rounds();
     sb.check_corrections();
+    sb.check_deadline_cuts(cfg_deadline);
     check_counters();
     apb_read(RegStatus, status);
     if (status[1:0] != StateIdle || status[8]) begin
@@ -955,7 +979,11 @@ module kao_tb_top;
       "mixed_beats_z": test_mixed_beats_z();
       "watermark_leg": test_watermark_leg();
       "round0_before_run": test_round0_before_run();
-      "bb72_z": test_decode_case("bb72_z");
+      "bb72_z": begin
+        // Leave the last-round flag clear, so the other basis waits for the readout beat
+        u_source.last_mode = LastClear;
+        test_decode_case("bb72_z");
+      end
       "bb108": test_decode_case("bb108");
       "hgp": test_decode_case("hgp");
       "full_size": test_full_size(1);
@@ -990,6 +1018,14 @@ module kao_tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("cases=%s", case_root));
     void'($value$plusargs("extra_cases=%s", extra_root));
+    if ($value$plusargs("syn_last=%s", last_text)) begin
+      case (last_text)
+        "readout": u_source.last_mode = LastAtReadout;
+        "clear": u_source.last_mode = LastClear;
+        "end": u_source.last_mode = LastAtEnd;
+        default: tb_error($sformatf("+syn_last=%s: expected readout, clear or end", last_text));
+      endcase
+    end
     rng = new(seed, 1);
     u_source.seed = seed;
     u_mem.reseed(seed);

@@ -40,5 +40,8 @@ task automatic test_seq_err();
   seq_err_run(InjectLastOnX, "X beat with TLAST");
   seq_err_run(InjectReadoutWrongBasis, "readout in the wrong basis");
   seq_err_run(InjectReadoutNoLast, "readout without TLAST");
+  seq_err_run(InjectLastOnReadout, "last flag on the readout beat");
+  seq_err_run(InjectLastMismatch, "last flag differs between the X and Z beats");
+  seq_err_run(InjectAfterLast, "syndrome beat after a flagged round");
   seq_err_run(InjectAfterReadout, "beat after the readout");
 endtask

@@ -18,22 +18,11 @@ task automatic targets_progress(int unsigned total);
   end
 endtask
 
-// Latency from the cycle in which the block could know a window's last round
+// Latency from the block's own deadline reference, which for the last windows of the other
+// basis is the flagged beat, or the readout beat when the stream leaves the flag clear
 function automatic longint targets_block_latency(int unsigned basis, int unsigned k);
-  int last = CommitRounds * k + WinRounds - 1;
-  int unsigned memory = code.memory_basis;
-  longint reference;
-  if (sb.last_round[basis] >= 0 && last > sb.last_round[basis]) last = sb.last_round[basis];
-  if (k >= sb.windows[basis].size() || last >= sb.arrival[basis].size()) return -1;
-  reference = longint'(sb.arrival[basis][last]);
-
-  // The other basis learns its last round from the readout beat
-  if (basis != memory && last == sb.last_round[basis] && sb.readout_seen &&
-      sb.last_round[memory] >= 0 && sb.last_round[memory] < sb.arrival[memory].size()) begin
-    if (longint'(sb.arrival[memory][sb.last_round[memory]]) > reference) begin
-      reference = longint'(sb.arrival[memory][sb.last_round[memory]]);
-    end
-  end
+  longint reference = sb.deadline_reference(basis, k);
+  if (k >= sb.windows[basis].size() || reference < 0) return -1;
   return longint'(sb.windows[basis][k].end_cycle) - reference;
 endfunction
 
