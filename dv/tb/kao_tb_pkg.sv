@@ -866,6 +866,79 @@ package kao_tb_pkg;
               "corrections of %0d rounds of converged windows match their detectors", checked));
     endfunction
 
+    // Residuals forwarded by unconverged windows, recomputed from the debug corrections and the
+    // code alone. Round 0 of a window takes its patched detectors from the model.
+    function void check_forwards();
+      int unsigned checked = 0;
+      int unsigned differ = 0;
+      if (!debug) return;
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        logic [Cols*Lanes-1:0] committed[$];
+
+        // Collect the committed faults of every round
+        foreach (windows[basis][index]) begin
+          kao_tb_window window = windows[basis][index];
+          for (int unsigned position = 1; position + 24 < window.beats.size(); position += 25) begin
+            logic [Cols*Lanes-1:0] faults;
+            for (int unsigned word = 0; word < 24; word++) begin
+              faults[32*word+:32] = window.beats[position+1+word];
+            end
+            committed.push_back(faults);
+          end
+        end
+
+        // Compare the residual of every unconverged window that is not the last
+        foreach (windows[basis][k]) begin
+          logic [DetW-1:0] residual = '0;
+          logic [DetW-1:0] expected;
+          logic [31:0] status = windows[basis][k].beats[0];
+          int unsigned first = CommitRounds * k;
+          if (!status[26] || status[30] || k + 1 >= windows[basis].size()) continue;
+          if (first + CommitRounds > committed.size() || first + CommitRounds > meas[basis].size())
+            continue;
+          for (int unsigned q = 0; q < CommitRounds; q++) begin
+            int unsigned round_index = first + q;
+            logic [DetW-1:0] detectors;
+            if (q == 0) begin
+              detectors = {
+                model.patched_syndrome(basis[0], k, 0, 1), model.patched_syndrome(basis[0], k, 0, 0)
+              };
+            end else begin
+              detectors = code.detectors(basis, round_index, meas[basis][round_index],
+                                         meas[basis][round_index-1]);
+            end
+
+            // Leave out the offset-1 edges of round 0, whose faults lie before the window
+            residual ^= detectors ^ code.syndrome(
+                basis,
+                round_index,
+                last_round[basis],
+                committed[round_index],
+                q == 0 ? '0 : committed[round_index-1]
+            );
+          end
+          expected = {
+            model.forwarded_residual(basis[0], k + 1, 1),
+            model.forwarded_residual(basis[0], k + 1, 0)
+          };
+          checked++;
+          if (residual != expected) begin
+            differ++;
+            tb_error($sformatf(
+                     "basis %0d window %0d: corrections leave residual 0x%032h, the model forwards 0x%032h",
+                     basis,
+                     k,
+                     residual,
+                     expected
+                     ));
+          end
+        end
+      end
+      tb_note($sformatf(
+              "%0d forwarded residuals compared with the corrections, %0d differ", checked, differ
+              ));
+    endfunction
+
     // Escalation records against the model, in slot order
     function void check_records(logic [AxiAddrW-1:0] ring_base, int unsigned ring_size,
                                 output int unsigned written, output int unsigned failed);

@@ -934,6 +934,7 @@ module kao_tb_top;
     logic [ApbDataW-1:0] status;
     sb.check_rounds();
     sb.check_corrections();
+    sb.check_forwards();
     sb.check_deadline_cuts(cfg_deadline);
     check_counters();
     apb_read(RegStatus, status);
