@@ -26,7 +26,7 @@ module kao_window_props
     input logic                                    patch_valid_i,
     input logic                                    patch_ctx_i,
     input logic        [     ColW-1:0]             patch_col_i,
-    input logic        [    Lanes-1:0]             patch_data_i,
+    input patch_word_t                             patch_data_i,
     input logic                                    release_valid_i,
     input logic                                    release_ctx_i,
     input logic                                    release_escalate_i,

@@ -30,7 +30,7 @@ module kao_commit
     output logic                    patch_valid_o,
     output logic                    patch_ctx_o,
     output logic        [ ColW-1:0] patch_col_o,
-    output logic        [Lanes-1:0] patch_data_o,
+    output patch_word_t             patch_data_o,
     output logic                    release_valid_o,
     output logic                    release_ctx_o,
     output logic                    release_escalate_o,
@@ -108,7 +108,8 @@ module kao_commit
   // Patch and release
   logic                                             patch_valid_q;
   logic        [          ColW-1:0]                 patch_col_q;
-  logic        [         Lanes-1:0]                 patch_data_q;
+  patch_word_t                                      patch_data_q;
+  logic                                             forward;
   logic        [               2:0]                 release_pipe_q;
   logic                                             release_busy;
   logic                                             open_q;
@@ -193,6 +194,9 @@ module kao_commit
     flags = result_q.flags;
     flags.escalated = escalate_q;
   end
+
+  // Forward the residual of an unconverged window that has a successor
+  assign forward = result_q.flags.unconverged & ~result_q.flags.final_window;
 
   // Count the FIFO room without this cycle's pop
   // Ignoring the pop keeps TREADY out of the read and push logic.
@@ -396,8 +400,9 @@ module kao_commit
       data_col_q <= col_q;
     end
     if (obs_data_q) begin
-      patch_col_q  <= data_col_q;
-      patch_data_q <= hard[CommitRounds-1];
+      patch_col_q <= data_col_q;
+      patch_data_q.word <= forward ? hard[0] ^ hard[1] ^ hard[2] ^ hard[3] : hard[3];
+      patch_data_q.late <= forward ? hard[1] ^ hard[2] ^ hard[3] : '0;
     end
     if (state_q == StCorrLow) begin
       corr_high_q <= HalfW'((2 * HalfW)'(hard[round_q]) >> HalfW);

@@ -356,6 +356,14 @@ package kao_pkg;
     logic [WinRoundW-1:0] last_round;
   } window_t;
 
+  // Committed words of one column for the boundary patch and the residual forward
+  // The word holds round 3 for the patch alone, and rounds 0 to 3 XORed when the
+  // window forwards. The late word holds rounds 1 to 3 XORed, and zero otherwise.
+  typedef struct packed {
+    logic [Lanes-1:0] late;
+    logic [Lanes-1:0] word;
+  } patch_word_t;
+
   // Window status flags, in status-beat order
   typedef struct packed {
     logic escalated;

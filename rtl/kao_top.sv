@@ -184,7 +184,7 @@ module kao_top
   logic patch_valid;
   logic patch_ctx;
   logic [ColW-1:0] patch_col;
-  logic [Lanes-1:0] patch_data;
+  patch_word_t patch_data;
   logic release_valid;
   logic release_ctx;
   logic release_escalate;

@@ -47,14 +47,14 @@ module kao_window
     output logic [ Lanes-1:0] syn_rd_data_o,
 
     // Boundary patch and buffer release
-    input logic                    patch_valid_i,
-    input logic                    patch_ctx_i,
-    input logic        [ ColW-1:0] patch_col_i,
-    input logic        [Lanes-1:0] patch_data_i,
-    input logic                    release_valid_i,
-    input logic                    release_ctx_i,
-    input logic                    release_escalate_i,
-    input esc_header_t             release_header_i,
+    input logic                   patch_valid_i,
+    input logic                   patch_ctx_i,
+    input logic        [ColW-1:0] patch_col_i,
+    input patch_word_t            patch_data_i,
+    input logic                   release_valid_i,
+    input logic                   release_ctx_i,
+    input logic                   release_escalate_i,
+    input esc_header_t            release_header_i,
 
     // Escalation records
     output esc_beat_t esc_o,
@@ -71,10 +71,6 @@ module kao_window
   localparam int unsigned TimeSlotW = $clog2(TimeSlots);
   localparam logic [RoundW-1:0] RoundHalf = RoundW'(1) << (RoundW - 1);
   localparam logic [WindowW-1:0] WindowHalf = WindowW'(1) << (WindowW - 1);
-
-  // Ignore the memory basis, the ingress already clears round 0 of the other basis
-  logic unused_mem_basis;
-  assign unused_mem_basis = ^mem_basis_i;
 
   // Count cycles
   logic [TimeW-1:0] now_q;
@@ -119,10 +115,10 @@ module kao_window
   logic load_turn_q;
 
   // Patch walk
+  logic release_forward;
   logic [Bases-1:0] walk_apply_valid;
   logic [Bases-1:0] walk_target;
-  logic [Bases-1:0] walk_row;
-  logic [Bases-1:0][Lanes-1:0] walk_data;
+  logic [Bases-1:0][Rows-1:0][Lanes-1:0] walk_data;
   logic [Bases-1:0] walk_done;
 
   // Escalation
@@ -411,26 +407,48 @@ module kao_window
           position < int'(offer_window_q[basis].rounds) && (offer_q[basis] || decoding_q[basis]);
     end
 
-    // Walk the offset-1 entries into the buffer of the next window
+    // Sum the patched rounds 0 to 3 of each row for the residual forward
+    // Layers outside the iteration order are left out here, although the
+    // ingress already clears their detectors.
+    logic [Rows-1:0] row_active;
+    logic [Rows-1:0] round0_layer;
+    logic [Rows-1:0][Lanes-1:0] syndrome_sum;
+    for (genvar row = 0; row < Rows; row++) begin : g_sum
+      logic [Lanes-1:0] round0_word;
+      logic [Lanes-1:0] late_word;
+      assign row_active[row] = geom_i[basis].row_beats[row] != '0;
+      assign round0_layer[row] = row_active[row] && (!offer_window_q[basis].first_window ||
+          (basis_e'(basis) == mem_basis_i && geom_i[basis].first_row_mask[row]));
+      assign round0_word = buffer_word[basis][current_buffer][0][row*Lanes+:Lanes];
+      assign late_word = buffer_word[basis][current_buffer][1][row*Lanes+:Lanes] ^
+          buffer_word[basis][current_buffer][2][row*Lanes+:Lanes] ^
+          buffer_word[basis][current_buffer][3][row*Lanes+:Lanes];
+      assign syndrome_sum[row] = row_active[row] ?
+          ((round0_layer[row] ? round0_word : '0) ^ late_word) & geom_i[basis].lane_mask : '0;
+    end
+
+    // Walk the base entries into the buffer of the next window
     kao_window_patch u_patch (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .run_i         (run_i),
-        .z_i           (geom_i[basis].z),
-        .m_i           (geom_i[basis].m),
-        .lane_col_i    (geom_i[basis].lane_col),
-        .table_i       (table_i[basis]),
-        .hard_valid_i  (patch_valid_i && patch_ctx_i == basis[0]),
-        .hard_col_i    (patch_col_i),
-        .hard_data_i   (patch_data_i),
-        .start_i       (release_basis[basis]),
-        .start_target_i(!current_buffer),
-        .assigned_i    (assigned[basis]),
-        .apply_valid_o (walk_apply_valid[basis]),
-        .apply_target_o(walk_target[basis]),
-        .apply_row_o   (walk_row[basis]),
-        .apply_data_o  (walk_data[basis]),
-        .done_o        (walk_done[basis])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .run_i           (run_i),
+        .z_i             (geom_i[basis].z),
+        .m_i             (geom_i[basis].m),
+        .lane_col_i      (geom_i[basis].lane_col),
+        .table_i         (table_i[basis]),
+        .hard_valid_i    (patch_valid_i && patch_ctx_i == basis[0]),
+        .hard_col_i      (patch_col_i),
+        .hard_data_i     (patch_data_i),
+        .start_i         (release_basis[basis]),
+        .start_target_i  (!current_buffer),
+        .start_forward_i (release_forward),
+        .start_round0_i  (round0_layer),
+        .start_syndrome_i(syndrome_sum),
+        .assigned_i      (assigned[basis]),
+        .apply_valid_o   (walk_apply_valid[basis]),
+        .apply_target_o  (walk_target[basis]),
+        .apply_data_o    (walk_data[basis]),
+        .done_o          (walk_done[basis])
     );
 
     // Load, patch and return buffers
@@ -449,7 +467,6 @@ module kao_window
         .write_data_i    (fifo_rd_data_i),
         .apply_valid_i   (walk_apply_valid[basis]),
         .apply_target_i  (walk_target[basis]),
-        .apply_row_i     (walk_row[basis]),
         .apply_data_i    (walk_data[basis]),
         .release_i       (release_basis[basis]),
         .release_buffer_i(current_buffer),
@@ -523,6 +540,10 @@ module kao_window
   end
 
   assign last_known = last_valid_i & ~last_empty_i;
+
+  // Forward the residual of an unconverged window that has a successor
+  assign release_forward = release_header_i.flags.unconverged &&
+      !release_header_i.flags.final_window;
 
   // Share the FIFO read port between the bases
   logic load_basis;

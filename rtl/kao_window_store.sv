@@ -20,11 +20,10 @@ module kao_window_store
     input logic [WinRoundW-1:0] write_position_i,
     input logic [     DetW-1:0] write_data_i,
 
-    // Boundary patch
-    input logic             apply_valid_i,
-    input logic             apply_target_i,
-    input logic             apply_row_i,
-    input logic [Lanes-1:0] apply_data_i,
+    // Boundary patch and residual forward
+    input logic                       apply_valid_i,
+    input logic                       apply_target_i,
+    input logic [Rows-1:0][Lanes-1:0] apply_data_i,
 
     // Release and return
     input logic release_i,
@@ -88,7 +87,7 @@ module kao_window_store
         next_round_q[grant_buffer_i] <= next_round_q[grant_buffer_i] + RoundW'(1);
       end
       if (apply_valid_i) begin
-        patch_q[apply_target_i][apply_row_i] <= patch_q[apply_target_i][apply_row_i] ^ apply_data_i;
+        patch_q[apply_target_i] <= patch_q[apply_target_i] ^ apply_data_i;
       end
       if (release_i) begin
         assigned_q[release_buffer_i] <= 1'b0;

@@ -25,7 +25,7 @@ module kao_commit_tb;
   logic patch_valid;
   logic patch_ctx;
   logic [ColW-1:0] patch_col;
-  logic [Lanes-1:0] patch_data;
+  patch_word_t patch_data;
   logic release_valid;
   logic release_ctx;
   logic release_escalate;
@@ -80,7 +80,7 @@ module kao_commit_tb;
   typedef struct packed {
     logic ctx;
     logic [ColW-1:0] col;
-    logic [Lanes-1:0] data;
+    patch_word_t data;
   } patch_t;
 
   typedef struct packed {
@@ -101,6 +101,7 @@ module kao_commit_tb;
   int unsigned errors;
   int unsigned frames_seen;
   int unsigned patches_seen;
+  int unsigned forwards_seen;
   int unsigned releases_seen;
   int unsigned accepted;
   int unsigned table_accesses;
@@ -140,6 +141,7 @@ module kao_commit_tb;
     frame_t frame;
     patch_t patch;
     release_t release_entry;
+    bit forward;
 
     committed = int'(window.window.rounds);
     if (committed > CommitRounds) begin
@@ -181,10 +183,23 @@ module kao_commit_tb;
       end
     end
 
+    // Send round 3 for the patch, and the round sums when the window forwards
+    forward = window.flags.unconverged && !window.flags.final_window;
+    if (forward) forwards_seen++;
     for (int unsigned col = 0; col < Cols; col++) begin
       patch.ctx  = window.ctx;
       patch.col  = ColW'(col);
-      patch.data = relay_store[window.ctx][col][3];
+      patch.data = '0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (forward) begin
+          for (int unsigned round = 0; round < CommitRounds; round++) begin
+            patch.data.word[lane] ^= relay_store[window.ctx][col][round][lane];
+            if (round > 0) patch.data.late[lane] ^= relay_store[window.ctx][col][round][lane];
+          end
+        end else begin
+          patch.data.word[lane] = relay_store[window.ctx][col][CommitRounds-1][lane];
+        end
+      end
       patch_queue.push_back(patch);
     end
 
@@ -220,11 +235,15 @@ module kao_commit_tb;
             patch = patch_queue.pop_front();
             if ({patch_ctx, patch_col, patch_data} !== {patch.ctx, patch.col, patch.data}) begin
               fail($sformatf(
-                   "patch ctx %0d col %0d differs, expected ctx %0d col %0d",
+                   "patch ctx %0d col %0d word %h late %h, expected ctx %0d col %0d word %h late %h",
                    patch_ctx,
                    patch_col,
+                   patch_data.word,
+                   patch_data.late,
                    patch.ctx,
-                   patch.col
+                   patch.col,
+                   patch.data.word,
+                   patch.data.late
                    ));
             end
           end
@@ -375,6 +394,7 @@ module kao_commit_tb;
     errors = 0;
     frames_seen = 0;
     patches_seen = 0;
+    forwards_seen = 0;
     releases_seen = 0;
     accepted = 0;
     table_accesses = 0;
@@ -457,13 +477,17 @@ module kao_commit_tb;
     if (frames_seen < Windows * 2) begin
       fail($sformatf("only %0d frame beats", frames_seen));
     end
+    if (forwards_seen == 0 || forwards_seen == Windows) begin
+      fail($sformatf("%0d of %0d windows forwarded, both kinds are needed", forwards_seen, Windows
+           ));
+    end
 
     if (errors != 0) begin
       $display("FAIL kao_commit_tb: %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS kao_commit_tb: %0d windows, %0d frame beats, %0d patch beats", accepted,
-             frames_seen, patches_seen);
+    $display("PASS kao_commit_tb: %0d windows (%0d forwarding), %0d frame beats, %0d patch beats",
+             accepted, forwards_seen, frames_seen, patches_seen);
     $finish;
   end
 

@@ -59,7 +59,7 @@ module kao_window_tb;
   logic patch_valid;
   logic patch_ctx;
   logic [ColW-1:0] patch_col;
-  logic [Lanes-1:0] patch_data;
+  patch_word_t patch_data;
   logic release_valid;
   logic release_ctx;
   logic release_escalate;
@@ -162,12 +162,39 @@ module kao_window_tb;
   int unsigned hits_seen;
   int unsigned escalations_seen;
   int unsigned patched_rounds;
+  bit quiet;
+  bit directed;
+
+  // Coverage of the forward and deadline cases, each must be reached
+  typedef enum int {
+    CovForwardFirstMemory,
+    CovForwardFirstOther,
+    CovForwardRowMask,
+    CovForwardZeroRow,
+    CovForwardLateEntry,
+    CovForwardOtherMasked,
+    CovForwardRepeat,
+    CovForwardSmallZ,
+    CovForwardWakes,
+    CovConvergedWalk,
+    CovFinalUnconverged,
+    CovDeadlineNone,
+    CovDeadlineOne,
+    CovDeadlineTwo,
+    CovCount
+  } cov_e;
+  int unsigned coverage[CovCount];
+  int unsigned forwards_seen;
+  int unsigned walk_longest;
 
   logic [DetW-1:0] measure[Bases][MaxRounds];
   logic [DetW-1:0] detector[Bases][MaxRounds];
   int last_of[Bases];
   bit empty_of[Bases];
-  logic [Cols-1:0][Lanes-1:0] hard_sent[Bases][MaxWindows];
+  logic [CommitRounds-1:0][Cols-1:0][Lanes-1:0] hard_sent[Bases][MaxWindows];
+  logic [DetW-1:0] correction[Bases][MaxWindows];
+  bit final_taken[Bases][MaxWindows];
+  bit deadline_seen[Bases][MaxWindows];
   int arrival_cycle[Bases][MaxRounds];
   int known_cycle[Bases];
   int next_window[Bases];
@@ -212,7 +239,7 @@ module kao_window_tb;
             int b = int'(entry.shift_y);
             for (int lane = 0; lane < z; lane++) begin
               int target = ((lane / m + a) % l) * m + ((lane % m + b) % m);
-              result[row*Lanes+lane] ^= hard_sent[basis][index-1][entry.col][target];
+              result[row*Lanes+lane] ^= hard_sent[basis][index-1][3][entry.col][target];
             end
           end
         end
@@ -225,9 +252,109 @@ module kao_window_tb;
   function automatic logic [DetW-1:0] expected_round(int basis, int index, int position);
     int round = 4 * index + position;
     if (round > last_of[basis]) return '0;
-    if (position == 0) return detector[basis][round] ^ patch_of(basis, index);
+    if (position == 0) return detector[basis][round] ^ correction[basis][index];
     return detector[basis][round];
   endfunction
+
+  // Tell whether layer (row, q) of window k is in the iteration order
+  function automatic bit layer_in_order(int basis, int index, int row, int position);
+    if (4 * index + position > last_of[basis]) return 1'b0;
+    if (geom[basis].row_beats[row] == '0) return 1'b0;
+    if (index == 0 && position == 0 &&
+        (basis != int'(mem_basis) || !geom[basis].first_row_mask[row])) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Residual forward model, written from the residual sum per lane
+  function automatic logic [DetW-1:0] forward_of(int basis, int index);
+    logic [DetW-1:0] result = '0;
+    int l = int'(geom[basis].l);
+    int m = int'(geom[basis].m);
+    int z = int'(geom[basis].z);
+    for (int row = 0; row < Rows; row++) begin
+      for (int position = 0; position < CommitRounds; position++) begin
+        logic [DetW-1:0] syndrome;
+        if (!layer_in_order(basis, index, row, position)) continue;
+        syndrome = expected_round(basis, index, position);
+        for (int lane = 0; lane < z; lane++) begin
+          logic residual = syndrome[row*Lanes+lane];
+          for (int beat = 0; beat < MaxBeats; beat++) begin
+            for (int slot = 0; slot < Slots; slot++) begin
+              entry_t entry = base_table[basis][row][beat][slot];
+              int fault = position - int'(entry.offset);
+              int a = int'(entry.shift_x) / m;
+              int b = int'(entry.shift_y);
+              int target = ((lane / m + a) % l) * m + ((lane % m + b) % m);
+              if (!entry.valid || fault < 0) continue;
+              if (use_readout && basis == int'(mem_basis) && 4 * index + fault == last_of[basis] &&
+                  !geom[basis].final_col_mask[entry.col]) begin
+                continue;
+              end
+              residual ^= hard_sent[basis][index][fault][entry.col][target];
+            end
+          end
+          result[row*Lanes+lane] ^= residual;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Count walked entries of a release
+  function automatic int walk_entries(int basis, bit forward);
+    int count = 0;
+    for (int row = 0; row < Rows; row++) begin
+      for (int beat = 0; beat < MaxBeats; beat++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          entry_t entry = base_table[basis][row][beat][slot];
+          if (entry.valid && (entry.offset || forward)) count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Note which special cases a forward of window k exercises
+  task automatic cover_forward(int basis, int index);
+    bit repeat_col = 1'b0;
+    bit late_entry = 1'b0;
+    bit other_masked = 1'b0;
+    forwards_seen++;
+    for (int row = 0; row < Rows; row++) begin
+      bit [Cols-1:0] used = '0;
+      for (int beat = 0; beat < MaxBeats; beat++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          entry_t entry = base_table[basis][row][beat][slot];
+          if (!entry.valid) continue;
+          if (used[entry.col]) repeat_col = 1'b1;
+          used[entry.col] = 1'b1;
+          if (!entry.offset && !layer_in_order(basis, index, row, 0)) late_entry = 1'b1;
+          // The row mask bit must not bring round 0 back in the other basis
+          if (!entry.offset && index == 0 && basis != int'(mem_basis) &&
+              geom[basis].first_row_mask[row]) begin
+            other_masked = 1'b1;
+          end
+        end
+      end
+    end
+    if (index == 0 && basis == int'(mem_basis)) coverage[CovForwardFirstMemory]++;
+    if (index == 0 && basis != int'(mem_basis)) coverage[CovForwardFirstOther]++;
+    if (index == 0 && basis == int'(mem_basis) &&
+        (geom[basis].first_row_mask & {geom[basis].row_beats[1] != '0,
+                                       geom[basis].row_beats[0] != '0}) !=
+        {geom[basis].row_beats[1] != '0, geom[basis].row_beats[0] != '0}) begin
+      coverage[CovForwardRowMask]++;
+    end
+    if (geom[basis].row_beats[0] == '0 || geom[basis].row_beats[1] == '0) begin
+      coverage[CovForwardZeroRow]++;
+    end
+    if (late_entry) coverage[CovForwardLateEntry]++;
+    if (other_masked) coverage[CovForwardOtherMasked]++;
+    if (repeat_col) coverage[CovForwardRepeat]++;
+    if (geom[basis].z < ZW'(Lanes)) coverage[CovForwardSmallZ]++;
+  endtask
 
   function automatic int window_rounds(int basis, int index);
     int remaining = last_of[basis] - 4 * index + 1;
@@ -235,36 +362,61 @@ module kao_window_tb;
   endfunction
 
   // Build a random code description per basis
-  task automatic make_config();
+  // Entries lie only in the beats of their row, as the image checker demands, and
+  // one basis has a row without beats.
+  task automatic make_config(int unsigned experiment);
     int shapes[4][2] = '{'{8, 8}, '{6, 10}, '{1, 64}, '{5, 7}};
-    mem_basis  = basis_e'($urandom_range(0, 1));
-    deadline   = 16'($urandom_range(60, 400));
+    int empty_row = $urandom_range(0, 1);
+    mem_basis = directed ? basis_e'(experiment % 2) : basis_e'($urandom_range(0, 1));
+    case (experiment % 3)
+      0: deadline = 16'($urandom_range(60, 170));
+      1: deadline = 16'($urandom_range(700, 1500));
+      default: deadline = 16'($urandom_range(60, 1500));
+    endcase
     base_table = '0;
     for (int basis = 0; basis < Bases; basis++) begin
       int shape = $urandom_range(0, 3);
       int l = shapes[shape][0];
       int m = shapes[shape][1];
-      geom[basis] = '0;
+      int entries = 0;
+      geom[basis]   = '0;
       geom[basis].l = ZW'(l);
       geom[basis].m = ZW'(m);
       geom[basis].z = ZW'(l * m);
-      geom[basis].row_beats[0] = 3'd3;
-      geom[basis].row_beats[1] = basis == 1 ? 3'd0 : 3'd2;
+      for (int row = 0; row < Rows; row++) begin
+        geom[basis].row_beats[row] = basis == 1 && row == empty_row ? 3'd0 :
+            3'($urandom_range(1, MaxBeats));
+      end
       geom[basis].first_row_mask = 2'($urandom_range(0, 3));
+      // Set the mask bit of exactly one row with beats
+      if (directed) begin
+        int row = geom[basis].row_beats[0] == '0 ? 1
+                : geom[basis].row_beats[1] == '0 ? 0 : $urandom_range(
+            0, 1
+        );
+        geom[basis].first_row_mask = 2'(1 << row);
+      end
+      geom[basis].final_col_mask = 12'($urandom);
       for (int lane = 0; lane < Lanes; lane++) begin
         geom[basis].lane_col[lane]  = LaneW'(lane % m);
         geom[basis].lane_mask[lane] = lane < l * m;
       end
       for (int row = 0; row < Rows; row++) begin
-        for (int beat = 0; beat < 3; beat++) begin
+        int first_col = -1;
+        for (int beat = 0; beat < int'(geom[basis].row_beats[row]); beat++) begin
           for (int slot = 0; slot < Slots; slot++) begin
-            if ($urandom_range(0, 3) == 0) begin
+            if ($urandom_range(0, 3) == 0 && entries < int'(MaxRoundEntries)) begin
               int a = $urandom_range(0, l - 1);
+              int col = $urandom_range(0, Cols - 1);
+              // Repeat the first column of the row now and then
+              if (first_col >= 0 && $urandom_range(0, 3) == 0) col = first_col;
+              if (first_col < 0) first_col = col;
               base_table[basis][row][beat][slot].valid = 1'b1;
               base_table[basis][row][beat][slot].offset = 1'($urandom_range(0, 1));
-              base_table[basis][row][beat][slot].col = ColW'($urandom_range(0, Cols - 1));
+              base_table[basis][row][beat][slot].col = ColW'(col);
               base_table[basis][row][beat][slot].shift_x = LaneW'(a * m);
               base_table[basis][row][beat][slot].shift_y = LaneW'($urandom_range(0, m - 1));
+              entries++;
             end
           end
         end
@@ -276,7 +428,7 @@ module kao_window_tb;
   task automatic make_stream();
     for (int round = 0; round < int'(rounds_total); round++) begin
       for (int basis = 0; basis < Bases; basis++) begin
-        logic [DetW-1:0] word = {$urandom, $urandom, $urandom, $urandom};
+        logic [DetW-1:0] word = quiet ? '0 : {$urandom, $urandom, $urandom, $urandom};
         logic [DetW-1:0] value;
         if (use_readout && round == int'(rounds_total) - 1 && basis != int'(mem_basis)) begin
           continue;
@@ -315,7 +467,7 @@ module kao_window_tb;
     end
     syn_tvalid = 1'b1;
     syn_tdata  = measure[basis][round];
-    syn_tuser  = {final_beat, 1'(basis), RoundW'(round)};
+    syn_tuser  = {1'b0, final_beat, 1'(basis), RoundW'(round)};
     syn_tlast  = last_beat;
     #1;
     while (!syn_tready) begin
@@ -382,6 +534,14 @@ module kao_window_tb;
                   "round nonzero b%0d k%0d q%0d", basis, index, position));
           end
           if (patch_of(basis, index) != '0) patched_rounds++;
+          if (index > 0 && correction[basis][index] != patch_of(
+                  basis, index
+              ) && (detector[basis][4*index] ^ patch_of(
+                  basis, index
+              )) == '0) begin
+            coverage[CovForwardWakes]++;
+          end
+          final_taken[basis][index] = final_window;
           win_ready[basis] = 1'b1;
           queue_ctx.push_back(basis);
           queue_index.push_back(index);
@@ -398,6 +558,10 @@ module kao_window_tb;
       int index;
       int rounds;
       bit escalate;
+      int outcome;
+      bit unconverged;
+      bit final_window;
+      bit forward;
       @(negedge clk_i);
       #2;
       if (queue_ctx.size() == 0) continue;
@@ -419,16 +583,53 @@ module kao_window_tb;
       end
       repeat ($urandom_range(0, slow)) @(negedge clk_i);
       #2;
+
+      // Pick the outcome, half of the windows unconverged
+      outcome = directed && index == 0 ? 0 : $urandom_range(0, 5);
+      unconverged = outcome < 3;
+      final_window = final_taken[basis][index];
+      forward = unconverged && !final_window;
+
+      // Commit random rounds with junk above Z, leaving whole rounds empty on a quiet stream
+      for (int position = 0; position < CommitRounds; position++) begin
+        bit empty = quiet && $urandom_range(0, 1) == 1;
+        for (int col = 0; col < Cols; col++) begin
+          logic [Lanes-1:0] bits = rand_lanes();
+          if (quiet) bits = empty ? '0 : bits & rand_lanes() & rand_lanes();
+          hard_sent[basis][index][position][col] = bits;
+        end
+      end
+
+      // Send the patch words as the commit unit forms them
       for (int col = 0; col < Cols; col++) begin
-        hard_sent[basis][index][col] = rand_lanes();
+        patch_word_t word;
+        word.word = hard_sent[basis][index][3][col];
+        word.late = '0;
+        if (forward) begin
+          word.late = hard_sent[basis][index][1][col] ^ hard_sent[basis][index][2][col] ^
+              hard_sent[basis][index][3][col];
+          word.word = word.late ^ hard_sent[basis][index][0][col];
+        end
         patch_valid = 1'b1;
-        patch_ctx = 1'(basis);
-        patch_col = ColW'(col);
-        patch_data = hard_sent[basis][index][col];
+        patch_ctx   = 1'(basis);
+        patch_col   = ColW'(col);
+        patch_data  = word;
         @(negedge clk_i);
         #2;
       end
       patch_valid = 1'b0;
+
+      // Expect the patch and the forward in round 0 of the next window
+      if (index + 1 < MaxWindows) begin
+        correction[basis][index+1] = patch_of(basis, index + 1);
+        if (forward) begin
+          correction[basis][index+1] ^= forward_of(basis, index);
+          cover_forward(basis, index);
+        end
+      end
+      if (unconverged && final_window) coverage[CovFinalUnconverged]++;
+      if (!unconverged && !final_window) coverage[CovConvergedWalk]++;
+
       escalate = $urandom_range(0, 1);
       release_valid = 1'b1;
       release_ctx = 1'(basis);
@@ -437,6 +638,14 @@ module kao_window_tb;
       release_header.basis = 1'(basis);
       release_header.window = WindowW'(index);
       release_header.rounds = 4'(rounds);
+      release_header.flags.unconverged = unconverged;
+      release_header.flags.converged = outcome inside {3, 4};
+      release_header.flags.skipped = outcome == 5;
+      release_header.flags.final_window = final_window;
+      release_header.flags.escalated = escalate;
+      fork
+        check_walk(basis, index, forward);
+      join_none
       if (escalate)
         fork
           check_escalation(basis, index);
@@ -446,6 +655,31 @@ module kao_window_tb;
       release_valid = 1'b0;
       released[basis]++;
     end
+  endtask
+
+  // Check the walk length after a release
+  // A window without a forward must walk exactly as long as the patch alone.
+  task automatic check_walk(int basis, int index, bit forward);
+    int entries = walk_entries(basis, forward);
+    int expect_cycles = entries > 0 ? entries + 3 : forward ? 2 : 0;
+    int busy = 0;
+    @(negedge clk_i);
+    #3;
+    while (!u_dut.walk_done[basis] && busy < 200) begin
+      busy++;
+      @(negedge clk_i);
+      #3;
+    end
+    if (busy > int'(walk_longest)) walk_longest = busy;
+    check(busy == expect_cycles, $sformatf(
+          "walk after b%0d k%0d (%0d entries, forward %0d) took %0d cycles, expected %0d",
+          basis,
+          index,
+          entries,
+          forward,
+          busy,
+          expect_cycles
+          ));
   endtask
 
   task automatic check_escalation(int basis, int index);
@@ -498,7 +732,9 @@ module kao_window_tb;
           int index = watch_window[basis];
           int reference;
           int later;
+          int allowance;
           int due;
+          bit evaluated = 1'b0;
           int last = 4 * index + 7;
           bit holds_last = last_valid[basis] && last_of[basis] <= last;
           if (holds_last) begin
@@ -510,14 +746,27 @@ module kao_window_tb;
           end
           later = !last_valid[basis] ? 0 : last_of[basis] / 4 - index;
           if (later > 2) later = 2;
-          due = reference + int'(deadline) - later * int'(deadline / 4);
+          allowance = int'(deadline) - later * (int'(deadline) / 4);
+          due = reference + allowance;
           if (deadline_hit[basis]) hits_seen++;
-          if (deadline_hit[basis] && cycle > known_cycle[basis] + 4)
+          if (deadline_hit[basis] && cycle > known_cycle[basis] + 4) begin
             check(cycle >= due, $sformatf(
                   "deadline early b%0d k%0d at %0d due %0d", basis, index, cycle, due));
-          else if (!deadline_hit[basis] && cycle >= due + 4 && cycle > known_cycle[basis] + 4 &&
-                   cycle > watch_start[basis] + 4)
+            evaluated = 1'b1;
+          end else if (!deadline_hit[basis] && cycle >= due + 4 && cycle > known_cycle[basis] + 4 &&
+                       cycle > watch_start[basis] + 4) begin
             check(1'b0, $sformatf("deadline missed b%0d k%0d due %0d", basis, index, due));
+          end else if (!deadline_hit[basis] && cycle > known_cycle[basis] + 4 &&
+                       cycle > watch_start[basis] + 4) begin
+            evaluated = 1'b1;
+          end
+          // Count each window once per allowance case
+          if (evaluated && !deadline_seen[basis][index]) begin
+            deadline_seen[basis][index] = 1'b1;
+            if (later == 0) coverage[CovDeadlineNone]++;
+            else if (later == 1) coverage[CovDeadlineOne]++;
+            else coverage[CovDeadlineTwo]++;
+          end
           if (release_valid && int'(release_ctx) == basis && cycle > known_cycle[basis] + 2) begin
             check_latency(basis, index, cycle - reference);
           end
@@ -541,16 +790,30 @@ module kao_window_tb;
     watch_start = '{0, 0};
     watch_arrivals = '{0, 0};
     watch_decoding = '{0, 0};
+    for (int basis = 0; basis < Bases; basis++) begin
+      for (int index = 0; index < MaxWindows; index++) begin
+        correction[basis][index] = '0;
+        final_taken[basis][index] = 1'b0;
+        deadline_seen[basis][index] = 1'b0;
+      end
+    end
   endtask
 
   // Run one experiment from RUN to drain and check its windows
   task automatic run_experiment(int unsigned experiment, int unsigned rounds_first);
-    rounds_total = experiment == 0 ? rounds_first : $urandom_range(1, 160);
+    // Keep the first three experiments long enough for two later windows
+    rounds_total = experiment == 0 ? rounds_first :
+        experiment < 3 ? $urandom_range(12, 160) : $urandom_range(1, 160);
     use_readout = $urandom_range(0, 1);
     slow = $urandom_range(0, 1) ? 300 : 10;
-    $display("kao_window_tb: experiment %0d, %0d rounds, %s, engine delay up to %0d", experiment,
-             rounds_total, use_readout ? "readout" : "stop", slow);
-    make_config();
+    quiet = experiment == 1 || (experiment > 2 && $urandom_range(0, 3) == 0);
+    // Direct the first window of the first experiments into a forward
+    directed = experiment < 3;
+    make_config(experiment);
+    $display(
+        "kao_window_tb: experiment %0d, %0d rounds, %s, %s, engine delay up to %0d, deadline %0d",
+        experiment, rounds_total, use_readout ? "readout" : "stop", quiet ? "quiet" : "dense",
+        slow, deadline);
     make_stream();
 
     // Pulse RUN, then clear the expected state, because the end-of-stream
@@ -596,14 +859,17 @@ module kao_window_tb;
     int unsigned rounds_first;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    if (!$value$plusargs("experiments=%d", experiments)) experiments = 3;
-    if (!$value$plusargs("rounds=%d", rounds_first)) rounds_first = $urandom_range(1, 160);
+    if (!$value$plusargs("experiments=%d", experiments)) experiments = 5;
+    if (!$value$plusargs("rounds=%d", rounds_first)) rounds_first = $urandom_range(12, 160);
     $display("kao_window_tb: seed %0d, %0d experiments after one reset", seed, experiments);
     checks = 0;
     errors = 0;
     hits_seen = 0;
     escalations_seen = 0;
     patched_rounds = 0;
+    forwards_seen = 0;
+    walk_longest = 0;
+    coverage = '{default: 0};
     cycle = 0;
     syn_tvalid = 1'b0;
     syn_tdata = '0;
@@ -642,6 +908,13 @@ module kao_window_tb;
 
     $display("kao_window_tb: %0d deadline-hit cycles, %0d escalations, %0d patched windows",
              hits_seen, escalations_seen, patched_rounds);
+    $display("kao_window_tb: %0d forwards, longest walk %0d cycles", forwards_seen, walk_longest);
+
+    // Fail on a case that was never reached
+    for (int item = 0; item < CovCount; item++) begin
+      $display("kao_window_tb: coverage %s %0d", cov_e'(item), coverage[item]);
+      check(coverage[item] != 0, $sformatf("case %s reached", cov_e'(item)));
+    end
     $display("kao_window_tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("PASS kao_window_tb");
     else $display("FAIL kao_window_tb");
@@ -652,7 +925,7 @@ module kao_window_tb;
   initial begin
     longint unsigned limit_ns;
     int unsigned count;
-    if (!$value$plusargs("experiments=%d", count)) count = 3;
+    if (!$value$plusargs("experiments=%d", count)) count = 5;
     limit_ns = 2000 * longint'(count);
     void'($value$plusargs("watchdog_ns=%d", limit_ns));
     repeat (limit_ns) #1ns;
