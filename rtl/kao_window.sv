@@ -130,6 +130,7 @@ module kao_window
   logic [WinRoundW-1:0] esc_round_q;
 
   // Deadline pipeline
+  logic [2:0][DeadlineW-1:0] allowance_table_q;
   logic [Bases-1:0][TimeW-1:0] reference_q;
   logic [Bases-1:0] reference_ok_q;
   logic [Bases-1:0][DeadlineW-1:0] allowance_q;
@@ -351,14 +352,8 @@ module kao_window
 
     // Compute the deadline in three register stages
     // The allowance is registered apart from the reference, so the reference
-    // add does not follow the allowance subtract in one cycle. A quarter of
-    // the deadline never exceeds it, so the subtract stays in DeadlineW bits.
-    logic [DeadlineW-1:0] quarter;
-    logic [DeadlineW-1:0] allowance;
+    // add does not follow the allowance select in one cycle.
     logic [TimeW-1:0] overdue;
-    assign quarter = deadline_i >> 2;
-    assign allowance = deadline_i - (later_windows == 2'd2 ? quarter << 1
-                                   : later_windows == 2'd1 ? quarter : '0);
     assign overdue = now_q - deadline_q[basis];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,7 +374,7 @@ module kao_window
           reference_q[basis] <= end_time_q;
           reference_ok_q[basis] <= end_ok_q;
         end
-        allowance_q[basis] <= allowance;
+        allowance_q[basis] <= allowance_table_q[later_windows];
         reference_window_q[basis] <= window_q[basis];
 
         deadline_q[basis] <= reference_q[basis] + TimeW'(allowance_q[basis]);
@@ -544,6 +539,26 @@ module kao_window
   // Forward the residual of an unconverged window that has a successor
   assign release_forward = release_header_i.flags.unconverged &&
       !release_header_i.flags.final_window;
+
+  // Tabulate the allowance for zero, one and two later windows
+  // Each later window takes a quarter of the deadline and the forward allowance,
+  // and the result is clipped at zero. The table is registered apart, because
+  // DEADLINE changes only by a register write.
+  logic [DeadlineW-1:0] share;
+  logic [  DeadlineW:0] share_two;
+  assign share = (deadline_i >> 2) + DeadlineW'(ForwardAllowance);
+  assign share_two = {share, 1'b0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allowance_table_q <= '0;
+    end else begin
+      allowance_table_q[0] <= deadline_i;
+      allowance_table_q[1] <= deadline_i > share ? deadline_i - share : '0;
+      allowance_table_q[2] <= (DeadlineW + 1)'(deadline_i) > share_two ?
+          deadline_i - share_two[DeadlineW-1:0] : '0;
+    end
+  end
 
   // Share the FIFO read port between the bases
   logic load_basis;

@@ -181,6 +181,7 @@ module kao_window_tb;
     CovDeadlineNone,
     CovDeadlineOne,
     CovDeadlineTwo,
+    CovDeadlineClipped,
     CovCount
   } cov_e;
   int unsigned coverage[CovCount];
@@ -746,7 +747,8 @@ module kao_window_tb;
           end
           later = !last_valid[basis] ? 0 : last_of[basis] / 4 - index;
           if (later > 2) later = 2;
-          allowance = int'(deadline) - later * (int'(deadline) / 4);
+          allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance));
+          if (allowance < 0) allowance = 0;
           due = reference + allowance;
           if (deadline_hit[basis]) hits_seen++;
           if (deadline_hit[basis] && cycle > known_cycle[basis] + 4) begin
@@ -763,7 +765,8 @@ module kao_window_tb;
           // Count each window once per allowance case
           if (evaluated && !deadline_seen[basis][index]) begin
             deadline_seen[basis][index] = 1'b1;
-            if (later == 0) coverage[CovDeadlineNone]++;
+            if (allowance == 0 && later > 0) coverage[CovDeadlineClipped]++;
+            else if (later == 0) coverage[CovDeadlineNone]++;
             else if (later == 1) coverage[CovDeadlineOne]++;
             else coverage[CovDeadlineTwo]++;
           end
