@@ -7,7 +7,7 @@ The block runs on one clock, ``clk_i``, with one active-low asynchronous reset r
 
    syndrome ──> kao_ingress ──> kao_window ──> kao_sched ──> kao_post ⇄ kao_cnu ──> kao_commit ──> frames
                  FIFOs (SRAM)    buffers  ^      beats         kao_msg  kao_conv        ^
-                                          └── boundary patch ───────── kao_relay ───────┘
+                                          └── patch and forward ────── kao_relay ───────┘
    APB ──> kao_csr (registers, image checker, counters)    kao_dma (AXI4: image fetch, escalation ring)
 
 Units
@@ -22,7 +22,7 @@ Units
    * - kao_ingress
      - Accepts the syndrome stream, checks the sequence, forms detectors and writes them to one 1RW SRAM of 2 x 64 rounds x 128 bits. It serves one read per cycle to kao_window when no write is pending and frees rounds in order when kao_window says so.
    * - kao_window
-     - Decides window starts, shares the FIFO read port between the bases, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads. Per basis, kao_window_store holds the two 8-round buffers in flops with their patch words and ownership state, and kao_window_patch walks the offset-1 base entries to form the boundary patch.
+     - Decides window starts, shares the FIFO read port between the bases, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads. Per basis, kao_window_store holds the two 8-round buffers in flops with their patch words and ownership state, and kao_window_patch walks the base entries to form the boundary patch and the residual forward.
    * - kao_sched
      - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, and applies caps and cuts. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
    * - kao_post
@@ -36,7 +36,7 @@ Units
    * - kao_relay
      - Prior and strength tables, solution weight, candidate and best stores with selection, and the read port for the committed hard decision.
    * - kao_commit
-     - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), the frame stream with its output FIFO, patch beats to kao_window and escalation headers.
+     - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), the frame stream with its output FIFO, patch and forward words to kao_window and escalation headers.
    * - kao_csr
      - APB registers, block state, the image loader and checker, static configuration (parameters, geometry, base table), interrupts and counters.
    * - kao_dma
@@ -173,13 +173,76 @@ Each basis has a 64-round FIFO. Round ``r`` is loaded into the buffers of window
 Window hand-over
 ----------------
 
-kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the boundary patch is applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, emits the frames, sends the 12 round-3 patch words to kao_window and then releases the window. kao_window pushes the escalation record when asked, patches the next buffer and returns the released buffer to loading.
+kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the boundary patch is applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, emits the frames, sends 12 patch words (one per column) to kao_window and then releases the window. kao_window pushes the escalation record when asked, patches the next buffer, adds the residual forward when the window forwards, and returns the released buffer to loading.
 
 A window buffer is never written between hand-over and release. Assertions in kao_window_store check that no FIFO load, patch word or buffer return reaches the buffer of the offered or decoding window.
 
-Window ``k`` always sits in buffer ``k mod 2``. Each buffer keeps its window index, the number of rounds loaded and, in a register of its own, the next round it loads (``4k`` plus the rounds loaded), so the FIFO request compares start from flops. At release the buffer of window ``k`` waits for its escalation record, if any, and then returns as the buffer of window ``k + 2``. The patch walk starts at the same release and patches the buffer of window ``k + 1``, one offset-1 entry per cycle through a select, a y-shift and an x-shift stage. Window ``k + 1`` is offered only after the walk and the return are done.
+Window ``k`` always sits in buffer ``k mod 2``. Each buffer keeps its window index, the number of rounds loaded and, in a register of its own, the next round it loads (``4k`` plus the rounds loaded), so the FIFO request compares start from flops. At release the buffer of window ``k`` waits for its escalation record, if any, and then returns as the buffer of window ``k + 2``. The patch walk starts at the same release and patches the buffer of window ``k + 1``. Window ``k + 1`` is offered only after the walk and the return are done.
 
-The deadline of a window is formed in three register stages: the reference time and the allowance (the deadline less a quarter for each later window of the stream, at most two), their sum, and the compare with the cycle count.
+Patch and forward walk
+----------------------
+
+The residual forward of the decoding algorithm is linear in the committed hard decision, so it shares the walk of the boundary patch. Write ``h0`` to ``h3`` for the committed words of a column in window rounds 0 to 3, and ``s0`` to ``s3`` for the patched detector words of a row. Each valid base entry of row ``i`` adds one shifted word to row ``i`` of round 0 of window ``k + 1``, and a forwarding window also adds the sum of its own detector rounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - Term
+     - Patch only
+     - Forwarding window
+   * - Offset-1 entry
+     - ``shift(h3)``
+     - ``shift(h0 ^ h1 ^ h2 ^ h3)``
+   * - Offset-0 entry
+     - Not walked
+     - ``shift(h0 ^ h1 ^ h2 ^ h3)``, or ``shift(h1 ^ h2 ^ h3)`` when round 0 of the row is not a layer of the window
+   * - Row syndrome
+     - None
+     - ``s0 ^ s1 ^ s2 ^ s3``, without ``s0`` when round 0 of the row is not a layer of the window
+
+Round 0 of a row is missing from the iteration order only in the first window, when the basis is not the memory basis or the row's bit of the first-round row mask is clear. A row with zero beats has no entries, and its syndrome sum is forced to zero. Lanes at or above Z are cleared by the shifters and by the lane mask on the syndrome sum.
+
+A window forwards when its result is flagged unconverged and not final. kao_commit takes this decision from ``win_result_t`` and kao_window takes it from the flags of the release header, so converged, skipped and final windows walk exactly as the patch alone did. The patch word (``patch_word_t``) carries two words per column:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 40 45
+
+   * - Field
+     - Patch only
+     - Forwarding window
+   * - ``word``
+     - ``h3``
+     - ``h0 ^ h1 ^ h2 ^ h3``
+   * - ``late``
+     - 0
+     - ``h1 ^ h2 ^ h3``
+
+At release, kao_window_patch latches the row sums of the released buffer and the round-0 flag of each row. The released buffer cannot return before that edge, because the return follows the release by at least one cycle. The walk then takes one entry per cycle, lowest table position first, through a select stage (which also picks ``word`` or ``late``), a y-shift stage and an x-shift stage, and XORs the result into the patch word of its row. The row sums use the apply stage in the first cycle of the walk, before the first entry reaches it. Every write goes to the buffer of window ``k + 1``, which is neither offered nor decoding.
+
+With ``N`` walked entries, the walk is busy for the following number of cycles after the release cycle. Window ``k + 1`` can be offered in the cycle after the walk ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Released window
+     - Walked entries ``N``
+     - Busy cycles
+   * - Converged, skipped, final
+     - Valid offset-1 entries
+     - ``N + 3``, or 0 when ``N`` is 0
+   * - Forwarding
+     - Every valid entry (at most 48)
+     - ``N + 3``, or 2 when ``N`` is 0
+
+A full basis of 48 entries keeps the walk busy for 51 cycles, well within the 128 cycles that the deadline reserves for it (``ForwardAllowance``).
+
+Deadline pipeline
+-----------------
+
+A register holds the three allowances of the deadline formula, for zero, one and two later windows, clipped at zero. It is loaded from DEADLINE in every cycle, so the add and subtract of the allowance never meet the cycle count in one path. Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the number of later windows, their sum, and the compare with the cycle count. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a change of the number of later windows three cycles after it.
 
 Stores
 ------
