@@ -368,6 +368,8 @@ module kao_window_tb;
   task automatic make_config(int unsigned experiment);
     int shapes[4][2] = '{'{8, 8}, '{6, 10}, '{1, 64}, '{5, 7}};
     int empty_row = $urandom_range(0, 1);
+    // Fill every fifth table up to the entry limit
+    int density = experiment % 5 == 4 ? 4 : 1;
     mem_basis = directed ? basis_e'(experiment % 2) : basis_e'($urandom_range(0, 1));
     case (experiment % 3)
       0: deadline = 16'($urandom_range(60, 170));
@@ -406,7 +408,7 @@ module kao_window_tb;
         int first_col = -1;
         for (int beat = 0; beat < int'(geom[basis].row_beats[row]); beat++) begin
           for (int slot = 0; slot < Slots; slot++) begin
-            if ($urandom_range(0, 3) == 0 && entries < int'(MaxRoundEntries)) begin
+            if ($urandom_range(0, 3) < density && entries < int'(MaxRoundEntries)) begin
               int a = $urandom_range(0, l - 1);
               int col = $urandom_range(0, Cols - 1);
               // Repeat the first column of the row now and then
