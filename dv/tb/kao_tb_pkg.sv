@@ -785,7 +785,7 @@ package kao_tb_pkg;
       end
     endfunction
 
-    // Debug corrections reproduce the detectors of every converged window
+    // Debug corrections reproduce the patched and forwarded detectors of every converged window
     function void check_corrections();
       int unsigned checked = 0;
       if (!debug) return;
@@ -842,6 +842,14 @@ package kao_tb_pkg;
                 meas[basis][round_index],
                 round_index == 0 ? '0 : meas[basis][round_index-1]
             );
+
+            // Add the residual forwarded into the first round by the window before
+            if (round_index == first && index > 0) begin
+              wanted ^= {
+                model.forwarded_residual(basis[0], index, 1),
+                model.forwarded_residual(basis[0], index, 0)
+              };
+            end
             found = code.syndrome(
                 basis,
                 round_index,

@@ -137,6 +137,9 @@ task automatic run_deadline_switch(kao_tb_case tcase, int unsigned first, int un
   u_source.play(tcase.lines, 2 * CommitRounds);
   wait_first_windows();
   apb_write(RegDeadline, later);
+
+  // Check the cuts against the smaller deadline, which either window may have seen
+  if (later < first) cfg_deadline = later;
   tb_note($sformatf("window 0 committed in both bases, DEADLINE now %0d", later));
   u_source.play(tail);
   tb_note($sformatf("stream done: %0d rounds accepted", sb.accepted_rounds));
