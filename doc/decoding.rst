@@ -52,7 +52,7 @@ When window ``k`` commits, its committed hard decision of window round 3 (round 
 
    syndrome(k+1, q=0, i, c) ^= hard(k, q=3, j, pi(c))
 
-The patch is applied before window ``k + 1`` starts, and only when window ``k + 1`` exists. Window ``k + 1`` decodes the patched syndrome and reports it in its escalation record.
+The patch is applied before window ``k + 1`` starts, and only when window ``k + 1`` exists. A window without a solution also forwards its residual into the same round (see Residual forward).
 
 Layers and order
 ----------------
@@ -161,7 +161,7 @@ Here ``s`` is the patched detector that window ``k`` decoded and ``hard`` is its
 
    syndrome(k+1, q=0, i, c) ^= F(i, c)
 
-The forward completes the committed correction with measurement errors on detectors ``(i, c)`` from the round of each residual up to round ``4k + 3``. These virtual faults carry no observable, are not part of the frame updates and do not appear in the correction beats. A window with a solution has no residual, and the last window of a basis, a skipped window and a converged window forward nothing. Window ``k + 1`` decodes, tests for all-zero and reports in its escalation record its syndrome after the patch and the forward.
+The forward completes the committed correction with measurement errors on detectors ``(i, c)`` from the round of each residual up to round ``4k + 3``. These virtual faults carry no observable, are not part of the frame updates and do not appear in the correction beats. Converged and skipped windows and the last window of a basis forward nothing. Window ``k + 1`` decodes, tests for all-zero and reports in its escalation record its syndrome after the patch and the forward.
 
 Cuts
 ----
@@ -184,13 +184,11 @@ The 128 cycles for each later window are the allowance for the boundary patch an
 All-zero windows
 ----------------
 
-A window whose patched syndrome is zero in every round it holds is not decoded. It commits the zero hard decision with zero iterations and zero legs and is flagged skipped only (neither converged nor unconverged).
-
-A restart leg that is cut right after its injection pass has zero iterations and ends unconverged. Its final posterior is the injected one, and as a cut leg it is never committed.
+A window whose syndrome, after the patch and the forward, is zero in every round it holds is not decoded. It commits the zero hard decision with zero iterations and zero legs and is flagged skipped only (neither converged nor unconverged).
 
 Commit
 ------
 
 A window commits its rounds ``q = 0`` to ``min(3, L - 4k)``. For each committed round the frame update is the XOR of the 16-bit observable masks ``obs(j, c)`` over every column lane ``(q, j, c)`` whose committed hard decision is 1. In debug mode the committed fault bits follow each round (see the interface chapter).
 
-An unconverged window is offered to the escalation ring with its patched syndrome, all 8 window rounds, rounds beyond ``L`` as zero.
+An unconverged window is offered to the escalation ring with the syndrome it decoded (after the patch and the forward) for all 8 window rounds, with rounds beyond ``L`` as zero.

@@ -231,7 +231,7 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - DEADLINE
      - RW
      - 3,500
-     - ``[15:0]`` window deadline in cycles. The reset value leaves 764 cycles of the 4,264-cycle limit for the last iteration, capture pass and commit, and for one round when the stream does not set ``last`` (the other basis then learns its last round from the readout beat, one round after it arrived)
+     - ``[15:0]`` decoding budget of a window in cycles from its deadline reference, less a share for each later window of its basis once the last round is known (see Cuts in the decoding chapter). The reset value leaves 764 cycles of the 4,264-cycle limit for the last iteration, the final pass and the commit of the last window, and for one round when the stream does not set ``last`` (the other basis then learns its last round from the readout beat, one round after it arrived)
    * - 0x038
      - IRQ_STATUS
      - W1C
@@ -504,7 +504,7 @@ When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queue
    * - 0
      - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31
    * - 1 + 2q, 2 + 2q
-     - Patched detectors of window round ``q`` (0 to 7), row 0 then row 1. Rounds beyond the last round are 0
+     - Detectors of window round ``q`` (0 to 7) as the window decoded them, after the boundary patch and the residual forward, row 0 then row 1. Rounds beyond the last round are 0
 
 Firmware sequence
 -----------------
