@@ -34,7 +34,7 @@ Units
    * - kao_conv
      - Layer parity and flip accumulation per context and iteration, the convergence verdict with the iteration score, the write-drop flags and the all-zero skip.
    * - kao_relay
-     - Prior and strength tables, solution weight, candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
+     - Prior and strength tables, solution weight (adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
    * - kao_commit
      - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), the frame stream with its output FIFO, patch and forward words to kao_window and escalation headers.
    * - kao_csr
@@ -130,7 +130,7 @@ A pass is 12 consecutive beats, one per block column ``j``. The beat of column `
 
 * Injection: writes ``Lambda`` (leg 0) or the restart value (``restart`` set, strength set ``set``) at stage W.
 * Solution: sends the hard decisions to kao_relay, which adds the weight, writes the candidate store and selects at the end.
-* Capture: like a solution pass, but the result always becomes the committed hard decision, for a window without solutions.
+* Capture: like a solution pass, but its result becomes the committed hard decision. It is issued only for a window without a solution whose last leg is committed (see Fallback).
 
 An injection pass of a restart leg can also carry ``fallback``. Its beats then send the hard decisions of the bank data, which is the posterior ``M`` at the end of the previous leg before injection, to kao_relay. The pass takes no extra beats and keeps its injection column order.
 
@@ -205,7 +205,7 @@ Each basis has a 64-round FIFO. Round ``r`` is loaded into the buffers of window
 Window hand-over
 ----------------
 
-kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the boundary patch is applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, emits the frames, sends 12 patch words (one per column) to kao_window and then releases the window. kao_window pushes the escalation record when asked, patches the next buffer, adds the residual forward when the window forwards, and returns the released buffer to loading.
+kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the patch and forward of the window before are applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, emits the frames, sends 12 patch words (one per column) to kao_window and then releases the window. kao_window pushes the escalation record when asked, patches the next buffer, adds the residual forward when the window forwards, and returns the released buffer to loading.
 
 A window buffer is never written between hand-over and release. Assertions in kao_window_store check that no FIFO load, patch word or buffer return reaches the buffer of the offered or decoding window.
 
@@ -332,7 +332,7 @@ Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an inst
 SRAM access budget
 ------------------
 
-The counter CNT_SRAM counts every read or write enable of every RAM wrapper instance, one per instance per cycle. The budget is fixed from the schedule before any measurement. A full-size round per basis costs one FIFO write and two reads, and a window of 4 committed rounds costs, per iteration, 48 beats of 8 bank reads, up to 8 bank writes and 4 line-store accesses (a write and a read in each of the two line stores), and 2 message accesses per layer, plus 12-beat passes. At p = 0.1 % with at most 3 iterations and 1 leg per window on average the budget is:
+The counter CNT_SRAM counts every read or write enable of every RAM wrapper instance, one per instance per cycle. The budget is fixed from the schedule before any measurement. A full-size round per basis costs one FIFO write and two reads, and a window of 4 committed rounds costs, per iteration, 48 beats of 8 bank reads, up to 8 bank writes and 4 line-store accesses (a write and a read in each of the two line stores), and 2 message accesses per layer, plus 12-beat passes. The injection pass of a restart leg that keeps a fallback adds 12 solution-store writes. At p = 0.1 % with at most 3 iterations and 1 leg per window on average the budget is:
 
 .. list-table::
    :header-rows: 1
@@ -345,7 +345,9 @@ The counter CNT_SRAM counts every read or write enable of every RAM wrapper inst
      - 1,488
    * - Passes (injection, solution) and commit
      - 210
+   * - Fallback (12 solution-store writes per leg, at most 1 leg per window)
+     - 6
    * - Budget
      - 2,000
 
-The performance target is that SRAM accesses per round stay below this budget at p = 0.1 %.
+The items add up to 1,710 accesses per round. The performance target is that SRAM accesses per round stay below the budget at p = 0.1 %.
