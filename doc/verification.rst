@@ -13,7 +13,7 @@ Environment
    * - Component
      - Function
    * - Control system
-     - Sends measurement rounds from a case file at 533-cycle pacing with random jitter and pauses, ends with the readout beat or a STOP, and injects sequence errors on request
+     - Sends measurement rounds from a case file at 533-cycle pacing with random jitter and pauses, sets the last-round flag on both beats of the round before the readout beat, ends with the readout beat or a STOP, and injects sequence errors on request. ``+syn_last=clear`` leaves the flag clear, and ``+syn_last=end`` also sets it on the last round of a stream that ends with STOP
    * - Host memory
      - AXI4 subordinate with random latency and random ready on every channel, SLVERR or DECERR on chosen read beats and write responses, and AXI rule checks
    * - Firmware
@@ -21,22 +21,28 @@ Environment
    * - Frame consumer
      - Random TREADY, windows collected per basis
    * - Scoreboard
-     - Compares every window with the model and checks the invariants below
+     - Compares every window with the model, checks the invariants below, and runs the end-of-run checks below
    * - Watchdog
      - Ends every test with a failure after its cycle limit
 
 The three invariants of the block are checked as follows:
 
-* Each round enters and leaves exactly once, in order, per basis: the scoreboard checks that the round tags of each basis run from 0 to ``L`` without gap or repeat.
-* Every converged window's correction reproduces its patched syndrome: in debug mode the scoreboard recomputes the syndrome from the correction beats and the code alone.
-* A window buffer is never written while it decodes: assertions in kao_window_store, and the k-induction proof of kao_window in ``formal/kao_window.sby`` (at 2 lanes).
+* Each round enters and leaves exactly once, in order, per basis. The scoreboard checks that the round tags of each basis run from 0 to ``L`` without gap or repeat.
+* The correction of every converged window reproduces the syndrome it decoded. In debug mode the scoreboard recomputes the syndrome from the correction beats and the code. The residual forwarded into the first round of the window is taken from the model.
+* A window buffer is never written while it decodes. Assertions in kao_window_store check it, and so does the k-induction proof of kao_window in ``formal/kao_window.sby`` (at 2 lanes).
+
+At the end of every run the scoreboard also checks the following:
+
+* The counters against the status beats, the stream and the escalation records. CNT_ENGINE and CNT_SRAM have no reference and are only reported. CNT_FORWARDS must equal the number of residuals that the model forwards, and CNT_MAX_LATENCY must not exceed the largest latency of any window to its last frame beat by more than 2 cycles. LAST_ROUND must hold the last round of each basis.
+* Every window with the deadline flag must end no more than 2 cycles before its deadline, as given in the decoding chapter. The check takes the earliest reference that the block can use and the final number of later windows, so it is a lower bound only. Tests that change DEADLINE during a run are checked against the lower of the two values.
+* In debug mode, every unconverged window that is not the last of its basis must forward the residual that its correction beats, its detectors and the code give. The scoreboard compares it with the residual that the model adds to the next window. The detectors of the window's own first round are taken from the model, because they hold the patch and forward of the window before it.
 
 The NumPy tools in ``dv/py`` build bivariate-bicycle codes ([[72,12,6]] and [[108,8,10]]) and a hypergraph-product code from cyclic shifts, the space-time phenomenological detector error model, a full-size synthetic quasi-cyclic model (Z = 64, 2 rows of 24 entries per round), images with their CRC and deliberately faulty images, and the stimulus from fixed seeds. ``dv/py/gen_cases.py`` regenerates every case in ``dv/tests/cases``.
 
 Test plan
 ---------
 
-``make test`` runs every test below with a fixed named seed. Unit tests cover the shifter, the RAM wrappers and the check-node unit, which has its own testbench against an independent model.
+``make test`` runs every test below with a fixed named seed. Unit tests cover the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against an independent model), kao_ingress, kao_window, kao_csr, kao_dma, kao_commit, kao_conv, kao_post, kao_sched and kao_relay.
 
 .. list-table::
    :header-rows: 1
@@ -47,9 +53,9 @@ Test plan
    * - ``smoke_bb72_x``
      - [[72,12,6]] code, memory basis X, many windows on both bases, readout round
    * - ``bb72_z``, ``bb108``, ``hgp``
-     - Memory basis Z, the [[108,8,10]] code and a hypergraph-product code
+     - Memory basis Z, the [[108,8,10]] code and a hypergraph-product code. ``bb72_z`` leaves the last-round flag clear, so X learns its last round from the readout beat
    * - ``full_size``
-     - Synthetic Z = 64 image with 3-beat layers; reports cycles per iteration over both windows against 96
+     - Synthetic Z = 64 image with 3-beat layers. Reports cycles per iteration over both windows against 96
    * - ``bb72_x_op``, ``bb72_z_op``, ``bb108_op``, ``hgp_op``, ``full_size_op``
      - The code cases above in the operating mode (CTRL.DEBUG clear, round beats only), checked against the model
    * - ``full_size_rate``
@@ -73,7 +79,7 @@ Test plan
    * - ``nostall_overflow``
      - No-stall mode with a full FIFO
    * - ``seq_err``
-     - Every kind of sequence error, readout in the wrong basis and without TLAST
+     - Ten runs, each with one injected sequence error: a wrong round, a wrong basis, a Z beat without TLAST, an X beat with TLAST, a readout beat in the wrong basis or without TLAST, the last-round flag on the readout beat, the flag set on only one beat of a round, a syndrome beat after a flagged round, and a beat after the readout. Each must set SEQ_ERR and HALTED and keep TREADY high while halted
    * - ``bad_images``
      - Each image error code, a read error response during the fetch, RUN refused afterwards
    * - ``dma_errors``
@@ -85,11 +91,11 @@ Test plan
    * - ``long_run``
      - Several hundred rounds at low noise, no backpressure, FIFO level checked every round
    * - ``commands``
-     - LOAD while running, RUN without an image, STOP while draining and the other collisions of the interface chapter
+     - The register map (reset values, the PSLVERR cases with 0x0C4 as the first address past CNT_FORWARDS, write strobes), IRQ_TEST and ``irq_o``, and LOAD, RUN and STOP in each state and together in one write. STOP after a round with the last-round flag, before the readout round, has no directed test
    * - ``flip_after_converge``
      - A window in which the model flips a hard decision in the iteration after convergence
    * - ``hgp_cascade``
-     - A window that fails and spoils the boundary patch of the windows after it
+     - A window that fails in the hypergraph-product code, so the windows after it decode its boundary patch and residual forward
    * - ``stop_flush_deadline``
      - Rounds 0 to 9, STOP 20 rounds later. Windows 1 and 2 must not be cut by their deadline after one iteration
    * - ``last_windows_deadline``
@@ -99,13 +105,15 @@ Test plan
    * - ``round_wrap``
      - 65,600 all-zero rounds at fast pacing, so round numbers wrap
    * - ``residual_first``, ``residual_first_op``
-     - [[72,12,6]] with faults placed by hand and a leg-0 cap of 1. DEADLINE is 0 until window 0 of both bases has committed, so window 0 ends unconverged after one iteration, and is then raised to 65,535. Window 0 must carry the deadline flag and an escalation record that matches the model, and window 1 must converge. In debug mode the test forms the forward of window 0 from its correction beats and requires the model's round-0 syndrome of window 1 and the correction of window 1 to agree with it
+     - [[72,12,6]] with faults placed by hand and a leg-0 cap of 1. DEADLINE is held at 0 until window 0 of both bases has committed and is then raised to 65,535, so window 0 ends unconverged after one iteration. Window 0 must carry the deadline flag and an escalation record that matches the model, and window 1 must converge. In debug mode the test forms the forward of window 0 from its correction beats and requires the model's round-0 syndrome of window 1 and the correction of window 1 to agree with it. The forward must be nonzero in at least one basis
    * - ``converged_patch``, ``converged_patch_op``
-     - A converged window 0 whose correction patches round 4, followed by a window 1 that DEADLINE 0 ends unconverged. In debug mode the round-0 syndrome in the escalation record of window 1 must equal the detectors of round 4 XOR the patch from the correction beats, with no forward
+     - A converged window 0 whose correction patches round 4. DEADLINE is 65,535 until window 0 of both bases has committed and 0 afterwards, so window 1 ends unconverged and is escalated. In debug mode the round-0 syndrome in the escalation record of window 1 must equal the detectors of round 4 XOR the patch from the correction beats, with no forward
    * - ``last_window_late``, ``last_window_late_op``
-     - Readout round 16, a hard next-to-last window and a one-round last window in the memory basis, and 4,000 cycles between the last syndrome round and the readout beat. Both beats of round 15, and no other beat, must carry the last flag. Every window's TLAST must come within 4,264 cycles of the arrival of its last round, measured at the ports, and the largest of these must lie at most 32 cycles above CNT_MAX_LATENCY (128 in debug mode, for the correction beats)
+     - Readout round 16, hard windows 2 and 3 in both bases, a one-round last window in the memory basis, and 4,000 cycles between the last syndrome round and the readout beat. Both beats of round 15, and no other beat, must carry the last flag. Every window's TLAST must come within 4,264 cycles of the arrival of its last round, measured at the ports, and the largest of these must lie at most 32 cycles above CNT_MAX_LATENCY (128 in debug mode, for the correction beats)
    * - ``wm_negative``, ``wm_negative_op``
      - Full size with priors near 12, strength set 0 at -4 and a leg-0 cap of 1, FIFO_WMARK 0. The stream holds round ``4k + 8`` until leg 1 of window ``k`` issues its first iteration, once per context. The window must end unconverged with the watermark flag after two iterations and two legs, match the model, and in debug mode commit fault bits on at most 5 % of its column lanes, where the injection of the cut leg sets a quarter or more
+   * - ``cascade_stream``
+     - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
 
 Cover points
 ------------
@@ -120,8 +128,10 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * converged, unconverged, skipped, watermark cut and deadline cut windows, a restart leg, a second solution that wins and one that loses a tie,
 * the watermark crossing during a restart leg,
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
-* FIFO full, overflow, every sequence error kind, every image error code,
+* FIFO full, overflow, a beat after the readout and the sequence errors of the round, basis, TLAST and ``final`` rules, every image error code,
 * an escalation record written, dropped for a full queue and for a full ring, and a write error.
+
+The three sequence errors of the last-round flag, the fallback pass and the residual forward have no cover point. ``seq_err``, ``residual_first`` and ``wm_negative`` are written to reach them.
 
 Port checks
 -----------
@@ -151,6 +161,8 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 
 Results
 -------
+
+The verdicts and figures of this section were recorded with commit 1ed908f, before the best hard decision, the residual forward and the last-round flag. They do not cover the nine tests added with those features (``residual_first`` to ``cascade_stream`` in the test plan).
 
 Every test of the plan passes, with all block assertions on, both in ``make test`` and in the coverage build that ``make ci`` uses. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case.
 
@@ -189,9 +201,9 @@ Coverage
 Mutants
 ~~~~~~~
 
-The mutant table ``dv/mutants/table.tsv`` holds 30 deliberate test bugs. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 15 in control logic and 15 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+The mutant table ``dv/mutants/table.tsv`` holds 38 deliberate test bugs. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 19 in control logic and 19 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
-When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran.
+When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag, 4 in control logic and 4 in the datapath. The runs below predate them.
 
 In ``bash .ci/run`` on commit 1ed908f, ``make mutants`` took 385 s with 8 jobs, reusing the unit test verdicts of the same run. Alone, with ``JOBS=3`` on a machine shared with other jobs, it took 19 minutes (1,135 s). Both runs gave the same verdicts: 27 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
 
