@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a concrete failing case, and the plan was changed before the RTL was written. A second set of cases was found later by reading the plan against the requirements. Each row names the test or assertion that covers it. The status of each test is listed in the verification chapter.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a concrete failing case, and the plan was changed before the RTL was written. A second set of cases was found later by reading the plan against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Each row names the test or assertion that covers it. The status of each test is listed in the verification chapter.
 
 .. list-table::
    :header-rows: 1
@@ -60,7 +60,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - 10
      - The last two windows share one last round and so one deadline. A hard window ``K - 1`` can use all of it, and window ``K`` starts with no time left and misses 4,264 cycles.
      - Medium
-     - Once ``L`` is known, each window gets ``DEADLINE - n * DEADLINE / 4`` with ``n`` the number of later windows of its basis (at most 2), recomputed for a window already decoding.
+     - Once ``L`` is known, each window gets ``DEADLINE - n * (DEADLINE / 4 + 128)`` with ``n`` the number of later windows of its basis (at most 2), recomputed for a window already decoding. The 128 cycles were added for finding 14.
      - ``last_windows_deadline``
    * - 11
      - The FIFO freed the last window's rounds after one load, but they also belong to the window before it. With ``L = 11`` and a slow window 0, window 2 never loads round 11 and STOP never drains.
@@ -76,14 +76,14 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A window without a solution took its residual over every detector it holds, also over detectors that are never decoded: round 0 of the other basis, rows cleared by the first-round row mask, rows with zero beats and lanes at or above Z. The forward then puts defects into window ``k + 1`` that no fault of the code explains.
      - High
      - The residual is taken only over the layers of the iteration order and over lanes below Z.
-     - ``residual_first`` and ``residual_first_op`` ([[72,12,6]] with random bits in the row without beats and in the lanes above Z, a round-0 measurement error in the memory basis, window 0 of each basis ended after its one-iteration leg 0, window 1 must converge on the forwarded syndrome). A row with beats that the first-round row mask clears is not part of this case
+     - ``residual_first`` and ``residual_first_op`` (random bits in the row without beats and in the lanes above Z, a round-0 measurement error in the memory basis, window 0 of each basis ended after its one-iteration leg 0, window 1 must converge on the forwarded syndrome). A row with beats that the first-round row mask clears is not part of this case
    * - 14
      - The end of a stream broke the 4,264-cycle limit. A cut next-to-last window delays the last window by its residual forward and its boundary patch, and the other basis learns its last round only from the readout beat, so a pause before that beat counts against its last windows.
      - High
      - Each later window of the basis takes 128 cycles off the deadline as an allowance for the patch and the forward, and the last-round flag (TUSER[18]) on the last syndrome round gives the other basis its last round on arrival.
-     - ``last_window_late`` and ``last_window_late_op`` (readout round ``4K + 4``, hard last windows, 4,000 cycles between the last syndrome round and the readout beat, latency measured at the ports and compared with CNT_MAX_LATENCY)
+     - ``last_window_late`` and ``last_window_late_op`` (readout round 16 with a one-round last window in the memory basis, hard windows 2 and 3, 4,000 cycles between the last syndrome round and the readout beat, latency measured at the ports and compared with CNT_MAX_LATENCY)
    * - 15
      - A window without a solution committed the hard decision of its final posterior, which after a cut restart leg is meaningless. With the watermark raised in the first iteration of leg 1 and negative strengths, a prior of 12, a marginal posterior of 127 and a strength of -2 give ``P = 12 - 29 = -17``, and most column lanes are committed as faults.
      - High
-     - The window commits the end-of-leg decision of the completed leg with the smallest score ``U`` (the earlier leg on a tie). A cut leg is never committed.
+     - The window commits the end-of-leg decision of the completed leg with the smallest score ``U`` (the earlier leg on a tie). A cut restart leg is never committed.
      - ``wm_negative`` and ``wm_negative_op`` (full size, priors near 12, strength set 0 at -4, watermark raised in the first iteration of leg 1 in each context)
