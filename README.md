@@ -12,8 +12,8 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
  syndrome  +-v-----------+  rounds  +------------+  windows +---------+  beats  +-----------------------------+
  AXIS ---->| kao_ingress |--------->| kao_window |--------->|kao_sched|-------->| kao_post  kao_cnu  kao_msg  |
  128 bit   | 64-round    |  FIFO    | 2 x 2 x 8  |<-patch-+ +---------+         | kao_conv  (gated clock)     |
-           | FIFOs       |          | buffers    |        |       ^ verdicts    +-------------+---------------+
-           +-------------+          +------------+        |       |                           | hard decisions
+           | FIFOs       |          | buffers    |  and   |       ^ verdicts    +-------------+---------------+
+           +-------------+          +------------+ forward|       |                           | hard decisions
                                                           |  +----+-----+                +----v------+
  frame AXIS <---------------------------------------------+--| kao_commit|<---------------| kao_relay |
  32 bit                                                       +----------+   committed    +-----------+
@@ -33,9 +33,11 @@ The release does not meet every figure that the block was specified for. The kno
 
 - Up to 128 detectors, 768 fault columns and 3,072 edges per basis per round, Z = l * m up to 64 with permutations x^a y^b on the l x m grid
 - 8-round windows committing 4 rounds, ping-pong window buffers per basis, boundary syndrome patch, short final windows and flush on STOP
+- A last-round flag in the syndrome TUSER, so the other basis times its last windows from the last syndrome round rather than from the readout beat
 - Layered offset or normalized min-sum with 6-bit messages and 8-bit saturating posteriors, repeated block columns per layer, X and Z layers interleaved in one pipeline
 - Restart legs seeded from the previous marginals with loaded memory strengths, lowest-weight solution selection
-- Watermark and deadline cuts, all-zero window skip, engine clock gating, compressed messages, operand isolation of idle lanes
+- For a window without a solution, the best hard decision of its completed legs (fewest unsatisfied checks) and a residual forward into the next window, with CNT_FORWARDS counting the forwards
+- Watermark and deadline cuts with a patch and forward allowance for the last windows, all-zero window skip, engine clock gating, compressed messages, operand isolation of idle lanes
 - Frame updates per committed round on a 32-bit AXI4-Stream, with a full-correction debug mode
 - APB4 registers, interrupts and per-experiment counters, configuration images fetched over AXI4 and checked (sizes, degrees, banks, placement, CRC-32) before use
 - Escalation of unconverged windows to a host ring
@@ -44,9 +46,9 @@ The release does not meet every figure that the block was specified for. The kno
 
 - `doc/interface.rst`: ports, registers, image format, streams, escalation records, firmware sequence, errors and reset
 - `doc/decoding.rst`: the decoding algorithm, bit-exact
-- `doc/microarchitecture.rst`: units, pipeline, hazards, stores and the SRAM access budget
+- `doc/microarchitecture.rst`: units, pipeline, hazards, passes and fallback, window hand-over with the patch and forward walk, deadline pipeline, stores and the SRAM access budget
 - `doc/design_review.rst`: design review findings and the tests that cover them
-- `doc/verification.rst`: testbench, test plan, cover points and known issues
+- `doc/verification.rst`: testbench, test plan, cover points, results, performance targets and known issues
 - `sw/kao_regs.h`: register header for firmware
 
 ## Build and test
@@ -63,7 +65,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
 | `make ci` | lint, elab, the unit tests, coverage (which gives every top-level test its verdict), formal and mutants |
-| `make targets` | The three performance targets of the specification, 20,000 rounds per figure on the top-level testbench, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time) |
+| `make targets` | The three performance targets of the specification on the top-level testbench, with one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time) |
 
 `BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
 
