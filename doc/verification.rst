@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified against one bit-exact transaction-level reference model written in SystemVerilog classes from the decoding and interface chapters, by engineers who did not read the RTL. The testbench runs under Verilator with every assertion enabled. Expected values come from the model, from NumPy tools that build the codes, images and stimulus, or from checks that need no model (the round-order and syndrome invariants).
+The block is verified against one bit-exact transaction-level reference model written in SystemVerilog classes from the decoding and interface chapters, by engineers who did not read the RTL. The testbench runs under Verilator with every assertion enabled. Expected values come from the model, from NumPy tools that build the codes, images and stimulus, or from checks that need no model (the round-order invariant, and the syndrome invariant apart from the forwarded residual).
 
 Environment
 -----------
