@@ -296,7 +296,7 @@ The end windows are the windows whose last round is ``L`` of their basis. Their 
 
 The floating-point model ``dv/py/kao_float.py`` decodes with the same windows, layer order, legs, iteration caps, boundary patch, residual forward, solution selection and best hard decision as the block, with real priors ``log((1 - p) / p)`` and no quantization. It does not model watermark or deadline cuts, so every leg runs to its natural end. The summary states how many experiments have observable flips that differ between the block and the model.
 
-The summary also gives, not as a target, the largest port latency of each target 1 experiment measured from the block's own reference against CNT_MAX_LATENCY. That reference assumes a stream without the last-round flag, so the two can differ by up to one round when the testbench sets the flag.
+The summary also gives, not as a target, the largest port latency of each target 1 experiment measured from the block's own deadline reference (the flagged beat, or the readout beat for a stream without the flag) against CNT_MAX_LATENCY. The two must agree within 32 cycles, the frame path between the commit and TLAST.
 
 Running
 ~~~~~~~

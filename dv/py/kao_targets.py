@@ -507,7 +507,7 @@ def score_latency(report, chosen, runs, complete):
     for name, block_worst, counter in cross:
         agree = abs(block_worst - counter) <= COUNTER_TOLERANCE
         report.say(f"cross-check {name}: port {block_worst} cycles from the block's reference "
-                   f"without the last-round flag, CNT_MAX_LATENCY {counter}, "
+                   f"(the flagged or readout beat for the last windows), CNT_MAX_LATENCY {counter}, "
                    f"{'agree' if agree else 'differ'} within {COUNTER_TOLERANCE}")
     report.verdict("target 1, no backpressure at p = 0.3 %",
                    (backpressure == 0 and stalls == 0) if complete else None,
