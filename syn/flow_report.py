@@ -9,6 +9,9 @@ from pathlib import Path
 
 RULE = re.compile(r"^=+\n(.+)\n-+\n", re.MULTILINE)
 SLACK = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", re.MULTILINE)
+INSTANCE = re.compile(r"\b((?:kao|fake)\w+|ICG\w+)\s*"
+                      r"(?:#\s*\((?:[^()]|\((?:[^()]|\([^()]*\))*\))*\))?\s*(u_\w+)\s*\(")
+PATH_COUNT = 10
 
 
 def fail(message):
@@ -86,6 +89,71 @@ def print_timing(stage, reports, corners, report_name):
     return timing
 
 
+def worst_paths(path):
+    # Start, end and slack of every path of a report_checks file
+    chunks = read_text(path).split("Startpoint: ")[1:]
+    if not chunks:
+        fail(f"{path} lists no path")
+    paths = []
+    for chunk in chunks:
+        start = chunk.split(None, 1)[0]
+        end = find(chunk, r"^Endpoint: (\S+)", "an endpoint", path).group(1)
+        slack = SLACK.search(chunk)
+        if not slack:
+            fail(f"{path} lacks the slack of the path from {start}")
+        paths.append((float(slack.group(1)), start, end))
+    return sorted(paths)[:PATH_COUNT]
+
+
+def instance_tables(rtl):
+    # Module of every named instance, per module of the RTL
+    tables = {}
+    for source in sorted(rtl.glob("*.sv")):
+        text = read_text(source)
+        for module in re.finditer(r"^module\s+(\w+)(.*?)^endmodule", text, re.MULTILINE | re.DOTALL):
+            tables[module.group(1)] = {instance: name for name, instance
+                                       in INSTANCE.findall(module.group(2))}
+    if "kao_top" not in tables:
+        fail(f"no kao_top module in {rtl}")
+    return tables
+
+
+def rtl_name(pin, tables):
+    # Map a flat netlist pin back to the RTL module, scope and register
+    name = pin.replace("\\", "")
+    if "/" not in name:
+        return f"port {name}"
+    name = re.sub(r"\$.*$", "", name.rsplit("/", 1)[0])
+    parts = re.split(r"\.(?![^\[]*\])", name)
+    module = "kao_top"
+    for part in parts[:-1]:
+        module = tables.get(module, {}).get(part.split("[", 1)[0], module)
+    scope = ".".join(parts[:-1]) or "top"
+    macro = tables.get(module, {}).get(parts[-1])
+    if macro:
+        return f"{macro} ({scope}.{parts[-1]})"
+    return f"{module} ({scope}) {parts[-1]}"
+
+
+def print_paths(stage, args, corner, kind, timing):
+    # Ten worst paths of one kind, checked against the corner's worst slack
+    if corner not in timing:
+        fail(f"corner {corner} was not reported")
+    check = "setup" if kind == "max" else "hold"
+    paths = worst_paths(args.reports / f"paths_{kind}_{corner}.rpt")
+    worst = timing[corner][check][0]
+    if abs(paths[0][0] - worst) > 0.01:
+        fail(f"worst {check} path slack {paths[0][0]} at {corner} differs from {worst}")
+    print(f"-- {stage} {corner}: {len(paths)} worst {check} paths (ps)")
+
+    tables = instance_tables(args.rtl)
+    for slack, start, end in paths:
+        print(f"{slack:>10.1f}  {start} -> {end}")
+        if slack < 0:
+            print(f"{'':>12}from {rtl_name(start, tables)}")
+            print(f"{'':>12}to   {rtl_name(end, tables)}")
+
+
 def synth(args):
     stat_path = args.reports / "synth_stat.txt"
     text = read_text(stat_path)
@@ -96,7 +164,9 @@ def synth(args):
                  re.findall(r"^\s*(\d+)\s+(?:\S+\s+)?(fake\w+)\s*$", text, re.MULTILINE))
     print(f"== synth: {int(cells.group(1))} cells, {float(area.group(1)):.1f} um2 with macros, "
           f"{macros} macros (Yosys statistics)")
-    print_timing("synth", args.reports, args.corners, "1_Post_synthesis")
+    timing = print_timing("synth", args.reports, args.corners, "1_Post_synthesis")
+    print_paths("synth", args, "WC", "max", timing)
+    print_paths("synth", args, "BC", "min", timing)
     print("== synth: reset pins untimed before placement, see syn/constraint.sdc")
 
 
@@ -123,6 +193,8 @@ def pnr(args):
     print(f"== pnr: {metrics[key]} standard cells, {macros} macros, {float(area.group(1)):.1f} um2 "
           f"at {area.group(2)} % utilization, {violations} router DRC violations")
     timing = print_timing("pnr", args.reports, args.corners, "6_finish")
+    print_paths("pnr", args, "WC", "max", timing)
+    print_paths("pnr", args, "BC", "min", timing)
     failed = violations != 0
     for corner, entry in timing.items():
         if entry["setup"][0] < 0 or entry["hold"][0] < 0:
@@ -139,6 +211,7 @@ def main():
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path)
     parser.add_argument("--corners", nargs="+", required=True)
+    parser.add_argument("--rtl", type=Path, default=Path(__file__).resolve().parent.parent / "rtl")
     args = parser.parse_args()
     if args.stage == "synth":
         synth(args)

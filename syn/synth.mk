@@ -47,6 +47,21 @@ define flow_corner_reports
 	done
 endef
 
+# Write the ten worst setup and hold paths of one stage at each corner
+# $(1) lanes, $(2) design file, $(3) constraints file, $(4) extra variables
+define flow_corner_paths
+	@for corner in $(FLOW_CORNERS); do \
+	  echo "== flow: worst paths of $(2) at corner $$corner"; \
+	  rm -f $(call flow_reports,$(1))/paths_max_$$corner.rpt $(call flow_reports,$(1))/paths_min_$$corner.rpt; \
+	  code=0; $(FLOW) KAO_LANES=$(1) CORNERS=$$corner $(4) RUN_SCRIPT=$(abspath syn/kao_paths.tcl) \
+	    RUN_LOG_NAME_STEM=paths_run_$$corner KAO_PATHS_DESIGN=$(2) KAO_PATHS_SDC=$(3) run \
+	    > $(call flow_logs,$(1))/paths_$$corner.log 2>&1 || code=$$?; \
+	  if [ $$code -ne 0 ]; then \
+	    tail -20 $(call flow_logs,$(1))/paths_$$corner.log; echo "flow: worst paths failed at $$corner"; exit 1; \
+	  fi; \
+	done
+endef
+
 # Full-size synthesis and timing
 # The flow writes its own copy of the constraints at the end of synthesis, and
 # the reports read that copy. Writing it again with KAO_DATA_PINS_ONLY set
@@ -62,6 +77,7 @@ synth: tools-flow
 	@$(FLOW) KAO_DATA_PINS_ONLY=1 do-1_synth > $(call flow_logs,)/synth_sdc.log 2>&1 || \
 	  { tail -20 $(call flow_logs,)/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
 	$(call flow_corner_reports,,do-synth-report,1_Post_synthesis.rpt,KAO_DATA_PINS_ONLY=1)
+	$(call flow_corner_paths,,1_2_yosys.v,1_synth.sdc,KAO_DATA_PINS_ONLY=1)
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
 
 # Reduced-lane layout through detailed routing
@@ -73,6 +89,7 @@ pnr: tools-flow
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
 	$(call flow_corner_reports,$(PNR_LANES),do-6_report,6_finish.rpt,)
+	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,)
 	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES)) \
 	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
 

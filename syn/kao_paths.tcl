@@ -1,0 +1,12 @@
+# Worst timing paths of one stage
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(KAO_PATHS_DESIGN) $::env(KAO_PATHS_SDC)
+
+# Write ten paths per check, one per endpoint, so that one wide bus does not fill the list
+set corner $::env(CORNERS)
+foreach kind {max min} {
+  set report $::env(REPORTS_DIR)/paths_${kind}_${corner}.rpt
+  puts "kao_paths: worst $kind paths at $corner to $report"
+  report_checks -path_delay $kind -group_path_count 10 -endpoint_path_count 1 > $report
+}
