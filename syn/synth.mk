@@ -95,13 +95,14 @@ pnr: tools-flow
 
 # Gate-level runs of the reduced-lane netlists
 # Every top-level test of the testbench opens a code of more than 8 lanes, so
-# GATE_TEST runs with its generated case replaced by GATE_CASE. long_run is
-# used because it runs without the debug correction beats, whose count the
-# reference model takes from the lane count instead of the stream format.
+# GATE_TEST runs with its generated case replaced by GATE_CASE, a case whose
+# Z fits PNR_LANES. long_run is used because it runs without the debug
+# correction beats, whose count the reference model takes from the lane count
+# instead of the stream format.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
 GATE_STAGES ?= synth route
 GATE_TEST ?= long_run
-GATE_CASE ?= lanes8
+GATE_CASE ?= lanes$(PNR_LANES)
 GATE_SEED ?= 118
 GATE_CYCLES ?= 2000000
 IVERILOG ?= iverilog
@@ -123,6 +124,8 @@ gate_design = $(if $(filter rtl,$(1)),$(filter-out rtl/kao_pkg.sv,$(shell grep -
 .PHONY: gate
 
 gate:
+	@[ -f dv/tests/cases/$(GATE_CASE)/image.hex ] || \
+	  { echo "gate: no case $(GATE_CASE) for $(PNR_LANES) lanes in dv/tests/cases"; exit 1; }
 	@status=0; \
 	for stage in $(GATE_STAGES); do \
 	  dir=$(GATE_DIR)/$$stage; mkdir -p $$dir/extra; \

@@ -59,10 +59,18 @@ def build_cases():
         cases[f"short_{total}"] = css_case("bb72", 0, 0.01, total - 1, 200 + total)
         cases[f"short_z_{total}"] = css_case("bb72", 1, 0.01, total - 1, 220 + total)
     cases["all_zero"] = css_case("bb72", 0, 0.0, 12, 107)
-    cases["lanes8"] = dict(kind="lanes8", memory_basis=1, p=0.003, rounds=24, seed=130,
-                           readout=True, garbage=False, params=dict(DEFAULT_PARAMS),
+    cases["lanes8"] = dict(kind="lanes8", shapes=[(4, 2), (2, 4)], memory_basis=1, p=0.003,
+                           rounds=24, seed=130, readout=True, garbage=False,
+                           params=dict(DEFAULT_PARAMS),
                            notes=["Both bases have Z at most 8, so the reduced-lane build of",
                                   "the block decodes this case."])
+    cases["lanes2"] = dict(kind="lanes2", shapes=[(2, 1), (1, 2)], memory_basis=1, p=0.003,
+                           rounds=24, seed=138, readout=True, garbage=False,
+                           params=dict(DEFAULT_PARAMS),
+                           notes=["Both bases have Z = 2, so the 2-lane build of the block decodes",
+                                  "this case. The seed was found by a search with the bit-exact",
+                                  "model for a case in which every window converges, because",
+                                  "long_run expects no round to wait in the detector FIFO."])
     cases["stop_after_4k3"] = css_case("bb72", 1, 0.01, 12, 108, readout=False)
     for fault in ("magic", "version", "param", "cap", "size", "beats", "column", "shift", "degree",
                   "conflict", "duplicate", "placement", "crc", "reserved_crc"):
@@ -196,10 +204,11 @@ def make_image(case):
         return image
     if case["kind"] == "full_size":
         return kao_dem.full_size_image(case["memory_basis"], case["p"], case["seed"], **case["params"])
-    if case["kind"] == "lanes8":
+    if "shapes" in case:
         rng = random.Random(case["seed"])
-        bases = [kao_dem.random_basis(4, 2, [2, 2], case["p"], rng),
-                 kao_dem.random_basis(2, 4, [2, 1], case["p"], rng)]
+        (l_x, m_x), (l_z, m_z) = case["shapes"]
+        bases = [kao_dem.random_basis(l_x, m_x, [2, 2], case["p"], rng),
+                 kao_dem.random_basis(l_z, m_z, [2, 1], case["p"], rng)]
         return kao_dem.ImageModel(case["memory_basis"], bases, **case["params"])
     return kao_dem.mixed_image(case["memory_basis"], case["p"], case["seed"],
                                swap=case.get("swap", False), **case["params"])
