@@ -99,12 +99,16 @@ pnr: tools-flow
 # Z fits PNR_LANES. long_run is used because it runs without the debug
 # correction beats, whose count the reference model takes from the lane count
 # instead of the stream format.
+# The testbench classes do not compile in Icarus, so the run from X there uses
+# kao_gate_run_tb, which plays GATE_CASE with the escalation ring off and checks
+# every frame beat against the frames of kao_decode.py.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
 GATE_STAGES ?= synth route
 GATE_TEST ?= long_run
 GATE_CASE ?= lanes$(PNR_LANES)
 GATE_SEED ?= 118
 GATE_CYCLES ?= 2000000
+GATE_RUN_CYCLES ?= 200000
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -126,6 +130,11 @@ gate_design = $(if $(filter rtl,$(1)),$(filter-out rtl/kao_pkg.sv,$(shell grep -
 gate:
 	@[ -f dv/tests/cases/$(GATE_CASE)/image.hex ] || \
 	  { echo "gate: no case $(GATE_CASE) for $(PNR_LANES) lanes in dv/tests/cases"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@echo "== gate: frames of $(GATE_CASE) from the bit-exact model"
+	@$(PYTHON) dv/py/kao_decode.py dv/tests/cases/$(GATE_CASE) --out $(GATE_DIR)/$(GATE_CASE)_frames.txt \
+	  --debug 0 --esc 0 > $(GATE_DIR)/$(GATE_CASE)_model.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/$(GATE_CASE)_model.log; echo "gate: reference model failed"; exit 1; }
 	@status=0; \
 	for stage in $(GATE_STAGES); do \
 	  dir=$(GATE_DIR)/$$stage; mkdir -p $$dir/extra; \
@@ -162,6 +171,21 @@ gate:
 	    grep "^reset:" $$dir/reset.log | sed "s/^/gate: $$stage: /"; echo "gate: $$stage: PASS reset from X"; \
 	  else \
 	    tail -20 $$dir/reset.log; echo "gate: $$stage: FAIL reset from X"; status=1; \
+	  fi; \
+	  echo "== gate: $$stage: operating run of $(GATE_CASE) from X in Icarus Verilog"; \
+	  if ! $(IVERILOG) -g2012 -o $$dir/icarus_run.vvp -s kao_gate_run_tb syn/kao_gate_run_tb.sv \
+	      $$design > $$dir/icarus_run_build.log 2>&1; then \
+	    tail -20 $$dir/icarus_run_build.log; echo "gate: $$stage: Icarus build failed"; status=1; continue; \
+	  fi; \
+	  start=$$(date +%s); \
+	  $(VVP) -n $$dir/icarus_run.vvp +image=dv/tests/cases/$(GATE_CASE)/image.hex \
+	    +rounds=dv/tests/cases/$(GATE_CASE)/rounds.txt +expected=$(GATE_DIR)/$(GATE_CASE)_frames.txt \
+	    +cycles=$(GATE_RUN_CYCLES) 2>&1 | tee $$dir/icarus_run.log | sed -n "s/^run: /gate: $$stage: /p"; \
+	  if grep -q "^PASS kao_gate_run_tb" $$dir/icarus_run.log; then \
+	    echo "gate: $$stage: PASS operating run from X ($$(( $$(date +%s) - start )) s)"; \
+	  else \
+	    grep -E "^ERROR|^FAIL" $$dir/icarus_run.log | head -20; \
+	    echo "gate: $$stage: FAIL operating run from X"; status=1; \
 	  fi; \
 	done; \
 	exit $$status

@@ -94,15 +94,34 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 
 | Command | What it runs |
 | --- | --- |
-| `make synth` | The full-size top (64 lanes) through Yosys with the slang front end, then the flow's post-synthesis timing report at the slow (WC) and the fast (BC) corner |
-| `make pnr` | The top built with `KAO_LANES=8` through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report at each corner |
-| `make gate` | The 8-lane netlists after synthesis and after routing in the top-level testbench, and a reset from X in Icarus Verilog |
+| `make synth` | The full-size top (64 lanes) through Yosys with the slang front end, then the flow's post-synthesis timing report and the worst paths at the slow (WC) and the fast (BC) corner |
+| `make pnr` | The top built with `KAO_LANES=$(PNR_LANES)` (8 by default) through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report and the worst paths at each corner |
+| `make gate` | The netlists of `make pnr` after synthesis and after routing in the top-level testbench, then a reset from X and an operating run from X in Icarus Verilog |
 
-The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. `FLOW_CORES` (3 by default) sets the cores of the flow. The outputs go to `build/flow` and `build/gate`.
+The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. Its reports hold one path per check, so `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It fails when any of these reports is missing. `FLOW_CORES` (3 by default) sets the cores of the flow. The outputs go to `build/flow` and `build/gate`.
 
 ### Reduced-lane build
 
-The full-size top was synthesized and timed, but it was not laid out. It has over a million cells, and these machines route about 30,000 cells in an hour and need 18 GB of memory for 60,000. The layout runs on a reduced-lane build instead. With `KAO_LANES=8` the engine has 8 check lanes in place of 64, and the image format, the 128-bit syndrome stream, the frame stream and the register map stay as they are. Lanes 8 to 63 of stream words and image tables are ignored, and an image whose Z exceeds 8 is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store that is built from macros at full size is built from macros in the reduced build too.
+The full-size top has over a million cells, and these machines route about 30,000 cells in an hour and need 18 GB of memory for 60,000, so the layout runs on a reduced-lane build. With `KAO_LANES=8` the engine has 8 check lanes in place of 64, and the image format, the 128-bit syndrome stream, the frame stream and the register map stay as they are. Lanes 8 to 63 of stream words and image tables are ignored, and an image whose Z exceeds 8 is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store that is built from macros at full size is built from macros in the reduced build too.
+
+You choose the lane count with `PNR_LANES`, and you must pass the same value to both targets, for example `make pnr PNR_LANES=2` and then `make gate PNR_LANES=2`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases`, whose codes fit the lane count. The cases `lanes8` and `lanes2` exist, and `dv/py/gen_cases.py` makes them.
+
+Only 8 lanes and more build today. Below 8 lanes kao_relay sums the solution weight in groups of 8 lanes (`Groups = Lanes / GroupLanes` is 0), which fails lint and elaboration. At 1 lane `LaneW` is also 0, and kao_pkg, kao_post_pkg, kao_csr_parser, kao_shift and kao_window_patch declare zero-width fields.
+
+The cell count of the reduced builds was estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The largest parts that do not scale are:
+
+| Instance | Cells at 2 lanes | Flops | Content |
+| --- | --- | --- | --- |
+| `u_sched.u_steer` | 17,072 | 576 | Column sets of every beat decoded from the base table each cycle (1,536 column compares), and a base-table read per slot for each of three beats |
+| `u_csr.u_loader.u_checker` | 10,323 | 1,282 | The base table (1,152 flops at 2 lanes) and the entry checks |
+| `u_window` | 9,343 | 1,705 | Arrival times (2 x 16 x 32 flops), deadline arithmetic and the escalation header |
+| `u_sched.u_board` | 5,486 | 1,854 | The write history of the scoreboard (1,470 flops) |
+| `u_csr` | 3,739 | 782 | Registers and the 16 counters |
+| `u_commit` | 3,482 | 770 | The image words of an observable-mask line, collected before the write (960 flops), and the output FIFO |
+
+### Gate-level runs
+
+The classes of the top-level testbench do not compile in Icarus Verilog, so `make gate` runs the top-level test (`GATE_TEST`, long_run by default) on the netlist in Verilator, which starts from random values instead of X. Icarus then runs two testbenches of its own on the same netlist, both started from X. `syn/kao_gate_reset_tb.sv` holds every input idle and checks that the control outputs are known after the reset. `syn/kao_gate_run_tb.sv` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (`dv/py/kao_decode.py`), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
 
 ### Flow settings
 
@@ -120,15 +139,17 @@ Timing exceptions in `syn/constraint.sdc`:
 
 ### Results
 
-The clock target is 1,876 ps (533 MHz) at both corners. Two attempts at the clock were made, and neither produced a timing report of the current full-size RTL:
+The clock target is 1,876 ps (533 MHz) at both corners. Three attempts at the full-size top were made, and none produced a timing report of the current full-size RTL. The worst-path step of `make synth` and `make pnr` has not been run yet.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
 | Full-size top, first attempt (custom script, RTL before the timing fixes) | 1,172,420 cells, worst setup slack -88.2 ns at the slow corner (`pready_o` from the synchronized reset), then -7.9 ns in kao_post stage W - 1 | the steps of `make synth`, run by hand |
-| Full-size top, second attempt (stock flow, current RTL) | not finished: ABC was killed at the mapping step after 30 minutes (11 GB for Yosys on a shared 24 GB machine), and a hierarchical run did not finish in time | `make synth` |
+| Full-size top, second attempt (stock flow) | not finished: ABC was killed at the mapping step after 30 minutes (11 GB for Yosys on a shared 24 GB machine), and a hierarchical run did not finish in time | `make synth` |
+| Full-size top, third attempt (stock flow, area script) | not finished: the kernel stopped ABC for lack of memory 21 minutes into synthesis, with 13.1 GB for ABC and 6.3 GB for Yosys on a shared 24 GB machine | `make synth` |
 | 8-lane top after synthesis (RTL before the port-enable change) | 185,768 cells and 42 macros, 31,171 um2, setup -23.7 ns at the slow corner on the `test_en_i` to `pready_o` path since removed | `make pnr` (synthesis step) |
 | 8-lane top after floorplan repair, slow corner | setup -31.8 ns on 10,952 reset pins of the unbuffered synchronized reset | `make pnr` (floorplan step) |
 | 8-lane layout | stopped in global placement, not routed | `make pnr` |
 | Reset from X of the 8-lane netlist after synthesis, Icarus Verilog | every control output known in every cycle after the release | the reset step of `make gate`, run by hand |
+| Operating run from X of a 2-lane netlist from the Yosys mapping above (not the flow's), Icarus Verilog, case lanes2 | image accepted, all 62 frame beats equal to the bit-exact model, drained at cycle 14,341, every control output known after the release, 750 s | `syn/kao_gate_run_tb.sv`, run by hand |
 
 The top-level test on a gate-level netlist did not finish building in Verilator, so no netlist has passed a top-level test yet.
