@@ -150,7 +150,7 @@ The clock target is 1,876 ps (533 MHz) at both corners. Three attempts at the fu
 | 8-lane top after floorplan repair, slow corner | setup -31.8 ns on 10,952 reset pins of the unbuffered synchronized reset | `make pnr` (floorplan step) |
 | 8-lane layout | stopped in global placement, not routed | `make pnr` |
 | Reset from X of the 8-lane netlist after synthesis, Icarus Verilog | every control output known in every cycle after the release | the reset step of `make gate`, run by hand |
-| Operating run from X of a 2-lane netlist from the Yosys mapping above (not the flow's), Icarus Verilog, case lanes2 | image accepted, all 62 frame beats equal to the bit-exact model, drained at cycle 14,341, every control output known after the release, 750 s | `syn/kao_gate_run_tb.sv`, run by hand |
+| Operating run from X of a 2-lane netlist from the Yosys mapping above (not the flow's, and with kao_pkg of the commit before the forward counter), Icarus Verilog, case lanes2 | image accepted, all 62 frame beats equal to the bit-exact model, drained at cycle 14,341, every control output known after the release, 750 s | `syn/kao_gate_run_tb.sv`, run by hand |
 | Operating run from X of the 8-lane netlist from the same mapping, Icarus Verilog, case lanes8 | all 62 frame beats equal to the bit-exact model, drained at cycle 14,659, every control output known after the release, 1,344 s | `syn/kao_gate_run_tb.sv`, run by hand |
 
 The top-level test on a gate-level netlist cannot build in Verilator yet, because the testbench reads the issued beat at `u_dut.u_sched.beat_o`, which a flat netlist does not have. No netlist has passed the top-level test yet.
