@@ -47,6 +47,21 @@ define flow_corner_reports
 	done
 endef
 
+# Write the ten worst setup and hold paths of one stage at each corner
+# $(1) lanes, $(2) design file, $(3) constraints file, $(4) extra variables
+define flow_corner_paths
+	@for corner in $(FLOW_CORNERS); do \
+	  echo "== flow: worst paths of $(2) at corner $$corner"; \
+	  rm -f $(call flow_reports,$(1))/paths_max_$$corner.rpt $(call flow_reports,$(1))/paths_min_$$corner.rpt; \
+	  code=0; $(FLOW) KAO_LANES=$(1) CORNERS=$$corner $(4) RUN_SCRIPT=$(abspath syn/kao_paths.tcl) \
+	    RUN_LOG_NAME_STEM=paths_run_$$corner KAO_PATHS_DESIGN=$(2) KAO_PATHS_SDC=$(3) run \
+	    > $(call flow_logs,$(1))/paths_$$corner.log 2>&1 || code=$$?; \
+	  if [ $$code -ne 0 ]; then \
+	    tail -20 $(call flow_logs,$(1))/paths_$$corner.log; echo "flow: worst paths failed at $$corner"; exit 1; \
+	  fi; \
+	done
+endef
+
 # Full-size synthesis and timing
 # The flow writes its own copy of the constraints at the end of synthesis, and
 # the reports read that copy. Writing it again with KAO_DATA_PINS_ONLY set
@@ -62,6 +77,7 @@ synth: tools-flow
 	@$(FLOW) KAO_DATA_PINS_ONLY=1 do-1_synth > $(call flow_logs,)/synth_sdc.log 2>&1 || \
 	  { tail -20 $(call flow_logs,)/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
 	$(call flow_corner_reports,,do-synth-report,1_Post_synthesis.rpt,KAO_DATA_PINS_ONLY=1)
+	$(call flow_corner_paths,,1_2_yosys.v,1_synth.sdc,KAO_DATA_PINS_ONLY=1)
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
 
 # Reduced-lane layout through detailed routing
@@ -73,20 +89,26 @@ pnr: tools-flow
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
 	$(call flow_corner_reports,$(PNR_LANES),do-6_report,6_finish.rpt,)
+	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,)
 	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES)) \
 	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
 
 # Gate-level runs of the reduced-lane netlists
 # Every top-level test of the testbench opens a code of more than 8 lanes, so
-# GATE_TEST runs with its generated case replaced by GATE_CASE. long_run is
-# used because it runs without the debug correction beats, whose count the
-# reference model takes from the lane count instead of the stream format.
+# GATE_TEST runs with its generated case replaced by GATE_CASE, a case whose
+# Z fits PNR_LANES. long_run is used because it runs without the debug
+# correction beats, whose count the reference model takes from the lane count
+# instead of the stream format.
+# The testbench classes do not compile in Icarus, so the run from X there uses
+# kao_gate_run_tb, which plays GATE_CASE with the escalation ring off and checks
+# every frame beat against the frames of kao_decode.py.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
 GATE_STAGES ?= synth route
 GATE_TEST ?= long_run
-GATE_CASE ?= lanes8
+GATE_CASE ?= lanes$(PNR_LANES)
 GATE_SEED ?= 118
 GATE_CYCLES ?= 2000000
+GATE_RUN_CYCLES ?= 200000
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -106,6 +128,13 @@ gate_design = $(if $(filter rtl,$(1)),$(filter-out rtl/kao_pkg.sv,$(shell grep -
 .PHONY: gate
 
 gate:
+	@[ -f dv/tests/cases/$(GATE_CASE)/image.hex ] || \
+	  { echo "gate: no case $(GATE_CASE) for $(PNR_LANES) lanes in dv/tests/cases"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@echo "== gate: frames of $(GATE_CASE) from the bit-exact model"
+	@$(PYTHON) dv/py/kao_decode.py dv/tests/cases/$(GATE_CASE) --out $(GATE_DIR)/$(GATE_CASE)_frames.txt \
+	  --debug 0 --esc 0 > $(GATE_DIR)/$(GATE_CASE)_model.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/$(GATE_CASE)_model.log; echo "gate: reference model failed"; exit 1; }
 	@status=0; \
 	for stage in $(GATE_STAGES); do \
 	  dir=$(GATE_DIR)/$$stage; mkdir -p $$dir/extra; \
@@ -142,6 +171,21 @@ gate:
 	    grep "^reset:" $$dir/reset.log | sed "s/^/gate: $$stage: /"; echo "gate: $$stage: PASS reset from X"; \
 	  else \
 	    tail -20 $$dir/reset.log; echo "gate: $$stage: FAIL reset from X"; status=1; \
+	  fi; \
+	  echo "== gate: $$stage: operating run of $(GATE_CASE) from X in Icarus Verilog"; \
+	  if ! $(IVERILOG) -g2012 -o $$dir/icarus_run.vvp -s kao_gate_run_tb syn/kao_gate_run_tb.sv \
+	      $$design > $$dir/icarus_run_build.log 2>&1; then \
+	    tail -20 $$dir/icarus_run_build.log; echo "gate: $$stage: Icarus build failed"; status=1; continue; \
+	  fi; \
+	  start=$$(date +%s); \
+	  $(VVP) -n $$dir/icarus_run.vvp +image=dv/tests/cases/$(GATE_CASE)/image.hex \
+	    +rounds=dv/tests/cases/$(GATE_CASE)/rounds.txt +expected=$(GATE_DIR)/$(GATE_CASE)_frames.txt \
+	    +cycles=$(GATE_RUN_CYCLES) 2>&1 | tee $$dir/icarus_run.log | sed -n "s/^run: /gate: $$stage: /p"; \
+	  if grep -q "^PASS kao_gate_run_tb" $$dir/icarus_run.log; then \
+	    echo "gate: $$stage: PASS operating run from X ($$(( $$(date +%s) - start )) s)"; \
+	  else \
+	    grep -E "^ERROR|^FAIL" $$dir/icarus_run.log | head -20; \
+	    echo "gate: $$stage: FAIL operating run from X"; status=1; \
 	  fi; \
 	done; \
 	exit $$status
