@@ -40,6 +40,22 @@ PLAN = [
         "u_relay.u_cov.SecondSolutionWins",
         "u_relay.u_cov.SecondSolutionLosesTie",
     ]),
+    ("Commit choice of a window without a solution", [
+        "u_sched.u_cov.FallbackOverCompletedLeg",
+        "u_sched.u_cov.FallbackOverCutLeg",
+        "u_sched.u_cov.CaptureBeatsFallback",
+        "u_sched.u_cov.CaptureAfterLeg0Cut",
+    ]),
+    ("Residual forward", [
+        "u_window.u_cov.ForwardX",
+        "u_window.u_cov.ForwardZ",
+        "u_window.u_cov.ForwardWithoutRound0",
+        "u_window.u_cov.ForwardIntoFinal",
+    ]),
+    ("Last round from the flag, and a stream without it", [
+        "u_ingress.u_cov.LastFromFlag",
+        "u_ingress.u_cov.StreamWithoutFlag",
+    ]),
     ("Watermark crossing during a restart leg", ["u_sched.u_cov.WatermarkInRestartLeg"]),
     ("Window ending at the last round, of each length", [
         f"u_sched.u_cov.EndWindow{rounds}Round{'s' if rounds > 1 else ''}"
@@ -53,6 +69,9 @@ PLAN = [
         "u_ingress.u_cov.SeqErrLast",
         "u_ingress.u_cov.SeqErrFinal",
         "u_ingress.u_cov.SeqErrAfterReadout",
+        "u_ingress.u_cov.SeqErrFlagOnReadout",
+        "u_ingress.u_cov.SeqErrFlagMismatch",
+        "u_ingress.u_cov.SeqErrAfterFlag",
     ]),
     ("Image error codes", [
         f"u_csr.u_loader.u_cov.ImageErr{code}"

@@ -20,7 +20,8 @@ module kao_cov_sched
     input logic        [Contexts-1:0] win_ready_i,
     input window_t     [Contexts-1:0] win_i,
     input logic                       result_fire_i,
-    input win_result_t                result_i
+    input win_result_t                result_i,
+    input params_t                    params_i
 );
 
   // Remember the context of the last grant
@@ -141,6 +142,66 @@ module kao_cov_sched
   `KAO_COVER(EndWindow7Rounds, end_length[7])
   `KAO_COVER(EndWindow8Rounds, end_length[8])
 
+  // Follow the fallback and capture passes of each window
+  logic [Contexts-1:0] fallback_held_q;
+  logic [Contexts-1:0] capture_seen_q;
+  logic [Contexts-1:0][WindowW-1:0] window_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallback_held_q <= '0;
+      capture_seen_q  <= '0;
+      window_index_q  <= '0;
+    end else begin
+      for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+        if (win_valid_i[ctx] && win_ready_i[ctx]) begin
+          fallback_held_q[ctx] <= 1'b0;
+          capture_seen_q[ctx]  <= 1'b0;
+          window_index_q[ctx]  <= win_i[ctx].index;
+        end else if (beat_i.valid && beat_i.first && beat_i.ctx == 1'(ctx)) begin
+          if (beat_i.kind == BeatInject && beat_i.fallback) begin
+            fallback_held_q[ctx] <= 1'b1;
+          end
+          if (beat_i.kind == BeatCapture) begin
+            capture_seen_q[ctx] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Tell from the counts whether the last leg of a window without a solution completed
+  // Every leg before the last one ran to its cap, so the last leg completed exactly when the
+  // iteration count equals the sum of the caps of the legs started.
+  logic [IterW-1:0] cap_sum;
+
+  always_comb begin
+    cap_sum = '0;
+    for (int unsigned leg = 0; leg < MaxLegs; leg++) begin
+      if (LegW'(leg) < result_i.legs) begin
+        cap_sum = cap_sum + IterW'(params_i.leg_cap[leg]);
+      end
+    end
+  end
+
+  logic unsolved;
+  logic held;
+  logic captured;
+  logic last_completed;
+
+  assign unsolved = result_fire_i && result_i.flags.unconverged &&
+      result_i.window.index == window_index_q[result_i.ctx];
+  assign held = fallback_held_q[result_i.ctx];
+  assign captured = capture_seen_q[result_i.ctx];
+  assign last_completed = result_i.iterations == cap_sum;
+
+  // Cover the commit choices of a window without a solution
+  `KAO_COVER(FallbackOverCompletedLeg, unsolved && held && !captured && last_completed)
+  `KAO_COVER(FallbackOverCutLeg, unsolved && held && !captured && !last_completed)
+  `KAO_COVER(CaptureBeatsFallback, unsolved && held && captured && last_completed)
+  `KAO_COVER(CaptureAfterLeg0Cut,
+             unsolved && !held && captured && result_i.legs == LegW'(1) && !last_completed)
+
 endmodule
 
 bind kao_sched kao_cov_sched u_cov (
@@ -164,5 +225,6 @@ bind kao_sched kao_cov_sched u_cov (
     .win_ready_i(win_ready_o),
     .win_i(win_i),
     .result_fire_i(result_valid_o && result_ready_i),
-    .result_i(result_o)
+    .result_i(result_o),
+    .params_i(params_i)
 );
