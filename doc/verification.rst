@@ -119,9 +119,15 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * min1 equal to min2 in a lane, and ``|Q|`` clipped and saturated,
 * converged, unconverged, skipped, watermark cut and deadline cut windows, a restart leg, a second solution that wins and one that loses a tie,
 * the watermark crossing during a restart leg,
+* a window without a solution that commits its fallback after a later leg that completed without beating it, and one that commits it after a cut restart leg,
+* a window without a solution that commits the capture of a last leg that beat the fallback, and one that commits the capture of its final posterior because leg 0 was cut,
+* a forwarding window in each basis, a forward out of a first window whose round 0 has no detectors, and a forward walk into the final window of the basis,
+* the other basis taking its last round from the last-round flag, and a stream without the flag whose readout beat or STOP sets that last round,
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
-* FIFO full, overflow, every sequence error kind, every image error code,
+* FIFO full, overflow, every sequence error kind (the three rules of the last-round flag included), every image error code,
 * an escalation record written, dropped for a full queue and for a full ring, and a write error.
+
+The commit choice of a window without a solution is read from the passes on ``beat_o`` of kao_sched (an injection pass with ``fallback`` set, a capture pass) and from the counts of the window result. Every leg of such a window but the last ran to its cap, so the last leg completed exactly when the iteration count equals the sum of ``leg_cap`` over the legs started.
 
 Port checks
 -----------
@@ -184,7 +190,7 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.00 % of the branches, with 62 of the 62 cover points hit and all 34 top-level tests passing. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 98.78 % of the branches, with 75 of the 75 cover points hit and all 43 top-level tests passing. The nine branches not reached are a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a LAST_ROUND read while a last round is not yet set, a one-beat escalation record (every record carries 8 rounds), results of both contexts pending in one cycle, and the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
 
 Mutants
 ~~~~~~~
@@ -396,3 +402,4 @@ This list is updated with every landing. It holds every missed target, every che
 * ``bash .ci/run`` from a clean clone with an empty HOME passed on commit 1ed908f in 19.5 minutes (``make ci`` 1,169 s with 8 jobs) on an 8-core machine that other jobs shared, within the aim of half an hour. On 2 cores it is estimated at about an hour, most of it in Verilator builds of the unit testbenches for the mutants, and that has not been measured.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
+* No top-level test cuts a restart leg of a window without a solution right after its injection pass. The commit of the held fallback then has to wait for the selection of that pass (the ``PhaseWaitDone`` side of the fallback commit in kao_sched), and this path is not reached in ``make coverage``.
