@@ -38,6 +38,14 @@ ifeq ($(KAO_LANES),)
 export ABC_AREA = 1
 endif
 
+# Map the full-size top module by module
+# A flat mapping of the million-cell top needs over 20 GB in ABC alone, which a
+# 24 GB machine cannot give it. Kept modules are mapped once each, with a peak
+# of 6.5 GB for Yosys.
+ifeq ($(KAO_LANES),)
+export SYNTH_HIERARCHICAL ?= 1
+endif
+
 # Corners, slow for synthesis and repair, both for the reports
 export CORNER = WC
 export CORNERS = WC BC
