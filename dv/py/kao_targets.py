@@ -54,7 +54,11 @@ def wilson(failures, trials, z=Z95):
     denominator = 1.0 + z * z / trials
     centre = (phat + z * z / (2 * trials)) / denominator
     half = z * math.sqrt(phat * (1.0 - phat) / trials + z * z / (4 * trials * trials)) / denominator
-    return max(0.0, centre - half), min(1.0, centre + half)
+
+    # Pin the bounds when no trial or every trial fails, because rounding moves them off 0 and 1
+    low = 0.0 if failures == 0 else max(0.0, centre - half)
+    high = 1.0 if failures == trials else min(1.0, centre + half)
+    return low, high
 
 
 class Plan:
