@@ -157,11 +157,21 @@ def print_paths(stage, args, corner, kind, timing):
 def synth(args):
     stat_path = args.reports / "synth_stat.txt"
     text = read_text(stat_path)
-    cells = find(text, r"^\s*(\d+)\s+(?:\S+\s+)?cells\s*$", "a cell count", stat_path)
-    area = find(text, r"Chip area for (?:top )?module '\\?kao_top': ([0-9.]+)", "the chip area",
-                stat_path)
+    # Take the totals over the kept modules of a hierarchical netlist
+    if "=== design hierarchy ===" in text:
+        hierarchy = text.split("=== design hierarchy ===", 1)[1]
+        cells = find(hierarchy, r"^\s*(\d+)\s+\S+\s+kao_top\s*$", "a cell count of the hierarchy",
+                     stat_path)
+        area = find(text, r"Chip area for top module '\\?kao_top': ([0-9.]+)", "the chip area",
+                    stat_path)
+    else:
+        cells = find(text, r"^\s*(\d+)\s+(?:\S+\s+)?cells\s*$", "a cell count", stat_path)
+        area = find(text, r"Chip area for (?:top )?module '\\?kao_top': ([0-9.]+)", "the chip area",
+                    stat_path)
+    # Count the macros once, in the totals of a hierarchical netlist
+    listing = text.split("=== design hierarchy ===", 1)[-1]
     macros = sum(int(count) for count, _ in
-                 re.findall(r"^\s*(\d+)\s+(?:\S+\s+)?(fake\w+)\s*$", text, re.MULTILINE))
+                 re.findall(r"^\s*(\d+)\s+(?:\S+\s+)?(fake\w+)\s*$", listing, re.MULTILINE))
     print(f"== synth: {int(cells.group(1))} cells, {float(area.group(1)):.1f} um2 with macros, "
           f"{macros} macros (Yosys statistics)")
     timing = print_timing("synth", args.reports, args.corners, "1_Post_synthesis")
