@@ -175,8 +175,8 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
-     - ``[31:16]`` major, ``[15:0]`` minor
+     - 0x00010001
+     - ``[31:16]`` major, ``[15:0]`` minor. Release 1.1 is the first with the last-round flag and CNT_FORWARDS
    * - 0x008
      - CTRL
      - RW

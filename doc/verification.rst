@@ -166,7 +166,7 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 Results
 -------
 
-The verdicts and figures of this section were recorded with commit 1ed908f, before the best hard decision, the residual forward and the last-round flag. They do not cover the nine tests added with those features (``residual_first`` to ``cascade_stream`` in the test plan).
+The verdicts and figures of this section were recorded with commit 1830f0b, whose RTL and tests are those of this release, in ``make -f dv/tests.mk top`` and the unit tests on a machine that other jobs shared.
 
 Every test of the plan passes, with all block assertions on, both in ``make test`` and in the coverage build that ``make ci`` uses. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case.
 
@@ -178,20 +178,23 @@ Every test of the plan passes, with all block assertions on, both in ``make test
      - Figure
      - Specified
    * - ``full_size_rate``
-     - 104.9 engine-active cycles per iteration over both windows in the operating mode (241 iterations, 12,639 engine cycles), and 96 cycles between iteration starts on all 30 steady-state intervals checked
+     - 104.3 engine-active cycles per iteration over both windows in the operating mode (242 iterations, 12,625 engine cycles), and 96 cycles between iteration starts on all 32 steady-state intervals checked
      - At most 106, and 96 in steady state
-   * - ``full_size_op``
-     - 104.9 engine-active cycles per iteration over both windows (240 iterations, 67 legs)
-     - At most 106
    * - ``full_size``
-     - 108.4 engine-active cycles per iteration over both windows in debug mode (229 iterations, 64 legs)
+     - 108.4 engine-active cycles per iteration over both windows in debug mode
      - At most 106
    * - ``long_run`` (300 rounds, p = 0.1 %, [[72,12,6]])
      - 479 SRAM accesses per round, engine active 11.1 % of cycles, no backpressure, largest commit latency 409 cycles
      - Below 2,000 per round, at most 25 %
    * - ``last_windows_deadline``
-     - Largest commit latency 3,657 cycles after a window's last round
+     - Largest commit latency 3,651 cycles after a window's last round
      - At most 4,264 cycles
+   * - ``last_window_late``
+     - Largest commit latency 3,765 cycles at the ports after the last round of its basis, CNT_MAX_LATENCY 3,763
+     - At most 4,264 cycles
+   * - ``cascade_stream`` (2,500 rounds, p = 0.3 %, [[72,12,6]])
+     - Longest run of unconverged windows 1 in each basis (1 of 626 windows in X, 2 of 625 in Z). The block before the residual forward gave runs of 26 in X and 363 in Z on the same stream
+     - At most 3
 
 In debug mode kao_commit sends the full correction of every window, 96 beats more per window at full size, before it releases the window's buffer. The other basis's next window then waits, and the engine runs one context alone for longer, which is where ``full_size`` loses against ``full_size_op``. The budget of 106 cycles is asserted in ``full_size_rate``, in the operating mode.
 
@@ -309,7 +312,49 @@ On the block before the best hard decision and the residual forward, a 2,500-rou
 
 ``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``TARGETS_CODES="bb72 bb108"`` adds the same experiments on the [[108,8,10]] code, with seeds 3201, 3301, 1201, 1301, 7001 to 7799 and 8001 to 8799. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
 
-The full protocol has not been run on this release. The flow was checked end to end with ``TARGETS_ROUNDS=2000 TARGETS_TRIALS=20 TARGETS_JOBS=1`` on the RTL before the best hard decision and the residual forward. The 44 experiments in 6 simulations took 11.7 minutes on one run on a loaded machine, and all of them passed the testbench checks with no model mismatch. Its figures are not target measurements and are not given here.
+Measurements
+~~~~~~~~~~~~
+
+The full protocol ran once, with ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4`` on commit 1830f0b, whose RTL and testbench are those of this release. The 804 experiments took 17 minutes after the testbench build, the four long ones about 10 minutes each, on a machine that other jobs shared. Every experiment passed the testbench checks, and every window matched the reference model. The first scoring printed target 2 as missed for 16 observables whose count of 0 lay at the lower end of an interval of 0 to 3.80, because rounding left the computed lower bound a hair above 0. The Wilson bounds are now pinned at 0 and 1 when no trial or every trial fails, and ``make targets-score`` scored the same experiments again with that fix. The figures below are from that scoring, and no experiment was run again.
+
+.. list-table:: Figures measured by ``make targets`` (commit 1830f0b)
+   :header-rows: 1
+   :widths: 22 48 20 10
+
+   * - Target
+     - Measured
+     - Specified
+     - Result
+   * - 1, backpressure at p = 0.3 %
+     - CNT_BACKPRESSURE 0 in both experiments, and the stream never waited
+     - 0
+     - Met
+   * - 1, latency at p = 0.3 %
+     - 20,002 of 20,002 windows within 2,132 cycles, 99.9th percentile 1,203 cycles, mean 301 cycles. 52 windows in X and 61 in Z ended unconverged, and each forwarded its residual
+     - At most 2,132 cycles for 99.9 % of windows
+     - Met
+   * - 1, largest latency at p = 0.3 %
+     - 1,229 cycles. The end windows took 26 to 519 cycles
+     - Never above 4,264
+     - Met
+   * - 1, cross-check
+     - Port figure 1,229 cycles against CNT_MAX_LATENCY 1,224 in both experiments
+     - Within 32 cycles
+     - Met
+   * - 2, logical failures at p = 0.3 %
+     - 24 of 24 observables inside the model's interval. Memory X: 0 failures of the block and the model on every observable. Memory Z: the block failed 0 to 2 times per observable (9 in all) and the model 0 or 1 times (2 in all), and one experiment has observable flips that differ
+     - Inside the interval for every observable
+     - Met
+   * - 3, engine activity at p = 0.1 %
+     - 9.78 % (CNT_ENGINE 2,084,180 of CNT_CYCLES 21,321,035)
+     - At most 25 %
+     - Met
+   * - 3, SRAM accesses at p = 0.1 %
+     - 423.1 per round (CNT_SRAM 16,924,033 over CNT_ROUNDS 40,002)
+     - Below 2,000
+     - Met
+
+Target 2 has little statistical power at this noise rate, because a 50-round trial fails rarely. At 0 or 1 failures of the model the interval reaches 3.80 or 5.61 failures, so a block that failed three times as often as the model on an observable would still pass. The block's 9 failures against the model's 2 over the Z observables point the same way, but are too few to tell.
 
 Earlier release
 ~~~~~~~~~~~~~~~

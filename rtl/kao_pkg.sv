@@ -149,7 +149,7 @@ package kao_pkg;
   localparam logic [ApbAddrW-1:0] RegLastRound = 12'h04C;
   localparam logic [ApbAddrW-1:0] RegCounterBase = 12'h080;
   localparam logic [31:0] BlockId = 32'h4B41_4F42;
-  localparam logic [31:0] BlockVersion = 32'h0001_0000;
+  localparam logic [31:0] BlockVersion = 32'h0001_0001;
   localparam logic [FifoLevelW-1:0] WatermarkReset = 7'd48;
   localparam logic [DeadlineW-1:0] DeadlineReset = 16'd3500;
 

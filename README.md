@@ -19,15 +19,17 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
  32 bit                                                       +----------+   committed    +-----------+
 ```
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. `make ci` passes.
+This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. `make ci` passes.
+
+Release 1.1 adds the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and the CNT_FORWARDS counter. A window that fails no longer makes the windows after it fail: on a 2,500-round stream at p = 0.3 % the longest run of unconverged windows fell from 363 to 1. All three performance targets are met over the protocol of `make targets`.
 
 The release does not meet every figure that the block was specified for. The known issues in `doc/verification.rst` list each miss with its best figure. The main ones are:
 
-- Timing closure at 533 MHz in ASAP7 is not shown. The full-size synthesis on the stock flow did not finish here, the first attempt missed by 88.2 ns before the timing fixes, and no layout was completed (see Synthesis and layout).
-- At p = 0.3 %, 99.870 % of windows commit within 2,132 cycles of their last round against the 99.9 % asked, and 16 of 24 observables fall inside the floating-point model's 95 % interval.
-- Once a window ends unconverged, the following windows of its basis tend to fail too, which the floating-point model with the same schedule shows as well. Over one 20,000-round experiment per basis this keeps the engine active 37.56 % of the time at p = 0.1 %, against at most 25 %.
+- Timing closure at 533 MHz in ASAP7 is not shown. The full-size top now synthesizes in the stock flow, but the timing report before placement fails on unbuffered nets of high fanout, and no layout was made (see Synthesis and layout).
+- `make pnr` does not build below 8 lanes, and no gate-level netlist of the flow has passed the top-level test.
+- `full_size` in debug mode takes 108.4 engine cycles per iteration over both windows against 106.
 
 ## Features
 
