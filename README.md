@@ -73,24 +73,24 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures, and `make targets` gives the three performance targets, each over 20,000 rounds of the [[72,12,6]] code in both memory bases (eight experiments of 2,500 rounds per noise rate). The `make targets` figures below were measured at commit 8b9f6be, first as specified by default and then as one 20,000-round experiment per memory basis and noise rate.
+The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures. `make targets` gives the three performance targets with the protocol of `doc/verification.rst`: one continuous 20,000-round experiment of the [[72,12,6]] code per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The `make targets` figures were measured on commit 1830f0b, whose RTL differs from this release only in the VERSION value.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Engine-active cycles per iteration over both windows, operating mode | 104.9 | at most 106 | `make test` (`full_size_rate`) |
-| Cycles between iteration starts of a context in steady state | 96 on all 30 intervals | 96 | `make test` (`full_size_rate`) |
+| Engine-active cycles per iteration over both windows, operating mode | 104.3 | at most 106 | `make test` (`full_size_rate`) |
+| Cycles between iteration starts of a context in steady state | 96 on all 32 intervals | 96 | `make test` (`full_size_rate`) |
 | Engine-active cycles per iteration over both windows, debug mode | 108.4 | at most 106 | `make test` (`full_size`) |
-| Largest commit latency of the last windows | 3,657 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
+| Largest commit latency of the last windows | 3,651 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
+| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (26 and 363 before the residual forward) | at most 3 | `make test` (`cascade_stream`) |
 | Backpressure at p = 0.3 % | CNT_BACKPRESSURE 0 | 0 | `make targets` |
-| Windows committed within 2,132 cycles of their last round at p = 0.3 % | 99.870 % (13 of 10,008 above) | at least 99.9 % | `make targets` |
-| Largest commit latency at p = 0.3 % | 2,815 cycles | at most 4,264 | `make targets` |
-| Observables inside the floating-point model's 95 % interval at p = 0.3 % | 16 of 24 | all | `make targets` |
-| Engine-active fraction at p = 0.1 % | 20.46 % | at most 25 % | `make targets` |
-| SRAM accesses per round at p = 0.1 % | 803.7 | below 2,000 | `make targets` |
-| Windows within 2,132 cycles at p = 0.3 %, one 20,000-round experiment per basis | 99.995 % | at least 99.9 % | `make targets TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1` |
-| Engine-active fraction at p = 0.1 %, one 20,000-round experiment per basis | 37.56 % | at most 25 % | `make targets TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1` |
-| SRAM accesses per round at p = 0.1 %, one 20,000-round experiment per basis | 1,362.9 | below 2,000 | `make targets TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1` |
-| Line and branch coverage of the RTL | 99.93 % and 99.00 %, 62 of 62 cover points | 90 %, every cover point | `make coverage` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 % | 100.000 % (20,002 of 20,002, end windows included) | at least 99.9 % | `make targets` |
+| Largest commit latency at p = 0.3 % | 1,229 cycles (end windows at most 519) | at most 4,264 | `make targets` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 % | 24 of 24 | all | `make targets` |
+| Engine-active fraction at p = 0.1 % | 9.78 % | at most 25 % | `make targets` |
+| SRAM accesses per round at p = 0.1 % | 423.1 | below 2,000 | `make targets` |
+| Line and branch coverage of the RTL | 99.93 % and 98.78 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
+
+The figures of release 1.0, measured with an earlier protocol of eight 2,500-round experiments per noise rate, are kept in `doc/verification.rst` under Targets.
 
 ## Synthesis and layout
 
