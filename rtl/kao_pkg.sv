@@ -10,7 +10,8 @@ package kao_pkg;
   // The layout flow builds a reduced-lane top with KAO_LANES set below 64. Every
   // other build, and every figure of the block, uses the full 64 lanes.
   localparam int unsigned Lanes = `KAO_LANES;
-  localparam int unsigned LaneW = $clog2(Lanes);
+  // Keep lane indices one bit wide at a single lane to avoid zero-width fields
+  localparam int unsigned LaneW = Lanes > 1 ? $clog2(Lanes) : 1;
   localparam int unsigned ZW = $clog2(Lanes + 1);
   localparam int unsigned Slots = 8;
   localparam int unsigned SlotW = 3;

@@ -5,7 +5,7 @@
 module kao_shift #(
     parameter int unsigned ElemWidth = 8,
     parameter int unsigned Lanes = 64,
-    localparam int unsigned IndexWidth = $clog2(Lanes),
+    localparam int unsigned IndexWidth = Lanes > 1 ? $clog2(Lanes) : 1,
     localparam int unsigned CountWidth = $clog2(Lanes + 1)
 ) (
     input  logic [     Lanes-1:0][ ElemWidth-1:0] data_i,
@@ -70,7 +70,7 @@ module kao_shift #(
     end
   end
 
-  `KAO_ASSERT_INIT(LanesAtLeastTwo, Lanes >= 2)
+  `KAO_ASSERT_INIT(LanesNonZero, Lanes >= 1)
   `KAO_ASSERT_INIT(ElemWidthNonZero, ElemWidth >= 1)
 
 endmodule
