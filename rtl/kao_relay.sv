@@ -46,7 +46,8 @@ module kao_relay
   localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
   localparam int unsigned LaneSumW = PriorW + SlotW;
   localparam int unsigned GroupLanes = 8;
-  localparam int unsigned Groups = Lanes / GroupLanes;
+  localparam int unsigned Groups = (Lanes + GroupLanes - 1) / GroupLanes;
+  localparam int unsigned PaddedLanes = Groups * GroupLanes;
   localparam int unsigned GroupSumW = LaneSumW + 3;
   localparam int unsigned BeatWeightW = GroupSumW + 3;
 
@@ -255,12 +256,22 @@ module kao_relay
     );
   end
 
+  // Pad the lane sums to whole groups
+  logic [PaddedLanes-1:0][LaneSumW-1:0] lane_sum_padded;
+
+  always_comb begin
+    lane_sum_padded = '0;
+    for (int unsigned c = 0; c < Lanes; c++) begin
+      lane_sum_padded[c] = lane_sum_q[c];
+    end
+  end
+
   // Sum eight lanes per group in stage 3
   for (genvar g = 0; g < Groups; g++) begin : g_group_sum
     kao_adder_tree #(
         .Width(LaneSumW)
     ) u_group_sum (
-        .terms_i(lane_sum_q[g*GroupLanes+:GroupLanes]),
+        .terms_i(lane_sum_padded[g*GroupLanes+:GroupLanes]),
         .sum_o  (group_sum_d[g])
     );
   end
@@ -473,8 +484,7 @@ module kao_relay
 
   // Assertions
 
-  `KAO_ASSERT_INIT(TreeFitsSlots,
-                   Groups <= Slots && GroupLanes == Slots && Groups * GroupLanes == Lanes)
+  `KAO_ASSERT_INIT(TreeFitsSlots, Groups <= Slots && GroupLanes == Slots && PaddedLanes >= Lanes)
 
   `KAO_ASSERT_KNOWN(SolveDoneKnown, solve_done_o)
   `KAO_ASSERT_KNOWN(HardValidKnown, hard_i.valid)
