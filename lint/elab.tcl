@@ -10,10 +10,16 @@ if {[info exists ::env(KAO_ELAB_PARAMS)]} {
   }
 }
 
+# Pick a reduced lane count
+set defines {}
+if {[info exists ::env(KAO_ELAB_LANES)] && $::env(KAO_ELAB_LANES) ne ""} {
+  lappend defines -DKAO_LANES=$::env(KAO_ELAB_LANES)
+}
+
 # Read the synthesis build
-yosys log "KAO-ELAB section read $top $parameters"
-yosys read_slang --keep-hierarchy -DSYNTHESIS -DYOSYS -DKAO_ASAP7 -f rtl/kao_syn.f -f rtl/asap7/kao_asap7.f \
-  --top $top {*}$parameters
+yosys log "KAO-ELAB section read $top $parameters $defines"
+yosys read_slang --keep-hierarchy -DSYNTHESIS -DYOSYS -DKAO_ASAP7 {*}$defines \
+  -f rtl/kao_syn.f -f rtl/asap7/kao_asap7.f --top $top {*}$parameters
 
 # Elaborate and lower processes
 yosys log "KAO-ELAB section hierarchy"
