@@ -6,7 +6,10 @@ package kao_model_pkg;
 
   localparam int unsigned SectionBase[Bases] = '{3, 517};
   localparam int unsigned CrcWord = ImageWords - 1;
-  localparam int unsigned CorrectionBeats = Cols * Lanes / 32;
+
+  // Frame stream layout, which keeps 64 lanes per column in a reduced-lane build
+  localparam int unsigned FrameLanes = 64;
+  localparam int unsigned CorrectionBeats = Cols * FrameLanes / 32;
   localparam int RoundOrder[WinRounds] = '{0, 2, 4, 6, 1, 3, 5, 7};
 
   typedef struct {
@@ -234,7 +237,7 @@ package kao_model_pkg;
         c.beats[1] = int'(words[base][30:28]);
         c.row_mask = words[base][33:32];
         c.final_mask = words[base][47:36];
-        if (c.z < 1 || c.z > 64 || c.l < 1 || c.l > 64 || c.m < 1 || c.m > 64)
+        if (c.z < 1 || c.z > int'(Lanes) || c.l < 1 || c.l > 64 || c.m < 1 || c.m > 64)
           return int'(CfgErrSize);
         if (c.l * c.m != c.z || c.beats[0] > 4 || c.beats[1] > 4) return int'(CfgErrSize);
         for (int j = 0; j < Cols; j++) c.bank[j] = int'(words[base+1][3*j+:3]);
@@ -954,15 +957,15 @@ package kao_model_pkg;
       for (int q = 0; q < CommitRounds && q < held; q++) begin
         logic [31:0] round_beat;
         logic [ObsW-1:0] frame;
-        logic [Cols*Lanes-1:0] faults;
+        logic [32*CorrectionBeats-1:0] faults;
         int round_number;
-        frame = '0;
+        frame  = '0;
+        faults = '0;
         for (int j = 0; j < Cols; j++) begin
           for (int lane = 0; lane < c.z; lane++) begin
             if (w.hard[q][j][lane]) frame ^= ObsW'(c.obs[j][lane]);
-            faults[j*Lanes+lane] = w.hard[q][j][lane];
+            faults[j*FrameLanes+lane] = w.hard[q][j][lane];
           end
-          for (int lane = c.z; lane < Lanes; lane++) faults[j*Lanes+lane] = 1'b0;
         end
         round_number = 4 * k + q;
         round_beat   = {round_number[15:0], frame};

@@ -171,6 +171,46 @@ module kao_model_selftest;
           ) == 0 && model.natural_iterations(1'b0, 0) == 2);
   endtask
 
+  // Two lanes, with the cheapest fault on column 2 lane 1 (stream bit 129, beat 4)
+  task automatic test_correction_layout();
+    kao_model model;
+    image_builder image;
+    logic [31:0] beats[$];
+    string why;
+    bit ok;
+    bit others_zero;
+    int caps[8] = '{5, 0, 0, 0, 0, 0, 0, 0};
+    model = new();
+    image = new();
+    image.params(0, 1, 1, 0, 0, caps);
+    image.geometry(0, 2, 2, 1, 1, 0, 2'b01, 12'hFFF);
+    image.bank(0, 0, 0);
+    image.bank(0, 1, 1);
+    image.bank(0, 2, 2);
+    image.entry(0, 0, 0, 4, 0, 1, 0, 0);
+    image.entry(0, 0, 0, 1, 0, 0, 0, 0);
+    image.entry(0, 0, 0, 7, 0, 2, 0, 0);
+    for (int lane = 0; lane < 2; lane++) begin
+      image.prior(0, 0, lane, 30);
+      image.prior(0, 1, lane, 20);
+      image.prior(0, 2, lane, 10);
+    end
+    image.obs(0, 2, 1, 16'h0042);
+    ok = run_single(model, image, 128'h2, 1'b1, '0, beats, why);
+    check("layout_predicts", ok, why);
+    if (!ok) return;
+
+    // Only word 4 of the corrections carries the fault
+    check("layout_converged", beats[0][25] == 1'b1, $sformatf("got %08h", beats[0]));
+    check("layout_frame", beats[1] == 32'h0000_0042, $sformatf("got %08h", beats[1]));
+    others_zero = beats.size() == 2 + CorrectionBeats;
+    for (int n = 0; n < CorrectionBeats && others_zero; n++) begin
+      if (n != 4 && beats[2+n] != '0) others_zero = 0;
+    end
+    check("layout_corrections", CorrectionBeats == 24 && others_zero && beats[6] == 32'h2,
+          beats_text(beats));
+  endtask
+
   // Column 0 twice in one layer (beats 0 and 1), stopped unconverged after two iterations
   task automatic test_repeated_column();
     kao_model model;
@@ -705,6 +745,9 @@ module kao_model_selftest;
     image = good_image();
     image.geometry(0, 3, 3, 1, 5, 1, 2'b01, 12'hFFF);
     expect_code("image_size_beats", image, 4, 3);
+    image = good_image();
+    image.geometry(1, Lanes + 1, Lanes + 1, 1, 1, 0, 2'b01, 12'hFFF);
+    expect_code("image_size_lanes", image, 4, 517);
 
     image = good_image();
     image.entry(0, 0, 1, 3, 0, 12, 0, 0);
@@ -732,8 +775,10 @@ module kao_model_selftest;
     expect_code("image_placement", image, 10, image.entry_index(0, 0, 2, 5));
 
     // 64 entries, the 49th is in row 1, beat 2, position 0
+    // Keep Z within the build, because a larger Z is a size error
     image = good_image();
-    image.geometry(0, 64, 8, 8, 4, 4, 2'b01, 12'hFFF);
+    if (Lanes >= 64) image.geometry(0, 64, 8, 8, 4, 4, 2'b01, 12'hFFF);
+    else image.geometry(0, Lanes, Lanes / 2, 2, 4, 4, 2'b01, 12'hFFF);
     for (int j = 0; j < 8; j++) image.bank(0, j, j);
     for (int row = 0; row < 2; row++) begin
       for (int beat = 0; beat < 4; beat++) begin
@@ -777,6 +822,7 @@ module kao_model_selftest;
 
   initial begin
     test_one_lane();
+    test_correction_layout();
     test_repeated_column();
     test_restart();
     test_tie(0, 4, 4, "tie_offset");
