@@ -627,7 +627,7 @@ package kao_tb_pkg;
       logic [31:0] expected[$];
       string why;
       int unsigned basis = window.users[0][0];
-      int unsigned per_round = debug ? 25 : 1;
+      int unsigned per_round = debug ? CorrectionBeats + 1 : 1;
       bit ok;
 
       window.basis = basis;
@@ -785,6 +785,27 @@ package kao_tb_pkg;
       end
     endfunction
 
+    // Correction beats of the round beat at position, as stream bits j * 64 + c
+    function logic [32*CorrectionBeats-1:0] stream_faults(kao_tb_window window,
+                                                          int unsigned position);
+      logic [32*CorrectionBeats-1:0] result;
+      for (int unsigned word = 0; word < CorrectionBeats; word++) begin
+        result[32*word+:32] = window.beats[position+1+word];
+      end
+      return result;
+    endfunction
+
+    // Drop the stream lanes that the build does not have
+    function logic [Cols*Lanes-1:0] column_faults(logic [32*CorrectionBeats-1:0] stream);
+      logic [Cols*Lanes-1:0] result;
+      for (int unsigned col = 0; col < Cols; col++) begin
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          result[col*Lanes+lane] = stream[col*FrameLanes+lane];
+        end
+      end
+      return result;
+    endfunction
+
     // Debug corrections reproduce the patched and forwarded detectors of every converged window
     function void check_corrections();
       int unsigned checked = 0;
@@ -795,11 +816,9 @@ package kao_tb_pkg;
           kao_tb_window window = windows[basis][index];
           int unsigned  first = committed.size();
           int unsigned  position = 1;
-          while (position + 24 < window.beats.size()) begin
-            logic [Cols*Lanes-1:0] faults;
-            for (int unsigned word = 0; word < 24; word++) begin
-              faults[32*word+:32] = window.beats[position+1+word];
-            end
+          while (position + CorrectionBeats < window.beats.size()) begin
+            logic [32*CorrectionBeats-1:0] stream = stream_faults(window, position);
+            logic [Cols*Lanes-1:0] faults = column_faults(stream);
             if (window.beats[position][15:0] != code.frame_update(basis, faults)) begin
               tb_error($sformatf(
                        "basis %0d round %0d: frame update 0x%04h, corrections give 0x%04h",
@@ -811,11 +830,13 @@ package kao_tb_pkg;
                        )
                        ));
             end
+
+            // Lanes past the code and past the build must read as 0
             for (int unsigned col = 0; col < Cols; col++) begin
-              for (int unsigned lane = 0; lane < Lanes; lane++) begin
-                bit exists = lane < code.lanes[basis] &&
+              for (int unsigned lane = 0; lane < FrameLanes; lane++) begin
+                bit exists = lane < Lanes && lane < code.lanes[basis] &&
                     (int'(committed.size()) != last_round[basis] || code.final_col_mask[basis][col]);
-                if (!exists && faults[col*Lanes+lane]) begin
+                if (!exists && stream[col*FrameLanes+lane]) begin
                   tb_error($sformatf(
                            "basis %0d round %0d: correction on column %0d lane %0d, which does not exist",
                            basis,
@@ -827,7 +848,7 @@ package kao_tb_pkg;
               end
             end
             committed.push_back(faults);
-            position += 25;
+            position += CorrectionBeats + 1;
           end
           if (!window.beats[0][25]) continue;
           for (
@@ -886,12 +907,12 @@ package kao_tb_pkg;
         // Collect the committed faults of every round
         foreach (windows[basis][index]) begin
           kao_tb_window window = windows[basis][index];
-          for (int unsigned position = 1; position + 24 < window.beats.size(); position += 25) begin
-            logic [Cols*Lanes-1:0] faults;
-            for (int unsigned word = 0; word < 24; word++) begin
-              faults[32*word+:32] = window.beats[position+1+word];
-            end
-            committed.push_back(faults);
+          for (
+              int unsigned position = 1;
+              position + CorrectionBeats < window.beats.size();
+              position += CorrectionBeats + 1
+          ) begin
+            committed.push_back(column_faults(stream_faults(window, position)));
           end
         end
 
