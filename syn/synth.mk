@@ -96,9 +96,9 @@ pnr: tools-flow
 # Gate-level runs of the reduced-lane netlists
 # Every top-level test of the testbench opens a code of more than 8 lanes, so
 # GATE_TEST runs with its generated case replaced by GATE_CASE, a case whose
-# Z fits PNR_LANES. long_run is used because it runs without the debug
-# correction beats, whose count the reference model takes from the lane count
-# instead of the stream format.
+# Z fits PNR_LANES. Use long_run for the operating mode and long_run_debug for
+# debug mode. KAO_GATE leaves out the probe of the issued engine beats, which a
+# flat netlist does not have, and a test that needs the probe fails at its start.
 # The testbench classes do not compile in Icarus, so the run from X there uses
 # kao_gate_run_tb, which plays GATE_CASE with the escalation ring off and checks
 # every frame beat against the frames of kao_decode.py.
@@ -118,7 +118,7 @@ GATE_TB := rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/ka
   dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv
 GATE_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
   --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs 2 --top-module kao_tb_top \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+KAO_LANES=$(PNR_LANES)
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+KAO_LANES=$(PNR_LANES) +define+KAO_GATE
 
 # Netlist of a stage, or the reduced-lane RTL as a reference
 gate_design = $(if $(filter rtl,$(1)),$(filter-out rtl/kao_pkg.sv,$(shell grep -E '^rtl/.*\.sv$$' $(SIM_LIST))),\

@@ -271,7 +271,10 @@ module kao_tb_top;
   end
 
   // Issued engine beats, taken from the issue point that the microarchitecture chapter names
+  // A gate-level netlist has no u_sched, so KAO_GATE builds without the probe.
+`ifndef KAO_GATE
   `define KAO_TB_ISSUED u_dut.u_sched.beat_o
+`endif
 
   bit issue_log_on;
   tb_issue_t issued[$];
@@ -281,6 +284,7 @@ module kao_tb_top;
   longint unsigned issue_pass_cycle[Contexts];
   bit issue_solved[Contexts];
 
+`ifdef KAO_TB_ISSUED
   always @(posedge clk_i) begin
     if (issue_log_on && rst_ni && `KAO_TB_ISSUED.valid) begin
       tb_issue_t event_now;
@@ -310,8 +314,18 @@ module kao_tb_top;
       end
     end
   end
+`endif
 
   function automatic void issue_log_start();
+`ifndef KAO_TB_ISSUED
+    // Stop the test at once, because its checks would see no beat at all
+    tb_error({
+             "the issued-beat probe u_dut.u_sched.beat_o is not in this build (KAO_GATE), ",
+             "and this test needs it"
+             });
+    $display("FAIL %s: %s", test_name, first_error);
+    $fatal(1, "issued-beat probe missing");
+`endif
     issued.delete();
     issue_log_on = 1;
     for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
@@ -1008,6 +1022,7 @@ module kao_tb_top;
       "dma_errors": test_dma_errors();
       "reset_mid_traffic": test_reset_mid_traffic();
       "long_run": test_long_run();
+      "long_run_debug": test_long_run_debug();
       "cascade_stream": test_cascade_stream();
       "commands": test_commands();
       "targets": test_targets();
