@@ -92,7 +92,7 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              full_size_rate:131 mixed_beats_z:132 watermark_leg:133 round0_before_run:134 \
              residual_first:135 residual_first_op:136 converged_patch:137 converged_patch_op:138 \
              last_window_late:139 last_window_late_op:140 wm_negative:141 wm_negative_op:142 \
-             cascade_stream:150
+             cascade_stream:150 long_run_debug:160
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 
@@ -110,8 +110,9 @@ MAX_CYCLES ?= 4000000
 # Cases made at test time from the stimulus generator
 GEN_DIR := $(TEST_DIR)/cases
 GEN_CASES := $(GEN_DIR)/long_run/rounds.txt $(GEN_DIR)/bb72_120/rounds.txt \
-             $(GEN_DIR)/cascade_stream/rounds.txt
+             $(GEN_DIR)/cascade_stream/rounds.txt $(GEN_DIR)/long_run_debug/rounds.txt
 long_run_GEN := --code bb72 --memory-basis 1 --p 0.001 --rounds 300 --seed 31
+long_run_debug_GEN := $(long_run_GEN)
 bb72_120_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 32
 cascade_stream_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 2500 --seed 150
 
@@ -199,6 +200,7 @@ $(foreach test,$(TOP_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: $
 	echo "test $*: $$line ($$(( $$(date +%s) - start )) s)"
 
 $(TEST_DIR)/long_run/result: $(GEN_DIR)/long_run/rounds.txt
+$(TEST_DIR)/long_run_debug/result: $(GEN_DIR)/long_run_debug/rounds.txt
 $(TEST_DIR)/cascade_stream/result: $(GEN_DIR)/cascade_stream/rounds.txt
 $(TEST_DIR)/nostall_overflow/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure/result: $(GEN_DIR)/bb72_120/rounds.txt
