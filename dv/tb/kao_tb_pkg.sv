@@ -469,11 +469,20 @@ package kao_tb_pkg;
       else take(beat);
     endfunction
 
+    // Detector word of the build from a syndrome beat, whose rows keep 64 lanes each
+    function logic [DetW-1:0] beat_detectors(logic [SynDataW-1:0] data);
+      logic [DetW-1:0] result;
+      for (int unsigned row = 0; row < Rows; row++) begin
+        result[row*Lanes+:Lanes] = data[row*(SynDataW/Rows)+:Lanes];
+      end
+      return result;
+    endfunction
+
     function void take(tb_beat_t beat);
       pushed_beats++;
       if (beat.basis || beat.final_flag) accepted_rounds++;
       model.push_beat(beat.data, beat.round, beat.basis, beat.final_flag, beat.last_flag);
-      meas[beat.basis].push_back(beat.data);
+      meas[beat.basis].push_back(beat_detectors(beat.data));
       arrival[beat.basis].push_back(beat.cycle);
 
       // Only the other basis takes its last round from the flag
