@@ -125,7 +125,7 @@ The cell count of the reduced builds was estimated with a Yosys mapping onto the
 
 ### Gate-level runs
 
-The classes of the top-level testbench do not compile in Icarus Verilog, so `make gate` runs the top-level test (`GATE_TEST`, long_run by default) on the netlist in Verilator, which starts from random values instead of X. Icarus then runs two testbenches of its own on the same netlist, both started from X. `syn/kao_gate_reset_tb.sv` holds every input idle and checks that the control outputs are known after the reset. `syn/kao_gate_run_tb.sv` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (`dv/py/kao_decode.py`), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
+The classes of the top-level testbench do not compile in Icarus Verilog, so `make gate` runs the top-level test (`GATE_TEST`, long_run by default) on the netlist in Verilator, which starts from random values instead of X. That build sets `KAO_GATE`, which leaves out the probe of the issued beat (`u_sched.beat_o`), because a flat netlist has no such hierarchy, and every test that needs the probe then stops with a failure. The reference model and the scoreboard follow the frame format of the specification at every lane count, so `long_run_debug` checks the 24 correction beats per round of a reduced-lane build too. Icarus then runs two testbenches of its own on the same netlist, both started from X. `syn/kao_gate_reset_tb.sv` holds every input idle and checks that the control outputs are known after the reset. `syn/kao_gate_run_tb.sv` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (`dv/py/kao_decode.py`), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
 
 ### Flow settings
 
@@ -157,4 +157,4 @@ The clock target is 1,876 ps (533 MHz) at both corners. Three attempts at the fu
 | Operating run from X of a 2-lane netlist from the Yosys mapping above (not the flow's, and with kao_pkg of the commit before the forward counter), Icarus Verilog, case lanes2 | image accepted, all 62 frame beats equal to the bit-exact model, drained at cycle 14,341, every control output known after the release, 750 s | `syn/kao_gate_run_tb.sv`, run by hand |
 | Operating run from X of the 8-lane netlist from the same mapping, Icarus Verilog, case lanes8 | all 62 frame beats equal to the bit-exact model, drained at cycle 14,659, every control output known after the release, 1,344 s | `syn/kao_gate_run_tb.sv`, run by hand |
 
-The top-level test on a gate-level netlist cannot build in Verilator yet, because the testbench reads the issued beat at `u_dut.u_sched.beat_o`, which a flat netlist does not have. No netlist has passed the top-level test yet.
+The testbench now builds without the issued-beat probe (`KAO_GATE`), and `make gate GATE_STAGES=rtl PNR_LANES=8` passes `long_run` and `long_run_debug` on the 8-lane RTL in that build, but no flow netlist has been through it yet, so no netlist has passed the top-level test.
