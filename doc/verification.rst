@@ -90,6 +90,8 @@ Test plan
      - Round 0 offered from the first edge after a reset release. TREADY must stay low through the image load, and the beat, taken after RUN, must open a normal run as round 0
    * - ``long_run``
      - Several hundred rounds at low noise, no backpressure, FIFO level checked every round
+   * - ``long_run_debug``
+     - The case of ``long_run`` in debug mode, with 24 correction beats per round beat checked at the build's lane count. ``make gate`` can run it on a reduced-lane build
    * - ``commands``
      - The register map (reset values, the PSLVERR cases with 0x0C4 as the first address past CNT_FORWARDS, write strobes), IRQ_TEST and ``irq_o``, and LOAD, RUN and STOP in each state and together in one write. STOP after a round with the last-round flag, before the readout round, has no directed test
    * - ``flip_after_converge``
