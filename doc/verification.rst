@@ -448,15 +448,16 @@ Known issues
 
 This list is updated with every landing. It holds every missed target, every check that was not run or did not finish, and every weakness that is known.
 
-* Timing at 533 MHz in ASAP7 is not met, or not shown to be met. Two attempts were made. The first synthesis of the full block, with a custom script before the move to the stock flow, gave 1,172,420 cells and a worst setup slack of -88.2 ns at the slow corner, led by ``pready_o`` driven from the synchronized reset, then -7.9 ns over about 2,000 endpoints in stage W - 1 of kao_post and -320.6 ps at kao_msg's access count. The RTL fixes for all three are in (a port enable of its own for every port handshake, registered line-store outputs with a replicated valid and an OR tree for the flip, registered activity counts), with further pipelining in kao_sched, kao_relay, kao_post, kao_cnu, kao_csr, kao_window, kao_commit and kao_ingress. The second attempt, the full-size ``make synth`` on the stock flow, gave no timing report. Its first run was stopped at the technology mapping step, and its second ended there after 30 minutes when ABC was killed (status 9) at a peak of 11 GB for Yosys on a machine of 24 GB that other jobs shared. A third run with ``SYNTH_HIERARCHICAL=1``, which maps each kept module on its own, was started and did not finish in the session. Synthesis of single units with the earlier script, before placement, gave a worst setup slack of +460.2 ps for kao_shift, +357.6 ps for kao_cnu (at the beat minimum tree of stage 6) and +750.9 ps for kao_post_back at 8 lanes. The 8-lane top after stock synthesis, on RTL before the port-enable change, missed by 23.7 ns at the slow corner on the single ``test_en_i`` to ``pready_o`` path that this change removed.
-* ``make pnr`` did not finish. The 8-lane top has 185,768 cells and 42 macros after synthesis, about six times the size that these machines route in an hour, and its layout was stopped in global placement. After the floorplan repair its slow corner showed -31.8 ns on the 10,952 reset pins of the still unbuffered synchronized reset. No routed figure, DRC count or post-route slack exists for this release, and the full size (over a million cells) was never meant to be laid out here.
-* The gate-level check is incomplete. The 8-lane netlist after synthesis, started from X in Icarus Verilog, left reset with every control output known (run by hand with the commands of ``make gate``, on RTL before the port-enable change). The top-level test on that netlist in Verilator did not finish building in the session. The reference model takes its correction-beat count and fault layout from the lane count, so debug-mode tests cannot run at 8 lanes, and ``make gate`` runs ``long_run`` in the operating mode on the ``lanes8`` case.
-* ``make targets`` misses targets (see Targets). Over eight experiments of 2,500 rounds per basis and rate, 13 of 10,008 windows at p = 0.3 % committed more than 2,132 cycles after their last round, where 10 are allowed, and the hardware's logical failure count lay outside the floating-point model's 95 % interval for 8 of 24 observables. Over one experiment of 20,000 rounds per basis and rate, the latency target is met (99.995 %), but the engine was active 37.56 % of the cycles at p = 0.1 %, against at most 25 %, and 16 of 24 observables lay outside the interval of a single trial. With runs of unconverged windows, an observable fails in about half of the 2,500-round experiments, in the model and the hardware alike, and four experiments per observable give a coarse interval. The hardware matched the bit-exact reference model in every window, so the difference from the floating-point model comes from the fixed-point arithmetic and not from an RTL fault.
-* Once a window ends unconverged, the following windows of its basis usually end unconverged too, each after every leg has run to its cap, until the experiment ends. The floating-point model does the same on the same samples, because a window has no way to explain a defect that the boundary patch of a failed window leaves in its first round. This is the largest contributor to the latency tail and to the engine activity in ``make targets``, and the reason why the engine-active target is missed over 20,000-round experiments. A fix changes the decoding algorithm (for example an open upper boundary in each window), so it is not addressed in this release.
-* Target 2 is statistically weak in both runs, with four trials or one trial per observable, because a trial is one whole experiment in its memory basis. The floating-point model ignores watermark and deadline cuts, and none occurred in these runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
-* ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.9). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
+* Timing at 533 MHz in ASAP7 is not shown to be met. Over the last two releases the full-size top went through synthesis seven times, and three runs produced timing reports: a custom script before the timing fixes of release 1.0 (worst setup slack -88.2 ns on ``pready_o``), and two runs of ``make synth`` in this release, both with the hierarchical mapping. The report of the current RTL (``make synth`` on commit ee45e01, whose 64-lane RTL differs from this release only in the VERSION value and in width expressions that give the same widths at 64 lanes) has 1,823,589 cells, 256,597 um2 and 308 macros, a worst setup slack of -127.6 ns at the slow corner on ``test_en_i`` to ``pready_o`` and the seven other handshake outputs, and -6.31 ns on the next worst path, from ``line_index_q`` of kao_post through gates of 123 and 91 loads to the read addresses of the 32 macros of the message line store. The worst hold slack at the fast corner is -2.0 ps, from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. The other report, on the RTL before the best hard decision (commit 0eea9b2), gave -115.5 ns and, with the port-enable net left out, -6.31 ns on the same line-store address path, -5.25 ns on the 89 macros of the posterior line store, then -3.16 ns to -0.17 ns on the write addresses and enables of the line stores and the message store, the access count of kao_post, the syndrome read of kao_window and the addresses of the prior and strength tables. No path in kao_cnu, the shifters or the posterior arithmetic failed. The flat mapping of the earlier attempts was stopped by the kernel for lack of memory in ABC at 13.1 GB, with 6.3 GB for Yosys, so ``make synth`` now maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 31 to 36 minutes with a peak of 6.5 GB.
+* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes. Every failing path of both reports runs through one net of 68 to 20,706 loads driven by a single small cell, so the report shows where the fanout is, not what a placed and buffered netlist would give. The speed script of ABC, which buffers and sizes, was not run on the full-size top, and no full-size netlist was placed.
+* Yosys merges the port-enable flop of kao_reset_sync with the last synchronizer stage, because both take the same input, so the handshake outputs share the unbuffered reset net of over 20,000 loads in the netlist. A ``keep`` attribute on the register did not stop the merge in a small trial. The pre-placement path from ``test_en_i`` to ``pready_o`` through that net is the worst path of both reports.
+* ``make pnr`` was not run in this release. The RTL now builds at 1, 2, 4 and 8 lanes. By a hand mapping with Yosys, the 2-lane top has about 88,300 cells, of which about 56,700 do not scale with the lane count (the column sets of kao_sched_steer, the base table of the image checker, the arrival times of kao_window, the write history of kao_sched_board, the counters and the observable-mask line of kao_commit), so even 1 lane is about 72,500 cells, more than these machines route in a session. No routed figure, DRC count or post-route slack exists.
+* The gate-level check is incomplete. No flow netlist of the current RTL exists, so ``make gate`` has not run on one. The testbench builds without the issued-beat probe for that purpose (``KAO_GATE``), and passes ``long_run`` and ``long_run_debug`` on the 8-lane RTL in that build. ``long_run`` on the ``lanes2`` case matches the model in every window but fails its FIFO_LEVEL checks after rounds 20 and 21, because the test assumes that no round waits in the FIFO, which the specification allows. The Icarus operating run from X passed by hand on 2-lane and 8-lane netlists of a Yosys mapping outside the flow, before the forward counter.
+* Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
+* ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
-* ``bash .ci/run`` from a clean clone with an empty HOME passed on commit 1ed908f in 19.5 minutes (``make ci`` 1,169 s with 8 jobs) on an 8-core machine that other jobs shared, within the aim of half an hour. On 2 cores it is estimated at about an hour, most of it in Verilator builds of the unit testbenches for the mutants, and that has not been measured.
+* No top-level test cuts a restart leg of a window without a solution right after its injection pass. The commit of the held fallback then has to wait for the selection of that pass (the ``PhaseWaitDone`` side of the fallback commit in kao_sched), and this path is not reached in ``make coverage``.
+* No top-level test has a row with beats that the first-round row mask clears, a case of review finding 13. The kao_window unit test covers it. STOP after a round with the last-round flag, before the readout round, has no directed top-level test either.
+* The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
-* No top-level test cuts a restart leg of a window without a solution right after its injection pass. The commit of the held fallback then has to wait for the selection of that pass (the ``PhaseWaitDone`` side of the fallback commit in kao_sched), and this path is not reached in ``make coverage``.
