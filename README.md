@@ -132,6 +132,7 @@ The classes of the top-level testbench do not compile in Icarus Verilog, so `mak
 Settings that differ from the flow's defaults:
 
 * `SYNTH_ARGS = -noabc` and an empty `ADDER_MAP_FILE`, so that cell mapping is left to the flow's own ABC step and adders use the flow's Kogge-Stone map.
+* `SYNTH_HIERARCHICAL = 1` for the full-size top only. ABC mapping the flat million-cell top was stopped by the kernel at 13.1 GB with 6.3 GB more for Yosys, while module by module the run peaks at 6.5 GB and takes about half an hour.
 * `ABC_AREA = 1` for the full-size top only. The five mapping passes of the speed script took 810 s of processor time on the 8-lane top of 186,000 cells, and the full-size top is about six times larger. The area script maps it in one pass to keep `make synth` within a few hours.
 * `CORNER = WC` for synthesis and repair, and `CORNERS = WC BC` with the macro libraries added to both corners.
 * `MACRO_PLACE_HALO = 2 2` and `GDS_ALLOW_EMPTY = fake.*`, because the fakeram and fakeregfile macros have no layout.
@@ -143,16 +144,16 @@ Timing exceptions in `syn/constraint.sdc`:
 
 ### Results
 
-The clock target is 1,876 ps (533 MHz) at both corners. Three attempts at the full-size top were made, and none produced a timing report of the current full-size RTL. The worst-path step of `make synth` and `make pnr` has not been run yet.
+The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synth` is taken before placement on the unbuffered netlist of the area script of ABC, so a net of high fanout shows as a long single-stage delay.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Full-size top, first attempt (custom script, RTL before the timing fixes) | 1,172,420 cells, worst setup slack -88.2 ns at the slow corner (`pready_o` from the synchronized reset), then -7.9 ns in kao_post stage W - 1 | the steps of `make synth`, run by hand |
-| Full-size top, second attempt (stock flow) | not finished: ABC was killed at the mapping step after 30 minutes (11 GB for Yosys on a shared 24 GB machine), and a hierarchical run did not finish in time | `make synth` |
-| Full-size top, third attempt (stock flow, area script) | not finished: the kernel stopped ABC for lack of memory 21 minutes into synthesis, with 13.1 GB for ABC and 6.3 GB for Yosys on a shared 24 GB machine | `make synth` |
-| 8-lane top after synthesis (RTL before the port-enable change) | 185,768 cells and 42 macros, 31,171 um2, setup -23.7 ns at the slow corner on the `test_en_i` to `pready_o` path since removed | `make pnr` (synthesis step) |
-| 8-lane top after floorplan repair, slow corner | setup -31.8 ns on 10,952 reset pins of the unbuffered synchronized reset | `make pnr` (floorplan step) |
-| 8-lane layout | stopped in global placement, not routed | `make pnr` |
+| Full-size top, current RTL (commit ee45e01, the same 64-lane logic as this release but for the VERSION value) | 1,823,589 cells, 256,597 um2, 308 macros. Setup -127.6 ns at the slow corner on `test_en_i` to `pready_o` through the port-enable net, which Yosys merged with the synchronized reset (20,706 loads), then -6.31 ns from `line_index_q` of kao_post to the read addresses of the 32 macros of the message line store. Hold -2.0 ps at the fast corner into the posterior bank macros | `make synth` |
+| Full-size top, RTL before the best hard decision (commit 0eea9b2) | 1,804,578 cells, 254,261 um2. Setup -115.5 ns on the same port-enable path. With that net left out, -6.31 ns and -5.25 ns on the read addresses of the two line stores, then -3.16 ns to -0.17 ns on line-store and message-store addresses and enables and on registers behind fanout nets of 68 to 133 loads. No failing path in kao_cnu, the shifters or the posterior arithmetic | `make synth`, and the flow's `run` target with a script that left out the port-enable net, run by hand |
+| Full-size top, flat mapping (RTL before the best hard decision) | not finished: the kernel stopped ABC for lack of memory with 13.1 GB for ABC and 6.3 GB for Yosys | `make synth` before `SYNTH_HIERARCHICAL` |
+| Full-size top, release 1.0 attempts | 1,172,420 cells and -88.2 ns with a custom script before the timing fixes, then two stock-flow runs stopped in ABC | the steps of `make synth` |
+| 8-lane top after synthesis and floorplan (RTL of release 1.0 before the port-enable change) | 185,768 cells and 42 macros, setup -23.7 ns after synthesis and -31.8 ns on the reset pins after the floorplan | `make pnr` (synthesis and floorplan steps) |
+| Layout | not run in this release, stopped in global placement at 8 lanes in release 1.0 | `make pnr` |
 | Reset from X of the 8-lane netlist after synthesis, Icarus Verilog | every control output known in every cycle after the release | the reset step of `make gate`, run by hand |
 | Operating run from X of a 2-lane netlist from the Yosys mapping above (not the flow's, and with kao_pkg of the commit before the forward counter), Icarus Verilog, case lanes2 | image accepted, all 62 frame beats equal to the bit-exact model, drained at cycle 14,341, every control output known after the release, 750 s | `syn/kao_gate_run_tb.sv`, run by hand |
 | Operating run from X of the 8-lane netlist from the same mapping, Icarus Verilog, case lanes8 | all 62 frame beats equal to the bit-exact model, drained at cycle 14,659, every control output known after the release, 1,344 s | `syn/kao_gate_run_tb.sv`, run by hand |
