@@ -168,7 +168,7 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 Results
 -------
 
-The verdicts and figures of this section were recorded with commit 1830f0b, whose RTL and tests are those of this release, in ``make -f dv/tests.mk top`` and the unit tests on a machine that other jobs shared.
+The figures of this section were recorded with commit 1830f0b in ``make -f dv/tests.mk top`` and the unit tests, on a machine that other jobs shared. The verdicts are those of ``bash .ci/run`` on commit dd5178d, which adds the reduced-lane fixes and ``long_run_debug``.
 
 Every test of the plan passes, with all block assertions on, both in ``make test`` and in the coverage build that ``make ci`` uses. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case.
 
@@ -205,16 +205,16 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 98.78 % of the branches, with 75 of the 75 cover points hit and all 43 top-level tests passing. The nine branches not reached are a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a LAST_ROUND read while a last round is not yet set, a one-beat escalation record (every record carries 8 rounds), results of both contexts pending in one cycle, and the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 98.78 % of the branches, with 75 of the 75 cover points hit and all 44 top-level tests passing (``bash .ci/run`` on commit dd5178d). The nine branches not reached are a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a LAST_ROUND read while a last round is not yet set, a one-beat escalation record (every record carries 8 rounds), results of both contexts pending in one cycle, and the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
 
 Mutants
 ~~~~~~~
 
 The mutant table ``dv/mutants/table.tsv`` holds 38 deliberate test bugs. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 19 in control logic and 19 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
-When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag, 4 in control logic and 4 in the datapath. The runs below predate them.
+When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag (``draw.py --since 483c7fd --count 8``), 4 in control logic and 4 in the datapath, and committed before they ran. All eight were killed by their unit tests, first alone (``run.py --only 35,...,42``) and then in every ``bash .ci/run`` since.
 
-In ``bash .ci/run`` on commit 1ed908f, ``make mutants`` took 385 s with 8 jobs, reusing the unit test verdicts of the same run. Alone, with ``JOBS=3`` on a machine shared with other jobs, it took 19 minutes (1,135 s). Both runs gave the same verdicts: 27 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
+In ``bash .ci/run`` on commit dd5178d, ``make mutants`` took 486 s with 4 jobs, reusing the unit test verdicts of the same run, and 728 s with 2 jobs on commit 9da4105. Both runs gave the same verdicts: 35 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -222,6 +222,44 @@ Formal proofs
 ``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``make ci`` with ``JOBS=4`` in 207 s. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and ``formal/README.md`` lists them.
 
 The row 32 proof (``dv/mutants/eqy``) is an eqy check of kao_cnu at 2 lanes, run by ``make mutants``.
+
+CI run time
+~~~~~~~~~~~
+
+``bash .ci/run`` was timed from clean clones with an empty HOME on a machine of 8 cores that other jobs shared, with the run held to some of its cores by ``taskset``, so that ``nproc`` and with it ``JOBS`` follow the cores given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Cores
+     - lint
+     - elab
+     - test-unit
+     - coverage
+     - formal
+     - mutants
+     - Whole run
+   * - 9da4105
+     - 2
+     - 21 s
+     - 48 s
+     - 224 s
+     - 397 s
+     - 146 s
+     - 728 s
+     - 1,569 s (26 minutes)
+   * - dd5178d
+     - 4
+     - 20 s
+     - 52 s
+     - 103 s
+     - 308 s
+     - 119 s
+     - 486 s
+     - 1,089 s (18 minutes)
+
+Both runs passed. The 2-core run, within the 75 minutes allowed for such a machine and the half hour aimed at, had the testbench and unit objects of ccache from earlier steps of the same run only.
 
 Targets
 -------
