@@ -981,6 +981,7 @@ module kao_tb_top;
   `include "engine_rate.sv"
   `include "watermark_leg.sv"
   `include "targets.sv"
+  `include "cascade_stream.sv"
   `include "review_forward.sv"
 
   task automatic run_test();

@@ -153,5 +153,3 @@ task automatic test_targets();
     targets_experiment(dirs[index], outs[index]);
   end
 endtask
-
-`include "cascade_stream.sv"
