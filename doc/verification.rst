@@ -168,7 +168,7 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 Results
 -------
 
-The figures of this section were recorded with commit 1830f0b in ``make -f dv/tests.mk top`` and the unit tests, on a machine that other jobs shared. The verdicts are those of ``bash .ci/run`` on commit dd5178d, which adds the reduced-lane fixes and ``long_run_debug``.
+The figures of this section were recorded with commit 1830f0b in ``make -f dv/tests.mk top`` and the unit tests, on a machine that other jobs shared. The verdicts are those of ``bash .ci/run`` on commits dd5178d, which adds the reduced-lane fixes and ``long_run_debug``, and a0482e8.
 
 Every test of the plan passes, with all block assertions on, both in ``make test`` and in the coverage build that ``make ci`` uses. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 63 cases on commit e70e994, run by hand, because it is not part of CI.
 
@@ -258,8 +258,17 @@ CI run time
      - 119 s
      - 486 s
      - 1,089 s (18 minutes)
+   * - a0482e8
+     - 8
+     - 16 s
+     - 36 s
+     - 59 s
+     - 223 s
+     - 96 s
+     - 197 s
+     - 627 s (10 minutes)
 
-Both runs passed, each starting with an empty ccache. The 2-core run stays within the half hour that CI aims at.
+Every run passed, each starting with an empty ccache. The 2-core run stays within the half hour that CI aims at.
 
 Targets
 -------
