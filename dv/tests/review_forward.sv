@@ -111,6 +111,19 @@ task automatic wait_first_windows();
   end
 endtask
 
+// Reset, load the image, RUN and serve the ring, leaving the stream to the caller
+task automatic start_without_stream(kao_tb_case tcase, bit log_issue = 0);
+  reset_dut();
+  code.parse(tcase.image);
+  load_checked(tcase.image, random_image_base());
+  if (log_issue) issue_log_start();
+  fw_run();
+  ring_consumer_on = cfg_ring_size != 0;
+  fork
+    if (ring_consumer_on) ring_consumer();
+  join_none
+endtask
+
 // Run a case with one DEADLINE up to the commit of window 0 and another after it
 task automatic run_deadline_switch(kao_tb_case tcase, int unsigned first, int unsigned later);
   tb_line_t tail[$];
@@ -121,15 +134,8 @@ task automatic run_deadline_switch(kao_tb_case tcase, int unsigned first, int un
   end
 
   // Load and start with the first deadline
-  reset_dut();
-  code.parse(tcase.image);
-  load_checked(tcase.image, random_image_base());
   cfg_deadline = first;
-  fw_run();
-  ring_consumer_on = cfg_ring_size != 0;
-  fork
-    if (ring_consumer_on) ring_consumer();
-  join_none
+  start_without_stream(tcase);
 
   // Play rounds 0 to 7 from the whole list, so the source sees where the stream ends
   tb_note($sformatf(
@@ -337,14 +343,7 @@ task automatic test_last_window_late(bit debug);
           ));
 
   // Load and start
-  reset_dut();
-  code.parse(tcase.image);
-  load_checked(tcase.image, random_image_base());
-  fw_run();
-  ring_consumer_on = cfg_ring_size != 0;
-  fork
-    if (ring_consumer_on) ring_consumer();
-  join_none
+  start_without_stream(tcase);
   port_watch_start();
 
   // Send the syndrome rounds from the whole list, pause, then the readout round
@@ -467,15 +466,7 @@ task automatic test_wm_negative(bit debug);
   tb_note($sformatf("wm_negative in the %s mode, FIFO_WMARK 0", mode_name(debug)));
 
   // Load and start without the stream
-  reset_dut();
-  code.parse(tcase.image);
-  load_checked(tcase.image, random_image_base());
-  issue_log_start();
-  fw_run();
-  ring_consumer_on = 1;
-  fork
-    ring_consumer();
-  join_none
+  start_without_stream(tcase, 1);
 
   // After the last round of window k, wait for its leg 1 and send round 4k + 8 early. The
   // buffer of window k + 2 is still window k's, so that round stays in the FIFO and the
