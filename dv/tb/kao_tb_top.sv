@@ -983,6 +983,7 @@ module kao_tb_top;
   `include "targets.sv"
   `include "cascade_stream.sv"
   `include "review_forward.sv"
+  `include "review_paths.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1035,6 +1036,9 @@ module kao_tb_top;
       "last_window_late_op": test_last_window_late(0);
       "wm_negative": test_wm_negative(1);
       "wm_negative_op": test_wm_negative(0);
+      "restart_cut_fallback": test_restart_cut_fallback();
+      "row_mask_forward": test_row_mask_forward();
+      "stop_after_last_flag": test_stop_after_last_flag();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
