@@ -76,7 +76,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A window without a solution took its residual over every detector it holds, also over detectors that are never decoded: round 0 of the other basis, rows cleared by the first-round row mask, rows with zero beats and lanes at or above Z. The forward then puts defects into window ``k + 1`` that no fault of the code explains.
      - High
      - The residual is taken only over the layers of the iteration order and over lanes below Z.
-     - ``residual_first`` and ``residual_first_op`` (random bits in the row without beats and in the lanes above Z, a round-0 measurement error in the memory basis, window 0 of each basis ended after its one-iteration leg 0, window 1 must converge on the forwarded syndrome). A row with beats that the first-round row mask clears is not part of this case
+     - ``residual_first`` and ``residual_first_op`` (random bits in the row without beats and in the lanes above Z, a round-0 measurement error in the memory basis, window 0 of each basis ended after its one-iteration leg 0, window 1 must converge on the forwarded syndrome), and ``row_mask_forward`` (window 0 of a memory basis whose 4-beat row is cleared by the first-round row mask, ended after one iteration, and its forward compared with the round-0 syndrome that window 1 records)
    * - 14
      - The end of a stream broke the 4,264-cycle limit. A cut next-to-last window delays the last window by its residual forward and its boundary patch, and the other basis learns its last round only from the readout beat, so a pause before that beat counts against its last windows.
      - High

@@ -93,7 +93,7 @@ Test plan
    * - ``long_run_debug``
      - The case of ``long_run`` in debug mode, with 24 correction beats per round beat checked at the build's lane count. ``make gate`` can run it on a reduced-lane build
    * - ``commands``
-     - The register map (reset values, the PSLVERR cases with 0x0C4 as the first address past CNT_FORWARDS, write strobes), IRQ_TEST and ``irq_o``, and LOAD, RUN and STOP in each state and together in one write. STOP after a round with the last-round flag, before the readout round, has no directed test
+     - The register map (reset values, the PSLVERR cases with 0x0C4 as the first address past CNT_FORWARDS, write strobes), IRQ_TEST and ``irq_o``, and LOAD, RUN and STOP in each state and together in one write
    * - ``flip_after_converge``
      - A window in which the model flips a hard decision in the iteration after convergence
    * - ``hgp_cascade``
@@ -114,6 +114,12 @@ Test plan
      - Readout round 16, hard windows 2 and 3 in both bases, a one-round last window in the memory basis, and 4,000 cycles between the last syndrome round and the readout beat. Both beats of round 15, and no other beat, must carry the last flag. Every window's TLAST must come within 4,264 cycles of the arrival of its last round, measured at the ports, and the largest of these must lie at most 32 cycles above CNT_MAX_LATENCY (128 in debug mode, for the correction beats)
    * - ``wm_negative``, ``wm_negative_op``
      - Full size with priors near 12, strength set 0 at -4 and a leg-0 cap of 1, FIFO_WMARK 0. The stream holds round ``4k + 8`` until leg 1 of window ``k`` issues its first iteration, once per context. The window must end unconverged with the watermark flag after two iterations and two legs, match the model, and in debug mode commit fault bits on at most 5 % of its column lanes, where the injection of the cut leg sets a quarter or more
+   * - ``restart_cut_fallback``
+     - The ``wm_negative`` case at the reset watermark. DEADLINE is written to 0 when a restart injection pass that keeps the fallback issues, once in each context, and back to 65,535 once the window has left. The leg must run no iteration (the window's iteration count equals the caps of its earlier legs) and the window must carry the deadline flag. After its full injection pass the issued beats must show no layer and no capture pass, and the committed fallback must match the model
+   * - ``row_mask_forward``
+     - ``mixed_beats``, whose memory basis X has a 4-beat row cleared by the first-round row mask, with DEADLINE held at 0 until window 0 of both bases has committed. Window 0 must end unconverged, with that row zero in round 0 of its escalation record and raw bits in it on the stream. The forward formed from its correction beats leaves out the cleared row's round-0 layer, which would change a detector in this case, and it must equal the round-0 syndrome of window 1 in the model and in its escalation record
+   * - ``stop_after_last_flag``
+     - ``short_13`` and ``short_z_10`` with the last-round flag on the last syndrome round, a pause of 6,000 cycles and STOP in place of the readout beat. Before STOP the block must be RUNNING, LAST_ROUND must hold the last round of the other basis, and every window of that basis must have left. The windows of the memory basis that need the last round must leave after STOP
    * - ``cascade_stream``
      - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
 
@@ -503,8 +509,7 @@ This list is updated with every landing. It holds every missed target, every che
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
-* No top-level test cuts a restart leg of a window without a solution right after its injection pass. The commit of the held fallback then has to wait for the selection of that pass (the ``PhaseWaitDone`` side of the fallback commit in kao_sched), and this path is not reached in ``make coverage``.
-* No top-level test has a row with beats that the first-round row mask clears, a case of review finding 13. The kao_window unit test covers it. STOP after a round with the last-round flag, before the readout round, has no directed top-level test either.
+* ``restart_cut_fallback``, ``row_mask_forward`` and ``stop_after_last_flag`` were run one by one in the testbench build of ``make test``, where they pass. They have not run in ``make coverage`` or ``bash .ci/run``, so the coverage figures, the branches not reached and the CI times above predate them. ``restart_cut_fallback`` shows its cut by the status beat and the issued beats. Whether the commit of the held fallback then waited for the selection of the injection pass (the ``PhaseWaitDone`` side of the fallback commit in kao_sched) is not observed, because no coverage run was made.
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
