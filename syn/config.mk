@@ -58,3 +58,4 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+export PDN_TCL = $(KAO_ROOT)/syn/kao_pdn.tcl
