@@ -340,6 +340,7 @@ package kao_tb_pkg;
     int unsigned index;
     logic [FrmDataW-1:0] beats[$];
     logic [FrmUserW-1:0] users[$];
+    longint unsigned start_cycle;
     longint unsigned end_cycle;
   endclass
 
@@ -349,7 +350,16 @@ package kao_tb_pkg;
     logic [AxiIdW-1:0] id;
     logic [1:0] resp;
     logic [ImageWordW-1:0] words[$];
+    longint unsigned cycle;
   endclass
+
+  // FIFO_LEVEL read while the stream runs, with the cycles around its setup phase
+  typedef struct {
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    int unsigned round_index;
+    logic [ApbDataW-1:0] level;
+  } tb_level_t;
 
   // Accepted syndrome beat
   typedef struct {
@@ -734,6 +744,7 @@ package kao_tb_pkg;
     endfunction
 
     function void esc_write(kao_tb_record record);
+      record.cycle = cycle_now;
       records.push_back(record);
     endfunction
 

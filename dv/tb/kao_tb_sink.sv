@@ -55,7 +55,10 @@ module kao_tb_sink
 
       // Collect windows
       if (frm_tvalid_i && frm_tready_o) begin
-        if (current == null) current = new();
+        if (current == null) begin
+          current = new();
+          current.start_cycle = cycle;
+        end
         current.beats.push_back(frm_tdata_i);
         current.users.push_back(frm_tuser_i);
         beats++;

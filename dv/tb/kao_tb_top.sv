@@ -253,7 +253,7 @@ module kao_tb_top;
   logic [CounterW-1:0] counters[Counters];
   longint unsigned run_cycle;
   longint unsigned idle_cycle;
-  int unsigned level_samples;
+  tb_level_t level_log[$];
   bit ring_consumer_on;
   bit level_checker_on;
   bit apb_busy;
@@ -670,25 +670,23 @@ module kao_tb_top;
     end
   endtask
 
-  // FIFO level in the middle of every round period
+  // FIFO level in the middle of every round period, judged by the test once the run is over
   task automatic level_checker();
     longint unsigned seen = 0;
-    logic [ApbDataW-1:0] level;
+    tb_level_t sample;
     while (level_checker_on) begin
       @(posedge clk_i);
       if (u_source.round_done_cycle == seen || u_source.sent_rounds < 2) continue;
       seen = u_source.round_done_cycle;
       wait_cycles(u_source.pace / 2);
       if (!level_checker_on) break;
-      apb_read(RegFifoLevel, level);
-      level_samples++;
-      if (level[6:0] != 0 || level[22:16] != 0) begin
-        tb_error($sformatf(
-                 "FIFO_LEVEL 0x%08h after round %0d, expected no round waiting",
-                 level,
-                 u_source.sent_rounds - 1
-                 ));
-      end
+
+      // Keep the cycles on either side of the read, which may wait for another APB access
+      sample.round_index = u_source.sent_rounds - 1;
+      sample.first_cycle = cycle;
+      apb_read(RegFifoLevel, sample.level);
+      sample.last_cycle = cycle;
+      level_log.push_back(sample);
     end
   endtask
 
@@ -844,6 +842,7 @@ module kao_tb_top;
     fw_run_body();
     ring_consumer_on = cfg_ring_consume && cfg_ring_size != 0;
     level_checker_on = cfg_level_check;
+    level_log.delete();
     fork
       if (ring_consumer_on) ring_consumer();
       if (level_checker_on) level_checker();
