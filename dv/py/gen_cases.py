@@ -71,8 +71,7 @@ def build_cases():
                            params=dict(DEFAULT_PARAMS),
                            notes=["Both bases have Z = 2, so the 2-lane build of the block decodes",
                                   "this case. The seed was found by a search with the bit-exact",
-                                  "model for a case in which every window converges, because",
-                                  "long_run expects no round to wait in the detector FIFO."])
+                                  "model for a case in which every window converges."])
     cases["stop_after_4k3"] = css_case("bb72", 1, 0.01, 12, 108, readout=False)
     for fault in ("magic", "version", "param", "cap", "size", "beats", "column", "shift", "degree",
                   "conflict", "duplicate", "placement", "crc", "reserved_crc"):
