@@ -340,7 +340,7 @@ package kao_tb_pkg;
     int unsigned index;
     logic [FrmDataW-1:0] beats[$];
     logic [FrmUserW-1:0] users[$];
-    longint unsigned start_cycle;
+    longint unsigned start_ready;
     longint unsigned end_cycle;
   endclass
 
@@ -357,6 +357,7 @@ package kao_tb_pkg;
   typedef struct {
     longint unsigned first_cycle;
     longint unsigned last_cycle;
+    longint unsigned ready_cycles;
     int unsigned round_index;
     logic [ApbDataW-1:0] level;
   } tb_level_t;

@@ -22,6 +22,7 @@ module kao_tb_sink
   int unsigned beats;
   int unsigned windows;
   longint unsigned last_beat_cycle;
+  longint unsigned ready_cycles;
 
   kao_tb_window current;
   kao_tb_rng rng;
@@ -52,12 +53,13 @@ module kao_tb_sink
       end
       held_q <= frm_tvalid_i && !frm_tready_o;
       payload_q <= {frm_tdata_i, frm_tuser_i, frm_tlast_i};
+      if (frm_tready_o) ready_cycles++;
 
       // Collect windows
       if (frm_tvalid_i && frm_tready_o) begin
         if (current == null) begin
           current = new();
-          current.start_cycle = cycle;
+          current.start_ready = ready_cycles;
         end
         current.beats.push_back(frm_tdata_i);
         current.users.push_back(frm_tuser_i);

@@ -686,6 +686,7 @@ module kao_tb_top;
       sample.first_cycle = cycle;
       apb_read(RegFifoLevel, sample.level);
       sample.last_cycle = cycle;
+      sample.ready_cycles = u_sink.ready_cycles;
       level_log.push_back(sample);
     end
   endtask

@@ -1,7 +1,7 @@
 // Several hundred rounds at low noise, FIFO level every round
 
-// Slack of the FIFO level bounds in cycles. The frame lag assumes the always-ready consumer of
-// this test, which drains the 16-beat output FIFO one beat per cycle. No time limit for loading
+// Slack of the FIFO level bounds in cycles. The frame lag counts only cycles in which the consumer
+// was ready, each of which takes a beat out of the 16-beat output FIFO. No time limit for loading
 // a round into a free buffer is specified, so the load allowance is the testbench's own.
 localparam int unsigned LevelWriteLag = 16;
 localparam int unsigned LevelFrameLag = 32;
@@ -26,10 +26,11 @@ function automatic longint level_release(int unsigned basis, int unsigned k);
   return release_cycle;
 endfunction
 
-// Window k of a basis certainly still held its buffer at the given cycle
-function automatic bit level_held(int unsigned basis, int unsigned k, longint at_cycle);
+// Window k of a basis certainly still held its buffer when the consumer had been ready for the
+// given number of cycles, because its status beat had not yet entered the output FIFO
+function automatic bit level_held(int unsigned basis, int unsigned k, longint ready_cycles);
   if (k >= sb.windows[basis].size()) return 1;
-  return longint'(sb.windows[basis][k].start_cycle) > at_cycle + LevelFrameLag;
+  return longint'(sb.windows[basis][k].start_ready) > ready_cycles + LevelFrameLag;
 endfunction
 
 // Compare every FIFO_LEVEL sample with the rounds that must wait and the rounds that must be gone
@@ -66,10 +67,10 @@ function automatic void check_fifo_levels();
         // Rounds from 4k + 8 on also load into the buffer that window k keeps until its release
         if (window >= 2) begin
           longint release_cycle = level_release(basis, window - 2);
+          bit held = level_held(basis, window - 2, longint'(sample.ready_cycles));
           if (release_cycle < 0) free_cycle = -1;
           else if (release_cycle > free_cycle) free_cycle = release_cycle;
-          if (arrival + LevelWriteLag <= first_cycle && level_held(basis, window - 2, last_cycle))
-            waiting++;
+          if (held && arrival + LevelWriteLag <= first_cycle) waiting++;
         end
         if (free_cycle >= 0 && free_cycle + LevelLoadAllowance <= first_cycle) gone++;
       end
