@@ -89,7 +89,7 @@ Test plan
    * - ``round0_before_run``
      - Round 0 offered from the first edge after a reset release. TREADY must stay low through the image load, and the beat, taken after RUN, must open a normal run as round 0
    * - ``long_run``
-     - Several hundred rounds at low noise, no backpressure, FIFO level checked every round
+     - Several hundred rounds at low noise and no backpressure. FIFO_LEVEL is read in the middle of every round period and must lie within the bounds given below
    * - ``long_run_debug``
      - The case of ``long_run`` in debug mode, with 24 correction beats per round beat checked at the build's lane count. ``make gate`` can run it on a reduced-lane build
    * - ``commands``
@@ -116,6 +116,44 @@ Test plan
      - Full size with priors near 12, strength set 0 at -4 and a leg-0 cap of 1, FIFO_WMARK 0. The stream holds round ``4k + 8`` until leg 1 of window ``k`` issues its first iteration, once per context. The window must end unconverged with the watermark flag after two iterations and two legs, match the model, and in debug mode commit fault bits on at most 5 % of its column lanes, where the injection of the cut leg sets a quarter or more
    * - ``cascade_stream``
      - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
+
+FIFO level in long_run
+~~~~~~~~~~~~~~~~~~~~~~
+
+A round may wait in the detector FIFO while a window decodes. Round ``r`` from 8 on also loads into the buffer that window ``floor(r / 4) - 2`` of its basis holds until its release, so it cannot leave before that window has committed. ``long_run`` keeps every FIFO_LEVEL sample with its cycles and judges it once the run is over, per basis, against two bounds:
+
+* The level must count at least every round held back in this way. A window is taken to hold its buffer when its status beat left more than 32 consumer-ready cycles after the sample, because a beat already in the 16-beat output FIFO leaves within fewer.
+* The level must not exceed the rounds taken less those whose buffer has been free for 128 cycles, and never 64. A buffer counts as free from the last frame beat of its window, or from the write of the window's escalation record when that comes later.
+
+After the drain FIFO_LEVEL must read 0, and STATUS.OVERFLOW, SEQ_ERR and HALTED must be clear. The 128 cycles are a limit of the testbench, because the specification gives no time for loading a round into a free buffer.
+
+On commit 2b89cfb ``long_run`` passes at full size (300 samples, every level 0), and in the ``KAO_GATE`` build of the RTL on ``lanes2`` at 2 lanes and on ``lanes8`` at 8 lanes (``make gate GATE_STAGES=rtl``). On ``lanes2`` the Z FIFO holds 1 round after round 20 and 2 rounds after round 21, while Z window 3 decodes, and both levels equal the lower bound. The 64-lane build gives the same log on ``lanes2``. The check was then run against faults planted in a scratch copy of the test, which is not part of the repository:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Planted fault
+     - Case
+     - Result
+   * - Z level read 1 lower wherever it is not 0 (a lost round)
+     - ``lanes2``
+     - Fails, level 0 after round 20 where 1 is expected, and 1 after round 21 where 2 is expected
+   * - X level read 1 higher from round 8 on (a round that never leaves)
+     - ``lanes2``
+     - Fails at every sample from round 8, level 1 where 0 is expected
+   * - Frame beats taken as 1,500 cycles earlier
+     - ``lanes2``
+     - Fails after rounds 20 and 21, where 0 is expected
+   * - Consumer held for 50,000 cycles from round 20, level unchanged
+     - full size
+     - Levels reach 64 in both bases, within the bounds at every sample. Fails only because 281 of 300 samples were taken
+   * - The same hold, with a level of 64 read as 65
+     - full size
+     - Fails after rounds 91, 99 and 111, where at most 64 is expected, and on the sample count
+   * - The same hold in no-stall mode (overflow)
+     - full size
+     - Fails with 426 errors. The Z FIFO must hold 69 rounds after round 96 by the lower bound, and the model mismatches from window 22
 
 Cover points
 ------------
@@ -499,7 +537,8 @@ This list is updated with every landing. It holds every missed target, every che
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes. Every failing path of both reports runs through one net of 68 to 20,706 loads driven by a single small cell, so the report shows where the fanout is, not what a placed and buffered netlist would give. The speed script of ABC, which buffers and sizes, was not run on the full-size top, and no full-size netlist was placed.
 * Yosys merges the port-enable flop of kao_reset_sync with the last synchronizer stage, because both take the same input, so the handshake outputs share the unbuffered reset net of over 20,000 loads in the netlist. A ``keep`` attribute on the register did not stop the merge in a small trial. The pre-placement path from ``test_en_i`` to ``pready_o`` through that net is the worst path of both reports.
 * ``make pnr`` was not run in this release, because a layout cannot run beside the full-size synthesis on these machines. The RTL now builds at 1, 2, 4 and 8 lanes. The synthesis step of ``make pnr`` (the flow's speed script), run by hand, gives 79,215 cells and 13,536 um2 at 1 lane and 92,227 cells and 16,217 um2 at 2 lanes, so about 66,000 cells do not scale with the lane count, more than these machines route in a few hours. The largest of them, by a hand mapping with Yosys at 2 lanes, are the column sets of kao_sched_steer (17,072 cells), the base table of the image checker (10,323), the arrival times and deadline arithmetic of kao_window (9,343), the write history of kao_sched_board (5,486), the registers and counters of kao_csr (3,739) and the observable-mask line of kao_commit (3,482). Its timing report before placement at 1 lane shows the same port-enable path at -50.5 ns. No routed figure, DRC count or post-route slack exists.
-* The gate-level check is incomplete. No flow netlist of the current RTL exists, so ``make gate`` has not run on one. The testbench builds without the issued-beat probe for that purpose (``KAO_GATE``), and passes ``long_run`` and ``long_run_debug`` on the 8-lane RTL in that build. ``long_run`` on the ``lanes2`` case matches the model in every window but fails its FIFO_LEVEL checks after rounds 20 and 21, because the test assumes that no round waits in the FIFO, which the specification allows. The Icarus operating run from X passed by hand on 2-lane and 8-lane netlists of a Yosys mapping outside the flow, before the forward counter.
+* The gate-level check is incomplete. No flow netlist of the current RTL exists, so ``make gate`` has not run on one. The testbench builds without the issued-beat probe for that purpose (``KAO_GATE``), and in that build ``long_run`` and ``long_run_debug`` pass on the 2-lane RTL with ``lanes2`` and on the 8-lane RTL with ``lanes8``. The Icarus operating run from X passed by hand on 2-lane and 8-lane netlists of a Yosys mapping outside the flow, before the forward counter.
+* The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.

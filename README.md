@@ -110,7 +110,7 @@ The full-size top has over a million cells, and these machines route about 30,00
 
 You choose the lane count with `PNR_LANES`, and you must pass the same value to both targets, for example `make pnr PNR_LANES=2` and then `make gate PNR_LANES=2`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases`, whose codes fit the lane count. The cases `lanes8` and `lanes2` exist, and `dv/py/gen_cases.py` makes them.
 
-The RTL builds at 1, 2, 4, 8 and 64 lanes (Verilator and slang lint, and Yosys elaboration with `KAO_ELAB_LANES` set for `lint/elab.tcl`). Below 8 lanes kao_relay pads its lane sums to whole groups of 8, and at 1 lane every lane index is kept 1 bit wide. At 2 lanes the top-level test `long_run` on `lanes2` matches the reference model in every window, but fails its FIFO_LEVEL checks after rounds 20 and 21, which assume that no round waits in the FIFO, and the 64-lane build gives the same log on that case.
+The RTL builds at 1, 2, 4, 8 and 64 lanes (Verilator and slang lint, and Yosys elaboration with `KAO_ELAB_LANES` set for `lint/elab.tcl`). Below 8 lanes kao_relay pads its lane sums to whole groups of 8, and at 1 lane every lane index is kept 1 bit wide. At 2 lanes the top-level test `long_run` passes on `lanes2`, in which rounds 20 and 21 of Z wait in the detector FIFO while window 3 decodes, and the 64-lane build gives the same log on that case.
 
 The cell count of the reduced builds was estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The largest parts that do not scale are:
 
