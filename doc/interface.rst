@@ -540,4 +540,4 @@ Errors
 Reset
 -----
 
-``rst_ni`` resets every control register of the block, the state machines, the FIFO pointers, the window state and the configuration (CFG_VALID is clear after reset, so an image must be loaded again). RAM contents are not reset and are never read before they are written. While ``rst_ni`` is low, and in the three cycles of the reset synchronizer after it rises, ``syn_tready_o`` is low, ``frm_tvalid_o`` is low, every AXI valid and ready output is low, ``pready_o`` is low and ``irq_o`` is low. The fourth rising edge of ``clk_i`` after ``rst_ni`` rises is the first at which any port accepts a transfer. These handshake outputs are gated by a port enable that the reset synchronizer keeps in a flop of its own. That flop is a copy of the last stage and samples the second stage, so the ports release on the same edge as the internal reset and the first stage drives a single flop. In scan mode (``test_en_i`` high) the port enable, like the internal reset, follows ``rst_ni`` directly. APB is the only port that can then do something, because the stream waits for RUN and AXI waits for LOAD. An AXI transaction in flight when reset is asserted is abandoned, so the host memory model must be reset with the block.
+``rst_ni`` resets every control register of the block, the state machines, the FIFO pointers, the window state and the configuration (CFG_VALID is clear after reset, so an image must be loaded again). RAM contents are not reset and are never read before they are written. While ``rst_ni`` is low, and in the three cycles of the reset synchronizer after it rises, ``syn_tready_o`` is low, ``frm_tvalid_o`` is low, every AXI valid and ready output is low, ``pready_o`` is low and ``irq_o`` is low. The fourth rising edge of ``clk_i`` after ``rst_ni`` rises is the first at which any port accepts a transfer. These handshake outputs are gated by a port enable that the reset synchronizer keeps in a flop of its own. That flop sets when the second stage is high and clears only in reset, so the ports release on the same edge as the internal reset and the first stage drives a single flop. In scan mode (``test_en_i`` high) the port enable, like the internal reset, follows ``rst_ni`` directly. APB is the only port that can then do something, because the stream waits for RUN and AXI waits for LOAD. An AXI transaction in flight when reset is asserted is abandoned, so the host memory model must be reset with the block.

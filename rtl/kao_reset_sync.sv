@@ -22,15 +22,16 @@ module kao_reset_sync (
     end
   end
 
-  // Duplicate the last stage for the port handshakes
-  // The copy samples the second stage, so the first stage, the only one that
-  // can go metastable, drives a single flop. The ports then release on the
-  // same edge as the logic behind them without loading the reset tree.
+  // Open the port enable with the last stage
+  // Build it as a flop that only sets, because a plain copy of sync_q[2] has
+  // the same input and Yosys merges the two onto the reset net. It samples the
+  // second stage, so the first stage, the only one that can go metastable,
+  // drives a single flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_en_q <= 1'b0;
-    end else begin
-      port_en_q <= sync_q[1];
+    end else if (sync_q[1]) begin
+      port_en_q <= 1'b1;
     end
   end
 
