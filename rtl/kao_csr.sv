@@ -88,6 +88,7 @@ module kao_csr
   localparam int unsigned CtrlNostall = 5;
   localparam logic [ApbAddrW-1:0] CounterLast = RegCounterBase + ApbAddrW'(4 * (Counters - 1));
   localparam int unsigned CounterIndexW = $clog2(Counters);
+  localparam int unsigned CounterSlots = 2 ** CounterIndexW;
 
   typedef logic [Counters-1:0][CounterW-1:0] counters_t;
 
@@ -149,6 +150,7 @@ module kao_csr
   logic write_only;
   logic decode_error;
   logic [ApbDataW-1:0] read_data;
+  logic [CounterSlots-1:0][CounterW-1:0] counter_table;
   logic [CounterW-1:0] counter_read;
 
   logic [2:0] command;
@@ -425,7 +427,14 @@ module kao_csr
   end
 
   // Select the register read in the setup phase
-  assign counter_read = counter_q[paddr_i[2+:CounterIndexW]];
+  // Pad the counters to every value of the index field, so the select stays in
+  // range for the addresses that the decode refuses.
+  always_comb begin
+    counter_table = '0;
+    counter_table[Counters-1:0] = counter_q;
+  end
+
+  assign counter_read = counter_table[paddr_i[2+:CounterIndexW]];
 
   always_comb begin
     read_data = '0;
