@@ -36,10 +36,13 @@ module kao_relay
     output logic [3:0] sram_access_o
 );
 
-  localparam int unsigned PriorDepth = Bases * Cols;
-  localparam int unsigned StrengthDepth = Bases * StrengthSets * Cols;
-  localparam int unsigned PriorAddrW = $clog2(PriorDepth);
-  localparam int unsigned StrengthAddrW = $clog2(StrengthDepth);
+  // Address the tables by concatenated fields
+  // The beat then reaches the macro address pins without an adder. Columns 12
+  // to 15 of every block are left unused.
+  localparam int unsigned PriorAddrW = 1 + ColW;
+  localparam int unsigned StrengthAddrW = 1 + SetW + ColW;
+  localparam int unsigned PriorDepth = 2 ** PriorAddrW;
+  localparam int unsigned StrengthDepth = 2 ** StrengthAddrW;
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
   localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
@@ -54,21 +57,18 @@ module kao_relay
   // Assemble each table line before writing it
   logic [PriorWordW-1:0] prior_line_q, prior_line_d;
   logic [StrengthWordW-1:0] strength_line_q, strength_line_d;
-  logic prior_write;
-  logic strength_write;
-  logic [PriorAddrW-1:0] prior_write_addr;
-  logic [StrengthAddrW-1:0] strength_write_addr;
+  logic prior_write_d, prior_write_q;
+  logic strength_write_d, strength_write_q;
+  logic [PriorAddrW-1:0] prior_write_addr_d, prior_write_addr_q;
+  logic [StrengthAddrW-1:0] strength_write_addr_d, strength_write_addr_q;
 
   always_comb begin
     prior_line_d = prior_line_q;
     strength_line_d = strength_line_q;
-    prior_write = 1'b0;
-    strength_write = 1'b0;
-    prior_write_addr = PriorAddrW'(cfg_write_i.basis) * PriorAddrW'(Cols) +
-        PriorAddrW'(cfg_write_i.col);
-    strength_write_addr = (StrengthAddrW'(cfg_write_i.basis) * StrengthAddrW'(StrengthSets) +
-                           StrengthAddrW'(cfg_write_i.set)) * StrengthAddrW'(Cols) +
-        StrengthAddrW'(cfg_write_i.col);
+    prior_write_d = 1'b0;
+    strength_write_d = 1'b0;
+    prior_write_addr_d = {cfg_write_i.basis, cfg_write_i.col};
+    strength_write_addr_d = {cfg_write_i.basis, cfg_write_i.set, cfg_write_i.col};
 
     // Keep only the lanes that exist, because a reduced-lane build still loads a 64-lane image
     if (cfg_write_i.valid && cfg_write_i.table_id == TablePrior) begin
@@ -81,7 +81,7 @@ module kao_relay
           end
         end
       end
-      prior_write = cfg_write_i.last;
+      prior_write_d = cfg_write_i.last;
     end
 
     if (cfg_write_i.valid && cfg_write_i.table_id == TableStrength) begin
@@ -94,17 +94,28 @@ module kao_relay
           end
         end
       end
-      strength_write = cfg_write_i.last;
+      strength_write_d = cfg_write_i.last;
     end
   end
 
+  // Write a completed line in the cycle after its last word
+  // The table address and write enable then come from flops, and the loader
+  // outputs, which fan out across the block, stay off the macro pins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prior_line_q <= '0;
       strength_line_q <= '0;
+      prior_write_q <= 1'b0;
+      strength_write_q <= 1'b0;
+      prior_write_addr_q <= '0;
+      strength_write_addr_q <= '0;
     end else begin
       prior_line_q <= prior_line_d;
       strength_line_q <= strength_line_d;
+      prior_write_q <= prior_write_d;
+      strength_write_q <= strength_write_d;
+      prior_write_addr_q <= prior_write_addr_d;
+      strength_write_addr_q <= strength_write_addr_d;
     end
   end
 
@@ -120,13 +131,11 @@ module kao_relay
 
   assign pass_beat = beat_i.valid && beat_i.kind != BeatLayer;
   assign strength_read = pass_beat && beat_i.kind == BeatInject && beat_i.restart;
-  assign prior_req = prior_write || pass_beat;
-  assign strength_req = strength_write || strength_read;
-  assign prior_addr = prior_write ? prior_write_addr :
-      PriorAddrW'(beat_i.ctx) * PriorAddrW'(Cols) + PriorAddrW'(beat_i.col);
-  assign strength_addr = strength_write ? strength_write_addr :
-      (StrengthAddrW'(beat_i.ctx) * StrengthAddrW'(StrengthSets) + StrengthAddrW'(beat_i.set)) *
-      StrengthAddrW'(Cols) + StrengthAddrW'(beat_i.col);
+  assign prior_req = prior_write_q || pass_beat;
+  assign strength_req = strength_write_q || strength_read;
+  assign prior_addr = prior_write_q ? prior_write_addr_q : {beat_i.ctx, beat_i.col};
+  assign strength_addr = strength_write_q ? strength_write_addr_q :
+      {beat_i.ctx, beat_i.set, beat_i.col};
 
   kao_ram_1rw #(
       .Depth(PriorDepth),
@@ -134,9 +143,9 @@ module kao_relay
   ) u_prior (
       .clk_i  (clk_i),
       .req_i  (prior_req),
-      .we_i   (prior_write),
+      .we_i   (prior_write_q),
       .addr_i (prior_addr),
-      .wdata_i(prior_line_d),
+      .wdata_i(prior_line_q),
       .rdata_o(prior_rdata)
   );
 
@@ -146,9 +155,9 @@ module kao_relay
   ) u_strength (
       .clk_i  (clk_i),
       .req_i  (strength_req),
-      .we_i   (strength_write),
+      .we_i   (strength_write_q),
       .addr_i (strength_addr),
-      .wdata_i(strength_line_d),
+      .wdata_i(strength_line_q),
       .rdata_o(strength_rdata)
   );
 
@@ -484,14 +493,15 @@ module kao_relay
 
   // Assertions
 
+  `KAO_ASSERT_INIT(TableFieldsFit, Bases == 2 && StrengthSets == 2 ** SetW && Cols <= 2 ** ColW)
   `KAO_ASSERT_INIT(TreeFitsSlots, Groups <= Slots && GroupLanes == Slots && PaddedLanes >= Lanes)
 
   `KAO_ASSERT_KNOWN(SolveDoneKnown, solve_done_o)
   `KAO_ASSERT_KNOWN(HardValidKnown, hard_i.valid)
 
   // Check that table lines complete in word order and never meet a pass read
-  `KAO_ASSERT_NEVER(PriorWriteMeetsRead, prior_write && pass_beat)
-  `KAO_ASSERT_NEVER(StrengthWriteMeetsRead, strength_write && strength_read)
+  `KAO_ASSERT_NEVER(PriorWriteMeetsRead, prior_write_q && pass_beat)
+  `KAO_ASSERT_NEVER(StrengthWriteMeetsRead, strength_write_q && strength_read)
 `ifndef KAO_ASSERTIONS_OFF
   logic prior_last;
   logic strength_last;
