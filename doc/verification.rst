@@ -42,7 +42,7 @@ The NumPy tools in ``dv/py`` build bivariate-bicycle codes ([[72,12,6]] and [[10
 Test plan
 ---------
 
-``make test`` runs every test below with a fixed named seed. Unit tests cover the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against an independent model), kao_ingress, kao_window, kao_csr, kao_dma, kao_commit, kao_conv, kao_post, kao_sched and kao_relay.
+``make test`` runs every test below with a fixed named seed. Unit tests cover the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against an independent model), kao_msg (behavioral and macro models, against a word model), kao_ingress, kao_window, kao_csr, kao_dma, kao_commit, kao_conv, kao_post, kao_sched and kao_relay.
 
 .. list-table::
    :header-rows: 1

@@ -18,7 +18,7 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := shift ram ram_asap7 cnu ingress window csr dma commit conv post sched relay
+UNIT_TESTS := shift ram ram_asap7 cnu msg msg_asap7 ingress window csr dma commit conv post sched relay
 
 shift_TOP := kao_shift_tb
 shift_SOURCES := rtl/kao_shift.sv dv/unit/kao_shift_tb.sv
@@ -34,6 +34,16 @@ ram_FLAGS :=
 cnu_TOP := kao_cnu_tb
 cnu_SOURCES := rtl/kao_pkg.sv rtl/kao_cnu.sv dv/unit/kao_cnu_tb.sv
 cnu_FLAGS :=
+
+msg_TOP := kao_msg_tb
+msg_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_msg.sv dv/unit/kao_msg_tb.sv
+msg_FLAGS :=
+
+# The macro build splits the store into register-file slices
+msg_asap7_TOP := kao_msg_tb
+msg_asap7_SOURCES := $(msg_SOURCES) $(sort $(wildcard dv/unit/asap7/*.sv))
+msg_asap7_FLAGS := -DKAO_ASAP7
+msg_asap7_ARGS := +verilator+rand+reset+2
 
 ingress_TOP := kao_ingress_tb
 ingress_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_ingress.sv dv/unit/kao_ingress_tb.sv
