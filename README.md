@@ -104,6 +104,18 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 
 The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. Its reports hold one path per check, so `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It fails when any of these reports is missing. `FLOW_CORES` (3 by default) sets the cores of the flow. The outputs go to `build/flow` and `build/gate`.
 
+### Fan-out check of one module
+
+Before placement no net is buffered, so a net of a hundred loads fails the report by itself. You can check the fan-out of one module without the full flow. `syn/kao_fanout.tcl` reads the synthesis list as the flow does, writes the coarse netlist after `synth -run :fine` and `opt -full` with its statistics, and maps the module with the area script of ABC onto the slow-corner cells. `syn/kao_fanout.py` then prints, for each group of endpoints, the largest number of loads on any net in their input cones, and fails above `--limit`. The coarse count looks through buffers and inverters, and `--physical` counts each mapped net on its own.
+
+```
+mkdir -p build/fanout
+KAO_FANOUT_TOP=kao_msg KAO_FANOUT_OUT=build/fanout yosys -q -c syn/kao_fanout.tcl
+python3 syn/kao_fanout.py build/fanout/kao_msg_coarse.json kao_msg u_macro:ren_in u_macro:raddr_in --limit 24
+```
+
+`FLOW_HOME` must point at the flow scripts, and `KAO_FANOUT_LANES` selects a reduced-lane build. A 64-lane kao_msg takes a few seconds.
+
 ### Reduced-lane build
 
 The full-size top has over a million cells, and these machines route about 30,000 cells in an hour and need 18 GB of memory for 60,000, so the layout runs on a reduced-lane build. With `KAO_LANES=8` the engine has 8 check lanes in place of 64, and the image format, the 128-bit syndrome stream, the frame stream and the register map stay as they are. Lanes 8 to 63 of stream words and image tables are ignored, and an image whose Z exceeds 8 is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store that is built from macros at full size is built from macros in the reduced build too.
