@@ -30,7 +30,7 @@ Units
    * - kao_cnu
      - Per-lane min1, min2, index and signs over the beats of a layer, scaling and the new compressed message.
    * - kao_msg
-     - The compressed message store, 1R1W, 32 words of 64 messages.
+     - The compressed message store, 1R1W, 32 words of 64 messages, built from slices that each have their own read and write controls.
    * - kao_conv
      - Layer parity and flip accumulation per context and iteration, the convergence verdict with the iteration score, the write-drop flags and the all-zero skip.
    * - kao_relay
@@ -304,15 +304,15 @@ Stores
      - 1R1W
    * - Message store
      - kao_msg
-     - 32 words x 3,008 bits
+     - 32 words x 3,008 bits, in six slices of up to 502 bits
      - 1R1W
    * - Prior table
      - kao_relay
-     - 24 words x 384 bits
+     - 32 words x 384 bits, 24 used
      - 1RW SRAM
    * - Strength table
      - kao_relay
-     - 96 words x 256 bits
+     - 128 words x 256 bits, 96 used
      - 1RW SRAM
    * - Solution stores
      - kao_relay
@@ -329,10 +329,21 @@ Stores
 
 Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an instance above 4,096 bits is built from the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros.
 
+The prior and strength tables are addressed by concatenated fields, ``{basis, col}`` and ``{basis, set, col}``, so the beat reaches the macro address pins without an adder. Columns 12 to 15 of each block are never written or read. A table line is written in the cycle after its last image word, from the assembled line register, so the address and write enable of a table write come from flops.
+
+Control fan-out
+---------------
+
+Before placement no net is buffered, and Yosys merges equal gates and equal flops, so a control that reaches many macros must be replicated in a form that synthesis keeps.
+
+The message store is cut into slices of at most eleven 46-bit register-file tiles (six slices and 66 tiles at 64 lanes, as many tiles as one wide store). Each slice has its own read enable, write enable and addresses, each gated by its own flop of a ring that resets to ones and only rotates. The gates stay apart in synthesis, and no control net drives more than eleven macros. The read still happens in stage 0 and the data still arrives in stage 1. CNT_SRAM counts the store as one instance, so a read or a write counts once whatever the number of slices.
+
+The port enable of ``kao_reset_sync`` is a flop that only sets, when the second synchronizer stage is high. It opens on the same edge as ``sync_q[2]`` but has a different input, so Yosys does not merge the two and the handshake outputs stay off the reset net.
+
 SRAM access budget
 ------------------
 
-The counter CNT_SRAM counts every read or write enable of every RAM wrapper instance, one per instance per cycle. The budget is fixed from the schedule before any measurement. A full-size round per basis costs one FIFO write and two reads, and a window of 4 committed rounds costs, per iteration, 48 beats of 8 bank reads, up to 8 bank writes and 4 line-store accesses (a write and a read in each of the two line stores), and 2 message accesses per layer, plus 12-beat passes. The injection pass of a restart leg that keeps a fallback adds 12 solution-store writes. At p = 0.1 % with at most 3 iterations and 1 leg per window on average the budget is:
+The counter CNT_SRAM counts every read or write enable of every RAM wrapper instance, one per instance per cycle, with the slices of the message store counted as one instance. The budget is fixed from the schedule before any measurement. A full-size round per basis costs one FIFO write and two reads, and a window of 4 committed rounds costs, per iteration, 48 beats of 8 bank reads, up to 8 bank writes and 4 line-store accesses (a write and a read in each of the two line stores), and 2 message accesses per layer, plus 12-beat passes. The injection pass of a restart leg that keeps a fallback adds 12 solution-store writes. At p = 0.1 % with at most 3 iterations and 1 leg per window on average the budget is:
 
 .. list-table::
    :header-rows: 1

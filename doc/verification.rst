@@ -497,7 +497,7 @@ This list is updated with every landing. It holds every missed target, every che
 
 * Timing at 533 MHz in ASAP7 is not shown to be met. Over the last two releases the full-size top went through synthesis seven times, and three runs produced timing reports: a custom script before the timing fixes of release 1.0 (worst setup slack -88.2 ns on ``pready_o``), and two runs of ``make synth`` in this release, both with the hierarchical mapping. The report of the current RTL (``make synth`` on commit ee45e01, whose 64-lane RTL differs from this release only in the VERSION value and in width expressions that give the same widths at 64 lanes) has 1,823,589 cells, 256,597 um2 and 308 macros, a worst setup slack of -127.6 ns at the slow corner on ``test_en_i`` to ``pready_o`` and the seven other handshake outputs, and -6.31 ns on the next worst path, from ``line_index_q`` of kao_post through gates of 123 and 91 loads to the read addresses of the 32 macros of the message line store. The worst hold slack at the fast corner is -2.0 ps, from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. The other report, on the RTL before the best hard decision (commit 0eea9b2), gave -115.5 ns and, with the port-enable net left out, -6.31 ns on the same line-store address path, -5.25 ns on the 89 macros of the posterior line store, then -3.16 ns to -0.17 ns on the write addresses and enables of the line stores and the message store, the access count of kao_post, the syndrome read of kao_window and the addresses of the prior and strength tables. No path in kao_cnu, the shifters or the posterior arithmetic failed. The flat mapping of the earlier attempts was stopped by the kernel for lack of memory in ABC at 13.1 GB, with 6.3 GB for Yosys, so ``make synth`` now maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 31 to 36 minutes with a peak of 6.5 GB.
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes. Every failing path of both reports runs through one net of 68 to 20,706 loads driven by a single small cell, so the report shows where the fanout is, not what a placed and buffered netlist would give. The speed script of ABC, which buffers and sizes, was not run on the full-size top, and no full-size netlist was placed.
-* Yosys merges the port-enable flop of kao_reset_sync with the last synchronizer stage, because both take the same input, so the handshake outputs share the unbuffered reset net of over 20,000 loads in the netlist. A ``keep`` attribute on the register did not stop the merge in a small trial. The pre-placement path from ``test_en_i`` to ``pready_o`` through that net is the worst path of both reports.
+* In both reports Yosys had merged the port-enable flop of kao_reset_sync with the last synchronizer stage, because both took the same input, so the handshake outputs shared the unbuffered reset net of over 20,000 loads. The port enable is now a flop that only sets, and a synthesis of kao_reset_sync alone with ``syn/kao_fanout.tcl`` keeps it as a fourth flop. The message-store controls, the relay table addresses and the counter select were reworked at the same time, and each was checked the same way. No full-size synthesis has been run on this RTL, so the timing of the top is not known.
 * ``make pnr`` was not run in this release, because a layout cannot run beside the full-size synthesis on these machines. The RTL now builds at 1, 2, 4 and 8 lanes. The synthesis step of ``make pnr`` (the flow's speed script), run by hand, gives 79,215 cells and 13,536 um2 at 1 lane and 92,227 cells and 16,217 um2 at 2 lanes, so about 66,000 cells do not scale with the lane count, more than these machines route in a few hours. The largest of them, by a hand mapping with Yosys at 2 lanes, are the column sets of kao_sched_steer (17,072 cells), the base table of the image checker (10,323), the arrival times and deadline arithmetic of kao_window (9,343), the write history of kao_sched_board (5,486), the registers and counters of kao_csr (3,739) and the observable-mask line of kao_commit (3,482). Its timing report before placement at 1 lane shows the same port-enable path at -50.5 ns. No routed figure, DRC count or post-route slack exists.
 * The gate-level check is incomplete. No flow netlist of the current RTL exists, so ``make gate`` has not run on one. The testbench builds without the issued-beat probe for that purpose (``KAO_GATE``), and passes ``long_run`` and ``long_run_debug`` on the 8-lane RTL in that build. ``long_run`` on the ``lanes2`` case matches the model in every window but fails its FIFO_LEVEL checks after rounds 20 and 21, because the test assumes that no round waits in the FIFO, which the specification allows. The Icarus operating run from X passed by hand on 2-lane and 8-lane netlists of a Yosys mapping outside the flow, before the forward counter.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
