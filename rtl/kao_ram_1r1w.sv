@@ -10,9 +10,13 @@ module kao_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit AllowCollision = 1'b0,
+    // Take enables and addresses one cycle before the access and register them
+    parameter bit RegisterControl = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
+    // Only the registered controls are reset, so other instances leave it open
+    input  logic                 rst_ni = 1'b1,
     input  logic                 re_i,
     input  logic [AddrWidth-1:0] raddr_i,
     output logic [    Width-1:0] rdata_o,
@@ -66,9 +70,52 @@ module kao_ram_1r1w #(
   localparam int unsigned WidthTiles = (Width + TileWidth - 1) / TileWidth;
   localparam int unsigned PaddedWidth = WidthTiles * TileWidth;
   localparam int unsigned SelectWidth = DepthTiles > 1 ? $clog2(DepthTiles) : 1;
+
+  // Size the register copies of the controls
+  // A read enable copy drives the read enable and the read valid flop of each
+  // tile column it serves, so a copy serves at most CopyLoads / 2 columns.
+  localparam int unsigned CopyLoads = 16;
+  localparam int unsigned CopyColumns = CopyLoads / (2 * DepthTiles) > 0 ?
+      CopyLoads / (2 * DepthTiles) : 1;
+  localparam int unsigned Copies = (UseMacro && RegisterControl) ?
+      (WidthTiles + CopyColumns - 1) / CopyColumns : 1;
 `else
   localparam bit UseMacro = 1'b0;
+  localparam int unsigned Copies = 1;
 `endif
+
+  // Register the controls, or pass them through
+  logic [Copies-1:0] read_copy;
+  logic [Copies-1:0][AddrWidth-1:0] raddr_copy;
+  logic [Copies-1:0] write_copy;
+  logic [Copies-1:0][AddrWidth-1:0] waddr_copy;
+
+  if (RegisterControl) begin : g_control
+    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+      // Keep every copy, because synthesis merges flops with one input otherwise
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_copy[copy]  <= 1'b0;
+          raddr_copy[copy] <= '0;
+          write_copy[copy] <= 1'b0;
+          waddr_copy[copy] <= '0;
+        end else begin
+          read_copy[copy]  <= re_i;
+          raddr_copy[copy] <= raddr_i;
+          write_copy[copy] <= we_i;
+          waddr_copy[copy] <= waddr_i;
+        end
+      end
+    end
+  end else begin : g_direct
+    logic unused_reset;
+    assign unused_reset = rst_ni;
+    assign read_copy    = re_i;
+    assign raddr_copy   = raddr_i;
+    assign write_copy   = we_i;
+    assign waddr_copy   = waddr_i;
+  end
 
   if (!UseMacro) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
@@ -76,21 +123,21 @@ module kao_ram_1r1w #(
 
     // Read before write, so a colliding read sees the old word
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+      if (write_copy[0]) begin
+        mem_q[waddr_copy[0]] <= wdata_i;
       end
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+      if (read_copy[0]) begin
+        rdata_q <= mem_q[raddr_copy[0]];
       end
     end
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
 `ifdef KAO_ASAP7
-    logic [TileAddrWidth-1:0] read_tile_addr;
-    logic [TileAddrWidth-1:0] write_tile_addr;
-    logic [SelectWidth-1:0] read_select;
-    logic [SelectWidth-1:0] write_select;
+    logic [Copies-1:0][TileAddrWidth-1:0] read_tile_addr;
+    logic [Copies-1:0][TileAddrWidth-1:0] write_tile_addr;
+    logic [Copies-1:0][SelectWidth-1:0] read_select;
+    logic [Copies-1:0][SelectWidth-1:0] write_select;
     logic [PaddedWidth-1:0] wdata_padded;
     logic [2**SelectWidth-1:0][PaddedWidth-1:0] tile_rdata;
     logic [SelectWidth-1:0] read_select_q;
@@ -99,17 +146,19 @@ module kao_ram_1r1w #(
     logic [Width-1:0] macro_rdata;
     logic [Width-1:0] read_word;
 
-    // Split both addresses into tile row and tile select
-    if (AddrWidth > TileAddrWidth) begin : g_split
-      assign read_tile_addr = raddr_i[TileAddrWidth-1:0];
-      assign write_tile_addr = waddr_i[TileAddrWidth-1:0];
-      assign read_select = SelectWidth'(raddr_i[AddrWidth-1:TileAddrWidth]);
-      assign write_select = SelectWidth'(waddr_i[AddrWidth-1:TileAddrWidth]);
-    end else begin : g_narrow
-      assign read_tile_addr = TileAddrWidth'(raddr_i);
-      assign write_tile_addr = TileAddrWidth'(waddr_i);
-      assign read_select = '0;
-      assign write_select = '0;
+    // Split both addresses of every copy into tile row and tile select
+    for (genvar copy = 0; copy < Copies; copy++) begin : g_split
+      if (AddrWidth > TileAddrWidth) begin : g_wide
+        assign read_tile_addr[copy] = raddr_copy[copy][TileAddrWidth-1:0];
+        assign write_tile_addr[copy] = waddr_copy[copy][TileAddrWidth-1:0];
+        assign read_select[copy] = SelectWidth'(raddr_copy[copy][AddrWidth-1:TileAddrWidth]);
+        assign write_select[copy] = SelectWidth'(waddr_copy[copy][AddrWidth-1:TileAddrWidth]);
+      end else begin : g_narrow
+        assign read_tile_addr[copy] = TileAddrWidth'(raddr_copy[copy]);
+        assign write_tile_addr[copy] = TileAddrWidth'(waddr_copy[copy]);
+        assign read_select[copy] = '0;
+        assign write_select[copy] = '0;
+      end
     end
 
     assign wdata_padded = PaddedWidth'(wdata_i);
@@ -119,14 +168,18 @@ module kao_ram_1r1w #(
       assign tile_rdata[row] = '0;
     end
 
-    // Build the tile array
+    // Build the tile array, each tile column on the control copy of its group
     for (genvar row = 0; row < DepthTiles; row++) begin : g_row
-      logic read_enable;
-      logic write_enable;
-      assign read_enable  = re_i & (read_select == SelectWidth'(row));
-      assign write_enable = we_i & (write_select == SelectWidth'(row));
+      logic [Copies-1:0] read_enable;
+      logic [Copies-1:0] write_enable;
+
+      for (genvar copy = 0; copy < Copies; copy++) begin : g_enable
+        assign read_enable[copy]  = read_copy[copy] & (read_select[copy] == SelectWidth'(row));
+        assign write_enable[copy] = write_copy[copy] & (write_select[copy] == SelectWidth'(row));
+      end
 
       for (genvar column = 0; column < WidthTiles; column++) begin : g_column
+        localparam int unsigned Copy = column * Copies / WidthTiles;
         logic [TileWidth-1:0] wdata;
         logic [TileWidth-1:0] rdata;
         assign wdata = wdata_padded[column*TileWidth+:TileWidth];
@@ -136,12 +189,12 @@ module kao_ram_1r1w #(
           0: begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rclk     (clk_i),
-                .ren_in   (read_enable),
-                .raddr_in (read_tile_addr),
+                .ren_in   (read_enable[Copy]),
+                .raddr_in (read_tile_addr[Copy]),
                 .rdata_out(rdata),
                 .wclk     (clk_i),
-                .wen_in   (write_enable),
-                .waddr_in (write_tile_addr),
+                .wen_in   (write_enable[Copy]),
+                .waddr_in (write_tile_addr[Copy]),
                 .wdata_in (wdata),
                 .wmask_in ({TileWidth{1'b1}})
             );
@@ -149,12 +202,12 @@ module kao_ram_1r1w #(
           1: begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk_i),
-                .ren_in   (read_enable),
-                .raddr_in (read_tile_addr),
+                .ren_in   (read_enable[Copy]),
+                .raddr_in (read_tile_addr[Copy]),
                 .rdata_out(rdata),
                 .wclk     (clk_i),
-                .wen_in   (write_enable),
-                .waddr_in (write_tile_addr),
+                .wen_in   (write_enable[Copy]),
+                .waddr_in (write_tile_addr[Copy]),
                 .wdata_in (wdata),
                 .wmask_in ({TileWidth{1'b1}})
             );
@@ -163,12 +216,12 @@ module kao_ram_1r1w #(
           begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk_i),
-                .ren_in   (read_enable),
-                .raddr_in (read_tile_addr),
+                .ren_in   (read_enable[Copy]),
+                .raddr_in (read_tile_addr[Copy]),
                 .rdata_out(rdata),
                 .wclk     (clk_i),
-                .wen_in   (write_enable),
-                .waddr_in (write_tile_addr),
+                .wen_in   (write_enable[Copy]),
+                .waddr_in (write_tile_addr[Copy]),
                 .wdata_in (wdata),
                 .wmask_in ({TileWidth{1'b1}})
             );
@@ -183,8 +236,8 @@ module kao_ram_1r1w #(
     // column has its own copy of the read valid, which keeps the fan-out of
     // one flop at one tile width on wide RAMs.
     always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_select_q <= read_select;
+      if (read_copy[0]) begin
+        read_select_q <= read_select[0];
       end
     end
 
@@ -193,11 +246,12 @@ module kao_ram_1r1w #(
     for (genvar column = 0; column < WidthTiles; column++) begin : g_hold
       localparam int unsigned Low = column * TileWidth;
       localparam int unsigned Bits = (Width - Low < TileWidth) ? Width - Low : TileWidth;
+      localparam int unsigned Copy = column * Copies / WidthTiles;
 
       // Mark the copy kept, because synthesis merges equal flops otherwise
       (* keep *)
       always_ff @(posedge clk_i) begin
-        read_valid_q[column] <= re_i;
+        read_valid_q[column] <= read_copy[Copy];
       end
 
       always_ff @(posedge clk_i) begin
@@ -228,9 +282,27 @@ module kao_ram_1r1w #(
     `KAO_ASSERT_CLK(WaddrInRange, we_i |-> waddr_i < AddrWidth'(Depth), clk_i, 1'b1)
   end
 
-  // Flag a read and a write of one address
+  // Flag a read and a write of one address in the access cycle
   if (!AllowCollision) begin : g_no_collision
-    `KAO_ASSERT_NEVER_CLK(NoCollision, re_i && we_i && raddr_i == waddr_i, clk_i, 1'b1)
+    `KAO_ASSERT_NEVER_CLK(
+        NoCollision, read_copy[0] && write_copy[0] && raddr_copy[0] == waddr_copy[0], clk_i, 1'b1)
   end
+
+  // Check that the register copies agree
+`ifndef KAO_ASSERTIONS_OFF
+  if (Copies > 1) begin : g_copies
+    logic copies_differ;
+    always_comb begin
+      copies_differ = 1'b0;
+      for (int unsigned copy = 1; copy < Copies; copy++) begin
+        if (read_copy[copy] != read_copy[0] || write_copy[copy] != write_copy[0] ||
+            raddr_copy[copy] != raddr_copy[0] || waddr_copy[copy] != waddr_copy[0]) begin
+          copies_differ = 1'b1;
+        end
+      end
+    end
+    `KAO_ASSERT_NEVER_CLK(CopiesAgree, copies_differ, clk_i, rst_ni)
+  end
+`endif
 
 endmodule

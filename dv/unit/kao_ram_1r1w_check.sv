@@ -4,6 +4,7 @@ module kao_ram_1r1w_check #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
     parameter bit AllowCollision = 1'b0,
+    parameter bit RegisterControl = 1'b0,
     parameter int unsigned Cycles = 2000,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
@@ -24,23 +25,41 @@ module kao_ram_1r1w_check #(
   logic [Width-1:0] wdata_q;
   logic [Width-1:0] rdata;
 
+  // Controls one cycle ahead of the access, for the registered-control build
+  logic re_ahead_q;
+  logic [AddrWidth-1:0] raddr_ahead_q;
+  logic we_ahead_q;
+  logic [AddrWidth-1:0] waddr_ahead_q;
+  logic [Width-1:0] wdata_ahead_q;
+  logic dut_re;
+  logic [AddrWidth-1:0] dut_raddr;
+  logic dut_we;
+  logic [AddrWidth-1:0] dut_waddr;
+
   logic [Width-1:0] model_q[Depth];
   logic [Depth-1:0] written_q;
   logic [Width-1:0] expected_q;
   logic expected_valid_q;
   int unsigned cycle_q;
 
+  assign dut_re    = RegisterControl ? re_ahead_q : re_q;
+  assign dut_raddr = RegisterControl ? raddr_ahead_q : raddr_q;
+  assign dut_we    = RegisterControl ? we_ahead_q : we_q;
+  assign dut_waddr = RegisterControl ? waddr_ahead_q : waddr_q;
+
   kao_ram_1r1w #(
-      .Depth         (Depth),
-      .Width         (Width),
-      .AllowCollision(AllowCollision)
+      .Depth          (Depth),
+      .Width          (Width),
+      .AllowCollision (AllowCollision),
+      .RegisterControl(RegisterControl)
   ) u_dut (
       .clk_i  (clk_i),
-      .re_i   (re_q),
-      .raddr_i(raddr_q),
+      .rst_ni (rst_ni),
+      .re_i   (dut_re),
+      .raddr_i(dut_raddr),
       .rdata_o(rdata),
-      .we_i   (we_q),
-      .waddr_i(waddr_q),
+      .we_i   (dut_we),
+      .waddr_i(dut_waddr),
       .wdata_i(wdata_q)
   );
 
@@ -85,6 +104,11 @@ module kao_ram_1r1w_check #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      re_ahead_q <= 1'b0;
+      raddr_ahead_q <= '0;
+      we_ahead_q <= 1'b0;
+      waddr_ahead_q <= '0;
+      wdata_ahead_q <= '0;
       re_q <= 1'b0;
       raddr_q <= '0;
       we_q <= 1'b0;
@@ -124,23 +148,30 @@ module kao_ram_1r1w_check #(
         collisions_o <= collisions_o + 1;
       end
 
+      // Move the drawn controls into the access cycle
+      re_q    <= re_ahead_q;
+      raddr_q <= raddr_ahead_q;
+      we_q    <= we_ahead_q;
+      waddr_q <= waddr_ahead_q;
+      wdata_q <= wdata_ahead_q;
+
       // Fill every address first, then mix traffic on both ports
       cycle_q <= cycle_q + 1;
       if (cycle_q < Depth) begin
-        re_q <= 1'b0;
-        we_q <= 1'b1;
-        waddr_q <= AddrWidth'(cycle_q);
-        wdata_q <= random_word();
+        re_ahead_q <= 1'b0;
+        we_ahead_q <= 1'b1;
+        waddr_ahead_q <= AddrWidth'(cycle_q);
+        wdata_ahead_q <= random_word();
       end else if (cycle_q < Depth + Cycles) begin
-        re_q <= traffic.read;
-        raddr_q <= traffic.read_address;
-        we_q <= traffic.write;
-        waddr_q <= traffic.write_address;
-        wdata_q <= random_word();
+        re_ahead_q <= traffic.read;
+        raddr_ahead_q <= traffic.read_address;
+        we_ahead_q <= traffic.write;
+        waddr_ahead_q <= traffic.write_address;
+        wdata_ahead_q <= random_word();
       end else begin
-        re_q   <= 1'b0;
-        we_q   <= 1'b0;
-        done_o <= 1'b1;
+        re_ahead_q <= 1'b0;
+        we_ahead_q <= 1'b0;
+        done_o <= cycle_q > Depth + Cycles + 2;
       end
     end
   end

@@ -3,7 +3,7 @@
 module kao_ram_tb;
 
   localparam int unsigned SinglePortRuns = 5;
-  localparam int unsigned TwoPortRuns = 4;
+  localparam int unsigned TwoPortRuns = 8;
   localparam int unsigned Cycles = 4000;
   localparam int unsigned TimeoutCycles = 20000;
 
@@ -22,10 +22,12 @@ module kao_ram_tb;
   localparam int unsigned SingleDepth[SinglePortRuns] = '{100, 64, 2048, 24, 40};
   localparam int unsigned SingleWidth[SinglePortRuns] = '{7, 256, 128, 512, 200};
 
-  // Two-port shapes: flops, depth and width tiling, collisions allowed
-  localparam int unsigned TwoDepth[TwoPortRuns] = '{40, 512, 32, 100};
-  localparam int unsigned TwoWidth[TwoPortRuns] = '{9, 200, 512, 70};
-  localparam bit TwoCollision[TwoPortRuns] = '{1'b0, 1'b0, 1'b0, 1'b1};
+  // Two-port shapes: flops, depth and width tiling, collisions allowed, each
+  // with direct and with registered controls, the last one as wide as a line store
+  localparam int unsigned TwoDepth[TwoPortRuns] = '{40, 512, 32, 100, 40, 512, 100, 32};
+  localparam int unsigned TwoWidth[TwoPortRuns] = '{9, 200, 512, 70, 9, 200, 70, 4096};
+  localparam bit TwoCollision[TwoPortRuns] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0};
+  localparam bit TwoRegister[TwoPortRuns] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
 
   for (genvar run = 0; run < SinglePortRuns; run++) begin : g_single
     kao_ram_1rw_check #(
@@ -43,10 +45,11 @@ module kao_ram_tb;
 
   for (genvar run = 0; run < TwoPortRuns; run++) begin : g_two
     kao_ram_1r1w_check #(
-        .Depth         (TwoDepth[run]),
-        .Width         (TwoWidth[run]),
-        .AllowCollision(TwoCollision[run]),
-        .Cycles        (Cycles)
+        .Depth          (TwoDepth[run]),
+        .Width          (TwoWidth[run]),
+        .AllowCollision (TwoCollision[run]),
+        .RegisterControl(TwoRegister[run]),
+        .Cycles         (Cycles)
     ) u_check (
         .clk_i       (clk),
         .rst_ni      (rst_n),
@@ -104,8 +107,11 @@ module kao_ram_tb;
       end
     end
     for (int run = 0; run < TwoPortRuns; run++) begin
-      $display("kao_ram_tb: 1r1w %0dx%0d: %0d reads checked, %0d errors, %0d collisions",
-               TwoDepth[run], TwoWidth[run], two_checks[run], two_errors[run], two_collisions[run]);
+      string controls;
+      controls = TwoRegister[run] ? ", registered controls" : "";
+      $display("kao_ram_tb: 1r1w %0dx%0d%s: %0d reads checked, %0d errors, %0d collisions",
+               TwoDepth[run], TwoWidth[run], controls, two_checks[run], two_errors[run],
+               two_collisions[run]);
       if (two_errors[run] != 0 || two_checks[run] < Cycles / 4) begin
         failures++;
       end
