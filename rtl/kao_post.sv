@@ -55,9 +55,6 @@ module kao_post
   // Decode the write latency into a tap
   logic [WriteLatencyW-1:0] write_latency_cfg;
   logic [LateLast:TapFirst] tap_select;
-  logic [LineAddrW-1:0] line_index_q;
-  logic [LineAddrW-1:0] line_r_raddr;
-  logic [LineAddrW-1:0] line_p_raddr;
 
   assign write_latency_cfg = write_latency(max_beats_i);
 
@@ -73,19 +70,25 @@ module kao_post
   tail_t tail_q;
 
   // Issue bank and syndrome reads in stage 0
+  // The beat arrives late from the scheduler, so the address of both contexts
+  // and both column sources is formed first and the beat only selects.
   logic [Slots-1:0] bank_read;
   logic [Slots-1:0][BankAddrW-1:0] bank_raddr;
   logic [Slots-1:0][PostWordW-1:0] bank_rdata;
   logic [Slots-1:0] bank_write;
-  logic [Slots-1:0][BankAddrW-1:0] bank_waddr;
+  logic [Slots-1:0][BankAddrW-1:0] bank_waddr_q;
   post_beat_t write_data;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
+      logic [1:0][Contexts-1:0][BankAddrW-1:0] address;
+      for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+        address[0][ctx] = bank_address(1'(ctx), beat_i.col);
+        address[1][ctx] = bank_address(1'(ctx), beat_i.slot[slot].col);
+      end
       bank_read[slot] = beat_i.valid && beat_i.slot[slot].valid &&
           !(beat_i.kind == BeatInject && !beat_i.restart);
-      bank_raddr[slot] =
-          bank_address(beat_i.ctx, is_layer(beat_i.kind) ? beat_i.slot[slot].col : beat_i.col);
+      bank_raddr[slot] = address[is_layer(beat_i.kind)][beat_i.ctx];
     end
   end
 
@@ -94,8 +97,8 @@ module kao_post
   assign syn_rd_layer_o = beat_i.layer;
 
   // Run the forward path, stages 1 to 5
-  logic line_p_write;
-  logic line_r_write;
+  logic line_p_write_ahead;
+  logic line_r_write_ahead;
   post_beat_t line_p_wdata;
   edge_line_t line_r_wdata;
 
@@ -109,9 +112,9 @@ module kao_post
       .syn_rd_data_i (syn_rd_data_i),
       .inj_prior_i   (inj_prior_i),
       .inj_strength_i(inj_strength_i),
-      .line_p_write_o(line_p_write),
+      .line_p_write_o(line_p_write_ahead),
       .line_p_wdata_o(line_p_wdata),
-      .line_r_write_o(line_r_write),
+      .line_r_write_o(line_r_write_ahead),
       .line_r_wdata_o(line_r_wdata),
       .cnu_o         (cnu_o),
       .parity_o      (parity_o),
@@ -121,53 +124,71 @@ module kao_post
 
   assign late_stage = {late_q, late_first};
 
-  // Write the line store at the free-running index in stage 2
-  logic line_p_read;
-  logic line_r_read;
+  // Address the line stores by a free-running index
+  // A beat writes at the index of its stage 2 and reads the old message back
+  // in stage W-6 and the old posterior in stage W-3. The stores register their
+  // controls, so every enable and address below is formed one cycle early.
+  logic [LineAddrW-1:0] line_index_q;
+  logic [LineAddrW-1:0] line_index_next;
+  logic [LineAddrW-1:0] line_r_raddr_ahead;
+  logic [LineAddrW-1:0] line_p_raddr_ahead;
+  logic line_r_read_ahead;
+  logic line_p_read_ahead;
+  logic [2:0] line_count_q;
   post_beat_t line_p_rdata;
   edge_line_t line_r_rdata;
 
+  assign line_index_next    = line_index_q + LineAddrW'(1);
+  assign line_r_raddr_ahead = line_index_q - (write_latency_cfg - WriteLatencyW'(9));
+  assign line_p_raddr_ahead = line_index_q - (write_latency_cfg - WriteLatencyW'(6));
+
   kao_ram_1r1w #(
-      .Depth(LineDepth),
-      .Width($bits(post_beat_t))
+      .Depth          (LineDepth),
+      .Width          ($bits(post_beat_t)),
+      .RegisterControl(1'b1)
   ) u_line_post (
       .clk_i  (clk_i),
-      .re_i   (line_p_read),
-      .raddr_i(line_p_raddr),
+      .rst_ni (rst_ni),
+      .re_i   (line_p_read_ahead),
+      .raddr_i(line_p_raddr_ahead),
       .rdata_o(line_p_rdata),
-      .we_i   (line_p_write),
-      .waddr_i(line_index_q),
+      .we_i   (line_p_write_ahead),
+      .waddr_i(line_index_next),
       .wdata_i(line_p_wdata)
   );
 
   kao_ram_1r1w #(
-      .Depth(LineDepth),
-      .Width($bits(edge_line_t))
+      .Depth          (LineDepth),
+      .Width          ($bits(edge_line_t)),
+      .RegisterControl(1'b1)
   ) u_line_msg (
       .clk_i  (clk_i),
-      .re_i   (line_r_read),
-      .raddr_i(line_r_raddr),
+      .rst_ni (rst_ni),
+      .re_i   (line_r_read_ahead),
+      .raddr_i(line_r_raddr_ahead),
       .rdata_o(line_r_rdata),
-      .we_i   (line_r_write),
-      .waddr_i(line_index_q),
+      .we_i   (line_r_write_ahead),
+      .waddr_i(line_index_next),
       .wdata_i(line_r_wdata)
   );
 
-  // Tap the beat in stage W-6
+  // Tap the beat in stage W-6, and its valid and kind in stage W-7
+  logic tap_layer_ahead;
+
   always_comb begin
     late_tap = '0;
+    tap_layer_ahead = 1'b0;
     for (int unsigned stage = TapFirst; stage <= LateLast; stage++) begin
       if (tap_select[stage]) begin
         late_tap = late_stage[stage];
+        tap_layer_ahead = late_stage[stage-1].valid && is_layer(late_stage[stage-1].kind);
       end
     end
   end
 
   // Read the old message in stage W-6 and the old posterior in stage W-3
-  assign line_r_read  = late_tap.valid && is_layer(late_tap.kind);
-  assign line_r_raddr = line_index_q - (write_latency_cfg - WriteLatencyW'(8));
-  assign line_p_read  = tail_q[3].valid && writes_back(tail_q[3].kind);
-  assign line_p_raddr = line_index_q - (write_latency_cfg - WriteLatencyW'(5));
+  assign line_r_read_ahead = tap_layer_ahead;
+  assign line_p_read_ahead = tail_q[4].valid && writes_back(tail_q[4].kind);
 
   // Queue the new messages for stage W-4
   logic fifo_pop;
@@ -178,10 +199,27 @@ module kao_post
 
   assign fifo_pop = tail_q[4].valid && is_layer(tail_q[4].kind) && tail_q[4].last;
 
+  // Push on the expected arrival of the message, with the layer from the beat
+  // The valid, context and layer of kao_cnu also drive the message store
+  // macros and arrive late, so they are left to the assertions.
+  logic cnu_due;
+  cnu_out_t fifo_push;
+
+  assign cnu_due = late_stage[StageCnuOut].valid && is_layer(
+      late_stage[StageCnuOut].kind
+  ) && late_stage[StageCnuOut].last;
+
+  always_comb begin
+    fifo_push       = cnu_i;
+    fifo_push.valid = cnu_due;
+    fifo_push.ctx   = late_stage[StageCnuOut].ctx;
+    fifo_push.layer = late_stage[StageCnuOut].layer;
+  end
+
   kao_post_fifo u_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_i      (cnu_i),
+      .push_i      (fifo_push),
       .pop_i       (fifo_pop),
       .head_valid_o(head_valid),
       .head_ctx_o  (head_ctx),
@@ -203,18 +241,33 @@ module kao_post
   );
 
   // Write the banks in stage W
-  // drop_i is sampled in the write cycle, so a verdict that sets it drops
-  // the next write-back of the context already.
+  // The slots and addresses are registered in stage W-1. drop_i is sampled in
+  // the write cycle, so a verdict that sets it drops the next write-back of the
+  // context already.
+  logic [Slots-1:0] write_slot_d;
+  logic [Slots-1:0] write_slot_q;
+  logic [Slots-1:0][BankAddrW-1:0] bank_waddr_d;
+  logic [3:0] write_count_d;
+  logic [3:0] write_count_q;
+  logic write_drop;
+
   always_comb begin
+    write_count_d = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      bank_write[slot] = tail_q[0].valid && tail_q[0].slot[slot].valid &&
-          !tail_q[0].slot[slot].merge_next &&
-          (tail_q[0].kind == BeatInject ||
-           (is_layer(tail_q[0].kind) && !drop_i[tail_q[0].ctx]));
-      bank_waddr[slot] = bank_address(
-          tail_q[0].ctx, is_layer(tail_q[0].kind) ? tail_q[0].slot[slot].col : tail_q[0].col);
+      write_slot_d[slot] = tail_q[1].valid && tail_q[1].slot[slot].valid &&
+          !tail_q[1].slot[slot].merge_next && writes_back(tail_q[1].kind);
+      bank_waddr_d[slot] = bank_address(
+          tail_q[1].ctx, is_layer(tail_q[1].kind) ? tail_q[1].slot[slot].col : tail_q[1].col);
+      write_count_d = write_count_d + 4'(write_slot_d[slot]);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    bank_waddr_q <= bank_waddr_d;
+  end
+
+  assign write_drop = is_layer(tail_q[0].kind) && drop_i[tail_q[0].ctx];
+  assign bank_write = write_slot_q & {Slots{!write_drop}};
 
   // Instantiate the posterior banks
   for (genvar slot = 0; slot < Slots; slot++) begin : g_bank
@@ -227,7 +280,7 @@ module kao_post
         .raddr_i(bank_raddr[slot]),
         .rdata_o(bank_rdata[slot]),
         .we_i   (bank_write[slot]),
-        .waddr_i(bank_waddr[slot]),
+        .waddr_i(bank_waddr_q[slot]),
         .wdata_i(write_data[slot])
     );
   end
@@ -241,7 +294,10 @@ module kao_post
       for (int unsigned stage = 0; stage <= TailLast; stage++) begin
         tail_q[stage] <= '0;
       end
-      line_index_q <= '0;
+      line_index_q  <= '0;
+      line_count_q  <= '0;
+      write_slot_q  <= '0;
+      write_count_q <= '0;
     end else begin
       late_q[LateFirst+1] <= late_first;
       for (int unsigned stage = LateFirst + 2; stage <= LateLast; stage++) begin
@@ -251,34 +307,34 @@ module kao_post
       for (int unsigned stage = 0; stage < TailLast; stage++) begin
         tail_q[stage] <= tail_q[stage+1];
       end
-      line_index_q <= line_index_q + LineAddrW'(1);
+      line_index_q <= line_index_next;
+      line_count_q  <= 3'(line_p_read_ahead) + 3'(line_p_write_ahead) + 3'(line_r_read_ahead) +
+          3'(line_r_write_ahead);
+      write_slot_q <= write_slot_d;
+      write_count_q <= write_count_d;
     end
   end
 
-  // Count the RAM enables as a tree of pair sums
+  // Count the RAM enables of this cycle
+  // The line store and bank write counts are registered a cycle early, so
+  // only the bank reads are counted from the incoming beat.
   localparam int unsigned AccessPorts = 2 * Slots + 4;
-  localparam int unsigned AccessLevels = $clog2(AccessPorts);
-  localparam int unsigned AccessLeaves = 2 ** AccessLevels;
   localparam int unsigned AccessW = $clog2(AccessPorts + 1);
 
-  logic [AccessPorts-1:0] access;
   logic [AccessW-1:0] access_count;
   logic [AccessW-1:0] access_count_q;
+  logic read_pass;
+  logic [3:0] read_slots;
 
-  assign access = {bank_read, bank_write, line_p_read, line_p_write, line_r_read, line_r_write};
+  assign read_pass = beat_i.valid && !(beat_i.kind == BeatInject && !beat_i.restart);
 
   always_comb begin
-    logic [AccessLevels:0][AccessLeaves-1:0][AccessW-1:0] node;
-    node = '0;
-    for (int unsigned port = 0; port < AccessPorts; port++) begin
-      node[0][port] = AccessW'(access[port]);
+    read_slots = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      read_slots = read_slots + 4'(beat_i.slot[slot].valid);
     end
-    for (int unsigned level = 1; level <= AccessLevels; level++) begin
-      for (int unsigned pair = 0; pair < (AccessLeaves >> level); pair++) begin
-        node[level][pair] = node[level-1][2*pair] + node[level-1][2*pair+1];
-      end
-    end
-    access_count = node[AccessLevels][0];
+    access_count = (read_pass ? AccessW'(read_slots) : '0) +
+        (write_drop ? '0 : AccessW'(write_count_q)) + AccessW'(line_count_q);
   end
 
   // Register the count, which feeds an adder and a counter in kao_top
@@ -295,21 +351,24 @@ module kao_post
   // Assertions
 `ifndef KAO_ASSERTIONS_OFF
   logic issue_layer;
-  logic cnu_due;
   logic cnu_layer_match;
   logic delta_layer;
   logic head_match;
-  logic drop_write;
+  logic [Slots-1:0] bank_write_due;
 
   assign issue_layer = beat_i.valid && is_layer(beat_i.kind);
-  assign cnu_due = late_stage[StageCnuOut].valid && is_layer(
-      late_stage[StageCnuOut].kind
-  ) && late_stage[StageCnuOut].last;
   assign cnu_layer_match = cnu_i.ctx == late_stage[StageCnuOut].ctx &&
       cnu_i.layer == late_stage[StageCnuOut].layer;
   assign delta_layer = tail_q[4].valid && is_layer(tail_q[4].kind);
   assign head_match = head_valid && head_ctx == tail_q[4].ctx && head_layer == tail_q[4].layer;
-  assign drop_write = |bank_write && is_layer(tail_q[0].kind) && drop_i[tail_q[0].ctx];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      bank_write_due[slot] = tail_q[0].valid && tail_q[0].slot[slot].valid &&
+          !tail_q[0].slot[slot].merge_next &&
+          (tail_q[0].kind == BeatInject || (is_layer(tail_q[0].kind) && !drop_i[tail_q[0].ctx]));
+    end
+  end
 
   // Check the configuration
   `KAO_ASSERT_KNOWN(MaxBeatsKnown, max_beats_i)
@@ -330,7 +389,41 @@ module kao_post
   // Check the write-back
   `KAO_ASSERT_KNOWN(DropKnown, drop_i)
   `KAO_ASSERT_KNOWN(BankWriteKnown, bank_write)
-  `KAO_ASSERT_NEVER(NoWriteWhenDropped, drop_write)
+  `KAO_ASSERT(BankWriteOnTime, bank_write == bank_write_due)
+
+  // Record the line store enables of the access cycle
+  logic line_p_read_q;
+  logic line_p_write_q;
+  logic line_r_read_q;
+  logic line_r_write_q;
+  logic line_p_read_due;
+  logic line_r_read_due;
+  logic [AccessW-1:0] enables;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_p_read_q  <= 1'b0;
+      line_p_write_q <= 1'b0;
+      line_r_read_q  <= 1'b0;
+      line_r_write_q <= 1'b0;
+    end else begin
+      line_p_read_q  <= line_p_read_ahead;
+      line_p_write_q <= line_p_write_ahead;
+      line_r_read_q  <= line_r_read_ahead;
+      line_r_write_q <= line_r_write_ahead;
+    end
+  end
+
+  assign line_p_read_due = tail_q[3].valid && writes_back(tail_q[3].kind);
+  assign line_r_read_due = late_tap.valid && is_layer(late_tap.kind);
+  assign enables = AccessW'($countones(
+      {bank_read, bank_write, line_p_read_q, line_p_write_q, line_r_read_q, line_r_write_q}
+  ));
+
+  // Check the early line store reads and the enable count
+  `KAO_ASSERT(PostReadOnTime, line_p_read_q == line_p_read_due)
+  `KAO_ASSERT(MessageReadOnTime, line_r_read_q == line_r_read_due)
+  `KAO_ASSERT(AccessCounted, access_count == enables)
 
   // Record the bank reads of the last cycles
   logic [WriteLatencyMax-1:1][Slots-1:0] read_seen_q;
@@ -355,10 +448,10 @@ module kao_post
   for (genvar slot = 0; slot < Slots; slot++) begin : g_hazard
     logic stale_read;
     always_comb begin
-      stale_read = bank_read[slot] && bank_raddr[slot] == bank_waddr[slot];
+      stale_read = bank_read[slot] && bank_raddr[slot] == bank_waddr_q[slot];
       for (int unsigned age = 1; age < WriteLatencyMax; age++) begin
         if (WriteLatencyW'(age) < write_latency_cfg && read_seen_q[age][slot] &&
-            read_addr_q[age][slot] == bank_waddr[slot]) begin
+            read_addr_q[age][slot] == bank_waddr_q[slot]) begin
           stale_read = 1'b1;
         end
       end

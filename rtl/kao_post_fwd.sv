@@ -22,7 +22,7 @@ module kao_post_fwd
     input logic       [   PriorWordW-1:0]                inj_prior_i,
     input logic       [StrengthWordW-1:0]                inj_strength_i,
 
-    // Line store writes, stage 2
+    // Line store write enables in stage 1, data in stage 2
     output logic       line_p_write_o,
     output post_beat_t line_p_wdata_o,
     output logic       line_r_write_o,
@@ -140,9 +140,10 @@ module kao_post_fwd
     end
   end
 
-  assign line_p_write_o = beat_q[2].valid && writes_back(beat_q[2].kind);
+  // Enable the line store writes a cycle ahead, because the stores register their controls
+  assign line_p_write_o = beat_q[1].valid && writes_back(beat_q[1].kind);
   assign line_p_wdata_o = post_2;
-  assign line_r_write_o = beat_q[2].valid && is_layer(beat_q[2].kind);
+  assign line_r_write_o = beat_q[1].valid && is_layer(beat_q[1].kind);
   assign line_r_wdata_o = edge_2;
 
   // Carry the beat data through stages 3 to 5

@@ -103,10 +103,12 @@ module kao_post_tb;
   parity_ev_t exp_parity[int];
   write_ev_t exp_write[int];
   hard_beat_t exp_hard[int];
+  int exp_access[int];
   cnu_out_t cnu_at[int];
   logic [Contexts-1:0] drop_at[int];
 
   int unsigned checks;
+  int unsigned access_checks;
   int unsigned errors;
   int unsigned merges;
   int unsigned dropped_layers;
@@ -177,6 +179,11 @@ module kao_post_tb;
       $display("FAIL kao_post_tb: %s at cycle %0d", what, cycle);
     end
   endtask
+
+  // Count RAM enables of one stage, seen on sram_access_o a cycle later
+  function automatic void add_access(int cycle, int count);
+    exp_access[cycle+1] = (exp_access.exists(cycle + 1) ? exp_access[cycle+1] : 0) + count;
+  endfunction
 
   // Build one geometry and code
   task automatic setup(int config_index);
@@ -568,6 +575,22 @@ module kao_post_tb;
             drop_at[start+b+width] | (1 << ctx) : Contexts'(1 << ctx);
       end
     end
+    // Bank reads and writes, line store writes in stage 2 and reads in W-6 and W-3
+    for (int b = 0; b < count; b++) begin
+      int reads;
+      int writes;
+      reads  = 0;
+      writes = 0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (def.slot[b][slot].valid) reads++;
+        if (def.slot[b][slot].valid && !def.slot[b][slot].merge_next && !job.drop) writes++;
+      end
+      add_access(start + b, reads);
+      add_access(start + b + StageInject, 2);
+      add_access(start + b + width - 6, 1);
+      add_access(start + b + width - 3, 1);
+      add_access(start + b + width, writes);
+    end
     if (job.drop) dropped_layers++;
     ctx_done[ctx] = last_cycle + width;
     stored_msg[ctx][layer] = fresh;
@@ -630,6 +653,21 @@ module kao_post_tb;
       event_value.ctx = 1'(ctx);
       event_value.kind = job.kind;
       exp_write[start+col+write_latency_cycles] = event_value;
+
+      // Leg 0 injection writes the priors without reading the banks
+      begin
+        int slots;
+        slots = 0;
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (exists[ctx][slot][col]) slots++;
+        end
+        if (job.kind != BeatInject || job.restart) add_access(start + col, slots);
+        if (job.kind == BeatInject) begin
+          add_access(start + col + StageInject, 1);
+          add_access(start + col + write_latency_cycles - 3, 1);
+          add_access(start + col + write_latency_cycles, slots);
+        end
+      end
     end
     ctx_done[ctx] = start + Cols - 1 + write_latency_cycles;
   endtask
@@ -668,6 +706,16 @@ module kao_post_tb;
       exp_hard.delete(cycle);
     end else if (hard_beat.valid) begin
       fail("unexpected hard_o", cycle);
+    end
+    begin
+      int expected;
+      expected = exp_access.exists(cycle) ? exp_access[cycle] : 0;
+      checks++;
+      if (expected != 0) access_checks++;
+      if (int'(sram_post) != expected) begin
+        fail($sformatf("sram_access_o %0d, expected %0d", sram_post, expected), cycle);
+      end
+      exp_access.delete(cycle);
     end
   endtask
 
@@ -773,6 +821,7 @@ module kao_post_tb;
     exp_parity.delete();
     exp_write.delete();
     exp_hard.delete();
+    exp_access.delete();
     cnu_at.delete();
     drop_at.delete();
     $display("kao_post_tb: config %0d, max_beats %0d (W = %0d), ctx 1 is %0d x %0d", config_index,
@@ -836,7 +885,8 @@ module kao_post_tb;
     end
 
     if (cycle >= CycleLimit) fail("time-out before the job list finished", cycle);
-    if (exp_cnu.size() + exp_parity.size() + exp_write.size() + exp_hard.size() != 0) begin
+    if (exp_cnu.size() + exp_parity.size() + exp_write.size() + exp_hard.size() +
+        exp_access.size() != 0) begin
       fail("expected outputs never appeared", cycle);
     end
     check_banks();
@@ -846,6 +896,7 @@ module kao_post_tb;
 
   initial begin
     checks = 0;
+    access_checks = 0;
     errors = 0;
     merges = 0;
     dropped_layers = 0;
@@ -876,7 +927,9 @@ module kao_post_tb;
              q_clips, low_clips, PostMax);
     $display("kao_post_tb: %0d fallback lanes whose injection changes the sign",
              fallback_sign_changes);
-    if (checks == 0 || merges == 0 || dropped_layers == 0 || fifo_peak < MaxBeats - 1 ||
+    $display("kao_post_tb: %0d cycles with RAM enables counted", access_checks);
+    if (checks == 0 || access_checks == 0 || merges == 0 || dropped_layers == 0 ||
+        fifo_peak < MaxBeats - 1 ||
         q_clips == 0 || low_clips == 0 || fallback_sign_changes == 0) begin
       $display("FAIL kao_post_tb: a scenario was not exercised");
       $fatal(1);
