@@ -71,14 +71,14 @@ module kao_ram_1r1w #(
   localparam int unsigned PaddedWidth = WidthTiles * TileWidth;
   localparam int unsigned SelectWidth = DepthTiles > 1 ? $clog2(DepthTiles) : 1;
 
-  // Size the register copies of the controls
-  // A read enable copy drives the read enable and the read valid flop of each
-  // tile column it serves, so a copy serves at most CopyLoads / 2 columns.
+  // Group the tile columns for the control copies and the read valid flops
+  // A group takes at most CopyLoads - 1 macro pins of each control, because
+  // its read valid flop is one more load on the read enable.
   localparam int unsigned CopyLoads = 16;
-  localparam int unsigned CopyColumns = CopyLoads / (2 * DepthTiles) > 0 ?
-      CopyLoads / (2 * DepthTiles) : 1;
-  localparam int unsigned Copies = (UseMacro && RegisterControl) ?
-      (WidthTiles + CopyColumns - 1) / CopyColumns : 1;
+  localparam int unsigned GroupColumns = (CopyLoads - 1) / DepthTiles > 0 ?
+      (CopyLoads - 1) / DepthTiles : 1;
+  localparam int unsigned Groups = (WidthTiles + GroupColumns - 1) / GroupColumns;
+  localparam int unsigned Copies = (UseMacro && RegisterControl) ? Groups : 1;
 `else
   localparam bit UseMacro = 1'b0;
   localparam int unsigned Copies = 1;
@@ -141,7 +141,7 @@ module kao_ram_1r1w #(
     logic [PaddedWidth-1:0] wdata_padded;
     logic [2**SelectWidth-1:0][PaddedWidth-1:0] tile_rdata;
     logic [SelectWidth-1:0] read_select_q;
-    logic [WidthTiles-1:0] read_valid_q;
+    logic [Groups-1:0] read_valid_q;
     logic [Width-1:0] hold_q;
     logic [Width-1:0] macro_rdata;
     logic [Width-1:0] read_word;
@@ -179,7 +179,7 @@ module kao_ram_1r1w #(
       end
 
       for (genvar column = 0; column < WidthTiles; column++) begin : g_column
-        localparam int unsigned Copy = column * Copies / WidthTiles;
+        localparam int unsigned Copy = Copies > 1 ? column * Groups / WidthTiles : 0;
         logic [TileWidth-1:0] wdata;
         logic [TileWidth-1:0] rdata;
         assign wdata = wdata_padded[column*TileWidth+:TileWidth];
@@ -232,9 +232,9 @@ module kao_ram_1r1w #(
 
     // Hold read data between reads
     // The macro output is not defined in a cycle without a read, so the last
-    // read word is kept in flops and selected until the next read. Every tile
-    // column has its own copy of the read valid, which keeps the fan-out of
-    // one flop at one tile width on wide RAMs.
+    // read word is kept in flops and selected until the next read. Every group
+    // of tile columns has its own read valid flop, which bounds both the load
+    // on the read enable and the fan-out of one flop on wide RAMs.
     always_ff @(posedge clk_i) begin
       if (read_copy[0]) begin
         read_select_q <= read_select[0];
@@ -243,25 +243,29 @@ module kao_ram_1r1w #(
 
     assign macro_rdata = tile_rdata[read_select_q][Width-1:0];
 
+    for (genvar group = 0; group < Groups; group++) begin : g_valid
+      localparam int unsigned Copy = Copies > 1 ? group : 0;
+
+      // Mark the flop kept, because synthesis merges equal flops otherwise
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        read_valid_q[group] <= read_copy[Copy];
+      end
+    end
+
     for (genvar column = 0; column < WidthTiles; column++) begin : g_hold
       localparam int unsigned Low = column * TileWidth;
       localparam int unsigned Bits = (Width - Low < TileWidth) ? Width - Low : TileWidth;
-      localparam int unsigned Copy = column * Copies / WidthTiles;
-
-      // Mark the copy kept, because synthesis merges equal flops otherwise
-      (* keep *)
-      always_ff @(posedge clk_i) begin
-        read_valid_q[column] <= read_copy[Copy];
-      end
+      localparam int unsigned Group = column * Groups / WidthTiles;
 
       always_ff @(posedge clk_i) begin
-        if (read_valid_q[column]) begin
+        if (read_valid_q[Group]) begin
           hold_q[Low+:Bits] <= macro_rdata[Low+:Bits];
         end
       end
 
       assign read_word[Low+:Bits] =
-          read_valid_q[column] ? macro_rdata[Low+:Bits] : hold_q[Low+:Bits];
+          read_valid_q[Group] ? macro_rdata[Low+:Bits] : hold_q[Low+:Bits];
     end
 
     assign rdata_o = read_word;

@@ -3,7 +3,7 @@
 module kao_ram_tb;
 
   localparam int unsigned SinglePortRuns = 5;
-  localparam int unsigned TwoPortRuns = 8;
+  localparam int unsigned TwoPortRuns = 9;
   localparam int unsigned Cycles = 4000;
   localparam int unsigned TimeoutCycles = 20000;
 
@@ -23,11 +23,12 @@ module kao_ram_tb;
   localparam int unsigned SingleWidth[SinglePortRuns] = '{7, 256, 128, 512, 200};
 
   // Two-port shapes: flops, depth and width tiling, collisions allowed, each
-  // with direct and with registered controls, the last one as wide as a line store
-  localparam int unsigned TwoDepth[TwoPortRuns] = '{40, 512, 32, 100, 40, 512, 100, 32};
-  localparam int unsigned TwoWidth[TwoPortRuns] = '{9, 200, 512, 70, 9, 200, 70, 4096};
-  localparam bit TwoCollision[TwoPortRuns] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0};
-  localparam bit TwoRegister[TwoPortRuns] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
+  // with direct and with registered controls, then a message line store with
+  // direct controls and a posterior line store with registered ones
+  localparam int unsigned TwoDepth[TwoPortRuns] = '{40, 512, 32, 100, 40, 512, 100, 32, 32};
+  localparam int unsigned TwoWidth[TwoPortRuns] = '{9, 200, 512, 70, 9, 200, 70, 1472, 4096};
+  localparam bit TwoCollision[TwoPortRuns] = '{0, 0, 0, 1, 0, 0, 1, 0, 0};
+  localparam bit TwoRegister[TwoPortRuns] = '{0, 0, 0, 0, 1, 1, 1, 0, 1};
 
   for (genvar run = 0; run < SinglePortRuns; run++) begin : g_single
     kao_ram_1rw_check #(
