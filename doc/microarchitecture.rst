@@ -95,7 +95,11 @@ The write latency is ``W = max_beats + 12``, where ``max_beats`` is the longest 
 
 Stage W - 1 takes one add per lane. A slot that carries ``merge_next`` passes ``P_old`` plus its own DeltaR to the same slot of the next beat, which holds the same column, and that beat adds its DeltaR to it instead of to ``P_old``. The sign of the unsaturated sum is the sign of ``P_new``, so the flip is an OR tree over the lanes whose sign differs from the registered ``P_old``, and the saturation stays off that path. W must not grow, because at the full size ``W + 3`` is exactly the 18-cycle distance between dependent layers (see Hazards).
 
-Every engine unit registers its RAM access count, so CNT_SRAM sees an access one cycle after it happens. The engine clock runs at least 4 cycles past the last write-back, so no count is held while the clock is off.
+The line stores are addressed by a free-running index of the engine clock. A beat writes both stores at the index of its stage 2 and reads them back in stage W - 6 (``R_old``) and stage W - 3 (``P_old``), at the index less W - 8 and less W - 5. Both stores register their enables and addresses, so kao_post presents them one cycle before the access. The write address is the next index, and the read enables come from the beat descriptors of stages W - 7 and W - 4. The subtract of the read address then feeds only the register copies inside the store. In the same way the bank write slots and addresses are registered in stage W - 1, and only the drop flag is applied in stage W.
+
+The new-message FIFO pushes in the cycle in which kao_cnu is due to deliver a layer's message, which kao_post knows from the beat descriptor of stage 9. The FIFO stores the context and layer of that descriptor. The valid, context and layer of kao_cnu also drive the message store, so they arrive late, and kao_post only checks them against the descriptor in assertions.
+
+Every engine unit registers its RAM access count, so CNT_SRAM sees an access one cycle after it happens. kao_post registers the counts of its line-store accesses and bank writes one cycle early and adds the bank reads of the issued beat in the access cycle. The engine clock runs at least 4 cycles past the last write-back, so no count is held while the clock is off.
 
 Hazards
 -------
@@ -328,6 +332,8 @@ Stores
      - flops
 
 Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an instance above 4,096 bits is built from the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros.
+
+Before placement no net is buffered, and a net that drives many macro pins costs more than a clock period. ``kao_ram_1r1w`` therefore splits its tile columns into groups of at most 15 macro pins per control and gives every group its own read-valid flop. With ``RegisterControl`` set, the wrapper also takes its enables and addresses one cycle before the access and registers them, with reset, in one copy per group. A copy then drives at most 16 loads. Each copy and each read-valid flop is marked ``keep``, because synthesis would otherwise merge flops that share their input. The write data stays in the access cycle. Connect ``rst_ni`` when you set ``RegisterControl``, because the input defaults to high. The two line stores of kao_post use this mode, with 6 copies for ``P_old`` and 3 for ``R_old`` at 64 lanes.
 
 SRAM access budget
 ------------------
