@@ -70,8 +70,8 @@ module kao_post
   tail_t tail_q;
 
   // Issue bank and syndrome reads in stage 0
-  // The beat arrives late from the scheduler, so the address of both contexts
-  // and both column sources is formed first and the beat only selects.
+  // The beat arrives late from kao_sched, so the four candidate addresses are
+  // formed first and the context and kind only select among them.
   logic [Slots-1:0] bank_read;
   logic [Slots-1:0][BankAddrW-1:0] bank_raddr;
   logic [Slots-1:0][PostWordW-1:0] bank_rdata;
@@ -186,7 +186,7 @@ module kao_post
     end
   end
 
-  // Read the old message in stage W-6 and the old posterior in stage W-3
+  // Enable the reads of stages W-6 and W-3 a cycle ahead
   assign line_r_read_ahead = tap_layer_ahead;
   assign line_p_read_ahead = tail_q[4].valid && writes_back(tail_q[4].kind);
 
