@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Largest fan-out in the input cones of chosen endpoints."""
+"""Macro pin fan-out check"""
 
 import argparse
 import collections
@@ -7,139 +7,110 @@ import json
 import re
 import sys
 
-
-def is_sequential(cell_type):
-    if cell_type.startswith('$'):
-        return any(key in cell_type.lower() for key in ('dff', 'dlatch', '_sr_'))
-    return cell_type.startswith(('DFF', 'fake', 'ASYNC'))
+CONTROL_PINS = re.compile(r"^(raddr_in|waddr_in|ren_in|wen_in|addr_in|ce_in|we_in)$")
+MACRO_TYPES = re.compile(r"^fake(ram|regfile)")
 
 
-def is_buffer(cell_type):
-    return cell_type in ('$not', '$pos', '$_NOT_', '$_BUF_') or re.match(r'(BUF|INV|HB)', cell_type)
+def load_module(path, top):
+    with open(path, encoding="utf-8") as handle:
+        netlist = json.load(handle)
+    if top not in netlist["modules"]:
+        sys.exit(f"fanout: module {top} not in {path}")
+    directions = {
+        name: {port: value["direction"] for port, value in module.get("ports", {}).items()}
+        for name, module in netlist["modules"].items()
+    }
+    return netlist["modules"][top], directions
 
 
-def is_tie(cell_type):
-    return cell_type.startswith('TIE')
-
-
-class Netlist:
-    def __init__(self, path, top, physical):
-        design = json.load(open(path))
-        self.modules = design['modules']
-        self.module = self.modules[top]
-        self.cells = self.module['cells']
-        self.physical = physical
-        self.driver = {}
-        self.sinks = collections.defaultdict(list)
-        for name, cell in self.cells.items():
-            outputs = self.outputs(cell)
-            for port, bits in cell['connections'].items():
-                for bit in bits:
-                    if isinstance(bit, str):
-                        continue
-                    if port in outputs:
-                        self.driver[bit] = name
-                    else:
-                        self.sinks[bit].append(name)
-        for port in self.module['ports'].values():
-            if port['direction'] == 'output':
-                for bit in port['bits']:
-                    if not isinstance(bit, str):
-                        self.sinks[bit].append(None)
-        self.names = {}
-        for name, net in self.module['netnames'].items():
-            for index, bit in enumerate(net['bits']):
+def net_users(module, directions):
+    drivers = {}
+    loads = collections.Counter()
+    for name, cell in module["cells"].items():
+        ports = cell.get("port_directions") or directions.get(cell["type"], {})
+        for port, bits in cell["connections"].items():
+            for bit in bits:
                 if isinstance(bit, str):
                     continue
-                label = f'{name}[{index}]' if len(net['bits']) > 1 else name
-                if bit not in self.names or (name[0] != '$' and self.names[bit][0] == '$'):
-                    self.names[bit] = label
-
-    def outputs(self, cell):
-        directions = cell.get('port_directions', {})
-        if directions:
-            return [port for port, direction in directions.items() if direction == 'output']
-        ports = self.modules.get(cell['type'], {}).get('ports', {})
-        return [port for port, info in ports.items() if info['direction'] == 'output']
-
-    def output_bits(self, name):
-        cell = self.cells[name]
-        return [bit for port in self.outputs(cell) for bit in cell['connections'].get(port, [])
-                if not isinstance(bit, str)]
-
-    def fanout(self, bit):
-        # Count through buffers and inverters unless the physical count is asked for
-        count = 0
-        for name in self.sinks[bit]:
-            if name is not None and not self.physical and is_buffer(self.cells[name]['type']):
-                count += sum(self.fanout(out) for out in self.output_bits(name))
+                if ports.get(port, "input") == "output":
+                    drivers[bit] = (name, cell["type"])
+                else:
+                    loads[bit] += 1
+    for name, port in module["ports"].items():
+        for bit in port["bits"]:
+            if isinstance(bit, str):
+                continue
+            if port["direction"] == "input":
+                drivers[bit] = (name, "input port")
             else:
-                count += 1
-        return count
+                loads[bit] += 1
+    return drivers, loads
 
-    def endpoints(self, pattern):
-        cell_pattern, port_pattern = pattern.split(':')
-        bits = []
-        for name, cell in self.cells.items():
-            if not re.search(cell_pattern, name):
-                continue
-            for port, port_bits in cell['connections'].items():
-                if re.fullmatch(port_pattern, port) and port not in self.outputs(cell):
-                    bits.extend(bit for bit in port_bits if not isinstance(bit, str))
-        return bits
 
-    def cone(self, bits):
-        # Walk back to flops, macros and ports
-        fanouts = {}
-        stack = list(bits)
-        while stack:
-            bit = stack.pop()
-            if bit in fanouts:
+def net_names(module):
+    names = {}
+    for name, net in module["netnames"].items():
+        for bit in net["bits"]:
+            if isinstance(bit, str):
                 continue
-            name = self.driver.get(bit)
-            if name is not None and is_tie(self.cells[name]['type']):
-                continue
-            fanouts[bit] = self.fanout(bit)
-            if name is None or is_sequential(self.cells[name]['type']):
-                continue
-            cell = self.cells[name]
-            for port, port_bits in cell['connections'].items():
-                if port not in self.outputs(cell):
-                    stack.extend(b for b in port_bits if not isinstance(b, str))
-        return fanouts
+            if bit not in names or (names[bit].startswith("$") and not name.startswith("$")):
+                names[bit] = name
+    return names
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument('netlist', help='Yosys JSON netlist')
-    parser.add_argument('top', help='module to check')
-    parser.add_argument('endpoints', nargs='+', help='cell regex:port regex, one group each')
-    parser.add_argument('--physical', action='store_true',
-                        help='count each net on its own, without looking through buffers')
-    parser.add_argument('--limit', type=int, default=0,
-                        help='fail when a cone holds a net of more loads')
+    parser = argparse.ArgumentParser(
+        description="Report, for every RAM instance and macro control pin, the largest fan-out "
+        "of a net that drives the pin, from a Yosys JSON netlist.",
+        epilog="syn/kao_fanout.tcl writes coarse.json (after synth -run :fine and opt -full) and "
+        "mapped.json (after the flow's mapping) for one module, for example: "
+        "KAO_FANOUT_TOP=kao_post KAO_FANOUT_OUT=build/fanout "
+        "KAO_FANOUT_BLACKBOX='kao_shift kao_post_fwd kao_post_back kao_post_fifo' "
+        "yosys -q -c syn/kao_fanout.tcl. KAO_FANOUT_LANES (64) and KAO_FANOUT_ABC "
+        "(abc_area.script) are optional. Leaving out the datapath modules keeps Yosys "
+        "near 300 MB at 64 lanes.")
+    parser.add_argument("netlist", help="Yosys JSON netlist")
+    parser.add_argument("--top", required=True, help="module to check")
+    parser.add_argument("--limit", type=int, default=0,
+                        help="fail when a net drives more loads than this (0: report only)")
     args = parser.parse_args()
 
-    netlist = Netlist(args.netlist, args.top, args.physical)
-    kind = 'physical' if args.physical else 'logical'
-    print(f'fanout: {args.top} in {args.netlist}, {kind} count')
-    status = 0
-    for pattern in args.endpoints:
-        bits = netlist.endpoints(pattern)
-        if not bits:
-            print(f'fanout: {pattern}: no endpoint found')
-            status = 1
+    module, directions = load_module(args.netlist, args.top)
+    drivers, loads = net_users(module, directions)
+    names = net_names(module)
+
+    # Find the worst net per RAM instance and pin
+    worst = {}
+    macros = 0
+    for name, cell in module["cells"].items():
+        if not MACRO_TYPES.match(cell["type"]):
             continue
-        fanouts = netlist.cone(bits)
-        worst = max(fanouts, key=lambda bit: fanouts[bit])
-        verdict = ''
-        if args.limit and fanouts[worst] > args.limit:
-            verdict = f', above the limit of {args.limit}'
-            status = 1
-        print(f'fanout: {pattern}: {len(bits)} endpoint bits, {len(fanouts)} nets in the cone, '
-              f'largest {fanouts[worst]} loads on {netlist.names.get(worst, worst)}{verdict}')
-    return status
+        macros += 1
+        ram = name.lstrip("\\").split(".g_macro")[0]
+        for port, bits in cell["connections"].items():
+            if not CONTROL_PINS.match(port):
+                continue
+            for bit in bits:
+                if isinstance(bit, str) or bit not in drivers:
+                    continue
+                key = (ram, port)
+                if key not in worst or loads[bit] > worst[key][0]:
+                    worst[key] = (loads[bit], drivers[bit][1], names.get(bit, "?"))
+    if macros == 0:
+        sys.exit(f"fanout: no macro instances in {args.top}")
+
+    # Report every instance and the overall worst
+    print(f"fanout: {macros} macros in {args.top}")
+    print(f"{'instance':28s} {'pin':9s} {'loads':>5s}  driver (net)")
+    for (ram, port), (count, driver, net) in sorted(worst.items()):
+        print(f"{ram:28s} {port:9s} {count:5d}  {driver} ({net})")
+    largest = max(worst.values())
+    print(f"fanout: largest {largest[0]} loads on {largest[2]}")
+    if args.limit and largest[0] > args.limit:
+        print(f"fanout: FAIL, above the limit of {args.limit}")
+        return 1
+    return 0
 
 
-if __name__ == '__main__':
+if __name__ == "__main__":
     sys.exit(main())
