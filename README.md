@@ -106,15 +106,15 @@ The flow's report script times all corners in one run and prints only the worst 
 
 ### Fan-out check of one module
 
-Before placement no net is buffered, so a net of a hundred loads fails the report by itself. You can check the fan-out of one module without the full flow. `syn/kao_fanout.tcl` reads the synthesis list as the flow does, writes the coarse netlist after `synth -run :fine` and `opt -full` with its statistics, and maps the module with the area script of ABC onto the slow-corner cells. `syn/kao_fanout.py` then prints, for each group of endpoints, the largest number of loads on any net in their input cones, and fails above `--limit`. The coarse count looks through buffers and inverters, and `--physical` counts each mapped net on its own.
+Before placement no net is buffered, so a net of a hundred loads fails the report by itself. You can check the fan-out of one module without the full flow. `syn/kao_fanout.tcl` reads the synthesis list as the flow does, writes `coarse.json` after `synth -run :fine` and `opt -full`, and maps the module with the area script of ABC onto the slow-corner cells into `mapped.json`. `syn/kao_fanout.py` then prints, for every RAM instance and macro control pin (addresses and enables), the largest number of loads on a net that drives the pin, and fails above `--limit`.
 
 ```
 mkdir -p build/fanout
 KAO_FANOUT_TOP=kao_msg KAO_FANOUT_OUT=build/fanout yosys -q -c syn/kao_fanout.tcl
-python3 syn/kao_fanout.py build/fanout/kao_msg_coarse.json kao_msg u_macro:ren_in u_macro:raddr_in --limit 24
+python3 syn/kao_fanout.py build/fanout/mapped.json --top kao_msg --limit 16
 ```
 
-`FLOW_HOME` must point at the flow scripts, and `KAO_FANOUT_LANES` selects a reduced-lane build. A 64-lane kao_msg takes a few seconds.
+`FLOW_HOME` must point at the flow scripts. `KAO_FANOUT_LANES` selects a reduced-lane build (64 by default), and `KAO_FANOUT_BLACKBOX` lists modules to leave out, which keeps a 64-lane kao_post near 300 MB (`KAO_FANOUT_BLACKBOX="kao_shift kao_post_fwd kao_post_back kao_post_fifo"`).
 
 ### Reduced-lane build
 
