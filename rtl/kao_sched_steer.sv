@@ -80,35 +80,67 @@ module kao_sched_steer
     return placed;
   endfunction
 
-  // Precompute column sets from the static base table
-  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] beat_same_d, beat_same_q;
-  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] beat_prev_d, beat_prev_q;
+  // Walk the static base table one beat per cycle
+  // The column sets and the injection order are refreshed in a loop instead of
+  // being decoded from every table entry in parallel. They follow a change of
+  // the table or of the row beats within SettleCycles, which the image load
+  // always leaves before RUN, because the table sits early in the image.
+  localparam int unsigned WalkSteps = Bases * Rows * MaxBeats;
+  localparam int unsigned WalkW = $clog2(WalkSteps);
+  localparam int unsigned SettleCycles = 48;
+
+  logic [WalkW-1:0] walk_q;
+  logic walk_basis;
+  logic [RowW-1:0] walk_row;
+  logic [BeatW-1:0] walk_beat;
+  col_set_t walk_same;
+  col_set_t walk_prev;
+
+  assign {walk_basis, walk_row, walk_beat} = walk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= '0;
+    end else begin
+      walk_q <= walk_q + 1'b1;
+    end
+  end
+
+  // Decode the columns of the walked beat
+  entry_t [Slots-1:0] walk_entries;
+  assign walk_entries = table_i[walk_basis][walk_row][walk_beat];
+
+  always_comb begin
+    walk_same = '0;
+    walk_prev = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      for (int unsigned j = 0; j < Cols; j++) begin
+        if (walk_entries[slot].valid && walk_entries[slot].col == ColW'(j)) begin
+          if (walk_entries[slot].offset) begin
+            walk_prev[j] = 1'b1;
+          end else begin
+            walk_same[j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the column sets of every beat and row
+  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] beat_same_q;
+  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] beat_prev_q;
   col_set_t [Bases-1:0][Rows-1:0] row_same_d, row_same_q;
   col_set_t [Bases-1:0][Rows-1:0] row_prev_d, row_prev_q;
 
   always_comb begin
-    beat_same_d = '0;
-    beat_prev_d = '0;
-    row_same_d  = '0;
-    row_prev_d  = '0;
+    row_same_d = '0;
+    row_prev_d = '0;
     for (int unsigned basis = 0; basis < Bases; basis++) begin
       for (int unsigned row = 0; row < Rows; row++) begin
         for (int unsigned beat = 0; beat < MaxBeats; beat++) begin
-          for (int unsigned slot = 0; slot < Slots; slot++) begin
-            for (int unsigned j = 0; j < Cols; j++) begin
-              if (table_i[basis][row][beat][slot].valid &&
-                  table_i[basis][row][beat][slot].col == ColW'(j)) begin
-                if (table_i[basis][row][beat][slot].offset) begin
-                  beat_prev_d[basis][row][beat][j] = 1'b1;
-                end else begin
-                  beat_same_d[basis][row][beat][j] = 1'b1;
-                end
-              end
-            end
-          end
           if (BeatCountW'(beat) < geom_i[basis].row_beats[row]) begin
-            row_same_d[basis][row] = row_same_d[basis][row] | beat_same_d[basis][row][beat];
-            row_prev_d[basis][row] = row_prev_d[basis][row] | beat_prev_d[basis][row][beat];
+            row_same_d[basis][row] = row_same_d[basis][row] | beat_same_q[basis][row][beat];
+            row_prev_d[basis][row] = row_prev_d[basis][row] | beat_prev_q[basis][row][beat];
           end
         end
       end
@@ -122,53 +154,55 @@ module kao_sched_steer
       row_same_q  <= '0;
       row_prev_q  <= '0;
     end else begin
-      beat_same_q <= beat_same_d;
-      beat_prev_q <= beat_prev_d;
-      row_same_q  <= row_same_d;
-      row_prev_q  <= row_prev_d;
+      beat_same_q[walk_basis][walk_row][walk_beat] <= walk_same;
+      beat_prev_q[walk_basis][walk_row][walk_beat] <= walk_prev;
+      row_same_q <= row_same_d;
+      row_prev_q <= row_prev_d;
     end
   end
 
   // Inject the columns of the first layer of the walk first, so that it can start early
-  logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col_d, inject_col_q;
+  // One column per basis is ranked per walk step. Steps 0 to 11 take columns 0 to 11, and
+  // the early columns fill the order from the front and the others from their count on.
+  logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col_q;
+  logic [Bases-1:0][ColW-1:0] early_q;
+  logic [Bases-1:0][ColW-1:0] late_q;
 
-  always_comb begin
-    for (int unsigned basis = 0; basis < Bases; basis++) begin
-      col_set_t first_cols;
-      logic [ColW-1:0] early;
-      logic [ColW-1:0] late;
-      logic [Cols-1:0][ColW-1:0] rank;
-      first_cols = geom_i[basis].row_beats[0] != '0 ? row_same_q[basis][0] : row_same_q[basis][1];
-      early = '0;
-      late = '0;
+  for (genvar basis = 0; basis < Bases; basis++) begin : g_inject
+    col_set_t first_cols;
+    logic [ColW-1:0] first_count;
+    logic early;
+    logic [ColW-1:0] rank;
+
+    assign first_cols = geom_i[basis].row_beats[0] != '0 ? row_same_q[basis][0]
+                                                         : row_same_q[basis][1];
+    always_comb begin
+      first_count = '0;
       for (int unsigned j = 0; j < Cols; j++) begin
-        late = late + ColW'(first_cols[j]);
-      end
-      for (int unsigned j = 0; j < Cols; j++) begin
-        if (first_cols[j]) begin
-          rank[j] = early;
-          early   = early + 1'b1;
-        end else begin
-          rank[j] = late;
-          late    = late + 1'b1;
-        end
-      end
-      for (int unsigned k = 0; k < Cols; k++) begin
-        inject_col_d[basis][k] = '0;
-        for (int unsigned j = 0; j < Cols; j++) begin
-          if (rank[j] == ColW'(k)) begin
-            inject_col_d[basis][k] = ColW'(j);
-          end
-        end
+        first_count = first_count + ColW'(first_cols[j]);
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_col_q <= '0;
-    end else begin
-      inject_col_q <= inject_col_d;
+    assign early = |(first_cols & (col_set_t'(1) << walk_q));
+    assign rank = walk_q == '0 ? (early ? '0 : first_count)
+                               : (early ? early_q[basis] : late_q[basis]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inject_col_q[basis] <= '0;
+        early_q[basis] <= '0;
+        late_q[basis] <= '0;
+      end else if (walk_q < WalkW'(Cols)) begin
+        inject_col_q[basis][rank] <= walk_q;
+        if (walk_q == '0) begin
+          early_q[basis] <= ColW'(early);
+          late_q[basis]  <= first_count + ColW'(!early);
+        end else if (early) begin
+          early_q[basis] <= early_q[basis] + 1'b1;
+        end else begin
+          late_q[basis] <= late_q[basis] + 1'b1;
+        end
+      end
     end
   end
 
@@ -268,11 +302,100 @@ module kao_sched_steer
 
   `KAO_ASSERT_INIT(StepHoldsRowAndRound, LayerW == RowW + WinRoundW && Units >= 1)
 
-`ifndef KAO_ASSERTIONS_OFF
-  // Check that the written columns of a layer beat cover its slots once the sets are loaded
-  logic sets_loaded;
-  assign sets_loaded = beat_same_q == beat_same_d && beat_prev_q == beat_prev_d;
+  `KAO_ASSERT_INIT(WalkCoversColumns, WalkW == ColW && WalkSteps >= Cols)
 
+`ifndef KAO_ASSERTIONS_OFF
+  // Decode every set in parallel as the reference for the walk
+  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] check_same;
+  col_set_t [Bases-1:0][Rows-1:0][MaxBeats-1:0] check_prev;
+  col_set_t [Bases-1:0][Rows-1:0] check_row_same;
+  logic [Bases-1:0][Cols-1:0][ColW-1:0] check_inject;
+
+  always_comb begin
+    check_same = '0;
+    check_prev = '0;
+    check_row_same = '0;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      for (int unsigned row = 0; row < Rows; row++) begin
+        for (int unsigned beat = 0; beat < MaxBeats; beat++) begin
+          for (int unsigned slot = 0; slot < Slots; slot++) begin
+            if (table_i[basis][row][beat][slot].valid) begin
+              if (table_i[basis][row][beat][slot].offset) begin
+                check_prev[basis][row][beat][table_i[basis][row][beat][slot].col] = 1'b1;
+              end else begin
+                check_same[basis][row][beat][table_i[basis][row][beat][slot].col] = 1'b1;
+              end
+            end
+          end
+          if (BeatCountW'(beat) < geom_i[basis].row_beats[row]) begin
+            check_row_same[basis][row] |= check_same[basis][row][beat];
+          end
+        end
+      end
+    end
+  end
+
+  // Rank the injection columns in one step as the reference
+  always_comb begin
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      col_set_t first_cols;
+      int unsigned early;
+      int unsigned late;
+      first_cols = geom_i[basis].row_beats[0] != '0 ? check_row_same[basis][0]
+                                                   : check_row_same[basis][1];
+      early = 0;
+      late = $countones(first_cols);
+      for (int unsigned j = 0; j < Cols; j++) begin
+        if (first_cols[j]) begin
+          check_inject[basis][early] = ColW'(j);
+          early++;
+        end else begin
+          check_inject[basis][late] = ColW'(j);
+          late++;
+        end
+      end
+    end
+  end
+
+  // Count the cycles since the table or the row beats last changed
+  base_table_t [Bases-1:0] table_seen_q;
+  logic [Bases-1:0][Rows-1:0][BeatCountW-1:0] beats_seen_q;
+  logic [$clog2(SettleCycles+1)-1:0] settle_q;
+  logic changed;
+  logic settled;
+
+  always_comb begin
+    changed = table_i != table_seen_q;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      changed |= geom_i[basis].row_beats != beats_seen_q[basis];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_seen_q <= '0;
+      beats_seen_q <= '0;
+      settle_q <= '0;
+    end else begin
+      table_seen_q <= table_i;
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        beats_seen_q[basis] <= geom_i[basis].row_beats;
+      end
+      if (changed) begin
+        settle_q <= '0;
+      end else if (!settled) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
+  assign settled = settle_q == ($clog2(SettleCycles + 1))'(SettleCycles) && !changed;
+
+  `KAO_ASSERT(
+      SetsSettled,
+      settled |-> beat_same_q == check_same && beat_prev_q == check_prev && row_same_q == check_row_same && inject_col_q == check_inject)
+
+  // Check that the written columns of a layer beat cover its slots once the sets are settled
   for (genvar u = 0; u < Units; u++) begin : g_check
     logic [WinCols-1:0] slot_cols;
 
@@ -286,7 +409,7 @@ module kao_sched_steer
     end
 
     `KAO_ASSERT(LayerColsCoverSlots,
-                unit_layer_i[u] && sets_loaded |-> (slot_cols & ~unit_cols_o[u]) == '0)
+                unit_layer_i[u] && settled |-> (slot_cols & ~unit_cols_o[u]) == '0)
   end
 `endif
 

@@ -6,6 +6,8 @@ module kao_sched_tb;
   localparam int unsigned MaxBeatsUsed = 2;
   localparam int unsigned SolveDelay = 8;
   localparam int unsigned TimeoutCycles = 20000;
+  // Column sets and the injection order follow a table change within this many cycles
+  localparam int unsigned TableSettleCycles = 48;
   localparam int RoundOrder[WinRounds] = '{0, 2, 4, 6, 1, 3, 5, 7};
 
   logic clk = 1'b0;
@@ -818,7 +820,7 @@ module kao_sched_tb;
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    repeat (TableSettleCycles) @(posedge clk);
 
     // Both contexts together: X converges in leg 0, Z never converges and runs out of legs
     $display("test 1: interleaved contexts, convergence and leg limit");
@@ -933,6 +935,7 @@ module kao_sched_tb;
     $display("test 6: run-ahead limit and deadline sweep");
     base_table[1] = '0;
     place(1, 0, 0, make_entry(1, 3, 0, 0, 1'b0));
+    repeat (TableSettleCycles) @(posedge clk);
     params.leg_limit  = LegW'(1);
     params.leg_cap[0] = CapW'(40);
     set_plan(1, -1, -1, -1);
@@ -970,6 +973,7 @@ module kao_sched_tb;
       geom[basis].first_row_mask = 2'b11;
       geom[basis].final_col_mask = '1;
     end
+    repeat (TableSettleCycles) @(posedge clk);
     params.max_beats = 3'd3;
     Latency = 15;
     params.leg_limit = LegW'(1);
