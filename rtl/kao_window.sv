@@ -641,21 +641,60 @@ module kao_window
   end
 
   // Read the syndrome of the decoding window
-  logic [Lanes-1:0] syn_rd_data_q;
-  logic read_buffer;
-  logic [DetW-1:0] read_word;
-  assign read_buffer = window_q[syn_rd_ctx_i][0];
-  assign read_word   = buffer_word[syn_rd_ctx_i][read_buffer][syn_rd_layer_i[WinRoundW-1:0]];
+  // The address is decoded into one select flop per basis, buffer, round and row,
+  // and the word is picked from the buffers in the next cycle. This keeps the wide
+  // select off the address path from the beat register of kao_sched. The word is
+  // the one present at the read, because the decoding buffer is never written.
+  localparam int unsigned ReadWords = Bases * Buffers * WinRounds * Rows;
+  localparam int unsigned ReadWordW = $clog2(ReadWords);
+
+  logic [ReadWordW-1:0] read_index;
+  logic [ReadWords-1:0] read_select_q;
+  logic read_valid_q;
+  logic [Lanes-1:0] read_data;
+  logic [Lanes-1:0] read_hold_q;
+
+  assign read_index = {
+    syn_rd_ctx_i, window_q[syn_rd_ctx_i][0], syn_rd_layer_i[WinRoundW-1:0], syn_rd_layer_i[LayerW-1]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      syn_rd_data_q <= '0;
-    end else if (syn_rd_i) begin
-      syn_rd_data_q <= read_word[syn_rd_layer_i[LayerW-1]*Lanes+:Lanes];
+      read_select_q <= '0;
+      read_valid_q  <= 1'b0;
+    end else begin
+      read_valid_q <= syn_rd_i;
+      if (syn_rd_i) begin
+        read_select_q <= ReadWords'(1) << read_index;
+      end
     end
   end
 
-  assign syn_rd_data_o = syn_rd_data_q;
+  // Pick the selected row word
+  always_comb begin
+    read_data = '0;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
+        for (int unsigned round = 0; round < WinRounds; round++) begin
+          for (int unsigned row = 0; row < Rows; row++) begin
+            read_data |= {Lanes{read_select_q[((basis*Buffers+buffer)*WinRounds+round)*Rows+row]}}
+                & buffer_word[basis][buffer][round][row*Lanes+:Lanes];
+          end
+        end
+      end
+    end
+  end
+
+  // Hold the word until the next read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_hold_q <= '0;
+    end else if (read_valid_q) begin
+      read_hold_q <= read_data;
+    end
+  end
+
+  assign syn_rd_data_o = read_valid_q ? read_data : read_hold_q;
 
   // Report the latency of the released window
   logic latency_valid_q;
@@ -679,6 +718,20 @@ module kao_window
 
   `KAO_ASSERT_NEVER(SyndromeReadIdle,
                     syn_rd_i && !decoding_q[syn_rd_ctx_i] && !handover[syn_rd_ctx_i])
+`ifndef KAO_ASSERTIONS_OFF
+  // Check that the word picked after the read is the word present at the read
+  logic [Lanes-1:0] read_expected_q;
+  logic [ DetW-1:0] read_word;
+  assign read_word = buffer_word[syn_rd_ctx_i][window_q[syn_rd_ctx_i][0]][syn_rd_layer_i[WinRoundW-1:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (syn_rd_i) begin
+      read_expected_q <= read_word[syn_rd_layer_i[LayerW-1]*Lanes+:Lanes];
+    end
+  end
+
+  `KAO_ASSERT(SyndromeReadStable, read_valid_q |-> read_data == read_expected_q)
+`endif
   `KAO_ASSERT(EscalationConsecutive, esc_o.valid && !esc_o.last |=> esc_o.valid && !esc_o.first)
   `KAO_ASSERT(EscalationHeader, esc_o.valid |-> esc_o.header.basis == esc_basis_q)
 `ifndef KAO_ASSERTIONS_OFF
