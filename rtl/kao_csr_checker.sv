@@ -254,17 +254,23 @@ module kao_csr_checker
   // Place entries, mark merges, count entries
   assign place = fetch_i && place_valid_q && place_base_q && check_error == CfgOk;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_q <= '0;
-      entry_count_q <= '0;
-    end else if (start_i) begin
-      table_q <= '0;
-      entry_count_q <= '0;
-    end else if (place) begin
+  // Route the entries of the word to their slots
+  // The two entries of a word never share a slot, so each slot takes its data from one
+  // of them, and every table entry of that slot can share it.
+  logic   [Slots-1:0] slot_write;
+  logic   [Slots-1:0] slot_merge;
+  entry_t [Slots-1:0] slot_entry;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_write[slot] = 1'b0;
+      slot_merge[slot] = 1'b0;
+      slot_entry[slot] = '0;
       for (int unsigned position = 0; position < 2; position++) begin
-        if (place_entry_q[position].valid) begin
-          table_q[place_basis_q][place_row_q][place_beat_q][place_entry_q[position].slot] <= '{
+        if (place_entry_q[position].valid && place_entry_q[position].slot == SlotW'(slot)) begin
+          slot_write[slot] = 1'b1;
+          slot_merge[slot] = place_beat_q != '0 && place_seen_q[position][place_beat_q-1'b1];
+          slot_entry[slot] = '{
               valid: 1'b1,
               offset: place_entry_q[position].offset,
               col: place_entry_q[position].col,
@@ -272,12 +278,42 @@ module kao_csr_checker
               shift_y: place_entry_q[position].shift_y,
               merge_next: 1'b0
           };
-          if (place_beat_q != '0 && place_seen_q[position][place_beat_q-1'b1]) begin
-            table_q[place_basis_q][place_row_q][place_beat_q-1'b1][place_entry_q[position].slot]
-                .merge_next <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= '0;
+    end else if (start_i) begin
+      table_q <= '0;
+    end else if (place) begin
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        for (int unsigned row = 0; row < Rows; row++) begin
+          for (int unsigned beat = 0; beat < MaxBeats; beat++) begin
+            for (int unsigned slot = 0; slot < Slots; slot++) begin
+              if (basis_e'(basis) == place_basis_q && RowW'(row) == place_row_q) begin
+                if (BeatW'(beat) == place_beat_q && slot_write[slot]) begin
+                  table_q[basis][row][beat][slot] <= slot_entry[slot];
+                end
+                if (BeatW'(beat + 1) == place_beat_q && slot_merge[slot]) begin
+                  table_q[basis][row][beat][slot].merge_next <= 1'b1;
+                end
+              end
+            end
           end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_count_q <= '0;
+    end else if (start_i) begin
+      entry_count_q <= '0;
+    end else if (place) begin
       entry_count_q[place_basis_q] <= entry_count_q[place_basis_q]
           + (EntryCountW + 1)'(place_entry_q[0].valid) + (EntryCountW + 1)'(place_entry_q[1].valid);
     end
