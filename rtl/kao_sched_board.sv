@@ -26,7 +26,7 @@ module kao_sched_board
     input beat_t beat_i
 );
 
-  localparam int unsigned HistoryDepth = WriteLatencyMax - 1;
+  localparam int unsigned RemainW = $clog2(WriteLatencyMax);
 
   typedef struct packed {
     logic valid;
@@ -35,34 +35,43 @@ module kao_sched_board
   } history_t;
 
   logic [Contexts-1:0][WinCols-1:0] cand_cols_q;
-  history_t [HistoryDepth-1:0] history_q;
-  history_t history_d;
-  logic [Contexts-1:0][WinCols-1:0] inflight_cols_q, inflight_cols_d;
+  history_t stage0_q;
+  history_t stage0_d;
+  logic [Contexts-1:0][WinCols-1:0][RemainW-1:0] remain_q;
+  logic [RemainW-1:0] remain_load;
 
-  // Track beats issued within the last W - 1 cycles, plus the beat in stage 0
+  // Register the beat in stage 0
   always_comb begin
-    history_d = '0;
-    history_d.valid = issue_i;
-    history_d.ctx = issue_ctx_i;
-    history_d.cols = issue_cols_i;
-
-    inflight_cols_d = '0;
-    for (int unsigned k = 0; k < HistoryDepth; k++) begin
-      if (WriteLatencyW'(k + 1) < write_latency_i && history_q[k].valid) begin
-        inflight_cols_d[history_q[k].ctx] = inflight_cols_d[history_q[k].ctx] | history_q[k].cols;
-      end
-    end
+    stage0_d = '0;
+    stage0_d.valid = issue_i;
+    stage0_d.ctx = issue_ctx_i;
+    stage0_d.cols = issue_cols_i;
   end
+
+  // Count down the cycles each column stays in flight after its beat leaves stage 0
+  // A column is busy while its count is not zero, which covers the beats issued in the
+  // W - 1 cycles before the one in stage 0. The load value is taken at the write, so the
+  // write latency must stay constant while beats are in flight, which the image load
+  // guarantees.
+  assign remain_load = RemainW'(write_latency_i - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_cols_q <= '0;
-      history_q <= '0;
-      inflight_cols_q <= '0;
+      stage0_q <= '0;
+      remain_q <= '0;
     end else begin
       cand_cols_q <= cand_cols_i;
-      history_q <= {history_q[HistoryDepth-2:0], history_d};
-      inflight_cols_q <= inflight_cols_d;
+      stage0_q <= stage0_d;
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        for (int unsigned col = 0; col < WinCols; col++) begin
+          if (stage0_q.valid && stage0_q.ctx == c[0] && stage0_q.cols[col]) begin
+            remain_q[c][col] <= remain_load;
+          end else if (remain_q[c][col] != '0) begin
+            remain_q[c][col] <= remain_q[c][col] - 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -70,9 +79,12 @@ module kao_sched_board
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       logic [WinCols-1:0] busy_cols;
-      logic stage0;
-      stage0 = history_q[0].valid && history_q[0].ctx == c[0];
-      busy_cols = inflight_cols_q[c] | (stage0 ? history_q[0].cols : '0);
+      for (int unsigned col = 0; col < WinCols; col++) begin
+        busy_cols[col] = remain_q[c][col] != '0;
+      end
+      if (stage0_q.valid && stage0_q.ctx == c[0]) begin
+        busy_cols = busy_cols | stage0_q.cols;
+      end
       conflict_o[c] = |(cand_cols_q[c] & busy_cols);
     end
   end
@@ -101,9 +113,8 @@ module kao_sched_board
 
   // Assertions
 
-  `KAO_ASSERT(
-      HistoryMatchesBeat,
-      history_q[0].valid == beat_i.valid && (!beat_i.valid || history_q[0].ctx == beat_i.ctx))
+  `KAO_ASSERT(HistoryMatchesBeat,
+              stage0_q.valid == beat_i.valid && (!beat_i.valid || stage0_q.ctx == beat_i.ctx))
 
 `ifndef KAO_ASSERTIONS_OFF
   // Count cycles since the last issued write of every column
