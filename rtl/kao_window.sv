@@ -641,15 +641,15 @@ module kao_window
   end
 
   // Read the syndrome of the decoding window
-  // The address is decoded into one select flop per basis, buffer, round and row,
-  // and the word is picked from the buffers in the next cycle. This keeps the wide
-  // select off the address path from the beat register of kao_sched. The word is
-  // the one present at the read, because the decoding buffer is never written.
+  // The word address is registered and the word is picked from the buffers in the
+  // next cycle. This keeps the wide select off the address path from the beat
+  // register of kao_sched. The word is the one present at the read, because the
+  // decoding buffer is never written.
   localparam int unsigned ReadWords = Bases * Buffers * WinRounds * Rows;
   localparam int unsigned ReadWordW = $clog2(ReadWords);
 
   logic [ReadWordW-1:0] read_index;
-  logic [ReadWords-1:0] read_select_q;
+  logic [ReadWordW-1:0] read_index_q;
   logic read_valid_q;
   logic [Lanes-1:0] read_data;
   logic [Lanes-1:0] read_hold_q;
@@ -660,24 +660,24 @@ module kao_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_select_q <= '0;
-      read_valid_q  <= 1'b0;
+      read_index_q <= '0;
+      read_valid_q <= 1'b0;
     end else begin
       read_valid_q <= syn_rd_i;
       if (syn_rd_i) begin
-        read_select_q <= ReadWords'(1) << read_index;
+        read_index_q <= read_index;
       end
     end
   end
 
-  // Pick the selected row word
+  // Pick the addressed row word
   always_comb begin
     read_data = '0;
     for (int unsigned basis = 0; basis < Bases; basis++) begin
       for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
         for (int unsigned round = 0; round < WinRounds; round++) begin
           for (int unsigned row = 0; row < Rows; row++) begin
-            read_data |= {Lanes{read_select_q[((basis*Buffers+buffer)*WinRounds+round)*Rows+row]}}
+            read_data |= {Lanes{read_index_q == ReadWordW'(((basis*Buffers+buffer)*WinRounds+round)*Rows+row)}}
                 & buffer_word[basis][buffer][round][row*Lanes+:Lanes];
           end
         end
