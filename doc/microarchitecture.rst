@@ -59,7 +59,7 @@ Engine pipeline
      - Bank read addresses from the slot descriptors (bank ``s``, address ``ctx * 12 + col``). Message read at the first beat of a layer (address ``ctx * 16 + layer``). With ``zero_msg`` the read is skipped and the old message is zero. Prior and strength reads for pass beats. Syndrome read at the first beat of a layer.
    * - 1
      - post
-     - Bank, message, table and syndrome data arrive and are registered.
+     - Bank, message, table and syndrome data arrive and are registered. kao_window registers the syndrome word address in stage 0 and picks the word from its buffers in stage 1, then holds it until the next read.
    * - 2
      - post, relay
      - Injection for pass beats. ``P_old`` in column order and the beat's ``R_old`` are written to the line store. Solution, capture and fallback beats send the hard decisions of the bank data to kao_relay (``hard_beat_t``).
@@ -100,7 +100,7 @@ Every engine unit registers its RAM access count, so CNT_SRAM sees an access one
 Hazards
 -------
 
-A column written by a beat issued in cycle ``t`` can be read by a beat issued in cycle ``t + W + 1`` or later. kao_sched_board keeps a per-context scoreboard of window columns with a write in flight, and kao_sched issues the first beat of a layer only when none of the layer's columns, in any of its beats, is in flight. The beats of a layer then issue in consecutive cycles, so a layer is never split by a stall and the new message is always ready for its first beat. Injection beats enter the scoreboard like layer beats.
+A column written by a beat issued in cycle ``t`` can be read by a beat issued in cycle ``t + W + 1`` or later. kao_sched_board keeps a per-context scoreboard of window columns with a write in flight, and kao_sched issues the first beat of a layer only when none of the layer's columns, in any of its beats, is in flight. The beats of a layer then issue in consecutive cycles, so a layer is never split by a stall and the new message is always ready for its first beat. Injection beats enter the scoreboard like layer beats. Each column of the scoreboard has a 4-bit count that is loaded with ``W - 1`` when a beat that writes it leaves stage 0 and then counts down to zero. A column is in flight while its count is not zero or its beat is in stage 0. The count is loaded from the current W, so W must not change while beats are in flight. It changes only when an image loads.
 
 Passes do not wait for the context to drain. Every pass starts at a point where no write of the context that is still in flight can change a posterior:
 
@@ -134,7 +134,7 @@ A pass is 12 consecutive beats, one per block column ``j``. The beat of column `
 
 An injection pass of a restart leg can also carry ``fallback``. Its beats then send the hard decisions of the bank data, which is the posterior ``M`` at the end of the previous leg before injection, to kao_relay. The pass takes no extra beats and keeps its injection column order.
 
-Solution and capture passes take the columns in ascending order, because kao_relay expects its hard decisions that way. An injection pass first takes the columns of the same-round entries of row 0 (row 1 when row 0 has no beats), which are the columns of the first layer of an ordinary window, and then the other columns, each group in ascending order. The first layer of the leg can then start before the last injection write has landed. kao_sched_steer derives the order from the base table.
+Solution and capture passes take the columns in ascending order, because kao_relay expects its hard decisions that way. An injection pass first takes the columns of the same-round entries of row 0 (row 1 when row 0 has no beats), which are the columns of the first layer of an ordinary window, and then the other columns, each group in ascending order. The first layer of the leg can then start before the last injection write has landed. kao_sched_steer derives the order from the base table (see Slot steering).
 
 kao_relay reports ``solve_done`` for the context once the pass has been absorbed and the selection is made, about 8 cycles after the last beat.
 
@@ -170,6 +170,8 @@ Slot steering
 -------------
 
 The csr image loader places each base entry in the slot ``(bank_j - o) mod 8`` of its beat, so the base table is indexed by row, beat and base slot. At issue, the entries of a layer of window round ``r`` are rotated by ``r`` into physical slots, ``s = (base slot + r) mod 8``. Only the descriptors move. Bank ``s`` feeds datapath slot ``s``, so the datapath has no crossbar. The x shift of an entry is held in lanes (``a * m``).
+
+kao_sched_steer keeps the column set of every beat and row and the injection order in registers. A walk over the 16 beats of the base table refreshes one beat per cycle, and the injection order is ranked one column per cycle in the same loop. The registers follow a change of the table or of the row beats within 48 cycles. The table changes only while an image loads, and the rest of the image takes several hundred cycles after the last base table word, so every window sees settled sets. If you drive the table directly in a testbench, wait 48 cycles after a change before you offer a window.
 
 Observing the issue
 -------------------
