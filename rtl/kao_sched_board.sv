@@ -28,29 +28,24 @@ module kao_sched_board
 
   localparam int unsigned RemainW = $clog2(WriteLatencyMax);
 
+  typedef struct packed {
+    logic valid;
+    logic ctx;
+    logic [WinCols-1:0] cols;
+  } history_t;
+
   logic [Contexts-1:0][WinCols-1:0] cand_cols_q;
-  logic stage0_valid_q;
-  logic stage0_ctx_q;
-  logic [WinCols-1:0] stage0_cols_q;
+  history_t stage0_q;
+  history_t stage0_d;
   logic [Contexts-1:0][WinCols-1:0][RemainW-1:0] remain_q;
   logic [RemainW-1:0] remain_load;
 
-  // Register the beat in stage 0 and the candidate columns
-  // The column words have no reset, because they count only with a valid beat or
-  // against a busy column, and a reset flop costs an extra inverter in ASAP7.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage0_valid_q <= 1'b0;
-      stage0_ctx_q   <= 1'b0;
-    end else begin
-      stage0_valid_q <= issue_i;
-      stage0_ctx_q   <= issue_ctx_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stage0_cols_q <= issue_cols_i;
-    cand_cols_q   <= cand_cols_i;
+  // Register the beat in stage 0
+  always_comb begin
+    stage0_d = '0;
+    stage0_d.valid = issue_i;
+    stage0_d.ctx = issue_ctx_i;
+    stage0_d.cols = issue_cols_i;
   end
 
   // Count down the cycles each column stays in flight after its beat leaves stage 0
@@ -62,11 +57,15 @@ module kao_sched_board
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cand_cols_q <= '0;
+      stage0_q <= '0;
       remain_q <= '0;
     end else begin
+      cand_cols_q <= cand_cols_i;
+      stage0_q <= stage0_d;
       for (int unsigned c = 0; c < Contexts; c++) begin
         for (int unsigned col = 0; col < WinCols; col++) begin
-          if (stage0_valid_q && stage0_ctx_q == c[0] && stage0_cols_q[col]) begin
+          if (stage0_q.valid && stage0_q.ctx == c[0] && stage0_q.cols[col]) begin
             remain_q[c][col] <= remain_load;
           end else if (remain_q[c][col] != '0) begin
             remain_q[c][col] <= remain_q[c][col] - 1'b1;
@@ -83,8 +82,8 @@ module kao_sched_board
       for (int unsigned col = 0; col < WinCols; col++) begin
         busy_cols[col] = remain_q[c][col] != '0;
       end
-      if (stage0_valid_q && stage0_ctx_q == c[0]) begin
-        busy_cols = busy_cols | stage0_cols_q;
+      if (stage0_q.valid && stage0_q.ctx == c[0]) begin
+        busy_cols = busy_cols | stage0_q.cols;
       end
       conflict_o[c] = |(cand_cols_q[c] & busy_cols);
     end
@@ -115,7 +114,7 @@ module kao_sched_board
   // Assertions
 
   `KAO_ASSERT(HistoryMatchesBeat,
-              stage0_valid_q == beat_i.valid && (!beat_i.valid || stage0_ctx_q == beat_i.ctx))
+              stage0_q.valid == beat_i.valid && (!beat_i.valid || stage0_q.ctx == beat_i.ctx))
 
 `ifndef KAO_ASSERTIONS_OFF
   // Count cycles since the last issued write of every column

@@ -147,14 +147,18 @@ module kao_sched_steer
     end
   end
 
-  // Refresh the sets without a reset
-  // The walk rewrites every set before a window can start, and a reset flop costs an
-  // extra inverter in ASAP7.
-  always_ff @(posedge clk_i) begin
-    beat_same_q[walk_basis][walk_row][walk_beat] <= walk_same;
-    beat_prev_q[walk_basis][walk_row][walk_beat] <= walk_prev;
-    row_same_q <= row_same_d;
-    row_prev_q <= row_prev_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_same_q <= '0;
+      beat_prev_q <= '0;
+      row_same_q  <= '0;
+      row_prev_q  <= '0;
+    end else begin
+      beat_same_q[walk_basis][walk_row][walk_beat] <= walk_same;
+      beat_prev_q[walk_basis][walk_row][walk_beat] <= walk_prev;
+      row_same_q <= row_same_d;
+      row_prev_q <= row_prev_d;
+    end
   end
 
   // Inject the columns of the first layer of the walk first, so that it can start early
@@ -183,17 +187,13 @@ module kao_sched_steer
     assign rank = walk_q == '0 ? (early ? '0 : first_count)
                                : (early ? early_q[basis] : late_q[basis]);
 
-    always_ff @(posedge clk_i) begin
-      if (walk_q < WalkW'(Cols)) begin
-        inject_col_q[basis][rank] <= walk_q;
-      end
-    end
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        inject_col_q[basis] <= '0;
         early_q[basis] <= '0;
-        late_q[basis]  <= '0;
+        late_q[basis] <= '0;
       end else if (walk_q < WalkW'(Cols)) begin
+        inject_col_q[basis][rank] <= walk_q;
         if (walk_q == '0) begin
           early_q[basis] <= ColW'(early);
           late_q[basis]  <= first_count + ColW'(!early);
