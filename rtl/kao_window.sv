@@ -290,6 +290,7 @@ module kao_window
         arrived_any_q[basis] <= 1'b0;
         arrived_last_q[basis] <= '0;
         free_round_q[basis] <= '0;
+        arrival_time_q[basis] <= '0;
         last_ready_q[basis] <= 1'b0;
         last_time_q[basis] <= '0;
       end else if (run_i) begin
@@ -301,6 +302,9 @@ module kao_window
         if (arrive_valid_i && arrive_basis_i == basis_e'(basis)) begin
           arrived_any_q[basis]  <= 1'b1;
           arrived_last_q[basis] <= arrive_round_i;
+          if (arrive_round_i[1:0] == 2'd3) begin
+            arrival_time_q[basis][arrive_round_i[2+:TimeSlotW]] <= now_q;
+          end
         end
         if (last_arrived && !last_ready_q[basis]) begin
           last_ready_q[basis] <= 1'b1;
@@ -309,16 +313,6 @@ module kao_window
         if (can_free[basis]) begin
           free_round_q[basis] <= free_round_q[basis] + RoundW'(1);
         end
-      end
-    end
-
-    // Record the arrival time of the last round of each commit group
-    // The ring is left without a reset, because a slot is used only once its round
-    // has arrived (end_ok_q), and a reset flop costs an extra inverter in ASAP7.
-    always_ff @(posedge clk_i) begin
-      if (!run_i && arrive_valid_i && arrive_basis_i == basis_e'(basis) &&
-          arrive_round_i[1:0] == 2'd3) begin
-        arrival_time_q[basis][arrive_round_i[2+:TimeSlotW]] <= now_q;
       end
     end
 
