@@ -391,9 +391,11 @@ module kao_sched_steer
 
   assign settled = settle_q == ($clog2(SettleCycles + 1))'(SettleCycles) && !changed;
 
-  `KAO_ASSERT(
-      SetsSettled,
-      settled |-> beat_same_q == check_same && beat_prev_q == check_prev && row_same_q == check_row_same && inject_col_q == check_inject)
+  logic sets_match;
+  assign sets_match = beat_same_q == check_same && beat_prev_q == check_prev &&
+      row_same_q == check_row_same && inject_col_q == check_inject;
+
+  `KAO_ASSERT(SetsSettled, settled |-> sets_match)
 
   // Check that the written columns of a layer beat cover its slots once the sets are settled
   for (genvar u = 0; u < Units; u++) begin : g_check

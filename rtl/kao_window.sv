@@ -677,8 +677,10 @@ module kao_window
       for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
         for (int unsigned round = 0; round < WinRounds; round++) begin
           for (int unsigned row = 0; row < Rows; row++) begin
-            read_data |= {Lanes{read_index_q == ReadWordW'(((basis*Buffers+buffer)*WinRounds+round)*Rows+row)}}
-                & buffer_word[basis][buffer][round][row*Lanes+:Lanes];
+            logic [ReadWordW-1:0] word;
+            word = ReadWordW'(((basis * Buffers + buffer) * WinRounds + round) * Rows + row);
+            read_data |= {Lanes{read_index_q == word}} &
+                buffer_word[basis][buffer][round][row*Lanes+:Lanes];
           end
         end
       end
@@ -721,8 +723,10 @@ module kao_window
 `ifndef KAO_ASSERTIONS_OFF
   // Check that the word picked after the read is the word present at the read
   logic [Lanes-1:0] read_expected_q;
-  logic [ DetW-1:0] read_word;
-  assign read_word = buffer_word[syn_rd_ctx_i][window_q[syn_rd_ctx_i][0]][syn_rd_layer_i[WinRoundW-1:0]];
+  logic [DetW-1:0] read_word;
+  logic read_buffer;
+  assign read_buffer = window_q[syn_rd_ctx_i][0];
+  assign read_word   = buffer_word[syn_rd_ctx_i][read_buffer][syn_rd_layer_i[WinRoundW-1:0]];
 
   always_ff @(posedge clk_i) begin
     if (syn_rd_i) begin
