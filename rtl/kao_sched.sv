@@ -23,8 +23,10 @@ module kao_sched
     output logic    [Contexts-1:0] win_ready_o,
     input  logic    [Contexts-1:0] skip_i,
 
-    // Issue, stage 0
+    // Issue, stage 0, one copy per consumer
     output beat_t                beat_o,
+    output beat_t                beat_post_o,
+    output beat_t                beat_msg_o,
     output logic  [Contexts-1:0] win_start_o,
     output logic  [Contexts-1:0] win_skip_o,
 
@@ -53,6 +55,13 @@ module kao_sched
   localparam int unsigned LegIndexW = $clog2(MaxLegs);
   localparam int unsigned BusyMargin = 4;
   localparam int unsigned BusyW = WriteLatencyW + 1;
+
+  // Beat register copies
+  localparam int unsigned CopyBoard = 0;
+  localparam int unsigned CopyRelay = 1;
+  localparam int unsigned CopyPost = 2;
+  localparam int unsigned CopyMsg = 3;
+  localparam int unsigned BeatCopies = 4;
 
   typedef enum logic [2:0] {
     PhaseIdle,
@@ -156,6 +165,7 @@ module kao_sched
   logic [Contexts-1:0][CapW-1:0] cap_q, cap_d;
   unit_t unit_q, unit_d;
   beat_t beat_q, beat_d;
+  beat_t [BeatCopies-1:0] beat_copy_q;
   logic arbiter_q;
   logic [Contexts-1:0] win_start_q, win_start_d;
   logic [Contexts-1:0] win_skip_q, win_skip_d;
@@ -370,17 +380,34 @@ module kao_sched
     end
   end
 
+  // Keep the unit register apart from the beat copies. Its ctx and kind flops share their
+  // input with the copies, and a merged flop would carry the steering loads to a consumer.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_q <= '0;
-      beat_q <= '0;
     end else begin
       unit_q <= unit_d;
-      beat_q <= beat_d;
     end
   end
 
-  assign beat_o = beat_q;
+  // Register the beat once per consumer
+  for (genvar copy = 0; copy < BeatCopies; copy++) begin : g_beat_copy
+    // Keep every copy, because synthesis merges flops with one input otherwise
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_copy_q[copy] <= '0;
+      end else begin
+        beat_copy_q[copy] <= beat_d;
+      end
+    end
+  end
+
+  assign beat_q      = beat_copy_q[CopyBoard];
+  assign beat_o      = beat_copy_q[CopyRelay];
+  assign beat_post_o = beat_copy_q[CopyPost];
+  assign beat_msg_o  = beat_copy_q[CopyMsg];
 
   // Check layer columns against the beats in flight
   logic [Contexts-1:0][WinCols-1:0] cand_cols;
@@ -730,6 +757,7 @@ module kao_sched
   // Assertions
 
   `KAO_ASSERT_KNOWN(BeatValidKnown, beat_o.valid)
+  `KAO_ASSERT(BeatCopiesEqual, beat_o == beat_q && beat_post_o == beat_q && beat_msg_o == beat_q)
   `KAO_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `KAO_ASSERT_KNOWN(BusyKnown, engine_busy_o)
 

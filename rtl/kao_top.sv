@@ -155,6 +155,8 @@ module kao_top
 
   // Engine
   beat_t beat;
+  beat_t beat_post;
+  beat_t beat_msg;
   logic [Contexts-1:0] win_start;
   logic [Contexts-1:0] win_skip;
   logic verdict_valid;
@@ -395,6 +397,8 @@ module kao_top
     .win_ready_o         (win_ready),
     .skip_i              (skip),
     .beat_o              (beat),
+    .beat_post_o         (beat_post),
+    .beat_msg_o          (beat_msg),
     .win_start_o         (win_start),
     .win_skip_o          (win_skip),
     .verdict_valid_i     (verdict_valid),
@@ -415,7 +419,7 @@ module kao_top
     .rst_ni         (rst_n),
     .geom_i         (geom),
     .max_beats_i    (params.max_beats),
-    .beat_i         (beat),
+    .beat_i         (beat_post),
     .syn_rd_o       (syn_rd),
     .syn_rd_ctx_o   (syn_rd_ctx),
     .syn_rd_layer_o (syn_rd_layer),
@@ -446,7 +450,7 @@ module kao_top
   kao_msg u_msg (
     .clk_i         (clk_engine),
     .rst_ni        (rst_n),
-    .beat_i        (beat),
+    .beat_i        (beat_msg),
     .rd_data_o     (msg_rd_data),
     .wr_i          (cnu_out),
     .sram_access_o (sram_msg)
