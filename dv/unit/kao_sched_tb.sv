@@ -21,6 +21,8 @@ module kao_sched_tb;
   logic [Contexts-1:0] win_ready;
   logic [Contexts-1:0] skip;
   beat_t beat;
+  beat_t beat_post;
+  beat_t beat_msg;
   logic [Contexts-1:0] win_start;
   logic [Contexts-1:0] win_skip;
   logic verdict_valid;
@@ -49,6 +51,8 @@ module kao_sched_tb;
       .win_ready_o        (win_ready),
       .skip_i             (skip),
       .beat_o             (beat),
+      .beat_post_o        (beat_post),
+      .beat_msg_o         (beat_msg),
       .win_start_o        (win_start),
       .win_skip_o         (win_skip),
       .verdict_valid_i    (verdict_valid),
@@ -559,6 +563,10 @@ module kao_sched_tb;
   // Monitor, reference verdicts and pass completion
   always @(posedge clk) begin
     if (rst_n) begin
+      // Compare the consumer copies with the checked beat
+      check(beat_post == beat, "kao_post copy of the beat differs from beat_o");
+      check(beat_msg == beat, "kao_msg copy of the beat differs from beat_o");
+
       if (measuring && !beat.valid) begin
         idle_cycles++;
       end
