@@ -346,6 +346,8 @@ The message store is cut into slices of at most eleven 46-bit register-file tile
 
 The port enable of ``kao_reset_sync`` is a flop that only sets, when the second synchronizer stage is high. It opens on the same edge as ``sync_q[2]`` but has a different input, so Yosys does not merge the two and the handshake outputs stay off the reset net.
 
+kao_sched registers the issued beat once per consumer, and every copy is marked ``keep``. ``beat_o`` drives kao_relay and is the copy that testbenches watch, ``beat_post_o`` drives kao_post and ``beat_msg_o`` drives kao_msg. A fourth copy stays inside kao_sched for the scoreboard and the engine clock enable. The copies take the same input and hold the same beat in every cycle, which the assertion ``BeatCopiesEqual`` checks. The unit register ``unit_q`` is marked ``keep`` too, because its ``ctx`` and ``kind`` flops share their input with the copies and a merged flop would put the steering logic on the net of a consumer. kao_post has a single beat input, so its copy still drives every load of the beat inside kao_post.
+
 SRAM access budget
 ------------------
 
