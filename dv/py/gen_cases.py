@@ -73,6 +73,14 @@ def build_cases():
                                   "this case. The seed was found by a search with the bit-exact",
                                   "model for a case in which every window converges, because",
                                   "long_run expects no round to wait in the detector FIFO."])
+    cases["lanes1"] = dict(kind="lanes1", shapes=[(1, 1), (1, 1)], memory_basis=1, p=0.003,
+                           rounds=24, seed=343, readout=True, garbage=False,
+                           params=dict(DEFAULT_PARAMS),
+                           notes=["Both bases have Z = 1, so the 1-lane build of the block decodes",
+                                  "this case. The seed was found by a search with the bit-exact",
+                                  "model for a case in which every window converges within 5",
+                                  "iterations and at least two windows of each basis are decoded,",
+                                  "because long_run expects no round to wait in the detector FIFO."])
     cases["stop_after_4k3"] = css_case("bb72", 1, 0.01, 12, 108, readout=False)
     for fault in ("magic", "version", "param", "cap", "size", "beats", "column", "shift", "degree",
                   "conflict", "duplicate", "placement", "crc", "reserved_crc"):
