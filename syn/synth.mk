@@ -163,7 +163,7 @@ gate:
 	  fi; \
 	  [ $$stage = rtl ] && continue; \
 	  echo "== gate: $$stage: reset from X in Icarus Verilog"; \
-	  if ! $(IVERILOG) -g2012 -o $$dir/reset.vvp -s kao_gate_reset_tb syn/kao_gate_reset_tb.sv \
+	  if ! $(IVERILOG) -g2012 -Isyn -o $$dir/reset.vvp -s kao_gate_reset_tb syn/kao_gate_reset_tb.sv \
 	      $$design > $$dir/reset_build.log 2>&1; then \
 	    tail -20 $$dir/reset_build.log; echo "gate: $$stage: Icarus build failed"; status=1; continue; \
 	  fi; \
@@ -173,7 +173,7 @@ gate:
 	    tail -20 $$dir/reset.log; echo "gate: $$stage: FAIL reset from X"; status=1; \
 	  fi; \
 	  echo "== gate: $$stage: operating run of $(GATE_CASE) from X in Icarus Verilog"; \
-	  if ! $(IVERILOG) -g2012 -o $$dir/icarus_run.vvp -s kao_gate_run_tb syn/kao_gate_run_tb.sv \
+	  if ! $(IVERILOG) -g2012 -Isyn -o $$dir/icarus_run.vvp -s kao_gate_run_tb syn/kao_gate_run_tb.sv \
 	      $$design > $$dir/icarus_run_build.log 2>&1; then \
 	    tail -20 $$dir/icarus_run_build.log; echo "gate: $$stage: Icarus build failed"; status=1; continue; \
 	  fi; \
