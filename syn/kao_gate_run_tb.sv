@@ -12,6 +12,7 @@ module kao_gate_run_tb;
   localparam integer MaxLines = 1024;
   localparam integer MaxBeats = 4096;
   localparam integer MaxErrors = 20;
+  localparam integer StopErrors = 1000;
 
   // Registers
   localparam [11:0] RegCtrl = 12'h008;
@@ -68,10 +69,15 @@ module kao_gate_run_tb;
   integer cycle = 0;
   reg checking = 1'b0;
 
+  // Stop a failing run early, because it would otherwise wait out the cycle limit
   task automatic report_error(input [8*160:1] text);
     begin
       errors = errors + 1;
       if (errors <= MaxErrors) $display("ERROR @%0d: %0s", cycle, text);
+      if (errors == StopErrors) begin
+        $display("FAIL kao_gate_run_tb: stopped at cycle %0d after %0d errors", cycle, errors);
+        $finish;
+      end
     end
   endtask
 
