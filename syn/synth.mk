@@ -107,29 +107,53 @@ GATE_STAGES ?= synth route
 GATE_TEST ?= long_run
 GATE_CASE ?= lanes$(PNR_LANES)
 GATE_SEED ?= 118
-GATE_CYCLES ?= 2000000
-GATE_RUN_CYCLES ?= 200000
+GATE_CYCLES ?= 40000
+GATE_RUN_CYCLES ?= 40000
 IVERILOG ?= iverilog
 VVP ?= vvp
-GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TIME ?= /usr/bin/time
+GATE_PARTS ?= test reset run
+GATE_BUILD_MEM ?= 2500
+GATE_CELL_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+GATE_CELLS := $(GATE_CELL_LIBS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MACROS := $(sort $(wildcard dv/unit/asap7/fake*.sv))
 GATE_TB := rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv \
   dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv
-GATE_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-  --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs 2 --top-module kao_tb_top \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" +define+KAO_LANES=$(PNR_LANES) +define+KAO_GATE
+GATE_FLAGS := --main --exe --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+  --x-initial unique -Irtl -Idv/tb -Idv/tests --top-module kao_tb_top \
+  +define+KAO_LANES=$(PNR_LANES) +define+KAO_GATE
+GATE_CXX_FLAGS := -j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Netlist of a stage, or the reduced-lane RTL as a reference
 gate_design = $(if $(filter rtl,$(1)),$(filter-out rtl/kao_pkg.sv,$(shell grep -E '^rtl/.*\.sv$$' $(SIM_LIST))),\
   $(if $(filter synth,$(1)),$(call flow_results,$(PNR_LANES))/1_2_yosys.v,\
   $(call flow_results,$(PNR_LANES))/6_final.v) $(GATE_CELLS) $(GATE_MACROS))
 
+# Wall time and peak memory of one part, written to $$dir/<part>.time
+gate_timed = $(GATE_TIME) -f "%e s, peak %M kB" -o $$dir/$(1).time
+gate_took = $$(tail -1 $$dir/$(1).time)
+
 .PHONY: gate
 
+# The parts are the Verilator test (test), the Icarus reset (reset) and the
+# Icarus operating run (run). Every part in GATE_PARTS runs even when an earlier
+# one failed, and a part that cannot run fails the target. The RTL stage has the
+# Verilator test only. The Verilator test stalls on the flow's 1-lane netlist,
+# so the routed netlist is run with GATE_PARTS="reset run".
+# Verilator runs under a limit of GATE_BUILD_MEM megabytes of address space,
+# because it needs 2.2 GB on the 1-lane netlist. The model is compiled in a
+# second step without the limit, because the compiler reserves far more
+# address space than it uses.
+# Both cycle limits are about three times the length of a gate case, because a
+# netlist runs at some 40 cycles per second in Icarus and 180 in Verilator.
 gate:
 	@[ -f dv/tests/cases/$(GATE_CASE)/image.hex ] || \
 	  { echo "gate: no case $(GATE_CASE) for $(PNR_LANES) lanes in dv/tests/cases"; exit 1; }
+	@[ -x $(GATE_TIME) ] || { echo "gate: $(GATE_TIME) not found"; exit 1; }
+	@[ -n "$(strip $(GATE_PARTS))" ] || { echo "gate: GATE_PARTS is empty"; exit 1; }
+	@for part in $(GATE_PARTS); do \
+	  case $$part in test|reset|run) ;; *) echo "gate: unknown part $$part in GATE_PARTS"; exit 1;; esac; \
+	done
 	@mkdir -p $(GATE_DIR)
 	@echo "== gate: frames of $(GATE_CASE) from the bit-exact model"
 	@$(PYTHON) dv/py/kao_decode.py dv/tests/cases/$(GATE_CASE) --out $(GATE_DIR)/$(GATE_CASE)_frames.txt \
@@ -142,50 +166,81 @@ gate:
 	    rtl) design="$(call gate_design,rtl)";; \
 	    synth) design="$(call gate_design,synth)";; \
 	    route) design="$(call gate_design,route)";; \
-	    *) echo "gate: unknown stage $$stage"; status=1; continue;; \
+	    *) echo "gate: FAIL unknown stage $$stage"; status=1; continue;; \
 	  esac; \
-	  set -- $$design; netlist=$$1; \
-	  [ -f $$netlist ] || { echo "gate: $$stage: $$netlist not found"; status=1; continue; }; \
+	  set -- $$design; netlist=$$1; missing=""; \
+	  for file in $$design; do [ -f $$file ] || missing="$$missing $$file"; done; \
+	  if [ $$stage != rtl ] && [ -z "$(GATE_CELL_LIBS)" ]; then missing="$$missing ASAP7 cell models under FLOW_HOME"; fi; \
+	  if [ -n "$$missing" ]; then \
+	    echo "gate: $$stage: FAIL, nothing run, not found:$$missing"; status=1; continue; \
+	  fi; \
+	  case " $(GATE_PARTS) " in *" test "*) \
 	  echo "== gate: $$stage: building the testbench on $$netlist"; \
-	  if ! $(VERILATOR) $(GATE_FLAGS) --Mdir $$dir/obj $(GATE_TB) $$design > $$dir/build.log 2>&1; then \
+	  built=0; \
+	  if ! ( ulimit -v $$(( $(GATE_BUILD_MEM) * 1024 )); $(call gate_timed,verilate) $(VERILATOR) $(GATE_FLAGS) \
+	      --Mdir $$dir/obj $(GATE_TB) $$design ) > $$dir/build.log 2>&1; then \
 	    grep -m 20 "%Error" $$dir/build.log || tail -20 $$dir/build.log; \
-	    echo "gate: $$stage: testbench build failed"; status=1; continue; \
+	    if grep -qiE "bad_alloc|out of memory|cannot allocate" $$dir/build.log; then \
+	      echo "gate: $$stage: Verilator stopped at the limit of $(GATE_BUILD_MEM) MB (GATE_BUILD_MEM)"; \
+	    fi; \
+	    echo "gate: $$stage: FAIL testbench build in Verilator ($(call gate_took,verilate))"; status=1; \
+	  else \
+	    echo "gate: $$stage: Verilator done ($(call gate_took,verilate)), compiling the model"; \
+	    if $(call gate_timed,compile) env -u MAKEFLAGS -u MFLAGS make -C $$dir/obj -f Vkao_tb_top.mk $(GATE_CXX_FLAGS) \
+	        >> $$dir/build.log 2>&1; then \
+	      built=1; echo "gate: $$stage: testbench built ($(call gate_took,compile))"; \
+	    else \
+	      grep -m 20 -iE "error" $$dir/build.log || tail -20 $$dir/build.log; \
+	      echo "gate: $$stage: FAIL testbench build in C++ ($(call gate_took,compile))"; status=1; \
+	    fi; \
 	  fi; \
 	  ln -sfn $(abspath dv/tests/cases/$(GATE_CASE)) $$dir/extra/$(GATE_TEST); \
 	  echo "== gate: $$stage: test $(GATE_TEST) on case $(GATE_CASE), seed $(GATE_SEED)"; \
-	  start=$$(date +%s); \
-	  if $$dir/obj/Vkao_tb_top +test=$(GATE_TEST) +seed=$(GATE_SEED) +max_cycles=$(GATE_CYCLES) \
-	      +extra_cases=$$dir/extra +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2 > $$dir/run.log 2>&1 \
+	  if [ $$built = 0 ]; then \
+	    echo "gate: $$stage: FAIL $(GATE_TEST) on $(GATE_CASE), no testbench to run"; \
+	  elif $(call gate_timed,test) $$dir/obj/Vkao_tb_top +test=$(GATE_TEST) +seed=$(GATE_SEED) \
+	      +max_cycles=$(GATE_CYCLES) +extra_cases=$$dir/extra +verilator+seed+$(GATE_SEED) \
+	      +verilator+rand+reset+2 > $$dir/run.log 2>&1 \
 	      && grep -q "^PASS $(GATE_TEST)" $$dir/run.log && ! grep -qE "^FAIL|%Error|%Fatal" $$dir/run.log; then \
-	    echo "gate: $$stage: PASS $(GATE_TEST) on $(GATE_CASE) ($$(( $$(date +%s) - start )) s)"; \
+	    echo "gate: $$stage: PASS $(GATE_TEST) on $(GATE_CASE) ($(call gate_took,test))"; \
 	  else \
 	    tail -20 $$dir/run.log; echo "gate: $$stage: FAIL $(GATE_TEST) on $(GATE_CASE)"; status=1; \
-	  fi; \
+	  fi;; \
+	    *) echo "gate: $$stage: $(GATE_TEST) not run, test is not in GATE_PARTS";; \
+	  esac; \
 	  [ $$stage = rtl ] && continue; \
+	  case " $(GATE_PARTS) " in *" reset "*) \
 	  echo "== gate: $$stage: reset from X in Icarus Verilog"; \
-	  if ! $(IVERILOG) -g2012 -Isyn -o $$dir/reset.vvp -s kao_gate_reset_tb syn/kao_gate_reset_tb.sv \
-	      $$design > $$dir/reset_build.log 2>&1; then \
-	    tail -20 $$dir/reset_build.log; echo "gate: $$stage: Icarus build failed"; status=1; continue; \
-	  fi; \
-	  if $(VVP) -n $$dir/reset.vvp > $$dir/reset.log 2>&1 && grep -q "^PASS kao_gate_reset_tb" $$dir/reset.log; then \
+	  if ! $(call gate_timed,reset_build) $(IVERILOG) -g2012 -Isyn -o $$dir/reset.vvp -s kao_gate_reset_tb \
+	      syn/kao_gate_reset_tb.sv $$design > $$dir/reset_build.log 2>&1; then \
+	    tail -20 $$dir/reset_build.log; echo "gate: $$stage: FAIL reset from X, Icarus build failed"; status=1; \
+	  elif { $(VVP) -n $$dir/reset.vvp > $$dir/reset.log 2>&1 || true; } \
+	      && grep -q "^PASS kao_gate_reset_tb" $$dir/reset.log; then \
 	    grep "^reset:" $$dir/reset.log | sed "s/^/gate: $$stage: /"; echo "gate: $$stage: PASS reset from X"; \
 	  else \
 	    tail -20 $$dir/reset.log; echo "gate: $$stage: FAIL reset from X"; status=1; \
-	  fi; \
+	  fi;; \
+	    *) echo "gate: $$stage: reset from X not run, reset is not in GATE_PARTS";; \
+	  esac; \
+	  case " $(GATE_PARTS) " in *" run "*) ;; \
+	    *) echo "gate: $$stage: operating run not run, run is not in GATE_PARTS"; continue;; \
+	  esac; \
 	  echo "== gate: $$stage: operating run of $(GATE_CASE) from X in Icarus Verilog"; \
-	  if ! $(IVERILOG) -g2012 -Isyn -o $$dir/icarus_run.vvp -s kao_gate_run_tb syn/kao_gate_run_tb.sv \
-	      $$design > $$dir/icarus_run_build.log 2>&1; then \
-	    tail -20 $$dir/icarus_run_build.log; echo "gate: $$stage: Icarus build failed"; status=1; continue; \
+	  if ! $(call gate_timed,icarus_build) $(IVERILOG) -g2012 -Isyn -o $$dir/icarus_run.vvp -s kao_gate_run_tb \
+	      syn/kao_gate_run_tb.sv $$design > $$dir/icarus_run_build.log 2>&1; then \
+	    tail -20 $$dir/icarus_run_build.log; echo "gate: $$stage: FAIL operating run, Icarus build failed"; \
+	    status=1; continue; \
 	  fi; \
-	  start=$$(date +%s); \
-	  $(VVP) -n $$dir/icarus_run.vvp +image=dv/tests/cases/$(GATE_CASE)/image.hex \
+	  echo "gate: $$stage: Icarus build ($(call gate_took,icarus_build))"; \
+	  { $(call gate_timed,icarus_run) $(VVP) -n $$dir/icarus_run.vvp +image=dv/tests/cases/$(GATE_CASE)/image.hex \
 	    +rounds=dv/tests/cases/$(GATE_CASE)/rounds.txt +expected=$(GATE_DIR)/$(GATE_CASE)_frames.txt \
-	    +cycles=$(GATE_RUN_CYCLES) 2>&1 | tee $$dir/icarus_run.log | sed -n "s/^run: /gate: $$stage: /p"; \
+	    +cycles=$(GATE_RUN_CYCLES) 2>&1 || echo "vvp exited with status $$?"; } \
+	    | tee $$dir/icarus_run.log | sed -u -n "s/^run: /gate: $$stage: /p"; \
 	  if grep -q "^PASS kao_gate_run_tb" $$dir/icarus_run.log; then \
-	    echo "gate: $$stage: PASS operating run from X ($$(( $$(date +%s) - start )) s)"; \
+	    echo "gate: $$stage: PASS operating run from X ($(call gate_took,icarus_run))"; \
 	  else \
-	    grep -E "^ERROR|^FAIL" $$dir/icarus_run.log | head -20; \
-	    echo "gate: $$stage: FAIL operating run from X"; status=1; \
+	    grep -E "^ERROR|^FAIL|^vvp exited" $$dir/icarus_run.log | head -20; \
+	    echo "gate: $$stage: FAIL operating run from X ($(call gate_took,icarus_run))"; status=1; \
 	  fi; \
 	done; \
 	exit $$status
