@@ -114,7 +114,10 @@ VVP ?= vvp
 GATE_TIME ?= /usr/bin/time
 GATE_PARTS ?= test reset run
 GATE_BUILD_MEM ?= 2500
+GATE_SEQ_DELAY ?= 0.01
 GATE_CELL_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+GATE_SEQ_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_RVT*.v)
+GATE_SEQ_DELAYED := $(GATE_DIR)/cells/$(notdir $(GATE_SEQ_CELLS))
 GATE_CELLS := $(GATE_CELL_LIBS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MACROS := $(sort $(wildcard dv/unit/asap7/fake*.sv))
 GATE_TB := rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv \
@@ -128,6 +131,13 @@ GATE_CXX_FLAGS := -j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 gate_design = $(if $(filter rtl,$(1)),$(filter-out rtl/kao_pkg.sv,$(shell grep -E '^rtl/.*\.sv$$' $(SIM_LIST))),\
   $(if $(filter synth,$(1)),$(call flow_results,$(PNR_LANES))/1_2_yosys.v,\
   $(call flow_results,$(PNR_LANES))/6_final.v) $(GATE_CELLS) $(GATE_MACROS))
+
+# Sequential cells with a clock-to-output delay of GATE_SEQ_DELAY ns for Icarus
+# Without it, a flop that sits more buffers down the clock tree than the flop
+# that feeds it samples the new data in the same time step.
+gate_seq_cells = [ $(words $(GATE_SEQ_CELLS)) -eq 1 ] && mkdir -p $(GATE_DIR)/cells && \
+  sed -E 's/^(\s*)buf \((QN?), /\1buf \#$(GATE_SEQ_DELAY) (\2, /' $(GATE_SEQ_CELLS) > $(GATE_SEQ_DELAYED) && \
+  [ $$(grep -c 'buf \#$(GATE_SEQ_DELAY) (Q' $(GATE_SEQ_DELAYED)) -gt 20 ]
 
 # Wall time and peak memory of one part, written to $$dir/<part>.time
 gate_timed = $(GATE_TIME) -f "%e s, peak %M kB" -o $$dir/$(1).time
@@ -209,10 +219,15 @@ gate:
 	    *) echo "gate: $$stage: $(GATE_TEST) not run, test is not in GATE_PARTS";; \
 	  esac; \
 	  [ $$stage = rtl ] && continue; \
+	  if ! { $(gate_seq_cells); }; then \
+	    echo "gate: $$stage: FAIL, sequential cells with a delay not made from $(GATE_SEQ_CELLS)"; \
+	    status=1; continue; \
+	  fi; \
+	  icarus_design=$$(echo $$design | sed "s#$(GATE_SEQ_CELLS)#$(GATE_SEQ_DELAYED)#"); \
 	  case " $(GATE_PARTS) " in *" reset "*) \
 	  echo "== gate: $$stage: reset from X in Icarus Verilog"; \
 	  if ! $(call gate_timed,reset_build) $(IVERILOG) -g2012 -Isyn -o $$dir/reset.vvp -s kao_gate_reset_tb \
-	      syn/kao_gate_reset_tb.sv $$design > $$dir/reset_build.log 2>&1; then \
+	      syn/kao_gate_reset_tb.sv $$icarus_design > $$dir/reset_build.log 2>&1; then \
 	    tail -20 $$dir/reset_build.log; echo "gate: $$stage: FAIL reset from X, Icarus build failed"; status=1; \
 	  elif { $(VVP) -n $$dir/reset.vvp > $$dir/reset.log 2>&1 || true; } \
 	      && grep -q "^PASS kao_gate_reset_tb" $$dir/reset.log; then \
@@ -227,7 +242,7 @@ gate:
 	  esac; \
 	  echo "== gate: $$stage: operating run of $(GATE_CASE) from X in Icarus Verilog"; \
 	  if ! $(call gate_timed,icarus_build) $(IVERILOG) -g2012 -Isyn -o $$dir/icarus_run.vvp -s kao_gate_run_tb \
-	      syn/kao_gate_run_tb.sv $$design > $$dir/icarus_run_build.log 2>&1; then \
+	      syn/kao_gate_run_tb.sv $$icarus_design > $$dir/icarus_run_build.log 2>&1; then \
 	    tail -20 $$dir/icarus_run_build.log; echo "gate: $$stage: FAIL operating run, Icarus build failed"; \
 	    status=1; continue; \
 	  fi; \
