@@ -273,7 +273,7 @@ Every run passed, each starting with an empty ccache. The 2-core run stays withi
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The 1-lane top was run at three stages on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. You run the stages with the commands below, and each part prints its wall time and peak memory.
+The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. That layout run was stopped by the kernel for lack of memory in detailed routing, so no routed netlist exists. In its place the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. You run the stages with the commands below, and each part prints its wall time and peak memory.
 
 .. code-block:: sh
 
@@ -283,9 +283,9 @@ The 1-lane top was run at three stages on the case ``lanes1``, whose X and Z cod
 
 .. list-table:: Gate-level runs of the 1-lane top on lanes1
    :header-rows: 1
-   :widths: 16 34 50
+   :widths: 18 30 52
 
-   * - Stage
+   * - Netlist
      - Part
      - Result
    * - RTL
@@ -293,18 +293,26 @@ The 1-lane top was run at three stages on the case ``lanes1``, whose X and Z cod
      - Pass. 13 windows equal to the model, no round waiting in the FIFO, drained by cycle 15,260. Build 68 s at 1.0 GB
    * - Synthesis
      - ``long_run`` in Verilator
-     - Fail. Window 0 never commits, FIFO_LEVEL grows by one round per round from round 8 and no frame beat leaves. The run was stopped at about 195,000 cycles after 18 minutes. Verilator took 114 s at 2.2 GB and the C++ compile 271 s at 1.0 GB
+     - Fail. Window 0 never commits, FIFO_LEVEL grows by one round per round from round 8 and no frame beat leaves, with random and with zero initial values. Verilator took 114 s at 2.2 GB and the C++ compile 271 s at 1.0 GB. With the delayed flops below, Verilator stopped at the limit of 2.5 GB
    * - Synthesis
      - Reset from X in Icarus
      - Pass. Every control output is known after the release
    * - Synthesis
      - Operating run from X in Icarus
-     - Fail. ``frm_tvalid_o`` is X from cycle 4,988, and the run stops at cycle 5,987 after 1,000 errors, in 221 s at 403 MB. The Icarus build takes 8 s at 1.06 GB
+     - Fail. ``frm_tvalid_o`` is X from cycle 4,988, and the run stops at cycle 5,987 after 1,000 errors, in 221 s at 406 MB, with and without the delayed flops. The Icarus build takes 6 to 8 s at 1.06 GB
+   * - Synthesis, ``carry_q`` loaded by hand
+     - Operating run in Icarus
+     - Pass. All 62 frame beats equal to the model, DRAINED at cycle 13,970, every control output known. 305 s at 403 MB, and 634 s on a loaded machine with the delayed flops
+   * - Global routing, ``carry_q`` loaded by hand
+     - Operating run in Icarus
+     - Pass, with the same figures as after synthesis. 358 s at 450 MB with the delayed flops, 308 s without
    * - Routing
      - Reset and operating run from X in Icarus
-     - Not run, because ``6_final.v`` did not exist yet
+     - Not run, because no routed netlist exists
 
-The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. In a debug run by hand, with ``carry_q`` forced to load 0 at the first engine edge, the same run passed: all 62 frame beats equal to the model, DRAINED at cycle 13,970 and every control output known, in 305 s at 403 MB. A full run of a gate case therefore takes about 5 minutes in Icarus, so the routed netlist needs no shorter case.
+The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. A full run of a gate case takes 5 to 6 minutes on a netlist with the clock tree, so the routed netlist needs no shorter case.
+
+The Icarus parts give every flop a clock-to-output delay of 10 ps (``GATE_SEQ_DELAY``), because the cell models have zero delays. A flop further down a clock tree than the flop that feeds it would otherwise take the new data in the same time step, which a chain of two flops with eight clock buffers between them showed in Icarus. The netlist after global routing passed with and without the delay.
 
 Targets
 -------
@@ -535,7 +543,7 @@ This list is updated with every landing. It holds every missed target, every che
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes. Every failing path of both reports runs through one net of 68 to 20,706 loads driven by a single small cell, so the report shows where the fanout is, not what a placed and buffered netlist would give. The speed script of ABC, which buffers and sizes, was not run on the full-size top, and no full-size netlist was placed.
 * Yosys merges the port-enable flop of kao_reset_sync with the last synchronizer stage, because both take the same input, so the handshake outputs share the unbuffered reset net of over 20,000 loads in the netlist. A ``keep`` attribute on the register did not stop the merge in a small trial. The pre-placement path from ``test_en_i`` to ``pready_o`` through that net is the worst path of both reports.
 * ``make pnr`` was not run in this release, because a layout cannot run beside the full-size synthesis on these machines. The RTL now builds at 1, 2, 4 and 8 lanes. The synthesis step of ``make pnr`` (the flow's speed script), run by hand, gives 79,215 cells and 13,536 um2 at 1 lane and 92,227 cells and 16,217 um2 at 2 lanes, so about 66,000 cells do not scale with the lane count, more than these machines route in a few hours. The largest of them, by a hand mapping with Yosys at 2 lanes, are the column sets of kao_sched_steer (17,072 cells), the base table of the image checker (10,323), the arrival times and deadline arithmetic of kao_window (9,343), the write history of kao_sched_board (5,486), the registers and counters of kao_csr (3,739) and the observable-mask line of kao_commit (3,482). Its timing report before placement at 1 lane shows the same port-enable path at -50.5 ns. No routed figure, DRC count or post-route slack exists.
-* The gate-level check is incomplete (see Gate-level runs). The operating run from X fails on the 1-lane netlist after synthesis because of X pessimism at the unreset ``carry_q`` of kao_post_back, and ``long_run`` in Verilator stalls on the same netlist for a reason not found. The routed netlist has not been run. ``long_run`` on the ``lanes2`` case matches the model in every window but fails its FIFO_LEVEL checks after rounds 20 and 21, because the test assumes that no round waits in the FIFO, which the specification allows.
+* The gate-level check is incomplete (see Gate-level runs). The operating run from X fails on the 1-lane netlist after synthesis because of X pessimism at the unreset ``carry_q`` of kao_post_back, and ``long_run`` in Verilator stalls on the same netlist for a reason not found. No routed netlist has been run. ``long_run`` on the ``lanes2`` case matches the model in every window but fails its FIFO_LEVEL checks after rounds 20 and 21, because the test assumes that no round waits in the FIFO, which the specification allows.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
