@@ -303,6 +303,9 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
    * - Synthesis, ``carry_q`` loaded by hand
      - Operating run in Icarus
      - Pass. All 62 frame beats equal to the model, DRAINED at cycle 13,970, every control output known. 305 s at 403 MB, and 634 s on a loaded machine with the delayed flops
+   * - Global routing
+     - Reset from X in Icarus
+     - Pass, in 6 s at 449 MB
    * - Global routing, ``carry_q`` loaded by hand
      - Operating run in Icarus
      - Pass, with the same figures as after synthesis. 358 s at 450 MB with the delayed flops, 308 s without
