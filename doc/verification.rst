@@ -273,7 +273,7 @@ Every run passed, each starting with an empty ccache. The 2-core run stays withi
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. That layout run was stopped by the kernel for lack of memory in detailed routing, so no routed netlist exists. In its place the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. You run the stages with the commands below, and each part prints its wall time and peak memory.
+The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. That layout run was stopped by the kernel for lack of memory in detailed routing, so no routed netlist was available for these runs. In its place the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. You run the stages with the commands below, and each part prints its wall time and peak memory.
 
 .. code-block:: sh
 
@@ -311,7 +311,7 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
      - Pass, with the same figures as after synthesis. 358 s at 450 MB with the delayed flops, 308 s without
    * - Routing
      - Reset and operating run from X in Icarus
-     - Not run, because no routed netlist exists
+     - Not run, because no routed netlist was available
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. A full run of a gate case takes 5 to 6 minutes on a netlist with the clock tree, so the routed netlist needs no shorter case.
 
