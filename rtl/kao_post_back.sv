@@ -164,12 +164,23 @@ module kao_post_back
     write_d.flip      = flip;
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (tail_i[1].slot[slot].merge_next) begin
-        carry_q[slot] <= sum[slot];
+  // Hold the merge carry
+  // The carry is reset although no beat reads it before a merge loads it. A
+  // netlist started from X would otherwise carry the X through the select and
+  // adder cells into the posterior writes of a code without repeated columns.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (tail_i[1].slot[slot].merge_next) begin
+          carry_q[slot] <= sum[slot];
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (tail_i[1].valid) begin
       write_data_q <= write_data_d;
     end
