@@ -355,9 +355,15 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
      - Pass, with the same figures as after synthesis. 358 s at 450 MB with the delayed flops, 308 s without
    * - Routing
      - Reset and operating run from X in Icarus
-     - Not run, because no routed netlist was available
+     - Not run, because detailed routing did not finish
+   * - Synthesis of commit 423f058, with ``carry_q`` reset (75,102 cells)
+     - Reset from X in Icarus
+     - Pass. Every control output is known after the release
+   * - Synthesis of commit 423f058, with ``carry_q`` reset
+     - Operating run from X in Icarus
+     - Pass. All 62 frame beats equal to the model, CNT_WINDOWS 13, DRAINED at cycle 13,970, every control output known after the release. 564 s at 382 MB on a loaded machine
 
-The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
+The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
 
 The Icarus parts give every flop a clock-to-output delay of 10 ps (``GATE_SEQ_DELAY``), because the cell models have zero delays. A flop further down a clock tree than the flop that feeds it would otherwise take the new data in the same time step, which a chain of two flops with eight clock buffers between them showed in Icarus. The netlist after global routing passed with and without the delay.
 
@@ -589,8 +595,8 @@ This list is updated with every landing. It holds every missed target, every che
 * Timing at 533 MHz in ASAP7 is not shown to be met. Over the last two releases the full-size top went through synthesis seven times, and three runs produced timing reports: a custom script before the timing fixes of release 1.0 (worst setup slack -88.2 ns on ``pready_o``), and two runs of ``make synth`` in this release, both with the hierarchical mapping. The report of the current RTL (``make synth`` on commit ee45e01, whose 64-lane RTL differs from this release only in the VERSION value and in width expressions that give the same widths at 64 lanes) has 1,823,589 cells, 256,597 um2 and 308 macros, a worst setup slack of -127.6 ns at the slow corner on ``test_en_i`` to ``pready_o`` and the seven other handshake outputs, and -6.31 ns on the next worst path, from ``line_index_q`` of kao_post through gates of 123 and 91 loads to the read addresses of the 32 macros of the message line store. The worst hold slack at the fast corner is -2.0 ps, from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. The other report, on the RTL before the best hard decision (commit 0eea9b2), gave -115.5 ns and, with the port-enable net left out, -6.31 ns on the same line-store address path, -5.25 ns on the 89 macros of the posterior line store, then -3.16 ns to -0.17 ns on the write addresses and enables of the line stores and the message store, the access count of kao_post, the syndrome read of kao_window and the addresses of the prior and strength tables. No path in kao_cnu, the shifters or the posterior arithmetic failed. The flat mapping of the earlier attempts was stopped by the kernel for lack of memory in ABC at 13.1 GB, with 6.3 GB for Yosys, so ``make synth`` now maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 31 to 36 minutes with a peak of 6.5 GB.
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes. Every failing path of both reports runs through one net of 68 to 20,706 loads driven by a single small cell, so the report shows where the fanout is, not what a placed and buffered netlist would give. The speed script of ABC, which buffers and sizes, was not run on the full-size top, and no full-size netlist was placed.
 * In both reports Yosys had merged the port-enable flop of kao_reset_sync with the last synchronizer stage, because both took the same input, so the handshake outputs shared the unbuffered reset net of over 20,000 loads. The port enable is now a flop that only sets, and a synthesis of kao_reset_sync alone with ``syn/kao_fanout.tcl`` keeps it as a fourth flop. The message-store controls, the relay table addresses and the counter select were reworked at the same time, and each was checked the same way. No full-size synthesis has been run on this RTL, so the timing of the top is not known.
-* ``make pnr`` was not run in this release, because a layout cannot run beside the full-size synthesis on these machines. The RTL now builds at 1, 2, 4 and 8 lanes. The synthesis step of ``make pnr`` (the flow's speed script), run by hand, gives 79,215 cells and 13,536 um2 at 1 lane and 92,227 cells and 16,217 um2 at 2 lanes, so about 66,000 cells do not scale with the lane count, more than these machines route in a few hours. The largest of them, by a hand mapping with Yosys at 2 lanes, are the column sets of kao_sched_steer (17,072 cells), the base table of the image checker (10,323), the arrival times and deadline arithmetic of kao_window (9,343), the write history of kao_sched_board (5,486), the registers and counters of kao_csr (3,739) and the observable-mask line of kao_commit (3,482). Its timing report before placement at 1 lane shows the same port-enable path at -50.5 ns. No routed figure, DRC count or post-route slack exists.
-* The gate-level check is incomplete (see Gate-level runs). The operating run from X fails on the 1-lane netlist after synthesis because of X pessimism at the unreset ``carry_q`` of kao_post_back, and ``long_run`` in Verilator stalls on the same netlist for a reason not found. No routed netlist has been run.
+* The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) did not finish detailed routing in two attempts. Through global routing it meets the clock at both corners: after the flow's repair the worst setup slack at WC is +1.95 ps (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets), the worst hold slack at BC is +2.88 ps (``out_layer_q`` of kao_cnu to a message-store macro), the minimum period is 1,874 ps, and no setup, hold, slew, capacitance or fanout violation is left. The design area is 14,804 um2 at 43 % utilization of a 189.5 um square die, with 19 macros and about 91,000 instances. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB, at 70 % of its first iteration. The second (4 threads, with a 20 GB swap file) finished the first iteration in 37 minutes with 30,343 violations (mostly M2 end-of-line keep-out and spacing), at 23.6 GB resident and 10 GB in swap, and was stopped in the second iteration to leave the machine to the full-size synthesis. So no DRC count, post-route slack or routed netlist exists. The router's memory rose from 2.8 GB to 17 GB over the first fifth of its first iteration and to 23.6 GB by its end, so a routed 1-lane top needs more memory than a 24 GB machine has without swap, and several hours. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
+* The gate-level check is incomplete (see Gate-level runs). No routed netlist exists. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and the netlist after global routing of commit d602327 passes them with the merge carry loaded by hand, a flop that is now reset. ``long_run`` in Verilator stalls on the netlist after synthesis (window 0 never commits) for a reason not found. The netlist contains the clock-gate cell of the library, which Verilator may order differently from Icarus, but this was not checked.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.

@@ -99,7 +99,7 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 | Command | What it runs |
 | --- | --- |
 | `make synth` | The full-size top (64 lanes) through Yosys with the slang front end, then the flow's post-synthesis timing report and the worst paths at the slow (WC) and the fast (BC) corner |
-| `make pnr` | The top built with `KAO_LANES=$(PNR_LANES)` (8 by default) through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report and the worst paths at each corner |
+| `make pnr` | The top built with `KAO_LANES=$(PNR_LANES)` (1 by default) through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report and the worst paths at each corner |
 | `make gate` | The netlists of `make pnr` after synthesis and after routing in the top-level testbench, then a reset from X and an operating run from X in Icarus Verilog |
 
 The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. Its reports hold one path per check, so `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It fails when any of these reports is missing. `FLOW_CORES` (3 by default) sets the cores of the flow. The outputs go to `build/flow` and `build/gate`.
@@ -118,13 +118,13 @@ python3 syn/kao_fanout.py build/fanout/mapped.json --top kao_msg --limit 16
 
 ### Reduced-lane build
 
-The full-size top has over a million cells, and these machines route about 30,000 cells in an hour and need 18 GB of memory for 60,000, so the layout runs on a reduced-lane build. With `KAO_LANES=8` the engine has 8 check lanes in place of 64, and the image format, the 128-bit syndrome stream, the frame stream and the register map stay as they are. Lanes 8 to 63 of stream words and image tables are ignored, and an image whose Z exceeds 8 is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store that is built from macros at full size is built from macros in the reduced build too.
+The full-size top has over a million cells, so the layout runs on a reduced-lane build. Even the 1-lane top, about 91,000 instances after placement, needs more memory in detailed routing than a 24 GB machine has (see Results), so you must give `make pnr` a swap file of about 20 GB or a larger machine. With `KAO_LANES=8` the engine has 8 check lanes in place of 64, and the image format, the 128-bit syndrome stream, the frame stream and the register map stay as they are. Lanes 8 to 63 of stream words and image tables are ignored, and an image whose Z exceeds 8 is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store that is built from macros at full size is built from macros in the reduced build too.
 
-You choose the lane count with `PNR_LANES`, and you must pass the same value to both targets, for example `make pnr PNR_LANES=2` and then `make gate PNR_LANES=2`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases`, whose codes fit the lane count. The cases `lanes8` and `lanes2` exist, and `dv/py/gen_cases.py` makes them.
+You choose the lane count with `PNR_LANES`, and you must pass the same value to both targets, for example `make pnr PNR_LANES=2` and then `make gate PNR_LANES=2`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases`, whose codes fit the lane count. The cases `lanes8`, `lanes2` and `lanes1` exist, and `dv/py/gen_cases.py` makes them.
 
 The RTL builds at 1, 2, 4, 8 and 64 lanes (Verilator and slang lint, and Yosys elaboration with `KAO_ELAB_LANES` set for `lint/elab.tcl`). Below 8 lanes kao_relay pads its lane sums to whole groups of 8, and at 1 lane every lane index is kept 1 bit wide. At 2 lanes the top-level test `long_run` passes on `lanes2`, in which rounds 20 and 21 of Z wait in the detector FIFO while window 3 decodes, and the 64-lane build gives the same log on that case.
 
-The cell count of the reduced builds was estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The largest parts that do not scale are:
+The flow's synthesis of the 1-lane top gives 75,102 cells and 12,925 um2 on this release, against 79,215 cells and 13,536 um2 before the column sets of kao_sched_steer were refreshed by a walk, the checker's base table was written per slot and the scoreboard history became a countdown per column. The table below is from an earlier RTL. Its cell counts were estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The largest parts that do not scale are:
 
 | Instance | Cells at 2 lanes | Flops | Content |
 | --- | --- | --- | --- |
