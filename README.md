@@ -88,7 +88,7 @@ The figures come from the make target named in each row. `make test` and `make c
 | Observables inside the floating-point model's 95 % interval at p = 0.3 % | 24 of 24 | all | `make targets` |
 | Engine-active fraction at p = 0.1 % | 9.78 % | at most 25 % | `make targets` |
 | SRAM accesses per round at p = 0.1 % | 423.1 | below 2,000 | `make targets` |
-| Line and branch coverage of the RTL | 99.93 % and 98.78 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.93 % and 99.21 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
 
 The figures of release 1.0, measured with an earlier protocol of eight 2,500-round experiments per noise rate, are kept in `doc/verification.rst` under Targets.
 
