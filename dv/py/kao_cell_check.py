@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+"""Sequential cell trace comparison"""
+
+import argparse
+import sys
+
+
+def steps(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.startswith("step ")]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("reference")
+    parser.add_argument("traces", nargs="+")
+    parser.add_argument("--min-compared", type=int, default=100000)
+    args = parser.parse_args()
+
+    reference = steps(args.reference)
+    print(f"cells: reference {args.reference}, {len(reference)} steps")
+    status = 0
+    for path in args.traces:
+        trace = steps(path)
+        compared = 0
+        mismatches = []
+
+        # Compare the outputs the reference knows
+        for expected, seen in zip(reference, trace):
+            if expected[:4] != seen[:4]:
+                mismatches.append(f"step {expected[1]}: inputs {expected[3]}, seen {seen[3]}")
+                continue
+            for position in range(5, len(expected)):
+                for bit, (want, got) in enumerate(zip(expected[position], seen[position])):
+                    if want not in "01":
+                        continue
+                    compared += 1
+                    if want != got:
+                        mismatches.append(f"step {expected[1]}: output {position - 5}.{bit} "
+                                          f"expected {want}, seen {got}")
+
+        # Fail on a short trace or a thin comparison
+        if len(trace) != len(reference):
+            mismatches.append(f"{len(trace)} steps, expected {len(reference)}")
+        if compared < args.min_compared:
+            mismatches.append(f"only {compared} output bits compared")
+        for line in mismatches[:10]:
+            print(f"cells: {path}: {line}")
+        if mismatches:
+            print(f"FAIL {path}: {len(mismatches)} mismatches in {compared} bits")
+            status = 1
+        else:
+            print(f"PASS {path}: {compared} bits equal to the reference")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
