@@ -120,6 +120,8 @@ GATE_SEQ_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_R
 GATE_SEQ_DELAYED := $(GATE_DIR)/cells/$(notdir $(GATE_SEQ_CELLS))
 GATE_CELLS := $(GATE_CELL_LIBS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MACROS := $(sort $(wildcard dv/unit/asap7/fake*.sv))
+GATE_CELL_MODELS := $(sort $(wildcard dv/unit/asap7/cells/*_ASAP7_75t_R.sv))
+GATE_SEQ_MODELLED := $(GATE_DIR)/cells/verilator_$(notdir $(GATE_SEQ_CELLS))
 GATE_TB := rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv \
   dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv
 GATE_FLAGS := --main --exe --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
@@ -139,6 +141,15 @@ gate_seq_cells = [ $(words $(GATE_SEQ_CELLS)) -eq 1 ] && mkdir -p $(GATE_DIR)/ce
   sed -E 's/^(\s*)buf \((QN?), /\1buf \#$(GATE_SEQ_DELAY) (\2, /' $(GATE_SEQ_CELLS) > $(GATE_SEQ_DELAYED) && \
   [ $$(grep -c 'buf \#$(GATE_SEQ_DELAY) (Q' $(GATE_SEQ_DELAYED)) -gt 20 ]
 
+# Sequential cells for Verilator
+# Verilator turns the table of a sequential cell into blocking updates, so a
+# flop on clk_i that samples a flop on the gated engine clock takes its new
+# value in the same edge. The Verilator build replaces every sequential cell
+# of the netlist with its model in dv/unit/asap7/cells, and fails if a cell
+# has no model.
+gate_model_cells = $(PYTHON) syn/kao_gate_cells.py --library $(GATE_SEQ_CELLS) --netlist $$netlist \
+  --out $(GATE_SEQ_MODELLED) $(GATE_CELL_MODELS) > $$dir/cells.log 2>&1
+
 # Wall time and peak memory of one part, written to $$dir/<part>.time
 gate_timed = $(GATE_TIME) -f "%e s, peak %M kB" -o $$dir/$(1).time
 gate_took = $$(tail -1 $$dir/$(1).time)
@@ -148,14 +159,13 @@ gate_took = $$(tail -1 $$dir/$(1).time)
 # The parts are the Verilator test (test), the Icarus reset (reset) and the
 # Icarus operating run (run). Every part in GATE_PARTS runs even when an earlier
 # one failed, and a part that cannot run fails the target. The RTL stage has the
-# Verilator test only. The Verilator test stalls on the flow's 1-lane netlist,
-# so the routed netlist is run with GATE_PARTS="reset run".
+# Verilator test only.
 # Verilator runs under a limit of GATE_BUILD_MEM megabytes of address space,
-# because it needs 2.2 GB on the 1-lane netlist. The model is compiled in a
+# because it needs 1.6 GB on the 1-lane netlist. The model is compiled in a
 # second step without the limit, because the compiler reserves far more
 # address space than it uses.
-# Both cycle limits are about three times the length of a gate case, because a
-# netlist runs at some 40 cycles per second in Icarus and 180 in Verilator.
+# Both cycle limits are about three times the length of a gate case. A netlist
+# runs at some 40 cycles per second in Icarus and 15,000 in Verilator.
 gate:
 	@[ -f dv/tests/cases/$(GATE_CASE)/image.hex ] || \
 	  { echo "gate: no case $(GATE_CASE) for $(PNR_LANES) lanes in dv/tests/cases"; exit 1; }
@@ -186,9 +196,20 @@ gate:
 	  fi; \
 	  case " $(GATE_PARTS) " in *" test "*) \
 	  echo "== gate: $$stage: building the testbench on $$netlist"; \
-	  built=0; \
-	  if ! ( ulimit -v $$(( $(GATE_BUILD_MEM) * 1024 )); $(call gate_timed,verilate) $(VERILATOR) $(GATE_FLAGS) \
-	      --Mdir $$dir/obj $(GATE_TB) $$design ) > $$dir/build.log 2>&1; then \
+	  built=0; ready=1; verilator_design="$$design"; \
+	  if [ $$stage != rtl ]; then \
+	    mkdir -p $(GATE_DIR)/cells; \
+	    if $(gate_model_cells); then \
+	      sed -n "s/^cells: /gate: $$stage: /p" $$dir/cells.log; \
+	      verilator_design=$$(echo $$design | sed "s#$(GATE_SEQ_CELLS)#$(GATE_SEQ_MODELLED) $(GATE_CELL_MODELS)#"); \
+	    else \
+	      sed "s/^cells: /gate: $$stage: /" $$dir/cells.log; ready=0; status=1; \
+	    fi; \
+	  fi; \
+	  if [ $$ready = 0 ]; then \
+	    echo "gate: $$stage: FAIL testbench build, sequential cells not replaced"; \
+	  elif ! ( ulimit -v $$(( $(GATE_BUILD_MEM) * 1024 )); $(call gate_timed,verilate) $(VERILATOR) $(GATE_FLAGS) \
+	      --Mdir $$dir/obj $(GATE_TB) $$verilator_design ) > $$dir/build.log 2>&1; then \
 	    grep -m 20 "%Error" $$dir/build.log || tail -20 $$dir/build.log; \
 	    if grep -qiE "bad_alloc|out of memory|cannot allocate" $$dir/build.log; then \
 	      echo "gate: $$stage: Verilator stopped at the limit of $(GATE_BUILD_MEM) MB (GATE_BUILD_MEM)"; \
@@ -259,3 +280,32 @@ gate:
 	  fi; \
 	done; \
 	exit $$status
+
+# Check of the Verilator cell models against the library cells
+# The library cells in Icarus, with the clock-to-output delay of the gate runs,
+# give the reference trace. The models run the same stimulus in Icarus and in
+# Verilator, and every output bit that the reference knows must match.
+CELL_DIR := $(GATE_DIR)/cells/check
+CELL_TB := dv/unit/asap7/cells/kao_cell_check_tb.sv
+CELL_FLAGS := --main --exe --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+
+.PHONY: gate-cells
+gate-cells:
+	@[ -n "$(GATE_CELL_MODELS)" ] || { echo "gate-cells: no models in dv/unit/asap7/cells"; exit 1; }
+	@mkdir -p $(CELL_DIR)
+	@{ $(gate_seq_cells); } || { echo "gate-cells: FAIL, no library cells under FLOW_HOME"; exit 1; }
+	@echo "== gate-cells: reference trace from the library cells in Icarus"
+	@$(IVERILOG) -g2012 -o $(CELL_DIR)/library.vvp -s kao_cell_check_tb $(CELL_TB) $(GATE_SEQ_DELAYED) \
+	  > $(CELL_DIR)/library_build.log 2>&1 || { tail -20 $(CELL_DIR)/library_build.log; exit 1; }
+	@$(VVP) -n $(CELL_DIR)/library.vvp > $(CELL_DIR)/library.log
+	@echo "== gate-cells: models in Icarus"
+	@$(IVERILOG) -g2012 -o $(CELL_DIR)/icarus.vvp -s kao_cell_check_tb $(CELL_TB) $(GATE_CELL_MODELS) \
+	  > $(CELL_DIR)/icarus_build.log 2>&1 || { tail -20 $(CELL_DIR)/icarus_build.log; exit 1; }
+	@$(VVP) -n $(CELL_DIR)/icarus.vvp > $(CELL_DIR)/icarus.log
+	@echo "== gate-cells: models in Verilator"
+	@$(VERILATOR) $(CELL_FLAGS) --top-module kao_cell_check_tb --build -j 2 \
+	  --Mdir $(CELL_DIR)/obj $(CELL_TB) $(GATE_CELL_MODELS) > $(CELL_DIR)/verilator_build.log 2>&1 || \
+	  { tail -20 $(CELL_DIR)/verilator_build.log; exit 1; }
+	@$(CELL_DIR)/obj/Vkao_cell_check_tb +verilator+seed+$(GATE_SEED) +verilator+rand+reset+2 \
+	  > $(CELL_DIR)/verilator.log
+	@$(PYTHON) dv/py/kao_cell_check.py $(CELL_DIR)/library.log $(CELL_DIR)/icarus.log $(CELL_DIR)/verilator.log
