@@ -317,13 +317,14 @@ Every run passed, each starting with an empty ccache. The 2-core run stays withi
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. That layout run was stopped by the kernel for lack of memory in detailed routing, so no routed netlist was available for these runs. In its place the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. You run the stages with the commands below, and each part prints its wall time and peak memory.
+The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. That layout run was stopped by the kernel for lack of memory in detailed routing, so no routed netlist was available for these runs. In its place the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. The Verilator test of a netlist replaces the sequential cells of the library with the models in ``dv/unit/asap7/cells``, and ``make gate-cells`` checks those models against the library cells. You run the stages with the commands below, and each part prints its wall time and peak memory.
 
 .. code-block:: sh
 
    make gate GATE_STAGES=rtl PNR_LANES=1 BUILD_DIR=build
    make gate GATE_STAGES=synth PNR_LANES=1 BUILD_DIR=build
    make gate GATE_STAGES=route PNR_LANES=1 BUILD_DIR=build GATE_PARTS="reset run"
+   make gate-cells BUILD_DIR=build
 
 .. list-table:: Gate-level runs of the 1-lane top on lanes1
    :header-rows: 1
@@ -335,7 +336,7 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
    * - RTL
      - ``long_run`` in Verilator
      - Pass. 13 windows equal to the model, no round waiting in the FIFO, drained by cycle 15,260. Build 68 s at 1.0 GB
-   * - Synthesis
+   * - Synthesis, library sequential cells
      - ``long_run`` in Verilator
      - Fail. Window 0 never commits, FIFO_LEVEL grows by one round per round from round 8 and no frame beat leaves, with random and with zero initial values. Verilator took 114 s at 2.2 GB and the C++ compile 271 s at 1.0 GB. With the delayed flops below, Verilator stopped at the limit of 2.5 GB
    * - Synthesis
@@ -362,8 +363,36 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
    * - Synthesis of commit 423f058, with ``carry_q`` reset
      - Operating run from X in Icarus
      - Pass. All 62 frame beats equal to the model, CNT_WINDOWS 13, DRAINED at cycle 13,970, every control output known after the release. 564 s at 382 MB on a loaded machine
+   * - Synthesis of commit 423f058, library sequential cells
+     - ``long_run`` in Verilator
+     - Fail. Every status beat reports an unconverged and escalated window of 28 iterations and 3 legs (0x8461c000 where the model expects 0x02403000), and the watchdog stops the run at cycle 40,000. Verilator took 131 s at 2.1 GB, the C++ compile 224 s at 1.2 GB and the run 199 s
+   * - Synthesis of commit 423f058, cell models
+     - ``long_run`` in Verilator
+     - Pass. The log equals that of the RTL line for line (13 windows, no model mismatch, 2,028 engine cycles, drained at cycle 15,260). It also passes with zero initial values, with seeds 7 and 2024, and as ``long_run_debug``. Verilator took 64 s at 1.6 GB, the C++ compile 134 s at 1.2 GB and the run 1 s. All three parts of ``make gate GATE_STAGES=synth PNR_LANES=1`` then passed, the operating run from X in 307 s at 382 MB
+   * - Synthesis of commit 423f058, flop models and the library clock gate (run by hand)
+     - ``long_run`` in Verilator
+     - Pass, with the same log as the RTL
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
+
+The Verilator failure on the netlist of commit 423f058 comes from the way Verilator 5.052 compiles the table of a sequential cell (a user-defined primitive). The cell output is updated at once in a process that wakes on every change of the clock, like a blocking assignment. When ``clk_i`` and the gated engine clock rise in the same time step, a flop on ``clk_i`` that samples a flop on the engine clock takes the value that flop has just loaded. ``kao_cell_check_tb`` has such a pair, and with the library cells Verilator differs from Icarus only in that flop. Icarus evaluates the tables as the standard requires, which is why the netlist passed there. The models in ``dv/unit/asap7/cells`` describe DFFHQx4, DFFASRHQNx1 and ICGx1 with ordinary edge-triggered and latch processes, and ``syn/kao_gate_cells.py`` removes those cells from a copy of the library for the Verilator build. The build fails if the netlist uses a sequential cell that has no model. The clock gate was not the cause, because the netlist also passes with the library clock gate and the flop models. Nor were the fakeram and fakeregfile models, the initial values or the ``KAO_GATE`` define, which are the same in the passing runs. The stall recorded on the netlist of commit d602327 has other symptoms and was not run again, because only the netlist of the current RTL was at hand.
+
+``make gate-cells`` drives the three cells and the clock-domain pair for 40,000 steps, toggling one input per step, and compares every output bit that the library cells in Icarus give as 0 or 1. The results are listed below.
+
+.. list-table:: Cell model check (``make gate-cells``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cells and simulator
+     - Result
+   * - Models in Icarus
+     - Pass. 239,957 output bits equal to the library cells
+   * - Models in Verilator
+     - Pass. 239,957 output bits equal to the library cells
+   * - Library cells in Verilator (run by hand)
+     - Fail. 12,470 bits differ, all on the flop on the free clock that samples the gated flop
+
+The stimulus releases SETN 629 times while RESETN is low and changes ENA 2,497 times while CLK is high, which are the cases where a simple model of the set-reset flop or the clock gate would differ from the library.
 
 The Icarus parts give every flop a clock-to-output delay of 10 ps (``GATE_SEQ_DELAY``), because the cell models have zero delays. A flop further down a clock tree than the flop that feeds it would otherwise take the new data in the same time step, which a chain of two flops with eight clock buffers between them showed in Icarus. The netlist after global routing passed with and without the delay.
 
@@ -596,7 +625,7 @@ This list is updated with every landing. It holds every missed target, every che
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes. Every failing path of both reports runs through one net of 68 to 20,706 loads driven by a single small cell, so the report shows where the fanout is, not what a placed and buffered netlist would give. The speed script of ABC, which buffers and sizes, was not run on the full-size top, and no full-size netlist was placed.
 * In both reports Yosys had merged the port-enable flop of kao_reset_sync with the last synchronizer stage, because both took the same input, so the handshake outputs shared the unbuffered reset net of over 20,000 loads. The port enable is now a flop that only sets, and a synthesis of kao_reset_sync alone with ``syn/kao_fanout.tcl`` keeps it as a fourth flop. The message-store controls, the relay table addresses and the counter select were reworked at the same time, and each was checked the same way. No full-size synthesis has been run on this RTL, so the timing of the top is not known.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) did not finish detailed routing in two attempts. Through global routing it meets the clock at both corners: after the flow's repair the worst setup slack at WC is +1.95 ps (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets), the worst hold slack at BC is +2.88 ps (``out_layer_q`` of kao_cnu to a message-store macro), the minimum period is 1,874 ps, and no setup, hold, slew, capacitance or fanout violation is left. The design area is 14,804 um2 at 43 % utilization of a 189.5 um square die, with 19 macros and about 91,000 instances. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB, at 70 % of its first iteration. The second (4 threads, with a 20 GB swap file) finished the first iteration in 37 minutes with 30,343 violations (mostly M2 end-of-line keep-out and spacing), at 23.6 GB resident and 10 GB in swap, and was stopped in the second iteration to leave the machine to the full-size synthesis. So no DRC count, post-route slack or routed netlist exists. The router's memory rose from 2.8 GB to 17 GB over the first fifth of its first iteration and to 23.6 GB by its end, so a routed 1-lane top needs more memory than a 24 GB machine has without swap, and several hours. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
-* The gate-level check is incomplete (see Gate-level runs). No routed netlist exists. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and the netlist after global routing of commit d602327 passes them with the merge carry loaded by hand, a flop that is now reset. ``long_run`` in Verilator stalls on the netlist after synthesis (window 0 never commits) for a reason not found. The netlist contains the clock-gate cell of the library, which Verilator may order differently from Icarus, but this was not checked.
+* The gate-level check is incomplete (see Gate-level runs). No routed netlist exists. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
