@@ -27,8 +27,8 @@ Release 1.1 adds the best hard decision and the residual forward for windows tha
 
 The release does not meet every figure that the block was specified for. The known issues in `doc/verification.rst` list each miss with its best figure. The main ones are:
 
-- Timing closure at 533 MHz in ASAP7 is not shown. The full-size top now synthesizes in the stock flow, but the timing report before placement fails on unbuffered nets of high fanout, and no layout was made (see Synthesis and layout).
-- `make pnr` does not build below 8 lanes, and no gate-level netlist of the flow has passed the top-level test.
+- Timing closure at 533 MHz in ASAP7 is shown only up to global routing. The full-size top meets the clock at the slow corner before placement, with a hold slack of -2.0 ps at the fast corner that no hold repair has yet seen. The 1-lane top meets both corners after global routing, but its detailed routing did not finish, so no routed figure exists (see Synthesis and layout).
+- The gate-level runs cover the 1-lane netlist after synthesis, not a routed netlist.
 - `full_size` in debug mode takes 108.4 engine cycles per iteration over both windows against 106.
 
 ## Features
@@ -137,7 +137,7 @@ The flow's synthesis of the 1-lane top gives 75,102 cells and 12,925 um2 on this
 
 ### Gate-level runs
 
-The classes of the top-level testbench do not compile in Icarus Verilog, so `make gate` runs the top-level test (`GATE_TEST`, long_run by default) on the netlist in Verilator, which starts from random values instead of X. That build sets `KAO_GATE`, which leaves out the probe of the issued beat (`u_sched.beat_o`), because a flat netlist has no such hierarchy, and every test that needs the probe then stops with a failure. The reference model and the scoreboard follow the frame format of the specification at every lane count, so `long_run_debug` checks the 24 correction beats per round of a reduced-lane build too. Icarus then runs two testbenches of its own on the same netlist, both started from X. `syn/kao_gate_reset_tb.sv` holds every input idle and checks that the control outputs are known after the reset. `syn/kao_gate_run_tb.sv` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (`dv/py/kao_decode.py`), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
+The classes of the top-level testbench do not compile in Icarus Verilog, so `make gate` runs the top-level test (`GATE_TEST`, long_run by default) on the netlist in Verilator, which starts from random values instead of X. Verilator 5.052 gives the table models of the library flops the wrong ordering between the free and the gated clock, so that build replaces the flop and clock-gate cells of the netlist with models of their own in `dv/unit/asap7/cells`, which `make gate-cells` checks against the library cells in Icarus. The build fails when the netlist holds a sequential cell that has no model. It also sets `KAO_GATE`, which leaves out the probe of the issued beat (`u_sched.beat_o`), because a flat netlist has no such hierarchy, and every test that needs the probe then stops with a failure. The reference model and the scoreboard follow the frame format of the specification at every lane count, so `long_run_debug` checks the 24 correction beats per round of a reduced-lane build too. Icarus then runs two testbenches of its own on the same netlist, both started from X. `syn/kao_gate_reset_tb.sv` holds every input idle and checks that the control outputs are known after the reset. `syn/kao_gate_run_tb.sv` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (`dv/py/kao_decode.py`), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
 
 ### Flow settings
 
@@ -160,14 +160,10 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Full-size top, current RTL (commit ee45e01, the same 64-lane logic as this release but for the VERSION value) | 1,823,589 cells, 256,597 um2, 308 macros. Setup -127.6 ns at the slow corner on `test_en_i` to `pready_o` through the port-enable net, which Yosys merged with the synchronized reset (20,706 loads), then -6.31 ns from `line_index_q` of kao_post to the read addresses of the 32 macros of the message line store. Hold -2.0 ps at the fast corner into the posterior bank macros | `make synth` |
-| Full-size top, RTL before the best hard decision (commit 0eea9b2) | 1,804,578 cells, 254,261 um2. Setup -115.5 ns on the same port-enable path. With that net left out, -6.31 ns and -5.25 ns on the read addresses of the two line stores, then -3.16 ns to -0.17 ns on line-store and message-store addresses and enables and on registers behind fanout nets of 68 to 133 loads. No failing path in kao_cnu, the shifters or the posterior arithmetic | `make synth`, and the flow's `run` target with a script that left out the port-enable net, run by hand |
-| Full-size top, flat mapping (RTL before the best hard decision) | not finished: the kernel stopped ABC for lack of memory with 13.1 GB for ABC and 6.3 GB for Yosys | `make synth` before `SYNTH_HIERARCHICAL` |
-| Full-size top, release 1.0 attempts | 1,172,420 cells and -88.2 ns with a custom script before the timing fixes, then two stock-flow runs stopped in ABC | the steps of `make synth` |
-| 8-lane top after synthesis and floorplan (RTL of release 1.0 before the port-enable change) | 185,768 cells and 42 macros, setup -23.7 ns after synthesis and -31.8 ns on the reset pins after the floorplan | `make pnr` (synthesis and floorplan steps) |
-| Layout | not run in this release, stopped in global placement at 8 lanes in release 1.0 | `make pnr` |
-| Reset from X of the 8-lane netlist after synthesis, Icarus Verilog | every control output known in every cycle after the release | the reset step of `make gate`, run by hand |
-| Operating run from X of a 2-lane netlist from the Yosys mapping above (not the flow's, and with kao_pkg of the commit before the forward counter), Icarus Verilog, case lanes2 | image accepted, all 62 frame beats equal to the bit-exact model, drained at cycle 14,341, every control output known after the release, 750 s | `syn/kao_gate_run_tb.sv`, run by hand |
-| Operating run from X of the 8-lane netlist from the same mapping, Icarus Verilog, case lanes8 | all 62 frame beats equal to the bit-exact model, drained at cycle 14,659, every control output known after the release, 1,344 s | `syn/kao_gate_run_tb.sv`, run by hand |
+| Full-size top, this release (commit 423f058) | 1,807,011 cells, 254,331 um2, 308 macros. Setup +542.4 ps at the slow corner (WC), from `win_o` of kao_window to `cap_q` of kao_sched, and +975.3 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 43 minutes at a peak of 8.3 GB | `make synth` |
+| Full-size top, before the fan-out changes (commit ee45e01) | 1,823,589 cells, 256,597 um2. Setup -127.6 ns at WC on `test_en_i` to `pready_o` through the port-enable flop, which Yosys had merged onto the synchronized reset (20,706 loads), then -6.31 ns from `line_index_q` of kao_post to the read addresses of the 32 macros of the message line store. The earlier report of commit 0eea9b2, with the port-enable net left out, had 2,427 failing endpoints, every one behind a net of 68 or more loads | `make synth` |
+| 1-lane top after global routing (commit d602327 with the power grid of 2f218c8) | About 91,000 instances, 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die. Setup +1.95 ps at WC (`paddr_i[7]` to `pslverr_o`), hold +2.88 ps at BC (`out_layer_q` of kao_cnu to a message-store macro), minimum period 1,874 ps, no setup, hold, slew, capacitance or fanout violation | `make pnr PNR_LANES=1`, steps up to global routing |
+| 1-lane top, detailed routing | not finished. The first attempt was stopped by the kernel at 24.4 GB in the first iteration. The second, with a 20 GB swap file, ended its first iteration after 37 minutes with 30,343 violations at 23.6 GB and was stopped for time | `make pnr PNR_LANES=1` |
+| 1-lane top after synthesis, this release | 75,102 cells, 12,925 um2. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model), and `long_run` passes in Verilator with the sequential cell models | `make gate GATE_STAGES=synth PNR_LANES=1` |
+| Earlier attempts | Full-size flat mapping stopped by the kernel in ABC at 13.1 GB. Release 1.0: -88.2 ns with a custom script, and the 8-lane layout stopped in global placement at 185,768 cells | `make synth`, `make pnr` |
 
-The testbench now builds without the issued-beat probe (`KAO_GATE`), and `make gate GATE_STAGES=rtl PNR_LANES=8` passes `long_run` and `long_run_debug` on the 8-lane RTL in that build, but no flow netlist has been through it yet, so no netlist has passed the top-level test.
