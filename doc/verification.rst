@@ -630,9 +630,8 @@ Known issues
 
 This list is updated with every landing. It holds every missed target, every check that was not run or did not finish, and every weakness that is known.
 
-* Timing at 533 MHz in ASAP7 is not shown to be met. Over the last two releases the full-size top went through synthesis seven times, and three runs produced timing reports: a custom script before the timing fixes of release 1.0 (worst setup slack -88.2 ns on ``pready_o``), and two runs of ``make synth`` in this release, both with the hierarchical mapping. The report of the current RTL (``make synth`` on commit ee45e01, whose 64-lane RTL differs from this release only in the VERSION value and in width expressions that give the same widths at 64 lanes) has 1,823,589 cells, 256,597 um2 and 308 macros, a worst setup slack of -127.6 ns at the slow corner on ``test_en_i`` to ``pready_o`` and the seven other handshake outputs, and -6.31 ns on the next worst path, from ``line_index_q`` of kao_post through gates of 123 and 91 loads to the read addresses of the 32 macros of the message line store. The worst hold slack at the fast corner is -2.0 ps, from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. The other report, on the RTL before the best hard decision (commit 0eea9b2), gave -115.5 ns and, with the port-enable net left out, -6.31 ns on the same line-store address path, -5.25 ns on the 89 macros of the posterior line store, then -3.16 ns to -0.17 ns on the write addresses and enables of the line stores and the message store, the access count of kao_post, the syndrome read of kao_window and the addresses of the prior and strength tables. No path in kao_cnu, the shifters or the posterior arithmetic failed. The flat mapping of the earlier attempts was stopped by the kernel for lack of memory in ABC at 13.1 GB, with 6.3 GB for Yosys, so ``make synth`` now maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 31 to 36 minutes with a peak of 6.5 GB.
-* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes. Every failing path of both reports runs through one net of 68 to 20,706 loads driven by a single small cell, so the report shows where the fanout is, not what a placed and buffered netlist would give. The speed script of ABC, which buffers and sizes, was not run on the full-size top, and no full-size netlist was placed.
-* In both reports Yosys had merged the port-enable flop of kao_reset_sync with the last synchronizer stage, because both took the same input, so the handshake outputs shared the unbuffered reset net of over 20,000 loads. The port enable is now a flop that only sets, and a synthesis of kao_reset_sync alone with ``syn/kao_fanout.tcl`` keeps it as a fourth flop. The message-store controls, the relay table addresses and the counter select were reworked at the same time, and each was checked the same way. No full-size synthesis has been run on this RTL, so the timing of the top is not known.
+* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB.
+* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +542.4 ps, and none was made.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) did not finish detailed routing in two attempts. Through global routing it meets the clock at both corners: after the flow's repair the worst setup slack at WC is +1.95 ps (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets), the worst hold slack at BC is +2.88 ps (``out_layer_q`` of kao_cnu to a message-store macro), the minimum period is 1,874 ps, and no setup, hold, slew, capacitance or fanout violation is left. The design area is 14,804 um2 at 43 % utilization of a 189.5 um square die, with 19 macros and about 91,000 instances. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB, at 70 % of its first iteration. The second (4 threads, with a 20 GB swap file) finished the first iteration in 37 minutes with 30,343 violations (mostly M2 end-of-line keep-out and spacing), at 23.6 GB resident and 10 GB in swap, and was stopped in the second iteration to leave the machine to the full-size synthesis. So no DRC count, post-route slack or routed netlist exists. The router's memory rose from 2.8 GB to 17 GB over the first fifth of its first iteration and to 23.6 GB by its end, so a routed 1-lane top needs more memory than a 24 GB machine has without swap, and several hours. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * The gate-level check is incomplete (see Gate-level runs). No routed netlist exists. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
