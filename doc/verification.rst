@@ -499,7 +499,7 @@ On the block before the best hard decision and the residual forward, a 2,500-rou
 Measurements
 ~~~~~~~~~~~~
 
-The full protocol ran twice, on a machine that other jobs shared. The first run, ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4`` on commit 1830f0b, took 17 minutes after the testbench build. Its first scoring printed target 2 as missed for 16 observables whose count of 0 lay at the lower end of an interval of 0 to 3.80, because rounding left the computed lower bound a hair above 0. The Wilson bounds are now pinned at 0 and 1 when no trial or every trial fails, and ``make targets-score`` scored the same experiments again with that fix. The second run, with ``TARGETS_JOBS=3`` on commit dd5178d (the reduced-lane fixes and the testbench for gate-level builds, and the same 64-lane logic), took 21 minutes, the four long experiments about 9 minutes each. Both runs passed the testbench checks in every experiment, every window matched the reference model, and their summaries are identical line for line. The figures below are from both.
+The full protocol ran twice, on a machine that other jobs shared. The first run, ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4`` on commit 1830f0b, took 17 minutes after the testbench build. Its first scoring printed target 2 as missed for 16 observables whose count of 0 lay at the lower end of an interval of 0 to 3.80, because rounding left the computed lower bound a hair above 0. The Wilson bounds are now pinned at 0 and 1 when no trial or every trial fails, and ``make targets-score`` scored the same experiments again with that fix. The second run, with ``TARGETS_JOBS=3`` on commit dd5178d (the reduced-lane fixes and the testbench for gate-level builds, and the same 64-lane logic), took 21 minutes, the four long experiments about 9 minutes each. Both runs passed the testbench checks in every experiment, every window matched the reference model, and their summaries are identical line for line. A third run, with ``TARGETS_JOBS=4`` on commit efa5a2a (the RTL of this release, after the fan-out and area changes), took 17 minutes and wrote a summary file identical byte for byte to the other two, down to the engine cycles, SRAM accesses and latencies of each of the 804 experiments. The figures below are from all three.
 
 .. list-table:: Figures measured by ``make targets`` (commits 1830f0b and dd5178d)
    :header-rows: 1

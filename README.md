@@ -73,7 +73,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures. `make targets` gives the three performance targets with the protocol of `doc/verification.rst`: one continuous 20,000-round experiment of the [[72,12,6]] code per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The `make targets` figures were measured on commit dd5178d, whose RTL is that of this release, and a run on the earlier commit 1830f0b gave the same summary.
+The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures. `make targets` gives the three performance targets with the protocol of `doc/verification.rst`: one continuous 20,000-round experiment of the [[72,12,6]] code per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The `make targets` figures were measured on commit efa5a2a, whose RTL is that of this release, and runs on the earlier commits dd5178d and 1830f0b wrote the same summary file.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
