@@ -330,7 +330,7 @@ CI run time
      - 911 s
      - 1,626 s (27 minutes)
 
-Every run passed, each starting with an empty ccache. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. Both 2-core runs stay within the half hour that CI aims at.
+Every run passed, each starting with an empty ccache. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
