@@ -335,7 +335,7 @@ Every run passed, each starting with an empty ccache. The run on commit 423f058 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. That layout run was stopped by the kernel for lack of memory in detailed routing, so no routed netlist was available for these runs. In its place the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. The Verilator test of a netlist replaces the sequential cells of the library with the models in ``dv/unit/asap7/cells``, and ``make gate-cells`` checks those models against the library cells. You run the stages with the commands below, and each part prints its wall time and peak memory.
+The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. The routed netlist ``6_final.v`` came later, from the third layout attempt on the same commit (see Known issues). Before it, the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. The Verilator test of a netlist replaces the sequential cells of the library with the models in ``dv/unit/asap7/cells``, and ``make gate-cells`` checks those models against the library cells. You run the stages with the commands below, and each part prints its wall time and peak memory.
 
 .. code-block:: sh
 
@@ -372,9 +372,12 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
    * - Global routing, ``carry_q`` loaded by hand
      - Operating run in Icarus
      - Pass, with the same figures as after synthesis. 358 s at 450 MB with the delayed flops, 308 s without
+   * - Routing (94,594 cells)
+     - Reset from X in Icarus
+     - Pass
    * - Routing
-     - Reset and operating run from X in Icarus
-     - Not run, because detailed routing did not finish
+     - Operating run from X in Icarus
+     - Fail. Control outputs X from cycle 4,988, the X of ``carry_q`` as after synthesis, after 407 s at 449 MB
    * - Synthesis of commit 423f058, with ``carry_q`` reset (75,102 cells)
      - Reset from X in Icarus
      - Pass. Every control output is known after the release
@@ -641,8 +644,8 @@ This list is updated with every landing. It holds every missed target, every che
 
 * Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB.
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +542.4 ps, and none was made.
-* The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) did not finish detailed routing in two attempts. Through global routing it meets the clock at both corners: after the flow's repair the worst setup slack at WC is +1.95 ps (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets), the worst hold slack at BC is +2.88 ps (``out_layer_q`` of kao_cnu to a message-store macro), the minimum period is 1,874 ps, and no setup, hold, slew, capacitance or fanout violation is left. The design area is 14,804 um2 at 43 % utilization of a 189.5 um square die, with 19 macros and about 91,000 instances. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB, at 70 % of its first iteration. The second (4 threads, with a 20 GB swap file) finished the first iteration in 37 minutes with 30,343 violations (mostly M2 end-of-line keep-out and spacing), at 23.6 GB resident and 10 GB in swap, and was stopped in the second iteration to leave the machine to the full-size synthesis. So no DRC count, post-route slack or routed netlist exists. The router's memory rose from 2.8 GB to 17 GB over the first fifth of its first iteration and to 23.6 GB by its end, so a routed 1-lane top needs more memory than a 24 GB machine has without swap, and several hours. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
-* The gate-level check is incomplete (see Gate-level runs). No routed netlist exists. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
+* The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to end within the session. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The macro grids of ``syn/kao_pdn.tcl`` need straps that reach such row ends. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane on this release, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
+* The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.

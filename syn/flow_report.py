@@ -45,16 +45,22 @@ def find(text, pattern, what, path):
 
 def path_of(found, key, path):
     # Worst path of a report_checks section: start, end and slack
+    # The section holds one path per path group (clk and asynchronous after
+    # placement), so take the one with the least slack.
     matches = [title for title in found if title.endswith(key)]
     if not matches:
         fail(f"{path} lacks the section '{key}'")
-    text = found[matches[0]]
-    start = find(text, r"^Startpoint: (\S+)", f"a startpoint in '{key}'", path).group(1)
-    end = find(text, r"^Endpoint: (\S+)", f"an endpoint in '{key}'", path).group(1)
-    slack = SLACK.search(text)
-    if not slack:
-        fail(f"{path} lacks a slack line in '{key}'")
-    return float(slack.group(1)), start, end
+    paths = []
+    for chunk in found[matches[0]].split("Startpoint: ")[1:]:
+        start = chunk.split(None, 1)[0]
+        end = find(chunk, r"^Endpoint: (\S+)", f"an endpoint in '{key}'", path).group(1)
+        slack = SLACK.search(chunk)
+        if not slack:
+            fail(f"{path} lacks the slack of the path from {start} in '{key}'")
+        paths.append((float(slack.group(1)), start, end))
+    if not paths:
+        fail(f"{path} lists no path in '{key}'")
+    return min(paths)
 
 
 def corner_timing(path):

@@ -89,7 +89,7 @@ pnr: tools-flow
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
 	$(call flow_corner_reports,$(PNR_LANES),do-6_report,6_finish.rpt,)
-	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,)
+	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,KAO_PATHS_SPEF=$(call flow_results,$(PNR_LANES))/6_final.spef)
 	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES)) \
 	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
 

@@ -27,8 +27,8 @@ Release 1.1 adds the best hard decision and the residual forward for windows tha
 
 The release does not meet every figure that the block was specified for. The known issues in `doc/verification.rst` list each miss with its best figure. The main ones are:
 
-- Timing closure at 533 MHz in ASAP7 is shown only up to global routing. The full-size top meets the clock at the slow corner before placement, with a hold slack of -2.0 ps at the fast corner that no hold repair has yet seen. The 1-lane top meets both corners after global routing, but its detailed routing did not finish, so no routed figure exists (see Synthesis and layout).
-- The gate-level runs cover the 1-lane netlist after synthesis, not a routed netlist.
+- The full-size top meets the clock at the slow corner before placement, with a hold slack of -2.0 ps at the fast corner that no hold repair has yet seen, and no full-size layout exists. The routed 1-lane top meets both corners, but it is not clean: 6 router DRC violations remain and 18 instances in one row next to two macros have no VDD connection (see Synthesis and layout).
+- The routed 1-lane netlist is of an earlier RTL with an unreset flop, so its operating run from X fails on X pessimism. The netlist after synthesis of this release passes it.
 - `full_size` in debug mode takes 108.4 engine cycles per iteration over both windows against 106.
 
 ## Features
@@ -162,8 +162,9 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 | --- | --- | --- |
 | Full-size top, this release (commit 423f058) | 1,807,011 cells, 254,331 um2, 308 macros. Setup +542.4 ps at the slow corner (WC), from `win_o` of kao_window to `cap_q` of kao_sched, and +975.3 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 43 minutes at a peak of 8.3 GB | `make synth` |
 | Full-size top, before the fan-out changes (commit ee45e01) | 1,823,589 cells, 256,597 um2. Setup -127.6 ns at WC on `test_en_i` to `pready_o` through the port-enable flop, which Yosys had merged onto the synchronized reset (20,706 loads), then -6.31 ns from `line_index_q` of kao_post to the read addresses of the 32 macros of the message line store. The earlier report of commit 0eea9b2, with the port-enable net left out, had 2,427 failing endpoints, every one behind a net of 68 or more loads | `make synth` |
-| 1-lane top after global routing (commit d602327 with the power grid of 2f218c8) | About 91,000 instances, 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die. Setup +1.95 ps at WC (`paddr_i[7]` to `pslverr_o`), hold +2.88 ps at BC (`out_layer_q` of kao_cnu to a message-store macro), minimum period 1,874 ps, no setup, hold, slew, capacitance or fanout violation | `make pnr PNR_LANES=1`, steps up to global routing |
-| 1-lane top, detailed routing | not finished. The first attempt was stopped by the kernel at 24.4 GB in the first iteration. The second, with a 20 GB swap file, ended its first iteration after 37 minutes with 30,343 violations at 23.6 GB and was stopped for time | `make pnr PNR_LANES=1` |
+| 1-lane top after routing (commit d602327 with the power grid of 2f218c8) | 94,594 standard cells, 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die. Setup +19.1 ps at WC (`paddr_i[7]` to `pslverr_o`) and +611.2 ps at BC, hold +24.0 ps at WC and +10.1 ps at BC, no negative slack on any path. 6 router DRC violations (4 shorts, a metal spacing and a cut spacing). The power-grid check of the final report fails on 18 instances in one row next to the two 512x8 macros of kao_relay, whose VDD rail reaches no strap, so these figures come from a report with that check left out (`PWR_NETS_VOLTAGES` and `GND_NETS_VOLTAGES` empty). Detailed routing ran 5 iterations (`DETAILED_ROUTE_END_ITERATION=4`) in 74 minutes at a peak of 24.1 GB, with a 20 GB swap file | `make pnr PNR_LANES=1` |
+| 1-lane top after global routing, same RTL | Setup +1.95 ps at WC, hold +2.88 ps at BC, minimum period 1,874 ps. The two earlier detailed routings stopped, one killed by the kernel at 24.4 GB and one stopped for time after its first iteration | `make pnr PNR_LANES=1` |
+| Routed 1-lane netlist, Icarus from X | Reset passes. The operating run fails from cycle 4,988 on the X of the merge carry of kao_post_back, which this RTL did not reset and which the netlist of this release resets | `make gate GATE_STAGES=route PNR_LANES=1 GATE_PARTS="reset run"` |
 | 1-lane top after synthesis, this release | 75,102 cells, 12,925 um2. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model), and `long_run` passes in Verilator with the sequential cell models | `make gate GATE_STAGES=synth PNR_LANES=1` |
 | Earlier attempts | Full-size flat mapping stopped by the kernel in ABC at 13.1 GB. Release 1.0: -88.2 ns with a custom script, and the 8-lane layout stopped in global placement at 185,768 cells | `make synth`, `make pnr` |
 
