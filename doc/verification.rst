@@ -329,6 +329,15 @@ CI run time
      - 125 s
      - 911 s
      - 1,626 s (27 minutes)
+   * - 3a9a273
+     - 8
+     - 19 s
+     - 42 s
+     - 67 s
+     - 276 s
+     - 135 s
+     - 269 s
+     - 808 s (13 minutes)
 
 Every run passed, each starting with an empty ccache. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
