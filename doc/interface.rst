@@ -106,7 +106,9 @@ TREADY is low while the block is not in the RUNNING state and while reset is ass
 Frame stream
 ------------
 
-For each window of each basis the block emits one status beat and then one beat per committed round. In debug mode (CTRL.DEBUG, sampled when the window ends) 24 correction beats follow each round beat. TLAST is set on the last beat of the window. Windows of one basis leave in window order. The two bases interleave by window in the order in which their windows end, so a consumer must sort by ``frm_tuser_o[0]``.
+For each window of each basis the block emits one status beat and then one beat per committed round. In debug mode 24 correction beats follow each round beat. CTRL.DEBUG is sampled when the window ends, that is, in the cycle in which its result is presented for commit, and that sample decides whether the window's corrections are sent. TLAST is set on the last beat of the window. Windows of one basis leave in window order. The two bases interleave by window in the order in which their windows are committed, so a consumer must sort by ``frm_tuser_o[0]``.
+
+At commit the block copies the whole window's frames into a record of its basis and releases the window buffer at once, so debug mode does not slow decoding. Each basis has one record. A window waits at commit only while the record of its own basis still holds frames that have not left, in either mode, and never for the other basis. The deadline budget of a basis's later windows includes the longest such wait with a consumer that holds TREADY high, so the 4,264-cycle commit limit holds in debug mode too. A consumer that withdraws TREADY loses nothing: it delays commits only through these waits and the output FIFO.
 
 .. list-table:: Status beat (kind 0)
    :header-rows: 1
@@ -331,7 +333,7 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. An event is r
 Block states and commands
 -------------------------
 
-The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and CFG_ERR, enters LOADING and fetches the image. The state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CTRL.RUN in IDLE with CFG_VALID set clears the FIFOs, the window state, the counters, STATUS.OVERFLOW, SEQ_ERR and DMA_ERR, and the escalation producer index, and enters RUNNING. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP in RUNNING sets the last round of each basis that has none yet and enters DRAINING. DRAINING returns to IDLE, with IRQ_STATUS.DRAINED, once every window has committed, the frame FIFO is empty and no escalation write is outstanding.
+The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and CFG_ERR, enters LOADING and fetches the image. The state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CFG_DONE and CFG_VALID rise only once every state that the block derives from the image's tables (for example the slot steering and the lane columns) has settled after the last table write, wherever the tables sit in the image, so a RUN accepted after CFG_DONE always decodes with the loaded tables. CTRL.RUN in IDLE with CFG_VALID set clears the FIFOs, the window state, the counters, STATUS.OVERFLOW, SEQ_ERR and DMA_ERR, and the escalation producer index, and enters RUNNING. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP in RUNNING sets the last round of each basis that has none yet and enters DRAINING. DRAINING returns to IDLE, with IRQ_STATUS.DRAINED, once every window has committed, every beat of every window's frames has left the frame stream (including its TLAST beat) and no escalation write is outstanding. A RUN written in the first cycle after DRAINED therefore never cuts a window's frames.
 
 .. list-table:: Commands that meet another operation
    :header-rows: 1
@@ -351,7 +353,7 @@ The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and 
    * - Writes to FIFO_WMARK, DEADLINE, CTRL.NOSTALL during RUNNING
      - Take effect within 4 cycles. A window already decoding uses the new deadline from its next check
    * - CTRL.DEBUG changed during RUNNING
-     - Applies to windows that end after the write
+     - Applies to windows that end after the write. A window that has ended and waits at commit keeps the value it sampled
    * - ESC_CONS written in the cycle in which ESC_PROD advances
      - Both take effect. The ring-full test in the next cycle sees both values
    * - Counter read in a cycle in which it counts
