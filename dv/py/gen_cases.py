@@ -19,6 +19,9 @@ CASES_DIR = os.path.normpath(os.path.join(HERE, "..", "tests", "cases"))
 DEFAULT_PARAMS = dict(leg_limit=3, sol_count=2, scale_mode=0, scale_param=1,
                       caps=[12, 8, 8, 8, 6, 6, 6, 6])
 
+# Last word of row 1 beat 3 of the Z section
+LATE_TABLE_WORD = kao_image.table_word_index(kao_image.SECTION_BASE[1], 1, 3, 7)
+
 # Every leg may run the largest cap and the window stops at its first solution
 HARD_PARAMS = dict(leg_limit=8, sol_count=1, caps=[63] * 8)
 
@@ -161,6 +164,20 @@ def build_cases():
         notes=["Full size with priors near 12 and every strength of set 0 at -4, so a restart",
                "leg after a marginal posterior injects a dense decision. Leg 0 has a cap of 1,",
                "so every window that is not skipped completes leg 0 without a solution."])
+
+    # Base tables packed into the top positions of every beat, with a 4-beat row 1 in Z
+    cases["late_tables"] = dict(
+        kind="late", shapes=[(4, 8), (8, 8)], beats=[[2, 2], [2, 4]], fill=[0.6, 1.0],
+        memory_basis=1, p=0.001, rounds=20, seed=171, readout=True, garbage=False,
+        layout="late", params=dict(DEFAULT_PARAMS),
+        notes=["Every beat holds its entries in its top positions, so the last table word is",
+               "word 550, the last word of row 1 beat 3 of the Z section."])
+    cases["late_geometry"] = dict(
+        kind="late", shapes=[(4, 8), (5, 7)], beats=[[2, 2], [1, 4]], fill=[0.6, 0.8],
+        memory_basis=0, p=0.001, rounds=20, seed=172, readout=True, garbage=False,
+        layout="late", params=dict(DEFAULT_PARAMS),
+        notes=["The layout of late_tables with another Z geometry (l = 5, m = 7) and other",
+               "tables, loaded after late_tables without a reset."])
     return cases
 
 
@@ -387,6 +404,11 @@ def make_image(case):
             if "strength" in case:
                 model.strength[0, :, :model.z] = case["strength"]
         return image
+    if case["kind"] == "late":
+        rng = random.Random(case["seed"])
+        bases = [kao_dem.random_basis(l, m, beats, case["p"], rng, fill=fill)
+                 for (l, m), beats, fill in zip(case["shapes"], case["beats"], case["fill"])]
+        return kao_dem.ImageModel(case["memory_basis"], bases, **case["params"])
     if "shapes" in case:
         rng = random.Random(case["seed"])
         (l_x, m_x), (l_z, m_z) = case["shapes"]
@@ -421,7 +443,7 @@ def write_case(name, case, out_dir):
 
     # Good image and one experiment
     image = make_image(case)
-    words = kao_image.build(image)
+    words = kao_image.build(image, case.get("layout", "given"))
     if case.get("garbage"):
         words = kao_image.add_reserved_noise(words, random.Random(case["seed"] + 7))
     if kao_image.check(words) != (0, 0):
@@ -464,6 +486,11 @@ def write_case(name, case, out_dir):
         info.append(f"prior_p {case['prior_p']}")
     if "strength" in case:
         info.append(f"strength_set0 {case['strength']}")
+    if case.get("layout", "given") != "given":
+        last_word = kao_image.last_table_word(words)
+        if last_word != LATE_TABLE_WORD:
+            raise SystemExit(f"{name}: last table word {last_word}, expected {LATE_TABLE_WORD}")
+        info += [f"layout {case['layout']}", f"last_table_word {last_word}"]
     if case.get("faults"):
         info.append("placed_faults " + ",".join(f"{b}/{r}/{j}/{c}" for b, r, j, c in case["faults"]))
     if case.get("round_p"):

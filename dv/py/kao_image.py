@@ -42,7 +42,20 @@ def seal(words):
     return words
 
 
-def build(image):
+def beat_positions(table_beat, layout):
+    """Entries of one beat as (position, entry). The format fixes the word of every field,
+    and only an entry's position within its beat is free. The late layout packs each beat
+    into its top positions, so a 4-beat row 1 in Z puts the last table write in word 550."""
+    placed = [(position, entry) for position, entry in enumerate(table_beat) if entry is not None]
+    if layout == "given":
+        return placed
+    if layout == "late":
+        first = kao_dem.SLOTS - len(placed)
+        return [(first + index, entry) for index, (_, entry) in enumerate(placed)]
+    raise ValueError(f"unknown layout {layout}")
+
+
+def build(image, layout="given"):
     words = [0] * IMAGE_WORDS
 
     # Header
@@ -62,10 +75,7 @@ def build(image):
             words[base + 1] |= bank << (3 * j)
         for row in range(kao_dem.ROWS):
             for beat in range(kao_dem.MAX_BEATS):
-                for position in range(kao_dem.SLOTS):
-                    entry = model.table[row][beat][position]
-                    if entry is None:
-                        continue
+                for position, entry in beat_positions(model.table[row][beat], layout):
                     index = table_word_index(base, row, beat, position)
                     words[index] |= entry_word(entry) << (32 * (position % 2))
         for j in range(kao_dem.COLS):
@@ -76,6 +86,21 @@ def build(image):
                     value = int(model.strength[strength_set, j, c]) & 0xF
                     words[base + 322 + 4 * (12 * strength_set + j) + c // 16] |= value << (4 * (c % 16))
     return seal(words)
+
+
+def last_table_word(words):
+    """Index of the last image word that carries a valid base entry of a beat in use."""
+    last = None
+    for base in SECTION_BASE:
+        geometry = words[base]
+        beats = [(geometry >> 24) & 7, (geometry >> 28) & 7]
+        for row in range(2):
+            for beat in range(min(beats[row], 4)):
+                for position in range(8):
+                    index = table_word_index(base, row, beat, position)
+                    if (words[index] >> (32 * (position % 2))) & 1:
+                        last = index
+    return last
 
 
 def add_reserved_noise(words, rng):
