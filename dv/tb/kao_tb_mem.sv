@@ -64,9 +64,15 @@ module kao_tb_mem
   logic [1:0] read_error[int unsigned];
   logic [1:0] write_error[int unsigned];
 
+  // Read data held back at one word address, set by the test
+  int unsigned hold_word = '1;
+  int unsigned hold_cycles;
+  longint unsigned hold_until;
+
   // Contents and observations
   logic [AxiDataW-1:0] mem[int unsigned];
   int unsigned read_words[int unsigned];
+  longint unsigned read_taken[int unsigned];
   int unsigned read_beats;
   int unsigned read_bursts;
   int unsigned write_bursts;
@@ -122,10 +128,24 @@ module kao_tb_mem
 
   function automatic void clear_observations();
     read_words.delete();
+    read_taken.delete();
     read_beats = 0;
     read_bursts = 0;
     write_bursts = 0;
     reads_outstanding_max = 0;
+  endfunction
+
+  // Hold the beat of one word for a number of cycles from the first cycle it could leave
+  function automatic void hold_read(logic [AxiAddrW-1:0] addr, int unsigned cycles);
+    hold_word = addr >> 3;
+    hold_cycles = cycles;
+    hold_until = 0;
+  endfunction
+
+  function automatic bit read_held(int unsigned word);
+    if (word != hold_word) return 0;
+    if (hold_until == 0) hold_until = cycle + hold_cycles;
+    return cycle < hold_until;
   endfunction
 
   function automatic longint unsigned due_time();
@@ -197,6 +217,7 @@ module kao_tb_mem
 
       // Read data
       if (rvalid_o && rready_i) begin
+        read_taken[(read_queue[0].addr>>3)+read_beat] = cycle;
         read_beats++;
         read_beat++;
         if (rlast_o) begin
@@ -272,7 +293,8 @@ module kao_tb_mem
       // Read beat, held until taken
       if (!(rvalid_o && !rready_i)) begin
         rvalid_o <= 1'b0;
-        if (read_queue.size() != 0 && read_queue[0].due <= cycle && rng.chance(valid_percent)) begin
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle &&
+            !read_held((read_queue[0].addr >> 3) + read_beat) && rng.chance(valid_percent)) begin
           automatic burst_t burst = read_queue[0];
           automatic int unsigned word = (burst.addr >> 3) + read_beat;
           rvalid_o <= 1'b1;

@@ -984,6 +984,7 @@ module kao_tb_top;
   `include "cascade_stream.sv"
   `include "review_forward.sv"
   `include "review_paths.sv"
+  `include "cfg_settle.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1039,6 +1040,8 @@ module kao_tb_top;
       "restart_cut_fallback": test_restart_cut_fallback();
       "row_mask_forward": test_row_mask_forward();
       "stop_after_last_flag": test_stop_after_last_flag();
+      "cfg_settle_late": test_cfg_settle_late();
+      "cfg_settle_reload": test_cfg_settle_reload();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
