@@ -87,3 +87,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - High
      - The window commits the end-of-leg decision of the completed leg with the smallest score ``U`` (the earlier leg on a tie). A cut restart leg is never committed.
      - ``wm_negative`` and ``wm_negative_op`` (full size, priors near 12, strength set 0 at -4, watermark raised in the first iteration of leg 1 in each context)
+   * - D5
+     - No fault found in the CFG_DONE hold. The hold for state derived from the tables is sound only if it waits for every derivation. The slot steering follows a table change through a walk of about 48 cycles, but the parser fills the lane columns in 64 cycles after each geometry word, so a fixed 48-cycle count would not cover the fill under another image layout.
+     - None
+     - No change. The hold waits for the longest derivation or for a settled signal from each unit.
+     - ``cfg_settle_late`` and ``cfg_settle_reload`` (base tables packed into the top positions of every beat, so the last table write is word 550, the host holds that word for 400 cycles and then serves one beat per cycle, RUN written in the first APB access after CFG_DONE, a reload with another Z geometry, every frame beat compared with the model). The image format fixes the word of every field, so at least 481 words follow the last table write and 514 follow the last geometry word. These tests therefore pass with or without the hold. They show that a RUN right after CFG_DONE decodes with the new tables, not that the hold exists.
