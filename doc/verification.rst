@@ -122,6 +122,8 @@ Test plan
      - ``short_13`` and ``short_z_10`` with the last-round flag on the last syndrome round, a pause of 6,000 cycles and STOP in place of the readout beat. Before STOP the block must be RUNNING, LAST_ROUND must hold the last round of the other basis, and every window of that basis must have left. The windows of the memory basis that need the last round must leave after STOP
    * - ``cascade_stream``
      - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
+   * - ``cfg_settle_late``, ``cfg_settle_reload``
+     - Images whose base tables fill the top positions of every beat, with a 4-beat row 1 in Z, so the last table write is word 550. The host memory holds that word for 400 cycles and then serves one beat per cycle. ``cfg_settle_late`` polls CFG_STATUS back to back after a reset and writes RUN in the next access. ``cfg_settle_reload`` then loads ``late_geometry`` (Z of 5 x 7 in place of 8 x 8) without a reset, with RUN written every third cycle until the block enters RUNNING, and loads ``late_tables`` again. RUNNING must not start before the CRC word is taken, and every frame beat must match the model
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -662,3 +664,4 @@ This list is updated with every landing. It holds every missed target, every che
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
+* The settle hold of CFG_DONE cannot be shown at the top level. The image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. Showing the hold itself needs a unit test or a proof.
