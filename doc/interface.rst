@@ -333,7 +333,7 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. An event is r
 Block states and commands
 -------------------------
 
-The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and CFG_ERR, enters LOADING and fetches the image. The state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CFG_DONE and CFG_VALID rise only once every state that the block derives from the image's tables (for example the slot steering and the lane columns) has settled after the last table write, wherever the tables sit in the image, so a RUN accepted after CFG_DONE always decodes with the loaded tables. CTRL.RUN in IDLE with CFG_VALID set clears the FIFOs, the window state, the counters, STATUS.OVERFLOW, SEQ_ERR and DMA_ERR, and the escalation producer index, and enters RUNNING. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP in RUNNING sets the last round of each basis that has none yet and enters DRAINING. DRAINING returns to IDLE, with IRQ_STATUS.DRAINED, once every window has committed, every beat of every window's frames has left the frame stream (including its TLAST beat) and no escalation write is outstanding. A RUN written in the first cycle after DRAINED therefore never cuts a window's frames.
+The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and CFG_ERR, enters LOADING and fetches the image. The state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CFG_DONE and CFG_VALID rise only once every state that the block derives from the image's tables (for example the slot steering and the lane columns) has settled after the last table write, however short the time from that write to the end of the load (for example with the read data of the CRC word delayed or sped up by the interconnect), so a RUN accepted after CFG_DONE always decodes with the loaded tables. CTRL.RUN in IDLE with CFG_VALID set clears the FIFOs, the window state, the counters, STATUS.OVERFLOW, SEQ_ERR and DMA_ERR, and the escalation producer index, and enters RUNNING. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP in RUNNING sets the last round of each basis that has none yet and enters DRAINING. DRAINING returns to IDLE, with IRQ_STATUS.DRAINED, once every window has committed, every beat of every window's frames has left the frame stream (including its TLAST beat) and no escalation write is outstanding. A RUN written in the first cycle after DRAINED therefore never cuts a window's frames.
 
 .. list-table:: Commands that meet another operation
    :header-rows: 1
