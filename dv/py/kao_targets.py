@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import functools
+import glob
 import math
 import os
 import re
@@ -38,6 +40,16 @@ BATCH = 20
 COUNTER_TOLERANCE = 32
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+DV = os.path.normpath(os.path.join(HERE, ".."))
+
+# Each code keeps its own seed slot, so that adding or reordering codes moves no seed.
+# The [[72,12,6]] code gives the target verdict and the others are reported beside it.
+CODES = {
+    "bb72": dict(slot=0, label="[[72,12,6]]"),
+    "bb108": dict(slot=1, label="[[108,8,10]]"),
+    "hgp": dict(slot=2, label="[[98,18,4]]"),
+}
+TARGET_CODE = "bb72"
 
 GROUPS = {
     "t1": dict(p=0.003, base=3001, step=100, with_float=False, title="target 1"),
@@ -88,9 +100,9 @@ def make_plan(codes, rounds, trials, trial_rounds):
     """Experiments of every figure, per code and memory basis."""
     plans = []
     for group, setting in GROUPS.items():
-        for code_index, code in enumerate(codes):
+        for code in codes:
             for memory in (0, 1):
-                first = setting["base"] + setting["step"] * (2 * code_index + memory)
+                first = setting["base"] + setting["step"] * (2 * CODES[code]["slot"] + memory)
                 if group == "t2":
                     seeds = [first + 2 * index for index in range(trials)]
                     length = trial_rounds
@@ -103,9 +115,101 @@ def make_plan(codes, rounds, trials, trial_rounds):
     return plans
 
 
+@functools.lru_cache(maxsize=None)
 def observable_count(code_name, basis):
     code = kao_dem.kao_codes.CODES[code_name]()
     return min(16, len(code.observables(basis)))
+
+
+# Seed check
+def plan_seeds(plan):
+    """Image seed and fault seed. A simulation takes the image seed of its first experiment."""
+    return plan.seed, plan.seed + 1
+
+
+def read_text(path):
+    with open(path) as handle:
+        return handle.read()
+
+
+def other_seeds():
+    """Every seed of the other tests and generators in dv, with where it is used."""
+    found = {}
+
+    def add(seed, where):
+        found.setdefault(int(seed), where)
+
+    # Collect the top-level, unit and generated-case seeds of the test makefile
+    text = read_text(os.path.join(DV, "tests.mk"))
+    listing = re.search(r"^TOP_SEEDS\s*:=((?:.*\\\n)*.*)$", text, re.M)
+    top = re.findall(r"(\w+):(\d+)", listing.group(1)) if listing else []
+    generated = re.findall(r"^(\w+)_GEN\s*:=.*--seed\s+(\d+)", text, re.M)
+    unit = re.findall(r"^SEED\s*\?=\s*(\d+)", text, re.M)
+    if not top or not generated or not unit:
+        raise ValueError("dv/tests.mk: TOP_SEEDS, a --seed of a generated case or SEED not found")
+    for name, seed in top:
+        add(seed, f"top-level test {name}")
+    for name, seed in generated:
+        add(seed, f"generated case {name}")
+        add(int(seed) + 1, f"faults of generated case {name}")
+    for seed in unit:
+        add(seed, "unit tests")
+
+    # Collect the cases of the generator with their fault and image-noise seeds
+    for name, case in gen_cases.build_cases().items():
+        add(case["seed"], f"case {name}")
+        add(case["seed"] + 1, f"faults of case {name}")
+        add(case["seed"] + 7, f"image noise of case {name}")
+
+    # Collect the committed cases, which must agree with the generator but are read anyway
+    paths = sorted(glob.glob(os.path.join(DV, "tests", "cases", "*", "case.txt")))
+    if not paths:
+        raise ValueError("dv/tests/cases: no case.txt found")
+    for path in paths:
+        name = os.path.basename(os.path.dirname(path))
+        for seed in re.findall(r"^seed (\d+)$", read_text(path), re.M):
+            add(seed, f"committed case {name}")
+            add(int(seed) + 1, f"faults of committed case {name}")
+
+    # Collect the mutant draw
+    draw = re.search(r'"--seed",\s*type=int,\s*default=(\d+)',
+                     read_text(os.path.join(DV, "mutants", "draw.py")))
+    if not draw:
+        raise ValueError("dv/mutants/draw.py: default --seed not found")
+    add(draw.group(1), "mutant draw")
+    add(int(draw.group(1)) + 1, "mutant draw")
+    return found
+
+
+def seed_clashes(args):
+    """Seeds used twice by the protocol of every known code, or also by another test."""
+    plans = make_plan(list(CODES), args.rounds, args.trials, args.trial_rounds)
+    owner = {}
+    clashes = []
+    for plan in plans:
+        for seed in plan_seeds(plan):
+            if seed in owner:
+                clashes.append(f"seed {seed} of {plan.name} is also used by {owner[seed]}")
+            else:
+                owner[seed] = plan.name
+    others = other_seeds()
+    for seed, name in sorted(owner.items()):
+        if seed in others:
+            clashes.append(f"seed {seed} of {name} is also used by {others[seed]}")
+    return clashes, len(owner), len(others)
+
+
+def check_seeds(args):
+    try:
+        clashes, own, others = seed_clashes(args)
+    except (OSError, ValueError) as error:
+        sys.exit(f"targets: seed check could not run: {error}")
+    if clashes:
+        for text in clashes[:20]:
+            print(f"seed clash: {text}", flush=True)
+        sys.exit(f"targets: {len(clashes)} seed clashes, no experiment run or scored")
+    print(f"targets: seed check passed, {own} seeds of the protocol of {', '.join(CODES)} "
+          f"used once each and by none of the {others} seeds of the other tests", flush=True)
 
 
 # Stimulus, truth and the floating-point decoding of one experiment
@@ -230,6 +334,14 @@ class HardwareRun:
 
 
 # Running
+def call_timed(command, handle):
+    """Run a command to its end and give its exit code and processor seconds."""
+    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 class Job:
     """One simulation: a long experiment on its own, or a batch of short ones."""
 
@@ -240,10 +352,19 @@ class Job:
 
 def make_jobs(plans, batch):
     jobs = [Job(plan.name, [plan]) for plan in plans if plan.group != "t2"]
-    short = [plan for plan in plans if plan.group == "t2"]
-    for start in range(0, len(short), batch):
-        chunk = short[start:start + batch]
-        jobs.append(Job(f"batch_{chunk[0].name}", chunk))
+
+    # Batch each code and memory basis on its own, so that no batch and no testbench seed
+    # depends on the other codes of the run
+    keys = []
+    for plan in plans:
+        if plan.group == "t2" and (plan.code, plan.memory) not in keys:
+            keys.append((plan.code, plan.memory))
+    for code, memory in keys:
+        short = [plan for plan in plans
+                 if plan.group == "t2" and plan.code == code and plan.memory == memory]
+        for start in range(0, len(short), batch):
+            chunk = short[start:start + batch]
+            jobs.append(Job(f"batch_{chunk[0].name}", chunk))
     return jobs
 
 
@@ -289,9 +410,8 @@ class Runner:
                 handle.write(f"{plan.spec()} {os.path.join(self.args.out, plan.name)}\n")
         start = time.time()
         with open(os.path.join(folder, "prepare.log"), "w") as handle:
-            code = subprocess.call([sys.executable, os.path.join(HERE, "kao_targets.py"),
-                                    "prepare", "--plans", specs],
-                                   stdout=handle, stderr=subprocess.STDOUT)
+            code, prepare_cpu = call_timed([sys.executable, os.path.join(HERE, "kao_targets.py"),
+                                            "prepare", "--plans", specs], handle)
         if code != 0:
             self.note(f"{job.name}: stimulus failed with exit code {code}, see "
                       f"{folder}/prepare.log")
@@ -311,13 +431,15 @@ class Runner:
                    f"+target_list={listing}", f"+verilator+seed+{seed}",
                    "+verilator+rand+reset+2"]
         self.note(f"{job.name}: simulating {len(job.plans)} experiment(s) after "
-                  f"{time.time() - start:.0f} s of preparation")
+                  f"{time.time() - start:.0f} s of preparation ({prepare_cpu:.0f} s of processor "
+                  f"time)")
         start = time.time()
         log = os.path.join(folder, "run.log")
         with open(log, "w") as handle:
-            subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT)
+            _, simulation_cpu = call_timed(command, handle)
         verdict = "ended" if simulation_passed(log) else "ended without a verdict line"
-        self.note(f"{job.name}: simulation {verdict} after {time.time() - start:.0f} s")
+        self.note(f"{job.name}: simulation {verdict} after {time.time() - start:.0f} s "
+                  f"({simulation_cpu:.0f} s of processor time)")
         self.finish(job)
 
     def finish(self, job):
@@ -371,10 +493,15 @@ class Score:
         print(text, flush=True)
         self.lines.append(text)
 
-    def verdict(self, name, ok, figure, target):
+    def verdict(self, code, name, ok, figure, target, details=()):
         word = "MET" if ok is True else ("MISSED" if ok is False else "NOT MEASURED")
-        self.verdicts.append((name, word, figure))
-        self.say(f"{name}: {word}. {figure} (target: {target})")
+        self.verdicts.append((code, name, word, figure, list(details)))
+        self.say(f"{code} {name}: {word}. {figure} (target: {target})")
+
+    def figure(self, code, name, figure, details=()):
+        """A figure that is reported with the targets but is not one."""
+        self.verdicts.append((code, name, "REPORTED", figure, list(details)))
+        self.say(f"{code} {name}: {figure}")
 
 
 def window_rounds(k, last):
@@ -426,111 +553,197 @@ def experiment_line(report, plan, run):
                f"worst port latency {worst}, CNT_MAX_LATENCY {counters.get('CNT_MAX_LATENCY', 0)}")
 
 
+def basis_name(plan):
+    return f"memory {'XZ'[plan.memory]}"
+
+
 def score(args, plans):
     cut_down = args.rounds < LONG_ROUNDS or args.trials < TRIALS or \
         args.trial_rounds != TRIAL_ROUNDS
     report = Score(cut_down)
     runs, passed = load_runs(args, plans, report)
-    for group in ("t1", "t2", "t3"):
-        chosen = [plan for plan in plans if plan.group == group]
-        setting = GROUPS[group]
-        rounds = sum(plan.rounds for plan in chosen)
-        report.say()
-        report.say(f"== {setting['title']}, p = {setting['p'] * 100:.1f} %: {len(chosen)} "
-                   f"experiments, {rounds} rounds")
-        for plan in chosen:
-            if plan.name in runs:
-                experiment_line(report, plan, runs[plan.name])
-            else:
-                report.say(f"{plan.name}: no observations")
-        complete = len(chosen) > 0 and all(plan.name in runs for plan in chosen)
-        if group == "t1":
-            score_latency(report, chosen, runs, complete)
-        elif group == "t2":
-            score_failures(report, args, chosen, runs, complete)
-        else:
-            score_activity(report, chosen, runs, complete)
+    codes = []
+    for plan in plans:
+        if plan.code not in codes:
+            codes.append(plan.code)
 
-    # A failed testbench check does not void the port figures, but the run does not pass
-    failed = [plan.name for plan in plans if not passed.get(plan.name, False)]
+    # Score each code on its own, so that its lines do not depend on the other codes
+    for code in codes:
+        for group in ("t1", "t2", "t3"):
+            chosen = [plan for plan in plans if plan.group == group and plan.code == code]
+            setting = GROUPS[group]
+            rounds = sum(plan.rounds for plan in chosen)
+            report.say()
+            report.say(f"== {code} {CODES[code]['label']}, {setting['title']}, p = "
+                       f"{setting['p'] * 100:.1f} %: {len(chosen)} experiments, {rounds} rounds")
+            for plan in chosen:
+                if plan.name in runs:
+                    experiment_line(report, plan, runs[plan.name])
+                else:
+                    report.say(f"{plan.name}: no observations")
+            complete = len(chosen) > 0 and all(plan.name in runs for plan in chosen)
+            if group == "t1":
+                score_latency(report, code, chosen, runs, complete)
+            elif group == "t2":
+                score_failures(report, args, code, chosen, runs, complete)
+            else:
+                score_activity(report, code, chosen, runs, complete)
+
+    # List every figure of every code, then the checks of its experiments
     report.say()
     report.say("== summary")
     if cut_down:
         report.say(f"cut-down run ({args.rounds} rounds per long experiment, {args.trials} "
                    f"trials of {args.trial_rounds} rounds), so these figures are not the "
                    f"target measurement")
-    for name, word, figure in report.verdicts:
-        report.say(f"{word:13s} {name}: {figure}")
-    report.say(f"{'PASS' if not failed else 'FAIL':13s} testbench checks of all {len(plans)} "
-               f"experiments" + (f" ({len(failed)} failed: {', '.join(failed[:10])}"
-                                 f"{' and more' if len(failed) > 10 else ''})" if failed else ""))
+    failed = {}
+    for code in codes:
+        role = "the target measurement" if code == TARGET_CODE else "beside the target measurement"
+        report.say(f"{code} {CODES[code]['label']}, {role}:")
+        for owner, name, word, figure, details in report.verdicts:
+            if owner != code:
+                continue
+            report.say(f"{word:13s} {name}: {figure}")
+            for text in details:
+                report.say(f"{'':13s}   {text}")
+        own = [plan for plan in plans if plan.code == code]
+        failed[code] = [plan.name for plan in own if not passed.get(plan.name, False)]
+        report.say(f"{'PASS' if not failed[code] else 'FAIL':13s} testbench checks of the "
+                   f"{len(own)} {code} experiments" + listing(failed[code]))
+
+    # Give the target verdict from the [[72,12,6]] code and every miss of the others
+    report.say()
+    report.say("== verdict")
+    for code in codes:
+        figures = [(name, word) for owner, name, word, _, _ in report.verdicts
+                   if owner == code and word != "REPORTED"]
+        unmet = [name for name, word in figures if word != "MET"]
+        word = "MET" if not unmet and not failed[code] else \
+            ("MISSED" if any(w == "MISSED" for _, w in figures) or failed[code] else "NOT MEASURED")
+        role = "target verdict" if code == TARGET_CODE else "reported beside it"
+        text = f"{len(figures) - len(unmet)} of {len(figures)} figures met"
+        if unmet:
+            text += f", not met: {'; '.join(unmet)}"
+        if failed[code]:
+            text += f", testbench checks failed in {len(failed[code])} experiments"
+        report.say(f"{word:13s} {role}, {code} {CODES[code]['label']}: {text}")
+    if TARGET_CODE not in codes:
+        report.say(f"{'NOT MEASURED':13s} target verdict, {TARGET_CODE} "
+                   f"{CODES[TARGET_CODE]['label']}: not in the codes of this run")
+    if cut_down:
+        report.say(f"{'NOT MEASURED':13s} cut-down run, no verdict is the target measurement")
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(report.lines) + "\n")
     print(f"summary written to {os.path.join(args.out, 'summary.txt')}")
-    return not failed and not cut_down and all(word == "MET" for _, word, _ in report.verdicts)
+    any_failed = any(failed.values())
+    return not any_failed and not cut_down and TARGET_CODE in codes and \
+        all(word in ("MET", "REPORTED") for _, _, word, _, _ in report.verdicts)
 
 
-def score_latency(report, chosen, runs, complete):
-    latencies = []
-    end_latencies = []
-    missing = 0
-    stalls = 0
-    backpressure = 0
-    cross = []
+def listing(names):
+    if not names:
+        return ""
+    return f" ({len(names)} failed: {', '.join(names[:10])}{' and more' if len(names) > 10 else ''})"
+
+
+def latency_figures(chosen, runs):
+    """Port latencies of every window of the given experiments, the end windows apart."""
+    figures = dict(latencies=[], ends=[], missing=0, stalls=0, backpressure=0, cross=[],
+                   unconverged=0, forwards=0)
     for plan in chosen:
         run = runs.get(plan.name)
         if run is None:
             continue
-        stalls += run.values.get("stalls", 0)
-        backpressure += run.counters.get("CNT_BACKPRESSURE", 0)
+        figures["stalls"] += run.values.get("stalls", 0)
+        figures["backpressure"] += run.counters.get("CNT_BACKPRESSURE", 0)
+        figures["unconverged"] += run.counters.get("CNT_UNCONVERGED", 0)
+        figures["forwards"] += run.counters.get("CNT_FORWARDS", 0)
         for window in run.windows:
             if window["latency"] < 0:
-                missing += 1
+                figures["missing"] += 1
                 continue
-            latencies.append(window["latency"])
+            figures["latencies"].append(window["latency"])
             if run.end_window(window):
-                end_latencies.append((plan.name, window["basis"], window["k"], window["latency"]))
+                figures["ends"].append((plan.name, window["basis"], window["k"],
+                                        window["latency"]))
         block_worst = max((w["block_latency"] for w in run.windows), default=-1)
-        counter = run.counters.get("CNT_MAX_LATENCY", -1)
-        cross.append((plan.name, block_worst, counter))
+        figures["cross"].append((plan, block_worst, run.counters.get("CNT_MAX_LATENCY", -1)))
+    latencies = figures["latencies"]
     count = len(latencies)
-    over = sum(1 for value in latencies if value > LATENCY_TYPICAL)
-    worst = max(latencies, default=-1)
-    allowed = math.floor((1.0 - LATENCY_FRACTION) * count + 1e-9)
     ordered = sorted(latencies)
-    percentile = ordered[min(count - 1, math.ceil(LATENCY_FRACTION * count) - 1)] if count else -1
-    ok = complete and count > 0 and missing == 0
-    report.say(f"latency: {count} windows, {missing} without a time, {over} above "
-               f"{LATENCY_TYPICAL} cycles ({allowed} allowed), 99.9th percentile {percentile}, "
-               f"largest {worst}, mean {sum(latencies) / max(count, 1):.0f}")
+    figures.update(
+        count=count,
+        over=sum(1 for value in latencies if value > LATENCY_TYPICAL),
+        worst=max(latencies, default=-1),
+        allowed=math.floor((1.0 - LATENCY_FRACTION) * count + 1e-9),
+        percentile=ordered[min(count - 1, math.ceil(LATENCY_FRACTION * count) - 1)] if count else -1,
+        mean=sum(latencies) / max(count, 1),
+        end_worst=max((item[3] for item in figures["ends"]), default=-1))
+    return figures
+
+
+def score_latency(report, code, chosen, runs, complete):
+    total = latency_figures(chosen, runs)
+    count, over = total["count"], total["over"]
+    ok = complete and count > 0 and total["missing"] == 0
+    report.say(f"latency: {count} windows, {total['missing']} without a time, {over} above "
+               f"{LATENCY_TYPICAL} cycles ({total['allowed']} allowed), 99.9th percentile "
+               f"{total['percentile']}, largest {total['worst']}, mean {total['mean']:.0f}")
     report.say(f"end windows (last round L of their basis), counted above as well:")
-    for name, basis, k, latency in end_latencies:
+    for name, basis, k, latency in total["ends"]:
         report.say(f"  {name} basis {'XZ'[basis]} window {k}: {latency} cycles")
 
     # Not a target: the port figure from the block's own reference against the counter
-    for name, block_worst, counter in cross:
+    cross = []
+    for plan, block_worst, counter in total["cross"]:
         agree = abs(block_worst - counter) <= COUNTER_TOLERANCE
-        report.say(f"cross-check {name}: port {block_worst} cycles from the block's reference "
-                   f"(the flagged or readout beat for the last windows), CNT_MAX_LATENCY {counter}, "
-                   f"{'agree' if agree else 'differ'} within {COUNTER_TOLERANCE}")
-    report.verdict("target 1, no backpressure at p = 0.3 %",
-                   (backpressure == 0 and stalls == 0) if complete else None,
-                   f"CNT_BACKPRESSURE summed {backpressure}, stream waited {stalls} cycles", "0")
-    report.verdict("target 1, latency of 99.9 % of windows", (over <= allowed) if ok else None,
+        report.say(f"cross-check {plan.name}: port {block_worst} cycles from the block's "
+                   f"reference (the flagged or readout beat for the last windows), "
+                   f"CNT_MAX_LATENCY {counter}, {'agree' if agree else 'differ'} within "
+                   f"{COUNTER_TOLERANCE}")
+        cross.append(f"{basis_name(plan)}: port {block_worst}, CNT_MAX_LATENCY {counter}, "
+                     f"{'agree' if agree else 'differ'} within {COUNTER_TOLERANCE}")
+
+    # Break each figure down by memory basis
+    backpressure, latency, largest = [], [], []
+    for plan in chosen:
+        if plan.name not in runs:
+            continue
+        one = latency_figures([plan], runs)
+        ends = ", ".join(f"{'XZ'[basis]} window {k} {value}"
+                         for _, basis, k, value in one["ends"]) or "none"
+        backpressure.append(f"{basis_name(plan)}: CNT_BACKPRESSURE {one['backpressure']}, "
+                            f"stream waited {one['stalls']} cycles")
+        latency.append(f"{basis_name(plan)}: {one['count'] - one['over']} of {one['count']} "
+                       f"windows within {LATENCY_TYPICAL} cycles, 99.9th percentile "
+                       f"{one['percentile']}, mean {one['mean']:.0f}, unconverged "
+                       f"{one['unconverged']}, forwards {one['forwards']}")
+        largest.append(f"{basis_name(plan)}: largest {one['worst']}, end windows {ends}")
+
+    report.verdict(code, "target 1, no backpressure at p = 0.3 %",
+                   (total["backpressure"] == 0 and total["stalls"] == 0) if complete else None,
+                   f"CNT_BACKPRESSURE summed {total['backpressure']}, stream waited "
+                   f"{total['stalls']} cycles", "0", backpressure)
+    report.verdict(code, "target 1, latency of 99.9 % of windows",
+                   (over <= total["allowed"]) if ok else None,
                    f"{count - over} of {count} windows "
                    f"({100.0 * (count - over) / max(count, 1):.3f} %) within {LATENCY_TYPICAL} "
-                   f"cycles, 99.9th percentile {percentile}",
-                   f"at most {LATENCY_TYPICAL} cycles for 99.9 %")
-    report.verdict("target 1, largest latency", (worst <= LATENCY_LIMIT) if ok else None,
-                   f"largest {worst} cycles, end windows at most "
-                   f"{max((item[3] for item in end_latencies), default=-1)}",
-                   f"never above {LATENCY_LIMIT}")
+                   f"cycles, 99.9th percentile {total['percentile']}",
+                   f"at most {LATENCY_TYPICAL} cycles for 99.9 %", latency)
+    report.verdict(code, "target 1, largest latency",
+                   (total["worst"] <= LATENCY_LIMIT) if ok else None,
+                   f"largest {total['worst']} cycles, end windows at most {total['end_worst']}",
+                   f"never above {LATENCY_LIMIT}", largest)
+    report.figure(code, "target 1, port latency against CNT_MAX_LATENCY (not a target)",
+                  f"{sum(1 for text in cross if 'agree' in text)} of {len(cross)} experiments "
+                  f"agree within {COUNTER_TOLERANCE} cycles", cross)
 
 
-def score_failures(report, args, chosen, runs, complete):
-    # Per code, memory basis and observable: trials, hardware and model failures
+def score_failures(report, args, code, chosen, runs, complete):
+    # Per memory basis and observable: trials, hardware and model failures
     final = {}
-    differ = 0
+    differ = {0: 0, 1: 0}
+    trials = {0: 0, 1: 0}
     broken = not complete
     for plan in chosen:
         run = runs.get(plan.name)
@@ -566,35 +779,62 @@ def score_failures(report, args, chosen, runs, complete):
                 hardware ^= run.frames[(basis, k)].get(r, 0)
                 model_total ^= model[(basis, k)].get(r, 0)
                 true ^= truth[basis].get(r, 0)
-        differ += int(hardware != model_total)
+        trials[basis] += 1
+        differ[basis] += int(hardware != model_total)
         for bit in range(observable_count(plan.code, basis)):
-            entry = final.setdefault((plan.code, basis, bit), [0, 0, 0])
+            entry = final.setdefault((basis, bit), [0, 0, 0])
             entry[0] += 1
             entry[1] += ((hardware ^ true) >> bit) & 1
             entry[2] += ((model_total ^ true) >> bit) & 1
 
     # Each experiment is one trial in its memory basis
     outside = []
+    bases = {}
     report.say("logical failures per observable, one trial per experiment in its memory basis, "
                "the block against the float model's 95 % Wilson interval at the same trials:")
-    for (code, basis, bit), (trials, hardware, model_count) in sorted(final.items()):
-        low, high = wilson(model_count, trials)
-        inside = trials * low <= hardware <= trials * high
+    for (basis, bit), (count, hardware, model_count) in sorted(final.items()):
+        low, high = wilson(model_count, count)
+        inside = count * low <= hardware <= count * high
         if not inside:
-            outside.append(f"{code} {'XZ'[basis]} observable {bit}")
+            outside.append(f"{'XZ'[basis]} observable {bit}")
+        entry = bases.setdefault(basis, dict(observables=0, inside=0, block=0, model=0,
+                                             widest=(0.0, 0.0)))
+        entry["observables"] += 1
+        entry["inside"] += int(inside)
+        entry["block"] += hardware
+        entry["model"] += model_count
+        if count * high > entry["widest"][1]:
+            entry["widest"] = (count * low, count * high)
         report.say(f"  {code} memory {'XZ'[basis]} observable {bit:2d}: block {hardware}, "
-                   f"model {model_count} of {trials} trials, interval "
-                   f"[{trials * low:.2f}, {trials * high:.2f}]{'' if inside else ' OUTSIDE'}")
+                   f"model {model_count} of {count} trials, interval "
+                   f"[{count * low:.2f}, {count * high:.2f}]{'' if inside else ' OUTSIDE'}")
     report.say(f"experiments whose observable flips differ between the block and the model: "
-               f"{differ}")
+               f"{differ[0] + differ[1]}")
+
+    # Break the figure down by memory basis
+    details = []
+    comparison = []
+    for basis in (0, 1):
+        entry = bases.get(basis)
+        if entry is None:
+            details.append(f"memory {'XZ'[basis]}: no trials scored")
+            continue
+        low, high = entry["widest"]
+        details.append(f"memory {'XZ'[basis]}: {entry['inside']} of {entry['observables']} "
+                       f"observables inside, block {entry['block']} and model {entry['model']} "
+                       f"failures in all, widest interval [{low:.2f}, {high:.2f}] of "
+                       f"{trials[basis]} trials")
+        comparison.append(f"memory {'XZ'[basis]}: {differ[basis]} of {trials[basis]} experiments")
     ok = None if (broken or not final) else not outside
-    report.verdict("target 2, logical failures per observable at p = 0.3 %", ok,
+    report.verdict(code, "target 2, logical failures per observable at p = 0.3 %", ok,
                    f"{len(final) - len(outside)} of {len(final)} observables inside"
                    + (f", outside: {', '.join(outside)}" if outside else ""),
-                   "within the float model's 95 % interval")
+                   "within the float model's 95 % interval", details)
+    report.figure(code, "target 2, observable flips that differ from the float model",
+                  f"{differ[0] + differ[1]} of {trials[0] + trials[1]} experiments", comparison)
 
 
-def score_activity(report, chosen, runs, complete):
+def activity_figures(chosen, runs):
     engine = cycles = sram = rounds = 0
     for plan in chosen:
         run = runs.get(plan.name)
@@ -606,14 +846,42 @@ def score_activity(report, chosen, runs, complete):
         rounds += run.counters.get("CNT_ROUNDS", 0)
     fraction = engine / cycles if cycles else float("nan")
     per_round = sram / rounds if rounds else float("nan")
-    report.verdict("target 3, engine-active fraction at p = 0.1 %",
+    return engine, cycles, fraction, sram, rounds, per_round
+
+
+def score_activity(report, code, chosen, runs, complete):
+    engine, cycles, fraction, sram, rounds, per_round = activity_figures(chosen, runs)
+    engine_details, sram_details = [], []
+    for plan in chosen:
+        if plan.name not in runs:
+            continue
+        one = activity_figures([plan], runs)
+        engine_details.append(f"{basis_name(plan)}: CNT_ENGINE {one[0]} of CNT_CYCLES {one[1]}, "
+                              f"{100.0 * one[2]:.2f} %")
+        sram_details.append(f"{basis_name(plan)}: CNT_SRAM {one[3]} over CNT_ROUNDS {one[4]}, "
+                            f"{one[5]:.1f} per round")
+    report.verdict(code, "target 3, engine-active fraction at p = 0.1 %",
                    (fraction <= ENGINE_FRACTION_LIMIT) if complete and cycles else None,
                    f"CNT_ENGINE {engine} of CNT_CYCLES {cycles}, {100.0 * fraction:.2f} %",
-                   "at most 25 %")
-    report.verdict("target 3, SRAM accesses per round at p = 0.1 %",
+                   "at most 25 %", engine_details)
+    report.verdict(code, "target 3, SRAM accesses per round at p = 0.1 %",
                    (per_round < SRAM_PER_ROUND_LIMIT) if complete and rounds else None,
                    f"CNT_SRAM {sram} over CNT_ROUNDS {rounds}, {per_round:.1f} per round",
-                   "below 2,000")
+                   "below 2,000", sram_details)
+
+
+def print_seeds(plans):
+    for code in CODES:
+        for group, setting in GROUPS.items():
+            for memory in (0, 1):
+                chosen = [plan for plan in plans
+                          if plan.code == code and plan.group == group and plan.memory == memory]
+                if chosen:
+                    seeds = sorted(plan.seed for plan in chosen)
+                    print(f"  {code} {setting['title']}: memory basis {'XZ'[memory]}, p "
+                          f"{setting['p']}, {len(chosen)} experiment(s) of {chosen[0].rounds} "
+                          f"rounds, seeds {seeds[0]}"
+                          + (f" to {seeds[-1]}" if len(seeds) > 1 else ""), flush=True)
 
 
 def add_protocol(parser):
@@ -643,6 +911,9 @@ def main():
     score_parser.add_argument("--out", required=True)
     add_protocol(score_parser)
 
+    seeds_parser = commands.add_parser("seeds", help="list the seeds and check them for clashes")
+    add_protocol(seeds_parser)
+
     prepare_parser = commands.add_parser("prepare", help="stimulus and float decoding")
     prepare_parser.add_argument("--plans", required=True,
                                 help="file of experiments, one per line with its folder")
@@ -662,8 +933,18 @@ def main():
             sys.exit(f"targets: {value} rounds per experiment, expected 1 to 65,534")
     if args.trials < 1 or args.batch < 1:
         sys.exit("targets: --trials and --batch must be at least 1")
-    plans = make_plan(args.codes.replace(",", " ").split(), args.rounds, args.trials,
-                      args.trial_rounds)
+    codes = args.codes.replace(",", " ").split()
+    unknown = [code for code in codes if code not in CODES]
+    if not codes or unknown or len(set(codes)) != len(codes):
+        sys.exit(f"targets: codes '{args.codes}', expected each of {', '.join(CODES)} at most once")
+    plans = make_plan(codes, args.rounds, args.trials, args.trial_rounds)
+
+    # Refuse to run or score a protocol whose seeds clash
+    if args.command == "seeds":
+        print_seeds(plans)
+    check_seeds(args)
+    if args.command == "seeds":
+        return
     if args.command == "score":
         sys.exit(0 if score(args, plans) else 1)
 
@@ -676,14 +957,7 @@ def main():
     jobs = make_jobs(plans, args.batch)
     print(f"targets: {len(plans)} experiments in {len(jobs)} simulations on {args.parallel} "
           f"parallel runs, codes {args.codes}, output in {args.out}", flush=True)
-    for group, setting in GROUPS.items():
-        for memory in (0, 1):
-            chosen = [plan for plan in plans if plan.group == group and plan.memory == memory]
-            if chosen:
-                seeds = sorted({plan.seed for plan in chosen})
-                print(f"  {setting['title']}: memory basis {'XZ'[memory]}, p {setting['p']}, "
-                      f"{len(chosen)} experiment(s) of {chosen[0].rounds} rounds, seeds "
-                      f"{seeds[0]}" + (f" to {seeds[-1]}" if len(seeds) > 1 else ""), flush=True)
+    print_seeds(plans)
     start = time.time()
     Runner(args, jobs).run()
     print(f"targets: all simulations ended after {(time.time() - start) / 60:.1f} min", flush=True)

@@ -11,7 +11,7 @@ TARGETS_TB := $(BUILD_DIR)/test/tb/obj/Vkao_tb_top
 TARGETS_PROTOCOL = --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) --trials $(TARGETS_TRIALS) \
   --trial-rounds $(TARGETS_TRIAL_ROUNDS) --batch $(TARGETS_BATCH)
 
-.PHONY: targets targets-score
+.PHONY: targets targets-score targets-seeds
 
 # Build the top-level testbench, then run and score every experiment
 targets:
@@ -24,3 +24,7 @@ targets:
 # Score the experiments of the last run again without running them
 targets-score:
 	$(PYTHON) dv/py/kao_targets.py score --out $(TARGETS_DIR) $(TARGETS_PROTOCOL)
+
+# List the seeds of the protocol and check them against each other and the other tests
+targets-seeds:
+	$(PYTHON) dv/py/kao_targets.py seeds $(TARGETS_PROTOCOL)
