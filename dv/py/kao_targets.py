@@ -618,14 +618,19 @@ def score(args, plans):
         figures = [(name, word) for owner, name, word, _, _ in report.verdicts
                    if owner == code and word != "REPORTED"]
         unmet = [name for name, word in figures if word != "MET"]
-        word = "MET" if not unmet and not failed[code] else \
-            ("MISSED" if any(w == "MISSED" for _, w in figures) or failed[code] else "NOT MEASURED")
+        if any(word == "MISSED" for _, word in figures):
+            word = "MISSED"
+        elif failed[code]:
+            word = "FAIL"
+        else:
+            word = "NOT MEASURED" if unmet else "MET"
         role = "target verdict" if code == TARGET_CODE else "reported beside it"
         text = f"{len(figures) - len(unmet)} of {len(figures)} figures met"
         if unmet:
             text += f", not met: {'; '.join(unmet)}"
         if failed[code]:
-            text += f", testbench checks failed in {len(failed[code])} experiments"
+            count = len(failed[code])
+            text += f", testbench checks failed in {count} experiment{'s' if count > 1 else ''}"
         report.say(f"{word:13s} {role}, {code} {CODES[code]['label']}: {text}")
     if TARGET_CODE not in codes:
         report.say(f"{'NOT MEASURED':13s} target verdict, {TARGET_CODE} "
