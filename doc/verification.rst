@@ -429,57 +429,77 @@ The Icarus parts give every flop a clock-to-output delay of 10 ps (``GATE_SEQ_DE
 Targets
 -------
 
-``make targets`` measures the three performance targets of the block on the top-level testbench, outside CI. It builds the testbench in ``$(BUILD_DIR)/test/tb`` when needed, runs the experiments below at most ``TARGETS_JOBS`` (4 by default) simulations at a time, and prints each figure against its target, followed by a summary with one line per figure. While it runs, it reports every simulation as it starts and ends, and once a minute the round or experiment that each running simulation has reached. The command exits with an error when a figure is missed or could not be measured, when a testbench check fails, and after a cut-down run.
+``make targets`` measures the three performance targets of the block on the top-level testbench, outside CI. It builds the testbench in ``$(BUILD_DIR)/test/tb`` when needed, runs the experiments below at most ``TARGETS_JOBS`` (4 by default) simulations at a time, and prints each figure of each code against its target, followed by a summary and a verdict. While it runs, it reports every simulation as it starts and ends with its wall and processor time, and once a minute the round or experiment that each running simulation has reached. The command exits with an error when a figure of any code is missed or could not be measured, when a testbench check fails, when two seeds clash, and after a cut-down run.
 
 .. code-block:: sh
 
-   make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4
+   make targets TARGETS_CODES="bb72 bb108 hgp" BUILD_DIR=build JOBS=2 TARGETS_JOBS=4
 
 Protocol
 ~~~~~~~~
 
-Every experiment uses the [[72,12,6]] code and the phenomenological space-time model of ``dv/py/kao_dem.py``. In every round each lane of the two data blocks and of the measurement column of each basis flips independently with probability p, and the experiment ends with a readout round in its memory basis. An experiment uses its seed for its image (bank placement and restart strengths) and the seed plus 1 for its faults.
+The target measurement uses the [[72,12,6]] code (bb72). ``TARGETS_CODES`` adds the [[108,8,10]] code (bb108) and the [[98,18,4]] hypergraph-product code (hgp), the product of the 7 x 7 circulant of 1 + x + x^3 with itself, which the top-level tests ``hgp`` and ``hgp_cascade`` decode. The default is bb72 alone. Every code runs the same experiments with seeds of its own, and its figures are reported beside those of bb72.
 
-.. list-table:: Experiments
+Every experiment uses the phenomenological space-time model of ``dv/py/kao_dem.py``. In every round each lane of the two data blocks and of the measurement column of each basis flips independently with probability p, and the experiment ends with a readout round in its memory basis. An experiment uses its seed for its image (bank placement and restart strengths) and the seed plus 1 for its faults. Every code is decoded with the image settings of ``DEFAULT_PARAMS`` in ``dv/py/gen_cases.py`` (3 legs, 2 solutions, offset mode with beta 1, iteration caps 12, 8, 8, 8, 6, 6, 6 and 6). Note that the tests ``hgp`` and ``hgp_cascade`` use beta 0.
+
+.. list-table:: Experiments and their seeds
    :header-rows: 1
 
-   * - Experiments
+   * - Target
      - Memory basis
      - p
      - Rounds
-     - Target
-   * - ``t1_bb72_x_3001``
+     - bb72
+     - bb108
+     - hgp
+   * - 1
      - X
      - 0.3 %
      - 20,000
-     - 1
-   * - ``t1_bb72_z_3101``
+     - 3001
+     - 3201
+     - 3401
+   * - 1
      - Z
      - 0.3 %
      - 20,000
-     - 1
-   * - ``t3_bb72_x_1001``
+     - 3101
+     - 3301
+     - 3501
+   * - 3
      - X
      - 0.1 %
      - 20,000
-     - 3
-   * - ``t3_bb72_z_1101``
+     - 1001
+     - 1201
+     - 1401
+   * - 3
      - Z
      - 0.1 %
      - 20,000
-     - 3
-   * - ``t2_bb72_x_5001`` to ``5799``, odd seeds (400)
+     - 1101
+     - 1301
+     - 1501
+   * - 2
      - X
      - 0.3 %
-     - 50
-     - 2
-   * - ``t2_bb72_z_6001`` to ``6799``, odd seeds (400)
+     - 50 (400 experiments)
+     - 5001 to 5799
+     - 7001 to 7799
+     - 9001 to 9799
+   * - 2
      - Z
      - 0.3 %
-     - 50
-     - 2
+     - 50 (400 experiments)
+     - 6001 to 6799
+     - 8001 to 8799
+     - 10001 to 10799
 
-Each experiment of targets 1 and 3 is one continuous run from RUN to its readout round. The target 2 experiments are run in batches of ``TARGETS_BATCH`` (20) per simulation, in seed order, with a reset, an image load, RUN, the stream, STOP and the drain for each. A simulation uses the seed of its first experiment for the testbench (pacing jitter, host memory). The testbench sends one round every 533 cycles with a jitter of up to 40 cycles either way, keeps the frame consumer ready, runs without debug mode and frees escalation ring slots as firmware would. The reference model checks every window, and every block assertion is on.
+Target 2 takes the odd seeds of each range. An experiment is named after its target, code, memory basis and seed (``t1_bb72_x_3001``, ``t2_hgp_z_10001``). The first seed of a row is the base of its target (3001, 1001 or 5001) plus its step (100, 100 or 1000) times ``2s + b``, where ``b`` is 0 for memory X and 1 for Z, and ``s`` is the slot of the code (0 for bb72, 1 for bb108 and 2 for hgp). The slot belongs to the code, so adding codes or listing them in another order leaves the seeds of bb72 unchanged.
+
+Before it runs or scores, ``kao_targets.py`` checks the image and fault seeds of the protocol of all three codes at the given trial count. It stops the command when a seed is used twice, or when one is also used by another test: the top-level and unit-test seeds of ``dv/tests.mk`` and its generated cases, the cases of ``gen_cases.py`` and ``dv/tests/cases`` with their fault and image-noise seeds, and the mutant draw. More than 500 trials make the two bases of target 2 clash. ``make targets-seeds`` lists the seeds of ``TARGETS_CODES`` and runs the check.
+
+Each experiment of targets 1 and 3 is one continuous run from RUN to its readout round. The target 2 experiments are run in batches of ``TARGETS_BATCH`` (20) per simulation, each batch within one code and memory basis, in seed order, with a reset, an image load, RUN, the stream, STOP and the drain for each. A simulation uses the seed of its first experiment for the testbench (pacing jitter, host memory). The testbench sends one round every 533 cycles with a jitter of up to 40 cycles either way, keeps the frame consumer ready, runs without debug mode and frees escalation ring slots as firmware would. The reference model checks every window, and every block assertion is on.
 
 .. list-table:: Figures
    :header-rows: 1
@@ -489,33 +509,39 @@ Each experiment of targets 1 and 3 is one continuous run from RUN to its readout
      - Figure
      - Pass
    * - 1, backpressure
-     - CNT_BACKPRESSURE summed over the two target 1 experiments, and the cycles in which the testbench held TVALID without TREADY
+     - CNT_BACKPRESSURE summed over the two target 1 experiments of a code, and the cycles in which the testbench held TVALID without TREADY
      - Both 0
    * - 1, latency
-     - For every window of both bases of the two target 1 experiments, the end windows included, the cycles from the accepted beat of its last round (round ``min(4k + 7, L)`` of its basis) to its accepted TLAST beat on the frame stream
+     - For every window of both bases of the two target 1 experiments of a code, the end windows included, the cycles from the accepted beat of its last round (round ``min(4k + 7, L)`` of its basis) to its accepted TLAST beat on the frame stream
      - At most ``floor(0.001 n)`` of the ``n`` windows above 2,132 cycles, and none above 4,264
    * - 2
      - A trial is one experiment in its memory basis. Observable ``i`` fails when the XOR of bit ``i`` of every frame update of that basis differs from the XOR of bit ``i`` of the observable masks of every sampled fault. The floating-point model decodes the same samples, and the 95 % Wilson score interval of its failure count is taken at the same 400 trials
-     - For each of the 12 observables of each memory basis, the block's failure count lies inside ``n`` times the model's interval
+     - For each observable of each memory basis (12 for bb72, 8 for bb108 and 16 for hgp), the block's failure count lies inside ``n`` times the model's interval
    * - 3, engine activity
-     - CNT_ENGINE over CNT_CYCLES, each summed over the two target 3 experiments
+     - CNT_ENGINE over CNT_CYCLES, each summed over the two target 3 experiments of a code
      - At most 25 %
    * - 3, SRAM accesses
-     - CNT_SRAM over CNT_ROUNDS, each summed over the two target 3 experiments. CNT_ROUNDS includes the readout round
+     - CNT_SRAM over CNT_ROUNDS, each summed over the two target 3 experiments of a code. CNT_ROUNDS includes the readout round
      - Below 2,000
 
-The end windows are the windows whose last round is ``L`` of their basis. Their latencies count in the target 1 figures like every other window and are also listed on their own. Every experiment that is run is reported, and none is dropped or rerun for its figure. A testbench failure in an experiment fails the run, but its figures still count.
+The image holds 16 observable masks, so target 2 scores the first 16 of the 18 logical operators of hgp in each basis. The end windows are the windows whose last round is ``L`` of their basis. Their latencies count in the target 1 figures like every other window and are also listed on their own. Every experiment that is run is reported, and none is dropped or rerun for its figure. A testbench failure in an experiment fails the run, but its figures still count.
 
 The floating-point model ``dv/py/kao_float.py`` decodes with the same windows, layer order, legs, iteration caps, boundary patch, residual forward, solution selection and best hard decision as the block, with real priors ``log((1 - p) / p)`` and no quantization. It does not model watermark or deadline cuts, so every leg runs to its natural end. The summary states how many experiments have observable flips that differ between the block and the model.
 
 The summary also gives, not as a target, the largest port latency of each target 1 experiment measured from the block's own deadline reference (the flagged beat, or the readout beat for a stream without the flag) against CNT_MAX_LATENCY. The two must agree within 32 cycles, the frame path between the commit and TLAST.
+
+Each code is scored on its own, and its lines are the same whichever codes run beside it. The summary lists every figure of every code with its verdict, and below each figure its value per memory basis: the latencies, unconverged windows and end windows of each target 1 experiment, the observables inside the Wilson interval with the failure totals of the block and the model and the widest interval, and the counters of each target 3 experiment. The verdict section that follows gives the target verdict from bb72 alone, then one line per other code with its missed figures. A figure that any code misses is printed as MISSED and fails the command, even when bb72 meets every target.
 
 Running
 ~~~~~~~
 
 On the block before the best hard decision and the residual forward, a 2,500-round experiment at p = 0.3 % simulated in 63 s and a 50-round experiment in 1.2 s, with 0.4 s to write its stimulus and decode it in floating point. The protocol therefore needs about 4 times 9 minutes for the long experiments and 800 times 1.6 s for the short ones, or about 20 minutes on four parallel runs. The long experiments are started first.
 
-``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``TARGETS_CODES="bb72 bb108"`` adds the same experiments on the [[108,8,10]] code, with seeds 3201, 3301, 1201, 1301, 7001 to 7799 and 8001 to 8799. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
+The three codes have not been run with the full protocol. A cut-down run of all three (``TARGETS_ROUNDS=1000 TARGETS_TRIALS=20 TARGETS_JOBS=2``) took 24 minutes on commit 79efc88, whose RTL and testbench are those of this release, on a machine whose load average stayed between 14 and 22 on 8 cores. Every one of its 132 experiments passed the testbench checks, and every figure of the three codes was within its target at that length. A 1,000-round experiment took 139 to 182 s and a batch of 20 trials 163 to 184 s, preparation included. The bb72 lines of its summary are identical to those of the same cut-down run of bb72 alone.
+
+The full run time of the three codes was estimated from that run. Each long experiment was taken as 20 times its cut-down time, because 20,000 rounds take 20 times the simulation and the stimulus of 1,000 (a 20,000-round stimulus took 66 s of processor time against 3 s). Each batch was counted 20 times, once for each batch of its code and memory basis. Placing the jobs on the runs in the order of the runner gives 87 minutes for bb72 alone and 240 minutes for the three codes at ``TARGETS_JOBS=4``, at the speed of that loaded machine. Scaled to the 17 minutes that bb72 alone took at ``TARGETS_JOBS=4`` (same RTL and testbench, commit efa5a2a), the three codes need about 47 minutes at ``TARGETS_JOBS=4`` and about 31 minutes at ``TARGETS_JOBS=6``. The same scaling gives 23 minutes for bb72 alone at ``TARGETS_JOBS=3``, against 21 measured. Six runs reach that figure only when two cores are free of other jobs. A simulation took at most 173 MB and a preparation 44 MB in the cut-down run, and the 20,000-round simulations were not measured.
+
+``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
 
 Measurements
 ~~~~~~~~~~~~
@@ -560,6 +586,45 @@ The full protocol ran twice, on a machine that other jobs shared. The first run,
      - Met
 
 Target 2 has little statistical power at this noise rate, because a 50-round trial fails rarely. At 0 or 1 failures of the model the interval reaches 3.80 or 5.61 failures, so a block that failed three times as often as the model on an observable would still pass. The block's 9 failures against the model's 2 over the Z observables point the same way, but are too few to tell.
+
+The [[108,8,10]] and [[98,18,4]] codes have not been run with the full protocol. The table below receives their figures from ``make targets TARGETS_CODES="bb72 bb108 hgp"``, which runs the bb72 experiments of the table above unchanged.
+
+.. list-table:: Figures of the other codes, measured by ``make targets TARGETS_CODES="bb72 bb108 hgp"``
+   :header-rows: 1
+   :widths: 22 18 30 30
+
+   * - Target
+     - Specified
+     - bb108
+     - hgp
+   * - 1, backpressure at p = 0.3 %
+     - 0
+     - not yet run
+     - not yet run
+   * - 1, latency at p = 0.3 %
+     - At most 2,132 cycles for 99.9 % of windows
+     - not yet run
+     - not yet run
+   * - 1, largest latency at p = 0.3 %
+     - Never above 4,264
+     - not yet run
+     - not yet run
+   * - 1, cross-check
+     - Within 32 cycles
+     - not yet run
+     - not yet run
+   * - 2, logical failures at p = 0.3 %
+     - Inside the interval for every observable
+     - not yet run
+     - not yet run
+   * - 3, engine activity at p = 0.1 %
+     - At most 25 %
+     - not yet run
+     - not yet run
+   * - 3, SRAM accesses at p = 0.1 %
+     - Below 2,000
+     - not yet run
+     - not yet run
 
 Earlier release
 ~~~~~~~~~~~~~~~
@@ -656,7 +721,8 @@ This list is updated with every landing. It holds every missed target, every che
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to end within the session. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The macro grids of ``syn/kao_pdn.tcl`` need straps that reach such row ends. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane on this release, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
-* Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
+* Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
+* The [[108,8,10]] and [[98,18,4]] codes have run only in a cut-down protocol (1,000 rounds per long experiment and 20 trials per memory basis), so none of their figures is measured yet (``make targets TARGETS_CODES="bb72 bb108 hgp"``). Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks.
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
