@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a concrete failing case, and the plan was changed before the RTL was written. A second set of cases was found later by reading the plan against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Each row names the test or assertion that covers it. The status of each test is listed in the verification chapter.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a concrete failing case, and the plan was changed before the RTL was written. A second set of cases was found later by reading the plan against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis. Each row names the test or assertion that covers it. The status of each test is listed in the verification chapter.
 
 .. list-table::
    :header-rows: 1
@@ -87,3 +87,23 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - High
      - The window commits the end-of-leg decision of the completed leg with the smallest score ``U`` (the earlier leg on a tie). A cut restart leg is never committed.
      - ``wm_negative`` and ``wm_negative_op`` (full size, priors near 12, strength set 0 at -4, watermark raised in the first iteration of leg 1 in each context)
+   * - D1
+     - In debug mode the commit stage held a window's buffer until its 96 correction beats had left. When both bases commit within a few cycles, one basis's next window waits behind the other's frames and the engine runs one context alone, so ``full_size`` took 108.4 engine-active cycles per iteration over both windows against 106.
+     - Medium
+     - At commit the block copies the whole window's frames into a record of its basis and releases the window buffer at once. Each basis has one record, and a window waits at commit only while its own basis's record holds frames that have not left.
+     - ``full_size`` (debug mode at 533-cycle pacing, with the two figures of ``full_size_rate`` asserted) and ``debug_pair`` (one code in both bases, so that their windows decode alike and commit within a few cycles, first in debug mode throughout and then with DEBUG toggled between windows, every beat and TLAST compared with the model)
+   * - D2
+     - The wait at commit was not part of the deadline budget. Without the last-round flag the other basis learns its last round one round late, and when both of its last windows are cut at the deadline, the correction beats ahead of the last window can push its commit past 4,264 cycles.
+     - High
+     - The deadline budget of a basis's later windows includes the longest wait at commit with a consumer that holds TREADY high, so the 4,264-cycle limit holds in debug mode too.
+     - ``debug_last_deadline`` (``last_window_late`` in debug mode with the flag clear and the readout round at the normal pace, both last windows of the other basis cut at the deadline, CNT_MAX_LATENCY and the TLAST latency of every window at the ports at most 4,264)
+   * - D3
+     - DRAINED was raised once every window had committed and the frame FIFO was empty, which does not require the last beats to have left the frame stream. A RUN written in the first cycle after DRAINED could then clear the block and cut the last window's frames.
+     - High
+     - DRAINED is raised only once every beat of every window's frames, its TLAST beat included, has left the frame stream and no escalation write is outstanding.
+     - ``debug_back_to_back`` (three debug runs of ``bb72_x`` with the consumer ready in 30 % of cycles, RUN written back to back from STOP until the block takes it, no frame beat after DRAINED and the beat count and TLAST of every window checked per run)
+   * - D4
+     - CTRL.DEBUG was sampled when a window ends, without naming the cycle. A window that had ended and waited at commit behind a stalled consumer could take a value written after its end, so firmware could not tell from its writes which windows carry corrections.
+     - Medium
+     - CTRL.DEBUG is sampled in the cycle in which a window's result is presented for commit, and that sample decides whether its corrections are sent. A window waiting at commit keeps its sample.
+     - ``debug_held_toggle`` (consumer held while one window fills its basis's record and the next waits at commit, then DEBUG written, once from set to clear and once from clear to set, and every window compared with the model in the mode it had when it ended)

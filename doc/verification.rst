@@ -21,7 +21,7 @@ Environment
    * - Frame consumer
      - Random TREADY, windows collected per basis
    * - Scoreboard
-     - Compares every window with the model, checks the invariants below, and runs the end-of-run checks below
+     - Compares every window with the model, checks the invariants below, and runs the end-of-run checks below. A test that changes CTRL.DEBUG during a run tells the scoreboard the mode of each window it affects, and the correction checks then skip the rounds of windows sent without corrections
    * - Watchdog
      - Ends every test with a failure after its cycle limit
 
@@ -55,7 +55,7 @@ Test plan
    * - ``bb72_z``, ``bb108``, ``hgp``
      - Memory basis Z, the [[108,8,10]] code and a hypergraph-product code. ``bb72_z`` leaves the last-round flag clear, so X learns its last round from the readout beat
    * - ``full_size``
-     - Synthetic Z = 64 image with 3-beat layers. Reports cycles per iteration over both windows against 96
+     - Synthetic Z = 64 image with 3-beat layers in debug mode at 533-cycle pacing. Asserts the two figures of ``full_size_rate`` from the same issue log and counters, 96 cycles between iteration starts in steady state and at most 106 engine-active cycles per iteration over both windows
    * - ``bb72_x_op``, ``bb72_z_op``, ``bb108_op``, ``hgp_op``, ``full_size_op``
      - The code cases above in the operating mode (CTRL.DEBUG clear, round beats only), checked against the model
    * - ``full_size_rate``
@@ -122,6 +122,16 @@ Test plan
      - ``short_13`` and ``short_z_10`` with the last-round flag on the last syndrome round, a pause of 6,000 cycles and STOP in place of the readout beat. Before STOP the block must be RUNNING, LAST_ROUND must hold the last round of the other basis, and every window of that basis must have left. The windows of the memory basis that need the last round must leave after STOP
    * - ``cascade_stream``
      - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
+   * - ``debug_pair``
+     - The [[72,12,6]] image of ``all_zero`` with its X section copied over Z, and a stream with the same measurement words in both bases and single faults from round 8 on. Window 0 is skipped in both bases, so every later window holding 8 rounds decodes alike in both and the two commit within a few cycles. The status beats of the two bases must be equal and their TLAST beats at most two debug windows apart. The case runs once in debug mode and once with DEBUG toggled before the last round of each window is sent, every beat compared with the model in the mode of its window
+   * - ``debug_last_deadline``
+     - ``last_window_late`` in debug mode with the last-round flag clear and the readout round at the normal pace. Both last windows of the other basis must carry the deadline flag, and CNT_MAX_LATENCY and the TLAST latency of every window at the ports must be at most 4,264 cycles
+   * - ``debug_back_to_back``
+     - Three debug runs of ``bb72_x`` without a reset, the consumer ready in 30 % of cycles. After STOP only DRAINED drives ``irq_o``, and RUN is written back to back until TREADY rises. No frame beat may follow ``irq_o``, no window may be open when RUN is taken, RUN must be taken within 8 cycles of ``irq_o``, and the rounds, beats and TLAST of each run are checked against the model. The counters are checked after the last run only, because the RUN clears them
+   * - ``debug_held_toggle``
+     - ``bb72_x`` sent window by window with the consumer held while two windows end, which the issue probe shows as 1,000 cycles without an issued beat after their last round. The first ends in debug mode and fills its basis's record, so CNT_WINDOWS must count it and not the second, which waits at commit. DEBUG is then written and the consumer released. Windows 1 and 2 end with DEBUG set and are followed by a clear, and windows 3 and 4 end with DEBUG set and clear and are followed by a set. Every window must leave in the mode it had when it ended
+   * - ``debug_stall``
+     - ``bb72_x`` in debug mode with the consumer held for 8,528 cycles (four windows) from the exit of window 1. During the hold CNT_WINDOWS may lead the windows that have left by at most 3 (a record per basis and the tail of one window in the output FIFO), and by at least 2 at its end. Every beat is compared with the model. A window clear of the hold must leave within 4,264 cycles of its last round, and a window behind it within 4,264 cycles of the later of its last round and the end of the hold
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -242,7 +252,9 @@ Every test of the plan passes, with all block assertions on, both in ``make test
      - Longest run of unconverged windows 1 in each basis (1 of 626 windows in X, 2 of 625 in Z). The block before the residual forward gave runs of 26 in X and 363 in Z on the same stream
      - At most 3
 
-In debug mode kao_commit sends the full correction of every window, 96 beats more per window at full size, before it releases the window's buffer. The other basis's next window then waits, and the engine runs one context alone for longer, which is where ``full_size`` loses against ``full_size_op``. The budget of 106 cycles is asserted in ``full_size_rate``, in the operating mode.
+The debug-mode tests ran on commit ae0b0a8 with ``make -f dv/tests.mk`` and ``JOBS=2``. ``debug_pair`` passes, with the last beats of each decoded window issued 6 cycles apart in the two bases. ``debug_last_deadline`` passes with a largest latency of 4,160 cycles at the ports and CNT_MAX_LATENCY 3,654. ``debug_back_to_back`` passes, with RUN taken 0 and 2 cycles after ``irq_o`` showed DRAINED. ``full_size``, ``debug_held_toggle`` and ``debug_stall`` fail (see Known issues).
+
+In debug mode kao_commit sends the full correction of every window, 96 beats more per window at full size, before it releases the window's buffer. The other basis's next window then waits, and the engine runs one context alone for longer, which is where ``full_size`` loses against ``full_size_op``. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, which fails on this RTL (see Known issues).
 
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and at the top level by ``full_size_rate``. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
@@ -657,7 +669,8 @@ This list is updated with every landing. It holds every missed target, every che
 * The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
-* ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
+* ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that it asserts as ``full_size_rate`` does in the operating mode (104.3), so the test fails. The 96-cycle steady state holds on all 32 intervals. Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
+* ``debug_held_toggle`` and ``debug_stall`` fail on this RTL, whose commit stage has no record per basis. With the consumer held, one window of the two bases commits where each basis's record should take one (CNT_WINDOWS 3 where 4 are expected). A window that has ended and waits at commit leaves in the mode written after its end: in ``debug_held_toggle`` window 1 of X and window 2 of both bases ended in debug mode and left without corrections, and window 4 of both bases ended in the operating mode and left with them. ``debug_stall`` loses no beat, and every window matches the model.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.

@@ -380,6 +380,9 @@ package kao_tb_pkg;
     kao_model model;
     kao_tb_code code;
     bit debug;
+
+    // CTRL.DEBUG per window where a test changes it during a run, -1 where the run's value holds
+    int debug_plan[Bases][$];
     bit esc_enable;
     bit halted;
     bit defer;
@@ -446,12 +449,35 @@ package kao_tb_pkg;
         meas[basis].delete();
         arrival[basis].delete();
         windows[basis].delete();
+        debug_plan[basis].delete();
         last_round[basis]  = -1;
         known_cycle[basis] = 0;
         next_round[basis]  = 0;
       end
       model.set_esc_enable(esc_enable);
       model.start_run();
+    endfunction
+
+    function void plan_debug(int unsigned basis, int unsigned index, bit value);
+      while (debug_plan[basis].size() <= index) debug_plan[basis].push_back(-1);
+      debug_plan[basis][index] = int'(value);
+    endfunction
+
+    function bit window_debug(int unsigned basis, int unsigned index);
+      if (index < debug_plan[basis].size() && debug_plan[basis][index] >= 0) begin
+        return debug_plan[basis][index] != 0;
+      end
+      return debug;
+    endfunction
+
+    function bit any_debug();
+      if (debug) return 1;
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        for (int unsigned index = 0; index < debug_plan[basis].size(); index++) begin
+          if (debug_plan[basis][index] > 0) return 1;
+        end
+      end
+      return 0;
     endfunction
 
     // Beat taken by the block; beats after an injected error are dropped by the block
@@ -633,6 +659,11 @@ package kao_tb_pkg;
       return last_round[basis] / CommitRounds + 1;
     endfunction
 
+    // A window whose beats fit a round beat and its corrections per round
+    function bit debug_shaped(kao_tb_window window);
+      return window.beats.size() > 1 && (window.beats.size() - 1) % (CorrectionBeats + 1) == 0;
+    endfunction
+
     function int unsigned rounds_of(kao_tb_window window);
       int unsigned count = 0;
       foreach (window.users[position]) begin
@@ -647,11 +678,14 @@ package kao_tb_pkg;
       logic [31:0] expected[$];
       string why;
       int unsigned basis = window.users[0][0];
-      int unsigned per_round = debug ? CorrectionBeats + 1 : 1;
+      int unsigned per_round;
+      bit window_on;
       bit ok;
 
       window.basis = basis;
       window.index = windows[basis].size();
+      window_on = window_debug(basis, window.index);
+      per_round = window_on ? CorrectionBeats + 1 : 1;
       windows[basis].push_back(window);
       order.push_back(window);
       status = window.beats[0];
@@ -705,7 +739,7 @@ package kao_tb_pkg;
       count_legs += status_legs(status);
 
       // Compare with the model
-      ok = model.predict_window(basis[0], window.index, status, debug, expected, why);
+      ok = model.predict_window(basis[0], window.index, status, window_on, expected, why);
       if (!ok) begin
         mismatches++;
         tb_error($sformatf(
@@ -830,13 +864,23 @@ package kao_tb_pkg;
     // Debug corrections reproduce the patched and forwarded detectors of every converged window
     function void check_corrections();
       int unsigned checked = 0;
-      if (!debug) return;
+      if (!any_debug()) return;
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         logic [Cols*Lanes-1:0] committed[$];
+        bit known[$];
         foreach (windows[basis][index]) begin
           kao_tb_window window = windows[basis][index];
           int unsigned  first = committed.size();
           int unsigned  position = 1;
+
+          // Keep the round count of a window without corrections
+          if (!window_debug(basis, index) || !debug_shaped(window)) begin
+            repeat (rounds_of(window)) begin
+              committed.push_back('0);
+              known.push_back(0);
+            end
+            continue;
+          end
           while (position + CorrectionBeats < window.beats.size()) begin
             logic [32*CorrectionBeats-1:0] stream = stream_faults(window, position);
             logic [Cols*Lanes-1:0] faults = column_faults(stream);
@@ -869,6 +913,7 @@ package kao_tb_pkg;
               end
             end
             committed.push_back(faults);
+            known.push_back(1);
             position += CorrectionBeats + 1;
           end
           if (!window.beats[0][25]) continue;
@@ -878,6 +923,7 @@ package kao_tb_pkg;
             logic [DetW-1:0] wanted;
             logic [DetW-1:0] found;
             if (round_index >= meas[basis].size()) break;
+            if (round_index > 0 && !known[round_index-1]) continue;
             wanted = code.detectors(
                 basis,
                 round_index,
@@ -921,13 +967,17 @@ package kao_tb_pkg;
     function void check_forwards();
       int unsigned checked = 0;
       int unsigned differ = 0;
-      if (!debug) return;
+      if (!any_debug()) return;
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         logic [Cols*Lanes-1:0] committed[$];
 
         // Collect the committed faults of every round
         foreach (windows[basis][index]) begin
           kao_tb_window window = windows[basis][index];
+          if (!window_debug(basis, index) || !debug_shaped(window)) begin
+            repeat (rounds_of(window)) committed.push_back('0);
+            continue;
+          end
           for (
               int unsigned position = 1;
               position + CorrectionBeats < window.beats.size();
@@ -944,6 +994,7 @@ package kao_tb_pkg;
           logic [31:0] status = windows[basis][k].beats[0];
           int unsigned first = CommitRounds * k;
           if (!status[26] || status[30] || k + 1 >= windows[basis].size()) continue;
+          if (!window_debug(basis, k) || !debug_shaped(windows[basis][k])) continue;
           if (first + CommitRounds > committed.size() || first + CommitRounds > meas[basis].size())
             continue;
           for (int unsigned q = 0; q < CommitRounds; q++) begin

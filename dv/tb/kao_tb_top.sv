@@ -984,6 +984,7 @@ module kao_tb_top;
   `include "cascade_stream.sv"
   `include "review_forward.sv"
   `include "review_paths.sv"
+  `include "debug_mode.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1004,7 +1005,7 @@ module kao_tb_top;
       end
       "bb108": test_decode_case("bb108");
       "hgp": test_decode_case("hgp");
-      "full_size": test_full_size(1);
+      "full_size": test_full_size_rate(1);
       "mixed_beats": test_decode_case("mixed_beats");
       "all_zero": test_all_zero();
       "min1_eq_min2": test_decode_case("min1_eq_min2");
@@ -1039,6 +1040,11 @@ module kao_tb_top;
       "restart_cut_fallback": test_restart_cut_fallback();
       "row_mask_forward": test_row_mask_forward();
       "stop_after_last_flag": test_stop_after_last_flag();
+      "debug_pair": test_debug_pair();
+      "debug_last_deadline": test_debug_last_deadline();
+      "debug_back_to_back": test_debug_back_to_back();
+      "debug_held_toggle": test_debug_held_toggle();
+      "debug_stall": test_debug_stall();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask

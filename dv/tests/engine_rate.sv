@@ -102,14 +102,15 @@ task automatic check_steady_rate(output int unsigned checked);
   if (checked < 10) tb_error($sformatf("only %0d steady-state iteration intervals found", checked));
 endtask
 
-// Full size at 533-cycle pacing in the operating mode: steady state and the engine budget
-task automatic test_full_size_rate();
+// Full size at 533-cycle pacing: steady state and the engine budget
+task automatic test_full_size_rate(bit debug = 0);
   kao_tb_case tcase = open_case("full_size");
   real per_iteration;
   int unsigned checked;
   if (tcase == null) return;
-  cfg_debug = 0;
+  cfg_debug = debug;
   u_source.pace = RoundCycles;
+  tb_note($sformatf("full size in the %s mode at %0d-cycle pacing", mode_name(debug), RoundCycles));
   issue_log_start();
   run_case(tcase);
   issue_log_on = 0;
