@@ -123,7 +123,7 @@ Test plan
    * - ``cascade_stream``
      - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
    * - ``debug_pair``
-     - The [[72,12,6]] image of ``all_zero`` with its X section copied over Z, and a stream with the same measurement words in both bases and single faults from round 8 on. Window 0 is skipped in both bases, so every later window holding 8 rounds decodes alike in both and the two commit within a few cycles. The status beats of the two bases must be equal and their TLAST beats at most two debug windows apart. The case runs once in debug mode and once with DEBUG toggled before the last round of each window is sent, every beat compared with the model in the mode of its window
+     - The [[72,12,6]] image of ``all_zero`` with its X section copied over Z, and a stream with the same measurement words in both bases and single faults on the columns of the code's entries from round 8 on. Window 0 is skipped in both bases, so every later window holding 8 rounds decodes alike in both and the two commit within a few cycles. The status beats of the two bases must be equal, the last beats issued for a window in the two contexts at most 16 cycles apart (issue probe), and their TLAST beats at most two debug windows apart. The case runs once in debug mode and once with DEBUG toggled before the last round of each window is sent, every beat compared with the model in the mode of its window
    * - ``debug_last_deadline``
      - ``last_window_late`` in debug mode with the last-round flag clear and the readout round at the normal pace. Both last windows of the other basis must carry the deadline flag, and CNT_MAX_LATENCY and the TLAST latency of every window at the ports must be at most 4,264 cycles
    * - ``debug_back_to_back``
@@ -252,7 +252,7 @@ Every test of the plan passes, with all block assertions on, both in ``make test
      - Longest run of unconverged windows 1 in each basis (1 of 626 windows in X, 2 of 625 in Z). The block before the residual forward gave runs of 26 in X and 363 in Z on the same stream
      - At most 3
 
-The debug-mode tests ran on commit ae0b0a8 with ``make -f dv/tests.mk`` and ``JOBS=2``. ``debug_pair`` passes, with the last beats of each decoded window issued 6 cycles apart in the two bases. ``debug_last_deadline`` passes with a largest latency of 4,160 cycles at the ports and CNT_MAX_LATENCY 3,654. ``debug_back_to_back`` passes, with RUN taken 0 and 2 cycles after ``irq_o`` showed DRAINED. ``full_size``, ``debug_held_toggle`` and ``debug_stall`` fail (see Known issues).
+The debug-mode tests ran on commit ae0b0a8 with ``make -f dv/tests.mk`` and ``JOBS=2``. ``debug_pair`` passes, with the last beats of each decoded window issued 6 to 12 cycles apart in the two bases. ``debug_last_deadline`` passes with a largest latency of 4,160 cycles at the ports and CNT_MAX_LATENCY 3,654. ``debug_back_to_back`` passes, with RUN taken 0 and 2 cycles after ``irq_o`` showed DRAINED. ``full_size``, ``debug_held_toggle`` and ``debug_stall`` fail (see Known issues).
 
 In debug mode kao_commit sends the full correction of every window, 96 beats more per window at full size, before it releases the window's buffer. The other basis's next window then waits, and the engine runs one context alone for longer, which is where ``full_size`` loses against ``full_size_op``. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, which fails on this RTL (see Known issues).
 
