@@ -131,7 +131,7 @@ Test plan
    * - ``debug_held_toggle``
      - ``bb72_x`` sent window by window with the consumer held while two windows end, which the issue probe shows as 1,000 cycles without an issued beat after their last round. The first ends in debug mode and fills its basis's record, so CNT_WINDOWS must count it and not the second, which waits at commit. DEBUG is then written and the consumer released. Windows 1 and 2 end with DEBUG set and are followed by a clear, and windows 3 and 4 end with DEBUG set and clear and are followed by a set. Every window must leave in the mode it had when it ended
    * - ``debug_stall``
-     - ``bb72_x`` in debug mode with the consumer held for 8,528 cycles (four windows) from the exit of window 1. During the hold CNT_WINDOWS may lead the windows that have left by at most 3 (a record per basis and the tail of one window in the output FIFO), and by at least 2 at its end. Every beat is compared with the model. A window clear of the hold must leave within 4,264 cycles of its last round, and a window behind it within 4,264 cycles of the later of its last round and the end of the hold
+     - ``bb72_x`` in debug mode with the consumer held for 8,528 cycles (four windows) once window 1 of both bases has left. During the hold CNT_WINDOWS, read every 256 cycles, may lead the windows that have left by at most 3 (a record per basis and the tail of one window in the output FIFO), and its lead must reach 2. Every beat is compared with the model. A window clear of the hold must leave within 4,264 cycles of its last round, and a window behind it within 4,264 cycles of the later of its last round and the end of the hold
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -670,7 +670,7 @@ This list is updated with every landing. It holds every missed target, every che
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that it asserts as ``full_size_rate`` does in the operating mode (104.3), so the test fails. The 96-cycle steady state holds on all 32 intervals. Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
-* ``debug_held_toggle`` and ``debug_stall`` fail on this RTL, whose commit stage has no record per basis. With the consumer held, one window of the two bases commits where each basis's record should take one (CNT_WINDOWS 3 where 4 are expected). A window that has ended and waits at commit leaves in the mode written after its end: in ``debug_held_toggle`` window 1 of X and window 2 of both bases ended in debug mode and left without corrections, and window 4 of both bases ended in the operating mode and left with them. ``debug_stall`` loses no beat, and every window matches the model.
+* ``debug_held_toggle`` and ``debug_stall`` fail on this RTL, which predates the per-basis frame records of the specification. With the consumer held, one window of the two bases commits where each basis's record should take one (CNT_WINDOWS 3 where 4 are expected). A window that has ended and waits at commit leaves in the mode written after its end: in ``debug_held_toggle`` window 1 of X and window 2 of both bases ended in debug mode and left without corrections, and window 4 of both bases ended in the operating mode and left with them. ``debug_stall`` loses no beat, and every window matches the model.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
