@@ -39,7 +39,7 @@ msg_TOP := kao_msg_tb
 msg_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_msg.sv dv/unit/kao_msg_tb.sv
 msg_FLAGS :=
 
-# The macro build splits the store into register-file slices
+# The macro build puts the store on register-file tiles with buffered control copies
 msg_asap7_TOP := kao_msg_tb
 msg_asap7_SOURCES := $(msg_SOURCES) $(sort $(wildcard dv/unit/asap7/*.sv))
 msg_asap7_FLAGS := -DKAO_ASAP7

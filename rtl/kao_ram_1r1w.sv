@@ -12,6 +12,8 @@ module kao_ram_1r1w #(
     parameter bit AllowCollision = 1'b0,
     // Take enables and addresses one cycle before the access and register them
     parameter bit RegisterControl = 1'b0,
+    // Take enables and addresses in the access cycle through kept buffers
+    parameter bit BufferControl = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
@@ -78,20 +80,20 @@ module kao_ram_1r1w #(
   localparam int unsigned GroupColumns = (CopyLoads - 1) / DepthTiles > 0 ?
       (CopyLoads - 1) / DepthTiles : 1;
   localparam int unsigned Groups = (WidthTiles + GroupColumns - 1) / GroupColumns;
-  localparam int unsigned Copies = (UseMacro && RegisterControl) ? Groups : 1;
+  localparam int unsigned Copies = (UseMacro && (RegisterControl || BufferControl)) ? Groups : 1;
 `else
   localparam bit UseMacro = 1'b0;
   localparam int unsigned Copies = 1;
 `endif
 
-  // Register the controls, or pass them through
+  // Copy the controls for every tile group
   logic [Copies-1:0] read_copy;
   logic [Copies-1:0][AddrWidth-1:0] raddr_copy;
   logic [Copies-1:0] write_copy;
   logic [Copies-1:0][AddrWidth-1:0] waddr_copy;
 
-  if (RegisterControl) begin : g_control
-    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    if (RegisterControl) begin : g_register
       // Keep every copy, because synthesis merges flops with one input otherwise
       (* keep *)
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,14 +109,38 @@ module kao_ram_1r1w #(
           waddr_copy[copy] <= waddr_i;
         end
       end
+    end else if (Copies > 1) begin : g_buffer
+`ifdef KAO_ASAP7
+      localparam int unsigned ControlWidth = 2 * AddrWidth + 2;
+      logic [ControlWidth-1:0] control;
+      logic [ControlWidth-1:0] control_copy;
+
+      // Buffer every control bit with a library cell
+      // Yosys folds a plain assignment or a gate equal to another one back
+      // into a single net, but it leaves an instantiated cell in place.
+      assign control = {re_i, raddr_i, we_i, waddr_i};
+
+      for (genvar index = 0; index < ControlWidth; index++) begin : g_bit
+        (* keep *)
+        BUFx4_ASAP7_75t_R u_keep (
+            .A(control[index]),
+            .Y(control_copy[index])
+        );
+      end
+
+      assign {read_copy[copy], raddr_copy[copy], write_copy[copy], waddr_copy[copy]} = control_copy;
+`endif
+    end else begin : g_direct
+      assign read_copy[copy]  = re_i;
+      assign raddr_copy[copy] = raddr_i;
+      assign write_copy[copy] = we_i;
+      assign waddr_copy[copy] = waddr_i;
     end
-  end else begin : g_direct
+  end
+
+  if (!RegisterControl) begin : g_no_reset
     logic unused_reset;
     assign unused_reset = rst_ni;
-    assign read_copy    = re_i;
-    assign raddr_copy   = raddr_i;
-    assign write_copy   = we_i;
-    assign waddr_copy   = waddr_i;
   end
 
   if (!UseMacro) begin : g_flops
@@ -275,6 +301,7 @@ module kao_ram_1r1w #(
   // Check parameters
   `KAO_ASSERT_INIT(DepthAtLeastTwo, Depth >= 2)
   `KAO_ASSERT_INIT(WidthNonZero, Width >= 1)
+  `KAO_ASSERT_INIT(OneControlMode, !(RegisterControl && BufferControl))
 
   // Check both ports
   `KAO_ASSERT_KNOWN_CLK(ReKnown, re_i, clk_i, 1'b1)
@@ -292,7 +319,7 @@ module kao_ram_1r1w #(
         NoCollision, read_copy[0] && write_copy[0] && raddr_copy[0] == waddr_copy[0], clk_i, 1'b1)
   end
 
-  // Check that the register copies agree
+  // Check that the control copies agree
 `ifndef KAO_ASSERTIONS_OFF
   if (Copies > 1) begin : g_copies
     logic copies_differ;

@@ -6,6 +6,13 @@ module kao_msg_tb;
   localparam int unsigned Cycles = 20000;
   localparam int unsigned ResetCycle = Cycles / 2;
 
+  // Expect a control copy for every group of up to 15 of the 66 tiles
+`ifdef KAO_ASAP7
+  localparam int unsigned StoreCopies = 5;
+`else
+  localparam int unsigned StoreCopies = 1;
+`endif
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   beat_t beat;
@@ -112,6 +119,11 @@ module kao_msg_tb;
     expected = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // Check the control copies of the store
+    $display("store has %0d control copies", u_dut.u_store.Copies);
+    check(u_dut.u_store.Copies == StoreCopies, $sformatf(
+          "store has %0d control copies, expected %0d", u_dut.u_store.Copies, StoreCopies));
 
     // Fill every word, because the macro models start with random contents
     $display("filling %0d words", MsgDepth);

@@ -5,6 +5,7 @@ module kao_ram_1r1w_check #(
     parameter int unsigned Width = 32,
     parameter bit AllowCollision = 1'b0,
     parameter bit RegisterControl = 1'b0,
+    parameter bit BufferControl = 1'b0,
     parameter int unsigned Cycles = 2000,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
@@ -13,7 +14,8 @@ module kao_ram_1r1w_check #(
     output logic        done_o,
     output int unsigned checks_o,
     output int unsigned errors_o,
-    output int unsigned collisions_o
+    output int unsigned collisions_o,
+    output int unsigned copies_o
 );
 
   localparam int unsigned Chunks = (Width + 31) / 32;
@@ -51,7 +53,8 @@ module kao_ram_1r1w_check #(
       .Depth          (Depth),
       .Width          (Width),
       .AllowCollision (AllowCollision),
-      .RegisterControl(RegisterControl)
+      .RegisterControl(RegisterControl),
+      .BufferControl  (BufferControl)
   ) u_dut (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -62,6 +65,8 @@ module kao_ram_1r1w_check #(
       .waddr_i(dut_waddr),
       .wdata_i(wdata_q)
   );
+
+  assign copies_o = u_dut.Copies;
 
   // Draw a word of any width
   function automatic logic [Width-1:0] random_word();

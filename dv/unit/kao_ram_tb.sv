@@ -3,7 +3,7 @@
 module kao_ram_tb;
 
   localparam int unsigned SinglePortRuns = 5;
-  localparam int unsigned TwoPortRuns = 9;
+  localparam int unsigned TwoPortRuns = 11;
   localparam int unsigned Cycles = 4000;
   localparam int unsigned TimeoutCycles = 20000;
 
@@ -16,6 +16,7 @@ module kao_ram_tb;
   int unsigned two_checks[TwoPortRuns];
   int unsigned two_errors[TwoPortRuns];
   int unsigned two_collisions[TwoPortRuns];
+  int unsigned two_copies[TwoPortRuns];
   int unsigned seed;
 
   // Single-port shapes: flops, exact macro, depth and width tiling, padding
@@ -23,12 +24,24 @@ module kao_ram_tb;
   localparam int unsigned SingleWidth[SinglePortRuns] = '{7, 256, 128, 512, 200};
 
   // Two-port shapes: flops, depth and width tiling, collisions allowed, each
-  // with direct and with registered controls, then a message line store with
-  // direct controls and a posterior line store with registered ones
-  localparam int unsigned TwoDepth[TwoPortRuns] = '{40, 512, 32, 100, 40, 512, 100, 32, 32};
-  localparam int unsigned TwoWidth[TwoPortRuns] = '{9, 200, 512, 70, 9, 200, 70, 1472, 4096};
-  localparam bit TwoCollision[TwoPortRuns] = '{0, 0, 0, 1, 0, 0, 1, 0, 0};
-  localparam bit TwoRegister[TwoPortRuns] = '{0, 0, 0, 0, 1, 1, 1, 0, 1};
+  // with direct and with registered controls, then the shapes of both line
+  // stores, and the message store and a tiled shape with buffered controls
+  localparam int unsigned TwoDepth[TwoPortRuns] = '{
+      40, 512, 32, 100, 40, 512, 100, 32, 32, 32, 512};
+  localparam int unsigned TwoWidth[TwoPortRuns] = '{
+      9, 200, 512, 70, 9, 200, 70, 1472, 4096, 3008, 200};
+  localparam bit TwoCollision[TwoPortRuns] = '{0, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0};
+  localparam bit TwoRegister[TwoPortRuns] = '{0, 0, 0, 0, 1, 1, 1, 0, 1, 0, 0};
+  localparam bit TwoBuffer[TwoPortRuns] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
+
+  // Expect one control copy per group of at most 15 macro pins in the macro
+  // build (90 tiles of 32x46 give 6 groups, 66 give 5, and 4 x 4 tiles of
+  // 128x64 give 2), and a single copy in the flop build
+`ifdef KAO_ASAP7
+  localparam int unsigned TwoCopies[TwoPortRuns] = '{1, 1, 1, 1, 1, 2, 1, 1, 6, 5, 2};
+`else
+  localparam int unsigned TwoCopies[TwoPortRuns] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+`endif
 
   for (genvar run = 0; run < SinglePortRuns; run++) begin : g_single
     kao_ram_1rw_check #(
@@ -50,6 +63,7 @@ module kao_ram_tb;
         .Width          (TwoWidth[run]),
         .AllowCollision (TwoCollision[run]),
         .RegisterControl(TwoRegister[run]),
+        .BufferControl  (TwoBuffer[run]),
         .Cycles         (Cycles)
     ) u_check (
         .clk_i       (clk),
@@ -57,7 +71,8 @@ module kao_ram_tb;
         .done_o      (two_done[run]),
         .checks_o    (two_checks[run]),
         .errors_o    (two_errors[run]),
-        .collisions_o(two_collisions[run])
+        .collisions_o(two_collisions[run]),
+        .copies_o    (two_copies[run])
     );
   end
 
@@ -109,15 +124,22 @@ module kao_ram_tb;
     end
     for (int run = 0; run < TwoPortRuns; run++) begin
       string controls;
-      controls = TwoRegister[run] ? ", registered controls" : "";
-      $display("kao_ram_tb: 1r1w %0dx%0d%s: %0d reads checked, %0d errors, %0d collisions",
-               TwoDepth[run], TwoWidth[run], controls, two_checks[run], two_errors[run],
-               two_collisions[run]);
+      controls = TwoRegister[run] ? ", registered controls" :
+          TwoBuffer[run] ? ", buffered controls" : "";
+      $display(
+          "kao_ram_tb: 1r1w %0dx%0d%s: %0d reads checked, %0d errors, %0d collisions, %0d copies",
+          TwoDepth[run], TwoWidth[run], controls, two_checks[run], two_errors[run],
+          two_collisions[run], two_copies[run]);
       if (two_errors[run] != 0 || two_checks[run] < Cycles / 4) begin
         failures++;
       end
       if (TwoCollision[run] && two_collisions[run] == 0) begin
         $display("FAIL kao_ram_tb: 1r1w %0dx%0d drove no collision", TwoDepth[run], TwoWidth[run]);
+        failures++;
+      end
+      if (two_copies[run] != TwoCopies[run]) begin
+        $display("FAIL kao_ram_tb: 1r1w %0dx%0d has %0d control copies, expected %0d",
+                 TwoDepth[run], TwoWidth[run], two_copies[run], TwoCopies[run]);
         failures++;
       end
     end

@@ -10,3 +10,4 @@ rtl/asap7/fakeregfile_128x64.sv
 rtl/asap7/fakeregfile_64x64.sv
 rtl/asap7/fakeregfile_32x46.sv
 rtl/asap7/ICGx1_ASAP7_75t_R.sv
+rtl/asap7/BUFx4_ASAP7_75t_R.sv
