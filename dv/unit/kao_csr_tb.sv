@@ -761,6 +761,62 @@ module kao_csr_tb;
     check(value == 32'hBEEF_0000, "LAST_ROUND with X not set");
   endtask
 
+  // Access every offset that the register map leaves out
+  task automatic test_unlisted_offsets();
+    logic [ApbAddrW-1:0] listed[$];
+    logic [ApbAddrW-1:0] readable[$];
+    logic [ApbAddrW-1:0] probes[$];
+    logic [31:0] recorded[$];
+    logic [31:0] value;
+    int unsigned nonzero;
+    bit error;
+
+    // List the registers, then the counters at 0x080 to 0x0C0
+    listed = '{RegId, RegVersion, RegCtrl, RegStatus, RegCfgBase, RegCfgLen, RegCfgStatus,
+               RegEscBase, RegEscSize, RegEscProd, RegEscCons, RegWatermark, RegDeadline,
+               RegIrqStatus, RegIrqEnable, RegIrqTest, RegClkCtrl, RegFifoLevel, RegLastRound};
+    for (int offset = 'h080; offset <= 'h0C0; offset += 4) begin
+      listed.push_back(ApbAddrW'(offset));
+    end
+
+    // Probe the word holes up to 0x0FC, offsets whose counter index field
+    // matches a counter, and byte offsets inside the counters
+    for (int offset = 0; offset < 'h100; offset += 4) begin
+      if (!(ApbAddrW'(offset) inside {listed})) probes.push_back(ApbAddrW'(offset));
+    end
+    probes = {probes, 12'h100, 12'h104, 12'h140, 12'h17C, 12'h880, 12'hFFC};
+    probes = {probes, 12'h081, 12'h082, 12'h083, 12'h0A6, 12'h0C1, 12'h0C3};
+
+    // Record every readable register with the counters of the run
+    write_ok(RegIrqStatus, 32'h1FF);
+    foreach (listed[index]) begin
+      if (listed[index] != RegIrqTest) readable.push_back(listed[index]);
+    end
+    nonzero = 0;
+    foreach (readable[index]) begin
+      read_ok(readable[index], value);
+      recorded.push_back(value);
+      if (readable[index] >= 12'h080 && value != 0) nonzero++;
+    end
+    check(nonzero >= 5, $sformatf("%0d counters hold a count before the probes", nonzero));
+
+    // Refuse a read and a write of ones at every probe
+    $display("kao_csr_tb: %0d unlisted offsets", probes.size());
+    foreach (probes[index]) begin
+      apb_read(probes[index], value, error);
+      check(error, $sformatf("read of unlisted 0x%03h refused", probes[index]));
+      apb_write(probes[index], 32'hFFFF_FFFF, 4'hF, error);
+      check(error, $sformatf("write of unlisted 0x%03h refused", probes[index]));
+    end
+
+    // Check that no register or counter moved
+    foreach (readable[index]) begin
+      read_ok(readable[index], value);
+      check(value == recorded[index], $sformatf("0x%03h reads 0x%08h after the probes, 0x%08h before",
+            readable[index], value, recorded[index]));
+    end
+  endtask
+
   task automatic expect_cmd_err(bit expected, string what);
     logic [31:0] value;
     read_ok(RegIrqStatus, value);
@@ -934,6 +990,9 @@ module kao_csr_tb;
     read_ok(RegStatus, value);
     check(value[1:0] == 2'(StateIdle), "back to IDLE after drain");
     drained = 1'b0;
+
+    // Refuse the offsets that the register map leaves out
+    test_unlisted_offsets();
 
     // Run again and check counters and DMA_ERR clear
     write_ok(RegIrqStatus, 32'h1FF);
