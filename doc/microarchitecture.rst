@@ -30,7 +30,7 @@ Units
    * - kao_cnu
      - Per-lane min1, min2, index and signs over the beats of a layer, scaling and the new compressed message.
    * - kao_msg
-     - The compressed message store, 1R1W, 32 words of 64 messages, built from slices that each have their own read and write controls.
+     - The compressed message store, 1R1W, 32 words of 64 messages, in one RAM wrapper whose tile groups each have their own buffered read and write controls.
    * - kao_conv
      - Layer parity and flip accumulation per context and iteration, the convergence verdict with the iteration score, the write-drop flags and the all-zero skip.
    * - kao_relay
@@ -310,7 +310,7 @@ Stores
      - 1R1W
    * - Message store
      - kao_msg
-     - 32 words x 3,008 bits, in six slices of up to 502 bits
+     - 32 words x 3,008 bits
      - 1R1W
    * - Prior table
      - kao_relay
@@ -342,9 +342,28 @@ Control fan-out
 
 Before placement no net is buffered, and Yosys merges equal gates and equal flops, so a control that reaches many macros must be replicated in a form that synthesis keeps.
 
-``kao_ram_1r1w`` splits its tile columns into groups of at most 15 macro pins per control and gives every group its own read-valid flop. With ``RegisterControl`` set, the wrapper also takes its enables and addresses one cycle before the access and registers them, with reset, in one copy per group. A copy then drives at most 16 loads. Each copy and each read-valid flop is marked ``keep``, because synthesis would otherwise merge flops that share their input. The write data stays in the access cycle. Connect ``rst_ni`` when you set ``RegisterControl``, because the input defaults to high. The two line stores of kao_post use this mode, with 6 copies for ``P_old`` and 3 for ``R_old`` at 64 lanes.
+``kao_ram_1r1w`` splits its tile columns into groups of at most 15 macro pins per control and gives every group its own read-valid flop. Either of two parameters also gives every group its own copy of the read and write enables and addresses, so that a copy drives at most 16 loads (15 macro pins and the read-valid flop).
 
-The message store is cut into slices of at most eleven 46-bit register-file tiles (six slices and 66 tiles at 64 lanes, as many tiles as one wide store). Each slice has its own read enable, write enable and addresses, each gated by its own flop of a ring that resets to ones and only rotates. The gates stay apart in synthesis, and no control net drives more than eleven macros. The read still happens in stage 0 and the data still arrives in stage 1. CNT_SRAM counts the store as one instance, so a read or a write counts once whatever the number of slices.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 22 28
+
+   * - Parameter
+     - Copy per group
+     - Controls taken
+     - Used by (copies at 64 lanes)
+   * - ``RegisterControl``
+     - Flops with reset, marked ``keep``
+     - One cycle before the access
+     - Line stores of kao_post (6 for ``P_old``, 3 for ``R_old``)
+   * - ``BufferControl``
+     - One ``BUFx4_ASAP7_75t_R`` per control bit, marked ``keep``
+     - In the access cycle
+     - Message store of kao_msg (5)
+
+Synthesis merges flops that share their input and folds a plain assignment or a gate equal to another one back into one net. The registered copies and the read-valid flops are therefore marked ``keep``, and the buffered copies are instantiated library cells, which Yosys leaves in place. The write data stays in the access cycle in both modes. Set at most one of the two parameters. Connect ``rst_ni`` when you set ``RegisterControl``, because the input defaults to high. A wrapper on flops, or with neither parameter set, passes its controls through as one copy.
+
+The message store is one ``kao_ram_1r1w`` with ``BufferControl`` set. At 64 lanes it takes 66 tiles of the 32x46 register file in 5 groups of up to 14 tiles. kao_msg receives the beat in the access cycle, so it cannot use ``RegisterControl``, which needs the address a cycle earlier. The read happens in stage 0 and the data arrives in stage 1.
 
 The port enable of ``kao_reset_sync`` is a flop that only sets, when the second synchronizer stage is high. It opens on the same edge as ``sync_q[2]`` but has a different input, so Yosys does not merge the two and the handshake outputs stay off the reset net.
 
@@ -353,7 +372,7 @@ kao_sched registers the issued beat once per consumer, and every copy is marked 
 SRAM access budget
 ------------------
 
-The counter CNT_SRAM counts every read or write enable of every RAM wrapper instance, one per instance per cycle, with the slices of the message store counted as one instance. The budget is fixed from the schedule before any measurement. A full-size round per basis costs one FIFO write and two reads, and a window of 4 committed rounds costs, per iteration, 48 beats of 8 bank reads, up to 8 bank writes and 4 line-store accesses (a write and a read in each of the two line stores), and 2 message accesses per layer, plus 12-beat passes. The injection pass of a restart leg that keeps a fallback adds 12 solution-store writes. At p = 0.1 % with at most 3 iterations and 1 leg per window on average the budget is:
+The counter CNT_SRAM counts every read or write enable of every RAM wrapper instance, one per instance per cycle. The budget is fixed from the schedule before any measurement. A full-size round per basis costs one FIFO write and two reads, and a window of 4 committed rounds costs, per iteration, 48 beats of 8 bank reads, up to 8 bank writes and 4 line-store accesses (a write and a read in each of the two line stores), and 2 message accesses per layer, plus 12-beat passes. The injection pass of a restart leg that keeps a fallback adds 12 solution-store writes. At p = 0.1 % with at most 3 iterations and 1 leg per window on average the budget is:
 
 .. list-table::
    :header-rows: 1

@@ -651,7 +651,7 @@ Known issues
 
 This list is updated with every landing. It holds every missed target, every check that was not run or did not finish, and every weakness that is known.
 
-* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB.
+* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB. The message store has since replaced its slices with the buffered control copies of kao_ram_1r1w (``BufferControl``), and no full-size synthesis has been run on that RTL. For kao_msg alone at 64 lanes, ``syn/kao_fanout.tcl`` with ``syn/kao_fanout.py --limit 16`` gives at most 15 loads on a macro control net, and OpenSTA at the slow corner on its mapped netlist, with the port budgets of ``syn/constraint.sdc``, gives a worst setup slack of +1,188.8 ps against +949.2 ps for the slices (run by hand).
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +542.4 ps, and none was made.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to end within the session. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The macro grids of ``syn/kao_pdn.tcl`` need straps that reach such row ends. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane on this release, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
