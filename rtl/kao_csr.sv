@@ -43,6 +43,8 @@ module kao_csr
     output geom_t       [Bases-1:0] geom_o,
     output base_table_t [Bases-1:0] table_o,
     output cfg_write_t              cfg_write_o,
+    output logic                    table_update_o,
+    input  logic                    tables_settled_i,
 
     // Image fetch
     output logic                  fetch_start_o,
@@ -497,28 +499,30 @@ module kao_csr
 
   // Load and check the image
   kao_csr_loader u_loader (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (take_load),
-      .cfg_base_i    (cfg_base_q),
-      .cfg_len_i     (cfg_len_q),
-      .finish_o      (loader_finish),
-      .finish_error_o(loader_error),
-      .error_code_o  (loader_code),
-      .error_index_o (loader_index),
-      .fetch_start_o (fetch_start_o),
-      .fetch_base_o  (fetch_base_o),
-      .fetch_len_o   (fetch_len_o),
-      .fetch_abort_o (fetch_abort_o),
-      .img_valid_i   (img_valid_i),
-      .img_data_i    (img_data_i),
-      .img_err_i     (img_err_i),
-      .img_last_i    (img_last_i),
-      .fetch_busy_i  (fetch_busy_i),
-      .params_o      (params_o),
-      .geom_o        (geom_o),
-      .table_o       (table_o),
-      .cfg_write_o   (cfg_write_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (take_load),
+      .cfg_base_i      (cfg_base_q),
+      .cfg_len_i       (cfg_len_q),
+      .finish_o        (loader_finish),
+      .finish_error_o  (loader_error),
+      .error_code_o    (loader_code),
+      .error_index_o   (loader_index),
+      .fetch_start_o   (fetch_start_o),
+      .fetch_base_o    (fetch_base_o),
+      .fetch_len_o     (fetch_len_o),
+      .fetch_abort_o   (fetch_abort_o),
+      .img_valid_i     (img_valid_i),
+      .img_data_i      (img_data_i),
+      .img_err_i       (img_err_i),
+      .img_last_i      (img_last_i),
+      .fetch_busy_i    (fetch_busy_i),
+      .params_o        (params_o),
+      .geom_o          (geom_o),
+      .table_o         (table_o),
+      .cfg_write_o     (cfg_write_o),
+      .table_update_o  (table_update_o),
+      .tables_settled_i(tables_settled_i)
   );
 
   // Drive the outputs

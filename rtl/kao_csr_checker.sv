@@ -21,8 +21,9 @@ module kao_csr_checker
     output logic                       verdict_last_o,
     output logic     [ImageIndexW-1:0] verdict_index_o,
 
-    // Base table
-    output base_table_t [Bases-1:0] table_o
+    // Base table and its write in this cycle
+    output base_table_t [Bases-1:0] table_o,
+    output logic                    table_write_o
 );
 
   logic check_valid_q;
@@ -324,6 +325,7 @@ module kao_csr_checker
   assign verdict_last_o = place_last_q;
   assign verdict_index_o = place_index_q;
   assign table_o = table_q;
+  assign table_write_o = place;
 
   `KAO_ASSERT(CountInRangeX, entry_count_q[BasisX] <= (EntryCountW + 1)'(MaxRoundEntries))
   `KAO_ASSERT(CountInRangeZ, entry_count_q[BasisZ] <= (EntryCountW + 1)'(MaxRoundEntries))

@@ -32,12 +32,17 @@ module kao_csr_loader
     output params_t                 params_o,
     output geom_t       [Bases-1:0] geom_o,
     output base_table_t [Bases-1:0] table_o,
-    output cfg_write_t              cfg_write_o
+    output cfg_write_t              cfg_write_o,
+
+    // Derived state
+    output logic table_update_o,
+    input  logic tables_settled_i
 );
 
   typedef enum logic [1:0] {
     PhaseIdle,
     PhaseFetch,
+    PhaseSettle,
     PhaseDrain
   } phase_e;
 
@@ -60,6 +65,12 @@ module kao_csr_loader
 
   logic length_ok;
 
+  logic geom_write;
+  logic lanes_busy;
+  logic table_write;
+  logic update_q;
+  logic settled;
+
   // Check length and alignment at LOAD
   assign length_ok = (cfg_len_i == ImageBytes) && (cfg_base_i[2:0] == 3'd0);
   assign fetch = phase_q == PhaseFetch;
@@ -74,10 +85,12 @@ module kao_csr_loader
       .img_data_i (img_data_i),
       .img_err_i  (img_err_i),
       .img_last_i (img_last_i),
-      .word_o     (word),
-      .params_o   (params_o),
-      .geom_o     (geom_o),
-      .cfg_write_o(cfg_write_o)
+      .word_o      (word),
+      .params_o    (params_o),
+      .geom_o      (geom_o),
+      .cfg_write_o (cfg_write_o),
+      .geom_write_o(geom_write),
+      .lanes_busy_o(lanes_busy)
   );
 
   // Check and place the base table
@@ -91,8 +104,21 @@ module kao_csr_loader
       .verdict_error_o(verdict_error),
       .verdict_last_o (verdict_last),
       .verdict_index_o(verdict_index),
-      .table_o        (table_o)
+      .table_o        (table_o),
+      .table_write_o  (table_write)
   );
+
+  // Flag the first cycle that shows a new table or geometry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= 1'b0;
+    end else begin
+      update_q <= start_i || table_write || geom_write;
+    end
+  end
+
+  // Wait for the steering walk and the lane columns
+  assign settled = tables_settled_i && !lanes_busy;
 
   // Walk the load phases
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,6 +129,8 @@ module kao_csr_loader
     end else if (phase_q == PhaseFetch && verdict_valid && verdict_error != CfgOk) begin
       phase_q <= PhaseDrain;
     end else if (phase_q == PhaseFetch && verdict_valid && verdict_last) begin
+      phase_q <= PhaseSettle;
+    end else if (phase_q == PhaseSettle && settled) begin
       phase_q <= PhaseIdle;
     end else if (phase_q == PhaseDrain && !fetch_busy_i) begin
       phase_q <= PhaseIdle;
@@ -131,7 +159,7 @@ module kao_csr_loader
       end else if (phase_q == PhaseFetch && verdict_valid && verdict_error != CfgOk) begin
         error_code_q  <= verdict_error;
         error_index_q <= verdict_index;
-      end else if (phase_q == PhaseFetch && verdict_valid && verdict_last) begin
+      end else if (phase_q == PhaseSettle && settled) begin
         finish_q <= 1'b1;
         finish_error_q <= 1'b0;
       end else if (phase_q == PhaseDrain && !fetch_busy_i) begin
@@ -149,11 +177,14 @@ module kao_csr_loader
   assign fetch_base_o = fetch_base_q;
   assign fetch_len_o = fetch_len_q;
   assign fetch_abort_o = phase_q == PhaseDrain;
+  assign table_update_o = update_q;
 
   `KAO_ASSERT_KNOWN(PhaseKnown, phase_q)
   `KAO_ASSERT_NEVER(StartWhileBusy, start_i && phase_q != PhaseIdle)
   `KAO_ASSERT(FinishOnce, finish_q |=> !finish_q)
   `KAO_ASSERT(AbortUntilIdle, phase_q == PhaseDrain && fetch_busy_i |=> phase_q == PhaseDrain)
   `KAO_ASSERT(ErrorHasCode, finish_q && finish_error_q |-> error_code_q != CfgOk)
+  `KAO_ASSERT(GoodFinishSettled, finish_q && !finish_error_q |-> $past(settled && !update_q))
+  `KAO_ASSERT_NEVER(UpdateWhileSettling, phase_q == PhaseSettle && update_q)
 
 endmodule

@@ -24,7 +24,11 @@ module kao_csr_parser
     // Static configuration
     output params_t                params_o,
     output geom_t      [Bases-1:0] geom_o,
-    output cfg_write_t             cfg_write_o
+    output cfg_write_t             cfg_write_o,
+
+    // Geometry word taken in this cycle, lane columns still filling
+    output logic geom_write_o,
+    output logic lanes_busy_o
 );
 
   localparam int unsigned EntryW = 32;
@@ -102,10 +106,9 @@ module kao_csr_parser
 
   logic [31:0] crc_q;
 
-  logic lane_busy_q;
-  basis_e lane_basis_q;
-  logic [LaneW-1:0] lane_index_q;
-  logic [LaneW-1:0] lane_value_q;
+  logic [Bases-1:0] lane_busy_q;
+  logic [Bases-1:0][LaneW-1:0] lane_index_q;
+  logic [Bases-1:0][LaneW-1:0] lane_value_q;
 
   params_t params_q;
   geom_t [Bases-1:0] geom_q;
@@ -372,23 +375,35 @@ module kao_csr_parser
   end
 
   // Capture parameters and geometry, fill lane columns one lane per cycle
+  // Each basis fills its own lane columns, so a geometry word of the other basis
+  // arriving within 64 words does not cut a fill short.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       params_q <= '0;
       params_q.max_beats <= BeatCountW'(1);
       geom_q <= '0;
-      lane_busy_q <= 1'b0;
-      lane_basis_q <= BasisX;
+      lane_busy_q <= '0;
       lane_index_q <= '0;
       lane_value_q <= '0;
     end else if (start_i) begin
       params_q <= '0;
       params_q.max_beats <= BeatCountW'(1);
       geom_q <= '0;
-      lane_busy_q <= 1'b0;
+      lane_busy_q <= '0;
       lane_index_q <= '0;
       lane_value_q <= '0;
     end else begin
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        if (lane_busy_q[basis]) begin
+          geom_q[basis].lane_col[lane_index_q[basis]] <= lane_value_q[basis];
+          lane_index_q[basis] <= lane_index_q[basis] + 1'b1;
+          lane_value_q[basis] <= (ZW'(lane_value_q[basis]) + 1'b1 == geom_q[basis].m) ? '0
+              : lane_value_q[basis] + 1'b1;
+          if (lane_index_q[basis] == LaneW'(Lanes - 1)) begin
+            lane_busy_q[basis] <= 1'b0;
+          end
+        end
+      end
       if (decode && !in_err_q) begin
         case (in_cursor_q.region)
           RegionHeadParams: begin
@@ -416,10 +431,9 @@ module kao_csr_parser
             if (widest_beats > params_q.max_beats) begin
               params_q.max_beats <= widest_beats;
             end
-            lane_busy_q  <= 1'b1;
-            lane_basis_q <= in_cursor_q.basis;
-            lane_index_q <= '0;
-            lane_value_q <= '0;
+            lane_busy_q[in_cursor_q.basis]  <= 1'b1;
+            lane_index_q[in_cursor_q.basis] <= '0;
+            lane_value_q[in_cursor_q.basis] <= '0;
           end
           RegionBanks: begin
             for (int unsigned col = 0; col < Cols; col++) begin
@@ -428,15 +442,6 @@ module kao_csr_parser
           end
           default: ;
         endcase
-      end
-      if (lane_busy_q) begin
-        geom_q[lane_basis_q].lane_col[lane_index_q] <= lane_value_q;
-        lane_index_q <= lane_index_q + 1'b1;
-        lane_value_q <= (ZW'(lane_value_q) + 1'b1 == geom_q[lane_basis_q].m) ? '0
-            : lane_value_q + 1'b1;
-        if (lane_index_q == LaneW'(Lanes - 1)) begin
-          lane_busy_q <= 1'b0;
-        end
       end
     end
   end
@@ -458,10 +463,11 @@ module kao_csr_parser
   assign params_o = params_q;
   assign geom_o = geom_q;
   assign cfg_write_o = cfg_write_q;
+  assign geom_write_o = decode && !in_err_q && in_cursor_q.region == RegionGeom;
+  assign lanes_busy_o = |lane_busy_q;
 
   `KAO_ASSERT(LastIsCrcWord, in_valid_q && in_last_q |-> in_cursor_q.region == RegionCrc)
   `KAO_ASSERT(LastIndex, in_valid_q && in_last_q |-> in_index_q == ImageIndexW'(ImageWords - 1))
-  `KAO_ASSERT(LaneColumnsBeforeEnd, decode && in_last_q && !start_i |=> !lane_busy_q)
   `KAO_ASSERT(CursorHeldWhenIdle, !accept && !start_i |=> $stable(cursor_q) && $stable(index_q))
   `KAO_ASSERT_NEVER(IndexPastEnd, in_valid_q && in_index_q >= ImageIndexW'(ImageWords))
 

@@ -16,6 +16,8 @@ module kao_sched
     input base_table_t [   Bases-1:0] table_i,
     input logic                       watermark_hit_i,
     input logic        [Contexts-1:0] deadline_hit_i,
+    input logic                       table_update_i,
+    output logic                      tables_settled_o,
 
     // Window hand-over
     input  logic    [Contexts-1:0] win_valid_i,
@@ -293,6 +295,7 @@ module kao_sched
   logic [Contexts-1:0][1:0][LayerW-1:0] steer_step;
   logic [Contexts-1:0][1:0][WinCols-1:0] steer_layer_cols;
   logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col;
+  logic tables_settled;
 
   always_comb begin
     steer_unit = {unit_q, cand};
@@ -332,8 +335,12 @@ module kao_sched
       .unit_cols_o  (steer_cols),
       .step_i       (steer_step),
       .layer_cols_o (steer_layer_cols),
-      .inject_col_o (inject_col)
+      .inject_col_o (inject_col),
+      .update_i     (table_update_i),
+      .settled_o    (tables_settled)
   );
+
+  assign tables_settled_o = tables_settled;
 
   // Select the unit in progress or the granted candidate
   logic issue;
@@ -539,7 +546,7 @@ module kao_sched
       unique case (state.phase)
         // Accept a window
         PhaseIdle: begin
-          if (win_valid_i[c]) begin
+          if (win_valid_i[c] && win_ready_o[c]) begin
             state = '0;
             state.window = win_i[c];
             state.active = active;
@@ -697,9 +704,10 @@ module kao_sched
     end
   end
 
+  // Take a window only once the column sets and the injection order have settled
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      win_ready_o[c] = ctx_q[c].phase == PhaseIdle;
+      win_ready_o[c] = ctx_q[c].phase == PhaseIdle && tables_settled;
     end
   end
 
@@ -853,6 +861,10 @@ module kao_sched
                     beat_o.kind == BeatInject && beat_o.restart)
   end
   `KAO_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o))
+
+  // Check that no window or beat starts on unsettled column sets
+  `KAO_ASSERT_NEVER(WindowWhileUnsettled, |win_start_d && !tables_settled)
+  `KAO_ASSERT_NEVER(BeatWhileUnsettled, issue && !tables_settled)
 
 `ifndef KAO_ASSERTIONS_OFF
   // Count started iterations against verdicts in each leg

@@ -32,7 +32,11 @@ module kao_sched_steer
     output logic [Contexts-1:0][1:0][WinCols-1:0] layer_cols_o,
 
     // Column of each injection beat
-    output logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col_o
+    output logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col_o,
+
+    // Table or geometry update, and the sets settled since the last one
+    input  logic update_i,
+    output logic settled_o
 );
 
   typedef logic [Cols-1:0] col_set_t;
@@ -82,12 +86,10 @@ module kao_sched_steer
 
   // Walk the static base table one beat per cycle
   // The column sets and the injection order are refreshed in a loop instead of
-  // being decoded from every table entry in parallel. They follow a change of
-  // the table or of the row beats within SettleCycles, which the image load
-  // always leaves before RUN, because the table sits early in the image.
+  // being decoded from every table entry in parallel, so they lag a change of
+  // the table or of the row beats by up to three walks (see settled_o).
   localparam int unsigned WalkSteps = Bases * Rows * MaxBeats;
   localparam int unsigned WalkW = $clog2(WalkSteps);
-  localparam int unsigned SettleCycles = 48;
 
   logic [WalkW-1:0] walk_q;
   logic walk_basis;
@@ -207,6 +209,29 @@ module kao_sched_steer
   end
 
   assign inject_col_o = inject_col_q;
+
+  // Count whole walks since the last update
+  // The first counted walk may be partial and the second refreshes every beat, so
+  // the third ranks the injection order from settled row sets. An update restarts
+  // the count.
+  logic [1:0] walks_q;
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walks_q <= '0;
+      settled_q <= 1'b0;
+    end else if (update_i) begin
+      walks_q <= '0;
+      settled_q <= 1'b0;
+    end else if (walk_q == WalkW'(WalkSteps - 1) && !settled_q) begin
+      walks_q <= walks_q + 1'b1;
+      settled_q <= walks_q == 2'd2;
+    end
+  end
+
+  // Drop settled in the update cycle itself, because the new table is already visible
+  assign settled_o = settled_q && !update_i;
 
   // Steer each beat
   for (genvar u = 0; u < Units; u++) begin : g_unit
@@ -357,12 +382,10 @@ module kao_sched_steer
     end
   end
 
-  // Count the cycles since the table or the row beats last changed
+  // Require an update with every change of the table or the row beats
   base_table_t [Bases-1:0] table_seen_q;
   logic [Bases-1:0][Rows-1:0][BeatCountW-1:0] beats_seen_q;
-  logic [$clog2(SettleCycles+1)-1:0] settle_q;
   logic changed;
-  logic settled;
 
   always_comb begin
     changed = table_i != table_seen_q;
@@ -371,31 +394,21 @@ module kao_sched_steer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_seen_q <= '0;
-      beats_seen_q <= '0;
-      settle_q <= '0;
-    end else begin
-      table_seen_q <= table_i;
-      for (int unsigned basis = 0; basis < Bases; basis++) begin
-        beats_seen_q[basis] <= geom_i[basis].row_beats;
-      end
-      if (changed) begin
-        settle_q <= '0;
-      end else if (!settled) begin
-        settle_q <= settle_q + 1'b1;
-      end
+  // Track through reset, so a table set up before reset release is not a change
+  always_ff @(posedge clk_i) begin
+    table_seen_q <= table_i;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      beats_seen_q[basis] <= geom_i[basis].row_beats;
     end
   end
 
-  assign settled = settle_q == ($clog2(SettleCycles + 1))'(SettleCycles) && !changed;
+  `KAO_ASSERT(ChangeHasUpdate, changed |-> update_i)
 
   logic sets_match;
   assign sets_match = beat_same_q == check_same && beat_prev_q == check_prev &&
       row_same_q == check_row_same && inject_col_q == check_inject;
 
-  `KAO_ASSERT(SetsSettled, settled |-> sets_match)
+  `KAO_ASSERT(SetsSettled, settled_o |-> sets_match)
 
   // Check that the written columns of a layer beat cover its slots once the sets are settled
   for (genvar u = 0; u < Units; u++) begin : g_check
@@ -411,7 +424,7 @@ module kao_sched_steer
     end
 
     `KAO_ASSERT(LayerColsCoverSlots,
-                unit_layer_i[u] && settled |-> (slot_cols & ~unit_cols_o[u]) == '0)
+                unit_layer_i[u] && settled_o |-> (slot_cols & ~unit_cols_o[u]) == '0)
   end
 `endif
 

@@ -96,6 +96,8 @@ module kao_top
   geom_t [Bases-1:0] geom;
   base_table_t [Bases-1:0] base_table;
   cfg_write_t cfg_write;
+  logic table_update;
+  logic tables_settled;
 
   // Image fetch
   logic fetch_start;
@@ -265,6 +267,8 @@ module kao_top
     .geom_o          (geom),
     .table_o         (base_table),
     .cfg_write_o     (cfg_write),
+    .table_update_o  (table_update),
+    .tables_settled_i(tables_settled),
     .fetch_start_o   (fetch_start),
     .fetch_base_o    (fetch_base),
     .fetch_len_o     (fetch_len),
@@ -392,6 +396,8 @@ module kao_top
     .table_i             (base_table),
     .watermark_hit_i     (watermark_hit),
     .deadline_hit_i      (deadline_hit),
+    .table_update_i      (table_update),
+    .tables_settled_o    (tables_settled),
     .win_valid_i         (win_valid),
     .win_i               (win),
     .win_ready_o         (win_ready),
