@@ -57,7 +57,7 @@ window_FLAGS :=
 
 csr_TOP := kao_csr_tb
 csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
-               rtl/kao_csr.sv dv/unit/kao_csr_tb.sv
+               rtl/kao_csr.sv rtl/kao_sched_steer.sv dv/unit/kao_csr_tb.sv
 csr_FLAGS :=
 
 dma_TOP := kao_dma_tb

@@ -75,6 +75,16 @@ module kao_csr_tb;
   logic [5:0] sram_access;
   logic irq;
 
+  // Table update and the steering that settles on it
+  logic table_update;
+  logic tables_settled;
+  logic late_override;
+  logic late_update;
+  bit late_write;
+  base_table_t [Bases-1:0] late_table;
+  base_table_t [Bases-1:0] steer_table;
+  logic [Bases-1:0][Cols-1:0][ColW-1:0] inject_col;
+
   int unsigned seed;
   int unsigned checks;
   int unsigned errors;
@@ -111,6 +121,8 @@ module kao_csr_tb;
       .geom_o         (geom),
       .table_o        (base_table),
       .cfg_write_o    (cfg_write),
+      .table_update_o (table_update),
+      .tables_settled_i(tables_settled),
       .fetch_start_o  (fetch_start),
       .fetch_base_o   (fetch_base),
       .fetch_len_o    (fetch_len),
@@ -139,6 +151,32 @@ module kao_csr_tb;
       .esc_drop_i     (esc_drop),
       .sram_access_i  (sram_access),
       .irq_o          (irq)
+  );
+
+  // Feed the steering from the loaded table, or from a table the testbench writes late
+  assign steer_table = late_override ? late_table : base_table;
+
+  kao_sched_steer #(
+      .Units(1)
+  ) u_steer (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .geom_i       (geom),
+      .table_i      (steer_table),
+      .window_i     ('0),
+      .unit_ctx_i   ('0),
+      .unit_layer_i ('0),
+      .unit_inject_i('0),
+      .unit_row_i   ('0),
+      .unit_round_i ('0),
+      .unit_beat_i  ('0),
+      .unit_slots_o (),
+      .unit_cols_o  (),
+      .step_i       ('0),
+      .layer_cols_o (),
+      .inject_col_o (inject_col),
+      .update_i     (table_update || late_update),
+      .settled_o    (tables_settled)
   );
 
   initial clk = 1'b0;
@@ -478,6 +516,50 @@ module kao_csr_tb;
     check(!error, $sformatf("read 0x%03h without PSLVERR", addr));
   endtask
 
+  // Reference injection order: same-round columns of the first row with beats, then the rest
+  function automatic int ref_inject(base_table_t [Bases-1:0] table_in, int b, int index);
+    bit first_cols[Cols];
+    int row;
+    int order[$];
+    row = geom[b].row_beats[0] != 0 ? 0 : 1;
+    for (int j = 0; j < Cols; j++) first_cols[j] = 1'b0;
+    for (int t = 0; t < int'(geom[b].row_beats[row]); t++) begin
+      for (int p = 0; p < Slots; p++) begin
+        if (table_in[b][row][t][p].valid && !table_in[b][row][t][p].offset) begin
+          first_cols[table_in[b][row][t][p].col] = 1'b1;
+        end
+      end
+    end
+    for (int j = 0; j < Cols; j++) if (first_cols[j]) order.push_back(j);
+    for (int j = 0; j < Cols; j++) if (!first_cols[j]) order.push_back(j);
+    return order[index];
+  endfunction
+
+  // Check the steering in every cycle in which CFG_DONE is set
+  longint cycle_count;
+  longint late_cycle;
+  longint done_cycle;
+  logic done_seen;
+  int unsigned done_cycles;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (rst_n && u_dut.cfg_done_q) begin
+      bit order_ok;
+      order_ok = 1'b1;
+      for (int b = 0; b < Bases; b++) begin
+        for (int k = 0; k < Cols; k++) begin
+          if (int'(inject_col[b][k]) != ref_inject(steer_table, b, k)) order_ok = 1'b0;
+        end
+      end
+      if (!done_seen) done_cycle = cycle_count;
+      done_cycles++;
+      check(tables_settled === 1'b1, "CFG_DONE with the steering unsettled");
+      check(order_ok, "CFG_DONE with an injection order that differs from the table");
+    end
+    done_seen = rst_n && u_dut.cfg_done_q;
+  end
+
   // Serve the fetch like the DMA, with gaps, bus errors and aborts
   task automatic serve_fetch(logic [31:0] base, logic [31:0] length);
     int waited = 0;
@@ -497,10 +579,17 @@ module kao_csr_tb;
       img_data  = image[n];
       img_err   = bus_error[n];
       img_last  = n == CrcWord;
+      // Write the steering table together with the last word, as an image ending in its table would
+      if (late_write && n == CrcWord) begin
+        late_override = 1'b1;
+        late_update = 1'b1;
+        late_cycle = cycle_count;
+      end
       @(negedge clk);
       img_valid = 1'b0;
       img_err   = 1'b0;
       img_last  = 1'b0;
+      late_update = 1'b0;
     end
     repeat ($urandom_range(5)) @(negedge clk);
     fetch_busy = 1'b0;
@@ -994,6 +1083,15 @@ module kao_csr_tb;
     sram_access = '0;
     esc_prod = '0;
     foreach (code_seen[code]) code_seen[code] = 0;
+    late_override = 1'b0;
+    late_update = 1'b0;
+    late_write = 1'b0;
+    late_table = '0;
+    cycle_count = 0;
+    late_cycle = -1;
+    done_cycle = -1;
+    done_seen = 1'b0;
+    done_cycles = 0;
 
     // Check the reference CRC against the standard check value
     begin
@@ -1093,6 +1191,45 @@ module kao_csr_tb;
     put_entry(BasisZ, 0, 0, 5, make_entry(1, 3, 60, 0));
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "two faults in one word");
+
+    // Leave this case last, because the steering keeps the late table afterwards
+    $display("kao_csr_tb: steering table written with the last image word");
+    build_image();
+    begin
+      bit only_last;
+      bit differs;
+      int col;
+      only_last = 1'b1;
+      differs = 1'b0;
+
+      // Pick a column whose lone same-round entry moves the injection order of X
+      for (int t = 0; t < int'(image[3][26:24]); t++) begin
+        for (int p = 0; p < Slots; p++) begin
+          logic [31:0] entry;
+          entry = image[5+t*4+p/2][(p%2)*32+:32];
+          if (entry[0] && !entry[1] && int'(entry[7:4]) != Cols - 1) only_last = 1'b0;
+        end
+      end
+      col = only_last ? Cols - 2 : Cols - 1;
+      late_table = '0;
+      late_table[BasisX][0][0][0] = '{valid: 1'b1, offset: 1'b0, col: ColW'(col), shift_x: '0,
+                                      shift_y: '0, merge_next: 1'b0};
+
+      late_write = 1'b1;
+      load_and_check(32'h2000, 32'(ImageBytes), "late steering table");
+      late_write = 1'b0;
+
+      for (int k = 0; k < Cols; k++) begin
+        if (ref_inject(late_table, BasisX, k) != ref_inject(base_table, BasisX, k)) differs = 1'b1;
+      end
+      check(late_override && differs, "late table moves the injection order");
+      $display("kao_csr_tb: late table at cycle %0d, CFG_DONE at cycle %0d", late_cycle,
+               done_cycle);
+      check(done_cycle - late_cycle > 16, $sformatf(
+            "CFG_DONE %0d cycles after the late table write, within one walk",
+            done_cycle - late_cycle));
+    end
+    check(done_cycles > 0, "CFG_DONE seen by the steering check");
 
     for (int code = 0; code <= 13; code++) begin
       check(code_seen[code] > 0, $sformatf("reference verdict %0d exercised", code));

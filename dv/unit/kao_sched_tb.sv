@@ -6,8 +6,8 @@ module kao_sched_tb;
   localparam int unsigned MaxBeatsUsed = 2;
   localparam int unsigned SolveDelay = 8;
   localparam int unsigned TimeoutCycles = 20000;
-  // Column sets and the injection order follow a table change within this many cycles
-  localparam int unsigned TableSettleCycles = 48;
+  // A whole walk of the 16 table beats, the least hold after a table change
+  localparam int unsigned WalkCycles = 16;
   localparam int RoundOrder[WinRounds] = '{0, 2, 4, 6, 1, 3, 5, 7};
 
   logic clk = 1'b0;
@@ -37,6 +37,8 @@ module kao_sched_tb;
   win_result_t result;
   logic result_ready;
   logic engine_busy;
+  logic table_update;
+  logic tables_settled;
 
   kao_sched u_dut (
       .clk_i              (clk),
@@ -48,6 +50,8 @@ module kao_sched_tb;
       .table_i            (base_table),
       .watermark_hit_i    (watermark_hit),
       .deadline_hit_i     (deadline_hit),
+      .table_update_i     (table_update),
+      .tables_settled_o   (tables_settled),
       .win_valid_i        (win_valid),
       .win_i              (win),
       .win_ready_o        (win_ready),
@@ -114,6 +118,16 @@ module kao_sched_tb;
       $fatal(1, "test table: slot clash");
     end
     base_table[basis][row][beat_index][base_slot] = entry;
+  endtask
+
+  // Announce a table or geometry change made at this falling edge, as the loader does
+  longint update_cycle;
+
+  task automatic announce_tables();
+    table_update = 1'b1;
+    update_cycle = longint'(cycle);
+    @(negedge clk);
+    table_update = 1'b0;
   endtask
 
   task automatic build_config();
@@ -826,9 +840,10 @@ module kao_sched_tb;
       end
     end
 
+    table_update = 1'b0;
+    update_cycle = -1;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    repeat (TableSettleCycles) @(posedge clk);
 
     // Both contexts together: X converges in leg 0, Z never converges and runs out of legs
     $display("test 1: interleaved contexts, convergence and leg limit");
@@ -941,9 +956,10 @@ module kao_sched_tb;
     // Layers whose entries are all masked have no columns, so only the run-ahead limit
     // holds iterations back; sweep the deadline across the iteration boundary
     $display("test 6: run-ahead limit and deadline sweep");
+    @(negedge clk);
     base_table[1] = '0;
     place(1, 0, 0, make_entry(1, 3, 0, 0, 1'b0));
-    repeat (TableSettleCycles) @(posedge clk);
+    announce_tables();
     params.leg_limit  = LegW'(1);
     params.leg_cap[0] = CapW'(40);
     set_plan(1, -1, -1, -1);
@@ -969,6 +985,7 @@ module kao_sched_tb;
 
     // Full-size layers with disjoint columns: both contexts alternate without a gap
     $display("test 7: throughput with three-beat layers");
+    @(negedge clk);
     base_table = '0;
     for (int basis = 0; basis < Bases; basis++) begin
       for (int row = 0; row < Rows; row++) begin
@@ -981,7 +998,7 @@ module kao_sched_tb;
       geom[basis].first_row_mask = 2'b11;
       geom[basis].final_col_mask = '1;
     end
-    repeat (TableSettleCycles) @(posedge clk);
+    announce_tables();
     params.max_beats = 3'd3;
     Latency = 15;
     params.leg_limit = LegW'(1);
@@ -1077,6 +1094,31 @@ module kao_sched_tb;
     check_result(0, result_x, 5, 3, 1'b1, 1'b0, 1'b0, 1'b0);
     check_choice(0, 0, 0);
     params.sol_count = SolW'(1);
+
+    // Offer a window in the cycle after a table change, as a RUN right after the last
+    // table word would. The new first-layer columns move the injection order, so a
+    // window that started on the old sets fails the pass-beat check.
+    $display("test 9: a window offered right after a table write");
+    @(negedge clk);
+    for (int b = 0; b < 3; b++) begin
+      base_table[0][0][b] = '0;
+      place(0, 0, b, make_entry(0, 9 + b, b, 0, 1'b0));
+    end
+    check(inject_column(0, 0) == 9, "test table moves the injection order");
+    announce_tables();
+    check(!tables_settled && !win_ready[0], "sets reported settled right after a table write");
+    set_plan(0, 0, -1, -1);
+    fork
+      offer(0, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        wait (win_start[0]);
+        check(longint'(cycle) - update_cycle > longint'(WalkCycles),
+              $sformatf("window taken %0d cycles after a table write",
+                        longint'(cycle) - update_cycle));
+      end
+    join
+    wait_result(0, result_x);
+    check_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0);
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
