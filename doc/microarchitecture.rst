@@ -175,7 +175,41 @@ Slot steering
 
 The csr image loader places each base entry in the slot ``(bank_j - o) mod 8`` of its beat, so the base table is indexed by row, beat and base slot. At issue, the entries of a layer of window round ``r`` are rotated by ``r`` into physical slots, ``s = (base slot + r) mod 8``. Only the descriptors move. Bank ``s`` feeds datapath slot ``s``, so the datapath has no crossbar. The x shift of an entry is held in lanes (``a * m``).
 
-kao_sched_steer keeps the column set of every beat and row and the injection order in registers. A walk over the 16 beats of the base table refreshes one beat per cycle, and the injection order is ranked one column per cycle in the same loop. The registers follow a change of the table or of the row beats within 48 cycles. The table changes only while an image loads, and the rest of the image takes several hundred cycles after the last base table word, so every window sees settled sets. If you drive the table directly in a testbench, wait 48 cycles after a change before you offer a window.
+kao_sched_steer keeps the column set of every beat and row and the injection order in registers. A walk over the 16 beats of the base table refreshes one beat per cycle, and the injection order is ranked one column per cycle in the first 12 steps of the same loop. The registers therefore lag a change of the table or of the row beats.
+
+The loader marks every such change with ``table_update``, which is high for one cycle, in the first cycle that shows the new table or geometry. kao_sched_steer then counts whole walks. The first walk after the update may be partial, the second refreshes every beat, and the third ranks the injection order from row sets that already hold the new table. ``tables_settled`` is set in the cycle after the third walk ends, at most 49 cycles after the update, and is cleared in the update cycle itself. A further update restarts the count, so a table written during a walk is always covered. kao_sched takes a window (``win_ready_o``) only while ``tables_settled`` is set. The assertions ``WindowWhileUnsettled`` and ``BeatWhileUnsettled`` in kao_sched check that no window is taken and no beat is issued before that, and ``SetsSettled`` in kao_sched_steer compares the registers with a parallel decode of the table whenever ``tables_settled`` is set.
+
+If you drive the table or the geometry directly in a testbench, raise ``table_update`` in the first cycle of every change. The assertion ``ChangeHasUpdate`` fails on a change without it. The window then waits for the walks by itself.
+
+Configuration load
+------------------
+
+kao_csr_loader streams the image through kao_csr_parser, which follows the image layout, folds the CRC, captures the parameters and the geometry and forwards the table lines, and through kao_csr_checker, which checks each base entry and places it in the base table. A word reaches the checker verdict two cycles after the parser decodes it.
+
+Some state is derived from the tables after their words have been written. The loader does not finish at the verdict of the last word. It waits in a settle phase until every such state has settled, and only then reports the load done, so CFG_DONE, CFG_VALID and IRQ_STATUS.CFG_DONE are set with the derived state complete, wherever the tables sit in the image. A rejected image finishes at once, because nothing runs without CFG_VALID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 30 28
+
+   * - Derived state
+     - Unit
+     - Complete after
+     - Settled when
+   * - Column sets and injection order
+     - kao_sched_steer
+     - Three walks after the last ``table_update``, at most 49 cycles
+     - ``tables_settled`` from kao_sched is set
+   * - Lane columns
+     - kao_csr_parser
+     - 64 cycles after the geometry word of the basis
+     - No lane fill runs
+
+``table_update`` is raised for the LOAD command, which clears the base table and the geometry, for every base word that the checker places and for every geometry word. Each basis fills its own lane columns, so a geometry word of one basis never cuts the fill of the other short. The loader assertions ``GoodFinishSettled`` and ``UpdateWhileSettling`` check the order of these events.
+
+The other tables need no settle phase. kao_relay writes a prior or strength line in the cycle after the line's last word leaves the parser, and kao_commit writes an observable-mask line in that cycle itself. The last image word is the CRC word, which writes no table, and its verdict comes at least two cycles after the last table word leaves the parser, so every line has been written before the settle phase starts. kao_window, kao_ingress, kao_post and kao_conv read the base table and the geometry directly and keep nothing derived from them.
+
+With the image layout of the specification, the last base word is followed by 481 words and the last geometry word by 514, so every state has settled before the last word arrives and the settle phase lasts one cycle.
 
 Observing the issue
 -------------------
