@@ -1106,7 +1106,8 @@ module kao_sched_tb;
     end
     check(inject_column(0, 0) == 9, "test table moves the injection order");
     announce_tables();
-    check(!tables_settled && !win_ready[0], "sets reported settled right after a table write");
+    check(!tables_settled, "column sets reported settled right after a table write");
+    check(!win_ready[0], "window ready right after a table write");
     set_plan(0, 0, -1, -1);
     fork
       offer(0, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
