@@ -169,6 +169,8 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--since", metavar="REVISION",
                         help="draw only from lines added or changed since REVISION")
+    parser.add_argument("--line", metavar="FILE:LINE", action="append", default=[],
+                        help="add a row for this line as well, its operator drawn as for the others")
     args = parser.parse_args()
 
     control, datapath = [], []
@@ -198,6 +200,15 @@ def main():
     drawn = [(key, "control") for key in shuf([k for k in control if k not in existing], half, args.seed)]
     drawn += [(key, "datapath") for key in shuf([k for k in datapath if k not in existing],
                                                  args.count - half, args.seed + 1)]
+
+    # Add the named lines after the drawn ones
+    for key in args.line:
+        if key in existing or key in [drawn_key for drawn_key, _ in drawn]:
+            sys.exit(f"draw: {key} already has a row")
+        path, number = key.rsplit(":", 1)
+        with open(path, encoding="utf-8") as source:
+            text = source.read().splitlines()[int(number) - 1]
+        drawn.append((key, "control" if is_control(text.split("//")[0]) else "datapath"))
 
     rng = random.Random(args.seed)
     new_file = not os.path.exists(args.table)
