@@ -1,0 +1,286 @@
+#!/usr/bin/env bash
+# Gate-level runs of the reduced-lane netlists
+
+set -u
+
+for name in GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
+  GATE_RUN_CYCLES GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
+  PYTHON PNR_LANES SIM_LIST FLOW_HOME; do
+  [ -n "${!name+set}" ] || { echo "gate: $name is not set, run the script through make gate"; exit 1; }
+done
+
+# Cell libraries and models
+stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+shopt -s nullglob
+cell_libs=("$stdcell"/*RVT*.v)
+seq_cells=("$stdcell"/*SEQ_RVT*.v)
+macros=(dv/unit/asap7/fake*.sv)
+models=(dv/unit/asap7/cells/*_ASAP7_75t_R.sv)
+shopt -u nullglob
+seq_library="${seq_cells[0]:-}"
+seq_delayed="$GATE_DIR/cells/$(basename "${seq_library:-none}")"
+seq_modelled="$GATE_DIR/cells/verilator_$(basename "${seq_library:-none}")"
+
+testbench=(rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv
+  dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv)
+verilator_flags=(--main --exe --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique
+  --x-initial unique -Irtl -Idv/tb -Idv/tests --top-module kao_tb_top
+  "+define+KAO_LANES=$PNR_LANES" +define+KAO_GATE)
+compile_flags=(-j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+
+# Time one part into $dir/<part>.time
+timed() {
+  local part=$1
+  shift
+  "$GATE_TIME" -f "%e s, peak %M kB" -o "$dir/$part.time" "$@"
+}
+
+took() {
+  tail -1 "$dir/$1.time"
+}
+
+has_part() {
+  case " $GATE_PARTS " in *" $1 "*) return 0 ;; esac
+  return 1
+}
+
+# Give the sequential cells a clock-to-output delay of GATE_SEQ_DELAY ns
+# Without it Icarus lets a flop further down the clock tree than the flop that
+# feeds it take the new data in the same time step.
+delay_seq_cells() {
+  [ ${#seq_cells[@]} -eq 1 ] || return 1
+  mkdir -p "$GATE_DIR/cells"
+  sed -E "s/^(\s*)buf \((QN?), /\1buf #$GATE_SEQ_DELAY (\2, /" "$seq_library" > "$seq_delayed" &&
+    [ "$(grep -c "buf #$GATE_SEQ_DELAY (Q" "$seq_delayed")" -gt 20 ]
+}
+
+# List the design with the sequential library replaced by the given files
+with_seq_cells() {
+  local file
+  for file in "${design[@]}"; do
+    if [ "$file" = "$seq_library" ]; then printf '%s\n' "$@"; else printf '%s\n' "$file"; fi
+  done
+}
+
+# Verilator test of the top-level testbench
+# Verilator compiles the tables of the library flops into blocking updates, so
+# every sequential cell of a netlist is replaced with its model first. The
+# Verilator step runs under GATE_BUILD_MEM megabytes of address space, and the
+# C++ compile runs without a limit because the compiler reserves far more
+# address space than it uses.
+part_test() {
+  local built=0 verilator_design=("${design[@]}")
+  echo "== gate: $stage: building the testbench on $netlist"
+  if [ "$stage" != rtl ]; then
+    mkdir -p "$GATE_DIR/cells"
+    if ! "$PYTHON" syn/kao_gate_cells.py --library "$seq_library" --netlist "$netlist" \
+      --out "$seq_modelled" "${models[@]}" > "$dir/cells.log" 2>&1; then
+      sed "s/^cells: /gate: $stage: /" "$dir/cells.log"
+      echo "gate: $stage: FAIL testbench build, sequential cells not replaced"
+      status=1
+      verilator_design=()
+    else
+      sed -n "s/^cells: /gate: $stage: /p" "$dir/cells.log"
+      mapfile -t verilator_design < <(with_seq_cells "$seq_modelled" "${models[@]}")
+    fi
+  fi
+
+  # Build the testbench
+  if [ ${#verilator_design[@]} -eq 0 ]; then
+    :
+  elif ! (ulimit -v $((GATE_BUILD_MEM * 1024)) && timed verilate "$VERILATOR" "${verilator_flags[@]}" \
+    --Mdir "$dir/obj" "${testbench[@]}" "${verilator_design[@]}") > "$dir/build.log" 2>&1; then
+    grep -m 20 "%Error" "$dir/build.log" || tail -20 "$dir/build.log"
+    if grep -qiE "bad_alloc|out of memory|cannot allocate" "$dir/build.log"; then
+      echo "gate: $stage: Verilator stopped at the limit of $GATE_BUILD_MEM MB (GATE_BUILD_MEM)"
+    fi
+    echo "gate: $stage: FAIL testbench build in Verilator ($(took verilate))"
+    status=1
+  else
+    echo "gate: $stage: Verilator done ($(took verilate)), compiling the model"
+    if timed compile env -u MAKEFLAGS -u MFLAGS make -C "$dir/obj" -f Vkao_tb_top.mk \
+      "${compile_flags[@]}" >> "$dir/build.log" 2>&1; then
+      built=1
+      echo "gate: $stage: testbench built ($(took compile))"
+    else
+      grep -m 20 -iE "error" "$dir/build.log" || tail -20 "$dir/build.log"
+      echo "gate: $stage: FAIL testbench build in C++ ($(took compile))"
+      status=1
+    fi
+  fi
+
+  # Run the test on the gate case
+  ln -sfn "$PWD/dv/tests/cases/$GATE_CASE" "$dir/extra/$GATE_TEST"
+  echo "== gate: $stage: test $GATE_TEST on case $GATE_CASE, seed $GATE_SEED"
+  if [ $built = 0 ]; then
+    echo "gate: $stage: FAIL $GATE_TEST on $GATE_CASE, no testbench to run"
+  elif timed test "$dir/obj/Vkao_tb_top" "+test=$GATE_TEST" "+seed=$GATE_SEED" \
+    "+max_cycles=$GATE_CYCLES" "+extra_cases=$dir/extra" "+verilator+seed+$GATE_SEED" \
+    +verilator+rand+reset+2 > "$dir/run.log" 2>&1 &&
+    grep -q "^PASS $GATE_TEST" "$dir/run.log" && ! grep -qE "^FAIL|%Error|%Fatal" "$dir/run.log"; then
+    echo "gate: $stage: PASS $GATE_TEST on $GATE_CASE ($(took test))"
+  else
+    tail -20 "$dir/run.log"
+    echo "gate: $stage: FAIL $GATE_TEST on $GATE_CASE"
+    status=1
+  fi
+}
+
+# Reset from X in Icarus
+part_reset() {
+  echo "== gate: $stage: reset from X in Icarus Verilog"
+  if ! timed reset_build "$IVERILOG" -g2012 -Isyn -o "$dir/reset.vvp" -s kao_gate_reset_tb \
+    syn/kao_gate_reset_tb.sv "${icarus_design[@]}" > "$dir/reset_build.log" 2>&1; then
+    tail -20 "$dir/reset_build.log"
+    echo "gate: $stage: FAIL reset from X, Icarus build failed"
+    status=1
+  elif { "$VVP" -n "$dir/reset.vvp" > "$dir/reset.log" 2>&1 || true; } &&
+    grep -q "^PASS kao_gate_reset_tb" "$dir/reset.log"; then
+    grep "^reset:" "$dir/reset.log" | sed "s/^/gate: $stage: /"
+    echo "gate: $stage: PASS reset from X"
+  else
+    tail -20 "$dir/reset.log"
+    echo "gate: $stage: FAIL reset from X"
+    status=1
+  fi
+}
+
+# Operating run of the gate case from X in Icarus
+part_run() {
+  local case_dir="dv/tests/cases/$GATE_CASE"
+  echo "== gate: $stage: operating run of $GATE_CASE from X in Icarus Verilog"
+  if ! timed icarus_build "$IVERILOG" -g2012 -Isyn -o "$dir/icarus_run.vvp" -s kao_gate_run_tb \
+    syn/kao_gate_run_tb.sv "${icarus_design[@]}" > "$dir/icarus_run_build.log" 2>&1; then
+    tail -20 "$dir/icarus_run_build.log"
+    echo "gate: $stage: FAIL operating run, Icarus build failed"
+    status=1
+    return
+  fi
+  echo "gate: $stage: Icarus build ($(took icarus_build))"
+
+  # Stream the run log while it goes
+  { timed icarus_run "$VVP" -n "$dir/icarus_run.vvp" "+image=$case_dir/image.hex" \
+    "+rounds=$case_dir/rounds.txt" "+expected=$GATE_DIR/${GATE_CASE}_frames.txt" \
+    "+cycles=$GATE_RUN_CYCLES" 2>&1 || echo "vvp exited with status $?"; } |
+    tee "$dir/icarus_run.log" | sed -u -n "s/^run: /gate: $stage: /p"
+  if grep -q "^PASS kao_gate_run_tb" "$dir/icarus_run.log"; then
+    echo "gate: $stage: PASS operating run from X ($(took icarus_run))"
+  else
+    grep -E "^ERROR|^FAIL|^vvp exited" "$dir/icarus_run.log" | head -20
+    echo "gate: $stage: FAIL operating run from X ($(took icarus_run))"
+    status=1
+  fi
+}
+
+# Run every part of GATE_PARTS on every stage, also after a failure
+gate() {
+  local part stage dir netlist file missing
+  local -a design icarus_design
+  [ -f "dv/tests/cases/$GATE_CASE/image.hex" ] ||
+    { echo "gate: no case $GATE_CASE for $PNR_LANES lanes in dv/tests/cases"; exit 1; }
+  [ -x "$GATE_TIME" ] || { echo "gate: $GATE_TIME not found"; exit 1; }
+  [ -n "${GATE_PARTS// /}" ] || { echo "gate: GATE_PARTS is empty"; exit 1; }
+  for part in $GATE_PARTS; do
+    case $part in
+      test | reset | run) ;;
+      *) echo "gate: unknown part $part in GATE_PARTS"; exit 1 ;;
+    esac
+  done
+
+  # Write the expected frames with the bit-exact model
+  mkdir -p "$GATE_DIR"
+  echo "== gate: frames of $GATE_CASE from the bit-exact model"
+  "$PYTHON" dv/py/kao_decode.py "dv/tests/cases/$GATE_CASE" --out "$GATE_DIR/${GATE_CASE}_frames.txt" \
+    --debug 0 --esc 0 > "$GATE_DIR/${GATE_CASE}_model.log" 2>&1 ||
+    { tail -20 "$GATE_DIR/${GATE_CASE}_model.log"; echo "gate: reference model failed"; exit 1; }
+
+  status=0
+  for stage in $GATE_STAGES; do
+    dir="$GATE_DIR/$stage"
+    mkdir -p "$dir/extra"
+
+    # Collect the design files of the stage
+    case $stage in
+      rtl) mapfile -t design < <(grep -E '^rtl/.*\.sv$' "$SIM_LIST" | grep -vx rtl/kao_pkg.sv) ;;
+      synth) design=("$GATE_RESULTS/1_2_yosys.v" "${cell_libs[@]}" "$stdcell/empty.v" "${macros[@]}") ;;
+      route) design=("$GATE_RESULTS/6_final.v" "${cell_libs[@]}" "$stdcell/empty.v" "${macros[@]}") ;;
+      *) echo "gate: FAIL unknown stage $stage"; status=1; continue ;;
+    esac
+    netlist=${design[0]}
+    missing=""
+    for file in "${design[@]}"; do
+      [ -f "$file" ] || missing="$missing $file"
+    done
+    if [ "$stage" != rtl ] && [ ${#cell_libs[@]} -eq 0 ]; then
+      missing="$missing ASAP7 cell models under FLOW_HOME"
+    fi
+    if [ -n "$missing" ]; then
+      echo "gate: $stage: FAIL, nothing run, not found:$missing"
+      status=1
+      continue
+    fi
+
+    if has_part test; then
+      part_test
+    else
+      echo "gate: $stage: $GATE_TEST not run, test is not in GATE_PARTS"
+    fi
+    [ "$stage" = rtl ] && continue
+
+    # Run Icarus on the library with delayed sequential cells
+    if ! delay_seq_cells; then
+      echo "gate: $stage: FAIL, sequential cells with a delay not made from ${seq_cells[*]}"
+      status=1
+      continue
+    fi
+    mapfile -t icarus_design < <(with_seq_cells "$seq_delayed")
+    if has_part reset; then
+      part_reset
+    else
+      echo "gate: $stage: reset from X not run, reset is not in GATE_PARTS"
+    fi
+    if has_part run; then
+      part_run
+    else
+      echo "gate: $stage: operating run not run, run is not in GATE_PARTS"
+    fi
+  done
+  exit $status
+}
+
+# Check the Verilator cell models against the library cells
+# The library cells in Icarus, with the clock-to-output delay of the gate runs,
+# give the reference trace. The models run the same stimulus in Icarus and in
+# Verilator, and every output bit that the reference knows must match.
+cells() {
+  local check="$GATE_DIR/cells/check" testbench=dv/unit/asap7/cells/kao_cell_check_tb.sv
+  [ ${#models[@]} -gt 0 ] || { echo "gate-cells: no models in dv/unit/asap7/cells"; exit 1; }
+  mkdir -p "$check"
+  delay_seq_cells || { echo "gate-cells: FAIL, no library cells under FLOW_HOME"; exit 1; }
+
+  echo "== gate-cells: reference trace from the library cells in Icarus"
+  "$IVERILOG" -g2012 -o "$check/library.vvp" -s kao_cell_check_tb "$testbench" "$seq_delayed" \
+    > "$check/library_build.log" 2>&1 || { tail -20 "$check/library_build.log"; exit 1; }
+  "$VVP" -n "$check/library.vvp" > "$check/library.log" || exit 1
+
+  echo "== gate-cells: models in Icarus"
+  "$IVERILOG" -g2012 -o "$check/icarus.vvp" -s kao_cell_check_tb "$testbench" "${models[@]}" \
+    > "$check/icarus_build.log" 2>&1 || { tail -20 "$check/icarus_build.log"; exit 1; }
+  "$VVP" -n "$check/icarus.vvp" > "$check/icarus.log" || exit 1
+
+  echo "== gate-cells: models in Verilator"
+  "$VERILATOR" --main --exe --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+    --x-initial unique --top-module kao_cell_check_tb --build -j 2 --Mdir "$check/obj" \
+    "$testbench" "${models[@]}" > "$check/verilator_build.log" 2>&1 ||
+    { tail -20 "$check/verilator_build.log"; exit 1; }
+  "$check/obj/Vkao_cell_check_tb" "+verilator+seed+$GATE_SEED" +verilator+rand+reset+2 \
+    > "$check/verilator.log" || exit 1
+
+  "$PYTHON" dv/py/kao_cell_check.py "$check/library.log" "$check/icarus.log" "$check/verilator.log"
+}
+
+case "${1:-}" in
+  gate) gate ;;
+  cells) cells ;;
+  *) echo "usage: $0 gate|cells"; exit 1 ;;
+esac
