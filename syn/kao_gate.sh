@@ -9,7 +9,7 @@ for name in GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE
   [ -n "${!name+set}" ] || { echo "gate: $name is not set, run the script through make gate"; exit 1; }
 done
 
-# Cell libraries and models
+# Find the cell libraries and models
 stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 shopt -s nullglob
 cell_libs=("$stdcell"/*RVT*.v)
@@ -62,7 +62,7 @@ with_seq_cells() {
   done
 }
 
-# Verilator test of the top-level testbench
+# Run the top-level test in Verilator
 # Verilator compiles the tables of the library flops into blocking updates, so
 # every sequential cell of a netlist is replaced with its model first. The
 # Verilator step runs under GATE_BUILD_MEM megabytes of address space, and the
@@ -126,7 +126,7 @@ part_test() {
   fi
 }
 
-# Reset from X in Icarus
+# Check the reset from X in Icarus
 part_reset() {
   echo "== gate: $stage: reset from X in Icarus Verilog"
   if ! timed reset_build "$IVERILOG" -g2012 -Isyn -o "$dir/reset.vvp" -s kao_gate_reset_tb \
@@ -145,7 +145,7 @@ part_reset() {
   fi
 }
 
-# Operating run of the gate case from X in Icarus
+# Play the gate case from X in Icarus
 part_run() {
   local case_dir="dv/tests/cases/$GATE_CASE"
   echo "== gate: $stage: operating run of $GATE_CASE from X in Icarus Verilog"
@@ -257,6 +257,11 @@ cells() {
   [ ${#models[@]} -gt 0 ] || { echo "gate-cells: no models in dv/unit/asap7/cells"; exit 1; }
   mkdir -p "$check"
   delay_seq_cells || { echo "gate-cells: FAIL, no library cells under FLOW_HOME"; exit 1; }
+
+  echo "== gate-cells: models against the library cells"
+  "$PYTHON" syn/kao_gate_cells.py --library "$seq_library" --testbench "$testbench" "${models[@]}" 2>&1 |
+    sed "s/^cells: /gate-cells: /"
+  [ "${PIPESTATUS[0]}" = 0 ] || exit 1
 
   echo "== gate-cells: reference trace from the library cells in Icarus"
   "$IVERILOG" -g2012 -o "$check/library.vvp" -s kao_cell_check_tb "$testbench" "$seq_delayed" \

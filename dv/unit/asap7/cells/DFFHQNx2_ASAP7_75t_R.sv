@@ -1,0 +1,13 @@
+// ASAP7 DFFHQNx2 model for Verilator
+
+module DFFHQNx2_ASAP7_75t_R (
+    output logic QN,
+    input  logic D,
+    input  logic CLK
+);
+
+  always_ff @(posedge CLK) begin
+    QN <= ~D;
+  end
+
+endmodule

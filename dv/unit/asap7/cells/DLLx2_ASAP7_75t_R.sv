@@ -1,0 +1,18 @@
+// ASAP7 DLLx2 model for Verilator
+
+module DLLx2_ASAP7_75t_R (
+    output logic Q,
+    input  logic D,
+    input  logic CLK
+);
+
+  // Wake on the edges of D instead of describing a plain latch. Verilator
+  // settles a plain latch before the flops sample, so a flop clocked on the
+  // opening edge would take the new value instead of the held one.
+  always_ff @(negedge CLK or posedge D or negedge D) begin
+    if (!CLK) begin
+      Q <= D;
+    end
+  end
+
+endmodule

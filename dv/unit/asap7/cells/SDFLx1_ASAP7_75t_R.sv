@@ -1,0 +1,15 @@
+// ASAP7 SDFLx1 model for Verilator
+
+module SDFLx1_ASAP7_75t_R (
+    output logic QN,
+    input  logic D,
+    input  logic SE,
+    input  logic SI,
+    input  logic CLK
+);
+
+  always_ff @(negedge CLK) begin
+    QN <= ~(SE ? SI : D);
+  end
+
+endmodule
