@@ -402,12 +402,48 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
    * - Synthesis of commit 423f058, flop models and the library clock gate (run by hand)
      - ``long_run`` in Verilator
      - Pass, with the same log as the RTL
+   * - Synthesis of commit ae0b0a8 (75,102 cells), models of all 33 sequential cells
+     - All three parts
+     - Pass. ``long_run`` passes in Verilator (237 s at 1.6 GB, C++ compile 646 s at 1.2 GB, run 2 s), the reset from X passes, and the operating run from X gives all 62 frame beats equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 13,970, in 1,273 s at 382 MB. The machine ran at a load average between 5 and 20. The recipe before its move into ``syn/kao_gate.sh`` gave the same output and logs on this netlist, apart from paths and times
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
 
-The Verilator failure on the netlist of commit 423f058 comes from the way Verilator 5.052 compiles the table of a sequential cell (a user-defined primitive). The cell output is updated at once in a process that wakes on every change of the clock, like a blocking assignment. When ``clk_i`` and the gated engine clock rise in the same time step, a flop on ``clk_i`` that samples a flop on the engine clock takes the value that flop has just loaded. ``kao_cell_check_tb`` has such a pair, and with the library cells Verilator differs from Icarus only in that flop. Icarus evaluates the tables as the standard requires, which is why the netlist passed there. The models in ``dv/unit/asap7/cells`` describe DFFHQx4, DFFASRHQNx1 and ICGx1 with ordinary edge-triggered and latch processes, and ``syn/kao_gate_cells.py`` removes those cells from a copy of the library for the Verilator build. The build fails if the netlist uses a sequential cell that has no model. The clock gate was not the cause, because the netlist also passes with the library clock gate and the flop models. Nor were the fakeram and fakeregfile models, the initial values or the ``KAO_GATE`` define, which are the same in the passing runs. The stall recorded on the netlist of commit d602327 has other symptoms and was not run again, because only the netlist of the current RTL was at hand.
+The Verilator failure on the netlist of commit 423f058 comes from the way Verilator 5.052 compiles the table of a sequential cell (a user-defined primitive). The cell output is updated at once in a process that wakes on every change of the clock, like a blocking assignment. When ``clk_i`` and the gated engine clock rise in the same time step, a flop on ``clk_i`` that samples a flop on the engine clock takes the value that flop has just loaded. ``kao_cell_check_tb`` has such a pair, and with the library cells Verilator differs from Icarus only in the flops that sample another cell on the same edge. Icarus evaluates the tables as the standard requires, which is why the netlist passed there. The models in ``dv/unit/asap7/cells`` describe the cells with ordinary edge-triggered and latch processes, and ``syn/kao_gate_cells.py`` removes the modelled cells from a copy of the library for the Verilator build. The build fails if the netlist uses a sequential cell that has no model. The clock gate was not the cause, because the netlist also passes with the library clock gate and the flop models. Nor were the fakeram and fakeregfile models, the initial values or the ``KAO_GATE`` define, which are the same in the passing runs. The stall recorded on the netlist of commit d602327 has other symptoms and was not run again, because only the netlist of the current RTL was at hand.
 
-``make gate-cells`` drives the three cells and the clock-domain pair for 40,000 steps, toggling one input per step, and compares every output bit that the library cells in Icarus give as 0 or 1. The results are listed below.
+Every one of the 33 cells in the RVT sequential library of the ASAP7 platform (``asap7sc7p5t_SEQ_RVT_TT_220101.v``) has a model, so a netlist of the flow with RVT cells cannot hold a sequential cell without one. No other cell library of the platform instantiates a flop or latch table. The table below lists the cells and how each can reach a netlist. The flow's ``DONT_USE_CELLS`` for ASAP7 holds ``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``. Synthesis and the global placement, resizing, clock tree and global routing scripts apply it, but the timing repair of the floorplan step and after placement do not set it in their own scripts. The dont_use cells are therefore modelled as well, which also keeps the Verilator build working after a change of the dont_use list.
+
+.. list-table:: Modelled sequential cells
+   :header-rows: 1
+   :widths: 32 30 38
+
+   * - Cells
+     - Function
+     - Placed by
+   * - DFFHQx4, DFFASRHQNx1
+     - Rising-edge flop, and rising-edge flop with asynchronous set and reset (set wins)
+     - Synthesis. The 1-lane netlist after synthesis holds these two and ICGx1
+   * - DFFHQNx1, DFFHQNx2, DFFHQNx3
+     - Rising-edge flop with inverted output
+     - Synthesis can map to them, and sizing can swap the drive strengths of the family
+   * - DFFLQNx1, DFFLQNx2, DFFLQNx3, DFFLQx4
+     - Falling-edge flop
+     - As above, for a falling-edge register. The RTL has none
+   * - DHLx1, DHLx2, DHLx3, DLLx1, DLLx2, DLLx3
+     - Latch, open while CLK is high (DHL) or low (DLL)
+     - Synthesis maps an RTL latch to DHLx1 or DLLx1, and sizing can swap the drive strengths. The RTL has no latch outside kao_clk_gate
+   * - ICGx1
+     - Clock gate with the enable latched while CLK is low
+     - The RTL (kao_clk_gate instantiates it)
+   * - ICGx2, ICGx2p67DC, ICGx3, ICGx4, ICGx4DC, ICGx5, ICGx5p33DC, ICGx6p67DC, ICGx8DC
+     - Clock gate, as ICGx1
+     - Only a sizing of ICGx1 that ignores the dont_use list
+   * - SDFHx1 to SDFHx4, SDFLx1 to SDFLx4
+     - Scan flop on the rising (SDFH) or falling (SDFL) edge with inverted output
+     - None. They are dont_use, and the design has no scan chain
+
+The latch models wake on the edges of D and on the opening edge of CLK rather than on the level of CLK. Written as a plain latch, the model is settled by Verilator before the flops sample, so a flop clocked on the opening edge of the latch takes the new value instead of the held one.
+
+``make gate-cells`` first checks that every cell of the library has exactly one model and that the check testbench (``kao_cell_check_tb``) instantiates it. The testbench then drives all 33 cells and five pairs for 40,000 steps, toggling one input per step. Three pairs cross the gated and the free clock both ways, and two sample a latch with a flop on its opening edge (DHLx1 on the rising edge, DLLx1 on the falling edge). Every output bit that the library cells in Icarus give as 0 or 1 is compared, and a mismatch is reported with the name of the cell or pair. The results are listed below.
 
 .. list-table:: Cell model check (``make gate-cells``)
    :header-rows: 1
@@ -416,13 +452,40 @@ The Verilator failure on the netlist of commit 423f058 comes from the way Verila
    * - Cells and simulator
      - Result
    * - Models in Icarus
-     - Pass. 239,957 output bits equal to the library cells
+     - Pass. 1,519,844 output bits equal to the library cells
    * - Models in Verilator
-     - Pass. 239,957 output bits equal to the library cells
+     - Pass. 1,519,844 output bits equal to the library cells
    * - Library cells in Verilator (run by hand)
-     - Fail. 12,470 bits differ, all on the flop on the free clock that samples the gated flop
+     - Fail. 32,220 bits differ, all on pairs: the flop on the free clock that samples the gated flop (12,083) and the flops on the opening edge of a latch (10,366 and 9,771)
 
-The stimulus releases SETN 629 times while RESETN is low and changes ENA 2,497 times while CLK is high, which are the cases where a simple model of the set-reset flop or the clock gate would differ from the library.
+The stimulus releases SETN 611 times while RESETN is low, changes ENA 2,472 times and SE 1,253 times while CLK is high, changes D 3,695 times while CLK is high and 3,760 times while it is low, and changes SI 1,260 times while SE is high. These are the cases where a simple model of the set-reset flop, the clock gate, a latch or a scan flop would differ from the library. The check was run against faults planted one at a time in a scratch copy of the models and the testbench, which is not part of the repository. Every fault failed the check, in Icarus and in Verilator unless noted.
+
+.. list-table:: Faults planted in the cell check
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Result of ``make gate-cells``
+   * - DFFLQNx2 on the rising edge
+     - Fail, DFFLQNx2 differs in 10,077 steps
+   * - DHLx3 open while CLK is low
+     - Fail, DHLx3 differs in 17,256 steps
+   * - SDFHx2 with D and SI swapped
+     - Fail, SDFHx2 differs in 20,103 steps
+   * - SDFLx4 on the rising edge
+     - Fail, SDFLx4 differs in 8,877 steps
+   * - ICGx5 without the enable latch
+     - Fail, ICGx5 differs in 2,940 steps
+   * - ICGx8DC ignoring SE
+     - Fail, ICGx8DC differs in 4,913 steps
+   * - DFFASRHQNx1 with reset over set
+     - Fail, DFFASRHQNx1 differs in 10,027 steps
+   * - DLLx1 written as a plain latch
+     - Fail in Verilator only, the falling-edge flop after DLLx1 differs in 9,771 steps
+   * - DFFHQNx3 model removed
+     - Fail, no Verilator model for DFFHQNx3
+   * - DLLx2 not instantiated in the testbench
+     - Fail, DLLx2 not instantiated
 
 The Icarus parts give every flop a clock-to-output delay of 10 ps (``GATE_SEQ_DELAY``), because the cell models have zero delays. A flop further down a clock tree than the flop that feeds it would otherwise take the new data in the same time step, which a chain of two flops with eight clock buffers between them showed in Icarus. The netlist after global routing passed with and without the delay.
 
@@ -654,7 +717,7 @@ This list is updated with every landing. It holds every missed target, every che
 * Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB.
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +542.4 ps, and none was made.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to end within the session. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The macro grids of ``syn/kao_pdn.tcl`` need straps that reach such row ends. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane on this release, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
-* The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Only DFFHQx4, DFFASRHQNx1 and ICGx1 have Verilator models, so a netlist with other sequential cells (for example after sizing in layout) fails the Verilator build until their models are added and checked with ``make gate-cells``.
+* The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Every cell of the RVT sequential library now has a Verilator model checked by ``make gate-cells``, but only the netlist after synthesis, which holds DFFHQx4, DFFASRHQNx1 and ICGx1, has been run with the models.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs. The [[108,8,10]] code was not run (``TARGETS_CODES="bb72 bb108"``).
 * ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that ``full_size_rate`` asserts in the operating mode (104.3). Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.

@@ -101,6 +101,7 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 | `make synth` | The full-size top (64 lanes) through Yosys with the slang front end, then the flow's post-synthesis timing report and the worst paths at the slow (WC) and the fast (BC) corner |
 | `make pnr` | The top built with `KAO_LANES=$(PNR_LANES)` (1 by default) through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report and the worst paths at each corner |
 | `make gate` | The netlists of `make pnr` after synthesis and after routing in the top-level testbench, then a reset from X and an operating run from X in Icarus Verilog |
+| `make gate-cells` | The Verilator models of the ASAP7 sequential cells against the library cells |
 
 The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. Its reports hold one path per check, so `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It fails when any of these reports is missing. `FLOW_CORES` (3 by default) sets the cores of the flow. The outputs go to `build/flow` and `build/gate`.
 
@@ -137,7 +138,22 @@ The flow's synthesis of the 1-lane top gives 75,102 cells and 12,925 um2 on this
 
 ### Gate-level runs
 
-The classes of the top-level testbench do not compile in Icarus Verilog, so `make gate` runs the top-level test (`GATE_TEST`, long_run by default) on the netlist in Verilator, which starts from random values instead of X. Verilator 5.052 gives the table models of the library flops the wrong ordering between the free and the gated clock, so that build replaces the flop and clock-gate cells of the netlist with models of their own in `dv/unit/asap7/cells`, which `make gate-cells` checks against the library cells in Icarus. The build fails when the netlist holds a sequential cell that has no model. It also sets `KAO_GATE`, which leaves out the probe of the issued beat (`u_sched.beat_o`), because a flat netlist has no such hierarchy, and every test that needs the probe then stops with a failure. The reference model and the scoreboard follow the frame format of the specification at every lane count, so `long_run_debug` checks the 24 correction beats per round of a reduced-lane build too. Icarus then runs two testbenches of its own on the same netlist, both started from X. `syn/kao_gate_reset_tb.sv` holds every input idle and checks that the control outputs are known after the reset. `syn/kao_gate_run_tb.sv` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (`dv/py/kao_decode.py`), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
+The classes of the top-level testbench do not compile in Icarus Verilog, so `make gate` runs the top-level test (`GATE_TEST`, long_run by default) on the netlist in Verilator, which starts from random values instead of X. Verilator 5.052 gives the table models of the library flops the wrong ordering between the free and the gated clock, so that build replaces every sequential cell of the netlist with its model in `dv/unit/asap7/cells`. Every cell of the RVT sequential library has a model, and `make gate-cells` checks each against its library cell in Icarus. The build fails when the netlist holds a sequential cell that has no model. It also sets `KAO_GATE`, which leaves out the probe of the issued beat (`u_sched.beat_o`), because a flat netlist has no such hierarchy, and every test that needs the probe then stops with a failure. The reference model and the scoreboard follow the frame format of the specification at every lane count, so `long_run_debug` checks the 24 correction beats per round of a reduced-lane build too. Icarus then runs two testbenches of its own on the same netlist, both started from X. `syn/kao_gate_reset_tb.sv` holds every input idle and checks that the control outputs are known after the reset. `syn/kao_gate_run_tb.sv` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (`dv/py/kao_decode.py`), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
+
+Both targets run `syn/kao_gate.sh`, which takes its settings from the make variables below. Every part in `GATE_PARTS` runs on every stage in `GATE_STAGES`, also after an earlier part has failed, and the target fails when any part fails or cannot run. A missing netlist, library or case is reported by name. The outputs of a stage go to `build/gate/<stage>`, with a log and the wall time and peak memory of each part.
+
+| Variable | Default | Meaning |
+| --- | --- | --- |
+| `GATE_STAGES` | `synth route` | Netlists to run: `rtl` (the reduced-lane RTL, Verilator test only), `synth` (`1_2_yosys.v`) and `route` (`6_final.v`) |
+| `GATE_PARTS` | `test reset run` | The Verilator test, the reset from X and the operating run from X in Icarus |
+| `GATE_TEST` | `long_run` | Top-level test of the Verilator part |
+| `GATE_CASE` | `lanes<PNR_LANES>` | Case from `dv/tests/cases` |
+| `GATE_SEED` | 118 | Seed of the test and of the initial values in Verilator |
+| `GATE_CYCLES` | 40000 | Cycle limit of the Verilator test |
+| `GATE_RUN_CYCLES` | 40000 | Cycle limit of the operating run |
+| `GATE_BUILD_MEM` | 2500 | Address space in MB for the Verilator step, which needs 1.6 GB on the 1-lane netlist |
+| `GATE_SEQ_DELAY` | 0.01 | Clock-to-output delay in ns of the library sequential cells in Icarus |
+| `PNR_LANES` | 1 | Lane count of the netlists |
 
 ### Flow settings
 
