@@ -543,7 +543,8 @@ module kao_csr
   assign irq_o = irq_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated};
+  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated,
+                         result_i.debug};
 
   // Allow an access phase that the reset release held with PREADY low
   `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past

@@ -49,6 +49,11 @@ package kao_pkg;
   // Deadline allowance of each later window for the patch and forward walks
   localparam int unsigned ForwardAllowance = 128;
 
+  // Further allowance of each later window in debug mode for the frame record wait
+  // Two records of 101 beats bound the wait for the own slot and the read of the
+  // other basis's window that can take the commit first.
+  localparam int unsigned RecordAllowance = 202;
+
   // Arithmetic
   localparam int unsigned PostW = 8;
   localparam int PostMax = 127;
@@ -385,6 +390,7 @@ package kao_pkg;
     logic [IterW-1:0] iterations;
     logic [LegW-1:0] legs;
     win_flags_t flags;
+    logic debug;
   } win_result_t;
 
   // Output stream beat kinds (frame TUSER[2:1])
