@@ -14,6 +14,7 @@ module kao_window
     input geom_t       [    Bases-1:0] geom_i,
     input base_table_t [    Bases-1:0] table_i,
     input logic        [DeadlineW-1:0] deadline_i,
+    input logic                        debug_i,
     input logic                        esc_enable_i,
 
     // Round arrivals and end of stream
@@ -542,11 +543,13 @@ module kao_window
 
   // Tabulate the allowance for zero, one and two later windows
   // Each later window takes a quarter of the deadline and the forward allowance,
-  // and the result is clipped at zero. The table is registered apart, because
-  // DEADLINE changes only by a register write.
+  // and in debug mode the record allowance too. The result is clipped at zero.
+  // The table is registered apart, because DEADLINE and CTRL.DEBUG change only
+  // by a register write.
   logic [DeadlineW-1:0] share;
   logic [  DeadlineW:0] share_two;
-  assign share = (deadline_i >> 2) + DeadlineW'(ForwardAllowance);
+  assign share = (deadline_i >> 2) + (debug_i ? DeadlineW'(ForwardAllowance + RecordAllowance)
+                                              : DeadlineW'(ForwardAllowance));
   assign share_two = {share, 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -582,7 +582,8 @@ package kao_tb_pkg;
       later = int'(expected_windows(basis)) - 1 - int'(k);
       if (later > 2) later = 2;
       if (later < 0) later = 0;
-      allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance));
+      allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) +
+                                           (debug ? int'(RecordAllowance) : 0));
       if (allowance < 0) allowance = 0;
       return reference + longint'(allowance);
     endfunction

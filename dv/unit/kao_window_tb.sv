@@ -25,6 +25,7 @@ module kao_window_tb;
   geom_t [Bases-1:0] geom;
   base_table_t [Bases-1:0] base_table;
   logic [DeadlineW-1:0] deadline;
+  logic debug;
 
   logic arrive_valid;
   basis_e arrive_basis;
@@ -113,6 +114,7 @@ module kao_window_tb;
       .geom_i            (geom),
       .table_i           (base_table),
       .deadline_i        (deadline),
+      .debug_i           (debug),
       .esc_enable_i      (1'b1),
       .arrive_valid_i    (arrive_valid),
       .arrive_basis_i    (arrive_basis),
@@ -376,6 +378,7 @@ module kao_window_tb;
       1: deadline = 16'($urandom_range(700, 1500));
       default: deadline = 16'($urandom_range(60, 1500));
     endcase
+    debug = 1'($urandom_range(0, 1));
     base_table = '0;
     for (int basis = 0; basis < Bases; basis++) begin
       int shape = $urandom_range(0, 3);
@@ -749,7 +752,8 @@ module kao_window_tb;
           end
           later = !last_valid[basis] ? 0 : last_of[basis] / 4 - index;
           if (later > 2) later = 2;
-          allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance));
+          allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) +
+                                               (debug ? int'(RecordAllowance) : 0));
           if (allowance < 0) allowance = 0;
           due = reference + allowance;
           if (deadline_hit[basis]) hits_seen++;
