@@ -10,15 +10,15 @@ module kao_commit
 
     // Control and configuration
     input logic                   run_i,
-    input logic                   debug_i,
     input logic                   esc_enable_i,
     input geom_t      [Bases-1:0] geom_i,
     input cfg_write_t             cfg_write_i,
 
     // Window results
-    input  logic        result_valid_i,
-    input  win_result_t result_i,
-    output logic        result_ready_o,
+    input  logic                result_valid_i,
+    input  win_result_t         result_i,
+    output logic                result_ready_o,
+    output logic [Contexts-1:0] record_free_o,
 
     // Committed hard decision read port
     output logic                            rd_o,
@@ -53,20 +53,17 @@ module kao_commit
   localparam int unsigned CommitW = $clog2(CommitRounds);
   localparam int unsigned HalfW = FrmDataW;
   localparam int unsigned LowLanes = (Lanes < HalfW) ? Lanes : HalfW;
+  localparam int unsigned CorrBeats = 2 * Cols;
   localparam int unsigned StatusIndexW = 12;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoPtrW = $clog2(FifoDepth);
   localparam int unsigned FifoCountW = FifoPtrW + 1;
   localparam logic [ColW-1:0] LastCol = ColW'(Cols - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     StIdle,
     StRead,
-    StStatus,
-    StRound,
-    StCorrRead,
-    StCorrLow,
-    StCorrHigh
+    StHold
   } state_e;
 
   // Frame stream entry
@@ -76,28 +73,33 @@ module kao_commit
     logic [FrmDataW-1:0] data;
   } frame_t;
 
-  // Window in progress
+  // Frame record of one window, apart from its fault bits
+  typedef struct packed {
+    logic [FrmDataW-1:0]                 status;
+    logic [RoundW-1:0]                   first_round;
+    logic [CommitW-1:0]                  last_round;
+    logic                                debug;
+    logic [CommitRounds-1:0][ObsW-1:0]   obs;
+  } record_t;
+
+  // Window being read
   state_e                                           state_q;
   state_e                                           state_d;
   win_result_t                                      result_q;
-  logic                                             debug_q;
   logic                                             escalate_q;
   logic        [          ColW-1:0]                 col_q;
-  logic        [          ColW-1:0]                 col_d;
-  logic        [       CommitW-1:0]                 round_q;
-  logic        [       CommitW-1:0]                 round_d;
+  logic        [         CommitW:0]                 hold_q;
   logic        [       CommitW-1:0]                 last_round;
   logic        [         Lanes-1:0]                 lane_mask;
   win_flags_t                                       flags;
+  logic        [      FrmDataW-1:0]                 status_word;
   logic                                             accept;
 
   // Relay reads
   logic                                             obs_read;
-  logic                                             corr_read;
   logic                                             last_read;
   logic                                             obs_data_q;
   logic        [          ColW-1:0]                 data_col_q;
-  logic        [         HalfW-1:0]                 corr_high_q;
   logic        [     WinRounds-1:0][     Lanes-1:0] hard;
 
   // Projection
@@ -114,17 +116,40 @@ module kao_commit
   logic                                             release_busy;
   logic                                             open_q;
 
+  // Record slots, one per basis
+  record_t     [         Bases-1:0]                                    record_q;
+  logic        [         Bases-1:0][CommitRounds-1:0][Cols-1:0][Lanes-1:0] fault_q;
+  logic        [         Bases-1:0]                                    busy_q;
+  logic        [         Bases-1:0]                                    pending_q;
+  logic                                                                first_q;
+  logic        [         Bases-1:0]                                    head_write_q;
+  logic        [         Bases-1:0]                                    close_q;
+  logic        [         Bases-1:0][Cols-1:0][CommitRounds-1:0]        fault_write_q;
+
+  // Frame sequencer
+  logic                                             seq_valid_q;
+  logic                                             seq_slot_q;
+  frame_kind_e                                      seq_kind_q;
+  logic        [       CommitW-1:0]                 seq_round_q;
+  logic        [     CorrBeats-1:0]                 seq_beat_q;
+  record_t                                          seq_record;
+  logic                                             seq_step;
+  logic                                             seq_last;
+  logic                                             seq_start;
+  logic                                             start_slot;
+  logic        [      FrmDataW-1:0]                 corr_word;
+  frame_t                                           seq_frame;
+  logic                                             out_valid_q;
+  frame_t                                           out_q;
+
   // Frame FIFO
   logic                                             push;
-  frame_t                                           push_frame;
   logic                                             pop;
   frame_t                                           fifo_q                   [FifoDepth];
   logic        [      FifoPtrW-1:0]                 write_ptr_q;
   logic        [      FifoPtrW-1:0]                 read_ptr_q;
   logic        [    FifoCountW-1:0]                 count_q;
   logic                                             has_room;
-  logic                                             has_pair_room;
-  logic                                             has_pair_room_after_push;
   frame_t                                           head;
 
   // Observable table
@@ -195,115 +220,45 @@ module kao_commit
     flags.escalated = escalate_q;
   end
 
+  assign status_word = {
+    flags, result_q.legs, result_q.iterations, result_q.window.index[StatusIndexW-1:0]
+  };
+
   // Forward the residual of an unconverged window that has a successor
   assign forward = result_q.flags.unconverged & ~result_q.flags.final_window;
 
-  // Count the FIFO room without this cycle's pop
-  // Ignoring the pop keeps TREADY out of the read and push logic.
-  assign has_room = count_q < FifoCountW'(FifoDepth);
-  assign has_pair_room = count_q <= FifoCountW'(FifoDepth - 2);
-  assign has_pair_room_after_push = count_q <= FifoCountW'(FifoDepth - 3);
-
+  // Take a window once its own basis has a free slot
   assign release_busy = |release_pipe_q;
-  assign result_ready_o = (state_q == StIdle) & ~release_busy & ~run_i;
+  assign result_ready_o = (state_q == StIdle) & ~release_busy & ~run_i & ~busy_q[result_i.ctx];
+  assign record_free_o = ~busy_q;
   assign accept = result_valid_i & result_ready_o;
 
-  // Sequence the reads and frame beats of one window
+  // Read every column once for the projection, the patch and the record
   always_comb begin
-    state_d    = state_q;
-    col_d      = col_q;
-    round_d    = round_q;
-    obs_read   = 1'b0;
-    corr_read  = 1'b0;
-    last_read  = 1'b0;
-    push       = 1'b0;
-    push_frame = '0;
+    state_d   = state_q;
+    obs_read  = 1'b0;
+    last_read = 1'b0;
 
     case (state_q)
       StIdle: begin
         if (accept) begin
           state_d = StRead;
-          col_d   = '0;
-          round_d = '0;
         end
       end
 
-      // Read every column once for the projection and the patch
       StRead: begin
-        obs_read = 1'b1;
-        col_d    = col_q + 1'b1;
+        obs_read  = 1'b1;
+        last_read = col_q == LastCol;
         if (col_q == LastCol) begin
-          last_read = ~debug_q;
-          col_d     = '0;
-          state_d   = StStatus;
+          state_d = StHold;
         end
       end
 
-      StStatus: begin
-        if (has_room) begin
-          push = 1'b1;
-          push_frame.user = {FrameStatus, result_q.ctx};
-          push_frame.data = {
-            flags, result_q.legs, result_q.iterations, result_q.window.index[StatusIndexW-1:0]
-          };
-          state_d = StRound;
-        end
-      end
-
-      StRound: begin
-        if (has_room) begin
-          push = 1'b1;
-          push_frame.user = {FrameRound, result_q.ctx};
-          push_frame.data = {result_q.window.first_round + RoundW'(round_q), obs_acc_q[round_q]};
-          if (debug_q) begin
-            state_d = StCorrRead;
-          end else if (round_q == last_round) begin
-            push_frame.last = 1'b1;
-            state_d = StIdle;
-          end else begin
-            round_d = round_q + 1'b1;
-          end
-        end
-      end
-
-      // Read the column again for its fault bits
-      StCorrRead: begin
-        if (has_pair_room) begin
-          corr_read = 1'b1;
-          last_read = (col_q == LastCol) & (round_q == last_round);
-          state_d   = StCorrLow;
-        end
-      end
-
-      StCorrLow: begin
-        push = 1'b1;
-        push_frame.user = {FrameCorrection, result_q.ctx};
-        push_frame.data = HalfW'(hard[round_q][LowLanes-1:0]);
-        state_d = StCorrHigh;
-      end
-
-      StCorrHigh: begin
-        push = 1'b1;
-        push_frame.user = {FrameCorrection, result_q.ctx};
-        push_frame.data = corr_high_q;
-        col_d = col_q + 1'b1;
-        if (col_q != LastCol) begin
-          // Overlap the next read with this push when the FIFO allows
-          if (has_pair_room_after_push) begin
-            corr_read = 1'b1;
-            last_read = (col_d == LastCol) & (round_q == last_round);
-            state_d   = StCorrLow;
-          end else begin
-            state_d = StCorrRead;
-          end
-        end else if (round_q == last_round) begin
-          push_frame.last = 1'b1;
-          col_d = '0;
+      // Stay busy for the status and round beats, as the commit did when it pushed them itself
+      // This keeps the accept times, and so the deadline cuts, of the operating mode unchanged.
+      StHold: begin
+        if (hold_q == '0) begin
           state_d = StIdle;
-        end else begin
-          col_d   = '0;
-          round_d = round_q + 1'b1;
-          state_d = StRound;
         end
       end
 
@@ -314,9 +269,9 @@ module kao_commit
   end
 
   // Drive the relay read port
-  assign rd_o = obs_read | corr_read;
+  assign rd_o = obs_read;
   assign rd_ctx_o = result_q.ctx;
-  assign rd_col_o = corr_read && (state_q == StCorrHigh) ? col_q + 1'b1 : col_q;
+  assign rd_col_o = col_q;
 
   // Drop lanes outside the code
   always_comb begin
@@ -352,7 +307,7 @@ module kao_commit
     if (!rst_ni) begin
       state_q        <= StIdle;
       col_q          <= '0;
-      round_q        <= '0;
+      hold_q         <= '0;
       obs_data_q     <= 1'b0;
       patch_valid_q  <= 1'b0;
       release_pipe_q <= '0;
@@ -361,15 +316,15 @@ module kao_commit
     end else if (run_i) begin
       state_q        <= StIdle;
       col_q          <= '0;
-      round_q        <= '0;
+      hold_q         <= '0;
       obs_data_q     <= 1'b0;
       patch_valid_q  <= 1'b0;
       release_pipe_q <= '0;
       open_q         <= 1'b0;
     end else begin
       state_q        <= state_d;
-      col_q          <= col_d;
-      round_q        <= round_d;
+      col_q          <= obs_read && !last_read ? col_q + 1'b1 : '0;
+      hold_q         <= last_read ? {1'b0, last_round} + 1'b1 : hold_q - (hold_q != '0);
       obs_data_q     <= obs_read;
       patch_valid_q  <= obs_data_q;
       release_pipe_q <= {release_pipe_q[1:0], last_read};
@@ -388,7 +343,6 @@ module kao_commit
   always_ff @(posedge clk_i) begin
     if (accept) begin
       result_q   <= result_i;
-      debug_q    <= debug_i;
       escalate_q <= result_i.flags.unconverged & esc_enable_i;
     end
     if (accept) begin
@@ -403,9 +357,6 @@ module kao_commit
       patch_col_q <= data_col_q;
       patch_data_q.word <= forward ? hard[0] ^ hard[1] ^ hard[2] ^ hard[3] : hard[3];
       patch_data_q.late <= forward ? hard[1] ^ hard[2] ^ hard[3] : '0;
-    end
-    if (state_q == StCorrLow) begin
-      corr_high_q <= HalfW'((2 * HalfW)'(hard[round_q]) >> HalfW);
     end
   end
 
@@ -430,13 +381,213 @@ module kao_commit
     release_header_o.window      = result_q.window.index;
   end
 
+  // Decode the slot writes one cycle ahead of the read data
+  // The fault enables are copied per round and kept apart, so that no enable
+  // drives more than one round of one column.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_write_q <= '0;
+      close_q      <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Bases; slot++) begin
+        head_write_q[slot] <= obs_read && col_q == '0 && result_q.ctx == slot[0] && !run_i;
+        close_q[slot]      <= last_read && result_q.ctx == slot[0] && !run_i;
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_write_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Bases; slot++) begin
+        for (int unsigned col = 0; col < Cols; col++) begin
+          for (int unsigned round = 0; round < CommitRounds; round++) begin
+            fault_write_q[slot][col][round] <= obs_read && result_q.debug &&
+                result_q.ctx == slot[0] && col_q == ColW'(col) && !run_i;
+          end
+        end
+      end
+    end
+  end
+
+  // Fill the record of the window being read
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < Bases; slot++) begin
+      if (head_write_q[slot]) begin
+        record_q[slot].status      <= status_word;
+        record_q[slot].first_round <= result_q.window.first_round;
+        record_q[slot].last_round  <= last_round;
+        record_q[slot].debug       <= result_q.debug;
+      end
+      if (close_q[slot]) begin
+        record_q[slot].obs <= obs_sum;
+      end
+      for (int unsigned col = 0; col < Cols; col++) begin
+        for (int unsigned round = 0; round < CommitRounds; round++) begin
+          if (fault_write_q[slot][col][round]) begin
+            fault_q[slot][round][col] <= hard[round];
+          end
+        end
+      end
+    end
+  end
+
+  // Track the slots
+  // A slot is busy from the accept of its window until the sequencer takes the
+  // last beat of its record. Records close in accept order, and first_q names
+  // the older one while both wait.
+  assign start_slot = &pending_q ? first_q : pending_q[1];
+  assign seq_start = |pending_q && (!seq_valid_q || (seq_step && seq_last));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= '0;
+      pending_q <= '0;
+      first_q   <= 1'b0;
+    end else if (run_i) begin
+      busy_q    <= '0;
+      pending_q <= '0;
+      first_q   <= 1'b0;
+    end else begin
+      for (int unsigned slot = 0; slot < Bases; slot++) begin
+        if (accept && result_i.ctx == slot[0]) begin
+          busy_q[slot] <= 1'b1;
+        end else if (seq_step && seq_last && seq_slot_q == slot[0]) begin
+          busy_q[slot] <= 1'b0;
+        end
+        if (close_q[slot]) begin
+          pending_q[slot] <= 1'b1;
+        end else if (seq_start && start_slot == slot[0]) begin
+          pending_q[slot] <= 1'b0;
+        end
+      end
+      if (close_q[0] || close_q[1]) begin
+        first_q <= pending_q[~close_q[1]] && !(seq_start && start_slot == ~close_q[1])
+                 ? ~close_q[1] : close_q[1];
+      end
+    end
+  end
+
+  // Step through the record under the sequencer
+  assign seq_record = record_q[seq_slot_q];
+  assign seq_step = seq_valid_q && (!out_valid_q || has_room);
+  assign seq_last = seq_round_q == seq_record.last_round &&
+      (seq_kind_q == FrameCorrection ? seq_beat_q[CorrBeats-1] :
+       seq_kind_q == FrameRound && !seq_record.debug);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_valid_q <= 1'b0;
+      seq_slot_q  <= 1'b0;
+      seq_kind_q  <= FrameStatus;
+      seq_round_q <= '0;
+      seq_beat_q  <= '0;
+    end else if (run_i) begin
+      seq_valid_q <= 1'b0;
+      seq_kind_q  <= FrameStatus;
+      seq_round_q <= '0;
+      seq_beat_q  <= '0;
+    end else if (seq_start) begin
+      seq_valid_q <= 1'b1;
+      seq_slot_q  <= start_slot;
+      seq_kind_q  <= FrameStatus;
+      seq_round_q <= '0;
+      seq_beat_q  <= CorrBeats'(1);
+    end else if (seq_step) begin
+      if (seq_last) begin
+        seq_valid_q <= 1'b0;
+      end
+      case (seq_kind_q)
+        FrameStatus: begin
+          seq_kind_q <= FrameRound;
+        end
+        FrameRound: begin
+          if (seq_record.debug) begin
+            seq_kind_q <= FrameCorrection;
+          end else begin
+            seq_round_q <= seq_round_q + 1'b1;
+          end
+        end
+        default: begin
+          seq_beat_q <= {seq_beat_q[CorrBeats-2:0], seq_beat_q[CorrBeats-1]};
+          if (seq_beat_q[CorrBeats-1]) begin
+            seq_kind_q  <= FrameRound;
+            seq_round_q <= seq_round_q + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Select the correction word with a one-hot AND-OR over the slots
+  always_comb begin
+    corr_word = '0;
+    for (int unsigned slot = 0; slot < Bases; slot++) begin
+      for (int unsigned round = 0; round < CommitRounds; round++) begin
+        for (int unsigned beat = 0; beat < CorrBeats; beat++) begin
+          logic [HalfW-1:0] word;
+          if (beat % 2 == 0) begin
+            word = HalfW'(fault_q[slot][round][beat/2][LowLanes-1:0]);
+          end else begin
+            word = HalfW'((2 * HalfW)'(fault_q[slot][round][beat/2]) >> HalfW);
+          end
+          if (seq_slot_q == slot[0] && seq_round_q == CommitW'(round) && seq_beat_q[beat]) begin
+            corr_word = corr_word | word;
+          end
+        end
+      end
+    end
+  end
+
+  // Form the next beat
+  always_comb begin
+    seq_frame      = '0;
+    seq_frame.last = seq_last;
+    seq_frame.user = {seq_kind_q, seq_slot_q};
+    case (seq_kind_q)
+      FrameStatus: seq_frame.data = seq_record.status;
+      FrameRound: begin
+        seq_frame.data = {
+          seq_record.first_round + RoundW'(seq_round_q), seq_record.obs[seq_round_q]
+        };
+      end
+      default: seq_frame.data = corr_word;
+    endcase
+  end
+
+  // Register the beat ahead of the FIFO
+  // Room is counted without this cycle's pop, which keeps TREADY out of the
+  // sequencer and the push.
+  assign has_room = count_q < FifoCountW'(FifoDepth);
+  assign push = out_valid_q & has_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (run_i) begin
+      out_valid_q <= 1'b0;
+    end else if (seq_step) begin
+      out_valid_q <= 1'b1;
+    end else if (push) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seq_step) begin
+      out_q <= seq_frame;
+    end
+  end
+
   // Write and read the frame FIFO
   assign pop  = frm_tvalid_o & frm_tready_i;
   assign head = fifo_q[read_ptr_q];
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      fifo_q[write_ptr_q] <= push_frame;
+      fifo_q[write_ptr_q] <= out_q;
     end
   end
 
@@ -465,7 +616,8 @@ module kao_commit
   assign frm_tuser_o = head.user;
   assign frm_tlast_o = head.last;
 
-  assign idle_o = (state_q == StIdle) & ~release_busy & (count_q == '0);
+  // Report idle once every record has left the FIFO
+  assign idle_o = (state_q == StIdle) & ~release_busy & ~|busy_q & ~out_valid_q & (count_q == '0);
 
   // Frame stream rules
   `KAO_ASSERT_KNOWN(TreadyKnown, frm_tready_i)
@@ -488,9 +640,14 @@ module kao_commit
   `KAO_ASSERT(OneReleasePerWindow, release_valid_o |-> open_q)
   `KAO_ASSERT(AcceptAfterRelease, accept |-> !open_q || release_valid_o)
   `KAO_ASSERT(PatchInsideWindow, patch_valid_o |-> open_q)
-  `KAO_ASSERT(
-      RelayLanesInCode,
-      state_q inside {StCorrLow} || obs_data_q |-> (rd_data_i & ~{WinRounds{lane_mask}}) == '0)
+  `KAO_ASSERT(RelayLanesInCode, obs_data_q |-> (rd_data_i & ~{WinRounds{lane_mask}}) == '0)
+
+  // Record slots
+  `KAO_ASSERT(AcceptFreeSlot, accept |-> !busy_q[result_i.ctx])
+  `KAO_ASSERT(PendingSlotBusy, (pending_q & ~busy_q) == '0)
+  `KAO_ASSERT(SequencedSlotBusy, seq_valid_q |-> busy_q[seq_slot_q])
+  `KAO_ASSERT_NEVER(PendingWhileIdle, &pending_q && !seq_valid_q)
+  `KAO_ASSERT(CloseOnce, close_q[0] |-> !close_q[1])
 
   // Table loading
   `KAO_ASSERT(ObsWordOrder, cfg_obs |-> cfg_write_i.word == cfg_word_q || cfg_write_i.word == '0)

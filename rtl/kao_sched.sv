@@ -39,9 +39,11 @@ module kao_sched
     input logic solve_done_ctx_i,
 
     // Window results
-    output logic        result_valid_o,
-    output win_result_t result_o,
-    input  logic        result_ready_i,
+    input  logic                debug_i,
+    input  logic [Contexts-1:0] record_free_i,
+    output logic                result_valid_o,
+    output win_result_t         result_o,
+    input  logic                result_ready_i,
 
     // Engine clock enable
     output logic engine_busy_o
@@ -435,13 +437,15 @@ module kao_sched
 
 
   // Load the result register
+  // A context whose frame record has not drained keeps its result back, so the
+  // other context's result is not held behind it in the single result register.
   logic [Contexts-1:0] result_pending;
   logic result_load;
   logic result_ctx;
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      result_pending[c] = ctx_q[c].phase == PhaseResult;
+      result_pending[c] = ctx_q[c].phase == PhaseResult && record_free_i[c];
     end
     result_load = |result_pending && (!result_valid_q || result_ready_i);
     result_ctx = &result_pending ? !result_last_q : result_pending[1];
@@ -455,6 +459,7 @@ module kao_sched
       result_d.iterations = ctx_q[result_ctx].iterations;
       result_d.legs = ctx_q[result_ctx].legs;
       result_d.flags = ctx_q[result_ctx].flags;
+      result_d.debug = debug_i;
     end
   end
 

@@ -180,6 +180,7 @@ module kao_top
   logic result_valid;
   win_result_t result;
   logic result_ready;
+  logic [Contexts-1:0] record_free;
   logic relay_rd;
   logic relay_rd_ctx;
   logic [ColW-1:0] relay_rd_col;
@@ -341,6 +342,7 @@ module kao_top
     .geom_i             (geom),
     .table_i            (base_table),
     .deadline_i         (deadline),
+    .debug_i            (debug_mode),
     .esc_enable_i       (esc_size != '0),
     .arrive_valid_i     (arrive_valid),
     .arrive_basis_i     (arrive_basis),
@@ -407,6 +409,8 @@ module kao_top
     .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
+    .debug_i             (debug_mode),
+    .record_free_i       (record_free),
     .result_valid_o      (result_valid),
     .result_o            (result),
     .result_ready_i      (result_ready),
@@ -498,13 +502,13 @@ module kao_top
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .run_i              (run),
-    .debug_i            (debug_mode),
     .esc_enable_i       (esc_size != '0),
     .geom_i             (geom),
     .cfg_write_i        (cfg_write),
     .result_valid_i     (result_valid),
     .result_i           (result),
     .result_ready_o     (result_ready),
+    .record_free_o      (record_free),
     .rd_o               (relay_rd),
     .rd_ctx_o           (relay_rd_ctx),
     .rd_col_o           (relay_rd_col),

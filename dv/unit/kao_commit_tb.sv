@@ -6,6 +6,7 @@ module kao_commit_tb;
   import kao_pkg::*;
 
   localparam int unsigned Windows = 400;
+  localparam int unsigned StressWindows = 42;
 
   logic clk;
   logic rst_n;
@@ -18,6 +19,7 @@ module kao_commit_tb;
   logic result_valid;
   win_result_t result;
   logic result_ready;
+  logic [Contexts-1:0] record_free;
   logic rd;
   logic rd_ctx;
   logic [ColW-1:0] rd_col;
@@ -42,13 +44,13 @@ module kao_commit_tb;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .run_i             (run),
-      .debug_i           (debug),
       .esc_enable_i      (esc_enable),
       .geom_i            (geom),
       .cfg_write_i       (cfg_write),
       .result_valid_i    (result_valid),
       .result_i          (result),
       .result_ready_o    (result_ready),
+      .record_free_o     (record_free),
       .rd_o              (rd),
       .rd_ctx_o          (rd_ctx),
       .rd_col_o          (rd_col),
@@ -108,6 +110,17 @@ module kao_commit_tb;
   int unsigned expected_accesses;
   int unsigned ready_percent;
   int unsigned seed;
+  longint unsigned cycle;
+  longint unsigned accept_cycle[Contexts];
+  longint unsigned offer_cycle;
+  bit offered;
+  bit free_at_offer;
+  bit measure_wait;
+  int unsigned outstanding[Contexts];
+  int unsigned longest_wait;
+  int unsigned waits_seen;
+  int unsigned other_waits;
+  int unsigned debug_windows;
 
   initial begin
     clk = 1'b0;
@@ -155,6 +168,8 @@ module kao_commit_tb;
     frame.data = {flags, window.legs, window.iterations, window.window.index[11:0]};
     frame.last = 1'b0;
     frame_queue.push_back(frame);
+    outstanding[window.ctx] += 1 + committed * (debug_mode ? 25 : 1);
+    if (debug_mode) debug_windows++;
 
     for (int unsigned round = 0; round < committed; round++) begin
       logic [ObsW-1:0] update;
@@ -220,10 +235,46 @@ module kao_commit_tb;
   initial begin
     forever begin
       @(posedge clk);
+      cycle++;
       if (rst_n) begin
+        // Check idle and the slot flags before this cycle's handshakes are counted
+        if (idle && (frame_queue.size() != 0 || release_queue.size() != 0)) begin
+          fail($sformatf("idle with %0d frame beats and %0d releases outstanding",
+                         frame_queue.size(), release_queue.size()));
+        end
+        for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+          // The sequencer may hold one beat and the FIFO 16 once the slot is free
+          if (record_free[ctx] && outstanding[ctx] > 17) begin
+            fail($sformatf("slot %0d free with %0d of its beats still to come", ctx,
+                           outstanding[ctx]));
+          end
+        end
+        if (result_valid && !offered) begin
+          offered = 1'b1;
+          offer_cycle = cycle;
+          free_at_offer = record_free[result.ctx];
+        end
+
         if (result_valid && result_ready) begin
+          int unsigned wait_cycles;
+          wait_cycles = int'(cycle - offer_cycle);
           accepted++;
-          expect_window(result, debug, esc_enable);
+          offered = 1'b0;
+          if (!record_free[result.ctx]) begin
+            fail($sformatf("ctx %0d accepted while its slot was busy", result.ctx));
+          end
+          // A free slot waits only for the read and hold of the other basis's window
+          if (free_at_offer && wait_cycles > 14 + CommitRounds) begin
+            fail($sformatf("ctx %0d waited %0d cycles with its slot free", result.ctx,
+                           wait_cycles));
+          end
+          if (free_at_offer && wait_cycles > 0) other_waits++;
+          if (measure_wait) begin
+            if (wait_cycles > longest_wait) longest_wait = wait_cycles;
+            if (!free_at_offer) waits_seen++;
+          end
+          accept_cycle[result.ctx] = cycle;
+          expect_window(result, result.debug, esc_enable);
         end
 
         if (patch_valid) begin
@@ -272,6 +323,10 @@ module kao_commit_tb;
                    ));
             end
             busy[release_entry.ctx] = 1'b0;
+            if (cycle - accept_cycle[release_ctx] != 15) begin
+              fail($sformatf("release %0d cycles after the accept, expected 15",
+                             cycle - accept_cycle[release_ctx]));
+            end
           end
         end
 
@@ -282,6 +337,7 @@ module kao_commit_tb;
             fail($sformatf("frame beat %h with none expected", frm_tdata));
           end else begin
             frame = frame_queue.pop_front();
+            outstanding[frame.user[0]]--;
             if ({frm_tdata, frm_tuser, frm_tlast} !== {frame.data, frame.user, frame.last}) begin
               fail($sformatf(
                    "frame %h user %0d last %0d, expected %h user %0d last %0d",
@@ -341,8 +397,8 @@ module kao_commit_tb;
   endtask
 
   // Offer one window result and wait for its acceptance
-  task automatic offer_window(int unsigned number);
-    automatic logic ctx = 1'($urandom_range(0, 1));
+  task automatic offer_window(int unsigned number, int force_ctx = -1, bit stress = 1'b0);
+    automatic logic ctx = force_ctx < 0 ? 1'($urandom_range(0, 1)) : 1'(force_ctx);
     win_result_t window;
 
     while (busy[ctx]) begin
@@ -365,13 +421,14 @@ module kao_commit_tb;
     window.ctx = ctx;
     window.window.index = WindowW'({$urandom} + number);
     window.window.first_round = 16'($urandom);
-    window.window.rounds = (WinRoundW + 1)'($urandom_range(1, WinRounds));
+    window.window.rounds = (WinRoundW + 1)'($urandom_range(stress ? CommitRounds : 1, WinRounds));
     window.window.final_window = 1'($urandom_range(0, 1));
     window.iterations = IterW'($urandom);
     window.legs = LegW'($urandom);
     window.flags = win_flags_t'($urandom);
     window.flags.escalated = 1'b0;
     window.flags.final_window = window.window.final_window;
+    window.debug = stress ? 1'b1 : debug;
     busy[ctx] = 1'b1;
 
     @(negedge clk);
@@ -401,6 +458,15 @@ module kao_commit_tb;
     expected_accesses = 0;
     ready_percent = 100;
     busy = '0;
+    cycle = 0;
+    offered = 1'b0;
+    measure_wait = 1'b0;
+    longest_wait = 0;
+    waits_seen = 0;
+    other_waits = 0;
+    debug_windows = 0;
+    outstanding = '{default: 0};
+    accept_cycle = '{default: 0};
     rst_n = 1'b0;
     run = 1'b0;
     cfg_write = '0;
@@ -450,12 +516,49 @@ module kao_commit_tb;
 
     // Drain
     ready_percent = 60;
-    for (int unsigned cycle = 0; cycle < 20000 && !(idle && frame_queue.size() == 0); cycle++) begin
+    for (int unsigned count = 0; count < 20000 && !(idle && frame_queue.size() == 0); count++) begin
       @(negedge clk);
     end
     repeat (5) @(negedge clk);
 
+    // Offer debug windows back to back to an always-ready consumer
+    // From idle, a window of the other basis goes first, then two windows of one basis, so
+    // the second of these waits for a record that sits behind the other basis's record.
+    $display("kao_commit_tb: back-to-back debug windows");
+    ready_percent = 100;
+    measure_wait = 1'b1;
+    for (int unsigned number = 0; number < StressWindows; number++) begin
+      if (number % 3 == 0) begin
+        for (int unsigned count = 0; count < 2000 && !idle; count++) begin
+          @(negedge clk);
+        end
+      end
+      offer_window(Windows + number, number % 3 == 0 ? int'(number / 3 % 2) :
+                   int'(number / 3 % 2 == 0), 1'b1);
+    end
+    for (int unsigned count = 0; count < 20000 && !(idle && frame_queue.size() == 0); count++) begin
+      @(negedge clk);
+    end
+    measure_wait = 1'b0;
+    repeat (5) @(negedge clk);
+    $display("kao_commit_tb: longest wait at accept %0d cycles, %0d waits for a slot",
+             longest_wait, waits_seen);
+    if (longest_wait > RecordAllowance) begin
+      fail($sformatf("wait of %0d cycles above the record allowance of %0d", longest_wait,
+                     RecordAllowance));
+    end
+    if (waits_seen == 0) begin
+      fail("no window waited for its slot");
+    end
+
     expected_accesses += accepted * Cols;
+    if (other_waits == 0) begin
+      fail("no window waited for the read of the other basis");
+    end
+    if (debug_windows == 0 || debug_windows == accepted) begin
+      fail($sformatf("%0d of %0d windows in debug mode, both kinds are needed", debug_windows,
+                     accepted));
+    end
     if (!idle) begin
       fail("not idle after draining");
     end
@@ -470,7 +573,8 @@ module kao_commit_tb;
     if (table_accesses != expected_accesses) begin
       fail($sformatf("%0d table accesses, expected %0d", table_accesses, expected_accesses));
     end
-    if (accepted != Windows || releases_seen != Windows || patches_seen != Windows * Cols) begin
+    if (accepted != Windows + StressWindows || releases_seen != Windows + StressWindows ||
+        patches_seen != (Windows + StressWindows) * Cols) begin
       fail($sformatf(
            "%0d accepted, %0d released, %0d patch beats", accepted, releases_seen, patches_seen));
     end

@@ -36,6 +36,8 @@ module kao_sched_tb;
   logic result_valid;
   win_result_t result;
   logic result_ready;
+  logic debug;
+  logic [Contexts-1:0] record_free;
   logic engine_busy;
 
   kao_sched u_dut (
@@ -63,6 +65,8 @@ module kao_sched_tb;
       .verdict_score_i    (verdict_score),
       .solve_done_i       (solve_done),
       .solve_done_ctx_i   (solve_done_ctx),
+      .debug_i            (debug),
+      .record_free_i      (record_free),
       .result_valid_o     (result_valid),
       .result_o           (result),
       .result_ready_i     (result_ready),
@@ -810,6 +814,8 @@ module kao_sched_tb;
     solve_done = 1'b0;
     solve_done_ctx = 1'b0;
     result_ready = 1'b1;
+    debug = 1'b0;
+    record_free = '1;
     watermark_from = -1;
     for (int c = 0; c < Contexts; c++) begin
       drop[c] = 1'b0;
@@ -1077,6 +1083,38 @@ module kao_sched_tb;
     check_result(0, result_x, 5, 3, 1'b1, 1'b0, 1'b0, 1'b0);
     check_choice(0, 0, 0);
     params.sol_count = SolW'(1);
+
+    // Hold back X while its record drains, and sample DEBUG when each result loads
+    $display("test 9: record hold-back and the DEBUG sample");
+    record_free[0] = 1'b0;
+    debug = 1'b1;
+    fork
+      offer(0, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      offer(1, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+    join
+    wait_result(1, result_z);
+    check_result(1, result_z, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+    check(result_z.debug, "Z result without the DEBUG it ended under");
+    repeat (30) @(negedge clk);
+    check(results[0].size() == 0 && !(result_valid && !result.ctx),
+          "X result presented while its record was busy");
+    debug = 1'b0;
+    @(negedge clk);
+    record_free[0] = 1'b1;
+    wait_result(0, result_x);
+    check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+    check(!result_x.debug, "X result kept a stale DEBUG value");
+    result_ready = 1'b0;
+    debug = 1'b1;
+    offer(1, make_window(16, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+    while (!result_valid) begin
+      @(negedge clk);
+    end
+    debug = 1'b0;
+    repeat (10) @(negedge clk);
+    result_ready = 1'b1;
+    wait_result(1, result_z);
+    check(result_z.debug, "a waiting result took the DEBUG written after it ended");
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
