@@ -50,9 +50,10 @@ package kao_pkg;
   localparam int unsigned ForwardAllowance = 128;
 
   // Further allowance of each later window in debug mode for the frame record wait
-  // Two records of 101 beats bound the wait for the own slot and the read of the
-  // other basis's window that can take the commit first.
-  localparam int unsigned RecordAllowance = 202;
+  // A slot is free within 202 cycles of its accept (two records of 101 beats), a
+  // window of the other basis can then hold the commit for 18 cycles, and the next
+  // window of the basis comes at least 16 cycles after the accept.
+  localparam int unsigned RecordAllowance = 203;
 
   // Arithmetic
   localparam int unsigned PostW = 8;
