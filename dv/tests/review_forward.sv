@@ -420,9 +420,10 @@ task automatic test_last_window_late(bit debug);
     end
   end
 
-  // Check the port figure against CNT_MAX_LATENCY; debug mode adds up to 96 correction beats
+  // Check the port figure against CNT_MAX_LATENCY
+  // In debug mode a window's record of up to 101 beats can leave behind one of the other basis.
   counter_max = longint'(counters[CntMaxLatency]);
-  allowance   = LatencySlack + (debug ? 24 * CommitRounds : 0);
+  allowance   = LatencySlack + (debug ? 2 * (1 + 25 * CommitRounds) : 0);
   tb_note($sformatf(
           "largest latency %0d cycles at the ports, CNT_MAX_LATENCY %0d", port_max, counter_max));
   if (port_max < counter_max || port_max > counter_max + allowance) begin
