@@ -121,6 +121,9 @@ module kao_commit_tb;
   int unsigned waits_seen;
   int unsigned other_waits;
   int unsigned debug_windows;
+  longint unsigned first_due;
+  logic first_ctx;
+  int unsigned first_checked;
 
   initial begin
     clk = 1'b0;
@@ -249,6 +252,19 @@ module kao_commit_tb;
                            outstanding[ctx]));
           end
         end
+        // A window accepted while the commit is idle shows its status beat 17 cycles later
+        if (first_due != 0) begin
+          if (cycle < first_due && frm_tvalid) begin
+            fail("frame beat before the first beat of a window accepted while idle");
+          end else if (cycle == first_due) begin
+            if (!frm_tvalid || frm_tuser !== {FrameStatus, first_ctx}) begin
+              fail("no status beat 17 cycles after an accept while idle");
+            end
+            first_checked++;
+            first_due = 0;
+          end
+        end
+
         if (result_valid && !offered) begin
           offered = 1'b1;
           offer_cycle = cycle;
@@ -274,6 +290,10 @@ module kao_commit_tb;
             if (!free_at_offer) waits_seen++;
           end
           accept_cycle[result.ctx] = cycle;
+          if (idle) begin
+            first_due = cycle + 17;
+            first_ctx = result.ctx;
+          end
           expect_window(result, result.debug, esc_enable);
         end
 
@@ -465,6 +485,8 @@ module kao_commit_tb;
     waits_seen = 0;
     other_waits = 0;
     debug_windows = 0;
+    first_due = 0;
+    first_checked = 0;
     outstanding = '{default: 0};
     accept_cycle = '{default: 0};
     rst_n = 1'b0;
@@ -552,6 +574,9 @@ module kao_commit_tb;
     end
 
     expected_accesses += accepted * Cols;
+    if (first_checked == 0) begin
+      fail("no window was accepted while the commit was idle");
+    end
     if (other_waits == 0) begin
       fail("no window waited for the read of the other basis");
     end
