@@ -177,9 +177,9 @@ The deadline of a window is a cycle count from a reference time:
 
 .. code-block:: text
 
-   deadline = reference + max(0, DEADLINE - n * (DEADLINE / 4 + 128))
+   deadline = reference + max(0, DEADLINE - n * (DEADLINE / 4 + 128 + R))
 
-The 128 cycles for each later window are the allowance for the boundary patch and the residual forward of the window before it, so that the last window of a basis still has its share of the budget after a hard window ahead of it. The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
+The 128 cycles for each later window are the allowance for the boundary patch and the residual forward of the window before it, so that the last window of a basis still has its share of the budget after a hard window ahead of it. ``R`` is 203 cycles while CTRL.DEBUG is set and 0 otherwise. It covers the longest wait of a window at commit for the frame record of its basis with a consumer that holds TREADY high (see Frame records in the microarchitecture chapter). The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
 
 All-zero windows
 ----------------

@@ -36,7 +36,7 @@ Units
    * - kao_relay
      - Prior and strength tables, solution weight (adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
    * - kao_commit
-     - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), the frame stream with its output FIFO, patch and forward words to kao_window and escalation headers.
+     - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), patch and forward words to kao_window, escalation headers, one frame record per basis, and the frame sequencer with its output FIFO.
    * - kao_csr
      - APB registers, block state, the image loader and checker, static configuration (parameters, geometry, base table), interrupts and counters.
    * - kao_dma
@@ -211,11 +211,47 @@ Each basis has a 64-round FIFO. Round ``r`` is loaded into the buffers of window
 Window hand-over
 ----------------
 
-kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the patch and forward of the window before are applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, emits the frames, sends 12 patch words (one per column) to kao_window and then releases the window. kao_window pushes the escalation record when asked, patches the next buffer, adds the residual forward when the window forwards, and returns the released buffer to loading.
+kao_window offers a window to kao_sched with ``win_valid_o`` once the previous window of the basis has been released and its buffer returned (after its escalation record, if any, has left), the buffer holds every round of the window and the patch and forward of the window before are applied. The skip decision of kao_conv uses ``round_nonzero_o``, which is stable while the window is offered. kao_sched takes the window, runs it, and presents ``win_result_t`` to kao_commit. kao_commit reads the 12 committed hard-decision words from kao_relay, copies the window's frames into the record of its basis (see Frame records), sends 12 patch words (one per column) to kao_window and then releases the window, 15 cycles after it accepted the result, in either mode. kao_window pushes the escalation record when asked, patches the next buffer, adds the residual forward when the window forwards, and returns the released buffer to loading.
 
 A window buffer is never written between hand-over and release. Assertions in kao_window_store check that no FIFO load, patch word or buffer return reaches the buffer of the offered or decoding window.
 
 Window ``k`` always sits in buffer ``k mod 2``. Each buffer keeps its window index, the number of rounds loaded and, in a register of its own, the next round it loads (``4k`` plus the rounds loaded), so the FIFO request compares start from flops. At release the buffer of window ``k`` waits for its escalation record, if any, and then returns as the buffer of window ``k + 2``. The patch walk starts at the same release and patches the buffer of window ``k + 1``. Window ``k + 1`` is offered only after the walk and the return are done.
+
+Frame records
+-------------
+
+kao_commit holds one frame record per basis in flops, so that a window's buffer and its relay store can be released before its frames have left. A record is 3,187 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Field
+     - Bits
+     - Content
+   * - Status
+     - 32
+     - The status beat, with the escalated flag from ESC_RING_SIZE at accept
+   * - First round, last round
+     - 16, 2
+     - Round number of window round 0, and the last committed window round (0 to 3)
+   * - Debug
+     - 1
+     - The DEBUG sample of the window result
+   * - Frame updates
+     - 4 x 16
+     - The observable update of each committed round
+   * - Fault bits
+     - 4 x 12 x 64
+     - The committed hard decision of window rounds 0 to 3, written only for a debug window
+
+kao_sched latches CTRL.DEBUG into the ``debug`` field of the result when it loads its result register, and that bit alone decides whether the fault bits are copied and the correction beats are sent. kao_commit accepts a result only while the slot of the result's basis is free, and it offers ``record_free_o`` to kao_sched for each basis. kao_sched loads a context's result into its result register only when that slot is free, so a context that waits for its slot never holds the other context's result behind it. Such a context samples CTRL.DEBUG when its result is loaded, after the wait. The read of the 12 columns (cycles 1 to 12 after the accept) serves the projection, the patch and the record at once. The fault-bit write enables are decoded one cycle ahead into 96 flops per slot (one per column and round, marked ``keep``), so each enable drives one 64-bit word. The header is written with the data of column 0, and the frame updates, with the data of column 11 in cycle 13, close the record. After the reads the commit stays busy for one cycle per status and round beat, as it did when it pushed these beats itself, so it takes the next result 18 cycles after an accept of a window with 4 committed rounds. This keeps the accept times, and with them the deadline cuts, of the operating mode as they were.
+
+The sequencer emits closed records whole, in the order in which they closed, which is the accept order. It starts a record in the cycle after it closes, or in the cycle of the last beat of the record before it, and takes one beat per cycle: the status beat, then for each committed round its round beat and, for a debug record, its 24 correction beats. The correction word is chosen by an AND-OR over both slots with a one-hot beat position, so the select of each word gates only its own 32 bits. A register stage sits between the sequencer and the 16-beat output FIFO, and the slot is free again in the cycle after the sequencer has taken its last beat. With no record ahead, the first beat of a window is valid on the port 17 cycles after the accept, 2 cycles after the release.
+
+A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. The deadline of each later window of a basis is charged 203 cycles for this in debug mode (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test measures the longest wait at 182 cycles in a directed sequence that places a record behind one of the other basis.
+
+The block reports DRAINED only when kao_commit is idle: no read in progress, no release pending, both slots free, the register stage empty and the output FIFO empty. A consumer that holds TREADY low loses no beat. It first fills the FIFO, then stalls the sequencer, and then holds back the results of the basis whose slot is full.
 
 Patch and forward walk
 ----------------------
@@ -280,7 +316,7 @@ A full basis of 48 entries keeps the walk busy for 51 cycles, well within the 12
 Deadline pipeline
 -----------------
 
-A register holds the three allowances of the deadline formula, for zero, one and two later windows, clipped at zero. It is loaded from DEADLINE in every cycle, so the add and subtract of the allowance never meet the cycle count in one path. Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the number of later windows, their sum, and the compare with the cycle count. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a change of the number of later windows three cycles after it.
+A register holds the three allowances of the deadline formula, for zero, one and two later windows, clipped at zero. It is loaded from DEADLINE and CTRL.DEBUG in every cycle, so the add and subtract of the allowance never meet the cycle count in one path. The share of a later window is ``DEADLINE / 4 + 128``, plus ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the number of later windows, their sum, and the compare with the cycle count. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a change of the number of later windows three cycles after it.
 
 Stores
 ------
@@ -328,6 +364,10 @@ Stores
      - kao_commit
      - 24 words x 1,024 bits
      - 1RW SRAM
+   * - Frame records
+     - kao_commit
+     - 2 x 3,187 bits
+     - flops
    * - Base table, geometry, parameters
      - kao_csr
      - 2 x 64 entries and registers
