@@ -121,7 +121,6 @@ module kao_commit
   logic        [         Bases-1:0][CommitRounds-1:0][Cols-1:0][Lanes-1:0] fault_q;
   logic        [         Bases-1:0]                                    busy_q;
   logic        [         Bases-1:0]                                    pending_q;
-  logic                                                                first_q;
   logic        [         Bases-1:0]                                    head_write_q;
   logic        [         Bases-1:0]                                    close_q;
   logic        [         Bases-1:0][Cols-1:0][CommitRounds-1:0]        fault_write_q;
@@ -436,20 +435,19 @@ module kao_commit
 
   // Track the slots
   // A slot is busy from the accept of its window until the sequencer takes the
-  // last beat of its record. Records close in accept order, and first_q names
-  // the older one while both wait.
-  assign start_slot = &pending_q ? first_q : pending_q[1];
+  // last beat of its record. Records close in accept order at least 16 cycles
+  // apart, and the sequencer starts each as it closes or as the one before it
+  // ends, so at most one record waits and the accept order holds.
+  assign start_slot = pending_q[1];
   assign seq_start = |pending_q && (!seq_valid_q || (seq_step && seq_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q    <= '0;
       pending_q <= '0;
-      first_q   <= 1'b0;
     end else if (run_i) begin
       busy_q    <= '0;
       pending_q <= '0;
-      first_q   <= 1'b0;
     end else begin
       for (int unsigned slot = 0; slot < Bases; slot++) begin
         if (accept && result_i.ctx == slot[0]) begin
@@ -462,10 +460,6 @@ module kao_commit
         end else if (seq_start && start_slot == slot[0]) begin
           pending_q[slot] <= 1'b0;
         end
-      end
-      if (close_q[0] || close_q[1]) begin
-        first_q <= pending_q[~close_q[1]] && !(seq_start && start_slot == ~close_q[1])
-                 ? ~close_q[1] : close_q[1];
       end
     end
   end
@@ -646,7 +640,7 @@ module kao_commit
   `KAO_ASSERT(AcceptFreeSlot, accept |-> !busy_q[result_i.ctx])
   `KAO_ASSERT(PendingSlotBusy, (pending_q & ~busy_q) == '0)
   `KAO_ASSERT(SequencedSlotBusy, seq_valid_q |-> busy_q[seq_slot_q])
-  `KAO_ASSERT_NEVER(PendingWhileIdle, &pending_q && !seq_valid_q)
+  `KAO_ASSERT_NEVER(TwoRecordsWaiting, &pending_q)
   `KAO_ASSERT(CloseOnce, close_q[0] |-> !close_q[1])
 
   // Table loading
