@@ -49,6 +49,12 @@ package kao_pkg;
   // Deadline allowance of each later window for the patch and forward walks
   localparam int unsigned ForwardAllowance = 128;
 
+  // Further allowance of each later window in debug mode for the frame record wait
+  // A slot is free within 202 cycles of its accept (two records of 101 beats), a
+  // window of the other basis can then hold the commit for 18 cycles, and the next
+  // window of the basis comes at least 16 cycles after the accept.
+  localparam int unsigned RecordAllowance = 203;
+
   // Arithmetic
   localparam int unsigned PostW = 8;
   localparam int PostMax = 127;
@@ -385,6 +391,7 @@ package kao_pkg;
     logic [IterW-1:0] iterations;
     logic [LegW-1:0] legs;
     win_flags_t flags;
+    logic debug;
   } win_result_t;
 
   // Output stream beat kinds (frame TUSER[2:1])
