@@ -443,6 +443,23 @@ module kao_sched
   );
 
 
+  // Sample DEBUG as each window ends
+  // A result can wait here for its frame record, and the window must keep the
+  // mode it ended in, not one written during that wait.
+  logic [Contexts-1:0] ended_debug_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_debug_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        if (ctx_q[c].phase != PhaseResult && ctx_d[c].phase == PhaseResult) begin
+          ended_debug_q[c] <= debug_i;
+        end
+      end
+    end
+  end
+
   // Load the result register
   // A context whose frame record has not drained keeps its result back, so the
   // other context's result is not held behind it in the single result register.
@@ -466,7 +483,7 @@ module kao_sched
       result_d.iterations = ctx_q[result_ctx].iterations;
       result_d.legs = ctx_q[result_ctx].legs;
       result_d.flags = ctx_q[result_ctx].flags;
-      result_d.debug = debug_i;
+      result_d.debug = ended_debug_q[result_ctx];
     end
   end
 

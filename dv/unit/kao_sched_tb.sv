@@ -1127,8 +1127,8 @@ module kao_sched_tb;
     wait_result(0, result_x);
     check_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0);
 
-    // Hold back X while its record drains, and sample DEBUG when each result loads
-    $display("test 10: record hold-back and the DEBUG sample");
+    // Hold back X while its record drains, and sample DEBUG when each window ends
+    $display("test 10: record hold-back and the DEBUG sample at the window end");
     record_free[0] = 1'b0;
     debug = 1'b1;
     fork
@@ -1146,7 +1146,7 @@ module kao_sched_tb;
     record_free[0] = 1'b1;
     wait_result(0, result_x);
     check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
-    check(!result_x.debug, "X result kept a stale DEBUG value");
+    check(result_x.debug, "X result took the DEBUG written while it waited for its record");
     result_ready = 1'b0;
     debug = 1'b1;
     offer(1, make_window(16, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
