@@ -224,7 +224,7 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 Results
 -------
 
-The figures of this section were recorded with commit 1830f0b in ``make -f dv/tests.mk top`` and the unit tests, on a machine that other jobs shared. The verdicts are those of ``bash .ci/run`` on commits dd5178d, which adds the reduced-lane fixes and ``long_run_debug``, and a0482e8.
+The figures of this section were recorded with commit 1830f0b in ``make -f dv/tests.mk top`` and the unit tests, on a machine that other jobs shared, except the ``full_size`` figure in debug mode, which was recorded with commit cda9940. The verdicts are those of ``bash .ci/run`` on commits dd5178d, which adds the reduced-lane fixes and ``long_run_debug``, and a0482e8.
 
 Every test of the plan passes, with all block assertions on, both in ``make test`` and in the coverage build that ``make ci`` uses. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 63 cases on commit e70e994, run by hand, because it is not part of CI.
 
@@ -239,8 +239,8 @@ Every test of the plan passes, with all block assertions on, both in ``make test
      - 104.3 engine-active cycles per iteration over both windows in the operating mode (242 iterations, 12,625 engine cycles), and 96 cycles between iteration starts on all 32 steady-state intervals checked
      - At most 106, and 96 in steady state
    * - ``full_size``
-     - 108.4 engine-active cycles per iteration over both windows in debug mode
-     - At most 106
+     - 103.0 engine-active cycles per iteration over both windows in debug mode (243 iterations, 12,517 engine cycles), and 96 cycles between iteration starts on all 30 steady-state intervals checked
+     - At most 106, and 96 in steady state
    * - ``long_run`` (300 rounds, p = 0.1 %, [[72,12,6]])
      - 479 SRAM accesses per round, engine active 11.1 % of cycles, no backpressure, largest commit latency 409 cycles
      - Below 2,000 per round, at most 25 %
@@ -800,10 +800,9 @@ This list is updated with every landing. It holds every missed target, every che
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
 * The [[108,8,10]] and [[98,18,4]] codes have run only in a cut-down protocol (1,000 rounds per long experiment and 20 trials per memory basis), so none of their figures is measured yet (``make targets TARGETS_CODES="bb72 bb108 hgp"``). Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks.
-* ``full_size`` in debug mode measures 108.4 engine-active cycles per iteration over both windows, above the 106 that it asserts as ``full_size_rate`` does in the operating mode (104.3), so the test fails. The 96-cycle steady state holds on all 32 intervals. Debug mode holds each window's buffer for 96 more correction beats, so one context decodes alone for longer. Further cuts, such as one pass serving as a converged leg's solution pass and the next leg's injection pass, or stopping the iteration issued ahead of a converged verdict, are not made.
-* ``debug_held_toggle`` and ``debug_stall`` fail on this RTL, which predates the per-basis frame records of the specification. With the consumer held, one window of the two bases commits where each basis's record should take one (CNT_WINDOWS 3 where 4 are expected). A window that has ended and waits at commit leaves in the mode written after its end: in ``debug_held_toggle`` window 1 of X and window 2 of both bases ended in debug mode and left without corrections, and window 4 of both bases ended in the operating mode and left with them. ``debug_stall`` loses no beat, and every window matches the model.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
+* In debug mode the deadline share of a later window includes ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. The share follows the present value of CTRL.DEBUG, not the mode of the window ahead. If DEBUG is cleared while the last windows of a basis decode, the last window can wait up to 203 cycles for the record of a debug window ahead of it without that allowance, and its commit can then exceed 4,264 cycles. No test changes DEBUG in the last windows of an experiment.
 * The settle hold of CFG_DONE cannot be shown at the top level. The image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. Showing the hold itself needs a unit test or a proof.

@@ -29,7 +29,6 @@ The release does not meet every figure that the block was specified for. The kno
 
 - The full-size top meets the clock at the slow corner before placement, with a hold slack of -2.0 ps at the fast corner that no hold repair has yet seen, and no full-size layout exists. The routed 1-lane top meets both corners, but it is not clean: 6 router DRC violations remain and 18 instances in one row next to two macros have no VDD connection (see Synthesis and layout).
 - The routed 1-lane netlist is of an earlier RTL with an unreset flop, so its operating run from X fails on X pessimism. The netlist after synthesis of this release passes it.
-- `full_size` in debug mode takes 108.4 engine cycles per iteration over both windows against 106.
 
 ## Features
 
@@ -79,7 +78,7 @@ The figures come from the make target named in each row. `make test` and `make c
 | --- | --- | --- | --- |
 | Engine-active cycles per iteration over both windows, operating mode | 104.3 | at most 106 | `make test` (`full_size_rate`) |
 | Cycles between iteration starts of a context in steady state | 96 on all 32 intervals | 96 | `make test` (`full_size_rate`) |
-| Engine-active cycles per iteration over both windows, debug mode | 108.4 | at most 106 | `make test` (`full_size`) |
+| Engine-active cycles per iteration over both windows, debug mode | 103.0 | at most 106 | `make test` (`full_size`) |
 | Largest commit latency of the last windows | 3,651 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (26 and 363 before the residual forward) | at most 3 | `make test` (`cascade_stream`) |
 | Line and branch coverage of the RTL | 99.93 % and 99.21 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
