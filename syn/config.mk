@@ -59,3 +59,5 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(KAO_ROOT)/syn/kao_pdn.tcl
+export TAPCELL_TCL = $(KAO_ROOT)/syn/kao_tapcell.tcl
+export POST_PDN_TCL = $(KAO_ROOT)/syn/kao_pdn_check.tcl

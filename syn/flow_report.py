@@ -12,6 +12,9 @@ SLACK = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", re.MULTILINE)
 INSTANCE = re.compile(r"\b((?:kao|fake)\w+|ICG\w+)\s*"
                       r"(?:#\s*\((?:[^()]|\((?:[^()]|\([^()]*\))*\))*\))?\s*(u_\w+)\s*\(")
 PATH_COUNT = 10
+SUPPLIES = ("VDD", "VSS")
+IR_DROP = re.compile(r"^Worst IR drop\s*:\s*([0-9.eE+-]+)\s*(V)", re.MULTILINE)
+STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
 
 
 def fail(message):
@@ -186,6 +189,44 @@ def synth(args):
     print("== synth: reset pins untimed before placement, see syn/constraint.sdc")
 
 
+def power_grid(args):
+    # Grid check on the floorplan and IR drop of the final report
+    failed = False
+    pdn_log = args.logs / "2_4_floorplan_pdn.log"
+    pdn_text = read_text(pdn_log)
+    for net in SUPPLIES:
+        if f"Power grid check of {net}" not in pdn_text:
+            fail(f"{pdn_log} lacks the power grid check of {net}")
+    errors = re.findall(r"^\[ERROR PSM-\d+\].*$", pdn_text, re.MULTILINE)
+    if errors:
+        print(f"== pnr: power grid check on the floorplan FAILED: {errors[0]}")
+        failed = True
+    else:
+        print("== pnr: power grid check on the floorplan passed for " + " and ".join(SUPPLIES))
+
+    report_log = args.logs / "6_report.log"
+    report_text = read_text(report_log)
+    errors = re.findall(r"^\[ERROR PSM-\d+\].*$", report_text, re.MULTILINE)
+    if errors:
+        print(f"== pnr: power grid analysis of the final report FAILED: {errors[0]}")
+        failed = True
+    drops = IR_DROP.findall(report_text)
+    if len(drops) < len(SUPPLIES):
+        fail(f"{report_log} lacks the worst IR drop of " + " and ".join(SUPPLIES))
+    for net, (drop, unit) in zip(SUPPLIES, drops):
+        print(f"== pnr: worst IR drop of {net} {float(drop) * 1000:.2f} m{unit}")
+    return failed
+
+
+def print_steps(logs):
+    # Run time and peak memory of each flow step
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        match = STEP.search(log.read_text())
+        if match:
+            print(f"== pnr: step {log.stem} took {match.group(1)} at a peak of "
+                  f"{int(match.group(2)) / 1048576:.1f} GB")
+
+
 def pnr(args):
     # Router violations of the last detailed routing iteration
     route_log = args.logs / "5_2_route.log"
@@ -208,17 +249,20 @@ def pnr(args):
         fail(f"{metrics_path} lacks the macro count")
     print(f"== pnr: {metrics[key]} standard cells, {macros} macros, {float(area.group(1)):.1f} um2 "
           f"at {area.group(2)} % utilization, {violations} router DRC violations")
+    grid_failed = power_grid(args)
+    print_steps(args.logs)
     timing = print_timing("pnr", args.reports, args.corners, "6_finish")
     print_paths("pnr", args, "WC", "max", timing)
     print_paths("pnr", args, "BC", "min", timing)
-    failed = violations != 0
+    failed = violations != 0 or grid_failed
     for corner, entry in timing.items():
         if entry["setup"][0] < 0 or entry["hold"][0] < 0:
             failed = True
     if failed:
-        print("== pnr: FAILED (router violations or negative slack)")
+        print("== pnr: FAILED (router violations, power grid or negative slack)")
         sys.exit(1)
-    print("== pnr: routed with no router violation and no negative slack at either corner")
+    print("== pnr: routed with no router violation, a connected power grid and no negative slack "
+          "at either corner")
 
 
 def main():
