@@ -1,9 +1,9 @@
-# kaolin-bpd power grid check after pdngen
+# kaolin-bpd power grid check on the floorplan
 
-# Check both supply nets on the floorplan
-# Every tap and end cap sits in a row, so a row whose rails reach no strap
-# fails here, long before the final report finds it after routing.
+# Check the shapes of both supply nets
+# Standard cells are not placed yet, so only the taps and end caps show
+# whether each row reaches a strap.
 foreach net {VDD VSS} {
   puts "Power grid check of $net"
-  check_power_grid -net $net -floorplanning -error_file $::env(REPORTS_DIR)/2_pdn_check_$net.rpt
+  check_power_grid -net $net -floorplanning
 }
