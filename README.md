@@ -172,6 +172,9 @@ Settings that differ from the flow's defaults:
 * `ABC_AREA = 1` for the full-size top only. The five mapping passes of the speed script took 810 s of processor time on the 8-lane top of 186,000 cells, and the full-size top is about six times larger. The area script maps it in one pass to keep `make synth` within a few hours.
 * `CORNER = WC` for synthesis and repair, and `CORNERS = WC BC` with the macro libraries added to both corners.
 * `MACRO_PLACE_HALO = 2 2` and `GDS_ALLOW_EMPTY = fake.*`, because the fakeram and fakeregfile macros have no layout.
+* A power grid of its own in `syn/kao_pdn.tcl`. The macro grids add M5 straps at half the core pitch, because the 4.18 um wide 512x8 macro can sit between two core straps and leave its M4 pins unconnected.
+* Rows and tap cells from `syn/kao_tapcell.tcl`, which drops every row segment narrower than two core M5 strap pitches (10.8 um). A shorter segment beside a macro can miss every strap, and the rails of its cells then reach no supply.
+* Power-grid checks after the grid is built (`syn/kao_pdn_check.tcl`, shapes only, because the standard cells are not placed yet) and after detailed placement (`syn/kao_place_check.tcl`, every instance). A failed check stops the flow, and so does the IR-drop analysis of the final report, which runs with the platform's `PWR_NETS_VOLTAGES` and `GND_NETS_VOLTAGES`. `flow_report.py` prints both checks, the worst IR drop of VDD and VSS, and the run time and peak memory of each flow step, and it fails when any of them is missing from the logs.
 
 Timing exceptions in `syn/constraint.sdc`:
 
