@@ -174,7 +174,7 @@ Settings that differ from the flow's defaults:
 * `MACRO_PLACE_HALO = 2 2` and `GDS_ALLOW_EMPTY = fake.*`, because the fakeram and fakeregfile macros have no layout.
 * A power grid of its own in `syn/kao_pdn.tcl`. The macro grids add M5 straps at half the core pitch, because the 4.18 um wide 512x8 macro can sit between two core straps and leave its M4 pins unconnected.
 * Rows and tap cells from `syn/kao_tapcell.tcl`, which drops every row segment narrower than two core M5 strap pitches (10.8 um). A shorter segment beside a macro can miss every strap, and the rails of its cells then reach no supply.
-* Power-grid checks after the grid is built (`syn/kao_pdn_check.tcl`, shapes only, because the standard cells are not placed yet) and after detailed placement (`syn/kao_place_check.tcl`, every instance). A failed check stops the flow, and so does the IR-drop analysis of the final report, which runs with the platform's `PWR_NETS_VOLTAGES` and `GND_NETS_VOLTAGES`. `flow_report.py` prints both checks, the worst IR drop of VDD and VSS, and the run time and peak memory of each flow step, and it fails when any of them is missing from the logs.
+* Power-grid checks after the grid is built (`syn/kao_pdn_check.tcl`, shapes only, because the standard cells are not placed yet) and after detailed placement (`syn/kao_place_check.tcl`, every instance). A failed check stops the flow, and so does the IR-drop analysis of the final report, which runs with the platform's `PWR_NETS_VOLTAGES` and `GND_NETS_VOLTAGES`. `flow_report.py` prints the floorplan check, the worst IR drop of VDD and VSS, and the run time and peak memory of each flow step. It fails when the floorplan check or either IR drop is missing from the logs.
 
 Timing exceptions in `syn/constraint.sdc`:
 
