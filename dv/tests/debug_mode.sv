@@ -94,12 +94,6 @@ task automatic wait_engine_quiet(longint unsigned after);
   end
 endtask
 
-// Status beat text of window k of a basis
-function automatic string window_text(int unsigned basis, int unsigned k);
-  if (k >= sb.windows[basis].size()) return "not left";
-  return status_text(sb.windows[basis][k].beats[0]);
-endfunction
-
 // D1: both bases in one code, so that their windows decode alike and commit together
 
 // The all-zero case's image with its X section copied over Z, and a stream whose detectors are
@@ -361,34 +355,7 @@ task automatic test_debug_last_deadline();
 
   // Check every TLAST against the arrival of its window's last round
   for (int unsigned basis = 0; basis < Bases; basis++) begin
-    for (int unsigned k = 0; k < port_tlast[basis].size(); k++) begin
-      int last = CommitRounds * k + WinRounds - 1;
-      longint latency;
-      if (last > last_round[basis]) last = last_round[basis];
-      if (last >= port_arrival[basis].size()) begin
-        tb_error($sformatf("basis %0d: round %0d never arrived", basis, last));
-        continue;
-      end
-      latency = longint'(port_tlast[basis][k]) - longint'(port_arrival[basis][last]);
-      tb_note($sformatf(
-              "basis %0d window %0d: TLAST %0d cycles after round %0d, %s",
-              basis,
-              k,
-              latency,
-              last,
-              window_text(basis, k)
-              ));
-      if (latency > CommitLimit) begin
-        tb_error($sformatf(
-                 "basis %0d window %0d: TLAST %0d cycles after its last round, limit %0d",
-                 basis,
-                 k,
-                 latency,
-                 CommitLimit
-                 ));
-      end
-      if (latency > port_max) port_max = latency;
-    end
+    check_port_latency(basis, port_tlast[basis].size(), last_round[basis], port_max);
   end
 
   // Check the counter against the limit
@@ -646,18 +613,12 @@ task automatic test_debug_stall();
   for (int unsigned basis = 0; basis < Bases; basis++) begin
     ended_in_stall[basis] = 0;
     for (int unsigned k = 0; k < port_tlast[basis].size(); k++) begin
-      int last = CommitRounds * k + WinRounds - 1;
+      int last;
       longint arrival;
       longint latency;
       longint allowed;
       string reason;
-      if (last > last_round[basis]) last = last_round[basis];
-      if (last >= port_arrival[basis].size()) begin
-        tb_error($sformatf("basis %0d: round %0d never arrived", basis, last));
-        continue;
-      end
-      arrival = longint'(port_arrival[basis][last]);
-      latency = longint'(port_tlast[basis][k]) - arrival;
+      if (!port_window_latency(basis, k, last_round[basis], last, arrival, latency)) continue;
       if (port_tlast[basis][k] < stall_start || arrival >= longint'(stall_end + StallRecovery)) begin
         allowed = CommitLimit;
         reason  = "clear of the stall";

@@ -34,6 +34,56 @@ function automatic void port_watch_start();
   port_watch = 1;
 endfunction
 
+// Status beat text of window k of a basis
+function automatic string window_text(int unsigned basis, int unsigned k);
+  if (k >= sb.windows[basis].size()) return "not left";
+  return status_text(sb.windows[basis][k].beats[0]);
+endfunction
+
+// Find the round that closes window k of a basis and the TLAST latency after its arrival
+function automatic bit port_window_latency(int unsigned basis, int unsigned k, int last_round,
+                                           output int last, output longint arrival,
+                                           output longint latency);
+  last = CommitRounds * k + WinRounds - 1;
+  if (last > last_round) last = last_round;
+  if (last >= port_arrival[basis].size()) begin
+    tb_error($sformatf("basis %0d: round %0d never arrived", basis, last));
+    return 0;
+  end
+  arrival = longint'(port_arrival[basis][last]);
+  latency = longint'(port_tlast[basis][k]) - arrival;
+  return 1;
+endfunction
+
+// Check the TLAST of the first windows of a basis against the commit limit
+function automatic void check_port_latency(int unsigned basis, int unsigned windows, int last_round,
+                                           inout longint port_max);
+  for (int unsigned k = 0; k < port_tlast[basis].size() && k < windows; k++) begin
+    int last;
+    longint arrival;
+    longint latency;
+    if (!port_window_latency(basis, k, last_round, last, arrival, latency)) continue;
+    tb_note($sformatf(
+            "basis %0d window %0d: TLAST %0d cycles after round %0d, %s",
+            basis,
+            k,
+            latency,
+            last,
+            window_text(basis, k)
+            ));
+    if (latency > CommitLimit) begin
+      tb_error($sformatf(
+               "basis %0d window %0d: TLAST %0d cycles after its last round, limit %0d",
+               basis,
+               k,
+               latency,
+               CommitLimit
+               ));
+    end
+    if (latency > port_max) port_max = latency;
+  end
+endfunction
+
 // Committed fault bits of every round of a basis, from the correction beats
 function automatic void committed_rounds(int unsigned basis, ref logic [Cols*Lanes-1:0] rounds[$]);
   rounds.delete();
@@ -388,36 +438,7 @@ task automatic test_last_window_late(bit debug);
                windows
                ));
     end
-    for (int unsigned k = 0; k < port_tlast[basis].size() && k < windows; k++) begin
-      int last = CommitRounds * k + WinRounds - 1;
-      longint latency;
-      if (last > last_round[basis]) last = last_round[basis];
-      if (last >= port_arrival[basis].size()) begin
-        tb_error($sformatf("basis %0d: round %0d never arrived", basis, last));
-        continue;
-      end
-      latency = longint'(port_tlast[basis][k]) - longint'(port_arrival[basis][last]);
-      tb_note($sformatf(
-              "basis %0d window %0d: TLAST %0d cycles after round %0d, %s",
-              basis,
-              k,
-              latency,
-              last,
-              k < sb.windows[basis].size() ? status_text(
-                  sb.windows[basis][k].beats[0]
-              ) : "no status"
-              ));
-      if (latency > CommitLimit) begin
-        tb_error($sformatf(
-                 "basis %0d window %0d: TLAST %0d cycles after its last round, limit %0d",
-                 basis,
-                 k,
-                 latency,
-                 CommitLimit
-                 ));
-      end
-      if (latency > port_max) port_max = latency;
-    end
+    check_port_latency(basis, windows, last_round[basis], port_max);
   end
 
   // Check the port figure against CNT_MAX_LATENCY
