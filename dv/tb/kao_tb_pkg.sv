@@ -176,6 +176,30 @@ package kao_tb_pkg;
       if ($sscanf(info[key], "%d", value) != 1) return fallback;
       return value;
     endfunction
+
+    // Append a syndrome round with the same beat in both bases
+    function void add_round(int unsigned round, logic [SynDataW-1:0] data);
+      tb_line_t line;
+      line.round = RoundW'(round);
+      line.final_flag = 0;
+      line.last_flag = 0;
+      line.data = data;
+      line.basis = 0;
+      lines.push_back(line);
+      line.basis = 1;
+      lines.push_back(line);
+    endfunction
+
+    // Append the readout round, which only the memory basis sends
+    function void add_readout(int unsigned round, bit basis, logic [SynDataW-1:0] data);
+      tb_line_t line;
+      line.round = RoundW'(round);
+      line.basis = basis;
+      line.final_flag = 1;
+      line.last_flag = 0;
+      line.data = data;
+      lines.push_back(line);
+    endfunction
   endclass
 
   // CRC-32 of the image bytes below the CRC word, as zlib computes it

@@ -108,7 +108,7 @@ function automatic kao_tb_case twin_case(kao_tb_case base_case, int unsigned rou
   int unsigned fault_bit;
   int unsigned used_columns[$];
   logic [DetW-1:0] measured = '0;
-  tb_line_t line;
+  logic [SynDataW-1:0] beat_data;
 
   // Copy the X section over Z and seal the image again
   tcase.image = base_case.image;
@@ -141,24 +141,15 @@ function automatic kao_tb_case twin_case(kao_tb_case base_case, int unsigned rou
     faults_before = faults_now;
 
     // Send the same measurement word in both bases
-    line.round = RoundW'(round_index);
-    line.final_flag = 0;
-    line.last_flag = 0;
-    line.data = '0;
+    beat_data = '0;
     for (int unsigned row = 0; row < Rows; row++) begin
-      line.data[row*(SynDataW/Rows)+:Lanes] = measured[row*Lanes+:Lanes];
+      beat_data[row*(SynDataW/Rows)+:Lanes] = measured[row*Lanes+:Lanes];
     end
-    line.basis = 0;
-    tcase.lines.push_back(line);
-    line.basis = 1;
-    tcase.lines.push_back(line);
+    tcase.add_round(round_index, beat_data);
   end
 
   // Close with a readout round that adds no detector
-  line.round = RoundW'(rounds);
-  line.basis = bit'(code.memory_basis);
-  line.final_flag = 1;
-  tcase.lines.push_back(line);
+  tcase.add_readout(rounds, bit'(code.memory_basis), beat_data);
   return tcase;
 endfunction
 

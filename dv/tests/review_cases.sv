@@ -68,24 +68,12 @@ endtask
 task automatic test_round_wrap();
   kao_tb_case base_case = open_case("all_zero");
   kao_tb_case tcase;
-  tb_line_t line;
   int unsigned rounds = 65600;
   if (base_case == null) return;
   tcase = new(base_case.dir);
   tcase.image = base_case.image;
-  line.data = '0;
-  line.final_flag = 0;
-  for (int unsigned round = 0; round < rounds; round++) begin
-    line.round = RoundW'(round);
-    line.basis = 0;
-    tcase.lines.push_back(line);
-    line.basis = 1;
-    tcase.lines.push_back(line);
-  end
-  line.round = RoundW'(rounds);
-  line.basis = bit'(code.memory_basis);
-  line.final_flag = 1;
-  tcase.lines.push_back(line);
+  for (int unsigned round = 0; round < rounds; round++) tcase.add_round(round, '0);
+  tcase.add_readout(rounds, bit'(code.memory_basis), '0);
   u_source.pace = 12;
   u_source.jitter = 0;
   cfg_debug = 0;
