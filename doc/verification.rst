@@ -457,6 +457,8 @@ Every one of the 33 cells in the RVT sequential library of the ASAP7 platform (`
 
 The latch models wake on the edges of D and on the opening edge of CLK rather than on the level of CLK. Written as a plain latch, the model is settled by Verilator before the flops sample, so a flop clocked on the opening edge of the latch takes the new value instead of the held one.
 
+The drive strengths of one function share a behavioural core in ``dv/unit/asap7/cells/kao_cell_cores.sv``, and each of their models only instantiates that core. DFFHQx4, DFFLQx4 and DFFASRHQNx1 come in one drive strength only and are modelled without a core. The core file is given to the simulators with the models, and to ``syn/kao_gate_cells.py`` as a support file (``--support``), which must define no library cell.
+
 ``make gate-cells`` first checks that every cell of the library has exactly one model and that the check testbench (``kao_cell_check_tb``) instantiates it. The testbench then drives all 33 cells and five pairs for 40,000 steps, toggling one input per step. Three pairs cross the gated and the free clock both ways, and two sample a latch with a flop on its opening edge (DHLx1 on the rising edge, DLLx1 on the falling edge). Every output bit that the library cells in Icarus give as 0 or 1 is compared, and a mismatch is reported with the name of the cell or pair. The results are listed below.
 
 .. list-table:: Cell model check (``make gate-cells``)

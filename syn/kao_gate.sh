@@ -16,6 +16,7 @@ cell_libs=("$stdcell"/*RVT*.v)
 seq_cells=("$stdcell"/*SEQ_RVT*.v)
 macros=(dv/unit/asap7/fake*.sv)
 models=(dv/unit/asap7/cells/*_ASAP7_75t_R.sv)
+cores=(dv/unit/asap7/cells/kao_cell_cores.sv)
 shopt -u nullglob
 seq_library="${seq_cells[0]:-}"
 seq_delayed="$GATE_DIR/cells/$(basename "${seq_library:-none}")"
@@ -74,14 +75,14 @@ part_test() {
   if [ "$stage" != rtl ]; then
     mkdir -p "$GATE_DIR/cells"
     if ! "$PYTHON" syn/kao_gate_cells.py --library "$seq_library" --netlist "$netlist" \
-      --out "$seq_modelled" "${models[@]}" > "$dir/cells.log" 2>&1; then
+      --out "$seq_modelled" "${cores[@]/#/--support=}" "${models[@]}" > "$dir/cells.log" 2>&1; then
       sed "s/^cells: /gate: $stage: /" "$dir/cells.log"
       echo "gate: $stage: FAIL testbench build, sequential cells not replaced"
       status=1
       verilator_design=()
     else
       sed -n "s/^cells: /gate: $stage: /p" "$dir/cells.log"
-      mapfile -t verilator_design < <(with_seq_cells "$seq_modelled" "${models[@]}")
+      mapfile -t verilator_design < <(with_seq_cells "$seq_modelled" "${cores[@]}" "${models[@]}")
     fi
   fi
 
@@ -259,7 +260,8 @@ cells() {
   delay_seq_cells || { echo "gate-cells: FAIL, no library cells under FLOW_HOME"; exit 1; }
 
   echo "== gate-cells: models against the library cells"
-  "$PYTHON" syn/kao_gate_cells.py --library "$seq_library" --testbench "$testbench" "${models[@]}" 2>&1 |
+  "$PYTHON" syn/kao_gate_cells.py --library "$seq_library" --testbench "$testbench" \
+    "${cores[@]/#/--support=}" "${models[@]}" 2>&1 |
     sed "s/^cells: /gate-cells: /"
   [ "${PIPESTATUS[0]}" = 0 ] || exit 1
 
@@ -269,14 +271,14 @@ cells() {
   "$VVP" -n "$check/library.vvp" > "$check/library.log" || exit 1
 
   echo "== gate-cells: models in Icarus"
-  "$IVERILOG" -g2012 -o "$check/icarus.vvp" -s kao_cell_check_tb "$testbench" "${models[@]}" \
+  "$IVERILOG" -g2012 -o "$check/icarus.vvp" -s kao_cell_check_tb "$testbench" "${cores[@]}" "${models[@]}" \
     > "$check/icarus_build.log" 2>&1 || { tail -20 "$check/icarus_build.log"; exit 1; }
   "$VVP" -n "$check/icarus.vvp" > "$check/icarus.log" || exit 1
 
   echo "== gate-cells: models in Verilator"
   "$VERILATOR" --main --exe --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
     --x-initial unique --top-module kao_cell_check_tb --build -j 2 --Mdir "$check/obj" \
-    "$testbench" "${models[@]}" > "$check/verilator_build.log" 2>&1 ||
+    "$testbench" "${cores[@]}" "${models[@]}" > "$check/verilator_build.log" 2>&1 ||
     { tail -20 "$check/verilator_build.log"; exit 1; }
   "$check/obj/Vkao_cell_check_tb" "+verilator+seed+$GATE_SEED" +verilator+rand+reset+2 \
     > "$check/verilator.log" || exit 1

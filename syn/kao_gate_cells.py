@@ -22,6 +22,7 @@ def main():
     parser.add_argument("--netlist")
     parser.add_argument("--out")
     parser.add_argument("--testbench")
+    parser.add_argument("--support", action="append", default=[])
     parser.add_argument("models", nargs="+")
     args = parser.parse_args()
     if bool(args.netlist) != bool(args.out) or bool(args.netlist) == bool(args.testbench):
@@ -30,6 +31,18 @@ def main():
     library = read(args.library)
     cells = set(MODULE.findall(library))
     print(f"cells: {len(cells)} sequential cells in {os.path.basename(args.library)}")
+
+    # Keep the shared cores of the models apart from the library cells
+    for path in args.support:
+        if not os.path.isfile(path):
+            sys.exit(f"cells: FAIL support file {path} not found")
+        names = MODULE.findall(read(path))
+        if not names:
+            sys.exit(f"cells: FAIL support file {path} holds no module")
+        clashes = sorted(set(names) & cells)
+        if clashes:
+            sys.exit(f"cells: FAIL support file {path} defines library cells: " + " ".join(clashes))
+        print(f"cells: {len(names)} shared cores in {os.path.basename(path)}")
 
     # Match each model to one library cell
     replaced = set()

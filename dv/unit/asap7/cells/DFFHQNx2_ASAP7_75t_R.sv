@@ -6,8 +6,6 @@ module DFFHQNx2_ASAP7_75t_R (
     input  logic CLK
 );
 
-  always_ff @(posedge CLK) begin
-    QN <= ~D;
-  end
+  kao_cell_dffhqn u_core (.QN(QN), .D(D), .CLK(CLK));
 
 endmodule

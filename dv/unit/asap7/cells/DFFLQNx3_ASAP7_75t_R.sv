@@ -6,8 +6,6 @@ module DFFLQNx3_ASAP7_75t_R (
     input  logic CLK
 );
 
-  always_ff @(negedge CLK) begin
-    QN <= ~D;
-  end
+  kao_cell_dfflqn u_core (.QN(QN), .D(D), .CLK(CLK));
 
 endmodule

@@ -7,15 +7,6 @@ module ICGx1_ASAP7_75t_R (
     input  logic CLK
 );
 
-  logic enable_q;
-
-  // Latch the enable while the clock is low
-  always_latch begin
-    if (!CLK) begin
-      enable_q = ENA | SE;
-    end
-  end
-
-  assign GCLK = CLK & enable_q;
+  kao_cell_icg u_core (.GCLK(GCLK), .ENA(ENA), .SE(SE), .CLK(CLK));
 
 endmodule

@@ -8,8 +8,6 @@ module SDFHx2_ASAP7_75t_R (
     input  logic CLK
 );
 
-  always_ff @(posedge CLK) begin
-    QN <= ~(SE ? SI : D);
-  end
+  kao_cell_sdfh u_core (.QN(QN), .D(D), .SE(SE), .SI(SI), .CLK(CLK));
 
 endmodule

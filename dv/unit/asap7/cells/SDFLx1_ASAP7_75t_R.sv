@@ -8,8 +8,6 @@ module SDFLx1_ASAP7_75t_R (
     input  logic CLK
 );
 
-  always_ff @(negedge CLK) begin
-    QN <= ~(SE ? SI : D);
-  end
+  kao_cell_sdfl u_core (.QN(QN), .D(D), .SE(SE), .SI(SI), .CLK(CLK));
 
 endmodule
