@@ -268,18 +268,26 @@ Coverage
 Mutants
 ~~~~~~~
 
-The mutant table ``dv/mutants/table.tsv`` holds 44 deliberate test bugs. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 22 in control logic and 22 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+The mutant table ``dv/mutants/table.tsv`` holds 54 deliberate test bugs, numbered 1 to 58. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 27 in control logic and 27 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
 When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag (``draw.py --since 483c7fd --count 8``), 4 in control logic and 4 in the datapath, and committed before they ran. All eight were killed by their unit tests, first alone (``run.py --only 35,...,42``) and then in every ``bash .ci/run`` since. Rows 43 to 48 were drawn from the lines of the early line-store controls of kao_post, the column-set walk of kao_sched_steer and the per-slot table writes of the checker (``draw.py --since d602327 --count 6 --seed 15``) and committed before they ran. All six were killed, rows 43, 44 and 46 to 48 first alone, and all six in ``bash .ci/run`` on commit 423f058, where ``make mutants`` took 807 s with 2 jobs. Row 45 falls in the decode that checks the walked column sets in simulation (``SetsSettled``), not in the design, so its kill shows that the kao_sched unit test runs that check and says nothing about the design.
 
 In ``bash .ci/run`` on commit dd5178d, ``make mutants`` took 486 s with 4 jobs, reusing the unit test verdicts of the same run, and 728 s with 2 jobs on commit 9da4105. Both runs gave the same verdicts: 35 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
+
+Rows 49 to 58 were drawn from the lines added for the per-basis frame records, the DEBUG sample and the CFG_DONE settle hold (``draw.py --since ae0b0a8 --count 8 --line rtl/kao_sched_steer.sv:226 --line rtl/kao_csr_loader.sv:121``), 5 in control logic and 5 in the datapath, and committed before they ran. The two named lines are the settle hold itself. Eight were killed by their unit tests: rows 49 and 57 by the kao_sched test, rows 50 to 52, 54 and 56 by the kao_commit test, and row 58 by the kao_csr test. Rows 53 and 55 survived their tests and are proved equivalent by eqy at 2 lanes instead of being waived.
+
+Row 53 (kao_csr, ``^`` to ``|`` in ``unused_inputs``) changes a net that only gathers the unused inputs for lint and drives nothing. ``dv/mutants/kao_csr.eqy`` keeps kao_csr_loader as the same black box in both designs, because the image checker inside it splits into a few thousand partitions that would not be proved within the time limit. The loader's inputs are still compared as outputs of kao_csr, so only a mutant in kao_csr itself can be proved with this script. Because sim cannot step a black box, the flops start from any state rather than from their reset values. The proof took 126 s with 2 jobs at a peak of 146 MB, and it fails when ``==`` is changed to ``!=`` in ``running_o``.
+
+Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at the loader's ports, because ``table_update_o`` is asserted in the first cycle after reset. Its only consumer is kao_sched_steer, which kao_top reaches through kao_csr and kao_sched without other logic. In that cycle the steering's walk count and settled flag are zero and its walk position is at the first step, so the extra update changes none of its outputs. The harness ``dv/mutants/kao_csr_loader_env.sv`` joins the loader to kao_sched_steer as kao_top does, with ``settled_o`` fed back to ``tables_settled_i``, and ``dv/mutants/kao_csr_loader.eqy`` compares its outputs. The parser and the image checker become the same black boxes in both designs after sim has written the reset values as init values. The update pulse, the walk count and the settled flag are left unmatched, and the walk position is copied into the partitions that read it (``amend``), so their reset state reaches the partition that drives ``settled_o``.
+
+The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
 
 Formal proofs
 ~~~~~~~~~~~~~
 
 ``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``make ci`` with ``JOBS=4`` in 207 s. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and ``formal/README.md`` lists them.
 
-The row 32 proof (``dv/mutants/eqy``) is an eqy check of kao_cnu at 2 lanes, run by ``make mutants``.
+The eqy proofs of mutant rows 32, 34, 53 and 55 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
 CI run time
 ~~~~~~~~~~~
@@ -800,7 +808,7 @@ This list is updated with every landing. It holds every missed target, every che
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
 * The [[108,8,10]] and [[98,18,4]] codes have run only in a cut-down protocol (1,000 rounds per long experiment and 20 trials per memory basis), so none of their figures is measured yet (``make targets TARGETS_CODES="bb72 bb108 hgp"``). Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks.
-* Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32 and 34 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64.
+* Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32, 34, 53 and 55 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64. The proofs of rows 53 and 55 keep unchanged submodules as black boxes (kao_csr_loader, and the parser and image checker), so they hold only while those submodules are the same in both designs, and the row 53 proof does not start from the reset values.
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
