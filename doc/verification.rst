@@ -429,7 +429,7 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
      - Pass. ``long_run`` passes in Verilator (237 s at 1.6 GB, C++ compile 646 s at 1.2 GB, run 2 s), the reset from X passes, and the operating run from X gives all 62 frame beats equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 13,970, in 1,273 s at 382 MB. The machine ran at a load average between 5 and 20. The recipe before its move into ``syn/kao_gate.sh`` gave the same output and logs on this netlist, apart from paths and times
    * - Synthesis of commit cda9940, this release (77,186 cells), cell models with their shared cores
      - All three parts
-     - Pass. The reset from X passes, the operating run from X gives all 62 frame beats equal to the model (1,678 s at 388 MB on a loaded machine), and ``long_run`` passes in Verilator with no model mismatch (Verilator 182 s at 1.5 GB, run 2 s). The reset and the operating run ran with the gate script of commit 1305fb8, ``long_run`` with that of commit 1530abc
+     - Pass. The reset from X passes, the operating run from X gives all 62 frame beats equal to the model (1,678 s at 388 MB on a loaded machine), and ``long_run`` passes in Verilator with no model mismatch (Verilator 182 s at 1.5 GB, run 2 s). The reset and the operating run ran with the recipe of commit cda9940, ``long_run`` with the gate script and cell cores of commit 635d314
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
 
