@@ -360,8 +360,17 @@ CI run time
      - 135 s
      - 269 s
      - 808 s (13 minutes)
+   * - 635d314
+     - 8
+     - 39 s
+     - 106 s
+     - 461 s
+     - 869 s
+     - 231 s
+     - 1,199 s
+     - 2,905 s (48 minutes)
 
-Every run passed, each starting with an empty ccache. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
+Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
