@@ -82,7 +82,7 @@ The figures come from the make target named in each row. `make test` and `make c
 | Engine-active cycles per iteration over both windows, debug mode | 103.0 | at most 106 | `make test` (`full_size`) |
 | Largest commit latency of the last windows | 3,651 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (26 and 363 before the residual forward) | at most 3 | `make test` (`cascade_stream`) |
-| Line and branch coverage of the RTL | 99.93 % and 99.21 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.93 % and 99.24 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
 
 ### Performance targets
 
