@@ -636,9 +636,9 @@ Running
 
 On the block before the best hard decision and the residual forward, a 2,500-round experiment at p = 0.3 % simulated in 63 s and a 50-round experiment in 1.2 s, with 0.4 s to write its stimulus and decode it in floating point. The protocol therefore needs about 4 times 9 minutes for the long experiments and 800 times 1.6 s for the short ones, or about 20 minutes on four parallel runs. The long experiments are started first.
 
-The three codes have not been run with the full protocol. A cut-down run of all three (``TARGETS_ROUNDS=1000 TARGETS_TRIALS=20 TARGETS_JOBS=2``) took 24 minutes on commit 79efc88, whose RTL and testbench are those of this release, on a machine whose load average stayed between 14 and 22 on 8 cores. Every one of its 132 experiments passed the testbench checks, and every figure of the three codes was within its target at that length. A 1,000-round experiment took 139 to 182 s and a batch of 20 trials 163 to 184 s, preparation included. The bb72 lines of its summary are identical to those of the same cut-down run of bb72 alone.
+The full protocol of the three codes ran once, ``make targets TARGETS_CODES="bb72 bb108 hgp" TARGETS_JOBS=4 JOBS=4`` on commit cda9940, the RTL of this release, in 121 minutes after the testbench build, on a machine that a place-and-route run, a CI run and the full-size synthesis shared in turn. Before it, a cut-down run of all three (``TARGETS_ROUNDS=1000 TARGETS_TRIALS=20 TARGETS_JOBS=2``) took 24 minutes on commit 79efc88, whose RTL and testbench are those of this release, on a machine whose load average stayed between 14 and 22 on 8 cores. Every one of its 132 experiments passed the testbench checks, and every figure of the three codes was within its target at that length. A 1,000-round experiment took 139 to 182 s and a batch of 20 trials 163 to 184 s, preparation included. The bb72 lines of its summary are identical to those of the same cut-down run of bb72 alone.
 
-The full run time of the three codes was estimated from that run. Each long experiment was taken as 20 times its cut-down time, because 20,000 rounds take 20 times the simulation and the stimulus of 1,000 (a 20,000-round stimulus took 66 s of processor time against 3 s). Each batch was counted 20 times, once for each batch of its code and memory basis. Placing the jobs on the runs in the order of the runner gives 87 minutes for bb72 alone and 240 minutes for the three codes at ``TARGETS_JOBS=4``, at the speed of that loaded machine. Scaled to the 17 minutes that bb72 alone took at ``TARGETS_JOBS=4`` (same RTL and testbench, commit efa5a2a), the three codes need about 47 minutes at ``TARGETS_JOBS=4`` and about 31 minutes at ``TARGETS_JOBS=6``. The same scaling gives 23 minutes for bb72 alone at ``TARGETS_JOBS=3``, against 21 measured. Six runs reach that figure only when two cores are free of other jobs. A simulation took at most 173 MB and a preparation 44 MB in the cut-down run, and the 20,000-round simulations were not measured.
+The full run time of the three codes was estimated from that run. Each long experiment was taken as 20 times its cut-down time, because 20,000 rounds take 20 times the simulation and the stimulus of 1,000 (a 20,000-round stimulus took 66 s of processor time against 3 s). Each batch was counted 20 times, once for each batch of its code and memory basis. Placing the jobs on the runs in the order of the runner gives 87 minutes for bb72 alone and 240 minutes for the three codes at ``TARGETS_JOBS=4``, at the speed of that loaded machine. Scaled to the 17 minutes that bb72 alone took at ``TARGETS_JOBS=4`` (same RTL and testbench, commit efa5a2a), the three codes need about 47 minutes at ``TARGETS_JOBS=4`` and about 31 minutes at ``TARGETS_JOBS=6``. The same scaling gives 23 minutes for bb72 alone at ``TARGETS_JOBS=3``, against 21 measured. Six runs reach that figure only when two cores are free of other jobs. The full run took 121 minutes at ``TARGETS_JOBS=4`` on a machine loaded by other jobs, close to the estimate for such a load. A simulation took at most 173 MB and a preparation 44 MB in the cut-down run, and the 20,000-round simulations were not measured.
 
 ``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
 
@@ -686,7 +686,9 @@ The full protocol ran twice, on a machine that other jobs shared. The first run,
 
 Target 2 has little statistical power at this noise rate, because a 50-round trial fails rarely. At 0 or 1 failures of the model the interval reaches 3.80 or 5.61 failures, so a block that failed three times as often as the model on an observable would still pass. The block's 9 failures against the model's 2 over the Z observables point the same way, but are too few to tell.
 
-The [[108,8,10]] and [[98,18,4]] codes have not been run with the full protocol. The table below receives their figures from ``make targets TARGETS_CODES="bb72 bb108 hgp"``, which runs the bb72 experiments of the table above unchanged.
+On commit cda9940, with the frame records of the commit stage, the bb72 figures are those of the table above but for the latencies, which moved by a few cycles: a 99.9th percentile of 1,206 cycles, a mean of 304 cycles in X and 305 in Z, a largest latency of 1,232 cycles with end windows of 29 to 522 cycles, and a port figure of 1,232 against CNT_MAX_LATENCY 1,224 in both experiments.
+
+The table below gives the figures of the [[108,8,10]] and [[98,18,4]] codes from the same run. The protocol runs the bb72 experiments of the table above unchanged beside them.
 
 .. list-table:: Figures of the other codes, measured by ``make targets TARGETS_CODES="bb72 bb108 hgp"``
    :header-rows: 1
@@ -698,32 +700,32 @@ The [[108,8,10]] and [[98,18,4]] codes have not been run with the full protocol.
      - hgp
    * - 1, backpressure at p = 0.3 %
      - 0
-     - not yet run
-     - not yet run
+     - CNT_BACKPRESSURE 0
+     - CNT_BACKPRESSURE 0
    * - 1, latency at p = 0.3 %
      - At most 2,132 cycles for 99.9 % of windows
-     - not yet run
-     - not yet run
+     - 100.000 % (20,002 of 20,002, end windows included)
+     - 100.000 % (20,002 of 20,002, end windows included)
    * - 1, largest latency at p = 0.3 %
      - Never above 4,264
-     - not yet run
-     - not yet run
+     - 1,446 cycles (end windows at most 590)
+     - 1,450 cycles (end windows at most 522)
    * - 1, cross-check
      - Within 32 cycles
-     - not yet run
-     - not yet run
+     - 1,270 against 1,262 and 1,446 against 1,438
+     - 1,450 against 1,442 and 1,245 against 1,237
    * - 2, logical failures at p = 0.3 %
      - Inside the interval for every observable
-     - not yet run
-     - not yet run
+     - 16 of 16
+     - 32 of 32
    * - 3, engine activity at p = 0.1 %
      - At most 25 %
-     - not yet run
-     - not yet run
+     - 11.66 %
+     - 11.25 %
    * - 3, SRAM accesses at p = 0.1 %
      - Below 2,000
-     - not yet run
-     - not yet run
+     - 522.2
+     - 499.5
 
 Earlier release
 ~~~~~~~~~~~~~~~
@@ -822,7 +824,7 @@ This list is updated with every landing. It holds every missed target, every che
 * The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Every cell of the RVT sequential library now has a Verilator model checked by ``make gate-cells``, but only the netlist after synthesis, which holds DFFHQx4, DFFASRHQNx1 and ICGx1, has been run with the models.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
-* The [[108,8,10]] and [[98,18,4]] codes have run only in a cut-down protocol (1,000 rounds per long experiment and 20 trials per memory basis), so none of their figures is measured yet (``make targets TARGETS_CODES="bb72 bb108 hgp"``). Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks.
+* Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks. The target protocol decodes hgp with the default image offset of ``gen_cases.py``, while the hgp tests use offset 0.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32, 34, 53 and 55 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64. The proofs of rows 53 and 55 keep unchanged submodules as black boxes (kao_csr_loader, and the parser and image checker), so they hold only while those submodules are the same in both designs, and the row 53 proof does not start from the reset values.
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.

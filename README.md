@@ -67,7 +67,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
 | `make ci` | lint, elab, the unit tests, coverage (which gives every top-level test its verdict), formal and mutants |
-| `make targets` | The three performance targets of the specification on the top-level testbench, with one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time). `TARGETS_CODES=` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three, estimated at about 47 minutes with 4 runs) |
+| `make targets` | The three performance targets of the specification on the top-level testbench, with one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time). `TARGETS_CODES=` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three, 121 minutes with 4 runs on a shared machine) |
 
 `BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
 
@@ -88,16 +88,16 @@ The figures come from the make target named in each row. `make test` and `make c
 
 `make targets` measures the three performance targets with the protocol of `doc/verification.rst`. Each code gets one continuous 20,000-round experiment per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The [[72,12,6]] code (bb72) gives the target verdict. The [[108,8,10]] code (bb108) and the [[98,18,4]] hypergraph-product code of the top-level tests (hgp) run the same experiments with seeds of their own, and their figures are reported beside it. A miss of any code is reported as a miss and fails the command.
 
-The bb72 figures were measured with bb72 alone on commit efa5a2a, whose RTL is that of this release, and runs on the earlier commits dd5178d and 1830f0b wrote the same summary file. The experiments of bb72 and their seeds do not change when the other codes are added, and a cut-down run gave the same bb72 lines with and without them.
+The figures were measured in one run of the three codes on commit cda9940, whose RTL is that of this release, in 121 minutes. Earlier runs of bb72 alone, on commits efa5a2a, dd5178d and 1830f0b before the frame records, gave the same figures but for latencies a few cycles shorter. The experiments of bb72 and their seeds do not change when the other codes are added, and a cut-down run gave the same bb72 lines with and without them.
 
 | Figure | Target | bb72 | bb108 | hgp | Measured by |
 | --- | --- | --- | --- | --- | --- |
-| Backpressure at p = 0.3 % | 0 | CNT_BACKPRESSURE 0 | not yet run | not yet run | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
-| Windows committed within 2,132 cycles of their last round at p = 0.3 % | at least 99.9 % | 100.000 % (20,002 of 20,002, end windows included) | not yet run | not yet run | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
-| Largest commit latency at p = 0.3 % | at most 4,264 | 1,229 cycles (end windows at most 519) | not yet run | not yet run | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
-| Observables inside the floating-point model's 95 % interval at p = 0.3 % | all | 24 of 24 | not yet run | not yet run | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
-| Engine-active fraction at p = 0.1 % | at most 25 % | 9.78 % | not yet run | not yet run | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
-| SRAM accesses per round at p = 0.1 % | below 2,000 | 423.1 | not yet run | not yet run | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
+| Backpressure at p = 0.3 % | 0 | CNT_BACKPRESSURE 0 | CNT_BACKPRESSURE 0 | CNT_BACKPRESSURE 0 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 % | at least 99.9 % | 100.000 % (20,002 of 20,002, end windows included) | 100.000 % (20,002 of 20,002, end windows included) | 100.000 % (20,002 of 20,002, end windows included) | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
+| Largest commit latency at p = 0.3 % | at most 4,264 | 1,232 cycles (end windows at most 522) | 1,446 cycles (end windows at most 590) | 1,450 cycles (end windows at most 522) | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 % | all | 24 of 24 | 16 of 16 | 32 of 32 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction at p = 0.1 % | at most 25 % | 9.78 % | 11.66 % | 11.25 % | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
+| SRAM accesses per round at p = 0.1 % | below 2,000 | 423.1 | 522.2 | 499.5 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 
 The figures of release 1.0, measured with an earlier protocol of eight 2,500-round experiments per noise rate, are kept in `doc/verification.rst` under Targets.
 
