@@ -4,6 +4,7 @@ FLOW_DIR := $(abspath $(BUILD_DIR)/flow)
 FLOW_CONFIG := $(abspath syn/config.mk)
 FLOW_CORNERS := WC BC
 FLOW_CORES ?= 3
+ROUTE_CORES ?= $(FLOW_CORES)
 PNR_LANES ?= 1
 SYNTH_TIMEOUT ?= 14400
 PNR_TIMEOUT ?= 21600
@@ -81,10 +82,14 @@ synth: tools-flow
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
 
 # Reduced-lane layout through detailed routing
+# The detailed router's memory grows with its thread count, so the stages from
+# detailed routing on run with ROUTE_CORES threads and the earlier ones with
+# FLOW_CORES.
 pnr: tools-flow
 	@mkdir -p $(call flow_logs,$(PNR_LANES))
 	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_LANES))/flow.log"
-	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) KAO_LANES=$(PNR_LANES) finish \
+	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) KAO_LANES=$(PNR_LANES) grt && \
+	  $(FLOW) KAO_LANES=$(PNR_LANES) NUM_CORES=$(ROUTE_CORES) finish' \
 	  > $(call flow_logs,$(PNR_LANES))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
