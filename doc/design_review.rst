@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each finding below came with a concrete failing case, and the plan was changed before the RTL was written. A second set of cases was found later by reading the plan against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis. Each row names the test or assertion that covers it. The status of each test is listed in the verification chapter.
+The design was reviewed against its requirements before the RTL was written. Each finding below came with a concrete failing case, and the specification was changed to remove it. A second set of cases was found later by reading the specification against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis, and row D5 covers the settle hold of CFG_DONE. Each row names the test or assertion that covers it, and the verification chapter gives the status of each test.
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Memory basis Z with rounds 0 to 7 and readout round 8. X learns its last round only from the Z readout beat, after its window 0 has started as an ordinary window. Rounds 4 to 7 of X were never committed, and the outcome depended on timing.
      - High
      - Windows 0 to ``floor(L / 4)`` exist and window ``k`` always commits rounds ``4k`` to ``min(4k + 3, L)``. A window shorter than 8 rounds starts only once ``L`` is known.
-     - ``short_rounds`` (1 to 13 rounds, both memory bases), ``stop_after_4k3``, ``round_wrap`` (65,600 rounds), and ``make targets`` outside CI, which ran 16 experiments of 2,500 rounds and, with ``TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1``, one experiment of 20,000 rounds and a readout round in each memory basis at each noise rate, all at 533-cycle pacing with every window checked against the model
+     - ``short_rounds`` (1 to 13 rounds, both memory bases), ``stop_after_4k3``, ``round_wrap`` (65,600 rounds), and ``make targets`` outside CI, which runs one experiment of 20,000 rounds and a readout round per memory basis at each noise rate for each code, at 533-cycle pacing with every window checked against the model
    * - 3
      - The writes of iteration ``i + 1`` land before the solution pass of a converged iteration ``i`` and flip a hard decision, so a window flagged converged commits a correction that violates its syndrome.
      - High
@@ -56,7 +56,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - One stall inside a layer delays its later beats, so the layer's new message is not ready when its first beat reaches write-back at the fixed ``W``.
      - High
      - The scoreboard checks every column of the whole layer before its first beat issues, and the beats of a layer always issue in consecutive cycles.
-     - Assertion in kao_sched (consecutive layer beats), ``mixed_beats``, ``bb72_x``
+     - Assertion in kao_sched (consecutive layer beats), ``mixed_beats``, ``smoke_bb72_x``
    * - 10
      - The last two windows share one last round and so one deadline. A hard window ``K - 1`` can use all of it, and window ``K`` starts with no time left and misses 4,264 cycles.
      - Medium
@@ -105,7 +105,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - D4
      - CTRL.DEBUG was sampled when a window ends, without naming the cycle. A window that had ended and waited at commit behind a stalled consumer could take a value written after its end, so firmware could not tell from its writes which windows carry corrections.
      - Medium
-     - CTRL.DEBUG is sampled in the cycle in which a window's result is presented for commit, and that sample decides whether its corrections are sent. A window waiting at commit keeps its sample.
+     - CTRL.DEBUG is sampled in the cycle in which a window ends, when its decoding finishes or it is found to need none, and that sample decides whether its corrections are sent. A window waiting at commit keeps its sample.
      - ``debug_held_toggle`` (consumer held while one window fills its basis's record and the next waits at commit, then DEBUG written, once from set to clear and once from clear to set, and every window compared with the model in the mode it had when it ended)
    * - D5
      - No fault found in the CFG_DONE hold. The hold for state derived from the tables is sound only if it waits for every derivation. The slot steering follows a table change through a walk of about 48 cycles, but the parser fills the lane columns in 64 cycles after each geometry word, so a fixed 48-cycle count would not cover the fill under another image layout.
