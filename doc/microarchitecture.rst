@@ -279,7 +279,7 @@ kao_commit holds one frame record per basis in flops, so that a window's buffer 
      - 4 x 12 x 64
      - The committed hard decision of window rounds 0 to 3, written only for a debug window
 
-kao_sched samples CTRL.DEBUG for each context in the cycle in which the context's window ends (it enters its result phase), and copies that sample into the ``debug`` field of the result when it loads its result register. That bit alone decides whether the fault bits are copied and the correction beats are sent. kao_commit accepts a result only while the slot of the result's basis is free, and it offers ``record_free_o`` to kao_sched for each basis. kao_sched loads a context's result into its result register only when that slot is free, so a context that waits for its slot never holds the other context's result behind it. Such a context keeps the DEBUG sample of its window's end through the wait. The read of the 12 columns (cycles 1 to 12 after the accept) serves the projection, the patch and the record at once. The fault-bit write enables are decoded one cycle ahead into 96 flops per slot (one per column and round, marked ``keep``), so each enable drives one 64-bit word. The header is written with the data of column 0, and the frame updates, with the data of column 11 in cycle 13, close the record. After the reads the commit stays busy for one cycle per status and round beat, as it did when it pushed these beats itself, so it takes the next result 18 cycles after an accept of a window with 4 committed rounds. This keeps the accept times, and with them the deadline cuts, of the operating mode as they were.
+kao_sched samples CTRL.DEBUG for each context in the cycle in which the context's window ends (it enters its result phase), and copies that sample into the ``debug`` field of the result when it loads its result register. That bit alone decides whether the fault bits are copied and the correction beats are sent. kao_commit accepts a result only while the slot of the result's basis is free, and it offers ``record_free_o`` to kao_sched for each basis. kao_sched loads a context's result into its result register only when that slot is free, so a context that waits for its slot never holds the other context's result behind it. Such a context keeps the DEBUG sample of its window's end through the wait. The read of the 12 columns (cycles 1 to 12 after the accept) serves the projection, the patch and the record at once. The fault-bit write enables are decoded one cycle ahead into 48 flops per slot, 96 in all (one per column and round, marked ``keep``), so each enable drives one 64-bit word. The header is written with the data of column 0, and the frame updates, with the data of column 11 in cycle 13, close the record. After the reads the commit stays busy for one cycle per status and round beat, as it did when it pushed these beats itself, so it takes the next result 18 cycles after an accept of a window with 4 committed rounds. This keeps the accept times, and with them the deadline cuts, of the operating mode as they were.
 
 The sequencer emits closed records whole, in the order in which they closed, which is the accept order. It starts a record in the cycle after it closes, or in the cycle of the last beat of the record before it, and takes one beat per cycle: the status beat, then for each committed round its round beat and, for a debug record, its 24 correction beats. The correction word is chosen by an AND-OR over both slots with a one-hot beat position, so the select of each word gates only its own 32 bits. A register stage sits between the sequencer and the 16-beat output FIFO, and the slot is free again in the cycle after the sequencer has taken its last beat. With no record ahead, the first beat of a window is valid on the port 17 cycles after the accept, 2 cycles after the release.
 

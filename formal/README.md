@@ -96,8 +96,8 @@ Trace (a bounded release check, now part of the window proof, 15 cycles): run, t
 handed over and released with escalation, so its buffer return waits until
 the escalation record has been sent. Window 1 of the same basis is handed
 over at once and released three cycles later. The second release overwrote
-`return_buffer_q` while `return_pending_q` was set, so buffer 0 was never
-returned and the basis stopped.
+`return_buffer_q` (now in kao_window_store) while `return_pending_q` was set,
+so buffer 0 was never returned and the basis stopped.
 
 Fix: kao_window holds the offer of the next window while a return is pending.
 The proof passes since.
