@@ -55,7 +55,7 @@ The release does not meet every figure that the block was specified for. The kno
 
 ## Build and test
 
-You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bitwuzla and Boolector, ccache, Python 3 with NumPy, and GNU make.
+You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bitwuzla and Boolector, eqy, Icarus Verilog, ccache, Python 3 with NumPy, and GNU make. The mutant rows proved equivalent need eqy, and `make gate` and `make gate-cells` need Icarus Verilog.
 
 | Command | What it runs |
 | --- | --- |
@@ -134,7 +134,7 @@ You choose the lane count with `PNR_LANES`, and you must pass the same value to 
 
 The RTL builds at 1, 2, 4, 8 and 64 lanes (Verilator and slang lint, and Yosys elaboration with `KAO_ELAB_LANES` set for `lint/elab.tcl`). Below 8 lanes kao_relay pads its lane sums to whole groups of 8, and at 1 lane every lane index is kept 1 bit wide. At 2 lanes the top-level test `long_run` passes on `lanes2`, in which rounds 20 and 21 of Z wait in the detector FIFO while window 3 decodes, and the 64-lane build gives the same log on that case.
 
-The flow's synthesis of the 1-lane top gives 77,186 cells and 13,201 um2 on this release, of which the frame records of kao_commit and the settle hold add about 2,100. Before them it gave 75,102 cells and 12,925 um2, against 79,215 cells and 13,536 um2 before the column sets of kao_sched_steer were refreshed by a walk, the checker's base table was written per slot and the scoreboard history became a countdown per column. The table below is from an earlier RTL. Its cell counts were estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The largest parts that do not scale are:
+The flow's synthesis of the 1-lane top gives 77,186 cells and 13,201 um2 on this release, of which the frame records of kao_commit and the settle hold add about 2,100. Before them it gave 75,102 cells and 12,925 um2, against 79,215 cells and 13,536 um2 before the column sets of kao_sched_steer were refreshed by a walk, the checker's base table was written per slot and the scoreboard history became a countdown per column. The table below is from an earlier RTL. Its cell counts were estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The flow's synthesis of the RTL of commit d602327 gave a smaller share per lane, 79,215 cells at 1 lane and 92,227 at 2 lanes, or about 13,000 per lane. With that share the 77,186 cells of this release hold about 64,000 that do not scale. The largest parts that do not scale are:
 
 | Instance | Cells at 2 lanes | Flops | Content |
 | --- | --- | --- | --- |
@@ -169,7 +169,7 @@ Both targets run `syn/kao_gate.sh`, which takes its settings from the make varia
 Settings that differ from the flow's defaults:
 
 * `SYNTH_ARGS = -noabc` and an empty `ADDER_MAP_FILE`, so that cell mapping is left to the flow's own ABC step and adders use the flow's Kogge-Stone map.
-* `SYNTH_HIERARCHICAL = 1` for the full-size top only. ABC mapping the flat million-cell top was stopped by the kernel at 13.1 GB with 6.3 GB more for Yosys, while module by module the run peaks at 6.5 GB and takes about half an hour.
+* `SYNTH_HIERARCHICAL = 1` for the full-size top only. ABC mapping the flat million-cell top was stopped by the kernel at 13.1 GB with 6.3 GB more for Yosys, while module by module the run on commit 423f058 took 43 minutes at a peak of 8.3 GB.
 * `ABC_AREA = 1` for the full-size top only. The five mapping passes of the speed script took 810 s of processor time on the 8-lane top of 186,000 cells, and the full-size top is about six times larger. The area script maps it in one pass to keep `make synth` within a few hours.
 * `CORNER = WC` for synthesis and repair, and `CORNERS = WC BC` with the macro libraries added to both corners.
 * `MACRO_PLACE_HALO = 2 2` and `GDS_ALLOW_EMPTY = fake.*`, because the fakeram and fakeregfile macros have no layout.
