@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified against one bit-exact transaction-level reference model written in SystemVerilog classes from the decoding and interface chapters, by engineers who did not read the RTL. The testbench runs under Verilator with every assertion enabled. Expected values come from the model, from NumPy tools that build the codes, images and stimulus, or from checks that need no model (the round-order invariant, and the syndrome invariant apart from the forwarded residual).
+The block is verified against one bit-exact transaction-level reference model written in SystemVerilog classes from the decoding and interface chapters without reference to the RTL. The testbench runs under Verilator with every assertion enabled. Expected values come from the model, from NumPy tools that build the codes, images and stimulus, or from checks that need no model (the round-order invariant, and the syndrome invariant apart from the forwarded residual).
 
 Environment
 -----------
@@ -285,7 +285,7 @@ The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the par
 Formal proofs
 ~~~~~~~~~~~~~
 
-``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``make ci`` with ``JOBS=4`` in 207 s. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and ``formal/README.md`` lists them.
+``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``bash .ci/run`` on commit 635d314, in 231 s on 8 cores. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and ``formal/README.md`` lists them.
 
 The eqy proofs of mutant rows 32, 34, 53 and 55 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
@@ -444,7 +444,7 @@ The X of the operating run starts in ``carry_q`` of kao_post_back, the merge car
 
 The Verilator failure on the netlist of commit 423f058 comes from the way Verilator 5.052 compiles the table of a sequential cell (a user-defined primitive). The cell output is updated at once in a process that wakes on every change of the clock, like a blocking assignment. When ``clk_i`` and the gated engine clock rise in the same time step, a flop on ``clk_i`` that samples a flop on the engine clock takes the value that flop has just loaded. ``kao_cell_check_tb`` has such a pair, and with the library cells Verilator differs from Icarus only in the flops that sample another cell on the same edge. Icarus evaluates the tables as the standard requires, which is why the netlist passed there. The models in ``dv/unit/asap7/cells`` describe the cells with ordinary edge-triggered and latch processes, and ``syn/kao_gate_cells.py`` removes the modelled cells from a copy of the library for the Verilator build. The build fails if the netlist uses a sequential cell that has no model. The clock gate was not the cause, because the netlist also passes with the library clock gate and the flop models. Nor were the fakeram and fakeregfile models, the initial values or the ``KAO_GATE`` define, which are the same in the passing runs. The stall recorded on the netlist of commit d602327 has other symptoms and was not run again, because only the netlist of the current RTL was at hand.
 
-Every one of the 33 cells in the RVT sequential library of the ASAP7 platform (``asap7sc7p5t_SEQ_RVT_TT_220101.v``) has a model, so a netlist of the flow with RVT cells cannot hold a sequential cell without one. No other cell library of the platform instantiates a flop or latch table. The table below lists the cells and how each can reach a netlist. The flow's ``DONT_USE_CELLS`` for ASAP7 holds ``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``. Synthesis and the global placement, resizing, clock tree and global routing scripts apply it, but the timing repair of the floorplan step and after placement do not set it in their own scripts. The dont_use cells are therefore modelled as well, which also keeps the Verilator build working after a change of the dont_use list.
+Every one of the 33 cells in the Verilog model of the RVT sequential library of the ASAP7 platform has a model, so a netlist of the flow with RVT cells cannot hold a sequential cell without one. No other cell library of the platform instantiates a flop or latch table. The table below lists the cells and how each can reach a netlist. The flow's ``DONT_USE_CELLS`` for ASAP7 holds ``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``. Synthesis and the global placement, resizing, clock tree and global routing scripts apply it, but the timing repair of the floorplan step and after placement do not set it in their own scripts. The dont_use cells are therefore modelled as well, which also keeps the Verilator build working after a change of the dont_use list.
 
 .. list-table:: Modelled sequential cells
    :header-rows: 1
@@ -636,7 +636,7 @@ Running
 
 On the block before the best hard decision and the residual forward, a 2,500-round experiment at p = 0.3 % simulated in 63 s and a 50-round experiment in 1.2 s, with 0.4 s to write its stimulus and decode it in floating point. The protocol therefore needs about 4 times 9 minutes for the long experiments and 800 times 1.6 s for the short ones, or about 20 minutes on four parallel runs. The long experiments are started first.
 
-The full protocol of the three codes ran once, ``make targets TARGETS_CODES="bb72 bb108 hgp" TARGETS_JOBS=4 JOBS=4`` on commit cda9940, the RTL of this release, in 121 minutes after the testbench build, on a machine that a place-and-route run, a CI run and the full-size synthesis shared in turn. Before it, a cut-down run of all three (``TARGETS_ROUNDS=1000 TARGETS_TRIALS=20 TARGETS_JOBS=2``) took 24 minutes on commit 79efc88, whose RTL and testbench are those of this release, on a machine whose load average stayed between 14 and 22 on 8 cores. Every one of its 132 experiments passed the testbench checks, and every figure of the three codes was within its target at that length. A 1,000-round experiment took 139 to 182 s and a batch of 20 trials 163 to 184 s, preparation included. The bb72 lines of its summary are identical to those of the same cut-down run of bb72 alone.
+The full protocol of the three codes ran once, ``make targets TARGETS_CODES="bb72 bb108 hgp" TARGETS_JOBS=4 JOBS=4`` on commit cda9940, the RTL of this release, in 121 minutes after the testbench build, on a machine that a place-and-route run, a CI run and the full-size synthesis shared in turn. Before it, a cut-down run of all three (``TARGETS_ROUNDS=1000 TARGETS_TRIALS=20 TARGETS_JOBS=2``) took 24 minutes on commit 79efc88, whose RTL is that of commit 423f058, before the frame records, the DEBUG sample and the settle hold, on a machine whose load average stayed between 14 and 22 on 8 cores. Every one of its 132 experiments passed the testbench checks, and every figure of the three codes was within its target at that length. A 1,000-round experiment took 139 to 182 s and a batch of 20 trials 163 to 184 s, preparation included. The bb72 lines of its summary are identical to those of the same cut-down run of bb72 alone.
 
 The full run time of the three codes was estimated from that run. Each long experiment was taken as 20 times its cut-down time, because 20,000 rounds take 20 times the simulation and the stimulus of 1,000 (a 20,000-round stimulus took 66 s of processor time against 3 s). Each batch was counted 20 times, once for each batch of its code and memory basis. Placing the jobs on the runs in the order of the runner gives 87 minutes for bb72 alone and 240 minutes for the three codes at ``TARGETS_JOBS=4``, at the speed of that loaded machine. Scaled to the 17 minutes that bb72 alone took at ``TARGETS_JOBS=4`` (same RTL and testbench, commit efa5a2a), the three codes need about 47 minutes at ``TARGETS_JOBS=4`` and about 31 minutes at ``TARGETS_JOBS=6``. The same scaling gives 23 minutes for bb72 alone at ``TARGETS_JOBS=3``, against 21 measured. Six runs reach that figure only when two cores are free of other jobs. The full run took 121 minutes at ``TARGETS_JOBS=4`` on a machine loaded by other jobs. A simulation took at most 173 MB and a preparation 44 MB in the cut-down run, and the 20,000-round simulations were not measured.
 
@@ -645,9 +645,9 @@ The full run time of the three codes was estimated from that run. Each long expe
 Measurements
 ~~~~~~~~~~~~
 
-The full protocol ran twice, on a machine that other jobs shared. The first run, ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4`` on commit 1830f0b, took 17 minutes after the testbench build. Its first scoring printed target 2 as missed for 16 observables whose count of 0 lay at the lower end of an interval of 0 to 3.80, because rounding left the computed lower bound a hair above 0. The Wilson bounds are now pinned at 0 and 1 when no trial or every trial fails, and ``make targets-score`` scored the same experiments again with that fix. The second run, with ``TARGETS_JOBS=3`` on commit dd5178d (the reduced-lane fixes and the testbench for gate-level builds, and the same 64-lane logic), took 21 minutes, the four long experiments about 9 minutes each. Both runs passed the testbench checks in every experiment, every window matched the reference model, and their summaries are identical line for line. A third run, with ``TARGETS_JOBS=4`` on commit efa5a2a (the RTL of this release, after the fan-out and area changes), took 17 minutes and wrote a summary file identical byte for byte to the other two, down to the engine cycles, SRAM accesses and latencies of each of the 804 experiments. The figures below are from all three.
+The full protocol of bb72 alone ran three times on the RTL before the frame records, on a machine that other jobs shared. The first run, ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4`` on commit 1830f0b, took 17 minutes after the testbench build. Its first scoring printed target 2 as missed for 16 observables whose count of 0 lay at the lower end of an interval of 0 to 3.80, because rounding left the computed lower bound a hair above 0. The Wilson bounds are now pinned at 0 and 1 when no trial or every trial fails, and ``make targets-score`` scored the same experiments again with that fix. The second run, with ``TARGETS_JOBS=3`` on commit dd5178d (the reduced-lane fixes and the testbench for gate-level builds, and the same 64-lane logic), took 21 minutes, the four long experiments about 9 minutes each. Both runs passed the testbench checks in every experiment, every window matched the reference model, and their summaries are identical line for line. A third run, with ``TARGETS_JOBS=4`` on commit efa5a2a (the RTL of commit 423f058, after the fan-out and area changes), took 17 minutes and wrote a summary file identical byte for byte to the other two, down to the engine cycles, SRAM accesses and latencies of each of the 804 experiments. The figures below are from all three.
 
-.. list-table:: Figures measured by ``make targets`` (commits 1830f0b and dd5178d)
+.. list-table:: Figures measured by ``make targets`` (commits 1830f0b, dd5178d and efa5a2a, before the frame records)
    :header-rows: 1
    :widths: 22 48 20 10
 
@@ -775,7 +775,7 @@ Of the 10,008 windows at p = 0.3 %, 5,055 ended unconverged, and 1,357 of 10,008
 
 All 13 windows above 2,132 cycles are among the last windows of a basis at the end of an experiment inside such a run. For some of them, in the basis other than the memory basis, the count includes the round that passes before the readout beat tells the block which round was the last. Because the 20,000 rounds are split into eight experiments, the pass has eight experiment ends where one 20,000-round experiment would have one.
 
-The same command with ``TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1 TARGETS_DIR=build/targets20k`` runs one experiment of 20,000 rounds and a readout round in each memory basis at each rate (seeds 3001, 3101, 1001 and 1101). It ran on commit 8b9f6be in 33 minutes with four runs at a time, and every window of the four experiments matched the reference model, with every round of both bases committed once and in order. The verdicts differ from the split run in two places, and both runs count:
+An earlier version of ``make targets``, with ``TARGETS_ROUNDS=20000 TARGETS_EXPERIMENTS=1 TARGETS_DIR=build/targets20k``, ran one experiment of 20,000 rounds and a readout round in each memory basis at each rate (seeds 3001, 3101, 1001 and 1101). It ran on commit 8b9f6be in 33 minutes with four runs at a time, and every window of the four experiments matched the reference model, with every round of both bases committed once and in order. The verdicts differ from the split run in two places, and both runs count:
 
 .. list-table:: Figures of one 20,000-round experiment per memory basis (commit 8b9f6be)
    :header-rows: 1
@@ -815,11 +815,11 @@ The runs of unconverged windows explain the difference. In a 20,000-round experi
 Known issues
 ------------
 
-This list is updated with every landing. It holds every missed target, every check that was not run or did not finish, and every weakness that is known.
+This list holds every missed target, every check that was not run or did not finish, and every known weakness.
 
-* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB. Since that run the message store has replaced its slices with the buffered control copies of kao_ram_1r1w (``BufferControl``), kao_commit has gained its two frame records (about 6,400 flops at full size) and the loader and the steering their settle hold, and no full-size synthesis has been run on this RTL, because the synthesis and a layout cannot share the machine and the layout took the session. Module timing was checked by hand instead. For kao_msg alone at 64 lanes, ``syn/kao_fanout.tcl`` with ``syn/kao_fanout.py --limit 16`` gives at most 15 loads on a macro control net, and OpenSTA at the slow corner on its mapped netlist, with the port budgets of ``syn/constraint.sdc``, gives a worst setup slack of +1,188.8 ps against +949.2 ps for the slices (run by hand). For kao_commit alone at 64 lanes, the same mapping and OpenSTA give +1,153 ps from register to register against +1,142 ps before the records, and +892 ps on the worst path from port to port (``run_i`` to ``result_ready_o`` with 375 ps budgets), with its area grown from 9,126 to 13,405 um2 (run by hand). The settle hold adds a 2-bit walk count, a flop and an AND gate on the window-ready path, whose timing was not checked.
+* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB. Since that run the message store has replaced its slices with the buffered control copies of kao_ram_1r1w (``BufferControl``), kao_commit has gained its two frame records (about 6,400 flops at full size) and the loader and the steering their settle hold, and no full-size synthesis has been run on this RTL, because the synthesis and a layout do not fit in the memory of the machine together and the layout ran first. Module timing was checked by hand instead. For kao_msg alone at 64 lanes, ``syn/kao_fanout.tcl`` with ``syn/kao_fanout.py --limit 16`` gives at most 15 loads on a macro control net, and OpenSTA at the slow corner on its mapped netlist, with the port budgets of ``syn/constraint.sdc``, gives a worst setup slack of +1,188.8 ps against +949.2 ps for the slices (run by hand). For kao_commit alone at 64 lanes, the same mapping and OpenSTA give +1,153 ps from register to register against +1,142 ps before the records, and +892 ps on the worst path from port to port (``run_i`` to ``result_ready_o`` with 375 ps budgets), with its area grown from 9,126 to 13,405 um2 (run by hand). The settle hold adds a 2-bit walk count, a flop and an AND gate on the window-ready path, whose timing was not checked.
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +542.4 ps, and none was made.
-* The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to end within the session. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part is still about 62,000 cells (75,102 cells at 1 lane on this release, less about 13,000 per lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
+* The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to bound its run time. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part was about 62,000 cells on the RTL of commit 423f058 (75,102 cells at 1 lane, less about 13,000 per lane, the difference between the flow's 1- and 2-lane tops of commit d602327), and it is about 64,000 on this release (77,186 cells at 1 lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * No clean routed 1-lane layout exists yet. The power grid is fixed in the flow: ``syn/kao_tapcell.tcl`` drops every row segment narrower than two core M5 strap pitches, the grid is checked on the floorplan and after detailed placement, and the final report runs its IR-drop analysis with the platform's supply voltages and fails on an unconnected instance. The layout of commit ae0b0a8 with these settings (the flow of ``make pnr PNR_LANES=1 FLOW_CORES=4``) passed both grid checks, the one after placement run by hand on the placed design, and reached global routing with setup +8.89 ps and hold +0.78 ps (worst of both corners), a minimum period of 1,867 ps and no overflow. Its detailed routing with 4 threads reached 8,934 violations at 60 % of the first iteration after 58 minutes, at 21.0 GB resident, and was stopped so that the target runs and CI could use the machine. So no DRC count, final timing or IR drop of a routed layout with the fixed grid exists, and the layout was not run on the final RTL. That RTL adds about 2,100 cells at 1 lane (77,186 against 75,102 after synthesis), which makes the detailed routing need more memory still.
 * The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Every cell of the RVT sequential library now has a Verilator model checked by ``make gate-cells``, but only the netlist after synthesis, which holds DFFHQx4, DFFASRHQNx1 and ICGx1, has been run with the models.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
