@@ -111,7 +111,7 @@ Test plan
    * - ``converged_patch``, ``converged_patch_op``
      - A converged window 0 whose correction patches round 4. DEADLINE is 65,535 until window 0 of both bases has committed and 0 afterwards, so window 1 ends unconverged and is escalated. In debug mode the round-0 syndrome in the escalation record of window 1 must equal the detectors of round 4 XOR the patch from the correction beats, with no forward
    * - ``last_window_late``, ``last_window_late_op``
-     - Readout round 16, hard windows 2 and 3 in both bases, a one-round last window in the memory basis, and 4,000 cycles between the last syndrome round and the readout beat. Both beats of round 15, and no other beat, must carry the last flag. Every window's TLAST must come within 4,264 cycles of the arrival of its last round, measured at the ports, and the largest of these must lie at most 32 cycles above CNT_MAX_LATENCY (128 in debug mode, for the correction beats)
+     - Readout round 16, hard windows 2 and 3 in both bases, a one-round last window in the memory basis, and 4,000 cycles between the last syndrome round and the readout beat. Both beats of round 15, and no other beat, must carry the last flag. Every window's TLAST must come within 4,264 cycles of the arrival of its last round, measured at the ports, and the largest of these must lie at most 32 cycles above CNT_MAX_LATENCY (234 in debug mode, because the window's record of up to 101 beats can leave behind one of the other basis)
    * - ``wm_negative``, ``wm_negative_op``
      - Full size with priors near 12, strength set 0 at -4 and a leg-0 cap of 1, FIFO_WMARK 0. The stream holds round ``4k + 8`` until leg 1 of window ``k`` issues its first iteration, once per context. The window must end unconverged with the watermark flag after two iterations and two legs, match the model, and in debug mode commit fault bits on at most 5 % of its column lanes, where the injection of the cut leg sets a quarter or more
    * - ``restart_cut_fallback``
@@ -224,11 +224,11 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 Results
 -------
 
-The figures of this section were recorded with commit 1830f0b in ``make -f dv/tests.mk top`` and the unit tests, on a machine that other jobs shared, except the ``full_size`` figure in debug mode, which was recorded with commit cda9940. The verdicts are those of ``bash .ci/run`` on commits dd5178d, which adds the reduced-lane fixes and ``long_run_debug``, and a0482e8.
+The figures of the table below and of the debug-mode tests after it were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL and testbench of this release.
 
-Every test of the plan passes, with all block assertions on, both in ``make test`` and in the coverage build that ``make ci`` uses. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 63 cases on commit e70e994, run by hand, because it is not part of CI.
+Every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 66 cases of ``dv/tests/cases`` on commit 98fbe62, run by hand, because it is not part of CI.
 
-.. list-table:: Figures measured by ``make test`` and ``make coverage``
+.. list-table:: Figures measured by ``make test`` (commit 98fbe62)
    :header-rows: 1
    :widths: 25 45 30
 
@@ -245,18 +245,21 @@ Every test of the plan passes, with all block assertions on, both in ``make test
      - 479 SRAM accesses per round, engine active 11.1 % of cycles, no backpressure, largest commit latency 409 cycles
      - Below 2,000 per round, at most 25 %
    * - ``last_windows_deadline``
-     - Largest commit latency 3,651 cycles after a window's last round
+     - Largest commit latency 3,667 cycles after a window's last round
      - At most 4,264 cycles
-   * - ``last_window_late``
-     - Largest commit latency 3,765 cycles at the ports after the last round of its basis, CNT_MAX_LATENCY 3,763
+   * - ``last_window_late_op``
+     - Largest commit latency 3,576 cycles at the ports after the last round of its basis, CNT_MAX_LATENCY 3,568
+     - At most 4,264 cycles
+   * - ``last_window_late`` (debug mode)
+     - Largest commit latency 3,756 cycles at the ports after the last round of its basis, CNT_MAX_LATENCY 3,573
      - At most 4,264 cycles
    * - ``cascade_stream`` (2,500 rounds, p = 0.3 %, [[72,12,6]])
      - Longest run of unconverged windows 1 in each basis (1 of 626 windows in X, 2 of 625 in Z). The block before the residual forward gave runs of 26 in X and 363 in Z on the same stream
      - At most 3
 
-The debug-mode tests ran on commit ae0b0a8 with ``make -f dv/tests.mk`` and ``JOBS=2``. ``debug_pair`` passes, with the last beats of each decoded window issued 6 to 12 cycles apart in the two bases. ``debug_last_deadline`` passes with a largest latency of 4,160 cycles at the ports and CNT_MAX_LATENCY 3,654. ``debug_back_to_back`` passes, with RUN taken 0 and 2 cycles after ``irq_o`` showed DRAINED. ``full_size``, ``debug_held_toggle`` and ``debug_stall`` fail (see Known issues).
+``debug_pair`` passes, with the last beats of each decoded window issued 6 to 12 cycles apart in the two bases. ``debug_last_deadline`` passes with a largest latency of 4,166 cycles at the ports and CNT_MAX_LATENCY 3,558. ``debug_back_to_back`` passes, with RUN taken (TREADY high) 2 and 1 cycles after ``irq_o`` showed DRAINED. ``debug_held_toggle`` and ``debug_stall`` were not run again on commit 98fbe62, and they pass in ``bash .ci/run`` on commit 635d314.
 
-In debug mode kao_commit sends the full correction of every window, 96 beats more per window at full size, before it releases the window's buffer. The other basis's next window then waits, and the engine runs one context alone for longer, which is where ``full_size`` loses against ``full_size_op``. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, which fails on this RTL (see Known issues).
+In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and at the top level by ``full_size_rate``. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
