@@ -73,14 +73,14 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. `make test` and `make coverage` give the short-run figures, and the performance targets follow in their own table.
+The figures come from the make target named in each row. `make test` gives the short-run figures, measured on commit 98fbe62, and `make coverage` the coverage, measured in `bash .ci/run` on commit 635d314. Both commits have the RTL and testbench of this release. The performance targets follow in their own table.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
 | Engine-active cycles per iteration over both windows, operating mode | 104.3 | at most 106 | `make test` (`full_size_rate`) |
 | Cycles between iteration starts of a context in steady state | 96 on all 32 intervals | 96 | `make test` (`full_size_rate`) |
 | Engine-active cycles per iteration over both windows, debug mode | 103.0 | at most 106 | `make test` (`full_size`) |
-| Largest commit latency of the last windows | 3,651 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
+| Largest commit latency of the last windows | 3,667 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (26 and 363 before the residual forward) | at most 3 | `make test` (`cascade_stream`) |
 | Line and branch coverage of the RTL | 99.93 % and 99.24 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
 
