@@ -157,6 +157,14 @@ def build_cases():
                "test pauses before the readout beat with the last flag set on round 15. The",
                "seed was found by a search with the screen of this generator."],
         **HARD_PARAMS)
+    cases["debug_clear_deadline"] = dict(
+        kind="full_size", memory_basis=0, p=0.001, rounds=16, seed=865, readout=True,
+        garbage=False, round_p={r: 0.03 for r in range(12, 17)}, check="debug_clear_deadline",
+        params=dict(DEFAULT_PARAMS, **HARD_PARAMS),
+        notes=["Full size with readout round 16, so the last window of Z holds four rounds and",
+               "sends the largest record. Dense faults in rounds 12 to 16 make windows 2 and 3",
+               "of both bases hard, and window 1 of both bases must converge so that window 2",
+               "starts before the readout beat."])
     cases["wm_negative"] = dict(
         kind="full_size", memory_basis=0, p=0.002, prior_p=0.05, strength=-4, rounds=24,
         seed=814, readout=True, garbage=False,
@@ -361,6 +369,19 @@ def review_check(name, case, words, experiment):
             need(screen[-2]["iterations"] >= 100,
                  f"window {screen[-2]['k']} of basis {basis} runs only "
                  f"{screen[-2]['iterations']} iterations")
+    elif check == "debug_clear_deadline":
+        last = experiment.last[1 - memory]
+        need(last % 4 == 3, f"last round {last} of the other basis is not 4K + 3")
+        for basis, tag in ((0, "x"), (1, "z")):
+            raw = [tuple(word) for word in experiment.raw[basis]]
+            screen = screen_windows(decoder, basis, raw, experiment.last[basis], set())
+            lines.append(f"screen_{tag} {iteration_summary(screen)}")
+            need(screen[1]["solutions"] > 0 and screen[1]["iterations"] <= 20,
+                 f"window 1 of basis {basis} does not converge early")
+            for result in screen[2:4]:
+                need(result["iterations"] >= 100,
+                     f"window {result['k']} of basis {basis} runs only "
+                     f"{result['iterations']} iterations")
     for key in kao_decode.EVENTS:
         lines.append(f"events_{key} {events[key]}")
     return lines
