@@ -986,6 +986,7 @@ module kao_tb_top;
   `include "review_paths.sv"
   `include "cfg_settle.sv"
   `include "debug_mode.sv"
+  `include "debug_clear_deadline.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1048,6 +1049,7 @@ module kao_tb_top;
       "debug_back_to_back": test_debug_back_to_back();
       "debug_held_toggle": test_debug_held_toggle();
       "debug_stall": test_debug_stall();
+      "debug_clear_deadline": test_debug_clear_deadline();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
