@@ -5,7 +5,7 @@ set -u
 
 for name in GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
   GATE_RUN_CYCLES GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
-  PYTHON PNR_LANES SIM_LIST FLOW_HOME; do
+  PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD; do
   [ -n "${!name+set}" ] || { echo "gate: $name is not set, run the script through make gate"; exit 1; }
 done
 
@@ -61,6 +61,48 @@ with_seq_cells() {
   for file in "${design[@]}"; do
     if [ "$file" = "$seq_library" ]; then printf '%s\n' "$@"; else printf '%s\n' "$file"; fi
   done
+}
+
+# Write the netlist after global routing from its layout database
+# The netlist goes into the gate folder and not into the results of the flow.
+# An old copy is removed first, so a failed write cannot leave it to be run.
+write_netlist() {
+  local odb="$GATE_RESULTS/5_1_grt.odb"
+  rm -f "$netlist"
+  if [ ! -f "$odb" ]; then
+    echo "gate: $stage: FAIL, nothing run, not found: $odb"
+    return 1
+  fi
+  echo "== gate: $stage: netlist of $odb in OpenROAD"
+  if timed netlist env KAO_GATE_ODB="$odb" KAO_GATE_VERILOG="$netlist" "$OPENROAD" -no_init -no_splash \
+    -exit syn/kao_gate_netlist.tcl > "$dir/netlist.log" 2>&1 &&
+    grep -q "^netlist: wrote" "$dir/netlist.log" && ! grep -qE "^\[ERROR|^netlist: FAIL" "$dir/netlist.log" &&
+    [ -s "$netlist" ]; then
+    sed -n "s/^netlist: /gate: $stage: /p" "$dir/netlist.log"
+    echo "gate: $stage: netlist written ($(took netlist))"
+  else
+    grep -m 20 -E "^\[ERROR|^netlist: FAIL" "$dir/netlist.log" || tail -20 "$dir/netlist.log"
+    echo "gate: $stage: FAIL, nothing run, netlist not written from $odb"
+    return 1
+  fi
+}
+
+# Check that a design file defines every cell of the netlist
+known_cells() {
+  local defined used unknown
+  defined=$(grep -hoE '^\s*module\s+[A-Za-z_][A-Za-z0-9_$]*' "${design[@]}" | awk '{print $2}' | sort -u)
+  used=$(grep -hoE '^\s+[A-Za-z_][A-Za-z0-9_$]*\s+\S+\s*\(' "$netlist" | awk '{print $1}' |
+    grep -vxE 'module|input|output|inout|wire|reg|assign|always|initial' | sort -u)
+  if [ -z "$used" ]; then
+    echo "gate: $stage: FAIL, nothing run, no cell instance found in $netlist"
+    return 1
+  fi
+  unknown=$(comm -13 <(printf '%s\n' "$defined") <(printf '%s\n' "$used"))
+  if [ -n "$unknown" ]; then
+    echo "gate: $stage: FAIL, nothing run, no model for the cells:" $unknown
+    return 1
+  fi
+  echo "gate: $stage: $(printf '%s\n' "$used" | wc -l) cell types in $(basename "$netlist"), each with a model"
 }
 
 # Run the top-level test in Verilator
@@ -135,13 +177,13 @@ part_reset() {
     tail -20 "$dir/reset_build.log"
     echo "gate: $stage: FAIL reset from X, Icarus build failed"
     status=1
-  elif { "$VVP" -n "$dir/reset.vvp" > "$dir/reset.log" 2>&1 || true; } &&
+  elif { timed reset "$VVP" -n "$dir/reset.vvp" > "$dir/reset.log" 2>&1 || true; } &&
     grep -q "^PASS kao_gate_reset_tb" "$dir/reset.log"; then
     grep "^reset:" "$dir/reset.log" | sed "s/^/gate: $stage: /"
-    echo "gate: $stage: PASS reset from X"
+    echo "gate: $stage: PASS reset from X (build $(took reset_build), run $(took reset))"
   else
     tail -20 "$dir/reset.log"
-    echo "gate: $stage: FAIL reset from X"
+    echo "gate: $stage: FAIL reset from X (build $(took reset_build), run $(took reset))"
     status=1
   fi
 }
@@ -205,9 +247,14 @@ gate() {
       rtl) mapfile -t design < <(grep -E '^rtl/.*\.sv$' "$SIM_LIST" | grep -vx rtl/kao_pkg.sv) ;;
       synth) design=("$GATE_RESULTS/1_2_yosys.v" "${cell_libs[@]}" "$stdcell/empty.v" "${macros[@]}") ;;
       route) design=("$GATE_RESULTS/6_final.v" "${cell_libs[@]}" "$stdcell/empty.v" "${macros[@]}") ;;
+      grt) design=("$dir/5_1_grt.v" "${cell_libs[@]}" "$stdcell/empty.v" "${macros[@]}") ;;
       *) echo "gate: FAIL unknown stage $stage"; status=1; continue ;;
     esac
     netlist=${design[0]}
+    if [ "$stage" = grt ] && ! write_netlist; then
+      status=1
+      continue
+    fi
     missing=""
     for file in "${design[@]}"; do
       [ -f "$file" ] || missing="$missing $file"
@@ -217,6 +264,10 @@ gate() {
     fi
     if [ -n "$missing" ]; then
       echo "gate: $stage: FAIL, nothing run, not found:$missing"
+      status=1
+      continue
+    fi
+    if [ "$stage" != rtl ] && ! known_cells; then
       status=1
       continue
     fi

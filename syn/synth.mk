@@ -103,9 +103,12 @@ pnr: tools-flow
 # kao_gate_run_tb, which plays GATE_CASE with the escalation ring off and checks
 # every frame beat against the frames of kao_decode.py.
 # The parts are the Verilator test (test), the Icarus reset (reset) and the
-# Icarus operating run (run). The RTL stage has the Verilator test only. Both
-# cycle limits are about three times the length of a gate case, and a netlist
-# runs at some 40 cycles per second in Icarus and 15,000 in Verilator.
+# Icarus operating run (run). The RTL stage has the Verilator test only.
+# The stages synth and route run 1_2_yosys.v and 6_final.v. The stage grt is
+# for a layout whose detailed routing did not finish. It writes the netlist of
+# 5_1_grt.odb into GATE_DIR with OpenROAD, tap cells left out, and runs it like
+# route. Both cycle limits are about three times the length of a gate case, and
+# a netlist runs at some 40 cycles per second in Icarus and 15,000 in Verilator.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
 GATE_RESULTS = $(call flow_results,$(PNR_LANES))
 GATE_STAGES ?= synth route
@@ -124,7 +127,7 @@ GATE_SEQ_DELAY ?= 0.01
 # Hand the settings to the script
 GATE_VARS := GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
   GATE_RUN_CYCLES GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
-  PYTHON PNR_LANES SIM_LIST FLOW_HOME
+  PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD
 GATE_ENV = env $(foreach name,$(GATE_VARS),$(name)='$($(name))')
 
 .PHONY: gate gate-cells
