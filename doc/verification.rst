@@ -375,13 +375,18 @@ Every run passed but the one on commit 635d314, each starting with an empty ccac
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. The routed netlist ``6_final.v`` came later, from the third layout attempt on the same commit (see Known issues). Before it, the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand. The Verilator test of a netlist replaces the sequential cells of the library with the models in ``dv/unit/asap7/cells``, and ``make gate-cells`` checks those models against the library cells. You run the stages with the commands below, and each part prints its wall time and peak memory.
+The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. The routed netlist ``6_final.v`` came later, from the third layout attempt on the same commit (see Known issues). Before it, the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand.
+
+A layout can stop before detailed routing ends, as the layout of commit ae0b0a8 did. Its netlist after global routing is then the most complete one, because it holds the resized cells, the repair buffers and the clock tree, and detailed routing adds no logic cell. The stage ``grt`` runs that netlist. It reads ``5_1_grt.odb`` from the results of the flow into OpenROAD and writes it with ``write_verilog`` to ``build/gate/grt/5_1_grt.v`` (``syn/kao_gate_netlist.tcl``). The physical-only cells are left out by the rule the flow uses for ``6_final.v``, which for ASAP7 removes the tap cells. The stage then runs the same three parts as ``route``. It was run on the database of commit ae0b0a8, whose RTL is slightly older than this release, against the frames of the model of this release. A missing database or a failed write fails the stage before any part runs. Every netlist stage also fails before its parts if the netlist instantiates a cell that the cell libraries and macro models do not define.
+
+The Verilator test of a netlist replaces the sequential cells of the library with the models in ``dv/unit/asap7/cells``, and ``make gate-cells`` checks those models against the library cells. You run the stages with the commands below, and each part prints its wall time and peak memory.
 
 .. code-block:: sh
 
    make gate GATE_STAGES=rtl PNR_LANES=1 BUILD_DIR=build
    make gate GATE_STAGES=synth PNR_LANES=1 BUILD_DIR=build
    make gate GATE_STAGES=route PNR_LANES=1 BUILD_DIR=build GATE_PARTS="reset run"
+   make gate GATE_STAGES=grt PNR_LANES=1 BUILD_DIR=build
    make gate-cells BUILD_DIR=build
 
 .. list-table:: Gate-level runs of the 1-lane top on lanes1
@@ -439,6 +444,18 @@ The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 an
    * - Synthesis of commit cda9940, this release (77,186 cells), cell models with their shared cores
      - All three parts
      - Pass. The reset from X passes, the operating run from X gives all 62 frame beats equal to the model (1,678 s at 388 MB on a loaded machine), and ``long_run`` passes in Verilator with no model mismatch (Verilator 182 s at 1.5 GB, run 2 s). The reset and the operating run ran with the recipe of commit cda9940, ``long_run`` with the gate script and cell cores of commit 635d314
+   * - Global routing of commit ae0b0a8 (86,441 cells), stage ``grt``
+     - Netlist written from ``5_1_grt.odb``
+     - Pass. OpenROAD read 89,737 instances and wrote all but the 3,296 tap cells, in 2 s at 295 MB. The netlist holds 84 cell types, all defined. Its sequential cells are DFFASRHQNx1 (8,754), DFFHQx4 (2,166) and ICGx1 (1), each with a model, and ``make gate-cells`` passes
+   * - Global routing of commit ae0b0a8, stage ``grt``
+     - ``long_run`` in Verilator
+     - Pass. 13 windows, no model mismatch, 2,028 engine cycles and drained at cycle 15,260, as on the RTL. Verilator took 163 s at 1.6 GB, the C++ compile 365 s at 1.6 GB and the run 2 s
+   * - Global routing of commit ae0b0a8, stage ``grt``
+     - Reset from X in Icarus
+     - Pass. Every control output is known after the release. Build 14 s at 1.0 GB, run 14 s at 420 MB
+   * - Global routing of commit ae0b0a8, stage ``grt``
+     - Operating run from X in Icarus
+     - Pass. All 62 frame beats equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 13,970, in 1,288 s at 421 MB. The whole stage took 31 minutes. An earlier run of the two Icarus parts alone gave the same log in 1,326 s
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
 
