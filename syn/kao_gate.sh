@@ -4,7 +4,7 @@
 set -u
 
 for name in GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
-  GATE_RUN_CYCLES GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
+  GATE_RUN_CYCLES GATE_DEBUG GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
   PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD; do
   [ -n "${!name+set}" ] || { echo "gate: $name is not set, run the script through make gate"; exit 1; }
 done
@@ -204,7 +204,7 @@ part_run() {
   # Stream the run log while it goes
   { timed icarus_run "$VVP" -n "$dir/icarus_run.vvp" "+image=$case_dir/image.hex" \
     "+rounds=$case_dir/rounds.txt" "+expected=$GATE_DIR/${GATE_CASE}_frames.txt" \
-    "+cycles=$GATE_RUN_CYCLES" 2>&1 || echo "vvp exited with status $?"; } |
+    "+cycles=$GATE_RUN_CYCLES" "+debug=$GATE_DEBUG" 2>&1 || echo "vvp exited with status $?"; } |
     tee "$dir/icarus_run.log" | sed -u -n "s/^run: /gate: $stage: /p"
   if grep -q "^PASS kao_gate_run_tb" "$dir/icarus_run.log"; then
     echo "gate: $stage: PASS operating run from X ($(took icarus_run))"
@@ -223,6 +223,10 @@ gate() {
     { echo "gate: no case $GATE_CASE for $PNR_LANES lanes in dv/tests/cases"; exit 1; }
   [ -x "$GATE_TIME" ] || { echo "gate: $GATE_TIME not found"; exit 1; }
   [ -n "${GATE_PARTS// /}" ] || { echo "gate: GATE_PARTS is empty"; exit 1; }
+  case $GATE_DEBUG in
+    0 | 1) ;;
+    *) echo "gate: GATE_DEBUG must be 0 or 1"; exit 1 ;;
+  esac
   for part in $GATE_PARTS; do
     case $part in
       test | reset | run) ;;
@@ -234,7 +238,7 @@ gate() {
   mkdir -p "$GATE_DIR"
   echo "== gate: frames of $GATE_CASE from the bit-exact model"
   "$PYTHON" dv/py/kao_decode.py "dv/tests/cases/$GATE_CASE" --out "$GATE_DIR/${GATE_CASE}_frames.txt" \
-    --debug 0 --esc 0 > "$GATE_DIR/${GATE_CASE}_model.log" 2>&1 ||
+    --debug "$GATE_DEBUG" --esc 0 > "$GATE_DIR/${GATE_CASE}_model.log" 2>&1 ||
     { tail -20 "$GATE_DIR/${GATE_CASE}_model.log"; echo "gate: reference model failed"; exit 1; }
 
   status=0

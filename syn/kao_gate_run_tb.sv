@@ -108,6 +108,8 @@ module kao_gate_run_tb;
   reg [8*512:1] rounds_path;
   reg [8*512:1] expected_path;
   integer max_cycles;
+  integer debug_mode;
+  logic [31:0] mode_bits;
 
   task automatic read_case;
     integer fd;
@@ -354,6 +356,11 @@ module kao_gate_run_tb;
       $finish;
     end
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 200000;
+
+    // Keep CTRL.DEBUG in every RUN and STOP write, because a write without it ends debug mode
+    if (!$value$plusargs("debug=%d", debug_mode)) debug_mode = 0;
+    mode_bits = (debug_mode != 0) ? 32'h10 : 32'h0;
+    $display("run: CTRL.DEBUG %0d", mode_bits[4]);
     read_case;
 
     // Start from X with the clock running, then pulse the reset
@@ -380,12 +387,12 @@ module kao_gate_run_tb;
     if (value[1:0] != 2'b01) report_error("image not accepted");
 
     // Run the stream, then stop after the last beat and wait for the drain
-    apb_write(RegCtrl, 32'h2);
+    apb_write(RegCtrl, 32'h2 | mode_bits);
     run_cycle = cycle;
     streaming = 1'b1;
     while (next_line < lines && cycle < run_cycle + max_cycles) @(negedge clk_i);
     $display("run: %0d of %0d stream beats sent by cycle %0d", next_line, lines, cycle);
-    apb_write(RegCtrl, 32'h4);
+    apb_write(RegCtrl, 32'h4 | mode_bits);
     value = 32'h0;
     while (!value[6] && cycle < run_cycle + max_cycles) begin
       repeat (50) @(negedge clk_i);

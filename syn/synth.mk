@@ -106,7 +106,8 @@ pnr: tools-flow
 # flat netlist does not have, and a test that needs the probe fails at its start.
 # The testbench classes do not compile in Icarus, so the run from X there uses
 # kao_gate_run_tb, which plays GATE_CASE with the escalation ring off and checks
-# every frame beat against the frames of kao_decode.py.
+# every frame beat against the frames of kao_decode.py. GATE_DEBUG=1 runs it in
+# debug mode, with CTRL.DEBUG kept in the RUN and STOP writes.
 # The parts are the Verilator test (test), the Icarus reset (reset) and the
 # Icarus operating run (run). The RTL stage has the Verilator test only.
 # The stages synth and route run 1_2_yosys.v and 6_final.v. The stage grt is
@@ -122,6 +123,7 @@ GATE_CASE ?= lanes$(PNR_LANES)
 GATE_SEED ?= 118
 GATE_CYCLES ?= 40000
 GATE_RUN_CYCLES ?= 40000
+GATE_DEBUG ?= 0
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_TIME ?= /usr/bin/time
@@ -131,7 +133,7 @@ GATE_SEQ_DELAY ?= 0.01
 
 # Hand the settings to the script
 GATE_VARS := GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
-  GATE_RUN_CYCLES GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
+  GATE_RUN_CYCLES GATE_DEBUG GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
   PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD
 GATE_ENV = env $(foreach name,$(GATE_VARS),$(name)='$($(name))')
 
