@@ -855,8 +855,8 @@ Known issues
 
 This list holds every missed target, every check that was not run or did not finish, and every known weakness.
 
-* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout item below). ``make synth`` on commit 423f058 gives 1,807,011 cells, 254,331 um2 and 308 macros, a worst setup slack of +542.4 ps at the slow corner (``win_o`` of kao_window to ``cap_q`` of kao_sched) and +975.3 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. The two reports before this RTL (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` of kao_ram_1r1w), cuts the message store into slices with their own controls, addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``), in 43 minutes at a peak of 8.3 GB. Since that run the message store has replaced its slices with the buffered control copies of kao_ram_1r1w (``BufferControl``), kao_commit has gained its two frame records (about 6,400 flops at full size) and the loader and the steering their settle hold, and no full-size synthesis has been run on this RTL, because the synthesis and a layout do not fit in the memory of the machine together and the layout ran first. Module timing was checked by hand instead. For kao_msg alone at 64 lanes, ``syn/kao_fanout.tcl`` with ``syn/kao_fanout.py --limit 16`` gives at most 15 loads on a macro control net, and OpenSTA at the slow corner on its mapped netlist, with the port budgets of ``syn/constraint.sdc``, gives a worst setup slack of +1,188.8 ps against +949.2 ps for the slices (run by hand). For kao_commit alone at 64 lanes, the same mapping and OpenSTA give +1,153 ps from register to register against +1,142 ps before the records, and +892 ps on the worst path from port to port (``run_i`` to ``result_ready_o`` with 375 ps budgets), with its area grown from 9,126 to 13,405 um2 (run by hand). The settle hold adds a 2-bit walk count, a flop and an AND gate on the window-ready path, whose timing was not checked.
-* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +542.4 ps, and none was made.
+* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout items below). ``make synth`` on this release (commit 366b91b, whose RTL is that of commit cda9940) gives 1,833,413 cells, 258,250 um2 and 308 macros, a worst setup slack of +527.2 ps at the slow corner (``last_round_o`` of kao_ingress to ``cap_q`` of kao_sched) and +975.7 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. It took 91 minutes at a peak of 8.4 GB, of which Yosys took 61 and the reports and worst paths of both corners the rest. The ten worst setup paths all end in ``cap_q`` of kao_sched, and none runs through the frame records or the settle hold. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout repairs the same kind of path to +2.88 ps after global routing. Before the frame records and the settle hold (commit 423f058) the same target gave 1,807,011 cells and +542.4 ps at WC, in 43 minutes at a peak of 8.3 GB. The two reports before that (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` and ``BufferControl`` of kao_ram_1r1w), addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``).
+* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +527.2 ps, and none was made.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to bound its run time. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part was about 62,000 cells on the RTL of commit 423f058 (75,102 cells at 1 lane, less about 13,000 per lane, the difference between the flow's 1- and 2-lane tops of commit d602327), and it is about 64,000 on this release (77,186 cells at 1 lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * No clean routed 1-lane layout exists yet. The power grid is fixed in the flow: ``syn/kao_tapcell.tcl`` drops every row segment narrower than two core M5 strap pitches, the grid is checked on the floorplan and after detailed placement, and the final report runs its IR-drop analysis with the platform's supply voltages and fails on an unconnected instance. The layout of commit ae0b0a8 with these settings (the flow of ``make pnr PNR_LANES=1 FLOW_CORES=4``) passed both grid checks, the one after placement run by hand on the placed design, and reached global routing with setup +8.89 ps and hold +0.78 ps (worst of both corners), a minimum period of 1,867 ps and no overflow. Its detailed routing with 4 threads reached 8,934 violations at 60 % of the first iteration after 58 minutes, at 21.0 GB resident, and was stopped so that the target runs and CI could use the machine. So no DRC count, final timing or IR drop of a routed layout with the fixed grid exists, and the layout was not run on the final RTL. That RTL adds about 2,100 cells at 1 lane (77,186 against 75,102 after synthesis), which makes the detailed routing need more memory still.
 * The gate-level check is incomplete (see Gate-level runs). The routed 1-lane netlist is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X, as its netlist after synthesis did. The netlist after synthesis of the current RTL passes the reset and the operating run from X in Icarus, and ``long_run`` in Verilator with the cell models. The netlist after global routing of commit d602327 passes the Icarus runs with the merge carry loaded by hand, a flop that is now reset, and was not run in Verilator. Every cell of the RVT sequential library now has a Verilator model checked by ``make gate-cells``, but only the netlist after synthesis, which holds DFFHQx4, DFFASRHQNx1 and ICGx1, has been run with the models.
