@@ -394,6 +394,7 @@ The Verilator test of a netlist replaces the sequential cells of the library wit
    make gate GATE_STAGES=synth PNR_LANES=1 BUILD_DIR=build
    make gate GATE_STAGES=route PNR_LANES=1 BUILD_DIR=build GATE_PARTS="reset run"
    make gate GATE_STAGES=grt PNR_LANES=1 BUILD_DIR=build
+   make gate GATE_STAGES=synth PNR_LANES=1 BUILD_DIR=build GATE_PARTS=run GATE_DEBUG=1
    make gate-cells BUILD_DIR=build
 
 .. list-table:: Gate-level runs of the 1-lane top on lanes1
@@ -460,6 +461,9 @@ The Verilator test of a netlist replaces the sequential cells of the library wit
    * - Synthesis of commit cda9940, CTRL.DEBUG set (run by hand)
      - Run from X in Icarus
      - Pass. All 1,238 frame beats (606 X, 632 Z) equal to the model in debug mode, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 14,129, in 1,202 s at 388 MB. With one correction bit flipped in the expected frames, the run reported the beat at cycle 5,150
+   * - Synthesis of commit cda9940, ``GATE_DEBUG=1``
+     - Debug-mode run from X in Icarus
+     - Pass. All 1,238 frame beats equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 14,129, in 1,290 s at 388 MB (``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS=run GATE_DEBUG=1`` on commit b2d8861)
    * - Synthesis of commit cda9940, CTRL.DEBUG set, frame TREADY high in 12 % of cycles (run by hand)
      - Run from X in Icarus
      - Pass. All 1,238 frame beats equal to the model, no stalled beat changed, IRQ_STATUS 0x41 at cycle 16,832, in 1,364 s at 388 MB
@@ -478,7 +482,7 @@ The Verilator test of a netlist replaces the sequential cells of the library wit
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
 
-The operating run of ``make gate`` writes RUN and STOP with CTRL.DEBUG clear and compares the beats with frames that ``kao_decode.py`` writes with ``--debug 0``, so it covers the operating mode only. The Icarus runs in debug mode used a copy of ``kao_gate_run_tb`` that also sets CTRL.DEBUG in the RUN and STOP writes, against frames written with ``--debug 1``. The copy for the TREADY run also drives ``frm_tready_i`` at random and checks that a beat held by a low TREADY stays valid and unchanged. Neither copy is part of the repository. Debug mode with frame backpressure is not covered by ``long_run_debug``, whose consumer holds TREADY high.
+The Icarus run of ``make gate`` writes RUN and STOP with CTRL.DEBUG clear and compares the beats with frames that ``kao_decode.py`` writes with ``--debug 0``. With ``GATE_DEBUG=1`` it keeps CTRL.DEBUG set in both writes and compares against frames written with ``--debug 1``. The TREADY run used a copy of ``kao_gate_run_tb`` that also drives ``frm_tready_i`` at random and checks that a beat held by a low TREADY stays valid and unchanged, and that copy is not part of the repository. Debug mode with frame backpressure is not covered by ``long_run_debug``, whose consumer holds TREADY high.
 
 The Verilator failure on the netlist of commit 423f058 comes from the way Verilator 5.052 compiles the table of a sequential cell (a user-defined primitive). The cell output is updated at once in a process that wakes on every change of the clock, like a blocking assignment. When ``clk_i`` and the gated engine clock rise in the same time step, a flop on ``clk_i`` that samples a flop on the engine clock takes the value that flop has just loaded. ``kao_cell_check_tb`` has such a pair, and with the library cells Verilator differs from Icarus only in the flops that sample another cell on the same edge. Icarus evaluates the tables as the standard requires, which is why the netlist passed there. The models in ``dv/unit/asap7/cells`` describe the cells with ordinary edge-triggered and latch processes, and ``syn/kao_gate_cells.py`` removes the modelled cells from a copy of the library for the Verilator build. The build fails if the netlist uses a sequential cell that has no model. The clock gate was not the cause, because the netlist also passes with the library clock gate and the flop models. Nor were the fakeram and fakeregfile models, the initial values or the ``KAO_GATE`` define, which are the same in the passing runs. The stall recorded on the netlist of commit d602327 has other symptoms and was not run again, because only the netlist of the current RTL was at hand.
 

@@ -191,11 +191,11 @@ part_reset() {
 # Play the gate case from X in Icarus
 part_run() {
   local case_dir="dv/tests/cases/$GATE_CASE"
-  echo "== gate: $stage: operating run of $GATE_CASE from X in Icarus Verilog"
+  echo "== gate: $stage: $run_name of $GATE_CASE from X in Icarus Verilog"
   if ! timed icarus_build "$IVERILOG" -g2012 -Isyn -o "$dir/icarus_run.vvp" -s kao_gate_run_tb \
     syn/kao_gate_run_tb.sv "${icarus_design[@]}" > "$dir/icarus_run_build.log" 2>&1; then
     tail -20 "$dir/icarus_run_build.log"
-    echo "gate: $stage: FAIL operating run, Icarus build failed"
+    echo "gate: $stage: FAIL $run_name, Icarus build failed"
     status=1
     return
   fi
@@ -207,10 +207,10 @@ part_run() {
     "+cycles=$GATE_RUN_CYCLES" "+debug=$GATE_DEBUG" 2>&1 || echo "vvp exited with status $?"; } |
     tee "$dir/icarus_run.log" | sed -u -n "s/^run: /gate: $stage: /p"
   if grep -q "^PASS kao_gate_run_tb" "$dir/icarus_run.log"; then
-    echo "gate: $stage: PASS operating run from X ($(took icarus_run))"
+    echo "gate: $stage: PASS $run_name from X ($(took icarus_run))"
   else
     grep -E "^ERROR|^FAIL|^vvp exited" "$dir/icarus_run.log" | head -20
-    echo "gate: $stage: FAIL operating run from X ($(took icarus_run))"
+    echo "gate: $stage: FAIL $run_name from X ($(took icarus_run))"
     status=1
   fi
 }
@@ -224,7 +224,8 @@ gate() {
   [ -x "$GATE_TIME" ] || { echo "gate: $GATE_TIME not found"; exit 1; }
   [ -n "${GATE_PARTS// /}" ] || { echo "gate: GATE_PARTS is empty"; exit 1; }
   case $GATE_DEBUG in
-    0 | 1) ;;
+    0) run_name="operating run" ;;
+    1) run_name="debug-mode run" ;;
     *) echo "gate: GATE_DEBUG must be 0 or 1"; exit 1 ;;
   esac
   for part in $GATE_PARTS; do
@@ -298,7 +299,7 @@ gate() {
     if has_part run; then
       part_run
     else
-      echo "gate: $stage: operating run not run, run is not in GATE_PARTS"
+      echo "gate: $stage: $run_name not run, run is not in GATE_PARTS"
     fi
   done
   exit $status
