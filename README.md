@@ -153,13 +153,14 @@ Both targets run `syn/kao_gate.sh`, which takes its settings from the make varia
 
 | Variable | Default | Meaning |
 | --- | --- | --- |
-| `GATE_STAGES` | `synth route` | Netlists to run: `rtl` (the reduced-lane RTL, Verilator test only), `synth` (`1_2_yosys.v`) and `route` (`6_final.v`) |
+| `GATE_STAGES` | `synth route` | Netlists to run: `rtl` (the reduced-lane RTL, Verilator test only), `synth` (`1_2_yosys.v`), `grt` (the netlist of `5_1_grt.odb`, for a layout whose detailed routing did not finish) and `route` (`6_final.v`) |
 | `GATE_PARTS` | `test reset run` | The Verilator test, the reset from X and the operating run from X in Icarus |
 | `GATE_TEST` | `long_run` | Top-level test of the Verilator part |
 | `GATE_CASE` | `lanes<PNR_LANES>` | Case from `dv/tests/cases` |
 | `GATE_SEED` | 118 | Seed of the test and of the initial values in Verilator |
 | `GATE_CYCLES` | 40000 | Cycle limit of the Verilator test |
 | `GATE_RUN_CYCLES` | 40000 | Cycle limit of the operating run |
+| `GATE_DEBUG` | 0 | 1 runs the Icarus run in debug mode, with CTRL.DEBUG set and the frames of the model in debug mode |
 | `GATE_BUILD_MEM` | 2500 | Address space in MB for the Verilator step, which needs 1.6 GB on the 1-lane netlist |
 | `GATE_SEQ_DELAY` | 0.01 | Clock-to-output delay in ns of the library sequential cells in Icarus |
 | `PNR_LANES` | 1 | Lane count of the netlists |
