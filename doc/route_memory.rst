@@ -189,4 +189,4 @@ The peak is the least certain figure. It is measured only up to 60 % of the iter
 Settings that lower memory
 --------------------------
 
-The options of ``detailed_route`` (``help detailed_route``) and the route-stage variables of the flow (``DETAILED_ROUTE_ARGS``, ``DETAILED_ROUTE_END_ITERATION``, ``MIN_ROUTING_LAYER``, ``MAX_ROUTING_LAYER``, ``ROUTING_LAYER_ADJUSTMENT``, ``OR_SEED``, ``OR_K``, ``DISABLE_VIA_GEN``, ``REPAIR_PDN_VIA_LAYER``, ``SKIP_ANTENNA_REPAIR_POST_DRT``, ``MAX_REPAIR_ANTENNAS_ITER_DRT`` and the pre and post hooks) contain no setting that limits memory. No option sets the batch size or the clip size of the router. The layer and iteration settings change the result and were not considered. ``-distributed`` moves the routing of the workers to other hosts and needs a cluster, so it was not tried. ``-no_pin_access`` saves the second pin access (about 12 min at 4 threads) but no memory, because pin access peaks at 1.25 GB. Allocator settings such as ``MALLOC_ARENA_MAX`` were not tried. Because memory follows the routing work at every thread count, they are not expected to remove more than a small part of it.
+The options of ``detailed_route`` (``help detailed_route``) and the route-stage variables of the flow (``DETAILED_ROUTE_ARGS``, ``DETAILED_ROUTE_END_ITERATION``, ``MIN_ROUTING_LAYER``, ``MAX_ROUTING_LAYER``, ``ROUTING_LAYER_ADJUSTMENT``, ``OR_SEED``, ``OR_K``, ``DISABLE_VIA_GEN``, ``REPAIR_PDN_VIA_LAYER``, ``SKIP_ANTENNA_REPAIR_POST_DRT``, ``MAX_REPAIR_ANTENNAS_ITER_DRT`` and the pre and post hooks) contain no setting that limits memory. No option sets the batch size or the clip size of the router. The layer and iteration settings change the result and were not considered. ``-distributed`` moves the routing of the workers to other hosts and needs a cluster, so it was not tried. ``-no_pin_access`` saves the second pin access (about 12 min at 4 threads) but no memory, because pin access peaks at 1.25 GB. Allocator settings such as ``MALLOC_ARENA_MAX`` were not tried. The 1-thread run allocates from one arena and grew at about the same rate per CPU second as the 2-thread run, so such a setting is not expected to remove more than a small part of the memory.
