@@ -82,9 +82,9 @@ synth: tools-flow
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
 
 # Reduced-lane layout through detailed routing
-# The detailed router's memory grows with its thread count, so the stages from
-# detailed routing on run with ROUTE_CORES threads and the earlier ones with
-# FLOW_CORES.
+# The stages from detailed routing on run with ROUTE_CORES threads and the
+# earlier ones with FLOW_CORES. The router's memory follows the routing done,
+# not its thread count, so fewer threads only make it slower.
 pnr: tools-flow
 	@mkdir -p $(call flow_logs,$(PNR_LANES))
 	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_LANES))/flow.log"
