@@ -51,6 +51,7 @@ The release does not meet every figure that the block was specified for. The kno
 - `doc/microarchitecture.rst`: units, pipeline, hazards, passes and fallback, window hand-over with the patch and forward walk, deadline pipeline, stores and the SRAM access budget
 - `doc/design_review.rst`: design review findings and the tests that cover them
 - `doc/verification.rst`: testbench, test plan, cover points, results, performance targets and known issues
+- `doc/route_memory.rst`: memory of the detailed router of the 1-lane layout against its thread count, and the probe that measures it
 - `sw/kao_regs.h`: register header for firmware
 
 ## Build and test
