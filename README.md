@@ -197,6 +197,6 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 | 1-lane top after routing (commit d602327 with the power grid of 2f218c8) | 94,594 standard cells, 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die. Setup +19.1 ps at WC (`paddr_i[7]` to `pslverr_o`) and +611.2 ps at BC, hold +24.0 ps at WC and +10.1 ps at BC, no negative slack on any path. 6 router DRC violations (4 shorts, a metal spacing and a cut spacing). The power-grid check of the final report fails on 18 instances in one row next to the two 512x8 macros of kao_relay, whose VDD rail reaches no strap, so these figures come from a report with that check left out (`PWR_NETS_VOLTAGES` and `GND_NETS_VOLTAGES` empty). Detailed routing ran 5 iterations (`DETAILED_ROUTE_END_ITERATION=4`) in 74 minutes at a peak of 24.1 GB, with a 20 GB swap file | `make pnr PNR_LANES=1` |
 | 1-lane top after global routing, same RTL | Setup +1.95 ps at WC, hold +2.88 ps at BC, minimum period 1,874 ps. The two earlier detailed routings stopped, one killed by the kernel at 24.4 GB and one stopped for time after its first iteration | `make pnr PNR_LANES=1` |
 | Routed 1-lane netlist, Icarus from X | Reset passes. The operating run fails from cycle 4,988 on the X of the merge carry of kao_post_back, which this RTL did not reset and which the netlist of this release resets | `make gate GATE_STAGES=route PNR_LANES=1 GATE_PARTS="reset run"` |
-| 1-lane top after synthesis, this release (RTL of commit cda9940) | 77,186 cells, 13,201 um2. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model, 1,678 s on a loaded machine), and `long_run` and `long_run_debug` pass in Verilator with the sequential cell models and their shared cores (0 model mismatches). In debug mode the run from X in Icarus, with a copy of the testbench that sets CTRL.DEBUG, gives all 1,238 frame beats equal to the model | `make gate GATE_STAGES=synth PNR_LANES=1`, with `GATE_TEST=long_run_debug GATE_PARTS=test` for debug mode |
+| 1-lane top after synthesis, this release (RTL of commit cda9940) | 77,186 cells, 13,201 um2. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model, 1,678 s on a loaded machine), and `long_run` and `long_run_debug` pass in Verilator with the sequential cell models and their shared cores (0 model mismatches). In debug mode the run from X in Icarus gives all 1,238 frame beats equal to the model (1,290 s at 388 MB) | `make gate GATE_STAGES=synth PNR_LANES=1`, with `GATE_TEST=long_run_debug GATE_PARTS=test` and `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
 | Earlier attempts | Full-size flat mapping stopped by the kernel in ABC at 13.1 GB. Release 1.0: -88.2 ns with a custom script, and the 8-lane layout stopped in global placement at 185,768 cells | `make synth`, `make pnr` |
 
