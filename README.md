@@ -21,11 +21,11 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
 
 ## Release 1.1
 
-This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. `make ci` passes.
+This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. The last complete CI run (`bash .ci/run` on commit 635d314) passed every step but `make mutants`, which failed on one row whose line had moved. The row was then moved with its line and killed by its test in a run of its own. No complete CI run of the present tree is recorded.
 
-Release 1.1 adds the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and the CNT_FORWARDS counter. A window that fails no longer makes the windows after it fail: on a 2,500-round stream at p = 0.3 % the longest run of unconverged windows fell from 363 to 1. All three performance targets are met over the protocol of `make targets`.
+Release 1.1 adds the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and the CNT_FORWARDS counter. A window that fails no longer makes the windows after it fail. On a 2,500-round stream at p = 0.3 % the longest run of unconverged windows fell from 363 to 1 (`cascade_stream`). All three performance targets are met over the protocol of `make targets`.
 
-The release does not meet every figure that the block was specified for. The known issues in `doc/verification.rst` list each miss with its best figure. The main ones are:
+The release does not meet every figure that the block was specified for. The Known issues section of Verification lists each miss with its best figure. The main ones are:
 
 - The full-size top meets the clock at the slow corner before placement (+527.2 ps), with a hold slack of -2.0 ps at the fast corner that no hold repair has yet seen. No full-size layout exists.
 - No clean routed 1-lane layout exists. The last complete routing (commit d602327) left 6 router DRC violations and 18 instances without a VDD connection. The power grid is now fixed and checked in the flow, and the layout of commit ae0b0a8 passes both grid checks and global routing, but its detailed routing was stopped in the first iteration for time (see Synthesis and layout).
@@ -70,11 +70,11 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make ci` | lint, elab, the unit tests, coverage (which gives every top-level test its verdict), formal and mutants |
 | `make targets` | The three performance targets of the specification on the top-level testbench, with one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time). `TARGETS_CODES=` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three, 121 minutes with 4 runs on a shared machine) |
 
-`BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
+`BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. The reduced package of the formal proofs is always written to `build/formal/small`, whatever `BUILD_DIR` is. The CI entry point is `bash .ci/run`. It installs the missing tools that Debian or PyPI packages provide, and stops with a message when a tool is still missing, when Verilator is not version 5 or when Yosys has no `read_slang`. It then runs `make ci`.
 
 ## Measured results
 
-The figures come from the make target named in each row. `make test` gives the short-run figures, measured on commit 98fbe62, and `make coverage` the coverage, measured in `bash .ci/run` on commit 635d314. Both commits have the RTL and testbench of this release. The performance targets follow in their own table.
+The figures come from the make target named in each row. `make test` gives the short-run figures, measured on commit 98fbe62, and `make coverage` the coverage, measured in `bash .ci/run` on commit 635d314. Both commits have the RTL of this release. The testbench gained one top-level test after them (`debug_clear_deadline`), so the coverage figures come from 54 of the 55 top-level tests. The performance targets follow in their own table.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
@@ -87,7 +87,7 @@ The figures come from the make target named in each row. `make test` gives the s
 
 ### Performance targets
 
-`make targets` measures the three performance targets with the protocol of `doc/verification.rst`. Each code gets one continuous 20,000-round experiment per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The [[72,12,6]] code (bb72) gives the target verdict. The [[108,8,10]] code (bb108) and the [[98,18,4]] hypergraph-product code of the top-level tests (hgp) run the same experiments with seeds of their own, and their figures are reported beside it. A miss of any code is reported as a miss and fails the command.
+`make targets` measures the three performance targets with the protocol given in Verification under Targets. Each code gets one continuous 20,000-round experiment per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The [[72,12,6]] code (bb72) gives the target verdict. The [[108,8,10]] code (bb108) and the [[98,18,4]] hypergraph-product code of the top-level tests (hgp) run the same experiments with seeds of their own, and their figures are reported beside it. A miss of any code is reported as a miss and fails the command.
 
 The figures were measured in one run of the three codes on commit cda9940, whose RTL is that of this release, in 121 minutes. Earlier runs of bb72 alone, on commits efa5a2a, dd5178d and 1830f0b before the frame records, gave the same figures but for latencies a few cycles shorter. The experiments of bb72 and their seeds do not change when the other codes are added, and a cut-down run gave the same bb72 lines with and without them.
 
@@ -100,7 +100,7 @@ The figures were measured in one run of the three codes on commit cda9940, whose
 | Engine-active fraction at p = 0.1 % | at most 25 % | 9.78 % | 11.66 % | 11.25 % | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 | SRAM accesses per round at p = 0.1 % | below 2,000 | 423.1 | 522.2 | 499.5 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 
-The figures of release 1.0, measured with an earlier protocol of eight 2,500-round experiments per noise rate, are kept in `doc/verification.rst` under Targets.
+The figures of release 1.0, measured with an earlier protocol of eight 2,500-round experiments per noise rate, are kept in Verification under Targets.
 
 ## Synthesis and layout
 
