@@ -226,7 +226,7 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 Results
 -------
 
-The figures of the table below and of the debug-mode tests after it were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL and testbench of this release.
+The figures of the table below and of the debug-mode tests after it were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL of this release and its testbench without ``debug_clear_deadline``, which was added later and has its own result below.
 
 Every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 66 cases of ``dv/tests/cases`` on commit 98fbe62, run by hand, because it is not part of CI.
 
@@ -261,7 +261,7 @@ Every test of the plan passes, with all block assertions on, in the coverage bui
 
 ``debug_pair`` passes, with the last beats of each decoded window issued 6 to 12 cycles apart in the two bases. ``debug_last_deadline`` passes with a largest latency of 4,166 cycles at the ports and CNT_MAX_LATENCY 3,558. ``debug_back_to_back`` passes, with RUN taken (TREADY high) 2 and 1 cycles after ``irq_o`` showed DRAINED. ``debug_held_toggle`` and ``debug_stall`` were not run again on commit 98fbe62, and they pass in ``bash .ci/run`` on commit 635d314.
 
-``debug_clear_deadline`` passes on commit 12aaeb6 (``make -f dv/tests.mk``, ``JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
+``debug_clear_deadline`` passes on commit 12aaeb6, whose RTL and testbench are those of this release (``make -f dv/tests.mk test JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
 
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
@@ -270,7 +270,7 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.24 % of the branches, with 75 of the 75 cover points hit and all 54 top-level tests passing (``bash .ci/run`` on commit 635d314). On commit 423f058, before the frame records and the settle hold, it measured 99.93 % and 99.21 % with 47 tests, and the six branches not reached there were a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a one-beat escalation record (every record carries 8 rounds) and results of both contexts pending in one cycle. ``restart_cut_fallback`` now reaches the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.24 % of the branches, with 75 of the 75 cover points hit and all 54 top-level tests passing (``bash .ci/run`` on commit 635d314). ``debug_clear_deadline``, the 55th top-level test, was added after that run, and no coverage run that includes it is recorded. On commit 423f058, before the frame records and the settle hold, it measured 99.93 % and 99.21 % with 47 tests, and the six branches not reached there were a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a one-beat escalation record (every record carries 8 rounds) and results of both contexts pending in one cycle. ``restart_cut_fallback`` now reaches the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
 
 Mutants
 ~~~~~~~
