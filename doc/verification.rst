@@ -137,6 +137,61 @@ Test plan
    * - ``debug_clear_deadline``
      - The full-size case ``debug_clear_deadline`` (readout round 16, dense faults in rounds 12 to 16), sent in debug mode without the last-round flag. The readout beat is taken exactly 533 cycles after round 15, so windows 2 and 3 of both bases run until their deadlines and the last window of Z sends a four-round record. The case runs 20 times: with DEBUG set throughout, with DEBUG cleared between the deadline of the window ahead and that of the last window, 17 times with DEBUG cleared while the window ahead decodes and set again at points 12 cycles apart between its two deadlines (with and without ``RecordAllowance``), and with DEBUG cleared behind a consumer held from before the window ahead commits until after the last windows have ended. Both last windows of Z must carry the deadline flag, and every beat must match the model in the mode of its window. With TREADY high, the TLAST latency of every window at the ports and CNT_MAX_LATENCY must be at most 4,264 cycles. While the consumer is held, CNT_WINDOWS must show the last window of each basis waiting at commit
 
+The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 55 top-level tests above share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Test
+     - Testbench
+     - Units
+   * - ``shift``
+     - kao_shift_tb
+     - kao_shift
+   * - ``ram``
+     - kao_ram_tb
+     - kao_ram_1rw and kao_ram_1r1w, behavioral
+   * - ``ram_asap7``
+     - kao_ram_tb
+     - kao_ram_1rw and kao_ram_1r1w on the macro models (``KAO_ASAP7``)
+   * - ``cnu``
+     - kao_cnu_tb
+     - kao_cnu
+   * - ``msg``
+     - kao_msg_tb
+     - kao_msg with a behavioral store
+   * - ``msg_asap7``
+     - kao_msg_tb
+     - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``)
+   * - ``ingress``
+     - kao_ingress_tb
+     - kao_ingress
+   * - ``window``
+     - kao_window_tb
+     - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift
+   * - ``csr``
+     - kao_csr_tb
+     - kao_csr with kao_csr_parser, kao_csr_checker, kao_csr_loader and kao_sched_steer
+   * - ``dma``
+     - kao_dma_tb
+     - kao_dma
+   * - ``commit``
+     - kao_commit_tb
+     - kao_commit
+   * - ``conv``
+     - kao_conv_tb
+     - kao_conv
+   * - ``post``
+     - kao_post_tb
+     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg
+   * - ``sched``
+     - kao_sched_tb
+     - kao_sched with kao_sched_steer and kao_sched_board
+   * - ``relay``
+     - kao_relay_tb
+     - kao_relay with kao_adder_tree
+
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
 
