@@ -344,6 +344,8 @@ Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at th
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
 
+The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
+
 Formal proofs
 ~~~~~~~~~~~~~
 
