@@ -96,7 +96,7 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - The wait at commit was not part of the deadline budget. Without the last-round flag the other basis learns its last round one round late, and when both of its last windows are cut at the deadline, the correction beats ahead of the last window can push its commit past 4,264 cycles.
      - High
      - The deadline budget of a basis's later windows includes the longest wait at commit with a consumer that holds TREADY high, so the 4,264-cycle limit holds in debug mode too.
-     - ``debug_last_deadline`` (``last_window_late`` in debug mode with the flag clear and the readout round at the normal pace, both last windows of the other basis cut at the deadline, CNT_MAX_LATENCY and the TLAST latency of every window at the ports at most 4,264)
+     - ``debug_last_deadline`` (``last_window_late`` in debug mode with the flag clear and the readout round at the normal pace, both last windows of the other basis cut at the deadline, CNT_MAX_LATENCY and the TLAST latency of every window at the ports at most 4,264), and ``debug_clear_deadline`` (the same limits at full size with DEBUG cleared, and in some runs set again, while the last windows decode)
    * - D3
      - DRAINED was raised once every window had committed and the frame FIFO was empty, which does not require the last beats to have left the frame stream. A RUN written in the first cycle after DRAINED could then clear the block and cut the last window's frames.
      - High
