@@ -53,6 +53,7 @@ The release does not meet every figure that the block was specified for. The Kno
 - `doc/verification.rst`: testbench, test plan, cover points, results, performance targets and known issues
 - `doc/route_memory.rst`: memory of the detailed router of the 1-lane layout against its thread count, and the probe that measures it
 - `sw/kao_regs.h`: register header for firmware
+- `formal/README.md`: the formal proofs, their harnesses and sizes, and the faults they found
 
 ## Build and test
 
