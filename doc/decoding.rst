@@ -23,7 +23,7 @@ Detectors
 
 Each syndrome round ``n`` brings one 128-bit measurement word per basis. Bit ``i * 64 + c`` belongs to block row ``i`` and lane ``c``. The detectors of round ``n`` are the measurement XOR the measurement of round ``n - 1`` of the same basis. Bits of lanes at or above Z and of rows with zero beats are forced to zero.
 
-The first round after RUN is round 0 of the experiment, whatever the round counter wraps to later. In the memory basis the detectors of round 0 are the raw measurements, and rows whose bit in the first-round row mask is clear are forced to zero. In the other basis round 0 has no detectors: its word is only kept as the previous measurement, and its layers are never decoded.
+The first round after RUN is round 0 of the experiment, whatever the round counter wraps to later. In the memory basis the detectors of round 0 are the raw measurements, and rows whose bit in the first-round row mask is clear are forced to zero. In the other basis round 0 has no detectors. Its word is only kept as the previous measurement, and its layers are never decoded.
 
 The readout round carries one word, in the memory basis only, holding the stabilizer parities computed from the data readout. It is an ordinary round of the memory basis for detector formation, except that the final-round column mask removes the columns that do not exist in it. The readout round sets the last round ``L`` of both bases: ``L`` is the readout round for the memory basis and the round before it for the other basis. CTRL.STOP without a readout round sets ``L`` of each basis to its last round whose word of that basis was received, so STOP between the X and Z beats of a round leaves X one round longer than Z. A basis that received no round has no windows.
 

@@ -125,7 +125,7 @@ kao_conv clears the flag set of an iteration when the iteration's first beat rea
 
 kao_conv also scores every iteration with the number of failing lanes summed over its layers, 0 to ``16 * Z`` (``ScoreW`` = 11 bits at 64 lanes). Lanes at or above Z arrive as 0. The count of a layer is formed in three register stages after its last parity event: eight-lane group counts (stage 7), the layer count (stage 8) and the add into the score of the flag set (stage 9). The score clears with the flag set. The verdict at stage W (13 or later) carries the score as ``verdict_score_o``, so the verdict timing is unchanged. A converged verdict always has score 0.
 
-The iteration issued ahead of a converged verdict is abandoned when the solution pass starts, so its flag set is disarmed and never reaches a verdict. At the first injection write-back after the converged verdict (the one that clears the drop flag), kao_conv therefore arms both flag sets of the context again. That write-back comes before the first parity event of the next leg: the first injection beat, issued in cycle ``t``, writes back in cycle ``t + W`` (at most ``t + 16``), and the first layer of the next leg reaches stage 6 in cycle ``t + 18`` at the earliest, because the injection pass is 12 beats long.
+The iteration issued ahead of a converged verdict is abandoned when the solution pass starts, so its flag set is disarmed and never reaches a verdict. At the first injection write-back after the converged verdict (the one that clears the drop flag), kao_conv therefore arms both flag sets of the context again. That write-back comes before the first parity event of the next leg. The first injection beat, issued in cycle ``t``, writes back in cycle ``t + W`` (at most ``t + 16``), and the first layer of the next leg reaches stage 6 in cycle ``t + 18`` at the earliest, because the injection pass is 12 beats long.
 
 Passes
 ------
