@@ -283,7 +283,7 @@ kao_sched samples CTRL.DEBUG for each context in the cycle in which the context'
 
 The sequencer emits closed records whole, in the order in which they closed, which is the accept order. It starts a record in the cycle after it closes, or in the cycle of the last beat of the record before it, and takes one beat per cycle: the status beat, then for each committed round its round beat and, for a debug record, its 24 correction beats. The correction word is chosen by an AND-OR over both slots with a one-hot beat position, so the select of each word gates only its own 32 bits. A register stage sits between the sequencer and the 16-beat output FIFO, and the slot is free again in the cycle after the sequencer has taken its last beat. With no record ahead, the first beat of a window is valid on the port 17 cycles after the accept, 2 cycles after the release.
 
-A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. The deadline of each later window of a basis is charged 203 cycles for this in debug mode (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test measures the longest wait at 182 cycles in a directed sequence that places a record behind one of the other basis.
+A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. The deadline of each later window of a basis is charged 203 cycles for this in debug mode (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test (``commit`` in ``make test-unit``) measures the longest wait at 182 cycles in a directed sequence that places a record behind one of the other basis, and fails on a wait above 203.
 
 The block reports DRAINED only when kao_commit is idle: no read in progress, no release pending, both slots free, the register stage empty and the output FIFO empty. A consumer that holds TREADY low loses no beat. It first fills the FIFO, then stalls the sequencer, and then holds back the results of the basis whose slot is full.
 
