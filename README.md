@@ -23,7 +23,7 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
 
 This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. The last complete CI run (`bash .ci/run` on commit 635d314) passed every step but `make mutants`, which failed on one row whose line had moved. The row was then moved with its line and killed by its test in a run of its own. No complete CI run of the present tree is recorded.
 
-Release 1.1 adds the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and the CNT_FORWARDS counter. A window that fails no longer makes the windows after it fail. On a 2,500-round stream at p = 0.3 % the longest run of unconverged windows fell from 363 to 1 (`cascade_stream`). All three performance targets are met over the protocol of `make targets`.
+Release 1.1 adds the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and the CNT_FORWARDS counter. A window that fails no longer makes the windows after it fail. On a 2,500-round stream at p = 0.3 % the longest run of unconverged windows fell from 363 to 1 (`cascade_stream` in `make test`). All three performance targets are met over the protocol of `make targets`.
 
 The release does not meet every figure that the block was specified for. The Known issues section of Verification lists each miss with its best figure. The main ones are:
 
