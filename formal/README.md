@@ -22,14 +22,14 @@ kao_window_store.
 Run all proofs with `make formal` (`formal/formal.mk`). Every
 `formal/kao_*.sby` is run, `FORMAL_JOBS` (by default `JOBS`) at a time, each
 with a limit of 900 s (`FORMAL_TIMEOUT`). `FORMAL_PROOFS` selects proofs by
-name, for example `FORMAL_PROOFS="dma window"`. The target prints each proof as it starts and finishes,
-then a PASS or FAIL line per proof with its mode and depth, a line
-`formal: N passed, N failed` and a one-line verdict. A proof in BMC mode is
-reported as bounded only, with its depth. An undecided proof (induction that
-does not close, a time-out or a tool error) counts as failed, and so does a
-missing tool. The logs are in `build/formal/<proof>.log`, and the work
-folders, with any counterexample trace, in `build/formal/<proof>/`. Both move
-with `BUILD_DIR`, but the reduced package below does not.
+name, for example `FORMAL_PROOFS="dma window"`. The target prints each proof
+as it starts and finishes, then a PASS or FAIL line per proof with its mode
+and depth, a line `formal: N passed, N failed` and a one-line verdict. A proof
+in BMC mode is reported as bounded only, with its depth. An undecided proof
+(induction that does not close, a time-out or a tool error) counts as failed,
+and so does a missing tool. The logs are in `build/formal/<proof>.log`, and
+the work folders, with any counterexample trace, in `build/formal/<proof>/`.
+Both move with `BUILD_DIR`, but the reduced package below does not.
 
 ## Sizes
 
