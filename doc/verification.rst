@@ -137,6 +137,61 @@ Test plan
    * - ``debug_clear_deadline``
      - The full-size case ``debug_clear_deadline`` (readout round 16, dense faults in rounds 12 to 16), sent in debug mode without the last-round flag. The readout beat is taken exactly 533 cycles after round 15, so windows 2 and 3 of both bases run until their deadlines and the last window of Z sends a four-round record. The case runs 20 times: with DEBUG set throughout, with DEBUG cleared between the deadline of the window ahead and that of the last window, 17 times with DEBUG cleared while the window ahead decodes and set again at points 12 cycles apart between its two deadlines (with and without ``RecordAllowance``), and with DEBUG cleared behind a consumer held from before the window ahead commits until after the last windows have ended. Both last windows of Z must carry the deadline flag, and every beat must match the model in the mode of its window. With TREADY high, the TLAST latency of every window at the ports and CNT_MAX_LATENCY must be at most 4,264 cycles. While the consumer is held, CNT_WINDOWS must show the last window of each basis waiting at commit
 
+The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 55 top-level tests above share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Test
+     - Testbench
+     - Units
+   * - ``shift``
+     - kao_shift_tb
+     - kao_shift
+   * - ``ram``
+     - kao_ram_tb
+     - kao_ram_1rw and kao_ram_1r1w, behavioral
+   * - ``ram_asap7``
+     - kao_ram_tb
+     - kao_ram_1rw and kao_ram_1r1w on the macro models (``KAO_ASAP7``)
+   * - ``cnu``
+     - kao_cnu_tb
+     - kao_cnu
+   * - ``msg``
+     - kao_msg_tb
+     - kao_msg with a behavioral store
+   * - ``msg_asap7``
+     - kao_msg_tb
+     - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``)
+   * - ``ingress``
+     - kao_ingress_tb
+     - kao_ingress
+   * - ``window``
+     - kao_window_tb
+     - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift
+   * - ``csr``
+     - kao_csr_tb
+     - kao_csr with kao_csr_parser, kao_csr_checker, kao_csr_loader and kao_sched_steer
+   * - ``dma``
+     - kao_dma_tb
+     - kao_dma
+   * - ``commit``
+     - kao_commit_tb
+     - kao_commit
+   * - ``conv``
+     - kao_conv_tb
+     - kao_conv
+   * - ``post``
+     - kao_post_tb
+     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg
+   * - ``sched``
+     - kao_sched_tb
+     - kao_sched with kao_sched_steer and kao_sched_board
+   * - ``relay``
+     - kao_relay_tb
+     - kao_relay with kao_adder_tree
+
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -226,7 +281,7 @@ Tying WLAST low in a scratch copy of the RTL made ``dma_errors`` fail on ``WLast
 Results
 -------
 
-The figures of the table below and of the debug-mode tests after it were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL and testbench of this release.
+The figures of the table below were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL of this release and its testbench without ``debug_clear_deadline``, which was added later and has its own result below.
 
 Every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 66 cases of ``dv/tests/cases`` on commit 98fbe62, run by hand, because it is not part of CI.
 
@@ -258,10 +313,19 @@ Every test of the plan passes, with all block assertions on, in the coverage bui
    * - ``cascade_stream`` (2,500 rounds, p = 0.3 %, [[72,12,6]])
      - Longest run of unconverged windows 1 in each basis (1 of 626 windows in X, 2 of 625 in Z). The block before the residual forward gave runs of 26 in X and 363 in Z on the same stream
      - At most 3
+   * - ``debug_pair``
+     - Last beats of each decoded window issued 6 to 12 cycles apart in the two bases
+     - At most 16 cycles (limit of the test)
+   * - ``debug_last_deadline``
+     - Largest commit latency 4,166 cycles at the ports, CNT_MAX_LATENCY 3,558
+     - At most 4,264 cycles
+   * - ``debug_back_to_back``
+     - RUN taken (TREADY high) 2 and 1 cycles after ``irq_o`` showed DRAINED
+     - Within 8 cycles (limit of the test)
 
-``debug_pair`` passes, with the last beats of each decoded window issued 6 to 12 cycles apart in the two bases. ``debug_last_deadline`` passes with a largest latency of 4,166 cycles at the ports and CNT_MAX_LATENCY 3,558. ``debug_back_to_back`` passes, with RUN taken (TREADY high) 2 and 1 cycles after ``irq_o`` showed DRAINED. ``debug_held_toggle`` and ``debug_stall`` were not run again on commit 98fbe62, and they pass in ``bash .ci/run`` on commit 635d314.
+``debug_held_toggle`` and ``debug_stall`` were not run again on commit 98fbe62, and they pass in ``bash .ci/run`` on commit 635d314.
 
-``debug_clear_deadline`` passes on commit 12aaeb6 (``make -f dv/tests.mk``, ``JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
+``debug_clear_deadline`` passes on commit 12aaeb6, whose RTL and testbench are those of this release (``make -f dv/tests.mk test JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
 
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
@@ -270,7 +334,7 @@ The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, 
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.24 % of the branches, with 75 of the 75 cover points hit and all 54 top-level tests passing (``bash .ci/run`` on commit 635d314). On commit 423f058, before the frame records and the settle hold, it measured 99.93 % and 99.21 % with 47 tests, and the six branches not reached there were a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a one-beat escalation record (every record carries 8 rounds) and results of both contexts pending in one cycle. ``restart_cut_fallback`` now reaches the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.24 % of the branches, with 75 of the 75 cover points hit and all 54 top-level tests passing (``bash .ci/run`` on commit 635d314). ``debug_clear_deadline``, the 55th top-level test, was added after that run, and no coverage run that includes it is recorded. On commit 423f058, before the frame records and the settle hold, it measured 99.93 % and 99.21 % with 47 tests, and the six branches not reached there were a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a one-beat escalation record (every record carries 8 rounds) and results of both contexts pending in one cycle. ``restart_cut_fallback`` now reaches the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
 
 Mutants
 ~~~~~~~
@@ -289,10 +353,12 @@ Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at th
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
 
+The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
+
 Formal proofs
 ~~~~~~~~~~~~~
 
-``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in ``formal/README.md``: the R_new FIFO of kao_post (k-induction, depth 16), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``bash .ci/run`` on commit 635d314, in 231 s on 8 cores. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and ``formal/README.md`` lists them.
+``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in the Formal proofs guide of the ``formal`` folder. They cover the R_new FIFO of kao_post (k-induction, depth 16, at 2 lanes), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``bash .ci/run`` on commit 635d314, in 231 s on 8 cores. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and the Formal proofs guide lists them.
 
 The eqy proofs of mutant rows 32, 34, 53 and 55 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
