@@ -114,7 +114,7 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 | `make gate` | The netlists of `make pnr` after synthesis and after routing in the top-level testbench, then a reset from X and an operating run from X in Icarus Verilog |
 | `make gate-cells` | The Verilator models of the ASAP7 sequential cells against the library cells |
 
-The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. Its reports hold one path per check, so `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It fails when any of these reports is missing. `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count (see `doc/route_memory.rst`), so fewer threads do not make it fit a smaller machine. The outputs go to `build/flow` and `build/gate`.
+The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. Its reports hold one path per check, so `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It fails when any of these reports is missing. `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count (see Detailed routing memory), so fewer threads do not make it fit a smaller machine. The outputs go to `build/flow` and `build/gate`.
 
 ### Fan-out check of one module
 
