@@ -21,17 +21,17 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - Memory basis Z with rounds 0 to 7 and readout round 8. X learns its last round only from the Z readout beat, after its window 0 has started as an ordinary window. Rounds 4 to 7 of X were never committed, and the outcome depended on timing.
      - High
      - Windows 0 to ``floor(L / 4)`` exist and window ``k`` always commits rounds ``4k`` to ``min(4k + 3, L)``. A window shorter than 8 rounds starts only once ``L`` is known.
-     - ``short_rounds`` (1 to 13 rounds, both memory bases), ``stop_after_4k3``, ``round_wrap`` (65,600 rounds), and ``make targets`` outside CI, which runs one experiment of 20,000 rounds and a readout round per memory basis at each noise rate for each code, at 533-cycle pacing with every window checked against the model
+     - ``short_rounds_clear`` (1 to 13 rounds, both memory bases, last-round flag clear, so the case above is among them), ``bb72_z`` (flag clear, X window 8 holds rounds 32 to 39 and X learns ``L = 39`` from the readout beat), ``stop_after_4k3``, ``short_rounds`` (the same experiments with the flag set, so ``L`` is known when the last syndrome round arrives), ``round_wrap`` (65,600 rounds), and ``make targets`` outside CI, which runs one experiment of 20,000 rounds and a readout round per memory basis at each noise rate for each code, at 533-cycle pacing with every window checked against the model
    * - 3
      - The writes of iteration ``i + 1`` land before the solution pass of a converged iteration ``i`` and flip a hard decision, so a window flagged converged commits a correction that violates its syndrome.
      - High
      - Once an iteration converges, the write-back drops the context's posterior writes until its next pass. Write-back is in order, so the verdict is known first.
-     - Assertion in kao_post, ``flip_after_converge`` (directed window), debug-mode syndrome check in every test
+     - The drop assertions (DropOnConvergedVerdict and DropHoldsUntilInjection in kao_conv, BankWriteOnTime in kao_post, which allows no layer write of a dropping context), ``flip_after_converge`` (directed window), ``flip_in_flight`` (the same case, in which the issue probe must show layers of the flip window's next iteration issued ahead of its solution pass), the kao_post unit test (dropped layers), and the debug-mode syndrome check in every test
    * - 4
      - An unconverged window's escalation record was read from its window buffer, which is refilled at once after commit, so a slow write address handshake sent the next window's rounds to the host.
      - High
      - The header and the patched syndrome are copied into a two-record queue in kao_dma at commit. A full queue drops and counts the record.
-     - ``dma_errors`` (long and random host latency, every record compared with the model)
+     - ``dma_errors`` (long and random host latency, every record compared with the model) and the kao_dma unit test (two records queued behind a held write response and written intact, a third dropped and counted)
    * - 5
      - The readout round is one beat, so with only a round number in TUSER it either fails the two-beat order check or opens a round whose second beat never comes.
      - Medium
@@ -41,7 +41,7 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - A legal image with a 4-beat and a 2-beat row lets a short layer issued after a long one reach write-back in the same cycles, and an injection pass beat does the same. Two writes meet on one 1R1W port.
      - High
      - Every beat writes back a fixed ``W`` cycles after issue, set by the image's longest layer. Write order equals issue order.
-     - ``mixed_beats`` with a restart leg of one context during the other's iterations, and the one-write-per-bank assertion in kao_post
+     - ``mixed_beats``, ``mixed_beats_overlap`` (the same case, in which the issue probe must show a shorter layer issued in the cycle after a 4-beat layer and a restart injection beat issued right after a layer beat of the other context in mid-iteration), BankWriteOnTime in kao_post (a bank is written only by the beat issued ``W`` cycles earlier), and the kao_post unit test (layers of 1 to 4 beats mixed with pass beats, every posterior compared with its model). No assertion counts writes per bank, because every beat passes through every stage and a bank has one write port
    * - 7
      - Dependent layers are 3 layers apart, 18 cycles at the full size. Realistic stage latencies leave almost no margin, so the 96-cycle iteration was at risk.
      - Medium
@@ -76,7 +76,7 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - A window without a solution took its residual over every detector it holds, also over detectors that are never decoded: round 0 of the other basis, rows cleared by the first-round row mask, rows with zero beats and lanes at or above Z. The forward then puts defects into window ``k + 1`` that no fault of the code explains.
      - High
      - The residual is taken only over the layers of the iteration order and over lanes below Z.
-     - ``residual_first`` and ``residual_first_op`` (random bits in the row without beats and in the lanes above Z, a round-0 measurement error in the memory basis, window 0 of each basis ended after its one-iteration leg 0, window 1 must converge on the forwarded syndrome), and ``row_mask_forward`` (window 0 of a memory basis whose 4-beat row is cleared by the first-round row mask, ended after one iteration, and its forward compared with the round-0 syndrome that window 1 records)
+     - ``residual_first`` and ``residual_first_op`` (random bits in the row without beats and in the lanes above Z, a round-0 measurement error in the memory basis, window 0 of each basis ended after its one-iteration leg 0, window 1 must converge on the forwarded syndrome), and ``row_mask_forward`` (window 0 of a memory basis whose 4-beat row is cleared by the first-round row mask, ended after one iteration, and its forward compared with the round-0 syndrome that window 1 records). In these cases window 0 of the other basis commits no fault in round 0, so only the raw round-0 word of that basis tests the exclusion of its round-0 layers, not a round-0 measurement-error column set to explain a round-1 defect
    * - 14
      - The end of a stream broke the 4,264-cycle limit. A cut next-to-last window delays the last window by its residual forward and its boundary patch, and the other basis learns its last round only from the readout beat, so a pause before that beat counts against its last windows.
      - High
@@ -88,10 +88,10 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - The window commits the end-of-leg decision of the completed leg with the smallest score ``U`` (the earlier leg on a tie). A cut restart leg is never committed.
      - ``wm_negative`` and ``wm_negative_op`` (full size, priors near 12, strength set 0 at -4, watermark raised in the first iteration of leg 1 in each context)
    * - D1
-     - In debug mode the commit stage held a window's buffer until its 96 correction beats had left. When both bases commit within a few cycles, one basis's next window waits behind the other's frames and the engine runs one context alone, so ``full_size`` took 108.4 engine-active cycles per iteration over both windows against 106.
-     - Medium
-     - At commit the block copies the whole window's frames into a record of its basis and releases the window buffer at once. Each basis has one record, and a window waits at commit only while its own basis's record holds frames that have not left.
-     - ``full_size`` (debug mode at 533-cycle pacing, with the two figures of ``full_size_rate`` asserted) and ``debug_pair`` (one code in both bases, so that their windows decode alike and commit within a few cycles, first in debug mode throughout and then with DEBUG toggled between windows, every beat and TLAST compared with the model)
+     - The commit stage was changed to release a debug window at once and stream its frames from a copy, because holding the buffer until the frames had left made ``full_size`` take 108.4 engine-active cycles per iteration against 106. With one set of frame state, an X window that was still sending its rounds 1 to 3 lost its basis and observable updates when a Z window ending about 100 cycles later was accepted, and the Z window's beats had nowhere to wait.
+     - High
+     - kao_commit keeps one frame record per basis with the whole window (status, rounds, DEBUG sample, observable updates and, for a debug window, the fault bits), and a sequencer emits closed records whole in accept order. A window waits at commit only while the record of its own basis holds beats that have not left.
+     - ``debug_pair`` (one code in both bases, so that their windows decode alike and commit within a few cycles, first in debug mode throughout and then with DEBUG toggled between windows, every beat and TLAST compared with the model), and ``full_size`` for the rate (debug mode at 533-cycle pacing, with the two figures of ``full_size_rate`` asserted)
    * - D2
      - The wait at commit was not part of the deadline budget. Without the last-round flag the other basis learns its last round one round late, and when both of its last windows are cut at the deadline, the correction beats ahead of the last window can push its commit past 4,264 cycles.
      - High

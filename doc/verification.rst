@@ -136,6 +136,12 @@ Test plan
      - ``bb72_x`` in debug mode with the consumer held for 8,528 cycles (four windows) once window 1 of both bases has left. During the hold CNT_WINDOWS, read every 256 cycles, may lead the windows that have left by at most 3 (a record per basis and the tail of one window in the output FIFO), and its lead must reach 2. Every beat is compared with the model. A window clear of the hold must leave within 4,264 cycles of its last round, and a window behind it within 4,264 cycles of the later of its last round and the end of the hold
    * - ``debug_clear_deadline``
      - The full-size case ``debug_clear_deadline`` (readout round 16, dense faults in rounds 12 to 16), sent in debug mode without the last-round flag. The readout beat is taken exactly 533 cycles after round 15, so windows 2 and 3 of both bases run until their deadlines and the last window of Z sends a four-round record. The case runs 20 times: with DEBUG set throughout, with DEBUG cleared between the deadline of the window ahead and that of the last window, 17 times with DEBUG cleared while the window ahead decodes and set again at points 12 cycles apart between its two deadlines (with and without ``RecordAllowance``), and with DEBUG cleared behind a consumer held from before the window ahead commits until after the last windows have ended. Both last windows of Z must carry the deadline flag, and every beat must match the model in the mode of its window. With TREADY high, the TLAST latency of every window at the ports and CNT_MAX_LATENCY must be at most 4,264 cycles. While the consumer is held, CNT_WINDOWS must show the last window of each basis waiting at commit
+   * - ``short_rounds_clear``
+     - The experiments of ``short_rounds`` with the last-round flag clear, so the other basis learns ``L`` from the readout beat. From the issue probe, no window of fewer than 8 rounds may issue its leg-0 injection before ``L`` is known, and at least one window of 8 rounds that ends at ``L`` must have started before the readout beat
+   * - ``mixed_beats_overlap``
+     - ``mixed_beats`` with the issue probe. At least one shorter layer must issue in the cycle after the last beat of a 4-beat layer, and at least one restart injection beat right after a layer beat of the other context, whose next beat continues the same iteration
+   * - ``flip_in_flight``
+     - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -987,6 +987,7 @@ module kao_tb_top;
   `include "cfg_settle.sv"
   `include "debug_mode.sv"
   `include "debug_clear_deadline.sv"
+  `include "review_issue.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1050,6 +1051,9 @@ module kao_tb_top;
       "debug_held_toggle": test_debug_held_toggle();
       "debug_stall": test_debug_stall();
       "debug_clear_deadline": test_debug_clear_deadline();
+      "short_rounds_clear": test_short_rounds_clear();
+      "mixed_beats_overlap": test_mixed_beats_overlap();
+      "flip_in_flight": test_flip_in_flight();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
