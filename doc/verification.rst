@@ -269,6 +269,8 @@ Every test of the plan passes, with all block assertions on, in the coverage bui
 
 ``debug_clear_deadline`` passes on commit 12aaeb6 (``make -f dv/tests.mk``, ``JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
 
+``short_rounds_clear``, ``mixed_beats_overlap`` and ``flip_in_flight`` were added after commit 635d314 and have not been run in the coverage build or in ``bash .ci/run``. They pass in ``make -f dv/tests.mk test`` with ``JOBS=1`` on commit 9ec71cc. In ``short_rounds_clear`` the four windows of 8 rounds that end at ``L`` in the other basis (experiments of 9 and 13 rounds) started 494 to 547 cycles before the readout beat set ``L``, and no shorter window started before it. In ``mixed_beats_overlap`` 170 layers issued in the cycle after a 4-beat layer (169 of 1 beat and one of 2 beats), and 7 restart injection beats issued right after a layer beat of the other context in mid-iteration. In ``flip_in_flight`` the flip window issued 3 of the 8 layers (9 beats) of the iteration after convergence before its solution pass.
+
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and at the top level by ``full_size_rate``. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
