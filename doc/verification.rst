@@ -136,6 +136,12 @@ Test plan
      - ``bb72_x`` in debug mode with the consumer held for 8,528 cycles (four windows) once window 1 of both bases has left. During the hold CNT_WINDOWS, read every 256 cycles, may lead the windows that have left by at most 3 (a record per basis and the tail of one window in the output FIFO), and its lead must reach 2. Every beat is compared with the model. A window clear of the hold must leave within 4,264 cycles of its last round, and a window behind it within 4,264 cycles of the later of its last round and the end of the hold
    * - ``debug_clear_deadline``
      - The full-size case ``debug_clear_deadline`` (readout round 16, dense faults in rounds 12 to 16), sent in debug mode without the last-round flag. The readout beat is taken exactly 533 cycles after round 15, so windows 2 and 3 of both bases run until their deadlines and the last window of Z sends a four-round record. The case runs 20 times: with DEBUG set throughout, with DEBUG cleared between the deadline of the window ahead and that of the last window, 17 times with DEBUG cleared while the window ahead decodes and set again at points 12 cycles apart between its two deadlines (with and without ``RecordAllowance``), and with DEBUG cleared behind a consumer held from before the window ahead commits until after the last windows have ended. Both last windows of Z must carry the deadline flag, and every beat must match the model in the mode of its window. With TREADY high, the TLAST latency of every window at the ports and CNT_MAX_LATENCY must be at most 4,264 cycles. While the consumer is held, CNT_WINDOWS must show the last window of each basis waiting at commit
+   * - ``short_rounds_clear``
+     - The experiments of ``short_rounds`` with the last-round flag clear, so the other basis learns ``L`` from the readout beat. From the issue probe, no window of fewer than 8 rounds may issue its leg-0 injection before ``L`` is known, and at least one window of 8 rounds that ends at ``L`` must have started before the readout beat
+   * - ``mixed_beats_overlap``
+     - ``mixed_beats`` with the issue probe. At least one shorter layer must issue in the cycle after the last beat of a 4-beat layer, and at least one restart injection beat right after a layer beat of the other context, whose next beat continues the same iteration
+   * - ``flip_in_flight``
+     - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
 
 The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 55 top-level tests above share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
@@ -326,6 +332,8 @@ Every test of the plan passes, with all block assertions on, in the coverage bui
 ``debug_held_toggle`` and ``debug_stall`` were not run again on commit 98fbe62, and they pass in ``bash .ci/run`` on commit 635d314.
 
 ``debug_clear_deadline`` passes on commit 12aaeb6, whose RTL and testbench are those of this release (``make -f dv/tests.mk test JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
+
+``short_rounds_clear``, ``mixed_beats_overlap`` and ``flip_in_flight`` were added after commit 635d314 and have not been run in the coverage build or in ``bash .ci/run``. They pass in ``make -f dv/tests.mk test`` with ``JOBS=1`` on commit 9ec71cc. In ``short_rounds_clear`` the four windows of 8 rounds that end at ``L`` in the other basis (experiments of 9 and 13 rounds) started 494 to 547 cycles before the readout beat set ``L``, and no shorter window started before it. In ``mixed_beats_overlap`` 170 layers issued in the cycle after a 4-beat layer (169 of 1 beat and one of 2 beats), and 7 restart injection beats issued right after a layer beat of the other context in mid-iteration. In ``flip_in_flight`` the flip window issued 3 of the 8 layers (9 beats) of the iteration after convergence before its solution pass.
 
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
