@@ -987,7 +987,7 @@ module kao_tb_top;
   `include "cfg_settle.sv"
   `include "debug_mode.sv"
   `include "debug_clear_deadline.sv"
-  `include "review_issue.sv"
+  `include "review_beats.sv"
 
   task automatic run_test();
     case (test_name)

@@ -1,4 +1,4 @@
-// Review cases checked at the issue point
+// Review cases checked at the beat issue point
 
 localparam int unsigned ShortRuns = 26;
 
