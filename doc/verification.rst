@@ -44,6 +44,8 @@ Test plan
 
 ``make test`` runs every test below with a fixed named seed. Unit tests cover the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against an independent model), kao_msg (behavioral and macro models, against a word model), kao_ingress, kao_window, kao_csr, kao_dma, kao_commit, kao_conv, kao_post, kao_sched and kao_relay.
 
+The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settled`` low and forces the parser's lane fill flag busy from LOAD into the settle phase, releases each at fixed and random settle cycles, and raises a table update in the settle phase. The settle phase starts in the cycle after the verdict of the last image word. The loader must finish in the cycle after the first settle cycle in which the steering is settled and no lane fill runs, never earlier, and CFG_DONE, CFG_VALID and IRQ_STATUS.CFG_DONE must rise one cycle later. With no hold the settle phase must last one cycle. After an update in the settle phase the finish must come 34 to 50 cycles later, because the steering needs two whole walks and at most 49 cycles. A rejected image must be reported while both holds are still on.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -872,4 +874,4 @@ This list holds every missed target, every check that was not run or did not fin
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
 * In debug mode the deadline share of a later window includes ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. The share follows the present value of CTRL.DEBUG, not the mode of the window ahead. If DEBUG is cleared while the last windows of a basis decode, the last window could in principle wait up to 203 cycles for the record of a debug window ahead of it without that allowance. ``debug_clear_deadline`` tries this at full size and found no such wait with TREADY high. The deadlines of the window ahead and of the last window lie at least DEADLINE / 4 + 128 cycles apart in either mode, and the record ahead left 847 or more cycles before the last window issued its last beat. The largest latency at the ports was 4,218 cycles, only 46 below the limit. The test covers the reset DEADLINE only, with the readout beat exactly one round after the last syndrome round. A later readout beat counts against the limit cycle for cycle. In trial runs of an earlier version of the test that took the readout beat from the source's jittered pacing, with seeds 1 to 16, readout beats 550 to 599 cycles after round 15 gave latencies of 4,273 to 4,291 cycles for the last window of Z.
-* The settle hold of CFG_DONE cannot be shown at the top level. The image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. Showing the hold itself needs a unit test or a proof.
+* The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
