@@ -42,7 +42,7 @@ RUNS := $(TOPS) $(RAM_SHAPES)
 LINT_DIR := $(BUILD_DIR)/lint
 ELAB_DIR := $(BUILD_DIR)/elab
 
-.PHONY: all ci lint elab test test-unit clean help tools-lint tools-elab lint-lists \
+.PHONY: all ci lint elab test test-unit model-check clean help tools-lint tools-elab lint-lists \
         lint-verilator lint-slang
 
 all: ci
@@ -73,7 +73,8 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage of the top-level tests (build/cov)"
 	@echo "make formal    SymbiYosys proofs of formal/kao_*.sby"
 	@echo "make mutants   each mutant of dv/mutants/table.tsv against its test"
-	@echo "make test-unit  unit tests only"
+	@echo "make test-unit  unit tests and the model cross-check"
+	@echo "make model-check  reference model against the NumPy decoder on every case in dv/tests/cases"
 	@echo "make ci     $(CI_STEPS) in that order"
 	@echo "make synth     full-size synthesis and timing at both corners in ASAP7 (outside CI)"
 	@echo "make pnr       layout of the reduced-lane top through detailed routing (outside CI)"
@@ -182,6 +183,10 @@ test-unit:
 test:
 	@[ -f dv/tests.mk ] || { echo "test: dv/tests.mk not found"; exit 1; }
 	$(MAKE) -f dv/tests.mk test JOBS=$(JOBS) TEST_DIR=$(BUILD_DIR)/test
+
+model-check:
+	@[ -f dv/tests.mk ] || { echo "test: dv/tests.mk not found"; exit 1; }
+	$(CCACHE_ENV) $(MAKE) -f dv/tests.mk test TESTS=model_check JOBS=$(JOBS) TEST_DIR=$(BUILD_DIR)/test
 
 clean:
 	rm -rf $(LINT_DIR) $(ELAB_DIR) $(BUILD_DIR)/test

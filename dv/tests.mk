@@ -129,7 +129,16 @@ long_run_debug_GEN := $(long_run_GEN)
 bb72_120_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 32
 cascade_stream_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 2500 --seed 150
 
-TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+# Cross-check of the reference model with the NumPy decoder on every committed case
+MODEL_DIR := $(TEST_DIR)/model_check
+MODEL_BIN := $(MODEL_DIR)/obj/Vkao_model_run
+MODEL_SOURCES := $(shell grep -E '\.sv$$' dv/model/kao_model.f) dv/model/kao_model_run.sv
+MODEL_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Irtl --build-jobs $(JOBS) \
+               --top-module kao_model_run -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+MODEL_CASES := $(patsubst %/image.hex,%,$(wildcard dv/tests/cases/*/image.hex))
+
+# Start model_check ahead of the unit tests, so that its long build overlaps theirs
+TESTS := model_check $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS := $(foreach test,$(TESTS),$(TEST_DIR)/$(test)/result)
 
 .PHONY: test top unit FORCE
@@ -159,7 +168,7 @@ top:
 	@$(MAKE) -f dv/tests.mk test TESTS="$(TOP_TESTS)"
 
 unit:
-	@$(MAKE) -f dv/tests.mk test TESTS="$(UNIT_TESTS)"
+	@$(MAKE) -f dv/tests.mk test TESTS="model_check $(UNIT_TESTS)"
 
 # Build and run one unit test; a missing PASS line counts as a failure
 $(foreach test,$(UNIT_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: FORCE
@@ -178,6 +187,34 @@ $(foreach test,$(UNIT_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: 
 	  echo FAIL > $@; tail -20 $(TEST_DIR)/$*/run.log; \
 	fi
 	@grep -E "^(PASS|FAIL)" $(TEST_DIR)/$*/run.log | head -5 | sed "s/^/test $*: /" || true
+
+$(MODEL_BIN): $(MODEL_SOURCES) dv/model/kao_model.f dv/tests.mk
+	@mkdir -p $(MODEL_DIR)
+	@echo "test model_check: building kao_model_run"
+	@if ! $(VERILATOR) $(MODEL_FLAGS) --Mdir $(MODEL_DIR)/obj $(MODEL_SOURCES) > $(MODEL_DIR)/build.log 2>&1; then \
+	  echo "test model_check: build failed"; tail -30 $(MODEL_DIR)/build.log; rm -f $@; exit 1; \
+	fi
+
+# Pass only when every case folder was compared and none differed. Note that the
+# count is of folders with an image, so a case dropped by the script fails here.
+$(MODEL_DIR)/result: $(MODEL_BIN) FORCE
+	@rm -f $@
+	@start=$$(date +%s); \
+	if [ $(words $(MODEL_CASES)) -eq 0 ]; then \
+	  echo "no cases in dv/tests/cases" > $(MODEL_DIR)/run.log; echo FAIL > $@; \
+	elif ! $(PYTHON) -c 'import numpy' > $(MODEL_DIR)/run.log 2>&1; then \
+	  echo "$(PYTHON) cannot import numpy" >> $(MODEL_DIR)/run.log; echo FAIL > $@; \
+	else \
+	  echo "test model_check: comparing both models on $(words $(MODEL_CASES)) cases, $(JOBS) at a time"; \
+	  if $(PYTHON) dv/py/check_model.py $(MODEL_BIN) --work $(MODEL_DIR)/out --jobs $(JOBS) \
+	        > $(MODEL_DIR)/run.log 2>&1 \
+	      && [ "$$(tail -1 $(MODEL_DIR)/run.log)" = "$(words $(MODEL_CASES)) passed, 0 failed" ]; then \
+	    echo PASS > $@; \
+	  else \
+	    echo FAIL > $@; grep -E -A 6 "^FAIL|Traceback|Error" $(MODEL_DIR)/run.log | head -40 || true; \
+	  fi; \
+	fi; \
+	echo "test model_check: $$(cat $@) $$(tail -1 $(MODEL_DIR)/run.log) ($$(( $$(date +%s) - start )) s)"
 
 # One testbench binary for every top-level test
 $(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk

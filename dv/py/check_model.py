@@ -2,6 +2,7 @@
 """Compare the SystemVerilog model against kao_decode.py on the committed cases."""
 
 import argparse
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -12,6 +13,7 @@ import kao_image
 HERE = os.path.dirname(os.path.abspath(__file__))
 CASES_DIR = os.path.normpath(os.path.join(HERE, "..", "tests", "cases"))
 MODELS = ("sv", "py")
+ONE_SIDED = {"sv": set(), "py": {"forward"}}
 
 
 def content(path):
@@ -146,16 +148,19 @@ def forwards(decoder, windows):
     return found, problems
 
 
-def compare_case(name, decoder, outputs):
+def compare_case(name, decoder, outputs, notes):
     """List the differences between the two model outputs of one case."""
     problems = []
 
-    # Compare line by line every kind that both models print
+    # Compare line by line every kind that both models print. Only the NumPy decoder
+    # prints its forwards, which are checked below against the residual of the output.
     kinds = [set(line.split()[0] for line in outputs[model]) for model in MODELS]
     common = kinds[0] & kinds[1]
     for model, own in zip(MODELS, kinds):
         if own - common:
-            print(f"case {name}: only {model} prints {', '.join(sorted(own - common))}")
+            notes.append(f"case {name}: only {model} prints {', '.join(sorted(own - common))}")
+        if own - common - ONE_SIDED[model]:
+            problems.append(f"only {model} prints {', '.join(sorted(own - common))}")
     lines = [[line for line in outputs[model] if line.split()[0] in common] for model in MODELS]
     mismatch = next((n for n, (a, b) in enumerate(zip(*lines)) if a != b), None)
     if mismatch is None and len(lines[0]) != len(lines[1]):
@@ -185,8 +190,9 @@ def compare_case(name, decoder, outputs):
         problems += [f"{model} {text}" for text in found]
         counts = [(len(windows[model][basis]), sum(map(unconverged, windows[model][basis])),
                    len(residuals[model][basis])) for basis in range(2)]
-        print(f"case {name}: {model} windows/unconverged/forwarded X {counts[0][0]}/"
-              f"{counts[0][1]}/{counts[0][2]}, Z {counts[1][0]}/{counts[1][1]}/{counts[1][2]}")
+        notes.append(f"case {name}: {model} windows/unconverged/forwarded X {counts[0][0]}/"
+                     f"{counts[0][1]}/{counts[0][2]}, Z {counts[1][0]}/{counts[1][1]}/"
+                     f"{counts[1][2]}")
     for basis in range(2):
         for k in sorted(set(residuals["sv"][basis]) | set(residuals["py"][basis])):
             sv_words = residuals["sv"][basis].get(k)
@@ -199,92 +205,114 @@ def compare_case(name, decoder, outputs):
     return problems
 
 
+def check_rounds_case(runner, work, name):
+    """Run both models on one case with rounds and return its verdict and report lines."""
+    case_dir = os.path.join(CASES_DIR, name)
+    paths = {model: os.path.join(work, f"{name}.{model}.txt") for model in MODELS}
+    lines = []
+    for stale in paths.values():
+        if os.path.exists(stale):
+            os.remove(stale)
+
+    # Run both models with the correction beats on
+    run = subprocess.run([runner, f"+image={case_dir}/image.hex",
+                          f"+rounds={case_dir}/rounds.txt", f"+out={paths['sv']}",
+                          "+debug=1"], capture_output=True, text=True)
+    if run.returncode or "PASS kao_model_run" not in run.stdout:
+        lines.append(f"FAIL {name}: SystemVerilog model run failed\n{run.stdout}{run.stderr}")
+        return False, lines
+    sv_hooks = hook_lines(run.stdout)
+    run = subprocess.run([sys.executable, os.path.join(HERE, "kao_decode.py"), case_dir,
+                          "--out", paths["py"], "--debug", "1"],
+                         capture_output=True, text=True)
+    if run.returncode:
+        lines.append(f"FAIL {name}: kao_decode.py failed\n{run.stdout}{run.stderr}")
+        return False, lines
+    py_hooks = hook_lines(run.stdout)
+
+    # Check the event counts and flips after convergence, then the outputs
+    problems = []
+    if sv_hooks != py_hooks or len(sv_hooks) < 2:
+        problems.append("model hooks differ:\n    sv: " + " | ".join(sv_hooks)
+                        + "\n    py: " + " | ".join(py_hooks))
+    decoder = kao_decode.Decoder(kao_image.read_hex(f"{case_dir}/image.hex"))
+    outputs = {model: content(path) for model, path in paths.items()}
+    try:
+        problems += compare_case(name, decoder, outputs, lines)
+    except (ValueError, IndexError) as error:
+        problems.append(f"output cannot be read: {error}")
+
+    # Fail a case that gives no beats, which would otherwise agree trivially
+    beats = sum(1 for line in outputs["sv"] if line.startswith("beat"))
+    if beats == 0:
+        problems.append("no beats to compare")
+    if problems:
+        lines.append(f"FAIL {name}: {len(problems)} differences")
+        lines += [f"  {text}" for text in problems]
+        return False, lines
+    records = sum(1 for line in outputs["sv"] if line.startswith("record"))
+    lines.append(f"PASS {name}: {beats} beats, {records} records, the forwards and "
+                 f"{len(sv_hooks)} hook lines agree")
+    return True, lines
+
+
+def check_image_case(runner, work, name):
+    """Check the model's verdict on one faulty image against the generator's expectation."""
+    case_dir = os.path.join(CASES_DIR, name)
+    expect = {}
+    with open(os.path.join(case_dir, "case.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2:
+                expect[fields[0]] = fields[1]
+    sv_out = os.path.join(work, f"{name}.sv.txt")
+    if os.path.exists(sv_out):
+        os.remove(sv_out)
+    subprocess.run([runner, f"+image={case_dir}/image.hex", "+rounds=/dev/null",
+                    f"+out={sv_out}"], capture_output=True, text=True)
+    got = content(sv_out) if os.path.exists(sv_out) else ["<no output>"]
+    wanted = f"image {expect['expect_code']} {expect['expect_index']}"
+    if got and got[0] == wanted:
+        return True, [f"PASS {name}: {wanted}"]
+    return False, [f"FAIL {name}: model says {got[0] if got else '<empty>'}, expected {wanted}"]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Cross-check the two decoder models")
     parser.add_argument("runner", help="built kao_model_run binary")
     parser.add_argument("--work", required=True, help="folder for the outputs")
     parser.add_argument("--case", action="append")
+    parser.add_argument("--jobs", type=int, default=1, help="cases checked at a time")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
+    runner = os.path.abspath(args.runner)
+    work = os.path.abspath(args.work)
+
+    # Take the cases with rounds, then the faulty images unless cases are named
     names = args.case or sorted(name for name in os.listdir(CASES_DIR)
                                 if os.path.exists(os.path.join(CASES_DIR, name, "rounds.txt")))
+    checks = [(check_rounds_case, name) for name in names]
+    if not args.case:
+        checks += [(check_image_case, name) for name in sorted(os.listdir(CASES_DIR))
+                   if not os.path.exists(os.path.join(CASES_DIR, name, "rounds.txt"))]
+    print(f"checking {len(checks)} cases, {args.jobs} at a time", flush=True)
+
+    # Report each case in order as soon as it and the cases before it are done
     passed = 0
     failed = 0
-    for name in names:
-        case_dir = os.path.join(CASES_DIR, name)
-        paths = {model: os.path.join(args.work, f"{name}.{model}.txt") for model in MODELS}
-        print(f"case {name}: running both models", flush=True)
-        for stale in paths.values():
-            if os.path.exists(stale):
-                os.remove(stale)
-
-        # Run both models with the correction beats on
-        run = subprocess.run([args.runner, f"+image={case_dir}/image.hex",
-                              f"+rounds={case_dir}/rounds.txt", f"+out={paths['sv']}",
-                              "+debug=1"], capture_output=True, text=True)
-        if run.returncode or "PASS kao_model_run" not in run.stdout:
-            print(f"FAIL {name}: SystemVerilog model run failed\n{run.stdout}{run.stderr}")
-            failed += 1
-            continue
-        sv_hooks = hook_lines(run.stdout)
-        run = subprocess.run([sys.executable, os.path.join(HERE, "kao_decode.py"), case_dir,
-                              "--out", paths["py"], "--debug", "1"],
-                             capture_output=True, text=True)
-        if run.returncode:
-            print(f"FAIL {name}: kao_decode.py failed\n{run.stdout}{run.stderr}")
-            failed += 1
-            continue
-        py_hooks = hook_lines(run.stdout)
-
-        # Check the event counts and flips after convergence, then the outputs
-        problems = []
-        if sv_hooks != py_hooks or len(sv_hooks) < 2:
-            problems.append("model hooks differ:\n    sv: " + " | ".join(sv_hooks)
-                            + "\n    py: " + " | ".join(py_hooks))
-        decoder = kao_decode.Decoder(kao_image.read_hex(f"{case_dir}/image.hex"))
-        outputs = {model: content(path) for model, path in paths.items()}
-        try:
-            problems += compare_case(name, decoder, outputs)
-        except (ValueError, IndexError) as error:
-            problems.append(f"output cannot be read: {error}")
-        if problems:
-            print(f"FAIL {name}: {len(problems)} differences")
-            for text in problems:
-                print(f"  {text}")
-            failed += 1
-            continue
-        beats = sum(1 for line in outputs["sv"] if line.startswith("beat"))
-        records = sum(1 for line in outputs["sv"] if line.startswith("record"))
-        print(f"PASS {name}: {beats} beats, {records} records, the forwards and "
-              f"{len(sv_hooks)} hook lines agree")
-        passed += 1
-
-    # Check faulty images against the generator's expectation
-    for name in sorted(os.listdir(CASES_DIR)) if not args.case else []:
-        case_dir = os.path.join(CASES_DIR, name)
-        if os.path.exists(os.path.join(case_dir, "rounds.txt")):
-            continue
-        expect = {}
-        with open(os.path.join(case_dir, "case.txt")) as handle:
-            for line in handle:
-                fields = line.split()
-                if len(fields) == 2:
-                    expect[fields[0]] = fields[1]
-        sv_out = os.path.join(args.work, f"{name}.sv.txt")
-        if os.path.exists(sv_out):
-            os.remove(sv_out)
-        subprocess.run([args.runner, f"+image={case_dir}/image.hex", "+rounds=/dev/null",
-                        f"+out={sv_out}"], capture_output=True, text=True)
-        got = content(sv_out) if os.path.exists(sv_out) else ["<no output>"]
-        wanted = f"image {expect['expect_code']} {expect['expect_index']}"
-        if got and got[0] == wanted:
-            print(f"PASS {name}: {wanted}")
-            passed += 1
-        else:
-            print(f"FAIL {name}: model says {got[0] if got else '<empty>'}, expected {wanted}")
-            failed += 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(check, runner, work, name) for check, name in checks]
+        for future in futures:
+            ok, lines = future.result()
+            print("\n".join(lines), flush=True)
+            if ok:
+                passed += 1
+            else:
+                failed += 1
     print(f"{passed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+    if passed == 0:
+        print("FAIL check_model: no case compared")
+    sys.exit(1 if failed or passed == 0 else 0)
 
 
 if __name__ == "__main__":
