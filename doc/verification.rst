@@ -42,7 +42,7 @@ The NumPy tools in ``dv/py`` build bivariate-bicycle codes ([[72,12,6]] and [[10
 Test plan
 ---------
 
-``make test`` runs every test below with a fixed named seed. Unit tests cover the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against an independent model), kao_msg (behavioral and macro models, against a word model), kao_ingress, kao_window, kao_csr, kao_dma, kao_commit, kao_conv, kao_post, kao_sched and kao_relay.
+``make test`` runs every test below with a fixed named seed. Unit tests cover the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against an independent model), kao_msg (behavioral and macro models, against a word model), kao_ingress, kao_window, kao_csr, kao_dma, kao_commit, kao_conv, kao_post, kao_sched and kao_relay. The unit test ``model_check`` compares the reference model with a second decoder in NumPy (see Results).
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +228,9 @@ Results
 
 The figures of the table below and of the debug-mode tests after it were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL and testbench of this release.
 
-Every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 66 cases of ``dv/tests/cases`` on commit 98fbe62, run by hand, because it is not part of CI.
+Every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``).
+
+The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets. The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
 
 .. list-table:: Figures measured by ``make test`` (commit 98fbe62)
    :header-rows: 1
@@ -378,6 +380,8 @@ CI run time
      - 2,905 s (48 minutes)
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
+
+The runs in the table predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
@@ -868,7 +872,7 @@ This list holds every missed target, every check that was not run or did not fin
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
 * Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks. The target protocol decodes hgp with the default image offset of ``gen_cases.py``, while the hgp tests use offset 0.
 * Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32, 34, 53 and 55 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64. The proofs of rows 53 and 55 keep unchanged submodules as black boxes (kao_csr_loader, and the parser and image checker), so they hold only while those submodules are the same in both designs, and the row 53 proof does not start from the reset values.
-* The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``dv/py/check_model.py`` compares the model's forwards with the second decoder in NumPy, and it is not part of CI.
+* The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``model_check`` in ``make test-unit`` compares the model's forwards with those of the second decoder in NumPy, but only on the committed cases of ``dv/tests/cases``, not on the streams generated at test time.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
 * In debug mode the deadline share of a later window includes ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. The share follows the present value of CTRL.DEBUG, not the mode of the window ahead. If DEBUG is cleared while the last windows of a basis decode, the last window could in principle wait up to 203 cycles for the record of a debug window ahead of it without that allowance. ``debug_clear_deadline`` tries this at full size and found no such wait with TREADY high. The deadlines of the window ahead and of the last window lie at least DEADLINE / 4 + 128 cycles apart in either mode, and the record ahead left 847 or more cycles before the last window issued its last beat. The largest latency at the ports was 4,218 cycles, only 46 below the limit. The test covers the reset DEADLINE only, with the readout beat exactly one round after the last syndrome round. A later readout beat counts against the limit cycle for cycle. In trial runs of an earlier version of the test that took the readout beat from the source's jittered pacing, with seeds 1 to 16, readout beats 550 to 599 cycles after round 15 gave latencies of 4,273 to 4,291 cycles for the last window of Z.

@@ -63,11 +63,12 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis file lists |
 | `make elab` | Yosys elaboration of the whole design, failing on unintended latches, combinational loops, undriven or multiply driven nets |
 | `make test` | Unit and top-level tests with assertions on, fixed seeds |
-| `make test-unit` | The unit tests alone |
+| `make test-unit` | The unit tests, including `model_check` |
+| `make model-check` | `model_check` alone, which compares the reference model with a second bit-exact decoder in NumPy on every case of `dv/tests/cases` (beats, committed decisions and forwarded residuals) and fails on any difference or on a case left out. It took 305 s from a clean build folder on 2 shared cores, with 282 s of processor time |
 | `make coverage` | Every top-level test on a build with line, branch and cover-point counters, checked against 90 % of the RTL's lines and branches and every cover point of the test plan |
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
-| `make ci` | lint, elab, the unit tests, coverage (which gives every top-level test its verdict), formal and mutants |
+| `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), formal and mutants |
 | `make targets` | The three performance targets of the specification on the top-level testbench, with one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time). `TARGETS_CODES=` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three, 121 minutes with 4 runs on a shared machine) |
 
 `BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. The CI entry point is `bash .ci/run`, which installs what is missing and runs `make ci`.
