@@ -218,4 +218,70 @@ $(TEST_DIR)/cascade_stream/result: $(GEN_DIR)/cascade_stream/rounds.txt
 $(TEST_DIR)/nostall_overflow/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure/result: $(GEN_DIR)/bb72_120/rounds.txt
 
+# Extra seeds, outside CI
+SOAK_TESTS ?= $(TOP_TESTS)
+SOAK_SEEDS ?= 1001
+SOAK_DIR ?= $(TEST_DIR)/soak
+SOAK_RESULTS := $(foreach seed,$(SOAK_SEEDS),$(foreach test,$(SOAK_TESTS),$(SOAK_DIR)/$(test).$(seed)/result))
+long_run_CASE := long_run
+long_run_debug_CASE := long_run_debug
+cascade_stream_CASE := cascade_stream
+nostall_overflow_CASE := bb72_120
+backpressure_CASE := bb72_120
+
+.PHONY: soak
+
+# Run every (test, seed) pair, then print one line per pair and the summary line
+soak:
+	@mkdir -p $(SOAK_DIR)
+	@rm -f $(SOAK_RESULTS)
+	@echo "soak: $(words $(SOAK_TESTS)) tests, seeds $(SOAK_SEEDS), on $(JOBS) jobs"
+	@$(MAKE) -f dv/tests.mk -k -j $(JOBS) TEST_DIR=$(TEST_DIR) SOAK_DIR=$(SOAK_DIR) \
+	  SOAK_TESTS="$(SOAK_TESTS)" SOAK_SEEDS="$(SOAK_SEEDS)" $(SOAK_RESULTS) || true
+	@for seed in $(SOAK_SEEDS); do \
+	  for test in $(SOAK_TESTS); do \
+	    echo "$$test $$seed $$(cat $(SOAK_DIR)/$$test.$$seed/result 2>/dev/null || echo FAIL, no result)"; \
+	  done; \
+	done | tee $(SOAK_DIR)/table.txt; \
+	passed=$$(grep -c " PASS" $(SOAK_DIR)/table.txt || true); \
+	failed=$$(grep -vc " PASS" $(SOAK_DIR)/table.txt || true); \
+	echo "soak: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Make a generated case with the run seed. The repeated --seed overrides the fixed one,
+# because argparse keeps the last value.
+define soak_case
+$(SOAK_DIR)/cases.$(2)/$(1)/rounds.txt: dv/py/kao_stim.py dv/py/kao_dem.py dv/py/kao_image.py
+	@mkdir -p $$(@D)
+	@echo "soak case $(1): generating with seed $(2)"
+	@$$(PYTHON) dv/py/kao_stim.py $$($(1)_GEN) --seed $(2) --out $$(@D) > $$(@D)/gen.log 2>&1 \
+	  || { echo "soak case $(1): generator failed"; cat $$(@D)/gen.log; rm -f $$@; exit 1; }
+endef
+
+# Run one pair. The result holds PASS or FAIL, the cycle of the last testbench line and the
+# wall time.
+define soak_run
+$(SOAK_DIR)/$(1).$(2)/result: $(TB_BIN) $(if $($(1)_CASE),$(SOAK_DIR)/cases.$(2)/$($(1)_CASE)/rounds.txt) FORCE
+	@mkdir -p $$(@D)
+	@echo "soak $(1): running with seed $(2)"
+	@start=$$$$(date +%s); \
+	if $(TB_BIN) +test=$(1) +seed=$(2) +max_cycles=$(MAX_CYCLES) +extra_cases=$(SOAK_DIR)/cases.$(2) \
+	    +verilator+seed+$(2) +verilator+rand+reset+2 > $$(@D)/run.log 2>&1 \
+	    && grep -q "^PASS $(1)" $$(@D)/run.log \
+	    && ! grep -qE "^FAIL|%Error|%Fatal" $$(@D)/run.log; then \
+	  verdict=PASS; \
+	else \
+	  verdict=FAIL; \
+	fi; \
+	cycles=$$$$(sed -nE 's/^\[([0-9]+)\] [^%].*/\1/p; s/^ERROR @([0-9]+):.*/\1/p' $$(@D)/run.log | tail -1); \
+	echo "$$$$verdict $$$${cycles:-unknown} cycles $$$$(( $$$$(date +%s) - start )) s" > $$@; \
+	line=$$$$(grep -m 1 -E "^(PASS|FAIL)" $$(@D)/run.log || grep -m 1 -E "%Error|%Fatal" $$(@D)/run.log \
+	  || echo "no result line"); \
+	echo "soak $(1) seed $(2): $$$$line ($$$$(cat $$@))"
+endef
+
+$(foreach seed,$(SOAK_SEEDS),$(foreach case,long_run long_run_debug bb72_120 cascade_stream,\
+  $(eval $(call soak_case,$(case),$(seed)))))
+$(foreach seed,$(SOAK_SEEDS),$(foreach test,$(SOAK_TESTS),$(eval $(call soak_run,$(test),$(seed)))))
+
 FORCE:
