@@ -76,6 +76,8 @@ Test plan
      - Check-node ties and saturated posteriors at the top level
    * - ``backpressure``
      - Frame consumer ready 20 % of cycles
+   * - ``backpressure_1004``
+     - ``backpressure`` with testbench seed 1004 on a ``bb72_120`` stream made with generator seed 1004. It fails and is listed in Known issues
    * - ``nostall_overflow``
      - No-stall mode with a full FIFO
    * - ``seq_err``
@@ -228,7 +230,7 @@ Results
 
 The figures of the table below and of the debug-mode tests after it were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL and testbench of this release.
 
-Every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 66 cases of ``dv/tests/cases`` on commit 98fbe62, run by hand, because it is not part of CI.
+Apart from ``backpressure_1004``, which was added after these runs, every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), and ``dv/py/check_model.py`` compares it with a second bit-exact decoder in NumPy on every case, the committed decisions and forwarded residuals included. It passed all 66 cases of ``dv/tests/cases`` on commit 98fbe62, run by hand, because it is not part of CI.
 
 .. list-table:: Figures measured by ``make test`` (commit 98fbe62)
    :header-rows: 1
@@ -266,6 +268,7 @@ Every test of the plan passes, with all block assertions on, in the coverage bui
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and at the top level by ``full_size_rate``. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
+
 
 Coverage
 ~~~~~~~~
@@ -873,3 +876,4 @@ This list holds every missed target, every check that was not run or did not fin
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
 * In debug mode the deadline share of a later window includes ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. The share follows the present value of CTRL.DEBUG, not the mode of the window ahead. If DEBUG is cleared while the last windows of a basis decode, the last window could in principle wait up to 203 cycles for the record of a debug window ahead of it without that allowance. ``debug_clear_deadline`` tries this at full size and found no such wait with TREADY high. The deadlines of the window ahead and of the last window lie at least DEADLINE / 4 + 128 cycles apart in either mode, and the record ahead left 847 or more cycles before the last window issued its last beat. The largest latency at the ports was 4,218 cycles, only 46 below the limit. The test covers the reset DEADLINE only, with the readout beat exactly one round after the last syndrome round. A later readout beat counts against the limit cycle for cycle. In trial runs of an earlier version of the test that took the readout beat from the source's jittered pacing, with seeds 1 to 16, readout beats 550 to 599 cycles after round 15 gave latencies of 4,273 to 4,291 cycles for the last window of Z.
 * The settle hold of CFG_DONE cannot be shown at the top level. The image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. Showing the hold itself needs a unit test or a proof.
+* ``backpressure_1004`` fails, and so does ``backpressure`` with seed 1001 and a stream made with generator seed 1001. In both runs an X window (window 4 and window 6) converges after two iterations of leg 0 and starts no further leg, and its status beat (``0x1a202004`` and ``0x1a202006``) has both the watermark-cut and the deadline-cut flag set. The reference model rejects a beat with both flags, because the Cuts section of the decoding chapter says that the status beat carries the flag of the cut that ended the window. That section gives no rule for two cuts at the same boundary, and the Passes section of the microarchitecture chapter says only that both are sampled when a leg ends converged. The model then reports every later X window as out of order, so the rest of the X stream is not compared with it. Either the block must set one flag or the decoding chapter must allow both, and neither the RTL nor the model was changed. The other 22 seeds of ``backpressure`` from 1002 to 1024 pass, with 36 to 50 deadline cuts and 1 to 3 watermark cuts in each run. The failure was not reduced to a shorter case, because the generator draws a different stream for another round count, and a hand-cut stream was not tried.

@@ -105,9 +105,15 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              restart_cut_fallback:143 row_mask_forward:144 stop_after_last_flag:145 \
              cascade_stream:150 long_run_debug:160 debug_pair:171 debug_last_deadline:172 \
              debug_back_to_back:173 debug_held_toggle:174 debug_stall:175 cfg_settle_late:176 \
-             cfg_settle_reload:177 debug_clear_deadline:178
+             cfg_settle_reload:177 debug_clear_deadline:178 backpressure_1004:1004
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
+
+# Entries that run another test on generated cases of their own (entry:test:case folder)
+TOP_ALIASES := backpressure_1004:backpressure:bb72_120_1004
+alias_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(TOP_ALIASES))))
+test_of = $(or $(call alias_field,$(1),2),$(1))
+cases_of = $(GEN_DIR)$(if $(call alias_field,$(1),3),/$(call alias_field,$(1),3))
 
 TB_DIR := $(TEST_DIR)/tb
 TB_BIN := $(TB_DIR)/obj/Vkao_tb_top
@@ -123,11 +129,13 @@ MAX_CYCLES ?= 4000000
 # Cases made at test time from the stimulus generator
 GEN_DIR := $(TEST_DIR)/cases
 GEN_CASES := $(GEN_DIR)/long_run/rounds.txt $(GEN_DIR)/bb72_120/rounds.txt \
-             $(GEN_DIR)/cascade_stream/rounds.txt $(GEN_DIR)/long_run_debug/rounds.txt
+             $(GEN_DIR)/cascade_stream/rounds.txt $(GEN_DIR)/long_run_debug/rounds.txt \
+             $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.txt
 long_run_GEN := --code bb72 --memory-basis 1 --p 0.001 --rounds 300 --seed 31
 long_run_debug_GEN := $(long_run_GEN)
 bb72_120_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 32
 cascade_stream_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 2500 --seed 150
+bb72_120_1004_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 1004
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 RESULTS := $(foreach test,$(TESTS),$(TEST_DIR)/$(test)/result)
@@ -189,21 +197,23 @@ $(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk
 	fi
 	@echo "tb: built $@"
 
+# A case under an entry's own folder takes the settings of that folder
 $(GEN_CASES): $(GEN_DIR)/%/rounds.txt: dv/py/kao_stim.py dv/py/kao_dem.py dv/py/kao_image.py
 	@mkdir -p $(GEN_DIR)/$*
 	@echo "case $*: generating"
-	@$(PYTHON) dv/py/kao_stim.py $($*_GEN) --out $(GEN_DIR)/$* > $(GEN_DIR)/$*/gen.log 2>&1 \
+	@$(PYTHON) dv/py/kao_stim.py $($(firstword $(subst /, ,$*))_GEN) --out $(GEN_DIR)/$* > $(GEN_DIR)/$*/gen.log 2>&1 \
 	  || { echo "case $*: generator failed"; cat $(GEN_DIR)/$*/gen.log; rm -f $@; exit 1; }
 
 # Run one top-level test; a build failure or a missing PASS line counts as a failure
 # (a test whose binary or case cannot be made has no result file and counts as failed)
 $(foreach test,$(TOP_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: $(TB_BIN) FORCE
 	@mkdir -p $(TEST_DIR)/$*
-	@echo "test $*: running with seed $(call seed_of,$*)"
+	@echo "test $*: running $(call test_of,$*) with seed $(call seed_of,$*)"
 	@start=$$(date +%s); \
-	if $(TB_BIN) +test=$* +seed=$(call seed_of,$*) +max_cycles=$(MAX_CYCLES) +extra_cases=$(GEN_DIR) \
-	    +verilator+seed+$(call seed_of,$*) +verilator+rand+reset+2 > $(TEST_DIR)/$*/run.log 2>&1 \
-	    && grep -q "^PASS $*" $(TEST_DIR)/$*/run.log \
+	if $(TB_BIN) +test=$(call test_of,$*) +seed=$(call seed_of,$*) +max_cycles=$(MAX_CYCLES) \
+	    +extra_cases=$(call cases_of,$*) +verilator+seed+$(call seed_of,$*) +verilator+rand+reset+2 \
+	    > $(TEST_DIR)/$*/run.log 2>&1 \
+	    && grep -q "^PASS $(call test_of,$*)" $(TEST_DIR)/$*/run.log \
 	    && ! grep -qE "^FAIL|%Error|%Fatal" $(TEST_DIR)/$*/run.log; then \
 	  echo PASS > $@; \
 	else \
@@ -217,9 +227,10 @@ $(TEST_DIR)/long_run_debug/result: $(GEN_DIR)/long_run_debug/rounds.txt
 $(TEST_DIR)/cascade_stream/result: $(GEN_DIR)/cascade_stream/rounds.txt
 $(TEST_DIR)/nostall_overflow/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure/result: $(GEN_DIR)/bb72_120/rounds.txt
+$(TEST_DIR)/backpressure_1004/result: $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.txt
 
 # Extra seeds, outside CI
-SOAK_TESTS ?= $(TOP_TESTS)
+SOAK_TESTS ?= $(filter-out $(foreach alias,$(TOP_ALIASES),$(word 1,$(subst :, ,$(alias)))),$(TOP_TESTS))
 SOAK_SEEDS ?= 1001
 SOAK_DIR ?= $(TEST_DIR)/soak
 SOAK_RESULTS := $(foreach seed,$(SOAK_SEEDS),$(foreach test,$(SOAK_TESTS),$(SOAK_DIR)/$(test).$(seed)/result))

@@ -38,8 +38,10 @@ COV_TB_FLAGS = $(shell echo '$(call cov_setting,TB_FLAGS)' | sed -E 's/--build-j
 COV_SEEDS = $(call cov_setting,TOP_SEEDS)
 COV_CASES = $(call cov_setting,GEN_CASES)
 COV_MAX_CYCLES = $(call cov_setting,MAX_CYCLES)
+COV_ALIASES = $(call cov_setting,TOP_ALIASES)
 COV_TESTS = $(foreach entry,$(COV_SEEDS),$(word 1,$(subst :, ,$(entry))))
 cov_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(COV_SEEDS))))
+cov_alias = $(word $(2),$(subst :, ,$(filter $(1):%,$(COV_ALIAS_LIST))))
 
 .PHONY: coverage coverage-build coverage-run coverage-report coverage-clean
 
@@ -87,7 +89,7 @@ coverage-run:
 	@mkdir -p $(COV_RUN_DIR)
 	@echo "coverage: running $(words $(COV_TESTS)) top-level tests on $(COV_JOBS) jobs"
 	@$(COV_MAKE) -k -j $(COV_JOBS) $(foreach test,$(COV_TESTS),$(COV_RUN_DIR)/$(test)/result) \
-	  COV_SEED_LIST="$(COV_SEEDS)" COV_CYCLES=$(COV_MAX_CYCLES) || true
+	  COV_SEED_LIST="$(COV_SEEDS)" COV_ALIAS_LIST="$(COV_ALIASES)" COV_CYCLES=$(COV_MAX_CYCLES) || true
 	@passed=0; failed=0; known=0; \
 	for test in $(COV_TESTS); do \
 	  reason=$$(grep -E "^$$test( |$$)" $(COV_KNOWN) 2>/dev/null | head -1 | cut -s -d' ' -f2- || true); \
@@ -107,11 +109,13 @@ coverage-run:
 $(COV_RUN_DIR)/%/result:
 	@mkdir -p $(@D)
 	@seed=$(word 2,$(subst :, ,$(filter $*:%,$(COV_SEED_LIST)))); \
+	test=$(or $(call cov_alias,$*,2),$*); \
+	cases=$(COV_CASE_DIR)$(if $(call cov_alias,$*,3),/$(call cov_alias,$*,3)); \
 	start=$$(date +%s); \
-	if timeout $(COV_TIMEOUT) $(COV_BIN) +test=$* +seed=$$seed +max_cycles=$(COV_CYCLES) \
-	    +extra_cases=$(COV_CASE_DIR) +verilator+seed+$$seed +verilator+rand+reset+2 \
+	if timeout $(COV_TIMEOUT) $(COV_BIN) +test=$$test +seed=$$seed +max_cycles=$(COV_CYCLES) \
+	    +extra_cases=$$cases +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/run.log 2>&1 \
-	    && grep -q "^PASS $*" $(@D)/run.log \
+	    && grep -q "^PASS $$test" $(@D)/run.log \
 	    && ! grep -qE "^FAIL|%Error|%Fatal" $(@D)/run.log \
 	    && [ -s $(@D)/coverage.dat ]; then \
 	  echo PASS > $@; \
