@@ -269,6 +269,7 @@ In debug mode kao_commit copies the frames of each window, 96 correction beats m
 
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts, no idle issue cycle) is checked by the kao_sched unit test and at the top level by ``full_size_rate``. Iteration starts are taken from ``beat_o`` of ``kao_sched`` (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
+The top-level tests were also run with seeds other than their fixed ones, on the testbench and RTL of commit da134db, with ``make -f dv/tests.mk soak SOAK_SEEDS="..." SOAK_TESTS="..." JOBS=2`` (``JOBS=1`` for some batches), which is not part of CI. The target runs each test with the given seed, and a test that takes a generated case (``long_run``, ``long_run_debug``, ``cascade_stream``, ``backpressure`` and ``nostall_overflow``) gets a stream that ``kao_stim.py`` makes with the same seed in place of its fixed one. All 55 tests ran with seeds 1001 and 1002, and all but ``round_wrap``, ``cascade_stream`` and ``debug_clear_deadline`` with seed 1003. The 43 tests other than these three, ``full_size``, ``full_size_op``, ``full_size_rate``, ``watermark_leg``, ``wm_negative``, ``wm_negative_op``, ``restart_cut_fallback``, ``long_run`` and ``long_run_debug`` also ran with seeds 1005 to 1013, and ``backpressure`` with every seed from 1003 to 1024, 561 pairs in all. Every run passed except ``backpressure`` with seeds 1001 and 1004, which is described in Known issues and kept as the fixed entry ``backpressure_1004``. The entry does not use seed 1001, because that seed and the next belong to the target protocol, whose seed check must stay clean. On the new streams ``cascade_stream`` gave runs of at most 2 unconverged windows, and ``long_run`` kept every FIFO level sample at 0.
 
 Coverage
 ~~~~~~~~
