@@ -479,6 +479,21 @@ The Verilator test of a netlist replaces the sequential cells of the library wit
    * - Global routing of commit ae0b0a8, stage ``grt``
      - Operating run from X in Icarus
      - Pass. All 62 frame beats equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 13,970, in 1,288 s at 421 MB. The whole stage took 31 minutes. An earlier run of the two Icarus parts alone gave the same log in 1,326 s
+   * - Global routing of this release (commit da134db, RTL of commit cda9940), stage ``grt``
+     - Netlist written from ``5_1_grt.odb``
+     - Pass. The database was copied from ``make pnr PNR_LANES=1 FLOW_CORES=6 ROUTE_CORES=6`` of commit da134db once detailed routing had started. OpenROAD read 90,920 instances and wrote all but the 3,227 tap cells (87,693 instances), in 12 s at 298 MB. The netlist holds 85 cell types, all defined. Its sequential cells are DFFASRHQNx1 (8,824), DFFHQx4 (2,500) and ICGx1 (1), each with a model. ``make gate-cells`` passes with 1,519,844 output bits equal to the library cells in Icarus and in Verilator, in 43 s at 314 MB
+   * - Global routing of this release (commit da134db, RTL of commit cda9940), stage ``grt``
+     - Reset from X in Icarus
+     - Pass. Every control output is known after the release. Build 47 s at 1.05 GB, run 44 s at 424 MB (``make gate GATE_STAGES=grt PNR_LANES=1 GATE_PARTS="reset run"``)
+   * - Global routing of this release (commit da134db, RTL of commit cda9940), stage ``grt``
+     - Operating run from X in Icarus
+     - Pass. All 62 frame beats (30 X, 32 Z) equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 13,970. Build 39 s at 1.05 GB, run 2,991 s at 425 MB, on two cores shared with other jobs while detailed routing ran, so the simulator had 25 to 50 % of a core. The whole target took 52 minutes at a peak of 1.05 GB (``make gate GATE_STAGES=grt PNR_LANES=1 GATE_PARTS="reset run"``)
+   * - Global routing of this release (commit da134db, RTL of commit cda9940), stage ``grt``
+     - ``long_run`` in Verilator
+     - Not run. ``make gate GATE_STAGES=grt PNR_LANES=1 GATE_PARTS=test`` was started with 16.7 GB available and stopped in its Verilator step after 14 minutes, when detailed routing of the same layout had grown to 19.8 GB and less than 0.6 GB was left. It was not started again, because no more than 2.5 GB was available in the 40 minutes that followed, sampled once a minute
+   * - Global routing of this release (commit da134db, RTL of commit cda9940), stage ``grt``
+     - Debug-mode run from X in Icarus
+     - Not run. When the operating run ended, less than 0.7 GB was available beside detailed routing, below the 1.05 GB of the Icarus build, and at the rate of the operating run ``make gate GATE_STAGES=grt PNR_LANES=1 GATE_PARTS=run GATE_DEBUG=1`` would have taken about 50 minutes
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
 
