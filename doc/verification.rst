@@ -147,7 +147,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
 
-The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 55 top-level tests above share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +468,7 @@ Gate-level runs
 
 The 1-lane top was run on the case ``lanes1``, whose X and Z codes have Z = 1 and whose windows all converge in the model within 5 iterations. The netlist after synthesis is ``1_2_yosys.v`` of ``make pnr PNR_LANES=1`` on commit d602327 (79,215 cells), copied into ``build/flow/results/asap7/kao_top_l1/base``. The routed netlist ``6_final.v`` came later, from the third layout attempt on the same commit (see Known issues). Before it, the netlist after global routing (``5_1_grt.odb`` written out with ``write_verilog``, about 95,000 instances with the clock tree and 3,670 tap cells) was run by hand.
 
-A layout can stop before detailed routing ends, as the layout of commit ae0b0a8 did. Its netlist after global routing is then the most complete one, because it holds the resized cells, the repair buffers and the clock tree, and detailed routing adds no logic cell. The stage ``grt`` runs that netlist. It reads ``5_1_grt.odb`` from the results of the flow into OpenROAD and writes it with ``write_verilog`` to ``build/gate/grt/5_1_grt.v`` (``syn/kao_gate_netlist.tcl``). The physical-only cells are left out by the rule the flow uses for ``6_final.v``, which for ASAP7 removes the tap cells. The stage then runs the same three parts as ``route``. It was run on the database of commit ae0b0a8, whose RTL is slightly older than this release, against the frames of the model of this release. A missing database or a failed write fails the stage before any part runs. Every netlist stage also fails before its parts if the netlist instantiates a cell that the cell libraries and macro models do not define.
+A layout can stop before detailed routing ends, as the layout of commit ae0b0a8 did. Its netlist after global routing is then the most complete one, because it holds the resized cells, the repair buffers and the clock tree, and detailed routing adds no logic cell. The stage ``grt`` runs that netlist. It reads ``5_1_grt.odb`` from the results of the flow into OpenROAD and writes it with ``write_verilog`` to ``build/gate/grt/5_1_grt.v`` (``syn/kao_gate_netlist.tcl``). The physical-only cells are left out by the rule the flow uses for ``6_final.v``, which for ASAP7 removes the tap cells. The stage then runs the same three parts as ``route``. It was run on the database of commit ae0b0a8, whose RTL is slightly older than this release, against the frames of the model of this release, and on the database of this release, whose detailed routing did not finish either (see Known issues). A missing database or a failed write fails the stage before any part runs. Every netlist stage also fails before its parts if the netlist instantiates a cell that the cell libraries and macro models do not define.
 
 The Verilator test of a netlist replaces the sequential cells of the library with the models in ``dv/unit/asap7/cells``, and ``make gate-cells`` checks those models against the library cells. You run the stages with the commands below, and each part prints its wall time and peak memory.
 
