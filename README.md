@@ -29,7 +29,7 @@ The release does not meet every figure that the block was specified for. The Kno
 
 - The full-size top meets the clock at the slow corner before placement (+527.2 ps), with a hold slack of -2.0 ps at the fast corner that no hold repair has yet seen. No full-size layout exists.
 - No clean routed 1-lane layout exists, so `make pnr PNR_LANES=1` gives no DRC count, no timing after detailed routing and no IR drop. The layout of this release passes both power-grid checks and global routing with no overflow, setup +103.76 ps at WC and hold +13.39 ps at BC, but its detailed routing was stopped in the second iteration with 13,417 violations, after 84 minutes at a resident memory that needs swap beyond the machine's 24 GB (see Synthesis and layout). The last complete routing (commit d602327, with the old grid) left 6 router DRC violations and 18 instances without a VDD connection.
-- No routed netlist of this release exists. Its netlist after global routing passes the reset and the operating run from X in Icarus, and its netlist after synthesis passes every gate-level part. The only routed netlist, of commit d602327, has an unreset flop, so its operating run from X fails on X pessimism.
+- No routed netlist of this release exists. Its netlist after global routing, which holds every logic cell that a routed netlist would, passes the reset, the operating run and the debug-mode run from X in Icarus and `long_run` in Verilator, as its netlist after synthesis does. The only routed netlist, of commit d602327, has an unreset flop, so its operating run from X fails on X pessimism.
 
 ## Features
 
@@ -196,7 +196,7 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 | Full-size top, before the frame records and the settle hold (commit 423f058) | 1,807,011 cells, 254,331 um2, 308 macros. Setup +542.4 ps at the slow corner (WC), from `win_o` of kao_window to `cap_q` of kao_sched, and +975.3 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 43 minutes at a peak of 8.3 GB | `make synth` |
 | Full-size top, before the fan-out changes (commit ee45e01) | 1,823,589 cells, 256,597 um2. Setup -127.6 ns at WC on `test_en_i` to `pready_o` through the port-enable flop, which Yosys had merged onto the synchronized reset (20,706 loads), then -6.31 ns from `line_index_q` of kao_post to the read addresses of the 32 macros of the message line store. The earlier report of commit 0eea9b2, with the port-enable net left out, had 2,427 failing endpoints, every one behind a net of 68 or more loads | `make synth` |
 | 1-lane top, this release (commit da134db, RTL of commit cda9940) | 77,186 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. After global routing: 14,361 um2 at 43 % utilization, 87,498 nets with no overflow (588,066 um of wire), setup +103.76 ps at WC (`paddr_i[6]` to `pslverr_o`, +239.66 ps from register to register) and hold +13.39 ps at BC (within `beat_q` of kao_post_fwd), minimum period 1,772 ps, no slew, capacitance or fanout violation. Synthesis 5 minutes, floorplan 7, placement 17, clock tree 7, global routing 13, each under 2.2 GB. Detailed routing: pin access 10 minutes, then the first iteration in 49 minutes to 24,344 violations at a peak of 23.6 GB resident, with up to 11.0 GB of a 20 GB swap file in use. The run was stopped at 60 % of the second iteration (13,417 violations) after 35 more minutes, to leave the machine to CI, so it gives no DRC count, no timing after routing and no IR drop | `make pnr PNR_LANES=1 FLOW_CORES=6 ROUTE_CORES=6`, run as far as detailed routing |
-| Netlist after global routing of this release | 87,693 instances without the tap cells. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model). `long_run` in Verilator stopped for memory beside detailed routing | `make gate GATE_STAGES=grt PNR_LANES=1 GATE_PARTS="reset run"` |
+| Netlist after global routing of this release | 87,693 instances without the tap cells. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model), and `long_run` passes in Verilator with the sequential cell models (0 model mismatches). In debug mode the run from X in Icarus gives all 1,238 frame beats equal to the model | `make gate GATE_STAGES=grt PNR_LANES=1`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
 | 1-lane top, RTL of commit ae0b0a8 with the row cut and floorplan grid check of commit 5fa1dae | 75,102 cells after synthesis. Grid check on the floorplan passed for VDD and VSS, and every placed instance reaches both nets (`check_power_grid` run by hand on the placed design, because the check after placement was added to the flow later). After global routing: 14,127 um2 at 43 % utilization, 86,262 nets with no overflow, setup +8.89 ps and hold +0.78 ps (worst of WC and BC), minimum period 1,867 ps, no slew, capacitance or fanout violation. Floorplan 17 minutes, placement 31, clock tree 18, global routing 20, each under 2.3 GB. Detailed routing with 4 threads reached 8,934 violations at 60 % of its first iteration after 58 minutes, at 21.0 GB resident with no swap used, and was stopped so that the target runs and CI could finish | The flow of `make pnr PNR_LANES=1 FLOW_CORES=4`, run as far as detailed routing |
 | 1-lane top after routing (commit d602327 with the power grid of 2f218c8) | 94,594 standard cells, 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die. Setup +19.1 ps at WC (`paddr_i[7]` to `pslverr_o`) and +611.2 ps at BC, hold +24.0 ps at WC and +10.1 ps at BC, no negative slack on any path. 6 router DRC violations (4 shorts, a metal spacing and a cut spacing). The power-grid check of the final report fails on 18 instances in one row next to the two 512x8 macros of kao_relay, whose VDD rail reaches no strap, so these figures come from a report with that check left out (`PWR_NETS_VOLTAGES` and `GND_NETS_VOLTAGES` empty). Detailed routing ran 5 iterations (`DETAILED_ROUTE_END_ITERATION=4`) in 74 minutes at a peak of 24.1 GB, with a 20 GB swap file | `make pnr PNR_LANES=1` |
 | 1-lane top after global routing, same RTL | Setup +1.95 ps at WC, hold +2.88 ps at BC, minimum period 1,874 ps. The two earlier detailed routings stopped, one killed by the kernel at 24.4 GB and one stopped for time after its first iteration | `make pnr PNR_LANES=1` |
