@@ -350,7 +350,7 @@ The top-level tests were also run with seeds other than their fixed ones, on the
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.24 % of the branches, with 75 of the 75 cover points hit and all 54 top-level tests passing (``bash .ci/run`` on commit 635d314). ``debug_clear_deadline``, the 55th top-level test, was added after that run, and no coverage run that includes it is recorded. On commit 423f058, before the frame records and the settle hold, it measured 99.93 % and 99.21 % with 47 tests, and the six branches not reached there were a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a one-beat escalation record (every record carries 8 rounds) and results of both contexts pending in one cycle. ``restart_cut_fallback`` now reaches the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.24 % of the branches, with 75 of the 75 cover points hit, 58 of the 59 top-level entries passing and ``backpressure_1004`` failing as a listed known issue, in 1,297 s on 2 cores (``bash .ci/run`` on commit 828c35b). The run on commit 635d314 gave the same line and branch figures with 54 tests. On commit 423f058, before the frame records and the settle hold, it measured 99.93 % and 99.21 % with 47 tests, and the six branches not reached there were a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a one-beat escalation record (every record carries 8 rounds) and results of both contexts pending in one cycle. ``restart_cut_fallback`` now reaches the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
 
 Mutants
 ~~~~~~~
@@ -458,6 +458,8 @@ CI run time
      - 231 s
      - 1,199 s
      - 2,905 s (48 minutes)
+
+The run on commit 828c35b (2 cores, after detailed routing of the 1-lane layout had shared the machine until its coverage step) is not in the table, because it did not finish. lint, elab and test-unit took 1,056 s together, coverage 1,297 s and formal 313 s, and all five steps passed. ``make mutants`` had killed each of the first 6 rows, all of them kao_csr rows at 379 to 459 s each, when the run was stopped after 25 minutes of that step. A kao_csr testbench build alone took 313 s on one core before the settle-hold section was added and longer after it, so the kao_csr rows now set most of the mutant step's time.
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 

@@ -21,7 +21,7 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
 
 ## Release 1.1
 
-This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. The last complete CI run (`bash .ci/run` on commit 635d314) passed every step but `make mutants`, which failed on one row whose line had moved. The row was then moved with its line and killed by its test in a run of its own. No complete CI run of the present tree is recorded.
+This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. The last complete CI run (`bash .ci/run` on commit 635d314) passed every step but `make mutants`, which failed on one row whose line had moved. The row was then moved with its line and killed by its test in a run of its own. `bash .ci/run` on commit 828c35b, whose code is that of this release, passed lint, elab, test-unit, coverage and formal on 2 cores of a shared machine, and `make mutants` had killed each of the 6 rows it had finished when the run was stopped. No complete CI run of the present tree is recorded.
 
 Release 1.1 adds the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and the CNT_FORWARDS counter. A window that fails no longer makes the windows after it fail. On a 2,500-round stream at p = 0.3 % the longest run of unconverged windows fell from 363 to 1 (`cascade_stream` in `make test`). All three performance targets are met over the protocol of `make targets`.
 
@@ -76,7 +76,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. `make test` gives the short-run figures, measured on commit 98fbe62, and `make coverage` the coverage, measured in `bash .ci/run` on commit 635d314. Both commits have the RTL of this release. The testbench gained one top-level test after them (`debug_clear_deadline`), so the coverage figures come from 54 of the 55 top-level tests. The performance targets follow in their own table.
+The figures come from the make target named in each row. `make test` gives the short-run figures, measured on commit 98fbe62, and `make coverage` the coverage, measured in `bash .ci/run` on commit 828c35b with 58 of the 59 top-level entries passing and the listed failure `backpressure_1004`. Both commits have the RTL of this release. The performance targets follow in their own table.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
