@@ -169,7 +169,7 @@ module kao_commit
   assign cfg_addr = ObsAddrW'(cfg_write_i.basis) * ObsAddrW'(Cols) + ObsAddrW'(cfg_write_i.col);
 
   // Ignore the fields of other tables
-  assign unused_cfg = ^{cfg_write_i.set, cfg_write_i.last};
+  assign unused_cfg = ^{cfg_write_i.set, cfg_write_i.last, result_q.store_err};
 
   always_ff @(posedge clk_i) begin
     if (cfg_obs && !cfg_line_done) begin

@@ -548,7 +548,7 @@ module kao_csr
 
   logic unused_inputs;
   assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated,
-                         result_i.debug};
+                         result_i.store_err, result_i.debug};
 
   // Allow an access phase that the reset release held with PREADY low
   `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past

@@ -363,6 +363,7 @@ package kao_pkg;
     logic final_window;
     logic has_last_round;
     logic [WinRoundW-1:0] last_round;
+    logic store_err;
   } window_t;
 
   // Committed words of one column for the boundary patch and the residual forward
@@ -391,6 +392,7 @@ package kao_pkg;
     logic [IterW-1:0] iterations;
     logic [LegW-1:0] legs;
     win_flags_t flags;
+    logic store_err;
     logic debug;
   } win_result_t;
 
@@ -403,7 +405,8 @@ package kao_pkg;
 
   // Escalation record header
   typedef struct packed {
-    logic [8:0] reserved;
+    logic [7:0] reserved;
+    logic store_err;
     win_flags_t flags;
     logic basis;
     logic [IterW-1:0] iterations;
@@ -475,6 +478,94 @@ package kao_pkg;
     esc_header_t header;
     logic [DetW-1:0] data;
   } esc_beat_t;
+
+  // Store protection
+  // Every SRAM and register-file store keeps its check bits above its data in
+  // the same word. SECDED covers segments of at most 64 data bits, and parity
+  // covers segments of 64 posterior bits or one check word of messages.
+  localparam int unsigned EccSegmentW = 64;
+  localparam int unsigned EccAddrW = 12;
+  localparam int unsigned EccCountW = 5;
+
+  typedef enum logic [3:0] {
+    StoreFifo,
+    StoreCandidate,
+    StoreBest,
+    StorePrior,
+    StoreStrength,
+    StoreObs,
+    StorePost,
+    StoreLinePost,
+    StoreLineMsg,
+    StoreMsg
+  } store_e;
+
+  // Read checks of one unit in one cycle, for the counters and the error log
+  // Store and address describe one failing read, an uncorrectable one first.
+  typedef struct packed {
+    logic [EccCountW-1:0] corrected;
+    logic [EccCountW-1:0] uncorrectable;
+    store_e store;
+    logic [EccAddrW-1:0] addr;
+  } ecc_report_t;
+
+  // Hamming bits of a SECDED segment, without the overall parity bit
+  function automatic int unsigned secded_hamming_bits(int unsigned data_width);
+    int unsigned bits = 1;
+    while ((1 << bits) < data_width + bits + 1) begin
+      bits++;
+    end
+    return bits;
+  endfunction
+
+  // Data bits of one segment of a word
+  function automatic int unsigned secded_segment_width(int unsigned data_width,
+                                                       int unsigned segment_width,
+                                                       int unsigned segment);
+    int unsigned low = segment * segment_width;
+    return (low + segment_width > data_width) ? data_width - low : segment_width;
+  endfunction
+
+  // Position of the check bits of one segment within the word's check field
+  function automatic int unsigned secded_check_offset(int unsigned data_width,
+                                                      int unsigned segment_width,
+                                                      int unsigned segment);
+    int unsigned offset = 0;
+    for (int unsigned index = 0; index < segment; index++) begin
+      offset += secded_hamming_bits(secded_segment_width(data_width, segment_width, index)) + 1;
+    end
+    return offset;
+  endfunction
+
+  // Check bits of a whole word
+  function automatic int unsigned secded_check_width(int unsigned data_width,
+                                                     int unsigned segment_width);
+    int unsigned segments = (data_width + segment_width - 1) / segment_width;
+    return secded_check_offset(data_width, segment_width, segments);
+  endfunction
+
+  // Code position of a data bit, skipping the powers of two
+  function automatic int unsigned secded_position(int unsigned data_bit);
+    int unsigned position = 2;
+    for (int unsigned index = 0; index <= data_bit; index++) begin
+      position++;
+      while ((position & (position - 1)) == 0) begin
+        position++;
+      end
+    end
+    return position;
+  endfunction
+
+  // Data bits covered by one Hamming bit of a segment
+  function automatic logic [EccSegmentW-1:0] secded_mask(int unsigned data_width,
+                                                         int unsigned check);
+    logic [EccSegmentW-1:0] mask = '0;
+    for (int unsigned index = 0; index < data_width; index++) begin
+      int unsigned position = secded_position(index);
+      mask[index] = 1'((position >> check) & 1);
+    end
+    return mask;
+  endfunction
 
   // Fixed issue-to-write latency for the image's longest layer
   function automatic logic [WriteLatencyW-1:0] write_latency(logic [BeatCountW-1:0] max_beats);

@@ -5,6 +5,9 @@ rtl/kao_ram_1rw.sv
 rtl/kao_ram_1r1w.sv
 rtl/kao_clk_gate.sv
 rtl/kao_reset_sync.sv
+rtl/kao_parity.sv
+rtl/kao_secded_enc.sv
+rtl/kao_secded_dec.sv
 rtl/kao_shift.sv
 rtl/kao_ingress.sv
 rtl/kao_window_patch.sv
