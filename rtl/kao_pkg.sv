@@ -487,6 +487,16 @@ package kao_pkg;
   localparam int unsigned EccAddrW = 12;
   localparam int unsigned EccCountW = 5;
 
+  // Units that report read checks, in the order of the kao_csr input
+  typedef enum logic [2:0] {
+    EccIngress,
+    EccPost,
+    EccMsg,
+    EccRelay,
+    EccCommit
+  } ecc_unit_e;
+  localparam int unsigned EccUnits = 5;
+
   typedef enum logic [3:0] {
     StoreFifo,
     StoreCandidate,
