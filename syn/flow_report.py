@@ -189,20 +189,23 @@ def synth(args):
     print("== synth: reset pins untimed before placement, see syn/constraint.sdc")
 
 
+def grid_check(log, where):
+    # Supply check written by a flow hook, one block per supply net
+    text = read_text(log)
+    for net in SUPPLIES:
+        if f"Power grid check of {net}" not in text:
+            fail(f"{log} lacks the power grid check of {net}")
+    errors = re.findall(r"^\[ERROR PSM-\d+\].*$", text, re.MULTILINE)
+    if errors:
+        print(f"== pnr: power grid check {where} FAILED: {errors[0]}")
+        return True
+    print(f"== pnr: power grid check {where} passed for " + " and ".join(SUPPLIES))
+    return False
+
+
 def power_grid(args):
     # Grid check on the floorplan and IR drop of the final report
-    failed = False
-    pdn_log = args.logs / "2_4_floorplan_pdn.log"
-    pdn_text = read_text(pdn_log)
-    for net in SUPPLIES:
-        if f"Power grid check of {net}" not in pdn_text:
-            fail(f"{pdn_log} lacks the power grid check of {net}")
-    errors = re.findall(r"^\[ERROR PSM-\d+\].*$", pdn_text, re.MULTILINE)
-    if errors:
-        print(f"== pnr: power grid check on the floorplan FAILED: {errors[0]}")
-        failed = True
-    else:
-        print("== pnr: power grid check on the floorplan passed for " + " and ".join(SUPPLIES))
+    failed = grid_check(args.logs / "2_4_floorplan_pdn.log", "on the floorplan")
 
     report_log = args.logs / "6_report.log"
     report_text = read_text(report_log)
@@ -216,6 +219,35 @@ def power_grid(args):
     for net, (drop, unit) in zip(SUPPLIES, drops):
         print(f"== pnr: worst IR drop of {net} {float(drop) * 1000:.2f} m{unit}")
     return failed
+
+
+def grt(args):
+    # Size and congestion after global routing
+    route_log = args.logs / "5_1_grt.log"
+    route_text = read_text(route_log)
+    overflow = re.findall(r"^Total\s.*?(\d+)\s*$", route_text, re.MULTILINE)
+    if not overflow:
+        fail(f"{route_log} lacks the total overflow of the congestion report")
+    report_log = args.logs / f"grt_report_{args.corners[0]}.log"
+    area = find(read_text(report_log), r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization",
+                "the design area", report_log)
+    print(f"== pnr: after global routing {float(area.group(1)):.1f} um2 at {area.group(2)} % "
+          f"utilization, total overflow {int(overflow[-1])}")
+    failed = grid_check(args.logs / "2_4_floorplan_pdn.log", "on the floorplan")
+    failed |= grid_check(args.logs / "3_5_place_dp.log", "after detailed placement")
+    print_steps(args.logs)
+    timing = print_timing("grt", args.reports, args.corners, "5_global_route")
+    print_paths("grt", args, "WC", "max", timing)
+    print_paths("grt", args, "BC", "min", timing)
+    failed |= int(overflow[-1]) != 0
+    for corner, entry in timing.items():
+        if entry["setup"][0] < 0 or entry["hold"][0] < 0:
+            failed = True
+    if failed:
+        print("== pnr: FAILED after global routing (overflow, power grid or negative slack)")
+        sys.exit(1)
+    print("== pnr: global routing with no overflow, a connected power grid and no negative slack "
+          "at either corner, detailed routing not run")
 
 
 def print_steps(logs):
@@ -267,7 +299,7 @@ def pnr(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("stage", choices=("synth", "pnr"))
+    parser.add_argument("stage", choices=("synth", "grt", "pnr"))
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path)
     parser.add_argument("--corners", nargs="+", required=True)
@@ -277,8 +309,8 @@ def main():
         synth(args)
     else:
         if args.logs is None:
-            fail("pnr needs --logs")
-        pnr(args)
+            fail(f"{args.stage} needs --logs")
+        grt(args) if args.stage == "grt" else pnr(args)
 
 
 if __name__ == "__main__":

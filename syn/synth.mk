@@ -6,6 +6,10 @@ FLOW_CORNERS := WC BC
 FLOW_CORES ?= 3
 ROUTE_CORES ?= $(FLOW_CORES)
 PNR_LANES ?= 1
+PNR_STOP ?=
+ifneq ($(filter-out grt,$(PNR_STOP)),)
+$(error PNR_STOP must be empty or grt)
+endif
 SYNTH_TIMEOUT ?= 14400
 PNR_TIMEOUT ?= 21600
 OPENROAD ?= openroad
@@ -81,10 +85,31 @@ synth: tools-flow
 	$(call flow_corner_paths,,1_2_yosys.v,1_synth.sdc,KAO_DATA_PINS_ONLY=1)
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
 
-# Reduced-lane layout through detailed routing
+# Reduced-lane layout through detailed routing, or through global routing alone
 # The stages from detailed routing on run with ROUTE_CORES threads and the
 # earlier ones with FLOW_CORES. The router's memory follows the routing done,
 # not its thread count, so fewer threads only make it slower.
+ifeq ($(PNR_STOP),grt)
+pnr: tools-flow
+	@mkdir -p $(call flow_logs,$(PNR_LANES))
+	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes through global routing, log in $(call flow_logs,$(PNR_LANES))/flow.log"
+	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) KAO_LANES=$(PNR_LANES) grt \
+	  > $(call flow_logs,$(PNR_LANES))/flow.log 2>&1 || code=$$?; \
+	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	@rm -f $(call flow_reports,$(PNR_LANES))/5_global_route_flow.rpt
+	@for corner in $(FLOW_CORNERS); do \
+	  echo "== flow: global routing timing at corner $$corner"; \
+	  code=0; $(FLOW) KAO_LANES=$(PNR_LANES) CORNERS=$$corner RUN_SCRIPT=$(abspath syn/kao_grt_report.tcl) \
+	    RUN_LOG_NAME_STEM=grt_report_$$corner run \
+	    > $(call flow_logs,$(PNR_LANES))/grt_report_$$corner.log 2>&1 || code=$$?; \
+	  if [ $$code -ne 0 ]; then \
+	    tail -20 $(call flow_logs,$(PNR_LANES))/grt_report_$$corner.log; echo "flow: global routing timing failed at $$corner"; exit 1; \
+	  fi; \
+	done
+	@$(PYTHON) syn/flow_report.py grt --reports $(call flow_reports,$(PNR_LANES)) \
+	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
+else
 pnr: tools-flow
 	@mkdir -p $(call flow_logs,$(PNR_LANES))
 	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_LANES))/flow.log"
@@ -97,6 +122,7 @@ pnr: tools-flow
 	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,KAO_PATHS_SPEF=$(call flow_results,$(PNR_LANES))/6_final.spef)
 	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES)) \
 	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
+endif
 
 # Gate-level runs of the reduced-lane netlists
 # Every top-level test of the testbench opens a code of more than 8 lanes, so
