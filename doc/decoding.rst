@@ -171,7 +171,9 @@ Cuts are taken only at iteration boundaries, and never before the first iteratio
 * Watermark. While the fill level of either detector FIFO is above FIFO_WMARK, no restart leg starts, and a running restart leg issues no further iteration. Leg 0 is never cut by the watermark.
 * Deadline. When the window's deadline has passed, no further iteration and no further leg start.
 
-A cut leg ends after its last started iteration, which may still converge. The status beat carries the flag of the cut that ended the window, and the window's total iteration and leg counts. Because every leg but the last runs to its natural end, the counts fix the point of the cut exactly.
+A cut leg ends after its last started iteration, which may still converge. The status beat carries the flag of each cut that ended the window, and the window's total iteration and leg counts. Because every leg but the last runs to its natural end, the counts fix the point of the cut exactly.
+
+Both cuts can end a window at the same iteration boundary, when the FIFO fill is above the watermark and the deadline has passed at that boundary. The window then carries both the watermark-cut and the deadline-cut flag, in its status beat and in its escalation header, and it is counted in both CNT_WM_CUTS and CNT_DL_CUTS. The same holds when a leg ends converged before the window's natural end and both cuts keep the next leg from starting. A model that is given the cut points checks each flag that is set as a cut allowed at that point.
 
 The deadline of a window is a cycle count from a reference time:
 
@@ -179,7 +181,9 @@ The deadline of a window is a cycle count from a reference time:
 
    deadline = reference + max(0, DEADLINE - n * (DEADLINE / 4 + 128 + R))
 
-The 128 cycles for each later window are the allowance for the boundary patch and the residual forward of the window before it, so that the last window of a basis still has its share of the budget after a hard window ahead of it. ``R`` is 203 cycles while CTRL.DEBUG is set and 0 otherwise. It covers the longest wait of a window at commit for the frame record of its basis with a consumer that holds TREADY high (see Frame records in the microarchitecture chapter). The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
+The 128 cycles for each later window are the allowance for the boundary patch and the residual forward of the window before it, so that the last window of a basis still has its share of the budget after a hard window ahead of it. ``R`` covers the longest wait of the decoding window at commit for the frame record of the window ahead, the previous window of its basis, with a consumer that holds TREADY high (see Frame records in the microarchitecture chapter). That wait delays the start of every later window. ``R`` is therefore 203 cycles when the window ahead ended in debug mode (its DEBUG sample, see Frame stream in the interface chapter) and 0 when it ended in the operating mode or when the decoding window is the first of its basis after RUN. The present value of CTRL.DEBUG does not enter the deadline, so a write to it never moves the deadline of a window that is decoding. The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
+
+At the reset value of DEADLINE the share of a later window is 983 cycles, or 1,186 cycles with ``R``. A window with one later window then has 2,437 cycles (2,234 after a debug window), and a window with two later windows has 1,454 cycles (1,048 after a debug window).
 
 All-zero windows
 ----------------

@@ -88,6 +88,10 @@ Syndrome stream
 
 Each syndrome round carries two beats, the X measurement word and then the Z measurement word, with TLAST on the Z beat. The readout round carries one beat in the memory basis, with ``final`` and TLAST set. The control system should set ``last`` on both beats of the last syndrome round. The other basis then knows its last round when that round arrives, so its last windows are timed from the arrival and not from the readout beat. A stream that leaves ``last`` clear everywhere is still legal, and its last rounds are set by the readout beat or by STOP. Round numbers count modulo 65,536. The first beat after RUN must carry round 0, and every later round must carry the previous round number plus one, modulo 65,536. The first round is recognized by its position after RUN, not by its number, so the count may wrap in a long experiment.
 
+Rounds are paced at one every 533 cycles. The first beat of a round may arrive up to 80 cycles earlier or later than 533 cycles after the first beat of the round before it (the pacing jitter), and the control system may pause between syndrome rounds. In a stream that leaves ``last`` clear, the readout beat must arrive at most 613 cycles after the first beat of the last syndrome round, which is one round plus the pacing jitter. The 4,264-cycle commit limit then holds in both bases, although the other basis learns its last round only from the readout beat. A stream that sets ``last`` may send the readout beat at any time after the last syndrome round, because the windows of the other basis are timed from the flagged round and the windows of the memory basis that hold the readout round are timed from the readout beat.
+
+A later readout beat in a stream that leaves ``last`` clear is outside the specification. The block decodes the stream by the same rules, but the windows of the other basis that hold its last round are timed from the readout beat, so they can commit more than 4,264 cycles after that round arrived, by as much as the readout beat is late beyond 613 cycles. CNT_MAX_LATENCY counts from the same reference and does not show the excess.
+
 A beat is a sequence error when any of these hold:
 
 * its round number is not the expected one,
@@ -108,7 +112,7 @@ Frame stream
 
 For each window of each basis the block emits one status beat and then one beat per committed round. In debug mode 24 correction beats follow each round beat. CTRL.DEBUG is sampled when the window ends, that is, in the cycle in which its decoding finishes (or in which it is found to need none), and that sample decides whether the window's corrections are sent. TLAST is set on the last beat of the window. Windows of one basis leave in window order. The two bases interleave by window in the order in which their windows are committed, so a consumer must sort by ``frm_tuser_o[0]``.
 
-At commit the block copies the whole window's frames into a record of its basis and releases the window buffer at once, so debug mode does not slow decoding. Each basis has one record. A window waits at commit only while the record of its own basis still holds frames that have not left, in either mode, and never for the other basis. The deadline budget of a basis's later windows includes the longest such wait with a consumer that holds TREADY high, so the 4,264-cycle commit limit holds in debug mode too. A consumer that withdraws TREADY loses nothing. It delays commits only through these waits and the output FIFO.
+At commit the block copies the whole window's frames into a record of its basis and releases the window buffer at once, so debug mode does not slow decoding. Each basis has one record. A window waits at commit only while the record of its own basis still holds frames that have not left, in either mode, and never for the other basis. The deadline of a window includes, for each later window of its basis, the longest such wait after a debug window ahead of it with a consumer that holds TREADY high, so the 4,264-cycle commit limit holds in debug mode too. A consumer that withdraws TREADY loses nothing. It delays commits only through these waits and the output FIFO.
 
 .. list-table:: Status beat (kind 0)
    :header-rows: 1
@@ -128,7 +132,7 @@ At commit the block copies the whole window's frames into a record of its basis 
    * - 27
      - Watermark cut
    * - 28
-     - Deadline cut
+     - Deadline cut. Bits 27 and 28 are both set when both cuts end the window at the same iteration boundary
    * - 29
      - Skipped (all-zero syndrome)
    * - 30
@@ -232,8 +236,8 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
    * - 0x034
      - DEADLINE
      - RW
-     - 3,500
-     - ``[15:0]`` decoding budget of a window in cycles from its deadline reference, less a share for each later window of its basis once the last round is known (see Cuts in the decoding chapter). The reset value leaves 764 cycles of the 4,264-cycle limit for the last iteration, the final pass and the commit of the last window, and for one round when the stream does not set ``last`` (the other basis then learns its last round from the readout beat, one round after it arrived)
+     - 3,420
+     - ``[15:0]`` decoding budget of a window in cycles from its deadline reference, less a share for each later window of its basis once the last round is known (see Cuts in the decoding chapter). The reset value leaves 844 cycles of the 4,264-cycle limit. Of these, 613 cycles wait for the readout beat of a stream that leaves ``last`` clear, from which the other basis learns its last round, and 231 cycles take the last iteration, the final pass and the commit of the last window. A stream that sets ``last`` needs no time for the readout beat, but the reset value applies to it as well. Compared with a budget that waits only one round (3,500 cycles), every window decodes up to 80 cycles less, 60 with one later window and 40 with two, which is less than one iteration
    * - 0x038
      - IRQ_STATUS
      - W1C
@@ -301,10 +305,10 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. An event is r
      - Legs, summed over windows
    * - 0x09C
      - CNT_WM_CUTS
-     - Windows with the watermark-cut flag
+     - Windows with the watermark-cut flag, including those that also carry the deadline-cut flag
    * - 0x0A0
      - CNT_DL_CUTS
-     - Windows with the deadline-cut flag
+     - Windows with the deadline-cut flag, including those that also carry the watermark-cut flag
    * - 0x0A4
      - CNT_BACKPRESSURE
      - Cycles with TVALID high and TREADY low
@@ -353,7 +357,7 @@ The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and 
    * - Writes to FIFO_WMARK, DEADLINE, CTRL.NOSTALL during RUNNING
      - Take effect within 4 cycles. A window already decoding uses the new deadline from its next check
    * - CTRL.DEBUG changed during RUNNING
-     - Applies to windows that end after the write. A window that has ended and waits at commit keeps the value it sampled
+     - Applies to windows that end after the write. A window that has ended and waits at commit keeps the value it sampled. Deadlines follow the sample of the window ahead, so the write moves no deadline
    * - ESC_CONS written in the cycle in which ESC_PROD advances
      - Both take effect. The ring-full test in the next cycle sees both values
    * - Counter read in a cycle in which it counts
@@ -504,7 +508,7 @@ When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queue
    * - Word
      - Content
    * - 0
-     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31
+     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, with both cut flags of a window that both cuts ended
    * - 1 + 2q, 2 + 2q
      - Detectors of window round ``q`` (0 to 7) as the window decoded them, after the boundary patch and the residual forward, row 0 then row 1. Rounds beyond the last round are 0
 

@@ -283,7 +283,7 @@ kao_sched samples CTRL.DEBUG for each context in the cycle in which the context'
 
 The sequencer emits closed records whole, in the order in which they closed, which is the accept order. It starts a record in the cycle after it closes, or in the cycle of the last beat of the record before it, and takes one beat per cycle: the status beat, then for each committed round its round beat and, for a debug record, its 24 correction beats. The correction word is chosen by an AND-OR over both slots with a one-hot beat position, so the select of each word gates only its own 32 bits. A register stage sits between the sequencer and the 16-beat output FIFO, and the slot is free again in the cycle after the sequencer has taken its last beat. With no record ahead, the first beat of a window is valid on the port 17 cycles after the accept, 2 cycles after the release.
 
-A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. The deadline of each later window of a basis is charged 203 cycles for this in debug mode (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test (``commit`` in ``make test-unit``) measures the longest wait at 182 cycles in a directed sequence that places a record behind one of the other basis, and fails on a wait above 203.
+A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. After a debug window the deadline of the next window of its basis is charged 203 cycles for each later window (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test (``commit`` in ``make test-unit``) measures the longest wait at 182 cycles in a directed sequence that places a record behind one of the other basis, and fails on a wait above 203.
 
 The block reports DRAINED only when kao_commit is idle: no read in progress, no release pending, both slots free, the register stage empty and the output FIFO empty. A consumer that holds TREADY low loses no beat. It first fills the FIFO, then stalls the sequencer, and then holds back the results of the basis whose slot is full.
 
@@ -350,7 +350,11 @@ A full basis of 48 entries keeps the walk busy for 51 cycles, well within the 12
 Deadline pipeline
 -----------------
 
-A register holds the three allowances of the deadline formula, for zero, one and two later windows, clipped at zero. It is loaded from DEADLINE and CTRL.DEBUG in every cycle, so the add and subtract of the allowance never meet the cycle count in one path. The share of a later window is ``DEADLINE / 4 + 128``, plus ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the number of later windows, their sum, and the compare with the cycle count. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a change of the number of later windows three cycles after it.
+A register holds the allowances of the deadline formula for zero, one and two later windows, clipped at zero, once with the share ``DEADLINE / 4 + 128`` and once with ``RecordAllowance`` (203 cycles) added to it. It is loaded from DEADLINE in every cycle, so the add and subtract of the allowance never meet the cycle count in one path.
+
+Each basis keeps the DEBUG sample of the window ahead in a flop of its own (``ahead_debug_q``), which is cleared at RUN. kao_commit drives ``release_debug_o`` with the ``debug`` field of the result it releases, and the flop loads it on the release edge, the same edge on which the window index advances. CTRL.DEBUG does not reach kao_window.
+
+Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the flag of the window ahead and the number of later windows, their sum, and the compare with the cycle count. Because the flag and the window index change together, the selected allowance always belongs to the window whose reference it meets. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a new window index or number of later windows three cycles after it changes.
 
 Stores
 ------
