@@ -355,7 +355,7 @@ Coverage
 Mutants
 ~~~~~~~
 
-The mutant table ``dv/mutants/table.tsv`` holds 54 deliberate test bugs, numbered 1 to 58. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 27 in control logic and 27 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+The mutant table ``dv/mutants/table.tsv`` holds 55 deliberate test bugs, numbered 1 to 59. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 28 in control logic and 27 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
 When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag (``draw.py --since 483c7fd --count 8``), 4 in control logic and 4 in the datapath, and committed before they ran. All eight were killed by their unit tests, first alone (``run.py --only 35,...,42``) and then in every ``bash .ci/run`` since. Rows 43 to 48 were drawn from the lines of the early line-store controls of kao_post, the column-set walk of kao_sched_steer and the per-slot table writes of the checker (``draw.py --since d602327 --count 6 --seed 15``) and committed before they ran. All six were killed, rows 43, 44 and 46 to 48 first alone, and all six in ``bash .ci/run`` on commit 423f058, where ``make mutants`` took 807 s with 2 jobs. Row 45 falls in the decode that checks the walked column sets in simulation (``SetsSettled``), not in the design, so its kill shows that the kao_sched unit test runs that check and says nothing about the design.
 
@@ -368,6 +368,8 @@ Row 53 (kao_csr, ``^`` to ``|`` in ``unused_inputs``) changes a net that only ga
 Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at the loader's ports, because ``table_update_o`` is asserted in the first cycle after reset. Its only consumer is kao_sched_steer, which kao_top reaches through kao_csr and kao_sched without other logic. In that cycle the steering's walk count and settled flag are zero and its walk position is at the first step, so the extra update changes none of its outputs. The harness ``dv/mutants/kao_csr_loader_env.sv`` joins the loader to kao_sched_steer as kao_top does, with ``settled_o`` fed back to ``tables_settled_i``, and ``dv/mutants/kao_csr_loader.eqy`` compares its outputs. The parser and the image checker become the same black boxes in both designs after sim has written the reset values as init values. The update pulse, the walk count and the settled flag are left unmatched, and the walk position is copied into the partitions that read it (``amend``), so their reset state reaches the partition that drives ``settled_o``.
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
+
+Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names, and the row was committed before it ran.
 
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
 
