@@ -10,7 +10,6 @@ module kao_window_props
     input geom_t       [    Bases-1:0]             geom_i,
     input base_table_t [    Bases-1:0]             table_i,
     input logic        [DeadlineW-1:0]             deadline_i,
-    input logic                                    debug_i,
     input logic                                    esc_enable_i,
     input logic                                    arrive_valid_i,
     input basis_e                                  arrive_basis_i,
@@ -31,7 +30,8 @@ module kao_window_props
     input logic                                    release_valid_i,
     input logic                                    release_ctx_i,
     input logic                                    release_escalate_i,
-    input esc_header_t                             release_header_i
+    input esc_header_t                             release_header_i,
+    input logic                                    release_debug_i
 );
 
   // Release reset after the first cycle
@@ -142,7 +142,6 @@ module kao_window_props
       .geom_i            (geom_q),
       .table_i           (table_q),
       .deadline_i        (deadline_i),
-      .debug_i           (debug_i),
       .esc_enable_i      (esc_enable_i),
       .arrive_valid_i    (arrive_valid_i),
       .arrive_basis_i    (arrive_basis_i),
@@ -174,6 +173,7 @@ module kao_window_props
       .release_ctx_i     (release_ctx_i),
       .release_escalate_i(release_escalate_i),
       .release_header_i  (release_header_i),
+      .release_debug_i   (release_debug_i),
       .esc_o             (esc),
       .latency_valid_o   (latency_valid),
       .latency_o         (latency),

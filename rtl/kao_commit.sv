@@ -35,6 +35,7 @@ module kao_commit
     output logic                    release_ctx_o,
     output logic                    release_escalate_o,
     output esc_header_t             release_header_o,
+    output logic                    release_debug_o,
 
     // Frame stream
     output logic                frm_tvalid_o,
@@ -368,6 +369,7 @@ module kao_commit
   assign release_valid_o    = release_pipe_q[2];
   assign release_ctx_o      = result_q.ctx;
   assign release_escalate_o = escalate_q;
+  assign release_debug_o    = result_q.debug;
 
   always_comb begin
     release_header_o             = '0;

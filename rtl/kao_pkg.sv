@@ -158,7 +158,7 @@ package kao_pkg;
   localparam logic [31:0] BlockId = 32'h4B41_4F42;
   localparam logic [31:0] BlockVersion = 32'h0001_0001;
   localparam logic [FifoLevelW-1:0] WatermarkReset = 7'd48;
-  localparam logic [DeadlineW-1:0] DeadlineReset = 16'd3500;
+  localparam logic [DeadlineW-1:0] DeadlineReset = 16'd3420;
 
   // Counters, in register order from RegCounterBase
   typedef enum logic [4:0] {

@@ -195,6 +195,7 @@ module kao_top
   logic release_ctx;
   logic release_escalate;
   esc_header_t release_header;
+  logic release_debug;
   logic commit_idle;
   logic window_drained;
   logic latency_valid;
@@ -346,7 +347,6 @@ module kao_top
     .geom_i             (geom),
     .table_i            (base_table),
     .deadline_i         (deadline),
-    .debug_i            (debug_mode),
     .esc_enable_i       (esc_size != '0),
     .arrive_valid_i     (arrive_valid),
     .arrive_basis_i     (arrive_basis),
@@ -378,6 +378,7 @@ module kao_top
     .release_ctx_i      (release_ctx),
     .release_escalate_i (release_escalate),
     .release_header_i   (release_header),
+    .release_debug_i    (release_debug),
     .esc_o              (esc_beat),
     .latency_valid_o    (latency_valid),
     .latency_o          (latency),
@@ -527,6 +528,7 @@ module kao_top
     .release_ctx_o      (release_ctx),
     .release_escalate_o (release_escalate),
     .release_header_o   (release_header),
+    .release_debug_o    (release_debug),
     .frm_tvalid_o       (frm_tvalid),
     .frm_tready_i       (frm_tready_i),
     .frm_tdata_o        (frm_tdata_o),

@@ -14,7 +14,6 @@ module kao_window
     input geom_t       [    Bases-1:0] geom_i,
     input base_table_t [    Bases-1:0] table_i,
     input logic        [DeadlineW-1:0] deadline_i,
-    input logic                        debug_i,
     input logic                        esc_enable_i,
 
     // Round arrivals and end of stream
@@ -56,6 +55,7 @@ module kao_window
     input logic                   release_ctx_i,
     input logic                   release_escalate_i,
     input esc_header_t            release_header_i,
+    input logic                   release_debug_i,
 
     // Escalation records
     output esc_beat_t esc_o,
@@ -131,7 +131,8 @@ module kao_window
   logic [WinRoundW-1:0] esc_round_q;
 
   // Deadline pipeline
-  logic [2:0][DeadlineW-1:0] allowance_table_q;
+  logic [1:0][2:0][DeadlineW-1:0] allowance_table_q;
+  logic [Bases-1:0] ahead_debug_q;
   logic [Bases-1:0][TimeW-1:0] reference_q;
   logic [Bases-1:0] reference_ok_q;
   logic [Bases-1:0][DeadlineW-1:0] allowance_q;
@@ -375,7 +376,7 @@ module kao_window
           reference_q[basis] <= end_time_q;
           reference_ok_q[basis] <= end_ok_q;
         end
-        allowance_q[basis] <= allowance_table_q[later_windows];
+        allowance_q[basis] <= allowance_table_q[ahead_debug_q[basis]][later_windows];
         reference_window_q[basis] <= window_q[basis];
 
         deadline_q[basis] <= reference_q[basis] + TimeW'(allowance_q[basis]);
@@ -541,25 +542,45 @@ module kao_window
   assign release_forward = release_header_i.flags.unconverged &&
       !release_header_i.flags.final_window;
 
+  // Keep the DEBUG sample of the window ahead in each basis
+  // It loads on the release edge, with the window index, so the allowance that
+  // it selects always meets the reference of the same window.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_debug_q <= '0;
+    end else if (run_i) begin
+      ahead_debug_q <= '0;
+    end else if (release_valid_i) begin
+      ahead_debug_q[release_ctx_i] <= release_debug_i;
+    end
+  end
+
+  for (genvar basis = 0; basis < Bases; basis++) begin : g_ahead_check
+    `KAO_ASSERT(AheadDebugFirst, offer_q[basis] && first_window_q[basis] |-> !ahead_debug_q[basis])
+  end
+
   // Tabulate the allowance for zero, one and two later windows
   // Each later window takes a quarter of the deadline and the forward allowance,
-  // and in debug mode the record allowance too. The result is clipped at zero.
-  // The table is registered apart, because DEADLINE and CTRL.DEBUG change only
-  // by a register write.
-  logic [DeadlineW-1:0] share;
-  logic [  DeadlineW:0] share_two;
-  assign share = (deadline_i >> 2) + (debug_i ? DeadlineW'(ForwardAllowance + RecordAllowance)
-                                              : DeadlineW'(ForwardAllowance));
-  assign share_two = {share, 1'b0};
+  // and after a debug window ahead the record allowance too. The result is
+  // clipped at zero. The table is registered apart, because DEADLINE changes
+  // only by a register write.
+  logic [1:0][DeadlineW-1:0] share;
+  logic [1:0][  DeadlineW:0] share_two;
+  assign share[0] = (deadline_i >> 2) + DeadlineW'(ForwardAllowance);
+  assign share[1] = (deadline_i >> 2) + DeadlineW'(ForwardAllowance + RecordAllowance);
+  assign share_two[0] = {share[0], 1'b0};
+  assign share_two[1] = {share[1], 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       allowance_table_q <= '0;
     end else begin
-      allowance_table_q[0] <= deadline_i;
-      allowance_table_q[1] <= deadline_i > share ? deadline_i - share : '0;
-      allowance_table_q[2] <= (DeadlineW + 1)'(deadline_i) > share_two ?
-          deadline_i - share_two[DeadlineW-1:0] : '0;
+      for (int debug = 0; debug < 2; debug++) begin
+        allowance_table_q[debug][0] <= deadline_i;
+        allowance_table_q[debug][1] <= deadline_i > share[debug] ? deadline_i - share[debug] : '0;
+        allowance_table_q[debug][2] <= (DeadlineW + 1)'(deadline_i) > share_two[debug] ?
+            deadline_i - share_two[debug][DeadlineW-1:0] : '0;
+      end
     end
   end
 

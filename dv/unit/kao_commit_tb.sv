@@ -32,6 +32,7 @@ module kao_commit_tb;
   logic release_ctx;
   logic release_escalate;
   esc_header_t release_header;
+  logic release_debug;
   logic frm_tvalid;
   logic frm_tready;
   logic [FrmDataW-1:0] frm_tdata;
@@ -63,6 +64,7 @@ module kao_commit_tb;
       .release_ctx_o     (release_ctx),
       .release_escalate_o(release_escalate),
       .release_header_o  (release_header),
+      .release_debug_o   (release_debug),
       .frm_tvalid_o      (frm_tvalid),
       .frm_tready_i      (frm_tready),
       .frm_tdata_o       (frm_tdata),
@@ -88,6 +90,7 @@ module kao_commit_tb;
   typedef struct packed {
     logic ctx;
     logic escalate;
+    logic debug;
     esc_header_t header;
   } release_t;
 
@@ -223,6 +226,7 @@ module kao_commit_tb;
 
     release_entry.ctx = window.ctx;
     release_entry.escalate = escalate;
+    release_entry.debug = debug_mode;
     release_entry.header = '0;
     release_entry.header.flags = flags;
     release_entry.header.basis = window.ctx;
@@ -331,15 +335,17 @@ module kao_commit_tb;
               fail("release before the last patch beat");
             end
             if (release_ctx !== release_entry.ctx || release_escalate !== release_entry.escalate ||
-                  release_header !== release_entry.header) begin
+                  release_debug !== release_entry.debug || release_header !== release_entry.header) begin
               fail($sformatf(
-                   "release %h/%0d/%0d expected %h/%0d/%0d",
+                   "release %h/%0d/%0d/%0d expected %h/%0d/%0d/%0d",
                    release_header,
                    release_ctx,
                    release_escalate,
+                   release_debug,
                    release_entry.header,
                    release_entry.ctx,
-                   release_entry.escalate
+                   release_entry.escalate,
+                   release_entry.debug
                    ));
             end
             busy[release_entry.ctx] = 1'b0;

@@ -860,7 +860,7 @@ module kao_csr_tb;
     read_ok(RegWatermark, value);
     check(value == 32'd48, "FIFO_WMARK reset");
     read_ok(RegDeadline, value);
-    check(value == 32'd3500, "DEADLINE reset");
+    check(value == 32'd3420, "DEADLINE reset");
     read_ok(RegClkCtrl, value);
     check(value == 32'h1 && clk_gate_en && !clk_force, "CLK_CTRL reset");
 

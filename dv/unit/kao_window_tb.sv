@@ -25,7 +25,6 @@ module kao_window_tb;
   geom_t [Bases-1:0] geom;
   base_table_t [Bases-1:0] base_table;
   logic [DeadlineW-1:0] deadline;
-  logic debug;
 
   logic arrive_valid;
   basis_e arrive_basis;
@@ -65,6 +64,7 @@ module kao_window_tb;
   logic release_ctx;
   logic release_escalate;
   esc_header_t release_header;
+  logic release_debug;
   esc_beat_t esc;
   logic latency_valid;
   logic [TimeW-1:0] latency;
@@ -114,7 +114,6 @@ module kao_window_tb;
       .geom_i            (geom),
       .table_i           (base_table),
       .deadline_i        (deadline),
-      .debug_i           (debug),
       .esc_enable_i      (1'b1),
       .arrive_valid_i    (arrive_valid),
       .arrive_basis_i    (arrive_basis),
@@ -146,6 +145,7 @@ module kao_window_tb;
       .release_ctx_i     (release_ctx),
       .release_escalate_i(release_escalate),
       .release_header_i  (release_header),
+      .release_debug_i   (release_debug),
       .esc_o             (esc),
       .latency_valid_o   (latency_valid),
       .latency_o         (latency),
@@ -184,6 +184,7 @@ module kao_window_tb;
     CovDeadlineOne,
     CovDeadlineTwo,
     CovDeadlineClipped,
+    CovDeadlineAheadDebug,
     CovCount
   } cov_e;
   int unsigned coverage[CovCount];
@@ -200,6 +201,7 @@ module kao_window_tb;
   bit deadline_seen[Bases][MaxWindows];
   int arrival_cycle[Bases][MaxRounds];
   int known_cycle[Bases];
+  bit ahead_debug[Bases];
   int next_window[Bases];
   int released[Bases];
   int watch_window[Bases];
@@ -378,7 +380,6 @@ module kao_window_tb;
       1: deadline = 16'($urandom_range(700, 1500));
       default: deadline = 16'($urandom_range(60, 1500));
     endcase
-    debug = 1'($urandom_range(0, 1));
     base_table = '0;
     for (int basis = 0; basis < Bases; basis++) begin
       int shape = $urandom_range(0, 3);
@@ -649,6 +650,7 @@ module kao_window_tb;
       release_header.flags.skipped = outcome == 5;
       release_header.flags.final_window = final_window;
       release_header.flags.escalated = escalate;
+      release_debug = 1'($urandom_range(0, 1));
       fork
         check_walk(basis, index, forward);
       join_none
@@ -753,7 +755,7 @@ module kao_window_tb;
           later = !last_valid[basis] ? 0 : last_of[basis] / 4 - index;
           if (later > 2) later = 2;
           allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) +
-                                               (debug ? int'(RecordAllowance) : 0));
+                                               (ahead_debug[basis] ? int'(RecordAllowance) : 0));
           if (allowance < 0) allowance = 0;
           due = reference + allowance;
           if (deadline_hit[basis]) hits_seen++;
@@ -775,6 +777,7 @@ module kao_window_tb;
             else if (later == 0) coverage[CovDeadlineNone]++;
             else if (later == 1) coverage[CovDeadlineOne]++;
             else coverage[CovDeadlineTwo]++;
+            if (allowance != 0 && later > 0 && ahead_debug[basis]) coverage[CovDeadlineAheadDebug]++;
           end
           if (release_valid && int'(release_ctx) == basis && cycle > known_cycle[basis] + 2) begin
             check_latency(basis, index, cycle - reference);
@@ -785,7 +788,11 @@ module kao_window_tb;
           watch_window[basis] = next_window[basis] - 1;
           watch_start[basis] = cycle;
         end
-        if (release_valid && int'(release_ctx) == basis) watch_decoding[basis] = 1'b0;
+        // Take the DEBUG sample of the released window for the next deadline
+        if (release_valid && int'(release_ctx) == basis) begin
+          watch_decoding[basis] = 1'b0;
+          ahead_debug[basis] = release_debug;
+        end
       end
     end
   endtask
@@ -795,6 +802,7 @@ module kao_window_tb;
     next_window = '{0, 0};
     released = '{0, 0};
     known_cycle = '{-1, -1};
+    ahead_debug = '{0, 0};
     watch_window = '{0, 0};
     watch_start = '{0, 0};
     watch_arrivals = '{0, 0};
@@ -899,6 +907,7 @@ module kao_window_tb;
     release_ctx = 1'b0;
     release_escalate = 1'b0;
     release_header = '0;
+    release_debug = 1'b0;
     reset_expected();
 
     repeat (3) @(negedge clk_i);
