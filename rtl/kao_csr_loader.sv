@@ -184,7 +184,8 @@ module kao_csr_loader
   `KAO_ASSERT(FinishOnce, finish_q |=> !finish_q)
   `KAO_ASSERT(AbortUntilIdle, phase_q == PhaseDrain && fetch_busy_i |=> phase_q == PhaseDrain)
   `KAO_ASSERT(ErrorHasCode, finish_q && finish_error_q |-> error_code_q != CfgOk)
-  `KAO_ASSERT(GoodFinishSettled, finish_q && !finish_error_q |-> $past(settled && !update_q))
+  `KAO_ASSERT(GoodFinishSettled,
+             finish_q && !finish_error_q |-> $past(tables_settled_i && !lanes_busy && !update_q))
   `KAO_ASSERT_NEVER(UpdateWhileSettling, phase_q == PhaseSettle && update_q)
 
 endmodule
