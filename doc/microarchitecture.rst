@@ -199,7 +199,7 @@ Some state is derived from the tables after their words have been written. The l
    * - Column sets and injection order
      - kao_sched_steer
      - Three walks after the last ``table_update``, at most 49 cycles
-     - ``tables_settled`` from kao_sched is set
+     - ``tables_settled`` from kao_sched_steer (inside kao_sched) is set
    * - Lane columns
      - kao_csr_parser
      - 64 cycles after the geometry word of the basis
