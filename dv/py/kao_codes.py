@@ -157,13 +157,13 @@ def bb108():
     return QcCode("bb108", 9, 6, [(3, 0), (0, 1), (0, 2)], [(0, 3), (1, 0), (2, 0)], 10)
 
 
-def hgp49():
-    """Hypergraph product of the cyclic [7,4,3] code 1 + x + x^3 with itself."""
+def hgp98():
+    """[[98,18,4]] hypergraph product of the 7 x 7 circulant of 1 + x + x^3 with itself."""
     return QcCode("hgp98", 7, 7, [(0, 0), (1, 0), (3, 0)],
-                  [(0, 0), (0, 6), (0, 4)], 3)
+                  [(0, 0), (0, 6), (0, 4)], 4)
 
 
-CODES = {"bb72": bb72, "bb108": bb108, "hgp": hgp49}
+CODES = {"bb72": bb72, "bb108": bb108, "hgp": hgp98}
 
 
 def main():
