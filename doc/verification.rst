@@ -147,7 +147,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
 
-The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 16 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -156,6 +156,9 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
    * - Test
      - Testbench
      - Units
+   * - ``model_selftest``
+     - kao_model_selftest
+     - The reference model's own directed checks (``dv/model/kao_model_selftest.sv``)
    * - ``shift``
      - kao_shift_tb
      - kao_shift
@@ -293,7 +296,7 @@ Results
 
 The figures of the table below were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL of this release and its testbench without ``debug_clear_deadline``, which was added later and has its own result below.
 
-Apart from ``backpressure_1004``, which was added after these runs, every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``).
+Apart from ``backpressure_1004``, which was added after these runs, every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), which runs in ``make test-unit`` as the unit test ``model_selftest``.
 
 The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets. The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
 

@@ -18,7 +18,12 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := shift ram ram_asap7 cnu msg msg_asap7 ingress window csr dma commit conv post sched relay
+UNIT_TESTS := model_selftest shift ram ram_asap7 cnu msg msg_asap7 ingress window csr dma commit conv post sched relay
+
+# The reference model's own checks, built with the lint warnings of the model runner off
+model_selftest_TOP := kao_model_selftest
+model_selftest_SOURCES := rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/model/kao_model_selftest.sv
+model_selftest_FLAGS := -Wno-lint -Wno-style
 
 shift_TOP := kao_shift_tb
 shift_SOURCES := rtl/kao_shift.sv dv/unit/kao_shift_tb.sv
