@@ -247,23 +247,36 @@ $(GEN_CASES): $(GEN_DIR)/%/rounds.txt: dv/py/kao_stim.py dv/py/kao_dem.py dv/py/
 	@$(PYTHON) dv/py/kao_stim.py $($(firstword $(subst /, ,$*))_GEN) --out $(GEN_DIR)/$* > $(GEN_DIR)/$*/gen.log 2>&1 \
 	  || { echo "case $*: generator failed"; cat $(GEN_DIR)/$*/gen.log; rm -f $@; exit 1; }
 
-# Run one top-level test; a build failure or a missing PASS line counts as a failure
-# (a test whose binary or case cannot be made has no result file and counts as failed)
-$(foreach test,$(TOP_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: $(TB_BIN) FORCE
-	@mkdir -p $(TEST_DIR)/$*
-	@echo "test $*: running $(call test_of,$*) with seed $(call seed_of,$*)"
-	@start=$$(date +%s); \
-	if $(TB_BIN) +test=$(call test_of,$*) +seed=$(call seed_of,$*) +max_cycles=$(MAX_CYCLES) \
-	    +extra_cases=$(call cases_of,$*) +verilator+seed+$(call seed_of,$*) +verilator+rand+reset+2 \
-	    > $(TEST_DIR)/$*/run.log 2>&1 \
-	    && grep -q "^PASS $(call test_of,$*)" $(TEST_DIR)/$*/run.log \
-	    && ! grep -qE "^FAIL|%Error|%Fatal" $(TEST_DIR)/$*/run.log; then \
-	  echo PASS > $@; \
+# Run the testbench on one test and write its verdict. The arguments are the result file,
+# the test, the seed, the folder of generated cases and the label of the progress lines. A
+# sixth argument keeps the cycle of the last testbench line and the wall time in the result,
+# as the soak table shows them. A build failure or a missing PASS line counts as a failure.
+define tb_run
+$(1): $(TB_BIN) FORCE
+	@mkdir -p $$(@D)
+	@echo "$(5): running $(2) with seed $(3)"
+	@start=$$$$(date +%s); \
+	if $(TB_BIN) +test=$(2) +seed=$(3) +max_cycles=$(MAX_CYCLES) +extra_cases=$(4) \
+	    +verilator+seed+$(3) +verilator+rand+reset+2 > $$(@D)/run.log 2>&1 \
+	    && grep -q "^PASS $(2)" $$(@D)/run.log \
+	    && ! grep -qE "^FAIL|%Error|%Fatal" $$(@D)/run.log; then \
+	  verdict=PASS; \
 	else \
-	  echo FAIL > $@; \
+	  verdict=FAIL; \
 	fi; \
-	line=$$(grep -m 1 -E "^(PASS|FAIL)" $(TEST_DIR)/$*/run.log || grep -m 1 -E "%Error|%Fatal" $(TEST_DIR)/$*/run.log || echo "no result line"); \
-	echo "test $*: $$line ($$(( $$(date +%s) - start )) s)"
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	cycles=$$$$(sed -nE 's/^\[([0-9]+)\] [^%].*/\1/p; s/^ERROR @([0-9]+):.*/\1/p' $$(@D)/run.log | tail -1); \
+	summary="$$$$verdict $$$${cycles:-unknown} cycles $$$$seconds s"; \
+	$(if $(6),echo "$$$$summary",echo $$$$verdict) > $$@; \
+	line=$$$$(grep -m 1 -E "^(PASS|FAIL)" $$(@D)/run.log || grep -m 1 -E "%Error|%Fatal" $$(@D)/run.log \
+	  || echo "no result line"); \
+	echo "$(5): $$$$line ($(if $(6),$$$$summary,$$$$seconds s))"
+endef
+
+# Run one top-level test (a test whose binary or case cannot be made has no result file and
+# counts as failed)
+top_run = $(call tb_run,$(TEST_DIR)/$(1)/result,$(call test_of,$(1)),$(call seed_of,$(1)),$(call cases_of,$(1)),test $(1))
+$(foreach test,$(TOP_TESTS),$(eval $(call top_run,$(test))))
 
 $(TEST_DIR)/long_run/result: $(GEN_DIR)/long_run/rounds.txt
 $(TEST_DIR)/long_run_debug/result: $(GEN_DIR)/long_run_debug/rounds.txt
@@ -312,30 +325,14 @@ $(SOAK_DIR)/cases.$(2)/$(1)/rounds.txt: dv/py/kao_stim.py dv/py/kao_dem.py dv/py
 	  || { echo "soak case $(1): generator failed"; cat $$(@D)/gen.log; rm -f $$@; exit 1; }
 endef
 
-# Run one pair. The result holds PASS or FAIL, the cycle of the last testbench line and the
-# wall time.
-define soak_run
-$(SOAK_DIR)/$(1).$(2)/result: $(TB_BIN) $(if $($(1)_CASE),$(SOAK_DIR)/cases.$(2)/$($(1)_CASE)/rounds.txt) FORCE
-	@mkdir -p $$(@D)
-	@echo "soak $(1): running with seed $(2)"
-	@start=$$$$(date +%s); \
-	if $(TB_BIN) +test=$(1) +seed=$(2) +max_cycles=$(MAX_CYCLES) +extra_cases=$(SOAK_DIR)/cases.$(2) \
-	    +verilator+seed+$(2) +verilator+rand+reset+2 > $$(@D)/run.log 2>&1 \
-	    && grep -q "^PASS $(1)" $$(@D)/run.log \
-	    && ! grep -qE "^FAIL|%Error|%Fatal" $$(@D)/run.log; then \
-	  verdict=PASS; \
-	else \
-	  verdict=FAIL; \
-	fi; \
-	cycles=$$$$(sed -nE 's/^\[([0-9]+)\] [^%].*/\1/p; s/^ERROR @([0-9]+):.*/\1/p' $$(@D)/run.log | tail -1); \
-	echo "$$$$verdict $$$${cycles:-unknown} cycles $$$$(( $$$$(date +%s) - start )) s" > $$@; \
-	line=$$$$(grep -m 1 -E "^(PASS|FAIL)" $$(@D)/run.log || grep -m 1 -E "%Error|%Fatal" $$(@D)/run.log \
-	  || echo "no result line"); \
-	echo "soak $(1) seed $(2): $$$$line ($$$$(cat $$@))"
-endef
-
 $(foreach seed,$(SOAK_SEEDS),$(foreach case,long_run long_run_debug bb72_120 cascade_stream,\
   $(eval $(call soak_case,$(case),$(seed)))))
-$(foreach seed,$(SOAK_SEEDS),$(foreach test,$(SOAK_TESTS),$(eval $(call soak_run,$(test),$(seed)))))
+
+# Run one pair. The result holds PASS or FAIL, the cycle of the last testbench line and the
+# wall time.
+soak_run = $(call tb_run,$(SOAK_DIR)/$(1).$(2)/result,$(1),$(2),$(SOAK_DIR)/cases.$(2),soak $(1) seed $(2),full)
+soak_case_of = $(if $($(1)_CASE),$(SOAK_DIR)/$(1).$(2)/result: $(SOAK_DIR)/cases.$(2)/$($(1)_CASE)/rounds.txt)
+$(foreach seed,$(SOAK_SEEDS),$(foreach test,$(SOAK_TESTS),\
+  $(eval $(call soak_run,$(test),$(seed)))$(eval $(call soak_case_of,$(test),$(seed)))))
 
 FORCE:

@@ -227,14 +227,7 @@ task automatic clear_run(kao_tb_case tcase, clear_plan_e plan, inout longint wor
   end_case();
   port_watch = 0;
 
-  // Check no beat carried the last flag
-  for (int unsigned basis = 0; basis < Bases; basis++) begin
-    foreach (port_last_flag[basis][index]) begin
-      if (port_last_flag[basis][index]) begin
-        tb_error($sformatf("basis %0d round %0d carries the last flag", basis, index));
-      end
-    end
-  end
+  check_no_last_flag();
 
   // Check the stimulus cut both last windows of the other basis at the deadline
   last_window = last_round[other] / CommitRounds;

@@ -47,6 +47,17 @@ function automatic int unsigned case_last_round(kao_tb_case tcase);
   return last;
 endfunction
 
+// Check that no beat on the port carried the last flag
+function automatic void check_no_last_flag();
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    foreach (port_last_flag[basis][index]) begin
+      if (port_last_flag[basis][index]) begin
+        tb_error($sformatf("basis %0d round %0d carries the last flag", basis, index));
+      end
+    end
+  end
+endfunction
+
 // Change CTRL.DEBUG in RUNNING, and keep the value that STOP writes with it
 task automatic write_debug(bit value);
   cfg_debug = value;
@@ -321,14 +332,7 @@ task automatic test_debug_last_deadline();
   port_watch = 0;
   other = 1 - code.memory_basis;
 
-  // Check no beat carried the last flag
-  for (int unsigned basis = 0; basis < Bases; basis++) begin
-    foreach (port_last_flag[basis][index]) begin
-      if (port_last_flag[basis][index]) begin
-        tb_error($sformatf("basis %0d round %0d carries the last flag", basis, index));
-      end
-    end
-  end
+  check_no_last_flag();
 
   // Check the stimulus cut both last windows of the other basis at the deadline
   for (int k = last_round[other] / CommitRounds - 1; k <= last_round[other] / CommitRounds; k++) begin

@@ -85,17 +85,7 @@ task automatic test_short_rounds_clear();
     issue_log_start();
     run_case(tcase);
     issue_log_on = 0;
-    for (int unsigned basis = 0; basis < Bases; basis++) begin
-      int expected_last = int'(total) - 1 - int'(basis != code.memory_basis);
-      if (sb.last_round[basis] != expected_last) begin
-        tb_error($sformatf(
-                 "short rounds, flag clear: basis %0d ended at round %0d in a %0d-round experiment",
-                 basis,
-                 sb.last_round[basis],
-                 total
-                 ));
-      end
-    end
+    check_last_rounds("short rounds, flag clear", total);
     check_window_starts(early_starts);
   end
 

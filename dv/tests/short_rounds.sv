@@ -1,5 +1,21 @@
 // Experiments of 1 to 13 rounds
 
+// Check the last round of each basis, which ends one round early outside the memory basis
+task automatic check_last_rounds(string name, int unsigned total);
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    int expected_last = int'(total) - 1 - int'(basis != code.memory_basis);
+    if (sb.last_round[basis] != expected_last) begin
+      tb_error($sformatf(
+               "%s: basis %0d ended at round %0d in a %0d-round experiment",
+               name,
+               basis,
+               sb.last_round[basis],
+               total
+               ));
+    end
+  end
+endtask
+
 task automatic test_short_rounds();
   for (int unsigned run = 0; run < 26; run++) begin
     int unsigned total = run % 13 + 1;
@@ -9,16 +25,6 @@ task automatic test_short_rounds();
                       run < 13 ? "X" : "Z"));
     cfg_debug = total[0];
     run_case(tcase);
-    for (int unsigned basis = 0; basis < Bases; basis++) begin
-      int expected_last = int'(total) - 1 - int'(basis != code.memory_basis);
-      if (sb.last_round[basis] != expected_last) begin
-        tb_error($sformatf(
-                 "short rounds: basis %0d ended at round %0d in a %0d-round experiment",
-                 basis,
-                 sb.last_round[basis],
-                 total
-                 ));
-      end
-    end
+    check_last_rounds("short rounds", total);
   end
 endtask
