@@ -147,7 +147,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
 
-The 16 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +185,10 @@ The 16 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift
    * - ``csr``
      - kao_csr_tb
-     - kao_csr with kao_csr_parser, kao_csr_checker, kao_csr_loader and kao_sched_steer
+     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report
+   * - ``csr_settle``
+     - kao_csr_settle_tb
+     - The settle phase of kao_csr_loader against kao_sched_steer, with the steering and the lane fill held from the testbench
    * - ``dma``
      - kao_dma_tb
      - kao_dma
@@ -463,6 +466,30 @@ CI run time
      - 2,905 s (48 minutes)
 
 The run on commit 828c35b (2 cores, after detailed routing of the 1-lane layout had shared the machine until its coverage step) is not in the table, because it did not finish. lint, elab and test-unit took 1,056 s together, coverage 1,297 s and formal 313 s, and all five steps passed. ``make mutants`` had killed each of the first 6 rows, all of them kao_csr rows at 379 to 459 s each, when the run was stopped after 25 minutes of that step. A kao_csr testbench build alone took 313 s on one core before the settle-hold section was added and longer after it, so the kao_csr rows now set most of the mutant step's time.
+
+The kao_csr unit test was then split in two benches that share ``dv/unit/kao_csr_env.svh``. ``csr_settle`` (kao_csr_settle_tb) holds the settle-hold cases and the steering table written with the last image word, against kao_sched_steer. ``csr`` (kao_csr_tb) keeps the registers, commands, counters and image checks, and drives ``tables_settled_i`` from a model that drops it for 16 to 49 cycles after each table update. Each bench was built and run alone with ``make -f dv/tests.mk test TESTS=<test> JOBS=1`` from an empty build folder without ccache, on a machine that other jobs shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Build and run
+     - Run alone
+     - Checks
+   * - kao_csr_tb before the split
+     - 307 s
+     - 1.9 s
+     - 82,395
+   * - kao_csr_tb after the split
+     - 166 s
+     - 0.3 s
+     - 37,895
+   * - kao_csr_settle_tb
+     - 145 s
+     - 0.3 s
+     - 41,031
+
+Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row whose killing section moved, because the model in ``csr`` settles long before the last image word, so its test is now ``csr_settle``. The other eight kao_csr rows still name ``csr``.
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 

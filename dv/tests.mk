@@ -18,7 +18,7 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := model_selftest shift ram ram_asap7 cnu msg msg_asap7 ingress window csr dma commit conv post sched relay
+UNIT_TESTS := model_selftest shift ram ram_asap7 cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
 
 # The reference model's own checks, built with the lint warnings of the model runner off
 model_selftest_TOP := kao_model_selftest
@@ -60,10 +60,17 @@ window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_shift.sv rtl/kao_ing
                   dv/unit/kao_window_tb.sv
 window_FLAGS :=
 
+CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
+               rtl/kao_csr.sv
+
 csr_TOP := kao_csr_tb
-csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
-               rtl/kao_csr.sv rtl/kao_sched_steer.sv dv/unit/kao_csr_tb.sv
+csr_SOURCES := $(CSR_SOURCES) dv/unit/kao_csr_tb.sv
 csr_FLAGS :=
+
+# The settle phase against the real steering, in a bench of its own to keep both builds short
+csr_settle_TOP := kao_csr_settle_tb
+csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_settle_tb.sv
+csr_settle_FLAGS :=
 
 dma_TOP := kao_dma_tb
 dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv

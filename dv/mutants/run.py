@@ -29,7 +29,7 @@ UNPROVED = "unproved"
 
 # Tests and proofs by the wall time of one mutant run, slowest first, so that the
 # long runs start early and the short ones fill the end. Unlisted tests go last.
-SLOW_FIRST = ["csr", "eqy:dv/mutants/kao_dma.eqy", "sched", "cnu", "window", "post", "ingress",
+SLOW_FIRST = ["csr", "csr_settle", "eqy:dv/mutants/kao_dma.eqy", "sched", "cnu", "window", "post", "ingress",
               "eqy:dv/mutants/kao_cnu.eqy", "commit", "dma"]
 
 
