@@ -411,6 +411,39 @@ Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an inst
 
 The prior and strength tables are addressed by concatenated fields, ``{basis, col}`` and ``{basis, set, col}``, so the beat reaches the macro address pins without an adder. Columns 12 to 15 of each block are never written or read. A table line is written in the cycle after its last image word, from the assembled line register, so the address and write enable of a table write come from flops.
 
+Error injection
+~~~~~~~~~~~~~~~
+
+The simulation models of ``kao_ram_1rw`` and ``kao_ram_1r1w`` have a backdoor task that flips stored bits:
+
+.. code-block:: systemverilog
+
+   task automatic flip(input int unsigned address, input logic [Width-1:0] mask);
+
+It XORs ``mask`` into the word at ``address``, check bits included, and the next read of that word returns the flipped word. A later write of the word removes the flip. You call it by hierarchical path from the testbench, for example ``u_dut.u_ingress.u_fifo.flip(address, mask)`` below the kao_top instance ``u_dut``. The word changes at once, so call it away from a rising clock edge (at the falling edge, for example) to avoid a race with an access of the same word. Two calls in one time step both take effect. An address at or past the depth stops the simulation with a fatal error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Defines
+     - RAM models
+     - ``flip``
+   * - Behavioral (top-level testbench and the unit tests)
+     - none
+     - flop arrays in the wrappers
+     - in every instance
+   * - Macro simulation (``ram_asap7``, ``msg_asap7``)
+     - ``KAO_ASAP7``
+     - macro models of ``dv/unit/asap7`` above the macro threshold, flop arrays below it
+     - none
+   * - Synthesis and elaboration
+     - ``SYNTHESIS``, ``KAO_ASAP7``
+     - ASAP7 macros
+     - none
+
+The task is compiled only outside ``SYNTHESIS`` and ``KAO_ASAP7``, so the product contains no injection logic.
+
 Control fan-out
 ---------------
 

@@ -298,6 +298,20 @@ module kao_ram_1r1w #(
 `endif
   end
 
+`ifndef SYNTHESIS
+`ifndef KAO_ASAP7
+  // Flip stored bits for error injection
+  // The word changes at once, so call it away from the clock edge to avoid a
+  // race with a write or read of the same word in that time step.
+  task automatic flip(input int unsigned address, input logic [Width-1:0] mask);
+    if (address >= Depth) begin
+      $fatal(1, "%m: flip address %0d is past the depth %0d", address, Depth);
+    end
+    g_flops.mem_q[address] ^= mask;
+  endtask
+`endif
+`endif
+
   // Check parameters
   `KAO_ASSERT_INIT(DepthAtLeastTwo, Depth >= 2)
   `KAO_ASSERT_INIT(WidthNonZero, Width >= 1)

@@ -15,7 +15,9 @@ module kao_ram_1r1w_check #(
     output int unsigned checks_o,
     output int unsigned errors_o,
     output int unsigned collisions_o,
-    output int unsigned copies_o
+    output int unsigned copies_o,
+    output int unsigned flips_o,
+    output int unsigned flip_reads_o
 );
 
   localparam int unsigned Chunks = (Width + 31) / 32;
@@ -43,6 +45,12 @@ module kao_ram_1r1w_check #(
   logic [Width-1:0] expected_q;
   logic expected_valid_q;
   int unsigned cycle_q;
+
+  // Backdoor flips, decided at one edge and applied at the next falling edge
+  logic flip_q;
+  logic [AddrWidth-1:0] flip_address_q;
+  logic [Width-1:0] flip_mask_q;
+  logic [Depth-1:0] flipped_q;
 
   assign dut_re    = RegisterControl ? re_ahead_q : re_q;
   assign dut_raddr = RegisterControl ? raddr_ahead_q : raddr_q;
@@ -107,8 +115,24 @@ module kao_ram_1r1w_check #(
     traffic <= draw_traffic();
   end
 
+  // Draw a flip mask, often a single bit, never zero
+  function automatic logic [Width-1:0] random_mask();
+    logic [Width-1:0] mask;
+    mask = random_word();
+    if ($urandom_range(1) == 0 || mask == '0) begin
+      mask = Width'(1) << $urandom_range(Width - 1);
+    end
+    return mask;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flip_q <= 1'b0;
+      flip_address_q <= '0;
+      flip_mask_q <= '0;
+      flipped_q <= '0;
+      flips_o <= 0;
+      flip_reads_o <= 0;
       re_ahead_q <= 1'b0;
       raddr_ahead_q <= '0;
       we_ahead_q <= 1'b0;
@@ -144,11 +168,34 @@ module kao_ram_1r1w_check #(
       if (re_q) begin
         expected_q <= model_q[raddr_q];
         expected_valid_q <= written_q[raddr_q];
+        if (written_q[raddr_q] && flipped_q[raddr_q]) begin
+          flip_reads_o <= flip_reads_o + 1;
+        end
       end
       if (we_q) begin
         model_q[waddr_q]   <= wdata_q;
         written_q[waddr_q] <= 1'b1;
+        flipped_q[waddr_q] <= 1'b0;
       end
+
+      // Flip a word the RAM does not write at this edge
+`ifndef KAO_ASAP7
+      flip_q <= 1'b0;
+      if (cycle_q >= Depth && cycle_q < Depth + Cycles && $urandom_range(99) < 5) begin
+        logic [AddrWidth-1:0] address;
+        logic [Width-1:0] mask;
+        address = AddrWidth'($urandom_range(Depth - 1));
+        mask = random_mask();
+        if (!(we_q && waddr_q == address)) begin
+          flip_q <= 1'b1;
+          flip_address_q <= address;
+          flip_mask_q <= mask;
+          model_q[address] <= model_q[address] ^ mask;
+          flipped_q[address] <= 1'b1;
+          flips_o <= flips_o + 1;
+        end
+      end
+`endif
       if (re_q && we_q && raddr_q == waddr_q) begin
         collisions_o <= collisions_o + 1;
       end
@@ -180,5 +227,14 @@ module kao_ram_1r1w_check #(
       end
     end
   end
+
+  // Apply the flip between the edges, where no access can race it
+`ifndef KAO_ASAP7
+  always @(negedge clk_i) begin
+    if (flip_q) begin
+      u_dut.flip(int'(flip_address_q), flip_mask_q);
+    end
+  end
+`endif
 
 endmodule

@@ -10,7 +10,9 @@ module kao_ram_1rw_check #(
     input  logic        rst_ni,
     output logic        done_o,
     output int unsigned checks_o,
-    output int unsigned errors_o
+    output int unsigned errors_o,
+    output int unsigned flips_o,
+    output int unsigned flip_reads_o
 );
 
   localparam int unsigned Chunks = (Width + 31) / 32;
@@ -26,6 +28,12 @@ module kao_ram_1rw_check #(
   logic [Width-1:0] expected_q;
   logic expected_valid_q;
   int unsigned cycle_q;
+
+  // Backdoor flips, decided at one edge and applied at the next falling edge
+  logic flip_q;
+  logic [AddrWidth-1:0] flip_address_q;
+  logic [Width-1:0] flip_mask_q;
+  logic [Depth-1:0] flipped_q;
 
   kao_ram_1rw #(
       .Depth(Depth),
@@ -48,8 +56,24 @@ module kao_ram_1rw_check #(
     return word;
   endfunction
 
+  // Draw a flip mask, often a single bit, never zero
+  function automatic logic [Width-1:0] random_mask();
+    logic [Width-1:0] mask;
+    mask = random_word();
+    if ($urandom_range(1) == 0 || mask == '0) begin
+      mask = Width'(1) << $urandom_range(Width - 1);
+    end
+    return mask;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flip_q <= 1'b0;
+      flip_address_q <= '0;
+      flip_mask_q <= '0;
+      flipped_q <= '0;
+      flips_o <= 0;
+      flip_reads_o <= 0;
       req_q <= 1'b0;
       we_q <= 1'b0;
       addr_q <= '0;
@@ -82,7 +106,32 @@ module kao_ram_1rw_check #(
       if (req_q && !we_q) begin
         expected_q <= model_q[addr_q];
         expected_valid_q <= written_q[addr_q];
+        if (written_q[addr_q] && flipped_q[addr_q]) begin
+          flip_reads_o <= flip_reads_o + 1;
+        end
       end
+      if (req_q && we_q) begin
+        flipped_q[addr_q] <= 1'b0;
+      end
+
+      // Flip a word the RAM does not write at this edge
+`ifndef KAO_ASAP7
+      flip_q <= 1'b0;
+      if (cycle_q >= Depth && cycle_q < Depth + Cycles && $urandom_range(99) < 5) begin
+        logic [AddrWidth-1:0] address;
+        logic [Width-1:0] mask;
+        address = AddrWidth'($urandom_range(Depth - 1));
+        mask = random_mask();
+        if (!(req_q && we_q && addr_q == address)) begin
+          flip_q <= 1'b1;
+          flip_address_q <= address;
+          flip_mask_q <= mask;
+          model_q[address] <= model_q[address] ^ mask;
+          flipped_q[address] <= 1'b1;
+          flips_o <= flips_o + 1;
+        end
+      end
+`endif
 
       // Fill every address first, then mix reads, writes and idle cycles
       cycle_q <= cycle_q + 1;
@@ -102,5 +151,14 @@ module kao_ram_1rw_check #(
       end
     end
   end
+
+  // Apply the flip between the edges, where no access can race it
+`ifndef KAO_ASAP7
+  always @(negedge clk_i) begin
+    if (flip_q) begin
+      u_dut.flip(int'(flip_address_q), flip_mask_q);
+    end
+  end
+`endif
 
 endmodule

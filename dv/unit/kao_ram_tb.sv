@@ -12,11 +12,15 @@ module kao_ram_tb;
   logic [SinglePortRuns-1:0] single_done;
   int unsigned single_checks[SinglePortRuns];
   int unsigned single_errors[SinglePortRuns];
+  int unsigned single_flips[SinglePortRuns];
+  int unsigned single_flip_reads[SinglePortRuns];
   logic [TwoPortRuns-1:0] two_done;
   int unsigned two_checks[TwoPortRuns];
   int unsigned two_errors[TwoPortRuns];
   int unsigned two_collisions[TwoPortRuns];
   int unsigned two_copies[TwoPortRuns];
+  int unsigned two_flips[TwoPortRuns];
+  int unsigned two_flip_reads[TwoPortRuns];
   int unsigned seed;
 
   // Single-port shapes: flops, exact macro, depth and width tiling, padding
@@ -43,17 +47,26 @@ module kao_ram_tb;
   localparam int unsigned TwoCopies[TwoPortRuns] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
 `endif
 
+  // Expect flips only in the flop build, which alone has the backdoor
+`ifdef KAO_ASAP7
+  localparam bit MacroBuild = 1'b1;
+`else
+  localparam bit MacroBuild = 1'b0;
+`endif
+
   for (genvar run = 0; run < SinglePortRuns; run++) begin : g_single
     kao_ram_1rw_check #(
         .Depth (SingleDepth[run]),
         .Width (SingleWidth[run]),
         .Cycles(Cycles)
     ) u_check (
-        .clk_i   (clk),
-        .rst_ni  (rst_n),
-        .done_o  (single_done[run]),
-        .checks_o(single_checks[run]),
-        .errors_o(single_errors[run])
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .done_o      (single_done[run]),
+        .checks_o    (single_checks[run]),
+        .errors_o    (single_errors[run]),
+        .flips_o     (single_flips[run]),
+        .flip_reads_o(single_flip_reads[run])
     );
   end
 
@@ -72,7 +85,9 @@ module kao_ram_tb;
         .checks_o    (two_checks[run]),
         .errors_o    (two_errors[run]),
         .collisions_o(two_collisions[run]),
-        .copies_o    (two_copies[run])
+        .copies_o    (two_copies[run]),
+        .flips_o     (two_flips[run]),
+        .flip_reads_o(two_flip_reads[run])
     );
   end
 
@@ -93,9 +108,9 @@ module kao_ram_tb;
     end
     void'($urandom(seed));
 `ifdef KAO_ASAP7
-    $display("kao_ram_tb: seed %0d, macro build", seed);
+    $display("kao_ram_tb: seed %0d, macro build, no flip backdoor", seed);
 `else
-    $display("kao_ram_tb: seed %0d, flop build", seed);
+    $display("kao_ram_tb: seed %0d, flop build, flips through the backdoor", seed);
 `endif
 
     // Reset, then wait for every checker
@@ -116,9 +131,15 @@ module kao_ram_tb;
 
     // Report every shape
     for (int run = 0; run < SinglePortRuns; run++) begin
-      $display("kao_ram_tb: 1rw %0dx%0d: %0d reads checked, %0d errors", SingleDepth[run],
-               SingleWidth[run], single_checks[run], single_errors[run]);
+      $display("kao_ram_tb: 1rw %0dx%0d: %0d reads checked, %0d errors, %0d flips, %0d flipped reads",
+               SingleDepth[run], SingleWidth[run], single_checks[run], single_errors[run],
+               single_flips[run], single_flip_reads[run]);
       if (single_errors[run] != 0 || single_checks[run] < Cycles / 4) begin
+        failures++;
+      end
+      if (!MacroBuild && single_flip_reads[run] == 0) begin
+        $display("FAIL kao_ram_tb: 1rw %0dx%0d read no flipped word", SingleDepth[run],
+                 SingleWidth[run]);
         failures++;
       end
     end
@@ -127,10 +148,15 @@ module kao_ram_tb;
       controls = TwoRegister[run] ? ", registered controls" :
           TwoBuffer[run] ? ", buffered controls" : "";
       $display(
-          "kao_ram_tb: 1r1w %0dx%0d%s: %0d reads checked, %0d errors, %0d collisions, %0d copies",
+          "kao_ram_tb: 1r1w %0dx%0d%s: %0d reads checked, %0d errors, %0d collisions, %0d copies, %0d flips, %0d flipped reads",
           TwoDepth[run], TwoWidth[run], controls, two_checks[run], two_errors[run],
-          two_collisions[run], two_copies[run]);
+          two_collisions[run], two_copies[run], two_flips[run], two_flip_reads[run]);
       if (two_errors[run] != 0 || two_checks[run] < Cycles / 4) begin
+        failures++;
+      end
+      if (!MacroBuild && two_flip_reads[run] == 0) begin
+        $display("FAIL kao_ram_tb: 1r1w %0dx%0d read no flipped word", TwoDepth[run],
+                 TwoWidth[run]);
         failures++;
       end
       if (TwoCollision[run] && two_collisions[run] == 0) begin
