@@ -31,6 +31,11 @@ module kao_relay
     input  logic                            rd_ctx_i,
     input  logic [     ColW-1:0]            rd_col_i,
     output logic [WinRounds-1:0][Lanes-1:0] rd_data_o,
+    output logic                            rd_err_o,
+
+    // Store checks
+    output ecc_report_t                ecc_o,
+    output logic        [Contexts-1:0] store_err_o,
 
     // Activity
     output logic [3:0] sram_access_o
@@ -53,6 +58,15 @@ module kao_relay
   localparam int unsigned PaddedLanes = Groups * GroupLanes;
   localparam int unsigned GroupSumW = LaneSumW + 3;
   localparam int unsigned BeatWeightW = GroupSumW + 3;
+  localparam int unsigned PriorCheckW = secded_check_width(PriorWordW, EccSegmentW);
+  localparam int unsigned StrengthCheckW = secded_check_width(StrengthWordW, EccSegmentW);
+  localparam int unsigned HardCheckW = secded_check_width(HardWordW, EccSegmentW);
+  localparam int unsigned PriorSegments = (PriorWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned StrengthSegments = (StrengthWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned HardSegments = (HardWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned PriorRamW = PriorWordW + PriorCheckW;
+  localparam int unsigned StrengthRamW = StrengthWordW + StrengthCheckW;
+  localparam int unsigned HardRamW = HardWordW + HardCheckW;
 
   // Assemble each table line before writing it
   logic [PriorWordW-1:0] prior_line_q, prior_line_d;
@@ -119,6 +133,24 @@ module kao_relay
     end
   end
 
+  // Encode the table lines
+  logic [PriorCheckW-1:0] prior_check;
+  logic [StrengthCheckW-1:0] strength_check;
+
+  kao_secded_enc #(
+      .DataWidth(PriorWordW)
+  ) u_prior_enc (
+      .data_i (prior_line_q),
+      .check_o(prior_check)
+  );
+
+  kao_secded_enc #(
+      .DataWidth(StrengthWordW)
+  ) u_strength_enc (
+      .data_i (strength_line_q),
+      .check_o(strength_check)
+  );
+
   // Read priors and strengths for pass beats in stage 0
   logic pass_beat;
   logic prior_req;
@@ -126,8 +158,8 @@ module kao_relay
   logic strength_req;
   logic [PriorAddrW-1:0] prior_addr;
   logic [StrengthAddrW-1:0] strength_addr;
-  logic [PriorWordW-1:0] prior_rdata;
-  logic [StrengthWordW-1:0] strength_rdata;
+  logic [PriorRamW-1:0] prior_rdata;
+  logic [StrengthRamW-1:0] strength_rdata;
 
   assign pass_beat = beat_i.valid && beat_i.kind != BeatLayer;
   assign strength_read = pass_beat && beat_i.kind == BeatInject && beat_i.restart;
@@ -139,30 +171,61 @@ module kao_relay
 
   kao_ram_1rw #(
       .Depth(PriorDepth),
-      .Width(PriorWordW)
+      .Width(PriorRamW)
   ) u_prior (
       .clk_i  (clk_i),
       .req_i  (prior_req),
       .we_i   (prior_write_q),
       .addr_i (prior_addr),
-      .wdata_i(prior_line_q),
+      .wdata_i({prior_check, prior_line_q}),
       .rdata_o(prior_rdata)
   );
 
   kao_ram_1rw #(
       .Depth(StrengthDepth),
-      .Width(StrengthWordW)
+      .Width(StrengthRamW)
   ) u_strength (
       .clk_i  (clk_i),
       .req_i  (strength_req),
       .we_i   (strength_write_q),
       .addr_i (strength_addr),
-      .wdata_i(strength_line_q),
+      .wdata_i({strength_check, strength_line_q}),
       .rdata_o(strength_rdata)
   );
 
-  assign inj_prior_o = prior_rdata;
-  assign inj_strength_o = strength_rdata;
+  // Correct the table words in stage 1
+  // The decoder sits between the macro output and the injection operand
+  // registers of kao_post. Injection takes the words in stage 1, so a stage
+  // of its own here would lengthen every beat.
+  logic [PriorWordW-1:0] prior_word;
+  logic [StrengthWordW-1:0] strength_word;
+  logic [PriorSegments-1:0] prior_corrected;
+  logic [PriorSegments-1:0] prior_uncorrectable;
+  logic [StrengthSegments-1:0] strength_corrected;
+  logic [StrengthSegments-1:0] strength_uncorrectable;
+
+  kao_secded_dec #(
+      .DataWidth(PriorWordW)
+  ) u_prior_dec (
+      .data_i         (prior_rdata[PriorWordW-1:0]),
+      .check_i        (prior_rdata[PriorRamW-1:PriorWordW]),
+      .data_o         (prior_word),
+      .corrected_o    (prior_corrected),
+      .uncorrectable_o(prior_uncorrectable)
+  );
+
+  kao_secded_dec #(
+      .DataWidth(StrengthWordW)
+  ) u_strength_dec (
+      .data_i         (strength_rdata[StrengthWordW-1:0]),
+      .check_i        (strength_rdata[StrengthRamW-1:StrengthWordW]),
+      .data_o         (strength_word),
+      .corrected_o    (strength_corrected),
+      .uncorrectable_o(strength_uncorrectable)
+  );
+
+  assign inj_prior_o = prior_word;
+  assign inj_strength_o = strength_word;
 
   // Keep the priors of solution and capture beats for stage 2
   logic hard_pass_s1_q;
@@ -175,7 +238,7 @@ module kao_relay
     end else begin
       hard_pass_s1_q <= pass_beat && beat_i.kind != BeatInject;
       if (hard_pass_s1_q) begin
-        prior_s2_q <= prior_rdata;
+        prior_s2_q <= prior_word;
       end
     end
   end
@@ -190,7 +253,8 @@ module kao_relay
   logic [Contexts-1:0][Stores-1:0] store_req;
   logic [Contexts-1:0][Stores-1:0] store_we;
   logic [Contexts-1:0][Stores-1:0][StoreAddrW-1:0] store_addr;
-  logic [Contexts-1:0][Stores-1:0][HardWordW-1:0] store_rdata;
+  logic [HardCheckW-1:0] hard_check;
+  logic [Contexts-1:0][Stores-1:0][HardRamW-1:0] store_rdata;
 
   // Rotate slot order into round order, taking round q of column j from slot (q + bank_j) mod 8
   always_comb begin
@@ -200,6 +264,13 @@ module kao_relay
       hard_word[q*Lanes+:Lanes] = hard_i.bits[SlotW'(q)+bank];
     end
   end
+
+  kao_secded_enc #(
+      .DataWidth(HardWordW)
+  ) u_store_enc (
+      .data_i (hard_word),
+      .check_o(hard_check)
+  );
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
@@ -219,13 +290,13 @@ module kao_relay
     for (genvar k = 0; k < Stores; k++) begin : g_store
       kao_ram_1rw #(
           .Depth(Cols),
-          .Width(HardWordW)
+          .Width(HardRamW)
       ) u_store (
           .clk_i  (clk_i),
           .req_i  (store_req[c][k]),
           .we_i   (store_we[c][k]),
           .addr_i (store_addr[c][k]),
-          .wdata_i(hard_word),
+          .wdata_i({hard_check, hard_word}),
           .rdata_o(store_rdata[c][k])
       );
     end
@@ -419,23 +490,159 @@ module kao_relay
   assign solve_done_ctx_o = solve_done_ctx_q;
 
   // Serve the committed read port
+  logic read_valid_q;
   logic read_ctx_q;
   logic read_ptr_q;
   logic read_zero_q;
+  logic [StoreAddrW-1:0] read_col_q;
+  logic [HardRamW-1:0] read_rdata;
+  logic [HardWordW-1:0] read_word;
+  logic [HardSegments-1:0] read_corrected;
+  logic [HardSegments-1:0] read_uncorrectable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_ctx_q  <= 1'b0;
-      read_ptr_q  <= 1'b0;
+      read_valid_q <= 1'b0;
+      read_ctx_q <= 1'b0;
+      read_ptr_q <= 1'b0;
       read_zero_q <= 1'b0;
-    end else if (rd_i) begin
-      read_ctx_q  <= rd_ctx_i;
-      read_ptr_q  <= best_ptr_q[rd_ctx_i];
-      read_zero_q <= zero_q[rd_ctx_i];
+      read_col_q <= '0;
+    end else begin
+      read_valid_q <= rd_i;
+      if (rd_i) begin
+        read_ctx_q <= rd_ctx_i;
+        read_ptr_q <= best_ptr_q[rd_ctx_i];
+        read_zero_q <= zero_q[rd_ctx_i];
+        read_col_q <= StoreAddrW'(rd_col_i);
+      end
     end
   end
 
-  assign rd_data_o = read_zero_q ? '0 : store_rdata[read_ctx_q][read_ptr_q];
+  // Correct the committed word after the store select
+  // The one decoder sits in the existing read cycle, so kao_commit sees the
+  // corrected word with the same one-cycle latency as before.
+  assign read_rdata = store_rdata[read_ctx_q][read_ptr_q];
+
+  kao_secded_dec #(
+      .DataWidth(HardWordW)
+  ) u_store_dec (
+      .data_i         (read_rdata[HardWordW-1:0]),
+      .check_i        (read_rdata[HardRamW-1:HardWordW]),
+      .data_o         (read_word),
+      .corrected_o    (read_corrected),
+      .uncorrectable_o(read_uncorrectable)
+  );
+
+  assign rd_data_o = read_zero_q ? '0 : read_word;
+  assign rd_err_o = read_valid_q && !read_zero_q && |read_uncorrectable;
+
+  // Classify the words checked in this cycle
+  // A skipped window reads its store but commits zeros, so its read is
+  // counted and never raises rd_err_o.
+  logic prior_check_q;
+  logic strength_check_q;
+  logic prior_ctx_q;
+  logic strength_ctx_q;
+  logic [PriorAddrW-1:0] prior_check_addr_q;
+  logic [StrengthAddrW-1:0] strength_check_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_check_q <= 1'b0;
+      strength_check_q <= 1'b0;
+      prior_ctx_q <= 1'b0;
+      strength_ctx_q <= 1'b0;
+      prior_check_addr_q <= '0;
+      strength_check_addr_q <= '0;
+    end else begin
+      prior_check_q <= pass_beat;
+      strength_check_q <= strength_read;
+      if (pass_beat) begin
+        prior_ctx_q <= beat_i.ctx;
+        prior_check_addr_q <= prior_addr;
+      end
+      if (strength_read) begin
+        strength_ctx_q <= beat_i.ctx;
+        strength_check_addr_q <= strength_addr;
+      end
+    end
+  end
+
+  typedef enum logic [1:0] {
+    CheckPrior,
+    CheckStrength,
+    CheckStore
+  } check_e;
+  localparam int unsigned Checks = 3;
+
+  logic [Checks-1:0] word_read;
+  logic [Checks-1:0] word_bad;
+  logic [Checks-1:0] word_fixed;
+  logic [Checks-1:0][EccAddrW-1:0] word_addr;
+  store_e [Checks-1:0] word_store;
+
+  always_comb begin
+    word_read[CheckPrior] = prior_check_q;
+    word_read[CheckStrength] = strength_check_q;
+    word_read[CheckStore] = read_valid_q;
+    word_bad[CheckPrior] = |prior_uncorrectable;
+    word_bad[CheckStrength] = |strength_uncorrectable;
+    word_bad[CheckStore] = |read_uncorrectable;
+    word_fixed[CheckPrior] = |prior_corrected;
+    word_fixed[CheckStrength] = |strength_corrected;
+    word_fixed[CheckStore] = |read_corrected;
+    word_addr[CheckPrior] = EccAddrW'(prior_check_addr_q);
+    word_addr[CheckStrength] = EccAddrW'(strength_check_addr_q);
+    word_addr[CheckStore] = EccAddrW'({read_ctx_q, read_ptr_q, read_col_q});
+    word_store[CheckPrior] = StorePrior;
+    word_store[CheckStrength] = StoreStrength;
+    word_store[CheckStore] = StoreBest;
+    word_bad &= word_read;
+    word_fixed &= word_read & ~word_bad;
+  end
+
+  // Register the report, naming an uncorrectable word before a corrected one
+  ecc_report_t ecc_d, ecc_q;
+  logic [Contexts-1:0] store_err_d, store_err_q;
+
+  always_comb begin
+    ecc_d = '0;
+    for (int unsigned index = 0; index < Checks; index++) begin
+      ecc_d.corrected = ecc_d.corrected + EccCountW'(word_fixed[index]);
+      ecc_d.uncorrectable = ecc_d.uncorrectable + EccCountW'(word_bad[index]);
+    end
+    for (int index = Checks - 1; index >= 0; index--) begin
+      if (word_fixed[index] && word_bad == '0) begin
+        ecc_d.store = word_store[index];
+        ecc_d.addr  = word_addr[index];
+      end
+    end
+    for (int index = Checks - 1; index >= 0; index--) begin
+      if (word_bad[index]) begin
+        ecc_d.store = word_store[index];
+        ecc_d.addr  = word_addr[index];
+      end
+    end
+
+    store_err_d = '0;
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      store_err_d[c] = (word_bad[CheckPrior] && prior_ctx_q == c[0]) ||
+          (word_bad[CheckStrength] && strength_ctx_q == c[0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+      store_err_q <= '0;
+    end else begin
+      ecc_q <= ecc_d;
+      store_err_q <= store_err_d;
+    end
+  end
+
+  assign ecc_o = ecc_q;
+  assign store_err_o = store_err_q;
 
   // Count enables of the six RAM instances, registered for the counter
   logic [3:0] access_d, access_q;
@@ -496,7 +703,18 @@ module kao_relay
   `KAO_ASSERT_INIT(TableFieldsFit, Bases == 2 && StrengthSets == 2 ** SetW && Cols <= 2 ** ColW)
   `KAO_ASSERT_INIT(TreeFitsSlots, Groups <= Slots && GroupLanes == Slots && PaddedLanes >= Lanes)
 
+  `KAO_ASSERT_INIT(StoreAddrFits, 2 + StoreAddrW <= EccAddrW && StrengthAddrW <= EccAddrW)
+
   `KAO_ASSERT_KNOWN(SolveDoneKnown, solve_done_o)
+  `KAO_ASSERT_KNOWN(EccKnown, ecc_o)
+  `KAO_ASSERT_KNOWN(StoreErrKnown, store_err_o)
+
+  // Check that every error flag comes with its report
+  `KAO_ASSERT(RdErrOnlyWithRead, rd_err_o |-> read_valid_q && !read_zero_q)
+  `KAO_ASSERT(StoreErrReported, |store_err_o |-> ecc_o.uncorrectable != '0)
+  `KAO_ASSERT(RdErrReported, rd_err_o |=> ecc_o.uncorrectable != '0)
+  `KAO_ASSERT(ReportNamesFailure,
+              ecc_o.corrected == '0 && ecc_o.uncorrectable == '0 |-> ecc_o == '0)
   `KAO_ASSERT_KNOWN(HardValidKnown, hard_i.valid)
 
   // Check that table lines complete in word order and never meet a pass read

@@ -187,6 +187,7 @@ module kao_top
   logic relay_rd_ctx;
   logic [ColW-1:0] relay_rd_col;
   logic [WinRounds-1:0][Lanes-1:0] relay_rd_data;
+  logic relay_rd_err;
   logic patch_valid;
   logic patch_ctx;
   logic [ColW-1:0] patch_col;
@@ -216,6 +217,10 @@ module kao_top
   logic [3:0] sram_relay;
   logic [1:0] sram_commit;
   logic [5:0] sram_access;
+
+  // Store checks
+  ecc_report_t [EccUnits-1:0] ecc_report;
+  logic [Contexts-1:0] store_err_relay;
 
   // Reset synchronizer
   kao_reset_sync u_reset_sync (
@@ -500,8 +505,15 @@ module kao_top
     .rd_ctx_i       (relay_rd_ctx),
     .rd_col_i       (relay_rd_col),
     .rd_data_o      (relay_rd_data),
+    .rd_err_o       (relay_rd_err),
+    .ecc_o          (ecc_report[EccRelay]),
+    .store_err_o    (store_err_relay),
     .sram_access_o  (sram_relay)
   );
+
+  // Sink the relay checks that no unit reads yet
+  logic unused_ecc;
+  assign unused_ecc = ^{ecc_report[EccRelay], store_err_relay, relay_rd_err};
 
   // Commit and frame output
   kao_commit u_commit (
