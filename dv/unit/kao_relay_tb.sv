@@ -19,6 +19,9 @@ module kao_relay_tb;
   logic rd_ctx;
   logic [ColW-1:0] rd_col;
   logic [WinRounds-1:0][Lanes-1:0] rd_data;
+  logic rd_err;
+  ecc_report_t ecc;
+  logic [Contexts-1:0] store_err;
   logic [3:0] sram_access;
 
   kao_relay u_dut (
@@ -38,6 +41,9 @@ module kao_relay_tb;
     .rd_ctx_i         (rd_ctx),
     .rd_col_i         (rd_col),
     .rd_data_o        (rd_data),
+    .rd_err_o         (rd_err),
+    .ecc_o            (ecc),
+    .store_err_o      (store_err),
     .sram_access_o    (sram_access)
   );
 
@@ -46,6 +52,11 @@ module kao_relay_tb;
   int unsigned errors;
   int unsigned checks;
   int unsigned seed;
+  localparam int unsigned PriorRamW = PriorWordW + secded_check_width(PriorWordW, EccSegmentW);
+  localparam int unsigned StrengthRamW = StrengthWordW +
+      secded_check_width(StrengthWordW, EccSegmentW);
+  localparam int unsigned HardRamW = HardWordW + secded_check_width(HardWordW, EccSegmentW);
+
   int prior[Bases][Cols][Lanes];
   int strength[Bases][StrengthSets][Cols][Lanes];
 
@@ -224,18 +235,136 @@ module kao_relay_tb;
     $display("ctx %0d pass done after %0d cycles", ctx, waited);
   endtask
 
-  task automatic check_committed(int ctx, pass_bits_t bits, bit zero);
+  // Read the committed words, expecting rd_err_o with the word of bad_col
+  task automatic check_committed(int ctx, pass_bits_t bits, bit zero, int bad_col = -1,
+                                 logic [HardWordW-1:0] bad_mask = '0);
     for (int j = 0; j < Cols; j++) begin
+      logic [HardWordW-1:0] expected;
       @(negedge clk);
       rd = 1'b1;
       rd_ctx = ctx[0];
       rd_col = ColW'(j);
       @(negedge clk);
       rd = 1'b0;
-      check(rd_data == (zero ? '0 : round_word(ctx, bits, j)),
-            $sformatf("committed word ctx %0d col %0d", ctx, j));
+      expected = zero ? '0 : round_word(ctx, bits, j);
+      if (j == bad_col) expected ^= bad_mask;
+      check(rd_data == expected, $sformatf("committed word ctx %0d col %0d", ctx, j));
+      check(rd_err == (j == bad_col), $sformatf("rd_err ctx %0d col %0d", ctx, j));
     end
   endtask
+
+  // Watch the store checks
+  int unsigned seen_corrected;
+  int unsigned seen_uncorrectable;
+  int unsigned seen_rd_err;
+  int unsigned seen_store_err[Contexts];
+  ecc_report_t seen_reports[$];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      seen_corrected += ecc.corrected;
+      seen_uncorrectable += ecc.uncorrectable;
+      if (ecc != '0) seen_reports.push_back(ecc);
+      if (rd_err) seen_rd_err++;
+      for (int c = 0; c < Contexts; c++) if (store_err[c]) seen_store_err[c]++;
+    end
+  end
+
+  task automatic clear_seen();
+    seen_corrected = 0;
+    seen_uncorrectable = 0;
+    seen_rd_err = 0;
+    seen_store_err = '{0, 0};
+    seen_reports.delete();
+  endtask
+
+  function automatic ecc_report_t report(int corrected, int uncorrectable, store_e store, int addr);
+    ecc_report_t value;
+    value.corrected = EccCountW'(corrected);
+    value.uncorrectable = EccCountW'(uncorrectable);
+    value.store = store;
+    value.addr = EccAddrW'(addr);
+    return value;
+  endfunction
+
+  // Compare the reports and flags seen since the last clear
+  task automatic expect_seen(string what, ecc_report_t expected[$], int store_err_0 = 0,
+                             int store_err_1 = 0, int rd_errs = 0);
+    int corrected = 0;
+    int uncorrectable = 0;
+    repeat (4) @(negedge clk);
+    foreach (expected[index]) begin
+      corrected += expected[index].corrected;
+      uncorrectable += expected[index].uncorrectable;
+    end
+    check(seen_corrected == corrected && seen_uncorrectable == uncorrectable,
+          $sformatf("%s: %0d corrected and %0d uncorrectable, expected %0d and %0d", what,
+                    seen_corrected, seen_uncorrectable, corrected, uncorrectable));
+    check(seen_reports.size() == expected.size(),
+          $sformatf("%s: %0d reports, expected %0d", what, seen_reports.size(), expected.size()));
+    foreach (expected[index]) begin
+      if (index < seen_reports.size()) begin
+        check(seen_reports[index] == expected[index],
+              $sformatf("%s: report %0d is %0d/%0d store %s addr 0x%0h, expected store %s addr 0x%0h",
+                        what, index, seen_reports[index].corrected,
+                        seen_reports[index].uncorrectable, seen_reports[index].store.name(),
+                        seen_reports[index].addr, expected[index].store.name(),
+                        expected[index].addr));
+      end
+    end
+    check(seen_store_err[0] == store_err_0 && seen_store_err[1] == store_err_1,
+          $sformatf("%s: store_err pulses %0d and %0d, expected %0d and %0d", what,
+                    seen_store_err[0], seen_store_err[1], store_err_0, store_err_1));
+    check(seen_rd_err == rd_errs,
+          $sformatf("%s: %0d rd_err, expected %0d", what, seen_rd_err, rd_errs));
+    $display("%s: %0d reports as expected", what, seen_reports.size());
+    clear_seen();
+  endtask
+
+  // Flip bits of one stored word through the RAM model backdoor
+  task automatic flip_prior(int basis, int col, logic [PriorRamW-1:0] mask);
+    u_dut.u_prior.flip(unsigned'(basis * 16 + col), mask);
+  endtask
+
+  task automatic flip_strength(int basis, int set, int col, logic [StrengthRamW-1:0] mask);
+    u_dut.u_strength.flip(unsigned'(basis * 64 + set * 16 + col), mask);
+  endtask
+
+  task automatic flip_store(int ctx, int store, int col, logic [HardRamW-1:0] mask);
+    case ({ctx[0], store[0]})
+      2'b00: u_dut.g_context[0].g_store[0].u_store.flip(unsigned'(col), mask);
+      2'b01: u_dut.g_context[0].g_store[1].u_store.flip(unsigned'(col), mask);
+      2'b10: u_dut.g_context[1].g_store[0].u_store.flip(unsigned'(col), mask);
+      default: u_dut.g_context[1].g_store[1].u_store.flip(unsigned'(col), mask);
+    endcase
+  endtask
+
+  // Apply a flip of data bits to the expected priors or strengths, so that
+  // run_pass expects the word as read
+  task automatic model_prior_flip(int basis, int col, logic [PriorWordW-1:0] mask);
+    for (int c = 0; c < Lanes; c++) prior[basis][col][c] ^= int'(mask[PriorW*c+:PriorW]);
+  endtask
+
+  task automatic model_strength_flip(int basis, int set, int col, logic [StrengthWordW-1:0] mask);
+    for (int c = 0; c < Lanes; c++)
+      strength[basis][set][col][c] ^= int'(mask[StrengthW*c+:StrengthW]);
+  endtask
+
+  function automatic int random_bit(int low, int count);
+    return low + int'($urandom % unsigned'(count));
+  endfunction
+
+  // Pick two distinct data bits of one segment
+  function automatic logic [HardRamW-1:0] double_mask(int segment, int data_width);
+    int width = data_width - segment * EccSegmentW < EccSegmentW ?
+        data_width - segment * EccSegmentW : EccSegmentW;
+    int first = random_bit(0, width);
+    int second = (first + 1 + random_bit(0, width - 1)) % width;
+    logic [HardRamW-1:0] mask = '0;
+    mask[segment*EccSegmentW+first] = 1'b1;
+    mask[segment*EccSegmentW+second] = 1'b1;
+    return mask;
+  endfunction
 
   initial begin
     pass_bits_t pass_a;
@@ -249,6 +378,10 @@ module kao_relay_tb;
     pass_bits_t fallback_a;
     pass_bits_t fallback_b;
     int order[Cols];
+    ecc_report_t expected[$];
+    logic [PriorRamW-1:0] prior_mask[4];
+    logic [StrengthRamW-1:0] strength_mask[4];
+    logic [HardRamW-1:0] store_mask;
 
     errors = 0;
     checks = 0;
@@ -267,6 +400,7 @@ module kao_relay_tb;
     rd_col = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    clear_seen();
 
     $display("loading tables");
     load_tables();
@@ -392,6 +526,176 @@ module kao_relay_tb;
     run_pass(0, BeatSolve, -1, pass_d);
     wait_done(0);
     check_committed(0, pass_d, 1'b0);
+
+    $display("no store check fires in the clean run");
+    expected.delete();
+    expect_seen("clean run", expected);
+
+    // Start from reset, so that the best pointers are known: the first
+    // selection of a context makes store 1 its best. The RAMs keep their words.
+    $display("reset before the store checks");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    win_start = 2'b11;
+    @(negedge clk);
+    win_start = '0;
+
+    $display("single prior flips are corrected at every read");
+    prior_mask[0] = PriorRamW'(1) << random_bit(0, PriorWordW);
+    prior_mask[1] = PriorRamW'(1) << random_bit(PriorWordW, PriorRamW - PriorWordW);
+    flip_prior(0, 3, prior_mask[0]);
+    flip_prior(1, 11, prior_mask[1]);
+    run_pass(0, BeatInject, -1, random_pass(0));
+    run_pass(0, BeatInject, -1, random_pass(0));
+    expected.delete();
+    expected.push_back(report(1, 0, StorePrior, 3));
+    expected.push_back(report(1, 0, StorePrior, 3));
+    expect_seen("prior data bit", expected);
+    pass_a = random_pass(20);
+    pass_b = random_pass(40);
+    run_pass(1, BeatSolve, -1, pass_a);
+    wait_done(1);
+    check(u_dut.best_weight_q[1] == WeightW'(pass_weight(1, pass_a)), "weight with a prior flip");
+    run_pass(1, BeatSolve, -1, pass_b);
+    wait_done(1);
+    check_committed(1, pass_a, 1'b0);
+    expected.delete();
+    expected.push_back(report(1, 0, StorePrior, 16 + 11));
+    expected.push_back(report(1, 0, StorePrior, 16 + 11));
+    expect_seen("prior check bit", expected);
+    flip_prior(0, 3, prior_mask[0]);
+    flip_prior(1, 11, prior_mask[1]);
+
+    $display("single strength flips are corrected");
+    strength_mask[0] = StrengthRamW'(1) << random_bit(0, StrengthWordW);
+    strength_mask[1] = StrengthRamW'(1) << random_bit(StrengthWordW, StrengthRamW - StrengthWordW);
+    flip_strength(1, 2, 5, strength_mask[0]);
+    flip_strength(0, 3, 0, strength_mask[1]);
+    run_pass(1, BeatInject, 2, random_pass(0));
+    run_pass(0, BeatInject, 3, random_pass(0));
+    expected.delete();
+    expected.push_back(report(1, 0, StoreStrength, 64 + 2 * 16 + 5));
+    expected.push_back(report(1, 0, StoreStrength, 3 * 16));
+    expect_seen("strength data and check bits", expected);
+    flip_strength(1, 2, 5, strength_mask[0]);
+    flip_strength(0, 3, 0, strength_mask[1]);
+
+    $display("a word with one flip in each of two segments is corrected and counted once");
+    prior_mask[0] = '0;
+    prior_mask[0][5] = 1'b1;
+    prior_mask[0][EccSegmentW+5] = 1'b1;
+    flip_prior(1, 0, prior_mask[0]);
+    run_pass(1, BeatInject, -1, random_pass(0));
+    expected.delete();
+    expected.push_back(report(1, 0, StorePrior, 16));
+    expect_seen("two segments", expected);
+    flip_prior(1, 0, prior_mask[0]);
+
+    $display("double flips in one beat's prior and strength words");
+    // Column 1 has a double prior error and a single strength error, column 2
+    // the reverse. The uncorrectable word is named in both cycles.
+    prior_mask[0] = PriorRamW'(double_mask(2, PriorWordW));
+    strength_mask[0] = StrengthRamW'(1) << random_bit(0, StrengthWordW);
+    prior_mask[1] = PriorRamW'(1) << random_bit(0, PriorWordW);
+    strength_mask[1] = '0;
+    strength_mask[1][EccSegmentW+random_bit(0, EccSegmentW)] = 1'b1;
+    strength_mask[1][StrengthWordW+8+random_bit(0, 8)] = 1'b1;
+    flip_prior(0, 1, prior_mask[0]);
+    flip_strength(0, 0, 1, strength_mask[0]);
+    flip_prior(0, 2, prior_mask[1]);
+    flip_strength(0, 0, 2, strength_mask[1]);
+    model_prior_flip(0, 1, prior_mask[0][PriorWordW-1:0]);
+    model_strength_flip(0, 0, 2, strength_mask[1][StrengthWordW-1:0]);
+    run_pass(0, BeatInject, 0, random_pass(0));
+    expected.delete();
+    expected.push_back(report(1, 1, StorePrior, 1));
+    expected.push_back(report(1, 1, StoreStrength, 2));
+    expect_seen("same-cycle words", expected, 2, 0);
+    flip_prior(0, 1, prior_mask[0]);
+    flip_strength(0, 0, 1, strength_mask[0]);
+    flip_prior(0, 2, prior_mask[1]);
+    flip_strength(0, 0, 2, strength_mask[1]);
+    model_prior_flip(0, 1, prior_mask[0][PriorWordW-1:0]);
+    model_strength_flip(0, 0, 2, strength_mask[1][StrengthWordW-1:0]);
+
+    $display("a double prior flip in a solution pass weighs the word as read");
+    @(negedge clk);
+    win_start = 2'b10;
+    @(negedge clk);
+    win_start = '0;
+    prior_mask[2] = PriorRamW'(double_mask(5, PriorWordW));
+    flip_prior(1, 8, prior_mask[2]);
+    model_prior_flip(1, 8, prior_mask[2][PriorWordW-1:0]);
+    pass_d = random_pass(50);
+    run_pass(1, BeatSolve, -1, pass_d);
+    wait_done(1);
+    check(u_dut.best_weight_q[1] == WeightW'(pass_weight(1, pass_d)), "weight as read");
+    check_committed(1, pass_d, 1'b0);
+    expected.delete();
+    expected.push_back(report(0, 1, StorePrior, 16 + 8));
+    expect_seen("prior double", expected, 0, 1);
+    flip_prior(1, 8, prior_mask[2]);
+    model_prior_flip(1, 8, prior_mask[2][PriorWordW-1:0]);
+
+    $display("a double strength flip in a restart injection");
+    strength_mask[2] = StrengthRamW'(double_mask(1, StrengthWordW));
+    flip_strength(1, 1, 9, strength_mask[2]);
+    model_strength_flip(1, 1, 9, strength_mask[2][StrengthWordW-1:0]);
+    run_pass(1, BeatInject, 1, random_pass(0));
+    expected.delete();
+    expected.push_back(report(0, 1, StoreStrength, 64 + 16 + 9));
+    expect_seen("strength double", expected, 0, 1);
+    flip_strength(1, 1, 9, strength_mask[2]);
+    model_strength_flip(1, 1, 9, strength_mask[2][StrengthWordW-1:0]);
+
+    $display("single flips in the best store are corrected at the commit read");
+    pass_a = random_pass(20);
+    pass_c = random_pass(5);
+    check(pass_weight(0, pass_c) < pass_weight(0, pass_a), "store test weights");
+    run_pass(0, BeatSolve, -1, pass_a);
+    wait_done(0);
+    flip_store(0, 1, 7, HardRamW'(1) << random_bit(0, HardWordW));
+    flip_store(0, 1, 2, HardRamW'(1) << random_bit(HardWordW, HardRamW - HardWordW));
+    check_committed(0, pass_a, 1'b0);
+    expected.delete();
+    expected.push_back(report(1, 0, StoreBest, 'h12));
+    expected.push_back(report(1, 0, StoreBest, 'h17));
+    expect_seen("best store", expected);
+
+    $display("a flip in the candidate store is overwritten by the next pass");
+    flip_store(0, 0, 4, double_mask(3, HardWordW));
+    run_pass(0, BeatSolve, -1, pass_c);
+    wait_done(0);
+    check_committed(0, pass_c, 1'b0);
+    expected.delete();
+    expect_seen("candidate store", expected);
+
+    $display("a double flip in the best store raises rd_err_o");
+    store_mask = double_mask(5, HardWordW);
+    flip_store(0, 0, 10, store_mask);
+    check_committed(0, pass_c, 1'b0, 10, store_mask[HardWordW-1:0]);
+    expected.delete();
+    expected.push_back(report(0, 1, StoreBest, 'h0a));
+    expect_seen("best store double", expected, 0, 0, 1);
+    flip_store(0, 0, 10, store_mask);
+
+    $display("a skipped window counts its store read and raises no rd_err_o");
+    store_mask = double_mask(0, HardWordW);
+    flip_store(0, 0, 3, store_mask);
+    @(negedge clk);
+    win_start = 2'b01;
+    win_skip = 2'b01;
+    @(negedge clk);
+    win_start = '0;
+    win_skip = '0;
+    check_committed(0, pass_c, 1'b1);
+    expected.delete();
+    expected.push_back(report(0, 1, StoreBest, 'h03));
+    expect_seen("skipped window", expected);
+    flip_store(0, 0, 3, store_mask);
 
     repeat (5) @(negedge clk);
     $display("checks %0d", checks);
