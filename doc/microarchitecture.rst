@@ -384,15 +384,15 @@ Stores
      - 1R1W
    * - Prior table
      - kao_relay
-     - 32 words x 384 bits, 24 used
+     - 32 words x 432 bits (384 data, 48 check), 24 used
      - 1RW SRAM
    * - Strength table
      - kao_relay
-     - 128 words x 256 bits, 96 used
+     - 128 words x 288 bits (256 data, 32 check), 96 used
      - 1RW SRAM
    * - Solution stores
      - kao_relay
-     - 2 contexts x 2 x 12 words x 512 bits
+     - 2 contexts x 2 x 12 words x 576 bits (512 data, 64 check)
      - 1RW SRAM
    * - Observable masks
      - kao_commit
@@ -443,6 +443,142 @@ It XORs ``mask`` into the word at ``address``, check bits included, and the next
      - none
 
 The task is compiled only outside ``SYNTHESIS`` and ``KAO_ASAP7``, so the product contains no injection logic.
+
+Relay store checks
+~~~~~~~~~~~~~~~~~~
+
+Every word of the six kao_relay RAMs carries SECDED check bits above its data, 8 check bits per 64 data bits (``kao_secded_enc`` on the write data, ``kao_secded_dec`` on the read data). The check bits of segment ``s`` (data bits ``64s`` to ``64s + 63``) are check bits ``8s`` to ``8s + 7``, the Hamming bits followed by the overall parity bit. A single flip in data or check bits is corrected, and two flips in one segment are uncorrectable. The words below are those of the 64-lane build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 10 40
+
+   * - Store
+     - Instance below kao_top
+     - Words
+     - Word layout
+   * - Prior table
+     - ``u_relay.u_prior``
+     - 32
+     - Prior of lane ``c`` in bits ``6c + 5`` to ``6c`` (6 segments), check bits 431 to 384
+   * - Strength table
+     - ``u_relay.u_strength``
+     - 128
+     - Strength of lane ``c`` in bits ``4c + 3`` to ``4c`` (4 segments), check bits 287 to 256
+   * - Solution store ``k`` of context ``c``
+     - ``u_relay.g_context[c].g_store[k].u_store``
+     - 12
+     - Hard decision of window round ``q``, lane ``c`` in bit ``64q + c``, so segment ``q`` is round ``q``; check bits 575 to 512
+
+The RAM word address and the address reported in ``ecc_o.addr`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Store
+     - RAM word address
+     - ``ecc_o.addr``
+   * - Prior table
+     - ``16 * basis + col``
+     - the RAM word address
+   * - Strength table
+     - ``64 * basis + 16 * set + col``
+     - the RAM word address
+   * - Solution stores
+     - ``col``
+     - ``32 * c + 16 * k + col``
+
+``col`` is the block column (0 to 11, words 12 to 15 of each block are never used), ``basis`` is the context, ``set`` is the strength set, and ``k`` is the physical store. The two stores of a context swap roles at every selection, and ``best_ptr_q[c]`` names the store that holds the best word. A report of a solution store always names ``StoreBest`` (see below), and bit 4 of its address tells you which physical store was read.
+
+Reads
+^^^^^
+
+You can predict the reads of a flipped word from the pass schedule. A flip stays in the word and is counted again at every read until the word is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Word
+     - Reads
+   * - Prior ``(basis, col)``
+     - One read in stage 0 of every pass beat of that column and context: every injection pass (leg 0 and restart legs, with or without ``fallback``), every solution pass and every capture pass. Layer beats never read it. The table is written only while an image loads.
+   * - Strength ``(basis, set, col)``
+     - One read in stage 0 of every injection-pass beat of that column in a restart leg that uses the set (leg ``n`` uses set ``(n - 1) mod 4``). Leg 0 never reads the table.
+   * - Solution store ``(c, k, col)``
+     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included, so 12 reads per window (one per column). Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
+
+Timing
+^^^^^^
+
+The prior and strength words are corrected inside the existing read stage, and the committed word is corrected inside the existing commit read cycle, so every latency is unchanged:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Read
+     - Latency
+   * - Injection operands (``inj_prior_o``, ``inj_strength_o``)
+     - Corrected words in stage 1, registered by kao_post in stage 1 as before. W and the layer spacing are unchanged.
+   * - Solution-pass priors
+     - Corrected word in stage 1, registered in ``prior_s2_q`` for the weight in stage 2 as before
+   * - Commit read (``rd_i`` to ``rd_data_o`` and ``rd_err_o``)
+     - One cycle, as before. The decoder follows the store select, so one decoder serves the four stores.
+
+These paths were timed with a module-level mapping onto the slow-corner cells (``syn/kao_fanout.tcl``, see README) followed by OpenSTA with the slow-corner libraries, an ideal 1,876 ps clock, no wire load and zero port delays. The figures are before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path
+     - kao_relay (ps)
+     - Next unit (ps)
+     - Slack (ps)
+   * - Prior macro to ``inj_prior_o``, then kao_post_fwd to its operand registers (8 lanes)
+     - 943
+     - 526
+     - 407
+   * - Commit read macro to ``rd_data_o``, then kao_commit to its record registers
+     - 1,072
+     - 509
+     - 295
+   * - Store select to ``rd_err_o``
+     - 1,051
+     -
+     -
+   * - ``hard_i`` through the encoder to the store macro write data, with setup
+     - 1,507
+     -
+     - 369
+   * - Prior macro to ``prior_s2_q``, with setup
+     - 1,003
+     -
+     - 873
+
+Of the 943 ps to ``inj_prior_o``, the macro access takes 218 ps, the hold multiplexer of the wrapper about 90 ps and the decoder the rest. The kao_commit figure is that of the unit before its own store checks, so the logic that kao_commit places between ``rd_data_i`` and a register must stay within about 780 ps. In this mapping the six instances are built from 48 tiles of ``fakeram7_128x64`` (7 for the prior table, 5 for the strength table and 9 for each solution store).
+
+Reports
+^^^^^^^
+
+Up to three words are checked in one cycle: a prior word, a strength word and the committed word. ``ecc_o`` is registered and appears two cycles after the read request, that is, in stage 2 for a pass beat. A word counts once, as uncorrectable when any segment is uncorrectable and otherwise as corrected when any segment was corrected. The store and address name an uncorrectable word before a corrected one, and otherwise the first in the order prior, strength, solution store. The data used is always the corrected word, or the word as read when it is uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Meaning
+   * - ``ecc_o``
+     - Counts, store and address of the words checked in the cycle before, all zero when no word failed
+   * - ``store_err_o[c]``
+     - A one-cycle pulse, together with ``ecc_o``, for an uncorrectable prior or strength word read by a pass beat of context ``c``
+   * - ``rd_err_o``
+     - An uncorrectable committed word, valid with ``rd_data_o``
+
+Every table read is made by a pass beat, so every uncorrectable table word raises ``store_err_o`` for the context of the beat. The commit read raises only ``rd_err_o``, and kao_commit decides the window flag from it. A skipped window reads its store but commits zeros, so an uncorrectable word read for it is counted in ``ecc_o`` and raises no ``rd_err_o``.
 
 Control fan-out
 ---------------

@@ -200,7 +200,7 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_sched with kao_sched_steer and kao_sched_board
    * - ``relay``
      - kao_relay_tb
-     - kao_relay with kao_adder_tree
+     - kao_relay with kao_adder_tree, kao_secded_enc and kao_secded_dec, with single and double flips in every store
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
