@@ -15,15 +15,24 @@ module kao_msg
     // Write from the check-node unit
     input cnu_out_t wr_i,
 
+    // Read checks
+    output ecc_report_t                ecc_o,
+    output logic        [Contexts-1:0] store_err_o,
+
     // Activity
     output logic [1:0] sram_access_o
 );
+
+  localparam int unsigned StoreW = MsgWordW + Lanes;
 
   logic first_beat;
   logic read_en;
   logic [MsgAddrW-1:0] read_addr;
   logic [MsgAddrW-1:0] write_addr;
   logic [MsgWordW-1:0] read_word;
+  logic [StoreW-1:0] store_rword;
+  logic [Lanes-1:0] write_parity;
+  logic [Lanes-1:0] read_parity;
   logic zero_q;
 
   assign first_beat = beat_i.valid && beat_i.kind == BeatLayer && beat_i.first;
@@ -33,22 +42,86 @@ module kao_msg
   assign read_addr  = {beat_i.ctx, beat_i.layer};
   assign write_addr = {wr_i.ctx, wr_i.layer};
 
+  // Store one parity bit per lane above the data
+  kao_parity #(
+      .DataWidth   (MsgWordW),
+      .SegmentWidth(MsgCheckW)
+  ) u_write_parity (
+      .data_i  (wr_i.msg),
+      .parity_o(write_parity)
+  );
+
   // Give every tile group its own buffered copy of the controls
   // The beat arrives in the access cycle, so the registered copies of the line
   // stores would read a cycle late here.
   kao_ram_1r1w #(
       .Depth        (MsgDepth),
-      .Width        (MsgWordW),
+      .Width        (StoreW),
       .BufferControl(1'b1)
   ) u_store (
       .clk_i  (clk_i),
       .re_i   (read_en),
       .raddr_i(read_addr),
-      .rdata_o(read_word),
+      .rdata_o(store_rword),
       .we_i   (wr_i.valid),
       .waddr_i(write_addr),
-      .wdata_i(wr_i.msg)
+      .wdata_i({write_parity, wr_i.msg})
   );
+
+  assign read_word = store_rword[MsgWordW-1:0];
+
+  kao_parity #(
+      .DataWidth   (MsgWordW),
+      .SegmentWidth(MsgCheckW)
+  ) u_read_parity (
+      .data_i  (read_word),
+      .parity_o(read_parity)
+  );
+
+  // Check every read in the cycle after its data
+  // The word goes on as read in stage 1, the lane mismatches are registered in
+  // stage 2 and the report in stage 3. These registers are reloaded in every
+  // engine cycle, and the engine clock runs well past the last message read, so
+  // the report and store_err_o are zero whenever that clock stops.
+  logic data_valid_q;
+  logic [MsgAddrW-1:0] data_addr_q;
+  logic [Lanes-1:0] fail_q;
+  logic [MsgAddrW-1:0] fail_addr_q;
+  logic failed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_q <= 1'b0;
+      fail_q       <= '0;
+    end else begin
+      data_valid_q <= read_en;
+      fail_q       <= data_valid_q ? read_parity ^ store_rword[StoreW-1:MsgWordW] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data_addr_q <= read_addr;
+    fail_addr_q <= data_addr_q;
+  end
+
+  // Report the failing word, its address is {ctx, layer}
+  assign failed = |fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_o       <= '0;
+      store_err_o <= '0;
+    end else begin
+      ecc_o <= '0;
+      store_err_o <= '0;
+      if (failed) begin
+        ecc_o.uncorrectable <= EccCountW'(1);
+        ecc_o.store <= StoreMsg;
+        ecc_o.addr <= EccAddrW'(fail_addr_q);
+        store_err_o[fail_addr_q[MsgAddrW-1]] <= 1'b1;
+      end
+    end
+  end
 
   // Register the zero flag of the first beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,5 +156,11 @@ module kao_msg
   `KAO_ASSERT(ReadKnown, first_beat |-> !$isunknown({beat_i.ctx, beat_i.layer, beat_i.zero_msg}))
   `KAO_ASSERT(WriteKnown, wr_i.valid |-> !$isunknown({wr_i.ctx, wr_i.layer}))
   `KAO_ASSERT_NEVER(NoReadWriteCollision, read_en && wr_i.valid && read_addr == write_addr)
+
+  // A report must never outlive its read, because the register would then hold
+  // it while the engine clock is off.
+  `KAO_ASSERT_KNOWN(ReportKnown, {ecc_o, store_err_o})
+  `KAO_ASSERT(ReportWithStoreErr, (ecc_o.uncorrectable != '0) == (store_err_o != '0))
+  `KAO_ASSERT(ReportAfterRead, ecc_o != '0 |-> $past(read_en, 3))
 
 endmodule

@@ -41,9 +41,23 @@ module kao_post
     // Hard decisions of pass beats
     output hard_beat_t hard_o,
 
+    // Read checks
+    output ecc_report_t                ecc_o,
+    output logic        [Contexts-1:0] store_err_o,
+
     // Activity
     output logic [4:0] sram_access_o
 );
+
+  // Store words with even parity per 64 data bits above the data
+  localparam int unsigned BankParityW = (PostWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned BankWordW = PostWordW + BankParityW;
+  localparam int unsigned LinePostDataW = $bits(post_beat_t);
+  localparam int unsigned LinePostParityW = (LinePostDataW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned LinePostWordW = LinePostDataW + LinePostParityW;
+  localparam int unsigned LineMsgDataW = $bits(edge_line_t);
+  localparam int unsigned LineMsgParityW = (LineMsgDataW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned LineMsgWordW = LineMsgDataW + LineMsgParityW;
 
   // Beat positions after stage 5
   // late_q[k] holds the beat in stage k and tail_q[k] the beat in stage W - k.
@@ -137,39 +151,82 @@ module kao_post
   logic [2:0] line_count_q;
   post_beat_t line_p_rdata;
   edge_line_t line_r_rdata;
+  logic [LinePostWordW-1:0] line_p_rword;
+  logic [LineMsgWordW-1:0] line_r_rword;
+  logic [LinePostParityW-1:0] line_p_wparity;
+  logic [LineMsgParityW-1:0] line_r_wparity;
+  logic [LinePostParityW-1:0] line_p_rparity;
+  logic [LineMsgParityW-1:0] line_r_rparity;
 
   assign line_index_next    = line_index_q + LineAddrW'(1);
   assign line_r_raddr_ahead = line_index_q - (write_latency_cfg - WriteLatencyW'(9));
   assign line_p_raddr_ahead = line_index_q - (write_latency_cfg - WriteLatencyW'(6));
 
+  // Store parity above the data of both line stores
+  kao_parity #(
+      .DataWidth   (LinePostDataW),
+      .SegmentWidth(EccSegmentW)
+  ) u_line_post_wparity (
+      .data_i  (line_p_wdata),
+      .parity_o(line_p_wparity)
+  );
+
+  kao_parity #(
+      .DataWidth   (LineMsgDataW),
+      .SegmentWidth(EccSegmentW)
+  ) u_line_msg_wparity (
+      .data_i  (line_r_wdata),
+      .parity_o(line_r_wparity)
+  );
+
   kao_ram_1r1w #(
       .Depth          (LineDepth),
-      .Width          ($bits(post_beat_t)),
+      .Width          (LinePostWordW),
       .RegisterControl(1'b1)
   ) u_line_post (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (line_p_read_ahead),
       .raddr_i(line_p_raddr_ahead),
-      .rdata_o(line_p_rdata),
+      .rdata_o(line_p_rword),
       .we_i   (line_p_write_ahead),
       .waddr_i(line_index_next),
-      .wdata_i(line_p_wdata)
+      .wdata_i({line_p_wparity, line_p_wdata})
   );
 
   kao_ram_1r1w #(
       .Depth          (LineDepth),
-      .Width          ($bits(edge_line_t)),
+      .Width          (LineMsgWordW),
       .RegisterControl(1'b1)
   ) u_line_msg (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (line_r_read_ahead),
       .raddr_i(line_r_raddr_ahead),
-      .rdata_o(line_r_rdata),
+      .rdata_o(line_r_rword),
       .we_i   (line_r_write_ahead),
       .waddr_i(line_index_next),
-      .wdata_i(line_r_wdata)
+      .wdata_i({line_r_wparity, line_r_wdata})
+  );
+
+  assign line_p_rdata = line_p_rword[LinePostDataW-1:0];
+  assign line_r_rdata = line_r_rword[LineMsgDataW-1:0];
+
+  // Recompute the parity of both read words
+  kao_parity #(
+      .DataWidth   (LinePostDataW),
+      .SegmentWidth(EccSegmentW)
+  ) u_line_post_rparity (
+      .data_i  (line_p_rdata),
+      .parity_o(line_p_rparity)
+  );
+
+  kao_parity #(
+      .DataWidth   (LineMsgDataW),
+      .SegmentWidth(EccSegmentW)
+  ) u_line_msg_rparity (
+      .data_i  (line_r_rdata),
+      .parity_o(line_r_rparity)
   );
 
   // Tap the beat in stage W-6, and its valid and kind in stage W-7
@@ -269,20 +326,167 @@ module kao_post
   assign write_drop = is_layer(tail_q[0].kind) && drop_i[tail_q[0].ctx];
   assign bank_write = write_slot_q & {Slots{!write_drop}};
 
-  // Instantiate the posterior banks
+  // Instantiate the posterior banks with parity above the data
+  logic [Slots-1:0][BankParityW-1:0] bank_wparity;
+  logic [Slots-1:0][BankParityW-1:0] bank_rparity;
+  logic [Slots-1:0][BankWordW-1:0] bank_rword;
+  logic [Slots-1:0][BankParityW-1:0] bank_mismatch;
+
   for (genvar slot = 0; slot < Slots; slot++) begin : g_bank
+    kao_parity #(
+        .DataWidth   (PostWordW),
+        .SegmentWidth(EccSegmentW)
+    ) u_wparity (
+        .data_i  (write_data[slot]),
+        .parity_o(bank_wparity[slot])
+    );
+
     kao_ram_1r1w #(
         .Depth(BankDepth),
-        .Width(PostWordW)
+        .Width(BankWordW)
     ) u_bank (
         .clk_i  (clk_i),
         .re_i   (bank_read[slot]),
         .raddr_i(bank_raddr[slot]),
-        .rdata_o(bank_rdata[slot]),
+        .rdata_o(bank_rword[slot]),
         .we_i   (bank_write[slot]),
         .waddr_i(bank_waddr_q[slot]),
-        .wdata_i(write_data[slot])
+        .wdata_i({bank_wparity[slot], write_data[slot]})
     );
+
+    assign bank_rdata[slot] = bank_rword[slot][PostWordW-1:0];
+
+    kao_parity #(
+        .DataWidth   (PostWordW),
+        .SegmentWidth(EccSegmentW)
+    ) u_rparity (
+        .data_i  (bank_rdata[slot]),
+        .parity_o(bank_rparity[slot])
+    );
+
+    assign bank_mismatch[slot] = bank_rparity[slot] ^ bank_rword[slot][BankWordW-1:PostWordW];
+  end
+
+  // Check every read in the cycle after its data
+  // The data path takes each word as read. The mismatch of every parity segment
+  // is registered beside it with the context and address of the read, and the
+  // report follows one cycle later. Banks report in stage 3, R_old in W - 3 and
+  // P_old in W. Every register below is reloaded in every engine cycle, and the
+  // engine clock runs at least 4 cycles past the last write-back, so the report
+  // and store_err_o are zero whenever that clock stops.
+  logic [Slots-1:0] bank_data_valid_q;
+  logic [Slots-1:0][BankAddrW-1:0] bank_data_addr_q;
+  logic bank_data_ctx_q;
+  logic line_p_access_q;
+  logic line_p_data_valid_q;
+  logic line_r_access_q;
+  logic line_r_data_valid_q;
+  logic [LineAddrW-1:0] line_p_access_addr_q;
+  logic [LineAddrW-1:0] line_p_data_addr_q;
+  logic [LineAddrW-1:0] line_r_access_addr_q;
+  logic [LineAddrW-1:0] line_r_data_addr_q;
+
+  logic [Slots-1:0][BankParityW-1:0] bank_fail_q;
+  logic [Slots-1:0][BankAddrW-1:0] bank_fail_addr_q;
+  logic bank_fail_ctx_q;
+  logic [LinePostParityW-1:0] line_p_fail_q;
+  logic [LineAddrW-1:0] line_p_fail_addr_q;
+  logic line_p_fail_ctx_q;
+  logic [LineMsgParityW-1:0] line_r_fail_q;
+  logic [LineAddrW-1:0] line_r_fail_addr_q;
+  logic line_r_fail_ctx_q;
+
+  // Follow every read to its data cycle, then register its mismatches
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_data_valid_q   <= '0;
+      line_p_access_q     <= 1'b0;
+      line_p_data_valid_q <= 1'b0;
+      line_r_access_q     <= 1'b0;
+      line_r_data_valid_q <= 1'b0;
+      bank_fail_q         <= '0;
+      line_p_fail_q       <= '0;
+      line_r_fail_q       <= '0;
+    end else begin
+      bank_data_valid_q   <= bank_read;
+      line_p_access_q     <= line_p_read_ahead;
+      line_p_data_valid_q <= line_p_access_q;
+      line_r_access_q     <= line_r_read_ahead;
+      line_r_data_valid_q <= line_r_access_q;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        bank_fail_q[slot] <= bank_data_valid_q[slot] ? bank_mismatch[slot] : '0;
+      end
+      line_p_fail_q <= line_p_data_valid_q ? line_p_rparity ^
+          line_p_rword[LinePostWordW-1:LinePostDataW] : '0;
+      line_r_fail_q <= line_r_data_valid_q ? line_r_rparity ^
+          line_r_rword[LineMsgWordW-1:LineMsgDataW] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bank_data_addr_q     <= bank_raddr;
+    bank_data_ctx_q      <= beat_i.ctx;
+    line_p_access_addr_q <= line_p_raddr_ahead;
+    line_p_data_addr_q   <= line_p_access_addr_q;
+    line_r_access_addr_q <= line_r_raddr_ahead;
+    line_r_data_addr_q   <= line_r_access_addr_q;
+    bank_fail_addr_q     <= bank_data_addr_q;
+    bank_fail_ctx_q      <= bank_data_ctx_q;
+    line_p_fail_addr_q   <= line_p_data_addr_q;
+    line_p_fail_ctx_q    <= tail_q[2].ctx;
+    line_r_fail_addr_q   <= line_r_data_addr_q;
+    line_r_fail_ctx_q    <= tail_q[5].ctx;
+  end
+
+  // Count the failing words and describe one
+  // The lowest failing bank is described first, then P_old, then R_old. A bank
+  // word address carries the bank number in its top three bits.
+  logic [Slots-1:0] bank_failed;
+  logic line_p_failed;
+  logic line_r_failed;
+  ecc_report_t report_d;
+  logic [Contexts-1:0] store_err_d;
+
+  always_comb begin
+    report_d = '0;
+    store_err_d = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      bank_failed[slot] = |bank_fail_q[slot];
+      report_d.uncorrectable = report_d.uncorrectable + EccCountW'(bank_failed[slot]);
+    end
+    line_p_failed = |line_p_fail_q;
+    line_r_failed = |line_r_fail_q;
+    report_d.uncorrectable = report_d.uncorrectable + EccCountW'(line_p_failed) +
+        EccCountW'(line_r_failed);
+
+    if (line_r_failed) begin
+      report_d.store = StoreLineMsg;
+      report_d.addr  = EccAddrW'(line_r_fail_addr_q);
+      store_err_d[line_r_fail_ctx_q] = 1'b1;
+    end
+    if (line_p_failed) begin
+      report_d.store = StoreLinePost;
+      report_d.addr  = EccAddrW'(line_p_fail_addr_q);
+      store_err_d[line_p_fail_ctx_q] = 1'b1;
+    end
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (bank_failed[slot]) begin
+        report_d.store = StorePost;
+        report_d.addr = EccAddrW'(bank_fail_addr_q[slot]);
+        report_d.addr[EccAddrW-1-:SlotW] = SlotW'(slot);
+        store_err_d[bank_fail_ctx_q] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_o       <= '0;
+      store_err_o <= '0;
+    end else begin
+      ecc_o       <= report_d;
+      store_err_o <= store_err_d;
+    end
   end
 
   // Advance the beat descriptors
@@ -458,6 +662,26 @@ module kao_post
     end
     `KAO_ASSERT_NEVER(NoWriteUnderRead, bank_write[slot] && stale_read)
   end
+
+  // Check the read checks against the beats
+  // A report must never outlive its read, because the register would then hold
+  // it while the engine clock is off.
+  logic bank_read_any;
+  logic line_p_data_due;
+  logic line_r_data_due;
+
+  assign bank_read_any   = |bank_read;
+  assign line_p_data_due = tail_q[2].valid && writes_back(tail_q[2].kind);
+  assign line_r_data_due = tail_q[5].valid && is_layer(tail_q[5].kind);
+
+  `KAO_ASSERT(PostDataOnTime, line_p_data_valid_q == line_p_data_due)
+  `KAO_ASSERT(MessageDataOnTime, line_r_data_valid_q == line_r_data_due)
+  `KAO_ASSERT_KNOWN(ReportKnown, {ecc_o, store_err_o})
+  `KAO_ASSERT(ReportNeverCorrected, ecc_o.corrected == '0)
+  `KAO_ASSERT(ReportWithStoreErr, (ecc_o.uncorrectable != '0) == (store_err_o != '0))
+  `KAO_ASSERT(ReportZeroWhenClean, ecc_o.uncorrectable == '0 |-> ecc_o == '0)
+  `KAO_ASSERT(ReportAfterRead, ecc_o.uncorrectable != '0 |-> $past(
+              bank_read_any, 3) || $past(line_p_read_ahead, 4) || $past(line_r_read_ahead, 4))
 `endif
 
 endmodule

@@ -217,6 +217,11 @@ module kao_top
   logic [1:0] sram_commit;
   logic [5:0] sram_access;
 
+  // Store read checks
+  ecc_report_t [EccUnits-1:0] ecc_report;
+  logic [Contexts-1:0] store_err_post;
+  logic [Contexts-1:0] store_err_msg;
+
   // Reset synchronizer
   kao_reset_sync u_reset_sync (
     .clk_i     (clk_i),
@@ -443,6 +448,8 @@ module kao_top
     .write_o        (write_ev),
     .drop_i         (drop),
     .hard_o         (hard_beat),
+    .ecc_o          (ecc_report[EccPost]),
+    .store_err_o    (store_err_post),
     .sram_access_o  (sram_post)
   );
 
@@ -463,8 +470,24 @@ module kao_top
     .beat_i        (beat_msg),
     .rd_data_o     (msg_rd_data),
     .wr_i          (cnu_out),
+    .ecc_o         (ecc_report[EccMsg]),
+    .store_err_o   (store_err_msg),
     .sram_access_o (sram_msg)
   );
+
+  // Tie off the reports of the units that do not check their reads yet
+  assign ecc_report[EccIngress] = '0;
+  assign ecc_report[EccRelay]   = '0;
+  assign ecc_report[EccCommit]  = '0;
+
+  // Sink the read checks until the registers and the scheduler take them
+  logic unused_ecc;
+  assign unused_ecc = ^{ecc_report, store_err_post, store_err_msg};
+
+  // The engine reports must be zero while the engine clock is stopped
+  `KAO_ASSERT_CLK(EngineReportsIdle, !engine_en && !test_en_i |-> ecc_report[EccPost] == '0 &&
+                  ecc_report[EccMsg] == '0 && store_err_post == '0 && store_err_msg == '0, clk_i,
+                  rst_n)
 
   // Convergence and skip
   kao_conv u_conv (
