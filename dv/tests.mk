@@ -36,7 +36,7 @@ cnu_SOURCES := rtl/kao_pkg.sv rtl/kao_cnu.sv dv/unit/kao_cnu_tb.sv
 cnu_FLAGS :=
 
 msg_TOP := kao_msg_tb
-msg_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_msg.sv dv/unit/kao_msg_tb.sv
+msg_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_parity.sv rtl/kao_msg.sv dv/unit/kao_msg_tb.sv
 msg_FLAGS :=
 
 # The macro build puts the store on register-file tiles with buffered control copies
@@ -69,7 +69,7 @@ commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_commit.sv dv/unit/ka
 commit_FLAGS :=
 
 post_TOP := kao_post_tb
-post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
+post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_parity.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
                 rtl/kao_post_fwd.sv rtl/kao_post_back.sv rtl/kao_post.sv \
                 rtl/kao_msg.sv dv/unit/kao_post_tb.sv
 # Bound loop unrolling, which otherwise makes the generated model too large to compile

@@ -5,12 +5,20 @@ module kao_msg_tb;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned ResetCycle = Cycles / 2;
+  localparam int unsigned CleanCycles = Cycles / 4;
+  localparam int unsigned StoreW = MsgWordW + Lanes;
+  localparam int unsigned ReportDelay = 2;
 
-  // Expect a control copy for every group of up to 15 of the 66 tiles
+  // Expect a control copy for every group of up to 15 of the 67 tiles
+  // Only the flop build has the flip backdoor, so the macro build runs clean.
 `ifdef KAO_ASAP7
   localparam int unsigned StoreCopies = 5;
+  localparam int unsigned StoreTiles = 67;
+  localparam bit Flips = 1'b0;
 `else
   localparam int unsigned StoreCopies = 1;
+  localparam int unsigned StoreTiles = 0;
+  localparam bit Flips = 1'b1;
 `endif
 
   logic clk = 1'b0;
@@ -18,6 +26,8 @@ module kao_msg_tb;
   beat_t beat;
   cnu_out_t write;
   cmsg_word_t read_data;
+  ecc_report_t report;
+  logic [Contexts-1:0] store_err;
   logic [1:0] sram_access;
 
   kao_msg u_dut (
@@ -26,6 +36,8 @@ module kao_msg_tb;
     .beat_i        (beat),
     .rd_data_o     (read_data),
     .wr_i          (write),
+    .ecc_o         (report),
+    .store_err_o   (store_err),
     .sram_access_o (sram_access)
   );
 
@@ -39,6 +51,17 @@ module kao_msg_tb;
   int unsigned seed;
   logic [MsgWordW-1:0] model[MsgDepth];
   logic [MsgWordW-1:0] expected;
+
+  // Flips not yet overwritten, and the reports due at each check
+  logic [StoreW-1:0] flipped[MsgDepth];
+  ecc_report_t report_due[int];
+  logic [Contexts-1:0] store_err_due[int];
+  int unsigned check_index;
+  int unsigned flips;
+  int unsigned silent_flips;
+  int unsigned data_flips;
+  int unsigned bad_reads;
+  int unsigned reports;
 
   task automatic check(bit condition, string message);
     checks++;
@@ -59,6 +82,43 @@ module kao_msg_tb;
   function automatic logic [MsgAddrW-1:0] address(logic ctx, logic [LayerW-1:0] layer);
     return {ctx, layer};
   endfunction
+
+  // Parity of the check word of every lane against its stored bit
+  function automatic bit word_fails(logic [StoreW-1:0] mask);
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (^{mask[MsgWordW+lane], mask[lane*MsgCheckW+:MsgCheckW]}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Flip one to three bits of a random word, data or parity
+  // Now and then a data bit and its lane's parity bit flip together, which
+  // parity cannot see.
+  task automatic flip_random();
+    int unsigned word;
+    int unsigned lane;
+    logic [StoreW-1:0] mask;
+    word = $urandom % MsgDepth;
+    mask = '0;
+    if ($urandom % 8 == 0) begin
+      lane = $urandom % Lanes;
+      mask[MsgWordW+lane] = 1'b1;
+      mask[lane*MsgCheckW+$urandom%MsgCheckW] = 1'b1;
+    end else begin
+      for (int unsigned bit_count = 1 + $urandom % 3; bit_count > 0; bit_count--) begin
+        if ($urandom % 4 == 0) mask[MsgWordW+$urandom%Lanes] = 1'b1;
+        else mask[$urandom%MsgWordW] = 1'b1;
+      end
+    end
+`ifndef KAO_ASAP7
+    u_dut.u_store.flip(word, mask);
+`endif
+    model[word] ^= mask[MsgWordW-1:0];
+    flipped[word] ^= mask;
+    flips++;
+    if (mask[MsgWordW-1:0] != '0) data_flips++;
+    if (!word_fails(flipped[word])) silent_flips++;
+  endtask
 
   // Drive one cycle of random beats and writes, never a write to the word read
   task automatic drive_random();
@@ -86,22 +146,48 @@ module kao_msg_tb;
   endtask
 
   // Check the outputs of the last cycle, then apply its write to the model
+  // The data goes on as read, flips included, and a failing read is reported
+  // two cycles after its data with the word address {ctx, layer}.
   task automatic check_cycle(beat_t last_beat, cnu_out_t last_write);
     logic first_beat;
     logic read_en;
+    logic [MsgAddrW-1:0] read_addr;
+    ecc_report_t report_expected;
+    logic [Contexts-1:0] store_err_expected;
     first_beat = last_beat.valid && last_beat.kind == BeatLayer && last_beat.first;
     read_en = first_beat && !last_beat.zero_msg;
+    read_addr = address(last_beat.ctx, last_beat.layer);
     if (first_beat) begin
-      expected = last_beat.zero_msg ? '0 : model[address(last_beat.ctx, last_beat.layer)];
+      expected = last_beat.zero_msg ? '0 : model[read_addr];
       if (read_en) reads++;
       else zero_reads++;
     end
+    if (read_en && word_fails(flipped[read_addr])) begin
+      report_expected = '0;
+      report_expected.uncorrectable = EccCountW'(1);
+      report_expected.store = StoreMsg;
+      report_expected.addr = EccAddrW'(read_addr);
+      report_due[check_index+ReportDelay] = report_expected;
+      store_err_due[check_index+ReportDelay] = Contexts'(1) << last_beat.ctx;
+      bad_reads++;
+    end
+    report_expected = report_due.exists(check_index) ? report_due[check_index] : '0;
+    store_err_expected = store_err_due.exists(check_index) ? store_err_due[check_index] : '0;
+    report_due.delete(check_index);
+    store_err_due.delete(check_index);
+    if (report != '0) reports++;
+    check(report === report_expected, $sformatf("report %p, expected %p", report,
+          report_expected));
+    check(store_err === store_err_expected, $sformatf("store_err %b, expected %b", store_err,
+          store_err_expected));
+    check_index++;
     check(read_data === cmsg_word_t'(expected), $sformatf(
           "read data of ctx %0d layer %0d differs", last_beat.ctx, last_beat.layer));
     check(sram_access === 2'(read_en) + 2'(last_write.valid), $sformatf(
           "access count %0d, expected %0d", sram_access, 2'(read_en) + 2'(last_write.valid)));
     if (last_write.valid) begin
       model[address(last_write.ctx, last_write.layer)] = last_write.msg;
+      flipped[address(last_write.ctx, last_write.layer)] = '0;
       writes++;
     end
   endtask
@@ -112,6 +198,12 @@ module kao_msg_tb;
     reads = 0;
     zero_reads = 0;
     writes = 0;
+    check_index = 0;
+    flips = 0;
+    silent_flips = 0;
+    data_flips = 0;
+    bad_reads = 0;
+    reports = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     beat = '0;
@@ -124,6 +216,13 @@ module kao_msg_tb;
     $display("store has %0d control copies", u_dut.u_store.Copies);
     check(u_dut.u_store.Copies == StoreCopies, $sformatf(
           "store has %0d control copies, expected %0d", u_dut.u_store.Copies, StoreCopies));
+`ifdef KAO_ASAP7
+    $display("store has %0d tiles of %0d x %0d bits", u_dut.u_store.DepthTiles *
+             u_dut.u_store.WidthTiles, u_dut.u_store.TileDepth, u_dut.u_store.TileWidth);
+    check(u_dut.u_store.DepthTiles * u_dut.u_store.WidthTiles == StoreTiles, $sformatf(
+          "store has %0d tiles, expected %0d", u_dut.u_store.DepthTiles * u_dut.u_store.WidthTiles,
+          StoreTiles));
+`endif
 
     // Fill every word, because the macro models start with random contents
     $display("filling %0d words", MsgDepth);
@@ -133,13 +232,18 @@ module kao_msg_tb;
       {write.ctx, write.layer} = MsgAddrW'(word);
       write.msg = random_word();
       model[word] = write.msg;
+      flipped[word] = '0;
       @(negedge clk);
     end
     write = '0;
     @(negedge clk);
     check(read_data === '0, "read data not zero before the first read");
+    check(report === '0 && store_err === '0, "report before the first read");
+    report_due.delete();
+    store_err_due.delete();
 
-    $display("random reads and writes for %0d cycles", Cycles);
+    $display("random reads and writes for %0d cycles, clean for the first %0d", Cycles,
+             CleanCycles);
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       if (cycle == ResetCycle) begin
         // Reset in mid-traffic, the store keeps its words and the read data is zero again
@@ -152,22 +256,42 @@ module kao_msg_tb;
         repeat (2) @(negedge clk);
         rst_n = 1'b1;
         expected = '0;
+        report_due.delete();
+        store_err_due.delete();
         @(negedge clk);
         check_cycle(beat, write);
       end
+      if (cycle == CleanCycles) begin
+        check(reports == 0, $sformatf("%0d reports in the clean cycles", reports));
+        $display("%0d clean cycles without a report", cycle);
+      end
       drive_random();
+      if (Flips && cycle >= CleanCycles && (cycle + 8 < ResetCycle || cycle > ResetCycle + 8)) begin
+        if ($urandom % 40 == 0) flip_random();
+      end
       @(negedge clk);
       check_cycle(beat, write);
       if (cycle % 5000 == 4999) begin
-        $display("%0d cycles, %0d reads, %0d zero reads, %0d writes", cycle + 1, reads,
-                 zero_reads, writes);
+        $display("%0d cycles, %0d reads, %0d zero reads, %0d writes, %0d flips, %0d reports",
+                 cycle + 1, reads, zero_reads, writes, flips, reports);
       end
     end
 
     beat = '0;
     write = '0;
-    repeat (2) @(negedge clk);
+    repeat (ReportDelay + 1) begin
+      @(negedge clk);
+      check_cycle(beat, write);
+    end
     check(reads > 1000 && zero_reads > 100 && writes > 1000, "too few reads or writes");
+    check(report_due.size() == 0, "reports never appeared");
+    $display("%0d flips (%0d in data, %0d leaving parity even), %0d failing reads, %0d reports",
+             flips, data_flips, silent_flips, bad_reads, reports);
+    if (Flips) begin
+      check(bad_reads > 50 && silent_flips > 0 && data_flips > 0, "too few flips or failing reads");
+    end else begin
+      check(reports == 0, "report in a run without flips");
+    end
     $display("checks %0d", checks);
     if (errors == 0) $display("PASS kao_msg_tb");
     else $display("FAIL kao_msg_tb: %0d errors", errors);

@@ -12,6 +12,19 @@ module kao_post_tb;
   localparam int unsigned Beta = 1;
   localparam int unsigned ReportLimit = 10;
 
+  // Store words, even parity per 64 data bits above the data
+  localparam int unsigned ParitySegmentW = 64;
+  localparam int unsigned BankWordW = PostWordW + PostWordW / ParitySegmentW;
+  localparam int unsigned LinePostDataW = Slots * Lanes * PostW;
+  localparam int unsigned LinePostParityW = LinePostDataW / ParitySegmentW;
+  localparam int unsigned LineMsgDataW = Lanes * (2 * MagW + EdgeW + Slots);
+  localparam int unsigned LineMsgParityW = (LineMsgDataW + ParitySegmentW - 1) / ParitySegmentW;
+  localparam int unsigned FlipW = LinePostDataW + LinePostParityW;
+
+  // Report delays after the issue cycle, W is added for the line stores
+  localparam int unsigned BankReportStage = 3;
+  localparam int unsigned LineAddrOffset = 2;
+
   // One job of the beat stream: a layer or a 12-beat pass
   typedef struct packed {
     beat_kind_e kind;
@@ -51,6 +64,10 @@ module kao_post_tb;
   hard_beat_t hard_beat;
   logic [4:0] sram_post;
   logic [1:0] sram_msg;
+  ecc_report_t post_report;
+  ecc_report_t msg_report;
+  logic [Contexts-1:0] post_store_err;
+  logic [Contexts-1:0] msg_store_err;
 
   kao_post u_post (
       .clk_i         (clk),
@@ -71,6 +88,8 @@ module kao_post_tb;
       .write_o       (write_ev),
       .drop_i        (drop),
       .hard_o        (hard_beat),
+      .ecc_o         (post_report),
+      .store_err_o   (post_store_err),
       .sram_access_o (sram_post)
   );
 
@@ -80,6 +99,8 @@ module kao_post_tb;
       .beat_i       (beat),
       .rd_data_o    (msg_rd_data),
       .wr_i         (cnu_out),
+      .ecc_o        (msg_report),
+      .store_err_o  (msg_store_err),
       .sram_access_o(sram_msg)
   );
 
@@ -97,6 +118,43 @@ module kao_post_tb;
   int write_done[Contexts][Slots][Cols];
   int ctx_done[Contexts];
   int write_latency_cycles;
+
+  // Flipped bits of every bank word, cleared when the word is written
+  logic [BankWordW-1:0] bank_mask[Contexts][Slots][Cols];
+  bit fault_config;
+
+  // Flips waiting for their cycle, applied one time unit after its clock edge
+  typedef enum int {
+    FlipBank,
+    FlipLinePost,
+    FlipLineMsg
+  } flip_store_e;
+
+  typedef struct {
+    int due;
+    flip_store_e store;
+    int slot;
+    int address;
+    logic [FlipW-1:0] mask;
+  } flip_t;
+
+  flip_t pending_flips[$];
+  int now_cycle;
+
+  // Expected read reports of kao_post by cycle, with the rank of the word described
+  ecc_report_t exp_report[int];
+  logic [Contexts-1:0] exp_store_err[int];
+  int exp_rank[int];
+
+  int unsigned bank_flips;
+  int unsigned silent_flips;
+  int unsigned data_flips;
+  int unsigned line_post_flips;
+  int unsigned line_msg_flips;
+  int unsigned failing_reads[store_e];
+  int unsigned report_cycles;
+  int unsigned multi_reports;
+  logic [Contexts-1:0] flagged_contexts;
 
   // Expected outputs by cycle, and driven inputs by cycle
   cnu_in_t exp_cnu[int];
@@ -122,6 +180,37 @@ module kao_post_tb;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Apply the flips that are due, away from the clock edge
+  task automatic apply_flip(flip_t flip);
+    case (flip.store)
+      FlipBank: begin
+        case (flip.slot)
+          0: u_post.g_bank[0].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+          1: u_post.g_bank[1].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+          2: u_post.g_bank[2].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+          3: u_post.g_bank[3].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+          4: u_post.g_bank[4].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+          5: u_post.g_bank[5].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+          6: u_post.g_bank[6].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+          default: u_post.g_bank[7].u_bank.flip(flip.address, flip.mask[BankWordW-1:0]);
+        endcase
+      end
+      FlipLinePost: u_post.u_line_post.flip(flip.address, flip.mask);
+      default: u_post.u_line_msg.flip(flip.address, flip.mask[LineMsgDataW+LineMsgParityW-1:0]);
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    flip_t waiting[$];
+    #1;
+    waiting = {};
+    foreach (pending_flips[index]) begin
+      if (pending_flips[index].due <= now_cycle) apply_flip(pending_flips[index]);
+      else waiting.push_back(pending_flips[index]);
+    end
+    pending_flips = waiting;
   end
 
   // Syndrome and injection tables, one-cycle reads like the real units
@@ -180,6 +269,103 @@ module kao_post_tb;
     end
   endtask
 
+  // Parity of every segment of a bank word against its stored bit
+  function automatic bit bank_fails(logic [BankWordW-1:0] mask);
+    for (int segment = 0; segment < PostWordW / ParitySegmentW; segment++) begin
+      if (^{mask[PostWordW+segment], mask[segment*ParitySegmentW+:ParitySegmentW]}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Expect a failing read in a report cycle
+  // The report counts every failing word and describes the lowest failing
+  // bank, else the P_old word, else the R_old word.
+  function automatic void expect_fail(int cycle, store_e store, int bank, int address, int ctx);
+    ecc_report_t report;
+    int rank;
+    rank = (store == StorePost) ? bank : (store == StoreLinePost) ? Slots : Slots + 1;
+    report = exp_report.exists(cycle) ? exp_report[cycle] : '0;
+    if (!exp_report.exists(cycle) || rank < exp_rank[cycle]) begin
+      report.store = store;
+      report.addr = EccAddrW'(address);
+      if (store == StorePost) report.addr[EccAddrW-1-:SlotW] = SlotW'(bank);
+      exp_rank[cycle] = rank;
+    end
+    report.uncorrectable = report.uncorrectable + EccCountW'(1);
+    exp_report[cycle] = report;
+    exp_store_err[cycle] = (exp_store_err.exists(cycle) ? exp_store_err[cycle] : '0) |
+        Contexts'(1 << ctx);
+    failing_reads[store] = (failing_reads.exists(store) ? failing_reads[store] : 0) + 1;
+  endfunction
+
+  // Expect the report of a bank read when the word holds a visible flip
+  function automatic void bank_read(int cycle, int ctx, int slot, int col);
+    if (bank_fails(bank_mask[ctx][slot][col])) begin
+      expect_fail(cycle + int'(BankReportStage), StorePost, slot, ctx * Cols + col, ctx);
+    end
+  endfunction
+
+  // Flip one bit of a bank word that the next job reads
+  // A data flip changes the reference too, because the data path takes the
+  // word as read, and it avoids -128, which no posterior may hold. A silent
+  // flip turns a data bit and the parity bit of its segment.
+  function automatic void flip_bank(int ctx, int slot, int col);
+    logic [BankWordW-1:0] mask;
+    int kind;
+    int lane;
+    int position;
+    logic [PostW-1:0] value;
+    mask = '0;
+    kind = int'($urandom_range(0, 3));
+    if (kind == 0) begin
+      mask[PostWordW+$urandom_range(0, PostWordW/ParitySegmentW-1)] = 1'b1;
+    end else begin
+      lane = int'($urandom_range(0, size_z[ctx] - 1));
+      position = int'($urandom_range(0, PostW - 1));
+      value = PostW'(ref_post[ctx][slot][col][lane]);
+      if ((value ^ PostW'(1 << position)) == {1'b1, {(PostW - 1) {1'b0}}}) position = 1;
+      mask[lane*PostW+position] = 1'b1;
+      ref_post[ctx][slot][col][lane] = to_int8(value ^ PostW'(1 << position));
+      data_flips++;
+      if (kind == 3) begin
+        mask[PostWordW+lane*PostW/ParitySegmentW] = 1'b1;
+        silent_flips++;
+      end
+    end
+    bank_mask[ctx][slot][col] ^= mask;
+    pending_flips.push_back('{now_cycle, FlipBank, slot, ctx * Cols + col, FlipW'(mask)});
+    bank_flips++;
+  endfunction
+
+  // Flip one parity bit of the line store words of a beat after their write
+  // A P_old flip may also hit the data of a slot that the beat does not write.
+  function automatic void flip_line(int ctx, int start, bit layer_beat, slot_t [Slots-1:0] slots);
+    logic [FlipW-1:0] mask;
+    int address;
+    int unused_slot;
+    address = (start + int'(LineAddrOffset)) % LineDepth;
+    mask = '0;
+    unused_slot = -1;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (!slots[slot].valid) unused_slot = slot;
+    end
+    if (unused_slot >= 0 && $urandom_range(0, 1) == 0) begin
+      mask[unused_slot*Lanes*PostW+$urandom_range(0, Lanes*PostW-1)] = 1'b1;
+    end else begin
+      mask[LinePostDataW+$urandom_range(0, LinePostParityW-1)] = 1'b1;
+    end
+    pending_flips.push_back('{start + 3, FlipLinePost, 0, address, mask});
+    expect_fail(start + write_latency_cycles, StoreLinePost, 0, address, ctx);
+    line_post_flips++;
+    if (layer_beat) begin
+      mask = '0;
+      mask[LineMsgDataW+$urandom_range(0, LineMsgParityW-1)] = 1'b1;
+      pending_flips.push_back('{start + 3, FlipLineMsg, 0, address, mask});
+      expect_fail(start + write_latency_cycles - 3, StoreLineMsg, 0, address, ctx);
+      line_msg_flips++;
+    end
+  endfunction
+
   // Count RAM enables of one stage, seen on sram_access_o a cycle later
   function automatic void add_access(int cycle, int count);
     exp_access[cycle+1] = (exp_access.exists(cycle + 1) ? exp_access[cycle+1] : 0) + count;
@@ -218,6 +404,7 @@ module kao_post_tb;
       for (int col = 0; col < Cols; col++) begin
         for (int slot = 0; slot < Slots; slot++) begin
           exists[ctx][slot][col] = ($urandom_range(0, 9) < 8);
+          bank_mask[ctx][slot][col] = '0;
           write_done[ctx][slot][col] = -1;
           for (int lane = 0; lane < Lanes; lane++) begin
             ref_post[ctx][slot][col][lane] = 0;
@@ -371,6 +558,7 @@ module kao_post_tb;
         slot_t entry;
         entry = def.slot[b][slot];
         beats[b].slot[slot] = entry;
+        if (entry.valid) bank_read(start + b, ctx, slot, int'(entry.col));
         for (int lane = 0; lane < Lanes; lane++) begin
           q[b][slot][lane] = 0;
           r_old[b][slot][lane] = 0;
@@ -566,6 +754,7 @@ module kao_post_tb;
             if ((old_value < 0) != (new_value < 0)) event_value.flip = 1'b1;
             if (!job.drop) ref_post[ctx][slot][entry.col][lane] = new_value;
           end
+          if (!job.drop) bank_mask[ctx][slot][entry.col] = '0;
           write_done[ctx][slot][entry.col] = start + b + width;
         end
       end
@@ -620,6 +809,12 @@ module kao_post_tb;
       for (int slot = 0; slot < Slots; slot++) begin
         beats[col].slot[slot].valid = exists[ctx][slot][col];
         beats[col].slot[slot].col   = ColW'(col);
+        if (exists[ctx][slot][col] && (job.kind != BeatInject || job.restart)) begin
+          bank_read(start + col, ctx, slot, col);
+        end
+        if (exists[ctx][slot][col] && job.kind == BeatInject) begin
+          bank_mask[ctx][slot][col] = '0;
+        end
         if (exists[ctx][slot][col]) begin
           for (int lane = 0; lane < Lanes; lane++) begin
             int prior;
@@ -708,6 +903,26 @@ module kao_post_tb;
       fail("unexpected hard_o", cycle);
     end
     begin
+      ecc_report_t report_expected;
+      logic [Contexts-1:0] store_err_expected;
+      report_expected = exp_report.exists(cycle) ? exp_report[cycle] : '0;
+      store_err_expected = exp_store_err.exists(cycle) ? exp_store_err[cycle] : '0;
+      checks++;
+      if (post_report !== report_expected) begin
+        fail($sformatf("ecc_o %p, expected %p", post_report, report_expected), cycle);
+      end
+      if (post_store_err !== store_err_expected) begin
+        fail($sformatf("store_err_o %b, expected %b", post_store_err, store_err_expected), cycle);
+      end
+      if (msg_report !== '0 || msg_store_err !== '0) fail("report of the message store", cycle);
+      if (post_report != '0) report_cycles++;
+      if (post_report.uncorrectable > 1) multi_reports++;
+      flagged_contexts |= post_store_err;
+      exp_report.delete(cycle);
+      exp_store_err.delete(cycle);
+      exp_rank.delete(cycle);
+    end
+    begin
       int expected;
       expected = exp_access.exists(cycle) ? exp_access[cycle] : 0;
       checks++;
@@ -724,7 +939,7 @@ module kao_post_tb;
   logic [Slots-1:0][PostWordW-1:0] peek_word;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_peek
-    assign peek_word[slot] = u_post.g_bank[slot].u_bank.g_flops.mem_q[peek_addr];
+    assign peek_word[slot] = u_post.g_bank[slot].u_bank.g_flops.mem_q[peek_addr][PostWordW-1:0];
   end
 
   task automatic check_banks();
@@ -804,6 +1019,39 @@ module kao_post_tb;
     jobs.push_back(job);
   endtask
 
+  // Flip one or two of the bank words that a job reads
+  function automatic void flip_job_words(int ctx, job_t job);
+    int candidate_slot[$];
+    int candidate_col[$];
+    if (job.kind == BeatLayer) begin
+      layer_def_t def;
+      def = layer_def[ctx][job.layer];
+      for (int b = 0; b < int'(def.beats); b++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (def.slot[b][slot].valid) begin
+            candidate_slot.push_back(slot);
+            candidate_col.push_back(int'(def.slot[b][slot].col));
+          end
+        end
+      end
+    end else if (job.kind != BeatInject || job.restart) begin
+      for (int col = 0; col < Cols; col++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (exists[ctx][slot][col]) begin
+            candidate_slot.push_back(slot);
+            candidate_col.push_back(col);
+          end
+        end
+      end
+    end
+    if (candidate_slot.size() == 0) return;
+    for (int flip = int'($urandom_range(1, 2)); flip > 0; flip--) begin
+      int pick;
+      pick = int'($urandom_range(0, candidate_slot.size() - 1));
+      flip_bank(ctx, candidate_slot[pick], candidate_col[pick]);
+    end
+  endfunction
+
   // Run one configuration to completion
   task automatic run_config(int config_index);
     job_t jobs[Contexts][$];
@@ -822,10 +1070,16 @@ module kao_post_tb;
     exp_write.delete();
     exp_hard.delete();
     exp_access.delete();
+    exp_report.delete();
+    exp_store_err.delete();
+    exp_rank.delete();
+    pending_flips.delete();
+    fault_config = config_index % 2 == 1 && config_index != DirectedConfig;
     cnu_at.delete();
     drop_at.delete();
-    $display("kao_post_tb: config %0d, max_beats %0d (W = %0d), ctx 1 is %0d x %0d", config_index,
-             max_beats, write_latency_cycles, size_l[1], size_m[1]);
+    $display("kao_post_tb: config %0d, max_beats %0d (W = %0d), ctx 1 is %0d x %0d, %s",
+             config_index, max_beats, write_latency_cycles, size_l[1], size_m[1],
+             fault_config ? "with flips" : "clean");
 
     beat    <= '0;
     cnu_out <= '0;
@@ -842,6 +1096,7 @@ module kao_post_tb;
       int next;
       beat_t issue;
       next = cycle + 1;
+      now_cycle = cycle;
       check_outputs(cycle);
       if (u_post.u_fifo.count_q > fifo_peak) fifo_peak = int'(u_post.u_fifo.count_q);
 
@@ -855,15 +1110,26 @@ module kao_post_tb;
               )) begin
             job_t job;
             job = jobs[ctx].pop_front();
+            if (fault_config && $urandom_range(0, 2) == 0) flip_job_words(ctx, job);
             if (job.kind == BeatLayer) begin
               beat_t beats[MaxBeats];
               int count;
               model_layer(ctx, job, next, beats, count);
               for (int b = 0; b < count; b++) pending.push_back(beats[b]);
+              if (fault_config && $urandom_range(0, 2) == 0) begin
+                int b;
+                b = int'($urandom_range(0, count - 1));
+                flip_line(ctx, next + b, 1'b1, beats[b].slot);
+              end
             end else begin
               beat_t beats[Cols];
               model_pass(ctx, job, next, beats);
               for (int col = 0; col < Cols; col++) pending.push_back(beats[col]);
+              if (fault_config && job.kind == BeatInject && $urandom_range(0, 1) == 0) begin
+                int col;
+                col = int'($urandom_range(0, Cols - 1));
+                flip_line(ctx, next + col, 1'b0, beats[col].slot);
+              end
             end
             prefer = ctx + 1;
           end
@@ -886,7 +1152,7 @@ module kao_post_tb;
 
     if (cycle >= CycleLimit) fail("time-out before the job list finished", cycle);
     if (exp_cnu.size() + exp_parity.size() + exp_write.size() + exp_hard.size() +
-        exp_access.size() != 0) begin
+        exp_access.size() + exp_report.size() + pending_flips.size() != 0) begin
       fail("expected outputs never appeared", cycle);
     end
     check_banks();
@@ -904,6 +1170,15 @@ module kao_post_tb;
     q_clips = 0;
     low_clips = 0;
     fallback_sign_changes = 0;
+    bank_flips = 0;
+    silent_flips = 0;
+    data_flips = 0;
+    line_post_flips = 0;
+    line_msg_flips = 0;
+    report_cycles = 0;
+    multi_reports = 0;
+    flagged_contexts = '0;
+    now_cycle = 0;
     peek_addr = '0;
     rst_n = 1'b0;
     beat = '0;
@@ -928,9 +1203,18 @@ module kao_post_tb;
     $display("kao_post_tb: %0d fallback lanes whose injection changes the sign",
              fallback_sign_changes);
     $display("kao_post_tb: %0d cycles with RAM enables counted", access_checks);
+    $display("kao_post_tb: %0d bank flips (%0d in data, %0d silent), %0d P_old and %0d R_old flips",
+             bank_flips, data_flips, silent_flips, line_post_flips, line_msg_flips);
+    $display("kao_post_tb: %0d, %0d and %0d failing bank, P_old and R_old reads", failing_reads[
+             StorePost], failing_reads[StoreLinePost], failing_reads[StoreLineMsg]);
+    $display("kao_post_tb: %0d report cycles, %0d with several words, contexts flagged %b",
+             report_cycles, multi_reports, flagged_contexts);
     if (checks == 0 || access_checks == 0 || merges == 0 || dropped_layers == 0 ||
         fifo_peak < MaxBeats - 1 ||
-        q_clips == 0 || low_clips == 0 || fallback_sign_changes == 0) begin
+        q_clips == 0 || low_clips == 0 || fallback_sign_changes == 0 ||
+        failing_reads[StorePost] == 0 || failing_reads[StoreLinePost] == 0 ||
+        failing_reads[StoreLineMsg] == 0 || data_flips == 0 || silent_flips == 0 ||
+        multi_reports == 0 || flagged_contexts != '1) begin
       $display("FAIL kao_post_tb: a scenario was not exercised");
       $fatal(1);
     end
