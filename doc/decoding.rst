@@ -130,7 +130,7 @@ When a leg converges, its hard decision is a solution. Its weight is the sum of 
 
 The window stops when the number of solutions reaches ``sol_count``, when ``leg_limit`` legs have run, or when it is cut. Otherwise the next leg starts. Note that a leg that ends unconverged also starts the next leg, seeded from its own final posterior.
 
-A window that ends with at least one solution commits its best solution and is flagged converged. A window that ends without one commits its best hard decision (below) and is flagged unconverged.
+A window that ends with at least one solution commits its best solution and is flagged converged. A window that ends without one commits its best hard decision (below) and is flagged unconverged. A window flagged STORE_ERR (see Store errors) is flagged unconverged and never converged, whether or not it found a solution.
 
 Best hard decision
 ------------------
@@ -146,7 +146,7 @@ Residual forward
 
 A window without a solution leaves some detectors of its committed rounds unexplained. If they were dropped, window ``k + 1`` would see a defect in its first round that no low-weight error inside it explains, and the failure would repeat in every later window of the basis. Such a window therefore forwards its residual to the next window as a chain of measurement errors that ends in round ``4k + 4``.
 
-The residual is formed when window ``k`` commits without a solution (flagged unconverged) and is not the last window of its basis. For every block row ``i`` and lane ``c < Z``:
+The residual is formed when window ``k`` is flagged unconverged, which includes a window flagged STORE_ERR, and is not the last window of its basis. For every block row ``i`` and lane ``c < Z``:
 
 .. code-block:: text
 
@@ -161,7 +161,24 @@ Here ``s`` is the patched detector that window ``k`` decoded and ``hard`` is its
 
    syndrome(k+1, q=0, i, c) ^= F(i, c)
 
-The forward completes the committed correction with measurement errors on detectors ``(i, c)`` from the round of each residual up to round ``4k + 3``. These virtual faults carry no observable, are not part of the frame updates and do not appear in the correction beats. Converged and skipped windows and the last window of a basis forward nothing. Window ``k + 1`` decodes, tests for all-zero and reports in its escalation record its syndrome after the patch and the forward.
+The forward completes the committed correction with measurement errors on detectors ``(i, c)`` from the round of each residual up to round ``4k + 3``. These virtual faults carry no observable, are not part of the frame updates and do not appear in the correction beats. Converged windows, skipped windows that are not flagged STORE_ERR, and the last window of a basis forward nothing. Window ``k + 1`` decodes, tests for all-zero and reports in its escalation record its syndrome after the patch and the forward.
+
+Whether a window forwards is decided from its final flags, after STORE_ERR is known. For a flagged window ``hard`` is its committed decision as read, so the forward explains its committed rounds exactly as for any other unconverged window.
+
+Store errors
+------------
+
+A window is flagged STORE_ERR when an uncorrectable SECDED error or a parity error is found in a read that feeds it. The reads that feed window ``k`` are:
+
+* the reads of the detector rounds loaded into its buffer,
+* the reads of priors, strengths, posteriors, messages and the solution stores made for its decode, from its start to its result,
+* its commit read, that is, the committed decision word and the observable-mask word of each of its columns.
+
+An error in any of these flags window ``k``, however late in the commit read it is found. A read that cannot feed window ``k``, such as a read for window ``k + 1`` of the same basis or any read for the other basis, never flags it. Such a read flags the window that it does feed, or none. A read made during the decode of window ``k`` that does not change its result, such as a read of an iteration that is abandoned after a converged verdict, can still flag window ``k``, because the block does not tell these reads apart. Errors found while the block is loading or idle flag no window. STORE_ERR is decided when the frame record of window ``k`` closes, after the checks of its last column, and the forward and the escalation are decided at its release from those final flags.
+
+A flagged window is flagged unconverged and not converged. It keeps its skipped, cut and final flags, its iteration and leg counts, and it is escalated when the escalation ring is enabled. It commits its decision as read (corrected where the code allows), and its frame updates use the observable masks as read. Both can differ from what an error-free decode gives, so a model cannot predict them. It should adopt the committed bits of a flagged window from its correction beats (which is why detected errors are tested in debug mode), check that the flag was allowed, and check that the forward explains the committed rounds.
+
+A single-bit error is corrected on read and changes no result.
 
 Cuts
 ----
@@ -191,4 +208,4 @@ Commit
 
 A window commits its rounds ``q = 0`` to ``min(3, L - 4k)``. For each committed round the frame update is the XOR of the 16-bit observable masks ``obs(j, c)`` over every column lane ``(q, j, c)`` whose committed hard decision is 1. In debug mode the committed fault bits follow each round (see the interface chapter).
 
-An unconverged window is offered to the escalation ring with the syndrome it decoded (after the patch and the forward) for all 8 window rounds, with rounds beyond ``L`` as zero.
+An unconverged window, flagged STORE_ERR or not, is offered to the escalation ring with the syndrome it decoded (after the patch and the forward) for all 8 window rounds, with rounds beyond ``L`` as zero.

@@ -115,8 +115,10 @@ At commit the block copies the whole window's frames into a record of its basis 
 
    * - Bits
      - Field
-   * - 11:0
-     - Window index modulo 4,096 (window ``k`` holds rounds from ``4k``)
+   * - 10:0
+     - Window index modulo 2,048 (window ``k`` holds rounds from ``4k``)
+   * - 11
+     - STORE_ERR (an uncorrectable or parity error was found in a read that fed the window, see Store errors)
    * - 20:12
      - Iterations, summed over legs
    * - 24:21
@@ -135,6 +137,13 @@ At commit the block copies the whole window's frames into a record of its basis 
      - Final window of the basis
    * - 31
      - Escalated (unconverged, with the escalation ring enabled). The record can still be dropped later, which only the counters show
+
+Store errors
+~~~~~~~~~~~~
+
+A window is flagged STORE_ERR when a read that feeds it finds an uncorrectable SECDED error or a parity error in a protected store. Such a window is never reported as converged, even when it found a solution, because the error may have changed its solution. Its status beat has bit 11 and bit 26 (unconverged) set and bit 25 (converged) clear. The window commits its decision as it was read, corrected where the code allows, and its frame updates are formed from the observable masks as read, so they can be wrong. It is escalated when the escalation ring is enabled (bit 31), and it forwards its residual to the next window of its basis like any unconverged window, unless it is the final window of its basis. A skipped window that is flagged keeps bit 29 and also carries bits 11 and 26.
+
+A read feeds a window when it serves that window's decode (detector rounds loaded into its buffer, priors, strengths, posteriors, messages and solution stores during its passes) or its commit read (committed decision words and observable masks). The flag is decided when the window's frame record closes, after the checks of the last column's words, so an error found late in the commit read still flags the window that the read fed. Escalation and the forward are decided at release, which follows the close. A read that cannot feed the window, such as a read for the next window of the basis, flags another window or none. A read made during the window's decode that does not change its result, such as one of an abandoned iteration, can still flag it. Errors found while the block is loading a configuration or is idle flag no window. Every check, corrected or not, is counted and logged as described under Registers and Errors. A single-bit error that the code corrects flags nothing, and the frames are then identical to those of a run without it.
 
 .. list-table:: Round beat (kind 1)
    :header-rows: 1
@@ -504,7 +513,7 @@ When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queue
    * - Word
      - Content
    * - 0
-     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31
+     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, ``[55]`` STORE_ERR as in status beat bit 11
    * - 1 + 2q, 2 + 2q
      - Detectors of window round ``q`` (0 to 7) as the window decoded them, after the boundary patch and the residual forward, row 0 then row 1. Rounds beyond the last round are 0
 
@@ -538,6 +547,12 @@ Errors
      - Record dropped, CNT_ESC_DROPS, IRQ_STATUS.ESC_DROP
    * - Write error response
      - STATUS.DMA_ERR (sticky until RUN), IRQ_STATUS.DMA_ERR
+   * - Single-bit error in a protected store
+     - Corrected on read, CNT_ECC_CORR, error log while no uncorrectable error is held, IRQ_STATUS.ECC_CORR. Frames are unchanged
+   * - Uncorrectable or parity error in a read that feeds a window
+     - The window is flagged STORE_ERR and unconverged, commits its decision as read, forwards its residual unless it is final, and is escalated when the ring is enabled. CNT_ECC_UNCORR, error log, IRQ_STATUS.STORE_ERR. Decoding goes on
+   * - Uncorrectable or parity error while loading or idle, or in a read that feeds no window
+     - CNT_ECC_UNCORR, error log, IRQ_STATUS.STORE_ERR. No window is flagged
 
 Reset
 -----
