@@ -32,8 +32,11 @@ module kao_secded_dec #(
     assign stored = check_i[CheckLow+:Hamming];
 
     // Recompute the Hamming bits and the overall parity
+    // Keep each mask a parameter, because a simulator may otherwise evaluate the
+    // function in every cycle.
     for (genvar check = 0; check < Hamming; check++) begin : g_check
-      assign syndrome[check] = stored[check] ^ (^(data & kao_pkg::secded_mask(Width, check)));
+      localparam logic [kao_pkg::EccSegmentW-1:0] Mask = kao_pkg::secded_mask(Width, check);
+      assign syndrome[check] = stored[check] ^ (^(data & Mask));
     end
     assign odd = ^{data, stored, check_i[CheckLow+Hamming]};
 

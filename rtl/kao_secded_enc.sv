@@ -24,8 +24,11 @@ module kao_secded_enc #(
     assign data = data_i[Low+:Width];
 
     // Form the Hamming bits from the data positions that carry each bit
+    // Keep each mask a parameter, because a simulator may otherwise evaluate the
+    // function in every cycle.
     for (genvar check = 0; check < Hamming; check++) begin : g_check
-      assign hamming[check] = ^(data & kao_pkg::secded_mask(Width, check));
+      localparam logic [kao_pkg::EccSegmentW-1:0] Mask = kao_pkg::secded_mask(Width, check);
+      assign hamming[check] = ^(data & Mask);
     end
 
     // Close the word with its overall parity
