@@ -40,6 +40,9 @@ module kao_sched
     input logic solve_done_i,
     input logic solve_done_ctx_i,
 
+    // Store errors
+    input logic [Contexts-1:0] store_err_i,
+
     // Window results
     input  logic                debug_i,
     input  logic [Contexts-1:0] record_free_i,
@@ -460,6 +463,25 @@ module kao_sched
     end
   end
 
+  // Collect the store errors of each context's window
+  // A pulse in the start cycle comes from a read made before the start, so the
+  // new window takes only its own load flag then.
+  logic [Contexts-1:0] store_err_q, store_err_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      store_err_d[c] = win_start_d[c] ? win_i[c].store_err : store_err_q[c] | store_err_i[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_err_q <= '0;
+    end else begin
+      store_err_q <= store_err_d;
+    end
+  end
+
   // Load the result register
   // A context whose frame record has not drained keeps its result back, so the
   // other context's result is not held behind it in the single result register.
@@ -483,6 +505,7 @@ module kao_sched
       result_d.iterations = ctx_q[result_ctx].iterations;
       result_d.legs = ctx_q[result_ctx].legs;
       result_d.flags = ctx_q[result_ctx].flags;
+      result_d.store_err = store_err_q[result_ctx] | store_err_i[result_ctx];
       result_d.debug = ended_debug_q[result_ctx];
     end
   end
@@ -789,6 +812,7 @@ module kao_sched
   `KAO_ASSERT_KNOWN(BeatValidKnown, beat_o.valid)
   `KAO_ASSERT(BeatCopiesEqual, beat_o == beat_q && beat_post_o == beat_q && beat_msg_o == beat_q)
   `KAO_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
+  `KAO_ASSERT_KNOWN(StoreErrKnown, store_err_i)
   `KAO_ASSERT_KNOWN(BusyKnown, engine_busy_o)
 
 `ifndef KAO_ASSERTIONS_OFF

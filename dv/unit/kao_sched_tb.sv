@@ -33,6 +33,7 @@ module kao_sched_tb;
   logic [ScoreW-1:0] verdict_score;
   logic solve_done;
   logic solve_done_ctx;
+  logic [Contexts-1:0] store_err;
   logic result_valid;
   win_result_t result;
   logic result_ready;
@@ -69,6 +70,7 @@ module kao_sched_tb;
       .verdict_score_i    (verdict_score),
       .solve_done_i       (solve_done),
       .solve_done_ctx_i   (solve_done_ctx),
+      .store_err_i        (store_err),
       .debug_i            (debug),
       .record_free_i      (record_free),
       .result_valid_o     (result_valid),
@@ -732,9 +734,13 @@ module kao_sched_tb;
   endfunction
 
   task automatic check_result(int ctx, win_result_t window_result, int iterations, int legs,
-                              bit converged, bit deadline_cut, bit watermark_cut, bit skipped);
-    $display("ctx %0d result: iterations %0d legs %0d flags %b", ctx, window_result.iterations,
-             window_result.legs, window_result.flags);
+                              bit converged, bit deadline_cut, bit watermark_cut, bit skipped,
+                              bit store_error = 1'b0);
+    $display("ctx %0d result: iterations %0d legs %0d flags %b store_err %b", ctx,
+             window_result.iterations, window_result.legs, window_result.flags,
+             window_result.store_err);
+    check(window_result.store_err == store_error, $sformatf(
+          "ctx %0d store_err %b, expected %b", ctx, window_result.store_err, store_error));
     check(int'(window_result.ctx) == ctx, "result context");
     check(window_result.window == active_window[ctx], "result window");
     check(int'(window_result.iterations) == iterations, $sformatf(
@@ -788,6 +794,18 @@ module kao_sched_tb;
     return window;
   endfunction
 
+  // Pulse the store error of a context a number of cycles after its window is taken
+  // Offset 0 is the cycle in which kao_sched takes the window.
+  task automatic pulse_after_take(int ctx, int offset, int target = -1);
+    do begin
+      @(negedge clk);
+    end while (!(win_valid[ctx] && win_ready[ctx]));
+    repeat (offset) @(negedge clk);
+    store_err[target < 0 ? ctx : target] = 1'b1;
+    @(negedge clk);
+    store_err[target < 0 ? ctx : target] = 1'b0;
+  endtask
+
   task automatic set_plan(int ctx, int leg0, int leg1, int leg2);
     for (int leg = 0; leg < MaxLegs; leg++) begin
       converge_at[ctx][leg] = -1;
@@ -827,6 +845,7 @@ module kao_sched_tb;
     zero_iteration_cuts = 0;
     solve_done = 1'b0;
     solve_done_ctx = 1'b0;
+    store_err = '0;
     result_ready = 1'b1;
     debug = 1'b0;
     record_free = '1;
@@ -1158,6 +1177,71 @@ module kao_sched_tb;
     result_ready = 1'b1;
     wait_result(1, result_z);
     check(result_z.debug, "a waiting result took the DEBUG written after it ended");
+
+    // Store errors between a window's start and its result flag that window only
+    // A skipped window is taken in cycle 0 and its result is loaded in cycle 1.
+    $display("test 11: store errors around the start and the result of a window");
+    window_x = make_window(20, 8, 1'b0, 1'b0, 1'b0, 0);
+    window_x.store_err = 1'b1;
+    offer(0, window_x, 1'b1);
+    wait_result(0, result_x);
+    check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1);
+
+    $display("test 11b: a pulse in the cycle a window is taken comes from an earlier read");
+    fork
+      offer(0, make_window(21, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      pulse_after_take(0, 0);
+    join
+    wait_result(0, result_x);
+    check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+
+    $display("test 11c: a pulse in the cycle the result is loaded flags the window");
+    fork
+      offer(0, make_window(22, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      pulse_after_take(0, 1);
+    join
+    wait_result(0, result_x);
+    check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1);
+
+    $display("test 11d: a pulse after the result flags neither that window nor the next");
+    fork
+      offer(0, make_window(23, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      pulse_after_take(0, 2);
+    join
+    wait_result(0, result_x);
+    check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+    repeat (5) @(negedge clk);
+    offer(0, make_window(24, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+    wait_result(0, result_x);
+    check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+
+    $display("test 11e: a pulse during decoding flags a converged window, not the other basis");
+    set_plan(0, 0, -1, -1);
+    set_plan(1, 0, -1, -1);
+    fork
+      offer(0, make_window(25, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(25, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      pulse_after_take(0, 6);
+    join
+    wait_result(0, result_x);
+    check_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1);
+    wait_result(1, result_z);
+    check_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+
+    $display("test 11f: the next window of the basis starts clean");
+    set_plan(0, 0, -1, -1);
+    offer(0, make_window(26, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    wait_result(0, result_x);
+    check_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+
+    $display("test 11g: a pulse of the other basis while a window decodes");
+    set_plan(0, 0, -1, -1);
+    fork
+      offer(0, make_window(27, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      pulse_after_take(0, 6, 1);
+    join
+    wait_result(0, result_x);
+    check_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
