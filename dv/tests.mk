@@ -65,7 +65,8 @@ dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
 dma_FLAGS :=
 
 commit_TOP := kao_commit_tb
-commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
+commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
+                  rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
 commit_FLAGS :=
 
 post_TOP := kao_post_tb

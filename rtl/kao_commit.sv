@@ -25,6 +25,7 @@ module kao_commit
     output logic                            rd_ctx_o,
     output logic [     ColW-1:0]            rd_col_o,
     input  logic [WinRounds-1:0][Lanes-1:0] rd_data_i,
+    input  logic                            rd_err_i,
 
     // Boundary patch and buffer release
     output logic                    patch_valid_o,
@@ -44,8 +45,9 @@ module kao_commit
     output logic                frm_tlast_o,
 
     // Status
-    output logic       idle_o,
-    output logic [1:0] sram_access_o
+    output logic              idle_o,
+    output logic        [1:0] sram_access_o,
+    output ecc_report_t       ecc_o
 );
 
   localparam int unsigned ObsAddrW = $clog2(BankDepth);
@@ -54,11 +56,25 @@ module kao_commit
   localparam int unsigned HalfW = FrmDataW;
   localparam int unsigned LowLanes = (Lanes < HalfW) ? Lanes : HalfW;
   localparam int unsigned CorrBeats = 2 * Cols;
-  localparam int unsigned StatusIndexW = 12;
+  localparam int unsigned StatusIndexW = 11;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoPtrW = $clog2(FifoDepth);
   localparam int unsigned FifoCountW = FifoPtrW + 1;
   localparam logic [ColW-1:0] LastCol = ColW'(Cols - 1);
+  localparam int unsigned ObsSegments = (ObsWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned ObsCheckW = secded_check_width(ObsWordW, EccSegmentW);
+
+  // Read latencies, in cycles after the read cycle
+  // The relay returns the committed words, already corrected, after RelayLatency.
+  // The mask word leaves the table after one cycle and its correction register
+  // after two. The projection waits for the later of the two.
+  localparam int unsigned RelayLatency = 1;
+  localparam int unsigned ObsLatency = 2;
+  localparam int unsigned ProjectLatency = RelayLatency > ObsLatency ? RelayLatency : ObsLatency;
+  localparam int unsigned RelayDelay = ProjectLatency - RelayLatency;
+  localparam int unsigned ObsDelay = ProjectLatency - ObsLatency;
+  localparam int unsigned ReleaseDelay = ProjectLatency + 1 > RelayLatency + 2 ?
+      ProjectLatency + 1 : RelayLatency + 2;
 
   typedef enum logic [1:0] {
     StIdle,
@@ -86,24 +102,48 @@ module kao_commit
   state_e                                           state_q;
   state_e                                           state_d;
   win_result_t                                      result_q;
-  logic                                             escalate_q;
+  logic                                             esc_enable_q;
   logic        [          ColW-1:0]                 col_q;
   logic        [         CommitW:0]                 hold_q;
   logic        [       CommitW-1:0]                 last_round;
   logic        [         Lanes-1:0]                 lane_mask;
-  win_flags_t                                       flags;
-  logic        [      FrmDataW-1:0]                 status_word;
   logic                                             accept;
 
-  // Relay reads
+  // Final flags
+  logic                                             store_err_q;
+  logic                                             store_err;
+  win_flags_t                                       flags;
+  win_flags_t                                       flags_q;
+  logic                                             final_err_q;
+  logic                                             closed_q;
+  logic        [      FrmDataW-1:0]                 status_word;
+
+  // Read pipeline
   logic                                             obs_read;
   logic                                             last_read;
-  logic                                             obs_data_q;
-  logic        [          ColW-1:0]                 data_col_q;
+  logic        [    ProjectLatency:1]               read_q;
+  logic        [    ProjectLatency:1][      ColW-1:0] read_col_q;
+  logic        [    ProjectLatency:0]               read_at;
+  logic        [    ProjectLatency:0][      ColW-1:0] col_at;
+  logic                                             relay_valid;
+  logic                                             obs_valid;
+  logic                                             project_valid;
   logic        [     WinRounds-1:0][     Lanes-1:0] hard;
 
+  // Mask word check
+  logic        [ObsWordW+ObsCheckW-1:0]             obs_raw;
+  logic        [      ObsWordW-1:0]                 obs_fixed;
+  logic        [     ObsSegments-1:0]               obs_corrected;
+  logic        [     ObsSegments-1:0]               obs_uncorrectable;
+  logic        [      ObsWordW-1:0]                 obs_fixed_q;
+  logic                                             obs_err_q;
+  ecc_report_t                                      ecc_q;
+
   // Projection
+  logic        [  CommitRounds-1:0][     Lanes-1:0] project_hard;
+  logic                                             project_relay_err;
   logic        [      ObsWordW-1:0]                 obs_line;
+  logic                                             project_obs_err;
   logic        [  CommitRounds-1:0][      ObsW-1:0] obs_acc_q;
   logic        [  CommitRounds-1:0][      ObsW-1:0] obs_sum;
 
@@ -111,8 +151,7 @@ module kao_commit
   logic                                             patch_valid_q;
   logic        [          ColW-1:0]                 patch_col_q;
   patch_word_t                                      patch_data_q;
-  logic                                             forward;
-  logic        [               2:0]                 release_pipe_q;
+  logic        [  ReleaseDelay-1:0]                 release_pipe_q;
   logic                                             release_busy;
   logic                                             open_q;
 
@@ -121,7 +160,6 @@ module kao_commit
   logic        [         Bases-1:0][CommitRounds-1:0][Cols-1:0][Lanes-1:0] fault_q;
   logic        [         Bases-1:0]                                    busy_q;
   logic        [         Bases-1:0]                                    pending_q;
-  logic        [         Bases-1:0]                                    head_write_q;
   logic        [         Bases-1:0]                                    close_q;
   logic        [         Bases-1:0][Cols-1:0][CommitRounds-1:0]        fault_write_q;
 
@@ -160,6 +198,8 @@ module kao_commit
   logic        [      ObsAddrW-1:0]                 obs_addr;
   logic        [      ObsAddrW-1:0]                 cfg_addr;
   logic        [      ObsAddrW-1:0]                 read_addr;
+  logic        [      ObsWordW-1:0]                 obs_wdata;
+  logic        [     ObsCheckW-1:0]                 obs_check;
   logic        [     ObsWordsW-1:0]                 cfg_word_q;
   logic                                             unused_cfg;
 
@@ -184,16 +224,26 @@ module kao_commit
   assign obs_we = cfg_line_done;
   assign obs_addr = cfg_line_done ? cfg_addr : read_addr;
 
+  // Encode the line as it is written
+  assign obs_wdata = ObsWordW'({cfg_write_i.data, line_q});
+
+  kao_secded_enc #(
+      .DataWidth(ObsWordW)
+  ) u_obs_code (
+      .data_i (obs_wdata),
+      .check_o(obs_check)
+  );
+
   kao_ram_1rw #(
       .Depth(BankDepth),
-      .Width(ObsWordW)
+      .Width(ObsWordW + ObsCheckW)
   ) u_obs_table (
       .clk_i  (clk_i),
       .req_i  (obs_req),
       .we_i   (obs_we),
       .addr_i (obs_addr),
-      .wdata_i(ObsWordW'({cfg_write_i.data, line_q})),
-      .rdata_o(obs_line)
+      .wdata_i({obs_check, obs_wdata}),
+      .rdata_o(obs_raw)
   );
 
   // Register the access count for the counter adder
@@ -213,18 +263,6 @@ module kao_commit
   assign lane_mask = geom_i[result_q.ctx].lane_mask;
   assign last_round = (result_q.window.rounds > (WinRoundW + 1)'(CommitRounds))
                     ? CommitW'(CommitRounds - 1) : CommitW'(result_q.window.rounds - 1'b1);
-
-  always_comb begin
-    flags = result_q.flags;
-    flags.escalated = escalate_q;
-  end
-
-  assign status_word = {
-    flags, result_q.legs, result_q.iterations, result_q.window.index[StatusIndexW-1:0]
-  };
-
-  // Forward the residual of an unconverged window that has a successor
-  assign forward = result_q.flags.unconverged & ~result_q.flags.final_window;
 
   // Take a window once its own basis has a free slot
   assign release_busy = |release_pipe_q;
@@ -272,11 +310,114 @@ module kao_commit
   assign rd_ctx_o = result_q.ctx;
   assign rd_col_o = col_q;
 
+  // Name the stages of each read
+  assign read_at = {read_q, obs_read};
+  assign col_at = {read_col_q, col_q};
+  assign relay_valid = read_at[RelayLatency];
+  assign obs_valid = read_at[1];
+  assign project_valid = read_at[ProjectLatency];
+
   // Drop lanes outside the code
   always_comb begin
     for (int unsigned round = 0; round < WinRounds; round++) begin
       hard[round] = rd_data_i[round] & lane_mask;
     end
+  end
+
+  // Correct the mask word behind the table
+  kao_secded_dec #(
+      .DataWidth(ObsWordW)
+  ) u_obs_check (
+      .data_i         (obs_raw[ObsWordW-1:0]),
+      .check_i        (obs_raw[ObsWordW+:ObsCheckW]),
+      .data_o         (obs_fixed),
+      .corrected_o    (obs_corrected),
+      .uncorrectable_o(obs_uncorrectable)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (obs_valid) begin
+      obs_fixed_q <= obs_fixed;
+    end
+  end
+
+  // Report the check of each mask read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_err_q <= 1'b0;
+      ecc_q     <= '0;
+    end else begin
+      obs_err_q <= obs_valid && |obs_uncorrectable;
+      ecc_q     <= '0;
+      if (obs_valid && (|obs_corrected || |obs_uncorrectable)) begin
+        ecc_q.corrected     <= EccCountW'(!(|obs_uncorrectable));
+        ecc_q.uncorrectable <= EccCountW'(|obs_uncorrectable);
+        ecc_q.store         <= StoreObs;
+        ecc_q.addr          <= EccAddrW'(ObsAddrW'(result_q.ctx) * ObsAddrW'(Cols) +
+                                         ObsAddrW'(col_at[1]));
+      end
+    end
+  end
+
+  assign ecc_o = ecc_q;
+
+  // Align the committed words with the corrected mask word
+  if (RelayDelay == 0) begin : g_relay_direct
+    assign project_hard = hard[CommitRounds-1:0];
+    assign project_relay_err = relay_valid & rd_err_i;
+  end else begin : g_relay_delay
+    logic [RelayDelay-1:0][CommitRounds-1:0][Lanes-1:0] hard_q;
+    logic [RelayDelay-1:0] err_q;
+
+    always_ff @(posedge clk_i) begin
+      hard_q[0] <= hard[CommitRounds-1:0];
+      for (int unsigned stage = 1; stage < RelayDelay; stage++) begin
+        hard_q[stage] <= hard_q[stage-1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_q <= '0;
+      end else begin
+        err_q[0] <= relay_valid & rd_err_i;
+        for (int unsigned stage = 1; stage < RelayDelay; stage++) begin
+          err_q[stage] <= err_q[stage-1];
+        end
+      end
+    end
+
+    assign project_hard = hard_q[RelayDelay-1];
+    assign project_relay_err = err_q[RelayDelay-1];
+  end
+
+  if (ObsDelay == 0) begin : g_obs_direct
+    assign obs_line = obs_fixed_q;
+    assign project_obs_err = obs_err_q;
+  end else begin : g_obs_delay
+    logic [ObsDelay-1:0][ObsWordW-1:0] obs_q;
+    logic [ObsDelay-1:0] err_q;
+
+    always_ff @(posedge clk_i) begin
+      obs_q[0] <= obs_fixed_q;
+      for (int unsigned stage = 1; stage < ObsDelay; stage++) begin
+        obs_q[stage] <= obs_q[stage-1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_q <= '0;
+      end else begin
+        err_q[0] <= obs_err_q;
+        for (int unsigned stage = 1; stage < ObsDelay; stage++) begin
+          err_q[stage] <= err_q[stage-1];
+        end
+      end
+    end
+
+    assign obs_line = obs_q[ObsDelay-1];
+    assign project_obs_err = err_q[ObsDelay-1];
   end
 
   // Fold the selected mask words in pairs
@@ -296,42 +437,87 @@ module kao_commit
     for (int unsigned round = 0; round < CommitRounds; round++) begin
       logic [Lanes-1:0][ObsW-1:0] terms;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        terms[lane] = hard[round][lane] ? obs_line[lane*ObsW+:ObsW] : '0;
+        terms[lane] = project_hard[round][lane] ? obs_line[lane*ObsW+:ObsW] : '0;
       end
       obs_sum[round] = obs_acc_q[round] ^ xor_tree(terms);
     end
   end
+
+  // Decide the final flags with the last column's checks
+  // A flagged window is never reported converged, and the escalation follows
+  // the final unconverged flag.
+  assign store_err = store_err_q | (project_valid & (project_obs_err | project_relay_err));
+
+  always_comb begin
+    flags = result_q.flags;
+    if (store_err) begin
+      flags.converged   = 1'b0;
+      flags.unconverged = 1'b1;
+    end
+    flags.escalated = flags.unconverged & esc_enable_q;
+  end
+
+  assign status_word = {
+    flags,
+    result_q.legs,
+    result_q.iterations,
+    store_err,
+    result_q.window.index[StatusIndexW-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= StIdle;
       col_q          <= '0;
       hold_q         <= '0;
-      obs_data_q     <= 1'b0;
+      read_q         <= '0;
       patch_valid_q  <= 1'b0;
       release_pipe_q <= '0;
       open_q         <= 1'b0;
+      closed_q       <= 1'b0;
+      store_err_q    <= 1'b0;
+      flags_q        <= '0;
+      final_err_q    <= 1'b0;
       cfg_word_q     <= '0;
     end else if (run_i) begin
       state_q        <= StIdle;
       col_q          <= '0;
       hold_q         <= '0;
-      obs_data_q     <= 1'b0;
+      read_q         <= '0;
       patch_valid_q  <= 1'b0;
       release_pipe_q <= '0;
       open_q         <= 1'b0;
+      closed_q       <= 1'b0;
+      store_err_q    <= 1'b0;
     end else begin
       state_q        <= state_d;
       col_q          <= obs_read && !last_read ? col_q + 1'b1 : '0;
       hold_q         <= last_read ? {1'b0, last_round} + 1'b1 : hold_q - (hold_q != '0);
-      obs_data_q     <= obs_read;
-      patch_valid_q  <= obs_data_q;
-      release_pipe_q <= {release_pipe_q[1:0], last_read};
+      read_q         <= read_at[ProjectLatency-1:0];
+      patch_valid_q  <= relay_valid;
+      release_pipe_q <= {release_pipe_q[ReleaseDelay-2:0], last_read};
       if (accept) begin
         open_q <= 1'b1;
-      end else if (release_pipe_q[2]) begin
+      end else if (release_pipe_q[ReleaseDelay-1]) begin
         open_q <= 1'b0;
       end
+
+      // Collect the errors of the window's reads
+      if (accept) begin
+        store_err_q <= result_i.store_err;
+      end else if (project_valid) begin
+        store_err_q <= store_err;
+      end
+
+      // Keep the final flags for the release
+      if (accept) begin
+        closed_q <= 1'b0;
+      end else if (|close_q) begin
+        closed_q    <= 1'b1;
+        flags_q     <= flags;
+        final_err_q <= store_err;
+      end
+
       if (cfg_obs) begin
         cfg_word_q <= cfg_write_i.word + 1'b1;
       end
@@ -340,22 +526,21 @@ module kao_commit
 
   // Capture the window and the read data
   always_ff @(posedge clk_i) begin
+    read_col_q <= col_at[ProjectLatency-1:0];
     if (accept) begin
-      result_q   <= result_i;
-      escalate_q <= result_i.flags.unconverged & esc_enable_i;
+      result_q     <= result_i;
+      esc_enable_q <= esc_enable_i;
     end
     if (accept) begin
       obs_acc_q <= '0;
-    end else if (obs_data_q) begin
+    end else if (project_valid) begin
       obs_acc_q <= obs_sum;
     end
-    if (obs_read) begin
-      data_col_q <= col_q;
-    end
-    if (obs_data_q) begin
-      patch_col_q <= data_col_q;
-      patch_data_q.word <= forward ? hard[0] ^ hard[1] ^ hard[2] ^ hard[3] : hard[3];
-      patch_data_q.late <= forward ? hard[1] ^ hard[2] ^ hard[3] : '0;
+    if (relay_valid) begin
+      patch_col_q <= col_at[RelayLatency];
+      patch_data_q.boundary <= hard[3];
+      patch_data_q.late <= hard[1] ^ hard[2] ^ hard[3];
+      patch_data_q.full <= hard[0] ^ hard[1] ^ hard[2] ^ hard[3];
     end
   end
 
@@ -364,14 +549,15 @@ module kao_commit
   assign patch_col_o        = patch_col_q;
   assign patch_data_o       = patch_data_q;
 
-  // Release after the last read has landed and the last patch has gone
-  assign release_valid_o    = release_pipe_q[2];
+  // Release after the record has closed and the last patch has gone
+  assign release_valid_o    = release_pipe_q[ReleaseDelay-1];
   assign release_ctx_o      = result_q.ctx;
-  assign release_escalate_o = escalate_q;
+  assign release_escalate_o = flags_q.escalated;
 
   always_comb begin
     release_header_o             = '0;
-    release_header_o.flags       = flags;
+    release_header_o.store_err   = final_err_q;
+    release_header_o.flags       = flags_q;
     release_header_o.basis       = result_q.ctx;
     release_header_o.iterations  = result_q.iterations;
     release_header_o.legs        = result_q.legs;
@@ -380,17 +566,16 @@ module kao_commit
     release_header_o.window      = result_q.window.index;
   end
 
-  // Decode the slot writes one cycle ahead of the read data
+  // Decode the slot writes one cycle ahead of the data
   // The fault enables are copied per round and kept apart, so that no enable
   // drives more than one round of one column.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_write_q <= '0;
-      close_q      <= '0;
+      close_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < Bases; slot++) begin
-        head_write_q[slot] <= obs_read && col_q == '0 && result_q.ctx == slot[0] && !run_i;
-        close_q[slot]      <= last_read && result_q.ctx == slot[0] && !run_i;
+        close_q[slot] <= read_at[ProjectLatency-1] && col_at[ProjectLatency-1] == LastCol &&
+            result_q.ctx == slot[0] && !run_i;
       end
     end
   end
@@ -403,8 +588,8 @@ module kao_commit
       for (int unsigned slot = 0; slot < Bases; slot++) begin
         for (int unsigned col = 0; col < Cols; col++) begin
           for (int unsigned round = 0; round < CommitRounds; round++) begin
-            fault_write_q[slot][col][round] <= obs_read && result_q.debug &&
-                result_q.ctx == slot[0] && col_q == ColW'(col) && !run_i;
+            fault_write_q[slot][col][round] <= read_at[RelayLatency-1] && result_q.debug &&
+                result_q.ctx == slot[0] && col_at[RelayLatency-1] == ColW'(col) && !run_i;
           end
         end
       end
@@ -412,16 +597,15 @@ module kao_commit
   end
 
   // Fill the record of the window being read
+  // The header is written at the close, because the flags are final only then.
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < Bases; slot++) begin
-      if (head_write_q[slot]) begin
+      if (close_q[slot]) begin
         record_q[slot].status      <= status_word;
         record_q[slot].first_round <= result_q.window.first_round;
         record_q[slot].last_round  <= last_round;
         record_q[slot].debug       <= result_q.debug;
-      end
-      if (close_q[slot]) begin
-        record_q[slot].obs <= obs_sum;
+        record_q[slot].obs         <= obs_sum;
       end
       for (int unsigned col = 0; col < Cols; col++) begin
         for (int unsigned round = 0; round < CommitRounds; round++) begin
@@ -634,7 +818,17 @@ module kao_commit
   `KAO_ASSERT(OneReleasePerWindow, release_valid_o |-> open_q)
   `KAO_ASSERT(AcceptAfterRelease, accept |-> !open_q || release_valid_o)
   `KAO_ASSERT(PatchInsideWindow, patch_valid_o |-> open_q)
-  `KAO_ASSERT(RelayLanesInCode, obs_data_q |-> (rd_data_i & ~{WinRounds{lane_mask}}) == '0)
+  `KAO_ASSERT(RelayLanesInCode, relay_valid |-> (rd_data_i & ~{WinRounds{lane_mask}}) == '0)
+  `KAO_ASSERT(RelayErrKnown, relay_valid |-> !$isunknown(rd_err_i))
+  `KAO_ASSERT(ReleaseAfterClose, release_valid_o |-> closed_q)
+  `KAO_ASSERT(FlaggedUnconverged, release_valid_o && release_header_o.store_err |->
+                                  release_header_o.flags.unconverged &&
+                                  !release_header_o.flags.converged)
+
+  // Read checks
+  `KAO_ASSERT_KNOWN(EccKnown, ecc_o)
+  `KAO_ASSERT(EccOneWord, ecc_o.corrected + ecc_o.uncorrectable <= EccCountW'(1))
+  `KAO_ASSERT(EccZeroWhenClean, ecc_o.corrected == '0 && ecc_o.uncorrectable == '0 |-> ecc_o == '0)
 
   // Record slots
   `KAO_ASSERT(AcceptFreeSlot, accept |-> !busy_q[result_i.ctx])

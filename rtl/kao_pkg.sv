@@ -367,11 +367,12 @@ package kao_pkg;
   } window_t;
 
   // Committed words of one column for the boundary patch and the residual forward
-  // The word holds round 3 for the patch alone, and rounds 0 to 3 XORed when the
-  // window forwards. The late word holds rounds 1 to 3 XORed, and zero otherwise.
+  // All three sums are sent for every window, because whether the window forwards
+  // is known only at its release.
   typedef struct packed {
-    logic [Lanes-1:0] late;
-    logic [Lanes-1:0] word;
+    logic [Lanes-1:0] full;      // rounds 0 to 3
+    logic [Lanes-1:0] late;      // rounds 1 to 3
+    logic [Lanes-1:0] boundary;  // round 3
   } patch_word_t;
 
   // Window status flags, in status-beat order

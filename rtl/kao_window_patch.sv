@@ -43,6 +43,7 @@ module kao_window_patch
   patch_word_t [Cols-1:0] hard_q;
   logic [Entries-1:0] mask_q;
   logic target_q;
+  logic forward_q;
   logic [Rows-1:0] round0_q;
   logic [Rows-1:0][Lanes-1:0] syndrome_q;
   logic syndrome_pending_q;
@@ -101,6 +102,7 @@ module kao_window_patch
   // Shift by y, then by x
   logic [ColW-1:0] select_col_q;
   logic select_late_q;
+  logic select_full_q;
   logic [LaneW-1:0] select_shift_x_q;
   logic [LaneW-1:0] select_shift_y_q;
   logic select_row_q;
@@ -112,7 +114,8 @@ module kao_window_patch
   logic [Lanes-1:0] shift_x_data;
   logic [Rows-1:0][Lanes-1:0] apply_data_q;
 
-  assign select_data = select_late_q ? hard_q[select_col_q].late : hard_q[select_col_q].word;
+  assign select_data = select_late_q ? hard_q[select_col_q].late :
+      select_full_q ? hard_q[select_col_q].full : hard_q[select_col_q].boundary;
 
   kao_shift #(
       .ElemWidth(1),
@@ -145,6 +148,7 @@ module kao_window_patch
       hard_q <= '0;
       mask_q <= '0;
       target_q <= 1'b0;
+      forward_q <= 1'b0;
       round0_q <= '0;
       syndrome_q <= '0;
       syndrome_pending_q <= 1'b0;
@@ -153,6 +157,7 @@ module kao_window_patch
       apply_valid_q <= 1'b0;
       select_col_q <= '0;
       select_late_q <= 1'b0;
+      select_full_q <= 1'b0;
       select_shift_x_q <= '0;
       select_shift_y_q <= '0;
       select_row_q <= 1'b0;
@@ -178,6 +183,7 @@ module kao_window_patch
       if (start_i) begin
         mask_q <= start_forward_i ? valid_mask : offset_mask;
         target_q <= start_target_i;
+        forward_q <= start_forward_i;
         round0_q <= start_round0_i;
         syndrome_q <= start_syndrome_i;
         syndrome_pending_q <= start_forward_i;
@@ -191,11 +197,13 @@ module kao_window_patch
       end
 
       // Select the operand word
-      // An offset-0 entry of a row without a round-0 layer takes rounds 1 to 3 only.
+      // A forwarding walk takes rounds 0 to 3, or rounds 1 to 3 for an offset-0
+      // entry of a row without a round-0 layer. The patch alone takes round 3.
       select_valid_q <= go;
       if (go) begin
         select_col_q <= pick_col;
-        select_late_q <= !pick_offset && !round0_q[pick_row];
+        select_late_q <= forward_q && !pick_offset && !round0_q[pick_row];
+        select_full_q <= forward_q && (pick_offset || round0_q[pick_row]);
         select_shift_x_q <= pick_shift_x;
         select_shift_y_q <= pick_shift_y;
         select_row_q <= pick_row;

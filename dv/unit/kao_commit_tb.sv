@@ -7,6 +7,7 @@ module kao_commit_tb;
 
   localparam int unsigned Windows = 400;
   localparam int unsigned StressWindows = 42;
+  localparam int unsigned Directed = 3 * 8 + 2 * Cols;
 
   logic clk;
   logic rst_n;
@@ -24,6 +25,7 @@ module kao_commit_tb;
   logic rd_ctx;
   logic [ColW-1:0] rd_col;
   logic [WinRounds-1:0][Lanes-1:0] rd_data;
+  logic rd_err;
   logic patch_valid;
   logic patch_ctx;
   logic [ColW-1:0] patch_col;
@@ -39,6 +41,7 @@ module kao_commit_tb;
   logic frm_tlast;
   logic idle;
   logic [1:0] sram_access;
+  ecc_report_t ecc;
 
   kao_commit u_dut (
       .clk_i             (clk),
@@ -55,6 +58,7 @@ module kao_commit_tb;
       .rd_ctx_o          (rd_ctx),
       .rd_col_o          (rd_col),
       .rd_data_i         (rd_data),
+      .rd_err_i          (rd_err),
       .patch_valid_o     (patch_valid),
       .patch_ctx_o       (patch_ctx),
       .patch_col_o       (patch_col),
@@ -69,15 +73,44 @@ module kao_commit_tb;
       .frm_tuser_o       (frm_tuser),
       .frm_tlast_o       (frm_tlast),
       .idle_o            (idle),
-      .sram_access_o     (sram_access)
+      .sram_access_o     (sram_access),
+      .ecc_o             (ecc)
   );
+
+  // Layout of a mask word in the table, check bits above the data
+  localparam int unsigned ObsSegments = ObsWordW / EccSegmentW;
+  localparam int unsigned ObsCheckW = secded_check_width(ObsWordW, EccSegmentW);
+  localparam int unsigned ObsRamW = ObsWordW + ObsCheckW;
+  localparam int unsigned SegmentCheckW = ObsCheckW / ObsSegments;
+  localparam int unsigned ReportLatency = 2;
+
+  // Store errors of one window
+  typedef enum int {
+    FlipNone,
+    FlipSingle,
+    FlipDouble
+  } flip_e;
+
+  typedef struct {
+    bit result_err;
+    bit relay_err[Cols];
+    flip_e flip;
+    int unsigned flip_col;
+    logic [ObsRamW-1:0] flip_mask;
+  } error_plan_t;
 
   // Expected traffic
   typedef struct packed {
     logic [FrmUserW-1:0] user;
     logic [FrmDataW-1:0] data;
+    logic [FrmDataW-1:0] care;
     logic last;
   } frame_t;
+
+  typedef struct packed {
+    int unsigned due;
+    ecc_report_t report;
+  } report_t;
 
   typedef struct packed {
     logic ctx;
@@ -94,6 +127,19 @@ module kao_commit_tb;
   frame_t frame_queue[$];
   patch_t patch_queue[$];
   release_t release_queue[$];
+  report_t report_queue[$];
+  error_plan_t plan[Contexts];
+  error_plan_t next_plan;
+  bit flip_held[Contexts];
+  int esc_force;
+  int unsigned flagged_seen;
+  int unsigned flagged_final_seen;
+  int unsigned flagged_ring_off_seen;
+  int unsigned corrected_seen;
+  int unsigned reports_seen;
+  int unsigned late_flag_checked;
+  int unsigned clean_after_checked;
+  logic [FrmDataW-1:0] last_status[Contexts];
 
   // Model state
   logic [ObsW-1:0] obs_mask[Bases][Cols][Lanes];
@@ -142,17 +188,23 @@ module kao_commit_tb;
   always @(posedge clk) begin
     if (rd) begin
       rd_data <= relay_store[rd_ctx][rd_col];
+      rd_err  <= plan[rd_ctx].relay_err[rd_col];
     end else begin
       for (int unsigned round = 0; round < WinRounds; round++) begin
         rd_data[round] <= {$urandom, $urandom};
       end
+      rd_err <= 1'($urandom);
     end
   end
 
+
   // Build the expected frames, patches and release of an accepted window
-  task automatic expect_window(win_result_t window, logic debug_mode, logic esc_mode);
+  task automatic expect_window(win_result_t window, logic debug_mode, logic esc_mode,
+                               error_plan_t errors_planned);
     int unsigned committed;
     logic escalate;
+    logic store_err;
+    bit masks_unknown;
     win_flags_t flags;
     frame_t frame;
     patch_t patch;
@@ -163,12 +215,27 @@ module kao_commit_tb;
     if (committed > CommitRounds) begin
       committed = CommitRounds;
     end
-    escalate = window.flags.unconverged & esc_mode;
+
+    // A flagged window is unconverged, never converged, and escalated with the ring on
+    store_err = window.store_err || errors_planned.flip == FlipDouble;
+    for (int unsigned col = 0; col < Cols; col++) begin
+      if (errors_planned.relay_err[col]) store_err = 1'b1;
+    end
+    masks_unknown = errors_planned.flip == FlipDouble;
     flags = window.flags;
+    if (store_err) begin
+      flags.converged = 1'b0;
+      flags.unconverged = 1'b1;
+      flagged_seen++;
+      if (window.window.final_window) flagged_final_seen++;
+      if (!esc_mode) flagged_ring_off_seen++;
+    end
+    escalate = flags.unconverged & esc_mode;
     flags.escalated = escalate;
 
     frame.user = {FrameStatus, window.ctx};
-    frame.data = {flags, window.legs, window.iterations, window.window.index[11:0]};
+    frame.data = {flags, window.legs, window.iterations, store_err, window.window.index[10:0]};
+    frame.care = '1;
     frame.last = 1'b0;
     frame_queue.push_back(frame);
     outstanding[window.ctx] += 1 + committed * (debug_mode ? 25 : 1);
@@ -186,11 +253,13 @@ module kao_commit_tb;
       end
       frame.user = {FrameRound, window.ctx};
       frame.data = {window.window.first_round + 16'(round), update};
+      frame.care = masks_unknown ? 32'hFFFF_0000 : '1;
       frame.last = !debug_mode && round == committed - 1;
       frame_queue.push_back(frame);
       if (debug_mode) begin
         for (int unsigned beat = 0; beat < 24; beat++) begin
           frame.user = {FrameCorrection, window.ctx};
+          frame.care = '1;
           for (int unsigned position = 0; position < 32; position++) begin
             int unsigned fault = beat * 32 + position;
             frame.data[position] = relay_store[window.ctx][fault/64][round][fault%64];
@@ -201,21 +270,19 @@ module kao_commit_tb;
       end
     end
 
-    // Send round 3 for the patch, and the round sums when the window forwards
-    forward = window.flags.unconverged && !window.flags.final_window;
+    // Send round 3 and both round sums, the window side picks them at release
+    // The window forwards when its final flags say unconverged and not final.
+    forward = flags.unconverged && !flags.final_window;
     if (forward) forwards_seen++;
     for (int unsigned col = 0; col < Cols; col++) begin
       patch.ctx  = window.ctx;
       patch.col  = ColW'(col);
       patch.data = '0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (forward) begin
-          for (int unsigned round = 0; round < CommitRounds; round++) begin
-            patch.data.word[lane] ^= relay_store[window.ctx][col][round][lane];
-            if (round > 0) patch.data.late[lane] ^= relay_store[window.ctx][col][round][lane];
-          end
-        end else begin
-          patch.data.word[lane] = relay_store[window.ctx][col][CommitRounds-1][lane];
+        patch.data.boundary[lane] = relay_store[window.ctx][col][CommitRounds-1][lane];
+        for (int unsigned round = 0; round < CommitRounds; round++) begin
+          patch.data.full[lane] ^= relay_store[window.ctx][col][round][lane];
+          if (round > 0) patch.data.late[lane] ^= relay_store[window.ctx][col][round][lane];
         end
       end
       patch_queue.push_back(patch);
@@ -224,6 +291,7 @@ module kao_commit_tb;
     release_entry.ctx = window.ctx;
     release_entry.escalate = escalate;
     release_entry.header = '0;
+    release_entry.header.store_err = store_err;
     release_entry.header.flags = flags;
     release_entry.header.basis = window.ctx;
     release_entry.header.iterations = window.iterations;
@@ -252,17 +320,29 @@ module kao_commit_tb;
                            outstanding[ctx]));
           end
         end
-        // A window accepted while the commit is idle shows its status beat 17 cycles later
+        // A window accepted while the commit is idle shows its status beat 18 cycles later
         if (first_due != 0) begin
           if (cycle < first_due && frm_tvalid) begin
             fail("frame beat before the first beat of a window accepted while idle");
           end else if (cycle == first_due) begin
             if (!frm_tvalid || frm_tuser !== {FrameStatus, first_ctx}) begin
-              fail("no status beat 17 cycles after an accept while idle");
+              fail("no status beat 18 cycles after an accept while idle");
             end
             first_checked++;
             first_due = 0;
           end
+        end
+
+        // Expect one report for each mask read that meets a flipped word
+        if (rd && plan[rd_ctx].flip != FlipNone && plan[rd_ctx].flip_col == int'(rd_col)) begin
+          report_t entry;
+          entry.due = int'(cycle) + ReportLatency;
+          entry.report = '0;
+          entry.report.corrected = EccCountW'(plan[rd_ctx].flip == FlipSingle);
+          entry.report.uncorrectable = EccCountW'(plan[rd_ctx].flip == FlipDouble);
+          entry.report.store = StoreObs;
+          entry.report.addr = EccAddrW'(rd_ctx * Cols + rd_col);
+          report_queue.push_back(entry);
         end
 
         if (result_valid && !offered) begin
@@ -291,10 +371,11 @@ module kao_commit_tb;
           end
           accept_cycle[result.ctx] = cycle;
           if (idle) begin
-            first_due = cycle + 17;
+            first_due = cycle + 18;
             first_ctx = result.ctx;
           end
-          expect_window(result, result.debug, esc_enable);
+          plan[result.ctx] = next_plan;
+          expect_window(result, result.debug, esc_enable, next_plan);
         end
 
         if (patch_valid) begin
@@ -306,15 +387,13 @@ module kao_commit_tb;
             patch = patch_queue.pop_front();
             if ({patch_ctx, patch_col, patch_data} !== {patch.ctx, patch.col, patch.data}) begin
               fail($sformatf(
-                   "patch ctx %0d col %0d word %h late %h, expected ctx %0d col %0d word %h late %h",
+                   "patch ctx %0d col %0d words %h, expected ctx %0d col %0d words %h",
                    patch_ctx,
                    patch_col,
-                   patch_data.word,
-                   patch_data.late,
+                   patch_data,
                    patch.ctx,
                    patch.col,
-                   patch.data.word,
-                   patch.data.late
+                   patch.data
                    ));
             end
           end
@@ -358,7 +437,11 @@ module kao_commit_tb;
           end else begin
             frame = frame_queue.pop_front();
             outstanding[frame.user[0]]--;
-            if ({frm_tdata, frm_tuser, frm_tlast} !== {frame.data, frame.user, frame.last}) begin
+            if (frm_tuser[2:1] == FrameStatus) begin
+              last_status[frm_tuser[0]] = frm_tdata;
+            end
+            if ({frm_tdata & frame.care, frm_tuser, frm_tlast} !==
+                {frame.data & frame.care, frame.user, frame.last}) begin
               fail($sformatf(
                    "frame %h user %0d last %0d, expected %h user %0d last %0d",
                    frm_tdata,
@@ -372,6 +455,19 @@ module kao_commit_tb;
           end
         end
 
+        // Compare the read checks with the expected reports, zero in every other cycle
+        if (report_queue.size() != 0 && report_queue[0].due == int'(cycle)) begin
+          report_t entry;
+          entry = report_queue.pop_front();
+          reports_seen++;
+          if (entry.report.corrected != '0) corrected_seen++;
+          if (ecc !== entry.report) begin
+            fail($sformatf("read check %h, expected %h", ecc, entry.report));
+          end
+        end else if (ecc !== '0) begin
+          fail($sformatf("read check %h with no failing read", ecc));
+        end
+
         table_accesses += int'(sram_access);
       end
     end
@@ -381,7 +477,7 @@ module kao_commit_tb;
   always @(negedge clk) begin
     frm_tready <= ($urandom % 100) < ready_percent;
     debug      <= 1'($urandom_range(0, 1));
-    esc_enable <= 1'($urandom_range(0, 1));
+    esc_enable <= esc_force < 0 ? 1'($urandom_range(0, 1)) : 1'(esc_force);
   end
 
   // Load the observable table, with other tables interleaved
@@ -416,14 +512,83 @@ module kao_commit_tb;
     expected_accesses += Bases * Cols;
   endtask
 
+  // Wait until every expected beat has left
+  task automatic wait_drained();
+    for (int unsigned count = 0; count < 20000 && !(idle && frame_queue.size() == 0); count++) begin
+      @(negedge clk);
+    end
+    repeat (5) @(negedge clk);
+  endtask
+
+  // Draw the store errors of one window
+  // Mode -1 draws one at random. Modes 0 to 5 are no error, the result's flag, a
+  // relay error in one column, a single flip, a double flip and a double flip in
+  // the last column's mask word.
+  function automatic error_plan_t draw_errors(int mode);
+    error_plan_t drawn;
+    int unsigned segment;
+    int unsigned first;
+    int unsigned second;
+    if (mode < 0) begin
+      int unsigned draw = $urandom_range(0, 99);
+      mode = draw < 70 ? 0 : draw < 75 ? 1 : draw < 80 ? 2 : draw < 90 ? 3 : 4;
+    end
+    drawn.result_err = mode == 1;
+    drawn.relay_err = '{default: 1'b0};
+    drawn.flip = FlipNone;
+    drawn.flip_col = $urandom_range(0, Cols - 1);
+    drawn.flip_mask = '0;
+    case (mode)
+      2: drawn.relay_err[$urandom_range(0, Cols - 1)] = 1'b1;
+      3: begin
+        drawn.flip = FlipSingle;
+        drawn.flip_mask[$urandom_range(0, ObsRamW - 1)] = 1'b1;
+      end
+      4, 5: begin
+        // Two bits of one segment, data or check bits
+        drawn.flip = FlipDouble;
+        if (mode == 5) drawn.flip_col = Cols - 1;
+        segment = $urandom_range(0, ObsSegments - 1);
+        first = $urandom_range(0, EccSegmentW + SegmentCheckW - 1);
+        do begin
+          second = $urandom_range(0, EccSegmentW + SegmentCheckW - 1);
+        end while (second == first);
+        for (int unsigned pick = 0; pick < 2; pick++) begin
+          int unsigned position = pick == 0 ? first : second;
+          if (position < EccSegmentW) begin
+            drawn.flip_mask[segment*EccSegmentW+position] = 1'b1;
+          end else begin
+            drawn.flip_mask[ObsWordW+segment*SegmentCheckW+position-EccSegmentW] = 1'b1;
+          end
+        end
+      end
+      default: ;
+    endcase
+    return drawn;
+  endfunction
+
   // Offer one window result and wait for its acceptance
-  task automatic offer_window(int unsigned number, int force_ctx = -1, bit stress = 1'b0);
+  task automatic offer_window(int unsigned number, int force_ctx = -1, bit stress = 1'b0,
+                              int error_mode = -1, int force_final = -1);
     automatic logic ctx = force_ctx < 0 ? 1'($urandom_range(0, 1)) : 1'(force_ctx);
     win_result_t window;
+    error_plan_t errors_planned;
 
     while (busy[ctx]) begin
       @(negedge clk);
     end
+
+    // Undo the flip of the basis's last window, then place this window's flip
+    if (flip_held[ctx]) begin
+      u_dut.u_obs_table.flip(ctx * Cols + plan[ctx].flip_col, plan[ctx].flip_mask);
+      flip_held[ctx] = 1'b0;
+    end
+    errors_planned = draw_errors(stress ? 0 : error_mode);
+    if (errors_planned.flip != FlipNone) begin
+      u_dut.u_obs_table.flip(ctx * Cols + errors_planned.flip_col, errors_planned.flip_mask);
+      flip_held[ctx] = 1'b1;
+    end
+    next_plan = errors_planned;
 
     // Committed hard decision of the window, lanes outside the code zero
     for (int unsigned col = 0; col < Cols; col++) begin
@@ -442,13 +607,14 @@ module kao_commit_tb;
     window.window.index = WindowW'({$urandom} + number);
     window.window.first_round = 16'($urandom);
     window.window.rounds = (WinRoundW + 1)'($urandom_range(stress ? CommitRounds : 1, WinRounds));
-    window.window.final_window = 1'($urandom_range(0, 1));
+    window.window.final_window = force_final < 0 ? 1'($urandom_range(0, 1)) : 1'(force_final);
     window.iterations = IterW'($urandom);
     window.legs = LegW'($urandom);
     window.flags = win_flags_t'($urandom);
     window.flags.escalated = 1'b0;
     window.flags.final_window = window.window.final_window;
     window.debug = stress ? 1'b1 : debug;
+    window.store_err = errors_planned.result_err;
     busy[ctx] = 1'b1;
 
     @(negedge clk);
@@ -487,6 +653,20 @@ module kao_commit_tb;
     debug_windows = 0;
     first_due = 0;
     first_checked = 0;
+    esc_force = -1;
+    flagged_seen = 0;
+    flagged_final_seen = 0;
+    flagged_ring_off_seen = 0;
+    corrected_seen = 0;
+    reports_seen = 0;
+    late_flag_checked = 0;
+    clean_after_checked = 0;
+    flip_held = '{default: 1'b0};
+    last_status = '{default: '0};
+    for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+      plan[ctx] = draw_errors(0);
+    end
+    next_plan = plan[0];
     outstanding = '{default: 0};
     accept_cycle = '{default: 0};
     rst_n = 1'b0;
@@ -538,8 +718,50 @@ module kao_commit_tb;
 
     // Drain
     ready_percent = 60;
-    for (int unsigned count = 0; count < 20000 && !(idle && frame_queue.size() == 0); count++) begin
-      @(negedge clk);
+    wait_drained();
+    $display("kao_commit_tb: %0d flagged windows, %0d corrected mask reads in the random run",
+             flagged_seen, corrected_seen);
+
+    // Flag the window whose last mask word fails, not the next one of its basis
+    // The ring is off, so only status bit 11 shows the error.
+    $display("kao_commit_tb: late mask errors with the escalation ring off");
+    ready_percent = 100;
+    esc_force = 0;
+    for (int unsigned trial = 0; trial < 8; trial++) begin
+      logic ctx;
+      ctx = 1'(trial % 2);
+      offer_window(Windows + StressWindows + 3 * trial, int'(ctx), 1'b0, 5, 0);
+      wait_drained();
+      if (!last_status[ctx][11] || !last_status[ctx][26] || last_status[ctx][25] ||
+          last_status[ctx][31]) begin
+        fail($sformatf("status %h of a window with a late mask error", last_status[ctx]));
+      end
+      late_flag_checked++;
+      offer_window(Windows + StressWindows + 3 * trial + 1, int'(ctx), 1'b0, 0, 0);
+      wait_drained();
+      if (last_status[ctx][11]) begin
+        fail($sformatf("status %h of the clean window after a late mask error",
+                       last_status[ctx]));
+      end
+      clean_after_checked++;
+
+      // Flag a final window through a relay error, which then walks no forward
+      offer_window(Windows + StressWindows + 3 * trial + 2, int'(ctx), 1'b0, 2, 1);
+      wait_drained();
+    end
+    esc_force = -1;
+
+    // Correct a single flip in every column's mask word
+    $display("kao_commit_tb: single flips in mask words");
+    for (int unsigned trial = 0; trial < 2 * Cols; trial++) begin
+      offer_window(Windows + StressWindows + 24 + trial, int'(trial % 2), 1'b0, 3);
+    end
+    wait_drained();
+    for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+      if (flip_held[ctx]) begin
+        u_dut.u_obs_table.flip(ctx * Cols + plan[ctx].flip_col, plan[ctx].flip_mask);
+        flip_held[ctx] = 1'b0;
+      end
     end
     repeat (5) @(negedge clk);
 
@@ -558,9 +780,7 @@ module kao_commit_tb;
       offer_window(Windows + number, number % 3 == 0 ? int'(number / 3 % 2) :
                    int'(number / 3 % 2 == 0), 1'b1);
     end
-    for (int unsigned count = 0; count < 20000 && !(idle && frame_queue.size() == 0); count++) begin
-      @(negedge clk);
-    end
+    wait_drained();
     measure_wait = 1'b0;
     repeat (5) @(negedge clk);
     $display("kao_commit_tb: longest wait at accept %0d cycles, %0d waits for a slot",
@@ -598,13 +818,25 @@ module kao_commit_tb;
     if (table_accesses != expected_accesses) begin
       fail($sformatf("%0d table accesses, expected %0d", table_accesses, expected_accesses));
     end
-    if (accepted != Windows + StressWindows || releases_seen != Windows + StressWindows ||
-        patches_seen != (Windows + StressWindows) * Cols) begin
+    if (accepted != Windows + StressWindows + Directed ||
+        releases_seen != Windows + StressWindows + Directed ||
+        patches_seen != (Windows + StressWindows + Directed) * Cols) begin
       fail($sformatf(
            "%0d accepted, %0d released, %0d patch beats", accepted, releases_seen, patches_seen));
     end
     if (frames_seen < Windows * 2) begin
       fail($sformatf("only %0d frame beats", frames_seen));
+    end
+    if (flagged_seen == 0 || flagged_final_seen == 0 || flagged_ring_off_seen == 0) begin
+      fail($sformatf("%0d flagged windows, %0d final and %0d with the ring off", flagged_seen,
+                     flagged_final_seen, flagged_ring_off_seen));
+    end
+    if (late_flag_checked != 8 || clean_after_checked != 8) begin
+      fail("late mask error cases not all checked");
+    end
+    if (corrected_seen < 2 * Cols || report_queue.size() != 0) begin
+      fail($sformatf("%0d corrected reads reported, %0d reports left", corrected_seen,
+                     report_queue.size()));
     end
     if (forwards_seen == 0 || forwards_seen == Windows) begin
       fail($sformatf("%0d of %0d windows forwarded, both kinds are needed", forwards_seen, Windows
@@ -615,8 +847,8 @@ module kao_commit_tb;
       $display("FAIL kao_commit_tb: %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS kao_commit_tb: %0d windows (%0d forwarding), %0d frame beats, %0d patch beats",
-             accepted, forwards_seen, frames_seen, patches_seen);
+    $display("PASS kao_commit_tb: %0d windows (%0d forwarding, %0d flagged), %0d frame beats, %0d patch beats, %0d read checks",
+             accepted, forwards_seen, flagged_seen, frames_seen, patches_seen, reports_seen);
     $finish;
   end
 

@@ -180,6 +180,8 @@ module kao_window_tb;
     CovForwardWakes,
     CovConvergedWalk,
     CovFinalUnconverged,
+    CovFlaggedForward,
+    CovFlaggedFinal,
     CovDeadlineNone,
     CovDeadlineOne,
     CovDeadlineTwo,
@@ -591,8 +593,9 @@ module kao_window_tb;
       #2;
 
       // Pick the outcome, half of the windows unconverged
-      outcome = directed && index == 0 ? 0 : $urandom_range(0, 5);
-      unconverged = outcome < 3;
+      // Outcome 6 is a window flagged STORE_ERR at its commit, unconverged by its flags.
+      outcome = directed && index == 0 ? 0 : $urandom_range(0, 6);
+      unconverged = outcome < 3 || outcome == 6;
       final_window = final_taken[basis][index];
       forward = unconverged && !final_window;
 
@@ -606,16 +609,13 @@ module kao_window_tb;
         end
       end
 
-      // Send the patch words as the commit unit forms them
+      // Send the patch words as the commit unit forms them, before the forward is known
       for (int col = 0; col < Cols; col++) begin
         patch_word_t word;
-        word.word = hard_sent[basis][index][3][col];
-        word.late = '0;
-        if (forward) begin
-          word.late = hard_sent[basis][index][1][col] ^ hard_sent[basis][index][2][col] ^
-              hard_sent[basis][index][3][col];
-          word.word = word.late ^ hard_sent[basis][index][0][col];
-        end
+        word.boundary = hard_sent[basis][index][3][col];
+        word.late = hard_sent[basis][index][1][col] ^ hard_sent[basis][index][2][col] ^
+            hard_sent[basis][index][3][col];
+        word.full = word.late ^ hard_sent[basis][index][0][col];
         patch_valid = 1'b1;
         patch_ctx   = 1'(basis);
         patch_col   = ColW'(col);
@@ -634,6 +634,8 @@ module kao_window_tb;
         end
       end
       if (unconverged && final_window) coverage[CovFinalUnconverged]++;
+      if (outcome == 6 && !final_window) coverage[CovFlaggedForward]++;
+      if (outcome == 6 && final_window) coverage[CovFlaggedFinal]++;
       if (!unconverged && !final_window) coverage[CovConvergedWalk]++;
 
       escalate = $urandom_range(0, 1);
@@ -649,6 +651,7 @@ module kao_window_tb;
       release_header.flags.skipped = outcome == 5;
       release_header.flags.final_window = final_window;
       release_header.flags.escalated = escalate;
+      release_header.store_err = outcome == 6;
       fork
         check_walk(basis, index, forward);
       join_none
