@@ -73,6 +73,8 @@ module kao_csr
     input logic                    round_done_i,
     input logic                    result_fire_i,
     input win_result_t             result_i,
+    input logic                    release_valid_i,
+    input esc_header_t             release_header_i,
     input logic                    latency_valid_i,
     input logic        [TimeW-1:0] latency_i,
     input logic                    escalation_i,
@@ -365,13 +367,13 @@ module kao_csr
     end else begin
       activity_q.round_done <= round_done_i;
       activity_q.result_fire <= result_fire_i;
-      activity_q.converged <= result_fire_i && result_i.flags.converged;
-      activity_q.unconverged <= result_fire_i && result_i.flags.unconverged;
+      activity_q.converged <= release_valid_i && release_header_i.flags.converged;
+      activity_q.unconverged <= release_valid_i && release_header_i.flags.unconverged;
       activity_q.skipped <= result_fire_i && result_i.flags.skipped;
       activity_q.watermark_cut <= result_fire_i && result_i.flags.watermark_cut;
       activity_q.deadline_cut <= result_fire_i && result_i.flags.deadline_cut;
-      activity_q.forward <= result_fire_i && result_i.flags.unconverged &&
-          !result_i.flags.final_window;
+      activity_q.forward <= release_valid_i && release_header_i.flags.unconverged &&
+          !release_header_i.flags.final_window;
       activity_q.iterations <= result_fire_i ? result_i.iterations : '0;
       activity_q.legs <= result_fire_i ? result_i.legs : '0;
       activity_q.backpressure <= backpressure_i;
@@ -547,8 +549,8 @@ module kao_csr
   assign irq_o = irq_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags.escalated,
-                         result_i.store_err, result_i.debug};
+  assign unused_inputs = ^{pprot_i, result_i.ctx, result_i.window, result_i.flags,
+                         result_i.store_err, result_i.debug, release_header_i};
 
   // Allow an access phase that the reset release held with PREADY low
   `KAO_ASSERT(ApbEnableAfterSetup, penable_i |-> psel_i && $past

@@ -217,6 +217,13 @@ module kao_top
   logic [1:0] sram_commit;
   logic [5:0] sram_access;
 
+  // Store protection
+  ecc_report_t [EccUnits-1:0] ecc_report;
+  logic [Contexts-1:0] store_err_post;
+  logic [Contexts-1:0] store_err_msg;
+  logic [Contexts-1:0] store_err_relay;
+  logic relay_rd_err;
+
   // Reset synchronizer
   kao_reset_sync u_reset_sync (
     .clk_i     (clk_i),
@@ -292,6 +299,8 @@ module kao_top
     .round_done_i    (round_done),
     .result_fire_i   (result_valid & result_ready),
     .result_i        (result),
+    .release_valid_i (release_valid),
+    .release_header_i(release_header),
     .latency_valid_i (latency_valid),
     .latency_i       (latency),
     .escalation_i    (escalation),
@@ -415,6 +424,7 @@ module kao_top
     .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
+    .store_err_i         (store_err_post | store_err_msg | store_err_relay),
     .debug_i             (debug_mode),
     .record_free_i       (record_free),
     .result_valid_o      (result_valid),
@@ -519,6 +529,7 @@ module kao_top
     .rd_ctx_o           (relay_rd_ctx),
     .rd_col_o           (relay_rd_col),
     .rd_data_i          (relay_rd_data),
+    .rd_err_i           (relay_rd_err),
     .patch_valid_o      (patch_valid),
     .patch_ctx_o        (patch_ctx),
     .patch_col_o        (patch_col),
@@ -533,8 +544,23 @@ module kao_top
     .frm_tuser_o        (frm_tuser_o),
     .frm_tlast_o        (frm_tlast_o),
     .idle_o             (commit_idle),
-    .sram_access_o      (sram_commit)
+    .sram_access_o      (sram_commit),
+    .ecc_o              (ecc_report[EccCommit])
   );
+
+  // Tie the store checks of the units that do not report them yet
+  assign store_err_post = '0;
+  assign store_err_msg = '0;
+  assign store_err_relay = '0;
+  assign relay_rd_err = 1'b0;
+  assign ecc_report[EccIngress] = '0;
+  assign ecc_report[EccPost] = '0;
+  assign ecc_report[EccMsg] = '0;
+  assign ecc_report[EccRelay] = '0;
+
+  // Sink the read checks until kao_csr takes them
+  logic unused_ecc;
+  assign unused_ecc = ^ecc_report;
 
   // AXI4 manager
   kao_dma u_dma (

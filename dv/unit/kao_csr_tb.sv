@@ -68,6 +68,9 @@ module kao_csr_tb;
   logic round_done;
   logic result_fire;
   win_result_t result;
+  logic result_flagged;
+  logic release_valid;
+  esc_header_t release_header;
   logic latency_valid;
   logic [TimeW-1:0] latency;
   logic escalation;
@@ -148,6 +151,8 @@ module kao_csr_tb;
       .round_done_i   (round_done),
       .result_fire_i  (result_fire),
       .result_i       (result),
+      .release_valid_i (release_valid),
+      .release_header_i(release_header),
       .latency_valid_i(latency_valid),
       .latency_i      (latency),
       .escalation_i   (escalation),
@@ -1088,27 +1093,33 @@ module kao_csr_tb;
     check(value == 1, "CNT_FORWARDS after one unconverged window");
 
     // Count forwards only for unconverged windows that are not final
+    // Kind 5 converged in kao_sched and was flagged STORE_ERR at its commit, so it
+    // counts as unconverged and forwarded.
     $display("kao_csr_tb: forward counter");
-    for (int kind = 0; kind < 5; kind++) begin
+    for (int kind = 0; kind < 6; kind++) begin
       @(negedge clk);
       result = '0;
-      result.flags.converged = kind == 0;
+      result.flags.converged = kind inside {0, 5};
       result.flags.unconverged = kind inside {1, 3, 4};
       result.flags.skipped = kind == 2;
       result.flags.final_window = kind inside {0, 1, 2};
       result.flags.watermark_cut = kind == 4;
+      result_flagged = kind == 5;
       result_fire = 1'b1;
       @(negedge clk);
       result_fire = 1'b0;
+      result_flagged = 1'b0;
       result = '0;
     end
     repeat (2) @(negedge clk);
     read_ok(12'h0C0, value);
-    check(value == 3, $sformatf("CNT_FORWARDS %0d, expected 3", value));
+    check(value == 4, $sformatf("CNT_FORWARDS %0d, expected 4", value));
     read_ok(RegCounterBase + 4 * CntWindows, value);
-    check(value == 7, "CNT_WINDOWS with the forward cases");
+    check(value == 8, "CNT_WINDOWS with the forward cases");
     read_ok(RegCounterBase + 4 * CntUnconverged, value);
-    check(value == 4, "CNT_UNCONVERGED with the forward cases");
+    check(value == 5, "CNT_UNCONVERGED with the forward cases");
+    read_ok(RegCounterBase + 4 * CntConverged, value);
+    check(value == 2, "CNT_CONVERGED leaves out the flagged window");
 
     // Read a counter while it counts
     @(negedge clk);
@@ -1326,6 +1337,18 @@ module kao_csr_tb;
     $display("kao_csr_tb: rejected image reported after %0d status reads under both holds", waited);
   endtask
 
+  // Release each result with its final flags in the same cycle
+  always_comb begin
+    release_valid = result_fire;
+    release_header = '0;
+    release_header.flags = result.flags;
+    release_header.store_err = result_flagged;
+    if (result_flagged) begin
+      release_header.flags.converged = 1'b0;
+      release_header.flags.unconverged = 1'b1;
+    end
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1356,6 +1379,7 @@ module kao_csr_tb;
     round_done = 0;
     result_fire = 0;
     result = '0;
+    result_flagged = 1'b0;
     latency_valid = 0;
     latency = '0;
     escalation = 0;
