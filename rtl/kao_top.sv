@@ -300,6 +300,8 @@ module kao_top
     .round_done_i    (round_done),
     .result_fire_i   (result_valid & result_ready),
     .result_i        (result),
+    .release_valid_i (release_valid),
+    .release_header_i(release_header),
     .latency_valid_i (latency_valid),
     .latency_i       (latency),
     .escalation_i    (escalation),
@@ -423,6 +425,7 @@ module kao_top
     .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
+    .store_err_i         (store_err_post | store_err_msg | store_err_relay),
     .debug_i             (debug_mode),
     .record_free_i       (record_free),
     .result_valid_o      (result_valid),
@@ -478,15 +481,6 @@ module kao_top
     .sram_access_o (sram_msg)
   );
 
-  // Tie off the reports of the units that do not check their reads yet
-  assign ecc_report[EccIngress] = '0;
-  assign ecc_report[EccRelay]   = '0;
-  assign ecc_report[EccCommit]  = '0;
-
-  // Sink the read checks until the registers and the scheduler take them
-  logic unused_ecc;
-  assign unused_ecc = ^{ecc_report, store_err_post, store_err_msg};
-
   // The engine reports must be zero while the engine clock is stopped
   `KAO_ASSERT_CLK(EngineReportsIdle, !engine_en && !test_en_i |-> ecc_report[EccPost] == '0 &&
                   ecc_report[EccMsg] == '0 && store_err_post == '0 && store_err_msg == '0, clk_i,
@@ -532,10 +526,6 @@ module kao_top
     .sram_access_o  (sram_relay)
   );
 
-  // Sink the relay checks that no unit reads yet
-  logic unused_ecc;
-  assign unused_ecc = ^{ecc_report[EccRelay], store_err_relay, relay_rd_err};
-
   // Commit and frame output
   kao_commit u_commit (
     .clk_i              (clk_i),
@@ -552,6 +542,7 @@ module kao_top
     .rd_ctx_o           (relay_rd_ctx),
     .rd_col_o           (relay_rd_col),
     .rd_data_i          (relay_rd_data),
+    .rd_err_i           (relay_rd_err),
     .patch_valid_o      (patch_valid),
     .patch_ctx_o        (patch_ctx),
     .patch_col_o        (patch_col),
@@ -567,8 +558,16 @@ module kao_top
     .frm_tuser_o        (frm_tuser_o),
     .frm_tlast_o        (frm_tlast_o),
     .idle_o             (commit_idle),
-    .sram_access_o      (sram_commit)
+    .sram_access_o      (sram_commit),
+    .ecc_o              (ecc_report[EccCommit])
   );
+
+  // Tie the reports of the units that do not check their reads yet
+  assign ecc_report[EccIngress] = '0;
+
+  // Sink the read checks until kao_csr takes them
+  logic unused_ecc;
+  assign unused_ecc = ^ecc_report;
 
   // AXI4 manager
   kao_dma u_dma (

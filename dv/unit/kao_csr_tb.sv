@@ -314,27 +314,33 @@ module kao_csr_tb;
     check(value == 1, "CNT_FORWARDS after one unconverged window");
 
     // Count forwards only for unconverged windows that are not final
+    // Kind 5 converged in kao_sched and was flagged STORE_ERR at its commit, so it
+    // counts as unconverged and forwarded.
     $display("kao_csr_tb: forward counter");
-    for (int kind = 0; kind < 5; kind++) begin
+    for (int kind = 0; kind < 6; kind++) begin
       @(negedge clk);
       result = '0;
-      result.flags.converged = kind == 0;
+      result.flags.converged = kind inside {0, 5};
       result.flags.unconverged = kind inside {1, 3, 4};
       result.flags.skipped = kind == 2;
       result.flags.final_window = kind inside {0, 1, 2};
       result.flags.watermark_cut = kind == 4;
+      result_flagged = kind == 5;
       result_fire = 1'b1;
       @(negedge clk);
       result_fire = 1'b0;
+      result_flagged = 1'b0;
       result = '0;
     end
     repeat (2) @(negedge clk);
     read_ok(12'h0C0, value);
-    check(value == 3, $sformatf("CNT_FORWARDS %0d, expected 3", value));
+    check(value == 4, $sformatf("CNT_FORWARDS %0d, expected 4", value));
     read_ok(RegCounterBase + 4 * CntWindows, value);
-    check(value == 7, "CNT_WINDOWS with the forward cases");
+    check(value == 8, "CNT_WINDOWS with the forward cases");
     read_ok(RegCounterBase + 4 * CntUnconverged, value);
-    check(value == 4, "CNT_UNCONVERGED with the forward cases");
+    check(value == 5, "CNT_UNCONVERGED with the forward cases");
+    read_ok(RegCounterBase + 4 * CntConverged, value);
+    check(value == 2, "CNT_CONVERGED leaves out the flagged window");
 
     // Read a counter while it counts
     @(negedge clk);
