@@ -62,6 +62,9 @@
   logic round_done;
   logic result_fire;
   win_result_t result;
+  logic result_flagged;
+  logic release_valid;
+  esc_header_t release_header;
   logic latency_valid;
   logic [TimeW-1:0] latency;
   logic escalation;
@@ -138,6 +141,8 @@
       .round_done_i   (round_done),
       .result_fire_i  (result_fire),
       .result_i       (result),
+      .release_valid_i (release_valid),
+      .release_header_i(release_header),
       .latency_valid_i(latency_valid),
       .latency_i      (latency),
       .escalation_i   (escalation),
@@ -159,6 +164,19 @@
   int ref_shift_y[Bases][Rows][MaxBeats][Slots];
   int ref_merge[Bases][Rows][MaxBeats][Slots];
 
+
+
+  // Release each result with its final flags in the same cycle
+  always_comb begin
+    release_valid = result_fire;
+    release_header = '0;
+    release_header.flags = result.flags;
+    release_header.store_err = result_flagged;
+    if (result_flagged) begin
+      release_header.flags.converged = 1'b0;
+      release_header.flags.unconverged = 1'b1;
+    end
+  end
 
   task automatic check(bit condition, string what);
     checks++;
@@ -693,6 +711,7 @@
     round_done = 0;
     result_fire = 0;
     result = '0;
+    result_flagged = 1'b0;
     latency_valid = 0;
     latency = '0;
     escalation = 0;
