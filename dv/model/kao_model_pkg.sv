@@ -885,10 +885,9 @@ package kao_model_pkg;
         w.natural_iterations = w.iterations;
         w.natural_better = w.better;
         w.natural_better_seen = w.better_seen;
-        if (watermark_cut && deadline_cut) begin
-          why = "both cut flags are set";
-          return 0;
-        end
+
+        // Check every flagged cut at the point the counts give. A watermark and a deadline
+        // that end the window at one boundary both flag it, so both are checked there.
         if (watermark_cut || deadline_cut) begin
           int cut_legs;
           int cut_iterations;
@@ -930,7 +929,8 @@ package kao_model_pkg;
             return 0;
           end
           if (watermark_cut && leg0_cut_inside) begin
-            why = $sformatf("watermark cut inside leg 0 (iterations %0d)", cut_iterations);
+            why = $sformatf("watermark cut inside leg 0 (iterations %0d%s)", cut_iterations,
+                            deadline_cut ? ", with a deadline cut" : "");
             return 0;
           end
         end

@@ -303,6 +303,17 @@ module kao_model_selftest;
             why, beats_text(beats)});
     end
 
+    // Both cuts after leg 0: allowed, with both flags kept
+    begin
+      logic [31:0] cut_status;
+      cut_status = status_word(0, 1, 1, 0, 1, 1, 0);
+      cut_status[27] = 1'b1;
+      cut_status[28] = 1'b1;
+      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+      check("restart_both_cuts", ok && beats[0] == cut_status && beats[1] == 32'h0000_8001, {
+            why, beats_text(beats)});
+    end
+
     // A cut past the natural end is refused
     begin
       logic [31:0] cut_status;
@@ -325,6 +336,9 @@ module kao_model_selftest;
       cut_status[28] = 1'b1;
       ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
       check("leg0_deadline_cut", ok && beats[0] == cut_status, why);
+      cut_status[27] = 1'b1;
+      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+      check("leg0_both_cuts_refused", !ok, "both cuts inside leg 0 were accepted");
     end
   endtask
 
