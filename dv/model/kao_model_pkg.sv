@@ -116,6 +116,7 @@ package kao_model_pkg;
     int extra_flip_lanes;
     int best_weight;
     int leg_unsat[$];
+    int leg_iterations[$];
     int committed_leg;
     bit exists[WinRounds][Cols];
     bit in_order[Rows][WinRounds];
@@ -675,6 +676,7 @@ package kao_model_pkg;
       w.extra_flip_iteration = -1;
       w.extra_flip_lanes = 0;
       w.leg_unsat = {};
+      w.leg_iterations = {};
       w.committed_leg = -1;
       fallback_unsat = 0;
       stopped = 0;
@@ -730,6 +732,7 @@ package kao_model_pkg;
         end else begin
           w.leg_unsat.push_back(-1);
         end
+        w.leg_iterations.push_back(leg_iterations);
         if (stopped) break;
       end
 
@@ -1064,6 +1067,12 @@ package kao_model_pkg;
     function int leg_score(bit basis, int unsigned k, int leg);
       if (k >= windows[basis].size() || leg >= windows[basis][k].leg_unsat.size()) return -1;
       return windows[basis][k].leg_unsat[leg];
+    endfunction
+
+    // Iterations that leg n of window k ran, or -1 when that leg did not run
+    function int leg_iteration_count(bit basis, int unsigned k, int leg);
+      if (k >= windows[basis].size() || leg >= windows[basis][k].leg_iterations.size()) return -1;
+      return windows[basis][k].leg_iterations[leg];
     endfunction
 
     // Leg whose hard decision an unconverged window committed, or -1 for its final posterior
