@@ -622,18 +622,20 @@ package kao_tb_pkg;
     endfunction
 
     // Earliest cycle at which window k may see its deadline pass, with the final count of later
-    // windows, which gives the smallest allowance
+    // windows, which gives the smallest allowance. The record allowance follows the mode in
+    // which the window ahead ended.
     function longint deadline_floor(int unsigned basis, int unsigned k, int unsigned deadline);
       int later;
       int allowance;
+      int record;
       longint reference;
       reference = earliest_reference(basis, k);
       if (reference < 0) return -1;
       later = int'(expected_windows(basis)) - 1 - int'(k);
       if (later > 2) later = 2;
       if (later < 0) later = 0;
-      allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) +
-                                           (debug ? int'(RecordAllowance) : 0));
+      record = (k > 0 && window_debug(basis, k - 1)) ? int'(RecordAllowance) : 0;
+      allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) + record);
       if (allowance < 0) allowance = 0;
       return reference + longint'(allowance);
     endfunction

@@ -988,6 +988,9 @@ module kao_tb_top;
   `include "debug_mode.sv"
   `include "debug_clear_deadline.sv"
   `include "review_beats.sv"
+  `include "two_cuts.sv"
+  `include "readout_late.sv"
+  `include "debug_share.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1054,6 +1057,10 @@ module kao_tb_top;
       "short_rounds_clear": test_short_rounds_clear();
       "mixed_beats_overlap": test_mixed_beats_overlap();
       "flip_in_flight": test_flip_in_flight();
+      "two_cuts": test_two_cuts(0);
+      "two_cuts_leg": test_two_cuts(1);
+      "readout_late": test_readout_late();
+      "debug_share": test_debug_share();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
