@@ -940,7 +940,7 @@ package kao_model_pkg;
       converged_flag = !skipped && (w.solutions > 0);
       unconverged_flag = !skipped && (w.solutions == 0);
       status = '0;
-      status[11:0] = k[11:0];
+      status[10:0] = k[10:0];
       status[20:12] = w.iterations[8:0];
       status[24:21] = w.legs[3:0];
       status[25] = converged_flag;
@@ -987,6 +987,7 @@ package kao_model_pkg;
         w.record[0][46:38] = w.iterations[8:0];
         w.record[0][47] = basis;
         w.record[0][54:48] = status[31:25];
+        w.record[0][55] = status[11];
         for (int q = 0; q < WinRounds; q++) begin
           w.record[1+2*q] = w.syndrome[q][0];
           w.record[2+2*q] = w.syndrome[q][1];
@@ -1000,6 +1001,215 @@ package kao_model_pkg;
     function void escalation_record(bit basis, int unsigned k, output logic [63:0] words[17]);
       for (int n = 0; n < EscRecordWords; n++) words[n] = '0;
       if (k < windows[basis].size()) words = windows[basis][k].record;
+    endfunction
+
+    // Store errors
+
+    // Detector flips of a round as a flagged window reads it, and mask flips as the commit
+    // reads them. Both stay in the store, so every read of the word sees them.
+    logic [Lanes-1:0] round_flip[Bases][int][Rows];
+    logic [ObsW-1:0] obs_flip[Bases][Cols][Lanes];
+
+    function void clear_store_errors();
+      for (int b = 0; b < Bases; b++) begin
+        round_flip[b].delete();
+        obs_flip[b] = '{default: '0};
+      end
+    endfunction
+
+    function void flip_round(bit basis, int round, logic [Lanes-1:0] row_flip[Rows]);
+      round_flip[basis][round] = row_flip;
+    endfunction
+
+    function void flip_obs(bit basis, int j, int lane, logic [ObsW-1:0] mask);
+      obs_flip[basis][j][lane] ^= mask;
+    endfunction
+
+    function logic [ObsW-1:0] frame_of(bit basis, logic [Lanes-1:0] hard[Cols], bit as_read);
+      logic [ObsW-1:0] frame;
+      frame = '0;
+      for (int j = 0; j < Cols; j++) begin
+        for (int lane = 0; lane < cfg[basis].z; lane++) begin
+          if (!hard[j][lane]) continue;
+          frame ^= ObsW'(cfg[basis].obs[j][lane]);
+          if (as_read) frame ^= obs_flip[basis][j][lane];
+        end
+      end
+      return frame;
+    endfunction
+
+    // Follow a window that the block flagged STORE_ERR. Its commit depends on when the failing
+    // word was read, so the committed bits come from its correction beats and the counts and
+    // flags from its status beat. The flags must still be those of a flagged window, and the
+    // frame updates must follow from the committed bits and the masks as stored.
+    function bit adopt_window(bit basis, int unsigned k, logic [31:0] dut_beats[$], bit debug,
+                              output logic [31:0] beats[$], output string why);
+      kao_window_state w;
+      kao_basis_cfg c;
+      int held;
+      int committed;
+      int cap_total;
+      bit known_last;
+      bit final_window;
+      bit nonzero;
+      logic [31:0] status;
+      beats = {};
+      why = "";
+      c = cfg[basis];
+
+      // Window order and bounds
+      if (!cfg_valid) begin
+        why = "no valid image loaded";
+        return 0;
+      end
+      if (!debug) begin
+        why = "a flagged window in the operating mode leaves its committed bits unknown";
+        return 0;
+      end
+      if (k != windows[basis].size()) begin
+        why = $sformatf("window %0d adopted out of order, expected window %0d", k,
+                        windows[basis].size());
+        return 0;
+      end
+      if (!window_bounds(int'(basis), k, held, known_last, final_window)) begin
+        why = $sformatf("window %0d of basis %0d cannot be resolved from the rounds pushed so far",
+                        k, basis);
+        return 0;
+      end
+      w = new();
+      w.basis = int'(basis);
+      w.k = k;
+      w.held = held;
+      w.final_window = final_window;
+      committed = (held < CommitRounds) ? held : CommitRounds;
+
+      // Detectors as read, with the patch and forward of the window before
+      for (int q = 0; q < WinRounds; q++) begin
+        for (int row = 0; row < Rows; row++) begin
+          w.syndrome[q][row] = (q < held) ? detector(int'(basis), 4 * k + q, row) : '0;
+          if (q < held && round_flip[basis].exists(4 * k + q)) begin
+            w.syndrome[q][row] ^= round_flip[basis][4*k+q][row] & lane_mask(int'(basis));
+          end
+        end
+      end
+      w.forward = '{default: '0};
+      w.forward_in = 0;
+      if (k > 0) begin
+        kao_window_state previous;
+        previous = windows[basis][k-1];
+        foreach (c.entries[n]) begin
+          if (c.entries[n].o != 1) continue;
+          for (int lane = 0; lane < c.z; lane++) begin
+            w.syndrome[0][c.entries[n].row][lane] ^=
+                previous.hard[3][c.entries[n].j][c.pi(lane, c.entries[n].a, c.entries[n].b)];
+          end
+        end
+        if (previous.status[26]) begin
+          residual(previous, w.forward);
+          w.forward_in = 1;
+          for (int row = 0; row < Rows; row++) w.syndrome[0][row] ^= w.forward[row];
+        end
+      end
+      nonzero = 0;
+      for (int q = 0; q < WinRounds; q++) begin
+        for (int row = 0; row < Rows; row++) if (w.syndrome[q][row] != '0) nonzero = 1;
+      end
+      build_layers(int'(basis), k, held, known_last);
+      w.exists   = exists;
+      w.in_order = '{default: 0};
+      foreach (layer_row[n]) w.in_order[layer_row[n]][layer_q[n]] = 1;
+
+      // Flags of a flagged window
+      status = dut_beats[0];
+      w.iterations = int'(status[20:12]);
+      w.legs = int'(status[24:21]);
+      cap_total = 0;
+      for (int leg = 0; leg < w.legs && leg < MaxLegs; leg++) cap_total += leg_cap[leg];
+      if (status[10:0] != k[10:0]) why = $sformatf("window index %0d", status[10:0]);
+      else if (!status[11]) why = "STORE_ERR clear";
+      else if (status[25] || !status[26]) why = "a flagged window must be unconverged only";
+      else if (status[29] == nonzero) why = $sformatf("skipped flag %0d", status[29]);
+      else if (status[30] != final_window) why = $sformatf("final flag %0d", status[30]);
+      else if (status[31] != esc_enable) why = $sformatf("escalated flag %0d", status[31]);
+      else if (status[27] && status[28]) why = "both cut flags are set";
+      else if (!nonzero && (w.legs != 0 || w.iterations != 0 || status[27] || status[28]))
+        why = "a skipped window is never decoded";
+      else if (nonzero && (w.legs < 1 || w.legs > leg_limit)) why = $sformatf("%0d legs", w.legs);
+      else if (nonzero && (w.iterations < 1 || w.iterations > cap_total))
+        why = $sformatf("%0d iterations over %0d legs", w.iterations, w.legs);
+      else if (dut_beats.size() != 1 + committed * (1 + CorrectionBeats))
+        why = $sformatf("%0d beats for %0d committed rounds", dut_beats.size(), committed);
+      if (why != "") begin
+        why = {"flagged window: ", why};
+        return 0;
+      end
+      w.status = status;
+      w.solutions = 0;
+      w.committed_leg = -1;
+      w.leg_unsat = {};
+      w.natural_legs = w.legs;
+      w.natural_iterations = w.iterations;
+      beats.push_back(status);
+
+      // Committed bits from the correction beats, which must stay inside the code
+      w.hard = '{default: '0};
+      for (int q = 0; q < committed; q++) begin
+        logic [32*CorrectionBeats-1:0] faults;
+        logic [ObsW-1:0] frame;
+        int position;
+        int round_number;
+        position = 1 + q * (1 + CorrectionBeats);
+        for (int n = 0; n < CorrectionBeats; n++) faults[32*n+:32] = dut_beats[position+1+n];
+        for (int j = 0; j < Cols; j++) begin
+          for (int lane = 0; lane < FrameLanes; lane++) begin
+            if (!faults[j*FrameLanes+lane]) continue;
+            if (!nonzero) begin
+              why = $sformatf("flagged window: skipped, but commits round %0d column %0d lane %0d",
+                              q, j, lane);
+              return 0;
+            end
+            if (lane >= c.z || !w.exists[q][j]) begin
+              why = $sformatf("flagged window: committed bit on round %0d column %0d lane %0d, which does not exist",
+                              q, j, lane);
+              return 0;
+            end
+            w.hard[q][j][lane] = 1'b1;
+          end
+        end
+
+        // Take the frame of the masks as stored when it is not the clean one
+        frame = frame_of(basis, w.hard[q], 0);
+        if (dut_beats[position][15:0] != frame && dut_beats[position][15:0] == frame_of(
+                basis, w.hard[q], 1
+            )) begin
+          frame = frame_of(basis, w.hard[q], 1);
+        end
+        round_number = 4 * k + q;
+        beats.push_back({round_number[15:0], frame});
+        for (int n = 0; n < CorrectionBeats; n++) beats.push_back(faults[32*n+:32]);
+      end
+
+      // Escalation record with the syndrome as decoded
+      begin
+        int first_round;
+        first_round = 4 * k;
+        w.record[0] = '0;
+        w.record[0][13:0] = k[13:0];
+        w.record[0][29:14] = first_round[15:0];
+        w.record[0][33:30] = held[3:0];
+        w.record[0][37:34] = w.legs[3:0];
+        w.record[0][46:38] = w.iterations[8:0];
+        w.record[0][47] = basis;
+        w.record[0][54:48] = status[31:25];
+        w.record[0][55] = status[11];
+        for (int q = 0; q < WinRounds; q++) begin
+          w.record[1+2*q] = w.syndrome[q][0];
+          w.record[2+2*q] = w.syndrome[q][1];
+        end
+      end
+      w.beats = beats;
+      windows[basis].push_back(w);
+      return 1;
     endfunction
 
     // Observability

@@ -95,7 +95,7 @@ module kao_model_selftest;
                                               bit unconverged, bit final_window, bit escalated);
     logic [31:0] status;
     status = '0;
-    status[11:0] = k[11:0];
+    status[10:0] = k[10:0];
     status[20:12] = iterations[8:0];
     status[24:21] = legs[3:0];
     status[25] = converged;

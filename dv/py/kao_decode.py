@@ -365,7 +365,7 @@ class Decoder:
         status = self.frames(basis, result, 0, esc)[0][1]
         header = ((result["k"] & 0x3FFF) | ((4 * result["k"] & 0xFFFF) << 14)
                   | (result["held"] << 30) | (result["legs"] << 34) | (result["iterations"] << 38)
-                  | (basis << 47) | ((status >> 25) << 48))
+                  | (basis << 47) | ((status >> 25) << 48) | (((status >> 11) & 1) << 55))
         words = [header]
         for q in range(8):
             for row in range(2):
@@ -378,9 +378,11 @@ class Decoder:
     def frames(self, basis, result, debug, esc):
         model = self.bases[basis]
         skipped = result["skipped"]
-        converged = not skipped and result["solutions"] > 0
-        unconverged = not skipped and result["solutions"] == 0
-        status = ((result["k"] & 0xFFF) | (result["iterations"] << 12) | (result["legs"] << 21)
+        store_err = bool(result.get("store_err", False))
+        converged = not skipped and result["solutions"] > 0 and not store_err
+        unconverged = store_err or (not skipped and result["solutions"] == 0)
+        status = ((result["k"] & 0x7FF) | (store_err << 11) | (result["iterations"] << 12)
+                  | (result["legs"] << 21)
                   | (converged << 25) | (unconverged << 26)
                   | ((result.get("cut") == "watermark") << 27)
                   | ((result.get("cut") == "deadline") << 28) | (skipped << 29)

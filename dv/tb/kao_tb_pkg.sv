@@ -441,6 +441,13 @@ package kao_tb_pkg;
     int unsigned count_dl_cuts;
     int unsigned count_escalated;
 
+    // Windows that read a failing word and may or must carry STORE_ERR, and the flips of the
+    // detector rounds that those windows decode as read
+    bit store_err_allowed[Bases][int];
+    bit store_err_required[Bases][int];
+    logic [DetW-1:0] round_flip[Bases][int];
+    int unsigned count_store_err;
+
     function new(kao_model model, kao_tb_code code);
       this.model = model;
       this.code  = code;
@@ -469,7 +476,11 @@ package kao_tb_pkg;
       count_wm_cuts = 0;
       count_dl_cuts = 0;
       count_escalated = 0;
+      count_store_err = 0;
       for (int unsigned basis = 0; basis < Bases; basis++) begin
+        store_err_allowed[basis].delete();
+        store_err_required[basis].delete();
+        round_flip[basis].delete();
         meas[basis].delete();
         arrival[basis].delete();
         windows[basis].delete();
@@ -480,6 +491,21 @@ package kao_tb_pkg;
       end
       model.set_esc_enable(esc_enable);
       model.start_run();
+      model.clear_store_errors();
+    endfunction
+
+    // Window k of a basis read a failing word, so it may carry STORE_ERR, or must
+    function void allow_store_err(int unsigned basis, int unsigned k, bit required = 0);
+      store_err_allowed[basis][k] = 1;
+      if (required) store_err_required[basis][k] = 1;
+    endfunction
+
+    // Detector round that the windows holding it read with an uncorrected flip
+    function void flip_round(int unsigned basis, int unsigned round, logic [DetW-1:0] flip);
+      logic [Lanes-1:0] rows[Rows];
+      round_flip[basis][round] = flip;
+      for (int unsigned row = 0; row < Rows; row++) rows[row] = flip[row*Lanes+:Lanes];
+      model.flip_round(basis[0], round, rows);
     endfunction
 
     function void plan_debug(int unsigned basis, int unsigned index, bit value);
@@ -743,12 +769,12 @@ package kao_tb_pkg;
           break;
         end
       end
-      if (status[11:0] != window.index[11:0]) begin
+      if (status[10:0] != window.index[10:0]) begin
         tb_error($sformatf(
                  "basis %0d window %0d: status carries window index %0d",
                  basis,
                  window.index,
-                 status[11:0]
+                 status[10:0]
                  ));
       end
 
@@ -763,8 +789,27 @@ package kao_tb_pkg;
       count_iterations += status_iterations(status);
       count_legs += status_legs(status);
 
-      // Compare with the model
-      ok = model.predict_window(basis[0], window.index, status, window_on, expected, why);
+      // Compare with the model, which follows a flagged window from its beats
+      if (status[11]) begin
+        count_store_err++;
+        if (!store_err_allowed[basis].exists(window.index)) begin
+          tb_error($sformatf(
+                   "basis %0d window %0d: STORE_ERR set, but the window read no failing word",
+                   basis,
+                   window.index
+                   ));
+        end
+        ok = model.adopt_window(basis[0], window.index, window.beats, window_on, expected, why);
+      end else begin
+        if (store_err_required[basis].exists(window.index)) begin
+          tb_error($sformatf(
+                   "basis %0d window %0d: STORE_ERR clear, but the window read a failing word",
+                   basis,
+                   window.index
+                   ));
+        end
+        ok = model.predict_window(basis[0], window.index, status, window_on, expected, why);
+      end
       if (!ok) begin
         mismatches++;
         tb_error($sformatf(
@@ -1032,6 +1077,9 @@ package kao_tb_pkg;
             end else begin
               detectors = code.detectors(basis, round_index, meas[basis][round_index],
                                          meas[basis][round_index-1]);
+              if (status[11] && round_flip[basis].exists(round_index)) begin
+                detectors ^= round_flip[basis][round_index];
+              end
             end
 
             // Leave out the offset-1 edges of round 0, whose faults lie before the window

@@ -11,31 +11,18 @@ module kao_tb_top;
   localparam int unsigned HalfPeriodPs = 938;
   localparam int unsigned PollCycles = 16;
   localparam int unsigned ApbTimeout = 64;
-  localparam logic [ApbAddrW-1:0] RegCounter[Counters] = '{
-      12'h080,
-      12'h084,
-      12'h088,
-      12'h08C,
-      12'h090,
-      12'h094,
-      12'h098,
-      12'h09C,
-      12'h0A0,
-      12'h0A4,
-      12'h0A8,
-      12'h0AC,
-      12'h0B0,
-      12'h0B4,
-      12'h0B8,
-      12'h0BC,
-      12'h0C0
-  };
+  localparam int unsigned CounterRegBase = 32'h080;
   localparam logic [31:0] CtrlLoad = 32'h1;
   localparam logic [31:0] CtrlRun = 32'h2;
   localparam logic [31:0] CtrlStop = 32'h4;
   localparam logic [31:0] CtrlDebug = 32'h10;
   localparam logic [31:0] CtrlNostall = 32'h20;
   localparam logic [IrqW-1:0] IrqAll = '1;
+
+  // Counter registers sit one word apart from CNT_ROUNDS, in counter_e order
+  function automatic logic [ApbAddrW-1:0] counter_reg(int unsigned index);
+    return ApbAddrW'(CounterRegBase + 4 * index);
+  endfunction
 
   // Clock and reset
   logic clk_i = 1'b0;
@@ -656,7 +643,9 @@ module kao_tb_top;
   endtask
 
   task automatic read_counters();
-    foreach (RegCounter[index]) apb_read(RegCounter[index], counters[index]);
+    for (int unsigned index = 0; index < Counters; index++) begin
+      apb_read(counter_reg(index), counters[index]);
+    end
   endtask
 
   // Firmware: free every written ring slot now and then
