@@ -146,8 +146,22 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``mixed_beats`` with the issue probe. At least one shorter layer must issue in the cycle after the last beat of a 4-beat layer, and at least one restart injection beat right after a layer beat of the other context, whose next beat continues the same iteration
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
+   * - ``ecc_fifo``, ``ecc_check_bit``
+     - ``bb72_x`` in the operating mode with one bit flipped in the detector FIFO word of X round 1 (a data bit) or X round 2 (a check bit), right after the word is written. Rounds 0 to 3 are loaded once, so CNT_ECC_CORR must be 1. Every beat must match the model's run without the flip, CNT_ECC_UNCORR must stay 0, and the error log must hold the corrected error until it is cleared
+   * - ``ecc_prior``
+     - ``bb72_x`` in the operating mode with one bit of the X prior word of the last column in injection order flipped over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The pass reads the word once, so CNT_ECC_CORR must be 1, and the frames must match the model
+   * - ``ecc_strength``
+     - The same for the Z strength word of the set of the second restart injection pass of Z, read once by that pass
+   * - ``ecc_obs``
+     - ``bb72_x`` in the operating mode with one bit of the column-11 mask word of X flipped from the leg-0 injection of X window 3 to that of window 4, so that only the commit read of window 3 sees it. CNT_ECC_CORR must be 1
+   * - ``store_err_fifo``
+     - ``bb72_x`` in debug mode with two check bits of one segment of the FIFO word of X round 9 flipped right after the write. Both windows that hold the round (X windows 1 and 2) must be flagged STORE_ERR and unconverged, CNT_ECC_UNCORR must be 2 (one load each), and no other window may be flagged
+   * - ``store_err_obs``, ``store_err_obs_ring_off``
+     - ``bb72_x`` in debug mode with a double error in the column-11 mask word of X over the commit read of window 4, with the escalation ring on and off. Window 4 must be flagged, with the escalated flag only when the ring is on, and window 5 must not. The model adopts window 4 and must follow the stream from there on
+   * - ``store_err_last``
+     - The same error over the commit read of the final Z window (window 9), which is flagged and forwards nothing. CNT_FORWARDS must equal the model's count
 
-The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 68 top-level entries above (67 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +215,15 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
    * - ``relay``
      - kao_relay_tb
      - kao_relay with kao_adder_tree
+
+Store errors
+~~~~~~~~~~~~
+
+The store tests flip bits of a RAM word with the ``flip`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over one pass or one commit read is flipped back afterwards.
+
+A corrected error must leave every beat equal to the model's run without the flip. For a window flagged STORE_ERR the model takes the committed bits from the correction beats and the iteration and leg counts from the status beat, so detected errors are tested in debug mode. It checks that the flags are those of a flagged window (unconverged and not converged, skipped only with an all-zero syndrome, escalated exactly when the ring is on), that the committed bits lie on existing columns and lanes, and that each frame update follows from the committed bits and the observable masks, either as loaded or with the flip. The window then forwards its residual like any unconverged window that is not final, so the next window's patched syndrome, its decode and its escalation record are compared with a model that has taken the adopted bits. A test declares which windows read the failing word. A flag on any other window, or a missing flag on a window that must carry it, fails the test. A double error made of two check bits of one segment leaves the data as written, so the windows decode the syndrome that the model expects.
+
+Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR and STORE_ERR with their enables and the level output, and the count of flagged windows.
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -258,7 +281,10 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * the other basis taking its last round from the last-round flag, and a stream without the flag whose readout beat or STOP sets that last round,
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
 * FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules and the three rules of the last-round flag, every image error code,
-* an escalation record written, dropped for a full queue and for a full ring, and a write error.
+* an escalation record written, dropped for a full queue and for a full ring, and a write error,
+* a corrected read in each SECDED store (detector FIFO, candidate and best stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included.
+
+The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
 
 The commit choice of a window without a solution is read from the passes on ``beat_o`` of kao_sched (an injection pass with ``fallback`` set, a capture pass) and from the counts of the window result. Every leg of such a window but the last ran to its cap, so the last leg completed exactly when the iteration count equals the sum of ``leg_cap`` over the legs started.
 

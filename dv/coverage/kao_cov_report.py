@@ -78,6 +78,14 @@ PLAN = [
         for code in ("Length", "Magic", "Param", "Size", "Column", "Shift", "Degree", "Conflict",
                      "Duplicate", "Placement", "Entries", "Crc", "Bus")
     ]),
+    ("Store checks, corrected per SECDED store and detected per store", [
+        f"u_cov_ecc.{store}Corrected"
+        for store in ("Fifo", "Candidate", "Best", "Prior", "Strength", "Obs")
+    ] + [
+        f"u_cov_ecc.{store}Detected"
+        for store in ("Fifo", "Candidate", "Best", "Prior", "Strength", "Obs", "Post", "LinePost",
+                      "LineMsg", "Msg")
+    ]),
     ("Escalation records", [
         "u_dma.u_cov.RecordWritten",
         "u_dma.u_cov.DropQueueFull",

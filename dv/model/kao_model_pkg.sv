@@ -1131,7 +1131,6 @@ package kao_model_pkg;
       else if (status[29] == nonzero) why = $sformatf("skipped flag %0d", status[29]);
       else if (status[30] != final_window) why = $sformatf("final flag %0d", status[30]);
       else if (status[31] != esc_enable) why = $sformatf("escalated flag %0d", status[31]);
-      else if (status[27] && status[28]) why = "both cut flags are set";
       else if (!nonzero && (w.legs != 0 || w.iterations != 0 || status[27] || status[28]))
         why = "a skipped window is never decoded";
       else if (nonzero && (w.legs < 1 || w.legs > leg_limit)) why = $sformatf("%0d legs", w.legs);

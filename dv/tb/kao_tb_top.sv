@@ -977,6 +977,7 @@ module kao_tb_top;
   `include "debug_mode.sv"
   `include "debug_clear_deadline.sv"
   `include "review_beats.sv"
+  `include "store_errors.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1043,6 +1044,17 @@ module kao_tb_top;
       "short_rounds_clear": test_short_rounds_clear();
       "mixed_beats_overlap": test_mixed_beats_overlap();
       "flip_in_flight": test_flip_in_flight();
+`ifndef KAO_GATE
+      "ecc_fifo": test_ecc_fifo(0);
+      "ecc_check_bit": test_ecc_fifo(1);
+      "ecc_prior": test_ecc_prior();
+      "ecc_strength": test_ecc_strength();
+      "ecc_obs": test_ecc_obs();
+      "store_err_fifo": test_store_err_fifo();
+      "store_err_obs": test_store_err_obs(1, 0);
+      "store_err_obs_ring_off": test_store_err_obs(0, 0);
+      "store_err_last": test_store_err_obs(1, 1);
+`endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -1,0 +1,465 @@
+// Store protection at the top level
+
+`ifndef KAO_GATE
+
+localparam int unsigned FifoWordW = SynDataW + secded_check_width(SynDataW, EccSegmentW);
+localparam int unsigned PriorStoreW = PriorWordW + secded_check_width(PriorWordW, EccSegmentW);
+localparam int unsigned StrengthStoreW =
+    StrengthWordW + secded_check_width(StrengthWordW, EccSegmentW);
+localparam int unsigned ObsStoreW = ObsWordW + secded_check_width(ObsWordW, EccSegmentW);
+localparam int unsigned FlipW = 2048;
+
+// Registers of the store checks
+localparam logic [ApbAddrW-1:0] RegCntEccCorr = 12'h0C4;
+localparam logic [ApbAddrW-1:0] RegCntEccUncorr = 12'h0C8;
+localparam logic [ApbAddrW-1:0] RegEccLog = 12'h050;
+localparam int unsigned EccLogValid = 0;
+localparam int unsigned EccLogKind = 1;
+localparam int unsigned EccLogStoreLsb = 4;
+localparam int unsigned EccLogAddrLsb = 16;
+localparam logic [ApbDataW-1:0] EccLogClear = 32'h1;
+localparam int unsigned IrqEccCorr = 9;
+localparam int unsigned IrqStoreErr = 10;
+localparam int unsigned InjectWait = 400000;
+
+// Syndrome beats taken, and RAM writes, in the order they happen
+typedef struct {
+  longint unsigned cycle;
+  int unsigned round;
+  bit basis;
+} tb_taken_t;
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned addr;
+} tb_write_t;
+
+tb_taken_t taken_log[$];
+tb_write_t fifo_writes[$];
+tb_write_t prior_writes[$];
+tb_write_t strength_writes[$];
+tb_write_t obs_writes[$];
+
+always @(posedge clk_i) begin
+  if (!rst_ni) begin
+    taken_log.delete();
+    fifo_writes.delete();
+    prior_writes.delete();
+    strength_writes.delete();
+    obs_writes.delete();
+  end else begin
+    if (syn_tvalid_i && syn_tready_o) begin
+      tb_taken_t taken;
+      taken.cycle = cycle;
+      taken.round = syn_tuser_i[RoundW-1:0];
+      taken.basis = syn_tuser_i[RoundW];
+      taken_log.push_back(taken);
+    end
+    if (u_dut.u_ingress.u_fifo.req_i && u_dut.u_ingress.u_fifo.we_i) begin
+      fifo_writes.push_back('{cycle, int'(u_dut.u_ingress.u_fifo.addr_i)});
+    end
+    if (u_dut.u_relay.u_prior.req_i && u_dut.u_relay.u_prior.we_i) begin
+      prior_writes.push_back('{cycle, int'(u_dut.u_relay.u_prior.addr_i)});
+    end
+    if (u_dut.u_relay.u_strength.req_i && u_dut.u_relay.u_strength.we_i) begin
+      strength_writes.push_back('{cycle, int'(u_dut.u_relay.u_strength.addr_i)});
+    end
+    if (u_dut.u_commit.u_obs_table.req_i && u_dut.u_commit.u_obs_table.we_i) begin
+      obs_writes.push_back('{cycle, int'(u_dut.u_commit.u_obs_table.addr_i)});
+    end
+  end
+end
+
+function automatic logic [FlipW-1:0] flip_bits(int unsigned first, int second = -1);
+  logic [FlipW-1:0] mask = '0;
+  mask[first] = 1'b1;
+  if (second >= 0) mask[second] = 1'b1;
+  return mask;
+endfunction
+
+// Backdoor flips by store, at the falling edge to stay clear of the RAM's accesses
+task automatic flip_store(store_e store, int unsigned addr, logic [FlipW-1:0] mask);
+  @(negedge clk_i);
+  case (store)
+    StoreFifo: u_dut.u_ingress.u_fifo.flip(addr, FifoWordW'(mask));
+    StorePrior: u_dut.u_relay.u_prior.flip(addr, PriorStoreW'(mask));
+    StoreStrength: u_dut.u_relay.u_strength.flip(addr, StrengthStoreW'(mask));
+    StoreObs: u_dut.u_commit.u_obs_table.flip(addr, ObsStoreW'(mask));
+    default: tb_error($sformatf("no backdoor for store %0d", store));
+  endcase
+  tb_note($sformatf("flipped store %0d word 0x%03h with 0x%0h", store, addr, mask));
+endtask
+
+// Address of a table line written at LOAD, found by its place in the image
+function automatic int table_addr(store_e store, int unsigned basis, int unsigned set,
+                                  int unsigned col);
+  int unsigned position;
+  case (store)
+    StorePrior: begin
+      position = basis * Cols + col;
+      if (position < prior_writes.size()) return prior_writes[position].addr;
+    end
+    StoreStrength: begin
+      position = (basis * StrengthSets + set) * Cols + col;
+      if (position < strength_writes.size()) return strength_writes[position].addr;
+    end
+    StoreObs: begin
+      position = basis * Cols + col;
+      if (position < obs_writes.size()) return obs_writes[position].addr;
+    end
+    default: ;
+  endcase
+  tb_error($sformatf("store %0d: no LOAD write for basis %0d set %0d column %0d", store, basis,
+                     set, col));
+  return -1;
+endfunction
+
+// Wait for the beat of a round and basis, then for the FIFO write that stores it
+task automatic wait_fifo_write(int unsigned round, bit basis, output int addr);
+  longint unsigned start = cycle;
+  longint unsigned taken_cycle = 0;
+  addr = -1;
+  while (taken_cycle == 0 && cycle < start + InjectWait) begin
+    @(posedge clk_i);
+    foreach (taken_log[index]) begin
+      if (taken_log[index].round == round && taken_log[index].basis == basis) begin
+        taken_cycle = taken_log[index].cycle;
+      end
+    end
+  end
+  while (addr < 0 && cycle < start + InjectWait) begin
+    foreach (fifo_writes[index]) begin
+      if (addr < 0 && taken_cycle != 0 && fifo_writes[index].cycle >= taken_cycle) begin
+        addr = fifo_writes[index].addr;
+      end
+    end
+    if (addr < 0) @(posedge clk_i);
+  end
+  if (addr < 0) tb_error($sformatf("no FIFO write seen for round %0d basis %0d", round, basis));
+endtask
+
+// Issued beats seen at the falling edge, in stage 0
+function automatic bit pass_first(int unsigned ctx, beat_kind_e kind, bit restart);
+  return u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
+      u_dut.u_sched.beat_o.kind == kind && u_dut.u_sched.beat_o.first &&
+      (kind != BeatInject || u_dut.u_sched.beat_o.restart == restart);
+endfunction
+
+task automatic wait_pass(int unsigned ctx, beat_kind_e kind, bit restart, output bit found);
+  longint unsigned start = cycle;
+  found = 0;
+  while (!found && cycle < start + InjectWait) begin
+    @(negedge clk_i);
+    found = pass_first(ctx, kind, restart);
+  end
+  if (!found) tb_error($sformatf("no pass of kind %0d for context %0d", kind, ctx));
+endtask
+
+// Columns of a pass in issue order, from its first beat on
+task automatic follow_pass(int unsigned ctx, beat_kind_e kind, output int unsigned columns[$],
+                           output int unsigned set);
+  columns.delete();
+  set = u_dut.u_sched.beat_o.set;
+  columns.push_back(u_dut.u_sched.beat_o.col);
+  while (columns.size() < Cols) begin
+    @(negedge clk_i);
+    if (u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
+        u_dut.u_sched.beat_o.kind == kind) begin
+      columns.push_back(u_dut.u_sched.beat_o.col);
+    end
+  end
+endtask
+
+// Flip a table word over one injection pass, then restore it. The word of the pass's last
+// column is taken, so a read one beat ahead still falls inside the pass.
+task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart, int unsigned skip,
+                                   logic [FlipW-1:0] mask, output int flipped_addr);
+  int unsigned order[$];
+  int unsigned columns[$];
+  int unsigned set;
+  bit found;
+  flipped_addr = -1;
+
+  // Learn the injection order from an earlier pass of the context
+  wait_pass(ctx, BeatInject, 0, found);
+  if (!found) return;
+  follow_pass(ctx, BeatInject, order, set);
+  repeat (skip) begin
+    wait_pass(ctx, BeatInject, restart, found);
+    if (!found) return;
+    @(negedge clk_i);
+  end
+
+  // Bracket the pass
+  wait_pass(ctx, BeatInject, restart, found);
+  if (!found) return;
+  set = u_dut.u_sched.beat_o.set;
+  flipped_addr = table_addr(store, ctx, set, order[Cols-1]);
+  if (flipped_addr < 0) return;
+  case (store)
+    StorePrior: u_dut.u_relay.u_prior.flip(flipped_addr, PriorStoreW'(mask));
+    StoreStrength: u_dut.u_relay.u_strength.flip(flipped_addr, StrengthStoreW'(mask));
+    default: tb_error($sformatf("store %0d is not read by injection", store));
+  endcase
+  tb_note($sformatf(
+          "store %0d word 0x%03h (column %0d, set %0d) flipped over an injection pass of context %0d",
+          store,
+          flipped_addr,
+          order[Cols-1],
+          set,
+          ctx
+          ));
+  follow_pass(ctx, BeatInject, columns, set);
+  if (columns != order) tb_error("the injection order changed between two passes");
+  repeat (8) @(negedge clk_i);
+  case (store)
+    StorePrior: u_dut.u_relay.u_prior.flip(flipped_addr, PriorStoreW'(mask));
+    default: u_dut.u_relay.u_strength.flip(flipped_addr, StrengthStoreW'(mask));
+  endcase
+endtask
+
+// Flip the mask word of a column from the start of window k's decode to the start of window
+// k + 1's, so that only window k's commit read sees it
+task automatic flip_obs_over_window(int unsigned basis, int unsigned k, int unsigned col,
+                                    logic [FlipW-1:0] mask, bit restore, output int flipped_addr);
+  bit found;
+  flipped_addr = -1;
+  for (int unsigned window = 0; window <= k; window++) begin
+    wait_pass(basis, BeatInject, 0, found);
+    if (!found) return;
+    if (window < k) @(negedge clk_i);
+  end
+  flipped_addr = table_addr(StoreObs, basis, 0, col);
+  if (flipped_addr < 0) return;
+  u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
+  tb_note($sformatf(
+          "mask word 0x%03h (basis %0d column %0d) flipped at the start of window %0d",
+          flipped_addr,
+          basis,
+          col,
+          k
+          ));
+  if (!restore) return;
+  @(negedge clk_i);
+  wait_pass(basis, BeatInject, 0, found);
+  if (!found) return;
+  u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
+  tb_note($sformatf("mask word 0x%03h restored at the start of window %0d", flipped_addr, k + 1));
+endtask
+
+// Windows before and including last of a basis must all have been decoded, which the
+// issue-order injections above assume
+function automatic void expect_decoded(int unsigned basis, int unsigned last);
+  for (int unsigned k = 0; k <= last && k < sb.windows[basis].size(); k++) begin
+    if (sb.windows[basis][k].beats[0][29]) begin
+      tb_error($sformatf("basis %0d window %0d was skipped, so the injection missed its window",
+                         basis, k));
+    end
+  end
+endfunction
+
+// Counters, error log and interrupts of the store checks after the drain
+task automatic check_store_report(int unsigned corrected, int unsigned uncorrectable,
+                                  store_e store, int addr, int unsigned flagged);
+  logic [ApbDataW-1:0] value;
+  logic [ApbDataW-1:0] count_corrected;
+  logic [ApbDataW-1:0] count_uncorrectable;
+  bit want_log = corrected + uncorrectable > 0;
+  apb_read(RegCntEccCorr, count_corrected);
+  apb_read(RegCntEccUncorr, count_uncorrectable);
+  if (count_corrected != corrected) begin
+    tb_error($sformatf("CNT_ECC_CORR %0d, expected %0d", count_corrected, corrected));
+  end
+  if (count_uncorrectable != uncorrectable) begin
+    tb_error($sformatf("CNT_ECC_UNCORR %0d, expected %0d", count_uncorrectable, uncorrectable));
+  end
+  if (sb.count_store_err != flagged) begin
+    tb_error($sformatf("%0d windows flagged STORE_ERR, expected %0d", sb.count_store_err, flagged));
+  end
+
+  // Error log and its clear
+  apb_read(RegEccLog, value);
+  if (value[EccLogValid] != want_log ||
+      (want_log && (value[EccLogKind] != (uncorrectable > 0) ||
+                    value[EccLogStoreLsb+:4] != store ||
+                    value[EccLogAddrLsb+:EccAddrW] != addr[EccAddrW-1:0]))) begin
+    tb_error($sformatf(
+             "error log 0x%08h, expected %0s of store %0d at 0x%03h",
+             value,
+             want_log ? (uncorrectable > 0 ? "an uncorrectable error" : "a corrected error")
+                      : "nothing",
+             store,
+             addr
+             ));
+  end
+  apb_write(RegEccLog, EccLogClear);
+  apb_read(RegEccLog, value);
+  if (value[EccLogValid]) tb_error($sformatf("error log 0x%08h after its clear", value));
+
+  // Interrupt bits, their enables and the level output
+  apb_write(RegIrqEnable, 32'h0);
+  apb_read(RegIrqStatus, value);
+  if (value[IrqEccCorr] != (corrected > 0) || value[IrqStoreErr] != (uncorrectable > 0)) begin
+    tb_error($sformatf(
+             "IRQ_STATUS 0x%08h: ECC_CORR %0b STORE_ERR %0b, expected %0b and %0b",
+             value,
+             value[IrqEccCorr],
+             value[IrqStoreErr],
+             corrected > 0,
+             uncorrectable > 0
+             ));
+  end
+  apb_write(RegIrqStatus, '1);
+  for (int position = 0; position < 2; position++) begin
+    int unsigned irq_bit = (position == 0) ? IrqEccCorr : IrqStoreErr;
+    apb_write(RegIrqTest, 32'h1 << irq_bit);
+    wait_cycles(2);
+    if (irq_o) tb_error($sformatf("irq_o high with IRQ bit %0d set and not enabled", irq_bit));
+    apb_write(RegIrqEnable, 32'h1 << irq_bit);
+    wait_cycles(2);
+    if (!irq_o) tb_error($sformatf("irq_o low with IRQ bit %0d set and enabled", irq_bit));
+    apb_write(RegIrqStatus, 32'h1 << irq_bit);
+    wait_cycles(2);
+    if (irq_o) tb_error($sformatf("irq_o high after IRQ bit %0d was cleared", irq_bit));
+    apb_write(RegIrqEnable, 32'h0);
+  end
+  tb_note($sformatf(
+          "store checks: %0d corrected, %0d uncorrectable, %0d windows flagged",
+          count_corrected,
+          count_uncorrectable,
+          sb.count_store_err
+          ));
+endtask
+
+// Corrected errors in the operating mode
+
+task automatic test_ecc_fifo(bit check_bit);
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  int unsigned round = check_bit ? 2 : 1;
+  cfg_debug = 0;
+  tb_note($sformatf("single %0s error in the FIFO word of X round %0d, which is loaded once",
+                    check_bit ? "check-bit" : "data-bit", round));
+  fork
+    begin
+      wait_fifo_write(round, 0, addr);
+      if (addr >= 0) flip_store(StoreFifo, addr, flip_bits(check_bit ? SynDataW + 2 : 3));
+    end
+  join_none
+  run_case(tcase);
+  check_store_report(1, 0, StoreFifo, addr, 0);
+endtask
+
+task automatic test_ecc_prior();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  cfg_debug = 0;
+  tb_note("single error in a prior word over the leg-0 injection of X window 2");
+  fork
+    flip_over_injection(StorePrior, 0, 0, 1, flip_bits(5), addr);
+  join_none
+  run_case(tcase);
+  expect_decoded(0, 2);
+  check_store_report(1, 0, StorePrior, addr, 0);
+endtask
+
+task automatic test_ecc_strength();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  cfg_debug = 0;
+  tb_note("single error in a strength word over the second restart injection of Z");
+  fork
+    flip_over_injection(StoreStrength, 1, 1, 1, flip_bits(3), addr);
+  join_none
+  run_case(tcase);
+  check_store_report(1, 0, StoreStrength, addr, 0);
+endtask
+
+task automatic test_ecc_obs();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  cfg_debug = 0;
+  tb_note("single error in the column 11 mask word of X over the commit of window 3");
+  fork
+    flip_obs_over_window(0, 3, Cols - 1, flip_bits(16 * 3 + 4), 1, addr);
+  join_none
+  run_case(tcase);
+  expect_decoded(0, 4);
+  check_store_report(1, 0, StoreObs, addr, 0);
+endtask
+
+// Detected errors in debug mode
+
+// Two check bits of one segment, so the data reads as it was written
+task automatic test_store_err_fifo();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  cfg_debug = 1;
+  tb_note("double error in the FIFO word of X round 9, held by windows 1 and 2");
+  fork
+    begin
+      wait_fifo_write(9, 0, addr);
+      sb.allow_store_err(0, 1, 1);
+      sb.allow_store_err(0, 2, 1);
+      if (addr >= 0) flip_store(StoreFifo, addr, flip_bits(SynDataW, SynDataW + 1));
+    end
+  join_none
+  run_case(tcase);
+  check_store_report(0, 2, StoreFifo, addr, 2);
+  check_flagged(0, 1, 2);
+endtask
+
+// A double error in the last column's mask word flags the window whose commit read found it
+task automatic test_store_err_obs(bit ring_on, bit last_window);
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  int unsigned basis = last_window ? 1 : 0;
+  int unsigned k = last_window ? 9 : 4;
+  logic [FlipW-1:0] mask = flip_bits(16 * 2 + 3, 16 * 3 + 9);
+  cfg_debug = 1;
+  if (!ring_on) cfg_ring_size = 0;
+  tb_note($sformatf("double error in the column 11 mask word of basis %0d over window %0d, ring %0s",
+                    basis, k, ring_on ? "on" : "off"));
+  fork
+    begin
+      flip_obs_over_window(basis, k, Cols - 1, mask, !last_window, addr);
+      sb.allow_store_err(basis, k, 1);
+      model.flip_obs(basis[0], Cols - 1, 2, 16'h1 << 3);
+      model.flip_obs(basis[0], Cols - 1, 3, 16'h1 << 9);
+    end
+  join_none
+  run_case(tcase);
+  expect_decoded(basis, last_window ? k : k + 1);
+  check_store_report(0, 1, StoreObs, addr, 1);
+  check_flagged(basis, k, 1);
+  if (sb.windows[basis].size() > k && sb.windows[basis][k].beats[0][30] != last_window) begin
+    tb_error($sformatf("basis %0d window %0d: final flag %0b", basis, k,
+                       sb.windows[basis][k].beats[0][30]));
+  end
+endtask
+
+// Flags, forwards and escalations of the flagged windows of a basis
+task automatic check_flagged(int unsigned basis, int unsigned first, int unsigned count);
+  int unsigned forwards = 0;
+  foreach (sb.windows[basis][k]) begin
+    logic [31:0] status = sb.windows[basis][k].beats[0];
+    bit want = k >= first && k < first + count;
+    if (status[11] != want) begin
+      tb_error($sformatf("basis %0d window %0d: STORE_ERR %0b, expected %0b", basis, k, status[11],
+                         want));
+    end
+    if (want && (status[25] || !status[26] || status[31] != (cfg_ring_size != 0))) begin
+      tb_error($sformatf("basis %0d window %0d: flagged with status 0x%08h", basis, k, status));
+    end
+    if (want && !status[30]) forwards++;
+    tb_note($sformatf("basis %0d window %0d: status 0x%08h%0s", basis, k, status,
+                      !status[11] ? "" : status[30] ? ", flagged and final, forwards nothing" :
+                      ", flagged, forwards its residual"));
+  end
+  if (model.forward_count() < forwards) begin
+    tb_error($sformatf("the model forwards %0d residuals, fewer than the %0d flagged windows",
+                       model.forward_count(), forwards));
+  end
+endtask
+
+`endif
