@@ -18,7 +18,12 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := shift ram ram_asap7 cnu msg msg_asap7 ingress window csr dma commit conv post sched relay
+UNIT_TESTS := model_selftest shift ram ram_asap7 cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
+
+# The reference model's own checks, built with the lint warnings of the model runner off
+model_selftest_TOP := kao_model_selftest
+model_selftest_SOURCES := rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/model/kao_model_selftest.sv
+model_selftest_FLAGS := -Wno-lint -Wno-style
 
 shift_TOP := kao_shift_tb
 shift_SOURCES := rtl/kao_shift.sv dv/unit/kao_shift_tb.sv
@@ -36,7 +41,7 @@ cnu_SOURCES := rtl/kao_pkg.sv rtl/kao_cnu.sv dv/unit/kao_cnu_tb.sv
 cnu_FLAGS :=
 
 msg_TOP := kao_msg_tb
-msg_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_msg.sv dv/unit/kao_msg_tb.sv
+msg_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_parity.sv rtl/kao_msg.sv dv/unit/kao_msg_tb.sv
 msg_FLAGS :=
 
 # The macro build puts the store on register-file tiles with buffered control copies
@@ -55,21 +60,29 @@ window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_shift.sv rtl/kao_ing
                   dv/unit/kao_window_tb.sv
 window_FLAGS :=
 
+CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
+               rtl/kao_csr.sv
+
 csr_TOP := kao_csr_tb
-csr_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
-               rtl/kao_csr.sv rtl/kao_sched_steer.sv dv/unit/kao_csr_tb.sv
+csr_SOURCES := $(CSR_SOURCES) dv/unit/kao_csr_tb.sv
 csr_FLAGS :=
+
+# The settle phase against the real steering, in a bench of its own to keep both builds short
+csr_settle_TOP := kao_csr_settle_tb
+csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_settle_tb.sv
+csr_settle_FLAGS :=
 
 dma_TOP := kao_dma_tb
 dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
 dma_FLAGS :=
 
 commit_TOP := kao_commit_tb
-commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
+commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
+                  rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
 commit_FLAGS :=
 
 post_TOP := kao_post_tb
-post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
+post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_parity.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
                 rtl/kao_post_fwd.sv rtl/kao_post_back.sv rtl/kao_post.sv \
                 rtl/kao_msg.sv dv/unit/kao_post_tb.sv
 # Bound loop unrolling, which otherwise makes the generated model too large to compile
@@ -80,7 +93,8 @@ sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_steer.sv rtl/kao_sched_board.sv rt
 sched_FLAGS :=
 
 relay_TOP := kao_relay_tb
-relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
+relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
+                 rtl/kao_secded_dec.sv rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
 relay_FLAGS :=
 
 conv_TOP := kao_conv_tb
@@ -244,23 +258,36 @@ $(GEN_CASES): $(GEN_DIR)/%/rounds.txt: dv/py/kao_stim.py dv/py/kao_dem.py dv/py/
 	@$(PYTHON) dv/py/kao_stim.py $($(firstword $(subst /, ,$*))_GEN) --out $(GEN_DIR)/$* > $(GEN_DIR)/$*/gen.log 2>&1 \
 	  || { echo "case $*: generator failed"; cat $(GEN_DIR)/$*/gen.log; rm -f $@; exit 1; }
 
-# Run one top-level test; a build failure or a missing PASS line counts as a failure
-# (a test whose binary or case cannot be made has no result file and counts as failed)
-$(foreach test,$(TOP_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: $(TB_BIN) FORCE
-	@mkdir -p $(TEST_DIR)/$*
-	@echo "test $*: running $(call test_of,$*) with seed $(call seed_of,$*)"
-	@start=$$(date +%s); \
-	if $(TB_BIN) +test=$(call test_of,$*) +seed=$(call seed_of,$*) +max_cycles=$(MAX_CYCLES) \
-	    +extra_cases=$(call cases_of,$*) +verilator+seed+$(call seed_of,$*) +verilator+rand+reset+2 \
-	    > $(TEST_DIR)/$*/run.log 2>&1 \
-	    && grep -q "^PASS $(call test_of,$*)" $(TEST_DIR)/$*/run.log \
-	    && ! grep -qE "^FAIL|%Error|%Fatal" $(TEST_DIR)/$*/run.log; then \
-	  echo PASS > $@; \
+# Run the testbench on one test and write its verdict. The arguments are the result file,
+# the test, the seed, the folder of generated cases and the label of the progress lines. A
+# sixth argument keeps the cycle of the last testbench line and the wall time in the result,
+# as the soak table shows them. A build failure or a missing PASS line counts as a failure.
+define tb_run
+$(1): $(TB_BIN) FORCE
+	@mkdir -p $$(@D)
+	@echo "$(5): running $(2) with seed $(3)"
+	@start=$$$$(date +%s); \
+	if $(TB_BIN) +test=$(2) +seed=$(3) +max_cycles=$(MAX_CYCLES) +extra_cases=$(4) \
+	    +verilator+seed+$(3) +verilator+rand+reset+2 > $$(@D)/run.log 2>&1 \
+	    && grep -q "^PASS $(2)" $$(@D)/run.log \
+	    && ! grep -qE "^FAIL|%Error|%Fatal" $$(@D)/run.log; then \
+	  verdict=PASS; \
 	else \
-	  echo FAIL > $@; \
+	  verdict=FAIL; \
 	fi; \
-	line=$$(grep -m 1 -E "^(PASS|FAIL)" $(TEST_DIR)/$*/run.log || grep -m 1 -E "%Error|%Fatal" $(TEST_DIR)/$*/run.log || echo "no result line"); \
-	echo "test $*: $$line ($$(( $$(date +%s) - start )) s)"
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	cycles=$$$$(sed -nE 's/^\[([0-9]+)\] [^%].*/\1/p; s/^ERROR @([0-9]+):.*/\1/p' $$(@D)/run.log | tail -1); \
+	summary="$$$$verdict $$$${cycles:-unknown} cycles $$$$seconds s"; \
+	$(if $(6),echo "$$$$summary",echo $$$$verdict) > $$@; \
+	line=$$$$(grep -m 1 -E "^(PASS|FAIL)" $$(@D)/run.log || grep -m 1 -E "%Error|%Fatal" $$(@D)/run.log \
+	  || echo "no result line"); \
+	echo "$(5): $$$$line ($(if $(6),$$$$summary,$$$$seconds s))"
+endef
+
+# Run one top-level test (a test whose binary or case cannot be made has no result file and
+# counts as failed)
+top_run = $(call tb_run,$(TEST_DIR)/$(1)/result,$(call test_of,$(1)),$(call seed_of,$(1)),$(call cases_of,$(1)),test $(1))
+$(foreach test,$(TOP_TESTS),$(eval $(call top_run,$(test))))
 
 $(TEST_DIR)/long_run/result: $(GEN_DIR)/long_run/rounds.txt
 $(TEST_DIR)/long_run_debug/result: $(GEN_DIR)/long_run_debug/rounds.txt
@@ -309,30 +336,14 @@ $(SOAK_DIR)/cases.$(2)/$(1)/rounds.txt: dv/py/kao_stim.py dv/py/kao_dem.py dv/py
 	  || { echo "soak case $(1): generator failed"; cat $$(@D)/gen.log; rm -f $$@; exit 1; }
 endef
 
-# Run one pair. The result holds PASS or FAIL, the cycle of the last testbench line and the
-# wall time.
-define soak_run
-$(SOAK_DIR)/$(1).$(2)/result: $(TB_BIN) $(if $($(1)_CASE),$(SOAK_DIR)/cases.$(2)/$($(1)_CASE)/rounds.txt) FORCE
-	@mkdir -p $$(@D)
-	@echo "soak $(1): running with seed $(2)"
-	@start=$$$$(date +%s); \
-	if $(TB_BIN) +test=$(1) +seed=$(2) +max_cycles=$(MAX_CYCLES) +extra_cases=$(SOAK_DIR)/cases.$(2) \
-	    +verilator+seed+$(2) +verilator+rand+reset+2 > $$(@D)/run.log 2>&1 \
-	    && grep -q "^PASS $(1)" $$(@D)/run.log \
-	    && ! grep -qE "^FAIL|%Error|%Fatal" $$(@D)/run.log; then \
-	  verdict=PASS; \
-	else \
-	  verdict=FAIL; \
-	fi; \
-	cycles=$$$$(sed -nE 's/^\[([0-9]+)\] [^%].*/\1/p; s/^ERROR @([0-9]+):.*/\1/p' $$(@D)/run.log | tail -1); \
-	echo "$$$$verdict $$$${cycles:-unknown} cycles $$$$(( $$$$(date +%s) - start )) s" > $$@; \
-	line=$$$$(grep -m 1 -E "^(PASS|FAIL)" $$(@D)/run.log || grep -m 1 -E "%Error|%Fatal" $$(@D)/run.log \
-	  || echo "no result line"); \
-	echo "soak $(1) seed $(2): $$$$line ($$$$(cat $$@))"
-endef
-
 $(foreach seed,$(SOAK_SEEDS),$(foreach case,long_run long_run_debug bb72_120 cascade_stream,\
   $(eval $(call soak_case,$(case),$(seed)))))
-$(foreach seed,$(SOAK_SEEDS),$(foreach test,$(SOAK_TESTS),$(eval $(call soak_run,$(test),$(seed)))))
+
+# Run one pair. The result holds PASS or FAIL, the cycle of the last testbench line and the
+# wall time.
+soak_run = $(call tb_run,$(SOAK_DIR)/$(1).$(2)/result,$(1),$(2),$(SOAK_DIR)/cases.$(2),soak $(1) seed $(2),full)
+soak_case_of = $(if $($(1)_CASE),$(SOAK_DIR)/$(1).$(2)/result: $(SOAK_DIR)/cases.$(2)/$($(1)_CASE)/rounds.txt)
+$(foreach seed,$(SOAK_SEEDS),$(foreach test,$(SOAK_TESTS),\
+  $(eval $(call soak_run,$(test),$(seed)))$(eval $(call soak_case_of,$(test),$(seed)))))
 
 FORCE:

@@ -187,6 +187,7 @@ module kao_top
   logic relay_rd_ctx;
   logic [ColW-1:0] relay_rd_col;
   logic [WinRounds-1:0][Lanes-1:0] relay_rd_data;
+  logic relay_rd_err;
   logic patch_valid;
   logic patch_ctx;
   logic [ColW-1:0] patch_col;
@@ -195,6 +196,7 @@ module kao_top
   logic release_ctx;
   logic release_escalate;
   esc_header_t release_header;
+  logic release_debug;
   logic commit_idle;
   logic window_drained;
   logic latency_valid;
@@ -216,6 +218,12 @@ module kao_top
   logic [3:0] sram_relay;
   logic [1:0] sram_commit;
   logic [5:0] sram_access;
+
+  // Store read checks
+  ecc_report_t [EccUnits-1:0] ecc_report;
+  logic [Contexts-1:0] store_err_post;
+  logic [Contexts-1:0] store_err_msg;
+  logic [Contexts-1:0] store_err_relay;
 
   // Reset synchronizer
   kao_reset_sync u_reset_sync (
@@ -292,6 +300,8 @@ module kao_top
     .round_done_i    (round_done),
     .result_fire_i   (result_valid & result_ready),
     .result_i        (result),
+    .release_valid_i (release_valid),
+    .release_header_i(release_header),
     .latency_valid_i (latency_valid),
     .latency_i       (latency),
     .escalation_i    (escalation),
@@ -346,7 +356,6 @@ module kao_top
     .geom_i             (geom),
     .table_i            (base_table),
     .deadline_i         (deadline),
-    .debug_i            (debug_mode),
     .esc_enable_i       (esc_size != '0),
     .arrive_valid_i     (arrive_valid),
     .arrive_basis_i     (arrive_basis),
@@ -378,6 +387,7 @@ module kao_top
     .release_ctx_i      (release_ctx),
     .release_escalate_i (release_escalate),
     .release_header_i   (release_header),
+    .release_debug_i    (release_debug),
     .esc_o              (esc_beat),
     .latency_valid_o    (latency_valid),
     .latency_o          (latency),
@@ -415,6 +425,7 @@ module kao_top
     .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
+    .store_err_i         (store_err_post | store_err_msg | store_err_relay),
     .debug_i             (debug_mode),
     .record_free_i       (record_free),
     .result_valid_o      (result_valid),
@@ -443,6 +454,8 @@ module kao_top
     .write_o        (write_ev),
     .drop_i         (drop),
     .hard_o         (hard_beat),
+    .ecc_o          (ecc_report[EccPost]),
+    .store_err_o    (store_err_post),
     .sram_access_o  (sram_post)
   );
 
@@ -463,8 +476,15 @@ module kao_top
     .beat_i        (beat_msg),
     .rd_data_o     (msg_rd_data),
     .wr_i          (cnu_out),
+    .ecc_o         (ecc_report[EccMsg]),
+    .store_err_o   (store_err_msg),
     .sram_access_o (sram_msg)
   );
+
+  // The engine reports must be zero while the engine clock is stopped
+  `KAO_ASSERT_CLK(EngineReportsIdle, !engine_en && !test_en_i |-> ecc_report[EccPost] == '0 &&
+                  ecc_report[EccMsg] == '0 && store_err_post == '0 && store_err_msg == '0, clk_i,
+                  rst_n)
 
   // Convergence and skip
   kao_conv u_conv (
@@ -500,6 +520,9 @@ module kao_top
     .rd_ctx_i       (relay_rd_ctx),
     .rd_col_i       (relay_rd_col),
     .rd_data_o      (relay_rd_data),
+    .rd_err_o       (relay_rd_err),
+    .ecc_o          (ecc_report[EccRelay]),
+    .store_err_o    (store_err_relay),
     .sram_access_o  (sram_relay)
   );
 
@@ -519,6 +542,7 @@ module kao_top
     .rd_ctx_o           (relay_rd_ctx),
     .rd_col_o           (relay_rd_col),
     .rd_data_i          (relay_rd_data),
+    .rd_err_i           (relay_rd_err),
     .patch_valid_o      (patch_valid),
     .patch_ctx_o        (patch_ctx),
     .patch_col_o        (patch_col),
@@ -527,14 +551,23 @@ module kao_top
     .release_ctx_o      (release_ctx),
     .release_escalate_o (release_escalate),
     .release_header_o   (release_header),
+    .release_debug_o    (release_debug),
     .frm_tvalid_o       (frm_tvalid),
     .frm_tready_i       (frm_tready_i),
     .frm_tdata_o        (frm_tdata_o),
     .frm_tuser_o        (frm_tuser_o),
     .frm_tlast_o        (frm_tlast_o),
     .idle_o             (commit_idle),
-    .sram_access_o      (sram_commit)
+    .sram_access_o      (sram_commit),
+    .ecc_o              (ecc_report[EccCommit])
   );
+
+  // Tie the reports of the units that do not check their reads yet
+  assign ecc_report[EccIngress] = '0;
+
+  // Sink the read checks until kao_csr takes them
+  logic unused_ecc;
+  assign unused_ecc = ^ecc_report;
 
   // AXI4 manager
   kao_dma u_dma (

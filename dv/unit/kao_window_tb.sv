@@ -25,7 +25,6 @@ module kao_window_tb;
   geom_t [Bases-1:0] geom;
   base_table_t [Bases-1:0] base_table;
   logic [DeadlineW-1:0] deadline;
-  logic debug;
 
   logic arrive_valid;
   basis_e arrive_basis;
@@ -65,6 +64,7 @@ module kao_window_tb;
   logic release_ctx;
   logic release_escalate;
   esc_header_t release_header;
+  logic release_debug;
   esc_beat_t esc;
   logic latency_valid;
   logic [TimeW-1:0] latency;
@@ -114,7 +114,6 @@ module kao_window_tb;
       .geom_i            (geom),
       .table_i           (base_table),
       .deadline_i        (deadline),
-      .debug_i           (debug),
       .esc_enable_i      (1'b1),
       .arrive_valid_i    (arrive_valid),
       .arrive_basis_i    (arrive_basis),
@@ -146,6 +145,7 @@ module kao_window_tb;
       .release_ctx_i     (release_ctx),
       .release_escalate_i(release_escalate),
       .release_header_i  (release_header),
+      .release_debug_i   (release_debug),
       .esc_o             (esc),
       .latency_valid_o   (latency_valid),
       .latency_o         (latency),
@@ -180,10 +180,13 @@ module kao_window_tb;
     CovForwardWakes,
     CovConvergedWalk,
     CovFinalUnconverged,
+    CovFlaggedForward,
+    CovFlaggedFinal,
     CovDeadlineNone,
     CovDeadlineOne,
     CovDeadlineTwo,
     CovDeadlineClipped,
+    CovDeadlineAheadDebug,
     CovCount
   } cov_e;
   int unsigned coverage[CovCount];
@@ -200,6 +203,7 @@ module kao_window_tb;
   bit deadline_seen[Bases][MaxWindows];
   int arrival_cycle[Bases][MaxRounds];
   int known_cycle[Bases];
+  bit ahead_debug[Bases];
   int next_window[Bases];
   int released[Bases];
   int watch_window[Bases];
@@ -378,7 +382,6 @@ module kao_window_tb;
       1: deadline = 16'($urandom_range(700, 1500));
       default: deadline = 16'($urandom_range(60, 1500));
     endcase
-    debug = 1'($urandom_range(0, 1));
     base_table = '0;
     for (int basis = 0; basis < Bases; basis++) begin
       int shape = $urandom_range(0, 3);
@@ -591,8 +594,9 @@ module kao_window_tb;
       #2;
 
       // Pick the outcome, half of the windows unconverged
-      outcome = directed && index == 0 ? 0 : $urandom_range(0, 5);
-      unconverged = outcome < 3;
+      // Outcome 6 is a window flagged STORE_ERR at its commit, unconverged by its flags.
+      outcome = directed && index == 0 ? 0 : $urandom_range(0, 6);
+      unconverged = outcome < 3 || outcome == 6;
       final_window = final_taken[basis][index];
       forward = unconverged && !final_window;
 
@@ -606,16 +610,13 @@ module kao_window_tb;
         end
       end
 
-      // Send the patch words as the commit unit forms them
+      // Send the patch words as the commit unit forms them, before the forward is known
       for (int col = 0; col < Cols; col++) begin
         patch_word_t word;
-        word.word = hard_sent[basis][index][3][col];
-        word.late = '0;
-        if (forward) begin
-          word.late = hard_sent[basis][index][1][col] ^ hard_sent[basis][index][2][col] ^
-              hard_sent[basis][index][3][col];
-          word.word = word.late ^ hard_sent[basis][index][0][col];
-        end
+        word.boundary = hard_sent[basis][index][3][col];
+        word.late = hard_sent[basis][index][1][col] ^ hard_sent[basis][index][2][col] ^
+            hard_sent[basis][index][3][col];
+        word.full = word.late ^ hard_sent[basis][index][0][col];
         patch_valid = 1'b1;
         patch_ctx   = 1'(basis);
         patch_col   = ColW'(col);
@@ -634,6 +635,8 @@ module kao_window_tb;
         end
       end
       if (unconverged && final_window) coverage[CovFinalUnconverged]++;
+      if (outcome == 6 && !final_window) coverage[CovFlaggedForward]++;
+      if (outcome == 6 && final_window) coverage[CovFlaggedFinal]++;
       if (!unconverged && !final_window) coverage[CovConvergedWalk]++;
 
       escalate = $urandom_range(0, 1);
@@ -649,6 +652,8 @@ module kao_window_tb;
       release_header.flags.skipped = outcome == 5;
       release_header.flags.final_window = final_window;
       release_header.flags.escalated = escalate;
+      release_debug = 1'($urandom_range(0, 1));
+      release_header.store_err = outcome == 6;
       fork
         check_walk(basis, index, forward);
       join_none
@@ -753,7 +758,7 @@ module kao_window_tb;
           later = !last_valid[basis] ? 0 : last_of[basis] / 4 - index;
           if (later > 2) later = 2;
           allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) +
-                                               (debug ? int'(RecordAllowance) : 0));
+                                               (ahead_debug[basis] ? int'(RecordAllowance) : 0));
           if (allowance < 0) allowance = 0;
           due = reference + allowance;
           if (deadline_hit[basis]) hits_seen++;
@@ -775,6 +780,7 @@ module kao_window_tb;
             else if (later == 0) coverage[CovDeadlineNone]++;
             else if (later == 1) coverage[CovDeadlineOne]++;
             else coverage[CovDeadlineTwo]++;
+            if (allowance != 0 && later > 0 && ahead_debug[basis]) coverage[CovDeadlineAheadDebug]++;
           end
           if (release_valid && int'(release_ctx) == basis && cycle > known_cycle[basis] + 2) begin
             check_latency(basis, index, cycle - reference);
@@ -785,7 +791,11 @@ module kao_window_tb;
           watch_window[basis] = next_window[basis] - 1;
           watch_start[basis] = cycle;
         end
-        if (release_valid && int'(release_ctx) == basis) watch_decoding[basis] = 1'b0;
+        // Take the DEBUG sample of the released window for the next deadline
+        if (release_valid && int'(release_ctx) == basis) begin
+          watch_decoding[basis] = 1'b0;
+          ahead_debug[basis] = release_debug;
+        end
       end
     end
   endtask
@@ -795,6 +805,7 @@ module kao_window_tb;
     next_window = '{0, 0};
     released = '{0, 0};
     known_cycle = '{-1, -1};
+    ahead_debug = '{0, 0};
     watch_window = '{0, 0};
     watch_start = '{0, 0};
     watch_arrivals = '{0, 0};
@@ -899,6 +910,7 @@ module kao_window_tb;
     release_ctx = 1'b0;
     release_escalate = 1'b0;
     release_header = '0;
+    release_debug = 1'b0;
     reset_expected();
 
     repeat (3) @(negedge clk_i);
