@@ -468,7 +468,7 @@ Every word of the six kao_relay RAMs carries SECDED check bits above its data, 8
    * - Solution store ``k`` of context ``c``
      - ``u_relay.g_context[c].g_store[k].u_store``
      - 12
-     - Hard decision of window round ``q``, lane ``c`` in bit ``64q + c``, so segment ``q`` is round ``q``; check bits 575 to 512
+     - Hard decision of window round ``q``, lane ``c`` in bit ``64q + c``, so segment ``q`` is round ``q``. Check bits 575 to 512
 
 The RAM word address and the address reported in ``ecc_o.addr`` are:
 
@@ -489,7 +489,7 @@ The RAM word address and the address reported in ``ecc_o.addr`` are:
      - ``col``
      - ``32 * c + 16 * k + col``
 
-``col`` is the block column (0 to 11, words 12 to 15 of each block are never used), ``basis`` is the context, ``set`` is the strength set, and ``k`` is the physical store. The two stores of a context swap roles at every selection, and ``best_ptr_q[c]`` names the store that holds the best word. A report of a solution store always names ``StoreBest`` (see below), and bit 4 of its address tells you which physical store was read.
+``col`` is the block column (0 to 11, words 12 to 15 of each block are never used), ``basis`` is the context, ``set`` is the strength set, and ``k`` is the physical store. The two stores of a context swap roles whenever a pass is taken, and ``best_ptr_q[c]`` names the store that holds the best word. Only the best store is ever read, so a report of a solution store always names ``StoreBest``, and bit 4 of its address tells you which physical store was read.
 
 Reads
 ^^^^^
@@ -507,7 +507,7 @@ You can predict the reads of a flipped word from the pass schedule. A flip stays
    * - Strength ``(basis, set, col)``
      - One read in stage 0 of every injection-pass beat of that column in a restart leg that uses the set (leg ``n`` uses set ``(n - 1) mod 4``). Leg 0 never reads the table.
    * - Solution store ``(c, k, col)``
-     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included, so 12 reads per window (one per column). Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
+     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included. The commit read takes the 12 words of the store in column order, one per cycle. Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
 
 Timing
 ^^^^^^
