@@ -36,7 +36,7 @@ module kao_secded_dec #(
     // function in every cycle.
     for (genvar check = 0; check < Hamming; check++) begin : g_check
       localparam logic [kao_pkg::EccSegmentW-1:0] Mask = kao_pkg::secded_mask(Width, check);
-      assign syndrome[check] = stored[check] ^ (^(data & Mask));
+      assign syndrome[check] = stored[check] ^ (^(data & Mask[Width-1:0]));
     end
     assign odd = ^{data, stored, check_i[CheckLow+Hamming]};
 

@@ -28,7 +28,7 @@ module kao_secded_enc #(
     // function in every cycle.
     for (genvar check = 0; check < Hamming; check++) begin : g_check
       localparam logic [kao_pkg::EccSegmentW-1:0] Mask = kao_pkg::secded_mask(Width, check);
-      assign hamming[check] = ^(data & Mask);
+      assign hamming[check] = ^(data & Mask[Width-1:0]);
     end
 
     // Close the word with its overall parity
