@@ -24,7 +24,7 @@ Units
    * - kao_window
      - Decides window starts, shares the FIFO read port between the bases, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads. Per basis, kao_window_store holds the two 8-round buffers in flops with their patch words and ownership state, and kao_window_patch walks the base entries to form the boundary patch and the residual forward.
    * - kao_sched
-     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, applies caps and cuts, and chooses the fallback of a window without a solution. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
+     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, applies caps and cuts, chooses the fallback of a window without a solution, and collects the store errors of each window. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
    * - kao_post
      - Eight 1R1W posterior banks, the line store for ``P_old`` and ``R_old``, the new-message FIFO and the beat descriptors of the write-back stages. kao_post_fwd holds injection, the forward two-stage shifter, Q and the read-time parity. kao_post_back holds DeltaR, the inverse two-stage shifter, merge, saturation and flip detection.
    * - kao_cnu
@@ -36,7 +36,7 @@ Units
    * - kao_relay
      - Prior and strength tables, solution weight (adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
    * - kao_commit
-     - Observable-mask table, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), patch and forward words to kao_window, escalation headers, one frame record per basis, and the frame sequencer with its output FIFO.
+     - Observable-mask table with its SECDED check, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), patch and forward words to kao_window, the final flags of each window, escalation headers, one frame record per basis, and the frame sequencer with its output FIFO.
    * - kao_csr
      - APB registers, block state, the image loader and checker, static configuration (parameters, geometry, base table), interrupts and counters.
    * - kao_dma
@@ -251,6 +251,57 @@ A window buffer is never written between hand-over and release. Assertions in ka
 
 Window ``k`` always sits in buffer ``k mod 2``. Each buffer keeps its window index, the number of rounds loaded and, in a register of its own, the next round it loads (``4k`` plus the rounds loaded), so the FIFO request compares start from flops. At release the buffer of window ``k`` waits for its escalation record, if any, and then returns as the buffer of window ``k + 2``. The patch walk starts at the same release and patches the buffer of window ``k + 1``. Window ``k + 1`` is offered only after the walk and the return are done.
 
+Store errors
+------------
+
+kao_sched keeps a STORE_ERR bit per context. In the cycle in which it takes a window (or skips it), the bit is loaded with the window's ``win_i.store_err``, which kao_window sets when a round loaded into that buffer was read with an uncorrectable error. In every later cycle the bit is set by ``store_err_i`` of its context. The result register takes the bit, ORed with ``store_err_i`` of the same cycle, when it loads the window's result, and after that the bit is no longer read. So a pulse counts for a window from the cycle after its take up to and including the cycle in which its result is loaded:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Pulse of context ``c`` in the cycle
+     - Flags
+   * - in which a window of ``c`` is taken
+     - No window. The pulse comes from a read made before the take.
+   * - after the take, up to the load of the result
+     - That window
+   * - after the load of the result, up to the next take
+     - No window
+   * - while ``c`` holds no window (idle or loading)
+     - No window
+
+A read for window ``k + 1`` is made only after its take, so it never flags window ``k``. The units must therefore report a failing read of a window's decode before its result is loaded. The last reads of a window are the line-store reads of its last layer (``P_old`` in stage W - 3) and the reads of its last solution or capture pass. kao_sched sees the verdict of that beat in W + 1 and loads the result in W + 3 at the earliest, so a pulse that follows its read by at most 6 cycles is always counted. Pass reads end before ``solve_done``, which kao_sched waits for. The beats of an iteration that is abandoned after a converged verdict issue before the solution pass and pass every stage ahead of it, so their reads also come before the result and flag the window, although they cannot change its decision.
+
+kao_commit decides the window's STORE_ERR at the close of its record. It starts from the result's ``store_err`` and ORs in ``rd_err_i`` of every committed-word read and the uncorrectable flag of every mask word of the window's commit read. The close takes the checks of column 11, so an error in the last column's words flags the window itself. The final flags (converged cleared and unconverged set when STORE_ERR is set, escalated when unconverged and ESC_RING_SIZE was not 0 at the accept) go into the record's status beat and, one cycle later, into the release header and ``release_escalate_o``. kao_window takes the forward from that header and kao_csr counts converged, unconverged and forwarded windows from it.
+
+.. list-table:: Commit read timing, in cycles after the read of a column
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Event
+     - Cycle
+     - Parameter
+   * - Committed words and ``rd_err_i`` from kao_relay
+     - 1
+     - ``RelayLatency``
+   * - Patch word to kao_window
+     - 2
+     - ``RelayLatency + 1``
+   * - Corrected mask word registered, ``ecc_o`` of the read
+     - 2
+     - ``ObsLatency``
+   * - Projection of the column, and the close for column 11
+     - 2
+     - ``ProjectLatency``, the later of the two latencies
+   * - Release, after the column 11 read
+     - 3
+     - ``ReleaseDelay``, the later of the close plus 1 and the last patch word plus 1
+
+``RelayLatency`` is a single localparam of kao_commit. When the relay's read latency changes, only that value changes; the committed words are delayed to the projection, and the close and the release move with it. With a latency of 1 the release is 15 cycles after the accept, as before the check was added, and the record closes in cycle 14 instead of 13. ``ForwardAllowance`` (128) and ``RecordAllowance`` (203) keep their values, because neither the release time nor the accept spacing changes (see Frame records and Patch and forward walk).
+
+``ecc_o`` reports each mask read with a failing check two cycles after the read, with store ``StoreObs`` and the word address ``basis * 12 + col``. It is zero in every other cycle.
+
 Frame records
 -------------
 
@@ -265,7 +316,7 @@ kao_commit holds one frame record per basis in flops, so that a window's buffer 
      - Content
    * - Status
      - 32
-     - The status beat, with the escalated flag from ESC_RING_SIZE at accept
+     - The status beat with the final flags of the window, written at the close
    * - First round, last round
      - 16, 2
      - Round number of window round 0, and the last committed window round (0 to 3)
@@ -279,11 +330,11 @@ kao_commit holds one frame record per basis in flops, so that a window's buffer 
      - 4 x 12 x 64
      - The committed hard decision of window rounds 0 to 3, written only for a debug window
 
-kao_sched samples CTRL.DEBUG for each context in the cycle in which the context's window ends (it enters its result phase), and copies that sample into the ``debug`` field of the result when it loads its result register. That bit alone decides whether the fault bits are copied and the correction beats are sent. kao_commit accepts a result only while the slot of the result's basis is free, and it offers ``record_free_o`` to kao_sched for each basis. kao_sched loads a context's result into its result register only when that slot is free, so a context that waits for its slot never holds the other context's result behind it. Such a context keeps the DEBUG sample of its window's end through the wait. The read of the 12 columns (cycles 1 to 12 after the accept) serves the projection, the patch and the record at once. The fault-bit write enables are decoded one cycle ahead into 48 flops per slot, 96 in all (one per column and round, marked ``keep``), so each enable drives one 64-bit word. The header is written with the data of column 0, and the frame updates, with the data of column 11 in cycle 13, close the record. After the reads the commit stays busy for one cycle per status and round beat, as it did when it pushed these beats itself, so it takes the next result 18 cycles after an accept of a window with 4 committed rounds. This keeps the accept times, and with them the deadline cuts, of the operating mode as they were.
+kao_sched samples CTRL.DEBUG for each context in the cycle in which the context's window ends (it enters its result phase), and copies that sample into the ``debug`` field of the result when it loads its result register. That bit alone decides whether the fault bits are copied and the correction beats are sent. kao_commit accepts a result only while the slot of the result's basis is free, and it offers ``record_free_o`` to kao_sched for each basis. kao_sched loads a context's result into its result register only when that slot is free, so a context that waits for its slot never holds the other context's result behind it. Such a context keeps the DEBUG sample of its window's end through the wait. The read of the 12 columns (cycles 1 to 12 after the accept) serves the projection, the patch and the record at once. The fault-bit write enables are decoded one cycle ahead into 48 flops per slot, 96 in all (one per column and round, marked ``keep``), so each enable drives one 64-bit word. The header and the frame updates are written together with the projection of column 11 in cycle 14, which closes the record. The header is written only then because the flags are final only after the checks of the last column (see Store errors). After the reads the commit stays busy for one cycle per status and round beat, as it did when it pushed these beats itself, so it takes the next result 18 cycles after an accept of a window with 4 committed rounds. This keeps the accept times, and with them the deadline cuts, of the operating mode as they were.
 
-The sequencer emits closed records whole, in the order in which they closed, which is the accept order. It starts a record in the cycle after it closes, or in the cycle of the last beat of the record before it, and takes one beat per cycle: the status beat, then for each committed round its round beat and, for a debug record, its 24 correction beats. The correction word is chosen by an AND-OR over both slots with a one-hot beat position, so the select of each word gates only its own 32 bits. A register stage sits between the sequencer and the 16-beat output FIFO, and the slot is free again in the cycle after the sequencer has taken its last beat. With no record ahead, the first beat of a window is valid on the port 17 cycles after the accept, 2 cycles after the release.
+The sequencer emits closed records whole, in the order in which they closed, which is the accept order. It starts a record in the cycle after it closes, or in the cycle of the last beat of the record before it, and takes one beat per cycle: the status beat, then for each committed round its round beat and, for a debug record, its 24 correction beats. The correction word is chosen by an AND-OR over both slots with a one-hot beat position, so the select of each word gates only its own 32 bits. A register stage sits between the sequencer and the 16-beat output FIFO, and the slot is free again in the cycle after the sequencer has taken its last beat. With no record ahead, the first beat of a window is valid on the port 18 cycles after the accept, 3 cycles after the release.
 
-A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. The deadline of each later window of a basis is charged 203 cycles for this in debug mode (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test (``commit`` in ``make test-unit``) measures the longest wait at 182 cycles in a directed sequence that places a record behind one of the other basis, and fails on a wait above 203.
+A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. The older record started no later than that accept, because it was accepted at least 16 cycles earlier and closed 14 cycles after its own accept, or it waited for a record of the first basis that had left before the accept. The record of the window then starts at the older record's last beat, so the close in cycle 14 does not move the bound. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. The deadline of each later window of a basis is charged 203 cycles for this in debug mode (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test (``commit`` in ``make test-unit``) measures the longest wait at 183 cycles in a directed sequence that places a record behind one of the other basis, and fails on a wait above 203.
 
 The block reports DRAINED only when kao_commit is idle: no read in progress, no release pending, both slots free, the register stage empty and the output FIFO empty. A consumer that holds TREADY low loses no beat. It first fills the FIFO, then stalls the sequencer, and then holds back the results of the basis whose slot is full.
 
@@ -311,23 +362,26 @@ The residual forward of the decoding algorithm is linear in the committed hard d
 
 Round 0 of a row is missing from the iteration order only in the first window, when the basis is not the memory basis or the row's bit of the first-round row mask is clear. A row with zero beats has no entries, and its syndrome sum is forced to zero. Lanes at or above Z are cleared by the shifters and by the lane mask on the syndrome sum.
 
-A window forwards when its result is flagged unconverged and not final. kao_commit takes this decision from ``win_result_t`` and kao_window takes it from the flags of the release header, so converged, skipped and final windows walk exactly as the patch alone did. The patch word (``patch_word_t``) carries two words per column:
+A window forwards when its final flags say unconverged and not final. kao_window takes this decision from the flags of the release header, which kao_commit fills only after the window's STORE_ERR is known, so a window flagged during its commit read forwards like any unconverged window, and converged, skipped and final windows walk exactly as the patch alone did. The patch words go out during the commit read, before the decision, so the patch word (``patch_word_t``) carries all three sums of a column for every window:
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 40 45
+   :widths: 20 30 50
 
    * - Field
-     - Patch only
-     - Forwarding window
-   * - ``word``
+     - Content
+     - Used for
+   * - ``boundary``
      - ``h3``
+     - Offset-1 entries of a window that does not forward
+   * - ``full``
      - ``h0 ^ h1 ^ h2 ^ h3``
+     - Every entry of a forwarding window, apart from the case below
    * - ``late``
-     - 0
      - ``h1 ^ h2 ^ h3``
+     - Offset-0 entries of a forwarding window whose row has no round-0 layer
 
-At release, kao_window_patch latches the row sums of the released buffer and the round-0 flag of each row. The released buffer cannot return before that edge, because the return follows the release by at least one cycle. The walk then takes one entry per cycle, lowest table position first, through a select stage (which also picks ``word`` or ``late``), a y-shift stage and an x-shift stage, and XORs the result into the patch word of its row. The row sums use the apply stage in the first cycle of the walk, before the first entry reaches it. Every write goes to the buffer of window ``k + 1``, which is neither offered nor decoding.
+kao_window_patch keeps the three words of each of the 12 columns in flops (2,304 per basis). At release, it latches the forward decision, the row sums of the released buffer and the round-0 flag of each row. The released buffer cannot return before that edge, because the return follows the release by at least one cycle. The walk then takes one entry per cycle, lowest table position first, through a select stage (which also picks one of the three words), a y-shift stage and an x-shift stage, and XORs the result into the patch word of its row. The row sums use the apply stage in the first cycle of the walk, before the first entry reaches it. Every write goes to the buffer of window ``k + 1``, which is neither offered nor decoding.
 
 With ``N`` walked entries, the walk is busy for the following number of cycles after the release cycle. Window ``k + 1`` can be offered in the cycle after the walk ends.
 
@@ -396,7 +450,7 @@ Stores
      - 1RW SRAM
    * - Observable masks
      - kao_commit
-     - 24 words x 1,024 bits
+     - 24 words x 1,152 bits (1,024 data and 128 check bits)
      - 1RW SRAM
    * - Frame records
      - kao_commit
@@ -410,6 +464,23 @@ Stores
 Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an instance above 4,096 bits is built from the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros.
 
 The prior and strength tables are addressed by concatenated fields, ``{basis, col}`` and ``{basis, set, col}``, so the beat reaches the macro address pins without an adder. Columns 12 to 15 of each block are never written or read. A table line is written in the cycle after its last image word, from the assembled line register, so the address and write enable of a table write come from flops.
+
+Observable-mask table
+~~~~~~~~~~~~~~~~~~~~~
+
+The table is the instance ``u_commit.u_obs_table`` of kao_top, a ``kao_ram_1rw`` of 24 words. Word ``basis * 12 + col`` holds the masks of column ``col`` (0 to 11) of basis ``basis`` (0 for X, 1 for Z).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - ``16c + 15 : 16c``
+     - Mask ``obs(col, c)`` of lane ``c`` (0 to 63)
+   * - ``1024 + 8s + 7 : 1024 + 8s``
+     - SECDED check bits of data bits ``64s + 63 : 64s`` (segment ``s``, 0 to 15): Hamming bits in 6 to 0, overall parity in bit 7
+
+A word is written once per column during loading, in the cycle after its last image word, with check bits from ``kao_secded_enc``. It is read only by the commit read, once per column of every committed window: the word of column ``col`` is read in cycle ``col + 1`` after the accept of the window's result, from the basis of that window. The table is never read while the block is loading or idle. A flip therefore shows at the next commit read of the word in its basis and at every one after it, until the next image load rewrites the word.
 
 Error injection
 ~~~~~~~~~~~~~~~

@@ -188,7 +188,7 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_dma
    * - ``commit``
      - kao_commit_tb
-     - kao_commit
+     - kao_commit with kao_secded_enc and kao_secded_dec
    * - ``conv``
      - kao_conv_tb
      - kao_conv
