@@ -199,7 +199,7 @@ Some state is derived from the tables after their words have been written. The l
    * - Column sets and injection order
      - kao_sched_steer
      - Three walks after the last ``table_update``, at most 49 cycles
-     - ``tables_settled`` from kao_sched is set
+     - ``tables_settled`` from kao_sched_steer (inside kao_sched) is set
    * - Lane columns
      - kao_csr_parser
      - 64 cycles after the geometry word of the basis
@@ -334,7 +334,7 @@ kao_sched samples CTRL.DEBUG for each context in the cycle in which the context'
 
 The sequencer emits closed records whole, in the order in which they closed, which is the accept order. It starts a record in the cycle after it closes, or in the cycle of the last beat of the record before it, and takes one beat per cycle: the status beat, then for each committed round its round beat and, for a debug record, its 24 correction beats. The correction word is chosen by an AND-OR over both slots with a one-hot beat position, so the select of each word gates only its own 32 bits. A register stage sits between the sequencer and the 16-beat output FIFO, and the slot is free again in the cycle after the sequencer has taken its last beat. With no record ahead, the first beat of a window is valid on the port 18 cycles after the accept, 3 cycles after the release.
 
-A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. The older record started no later than that accept, because it was accepted at least 16 cycles earlier and closed 14 cycles after its own accept, or it waited for a record of the first basis that had left before the accept. The record of the window then starts at the older record's last beat, so the close in cycle 14 does not move the bound. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. The deadline of each later window of a basis is charged 203 cycles for this in debug mode (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test (``commit`` in ``make test-unit``) measures the longest wait at 183 cycles in a directed sequence that places a record behind one of the other basis, and fails on a wait above 203.
+A debug record is 101 beats at most. With a consumer that holds TREADY high, a record can wait behind one older record of the other basis, so a slot is free at most 202 cycles after its window was accepted. The older record started no later than that accept, because it was accepted at least 16 cycles earlier and closed 14 cycles after its own accept, or it waited for a record of the first basis that had left before the accept. The record of the window then starts at the older record's last beat, so the close in cycle 14 does not move the bound. A window of the other basis accepted just before that can hold the commit for 18 more cycles, and the next window of the basis cannot be presented earlier than 16 cycles after the accept of the one before, so a window waits at most 203 cycles at commit. After a debug window the deadline of the next window of its basis is charged 203 cycles for each later window (``RecordAllowance``, see Deadline pipeline). An operating-mode record is 5 beats at most. The kao_commit unit test (``commit`` in ``make test-unit``) measures the longest wait at 183 cycles in a directed sequence that places a record behind one of the other basis, and fails on a wait above 203.
 
 The block reports DRAINED only when kao_commit is idle: no read in progress, no release pending, both slots free, the register stage empty and the output FIFO empty. A consumer that holds TREADY low loses no beat. It first fills the FIFO, then stalls the sequencer, and then holds back the results of the basis whose slot is full.
 
@@ -404,7 +404,11 @@ A full basis of 48 entries keeps the walk busy for 51 cycles, well within the 12
 Deadline pipeline
 -----------------
 
-A register holds the three allowances of the deadline formula, for zero, one and two later windows, clipped at zero. It is loaded from DEADLINE and CTRL.DEBUG in every cycle, so the add and subtract of the allowance never meet the cycle count in one path. The share of a later window is ``DEADLINE / 4 + 128``, plus ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the number of later windows, their sum, and the compare with the cycle count. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a change of the number of later windows three cycles after it.
+A register holds the allowances of the deadline formula for zero, one and two later windows, clipped at zero, once with the share ``DEADLINE / 4 + 128`` and once with ``RecordAllowance`` (203 cycles) added to it. It is loaded from DEADLINE in every cycle, so the add and subtract of the allowance never meet the cycle count in one path.
+
+Each basis keeps the DEBUG sample of the window ahead in a flop of its own (``ahead_debug_q``), which is cleared at RUN. kao_commit drives ``release_debug_o`` with the ``debug`` field of the result it releases, and the flop loads it on the release edge, the same edge on which the window index advances. CTRL.DEBUG does not reach kao_window.
+
+Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the flag of the window ahead and the number of later windows, their sum, and the compare with the cycle count. Because the flag and the window index change together, the selected allowance always belongs to the window whose reference it meets. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a new window index or number of later windows three cycles after it changes.
 
 Stores
 ------
@@ -438,15 +442,15 @@ Stores
      - 1R1W
    * - Prior table
      - kao_relay
-     - 32 words x 384 bits, 24 used
+     - 32 words x 432 bits (384 data, 48 check), 24 used
      - 1RW SRAM
    * - Strength table
      - kao_relay
-     - 128 words x 256 bits, 96 used
+     - 128 words x 288 bits (256 data, 32 check), 96 used
      - 1RW SRAM
    * - Solution stores
      - kao_relay
-     - 2 contexts x 2 x 12 words x 512 bits
+     - 2 contexts x 2 x 12 words x 576 bits (512 data, 64 check)
      - 1RW SRAM
    * - Observable masks
      - kao_commit
@@ -514,6 +518,142 @@ It XORs ``mask`` into the word at ``address``, check bits included, and the next
      - none
 
 The task is compiled only outside ``SYNTHESIS`` and ``KAO_ASAP7``, so the product contains no injection logic.
+
+Relay store checks
+~~~~~~~~~~~~~~~~~~
+
+Every word of the six kao_relay RAMs carries SECDED check bits above its data, 8 check bits per 64 data bits (``kao_secded_enc`` on the write data, ``kao_secded_dec`` on the read data). The check bits of segment ``s`` (data bits ``64s`` to ``64s + 63``) are check bits ``8s`` to ``8s + 7``, the Hamming bits followed by the overall parity bit. A single flip in data or check bits is corrected, and two flips in one segment are uncorrectable. The words below are those of the 64-lane build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 10 40
+
+   * - Store
+     - Instance below kao_top
+     - Words
+     - Word layout
+   * - Prior table
+     - ``u_relay.u_prior``
+     - 32
+     - Prior of lane ``c`` in bits ``6c + 5`` to ``6c`` (6 segments), check bits 431 to 384
+   * - Strength table
+     - ``u_relay.u_strength``
+     - 128
+     - Strength of lane ``c`` in bits ``4c + 3`` to ``4c`` (4 segments), check bits 287 to 256
+   * - Solution store ``k`` of context ``c``
+     - ``u_relay.g_context[c].g_store[k].u_store``
+     - 12
+     - Hard decision of window round ``q``, lane ``c`` in bit ``64q + c``, so segment ``q`` is round ``q``; check bits 575 to 512
+
+The RAM word address and the address reported in ``ecc_o.addr`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Store
+     - RAM word address
+     - ``ecc_o.addr``
+   * - Prior table
+     - ``16 * basis + col``
+     - the RAM word address
+   * - Strength table
+     - ``64 * basis + 16 * set + col``
+     - the RAM word address
+   * - Solution stores
+     - ``col``
+     - ``32 * c + 16 * k + col``
+
+``col`` is the block column (0 to 11, words 12 to 15 of each block are never used), ``basis`` is the context, ``set`` is the strength set, and ``k`` is the physical store. The two stores of a context swap roles at every selection, and ``best_ptr_q[c]`` names the store that holds the best word. A report of a solution store always names ``StoreBest`` (see below), and bit 4 of its address tells you which physical store was read.
+
+Reads
+^^^^^
+
+You can predict the reads of a flipped word from the pass schedule. A flip stays in the word and is counted again at every read until the word is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Word
+     - Reads
+   * - Prior ``(basis, col)``
+     - One read in stage 0 of every pass beat of that column and context: every injection pass (leg 0 and restart legs, with or without ``fallback``), every solution pass and every capture pass. Layer beats never read it. The table is written only while an image loads.
+   * - Strength ``(basis, set, col)``
+     - One read in stage 0 of every injection-pass beat of that column in a restart leg that uses the set (leg ``n`` uses set ``(n - 1) mod 4``). Leg 0 never reads the table.
+   * - Solution store ``(c, k, col)``
+     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included, so 12 reads per window (one per column). Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
+
+Timing
+^^^^^^
+
+The prior and strength words are corrected inside the existing read stage, and the committed word is corrected inside the existing commit read cycle, so every latency is unchanged:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Read
+     - Latency
+   * - Injection operands (``inj_prior_o``, ``inj_strength_o``)
+     - Corrected words in stage 1, registered by kao_post in stage 1 as before. W and the layer spacing are unchanged.
+   * - Solution-pass priors
+     - Corrected word in stage 1, registered in ``prior_s2_q`` for the weight in stage 2 as before
+   * - Commit read (``rd_i`` to ``rd_data_o`` and ``rd_err_o``)
+     - One cycle, as before. The decoder follows the store select, so one decoder serves the four stores.
+
+These paths were timed with a module-level mapping onto the slow-corner cells (``syn/kao_fanout.tcl``, see README) followed by OpenSTA with the slow-corner libraries, an ideal 1,876 ps clock, no wire load and zero port delays. The figures are before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path
+     - kao_relay (ps)
+     - Next unit (ps)
+     - Slack (ps)
+   * - Prior macro to ``inj_prior_o``, then kao_post_fwd to its operand registers (8 lanes)
+     - 943
+     - 526
+     - 407
+   * - Commit read macro to ``rd_data_o``, then kao_commit to its record registers
+     - 1,072
+     - 509
+     - 295
+   * - Store select to ``rd_err_o``
+     - 1,051
+     -
+     -
+   * - ``hard_i`` through the encoder to the store macro write data, with setup
+     - 1,507
+     -
+     - 369
+   * - Prior macro to ``prior_s2_q``, with setup
+     - 1,003
+     -
+     - 873
+
+Of the 943 ps to ``inj_prior_o``, the macro access takes 218 ps, the hold multiplexer of the wrapper about 90 ps and the decoder the rest. The kao_commit figure is that of the unit before its own store checks, so the logic that kao_commit places between ``rd_data_i`` and a register must stay within about 780 ps. In this mapping the six instances are built from 48 tiles of ``fakeram7_128x64`` (7 for the prior table, 5 for the strength table and 9 for each solution store).
+
+Reports
+^^^^^^^
+
+Up to three words are checked in one cycle: a prior word, a strength word and the committed word. ``ecc_o`` is registered and appears two cycles after the read request, that is, in stage 2 for a pass beat. A word counts once, as uncorrectable when any segment is uncorrectable and otherwise as corrected when any segment was corrected. The store and address name an uncorrectable word before a corrected one, and otherwise the first in the order prior, strength, solution store. The data used is always the corrected word, or the word as read when it is uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Meaning
+   * - ``ecc_o``
+     - Counts, store and address of the words checked in the cycle before, all zero when no word failed
+   * - ``store_err_o[c]``
+     - A one-cycle pulse, together with ``ecc_o``, for an uncorrectable prior or strength word read by a pass beat of context ``c``
+   * - ``rd_err_o``
+     - An uncorrectable committed word, valid with ``rd_data_o``
+
+Every table read is made by a pass beat, so every uncorrectable table word raises ``store_err_o`` for the context of the beat. The commit read raises only ``rd_err_o``, and kao_commit decides the window flag from it. A skipped window reads its store but commits zeros, so an uncorrectable word read for it is counted in ``ecc_o`` and raises no ``rd_err_o``.
 
 Control fan-out
 ---------------

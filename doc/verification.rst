@@ -146,8 +146,22 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``mixed_beats`` with the issue probe. At least one shorter layer must issue in the cycle after the last beat of a 4-beat layer, and at least one restart injection beat right after a layer beat of the other context, whose next beat continues the same iteration
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
+   * - ``ecc_fifo``, ``ecc_check_bit``
+     - ``bb72_x`` in the operating mode with one bit flipped in the detector FIFO word of X round 1 (a data bit) or X round 2 (a check bit), right after the word is written. Rounds 0 to 3 are loaded once, so CNT_ECC_CORR must be 1. Every beat must match the model's run without the flip, CNT_ECC_UNCORR must stay 0, and the error log must hold the corrected error until it is cleared
+   * - ``ecc_prior``
+     - ``bb72_x`` in the operating mode with one bit of the X prior word of the last column in injection order flipped over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The pass reads the word once, so CNT_ECC_CORR must be 1, and the frames must match the model
+   * - ``ecc_strength``
+     - The same for the Z strength word of the set of the second restart injection pass of Z, read once by that pass
+   * - ``ecc_obs``
+     - ``bb72_x`` in the operating mode with one bit of the column-11 mask word of X flipped from the leg-0 injection of X window 3 to that of window 4, so that only the commit read of window 3 sees it. CNT_ECC_CORR must be 1
+   * - ``store_err_fifo``
+     - ``bb72_x`` in debug mode with two check bits of one segment of the FIFO word of X round 9 flipped right after the write. Both windows that hold the round (X windows 1 and 2) must be flagged STORE_ERR and unconverged, CNT_ECC_UNCORR must be 2 (one load each), and no other window may be flagged
+   * - ``store_err_obs``, ``store_err_obs_ring_off``
+     - ``bb72_x`` in debug mode with a double error in the column-11 mask word of X over the commit read of window 4, with the escalation ring on and off. Window 4 must be flagged, with the escalated flag only when the ring is on, and window 5 must not. The model adopts window 4 and must follow the stream from there on
+   * - ``store_err_last``
+     - The same error over the commit read of the final Z window (window 9), which is flagged and forwards nothing. CNT_FORWARDS must equal the model's count
 
-The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 68 top-level entries above (67 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -156,6 +170,9 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
    * - Test
      - Testbench
      - Units
+   * - ``model_selftest``
+     - kao_model_selftest
+     - The reference model's own directed checks (``dv/model/kao_model_selftest.sv``)
    * - ``shift``
      - kao_shift_tb
      - kao_shift
@@ -182,7 +199,10 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift
    * - ``csr``
      - kao_csr_tb
-     - kao_csr with kao_csr_parser, kao_csr_checker, kao_csr_loader and kao_sched_steer
+     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report
+   * - ``csr_settle``
+     - kao_csr_settle_tb
+     - The settle phase of kao_csr_loader against kao_sched_steer, with the steering and the lane fill held from the testbench
    * - ``dma``
      - kao_dma_tb
      - kao_dma
@@ -200,7 +220,16 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_sched with kao_sched_steer and kao_sched_board
    * - ``relay``
      - kao_relay_tb
-     - kao_relay with kao_adder_tree
+     - kao_relay with kao_adder_tree, kao_secded_enc and kao_secded_dec, with single and double flips in every store
+
+Store errors
+~~~~~~~~~~~~
+
+The store tests flip bits of a RAM word with the ``flip`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over one pass or one commit read is flipped back afterwards.
+
+A corrected error must leave every beat equal to the model's run without the flip. For a window flagged STORE_ERR the model takes the committed bits from the correction beats and the iteration and leg counts from the status beat, so detected errors are tested in debug mode. It checks that the flags are those of a flagged window (unconverged and not converged, skipped only with an all-zero syndrome, escalated exactly when the ring is on), that the committed bits lie on existing columns and lanes, and that each frame update follows from the committed bits and the observable masks, either as loaded or with the flip. The window then forwards its residual like any unconverged window that is not final, so the next window's patched syndrome, its decode and its escalation record are compared with a model that has taken the adopted bits. A test declares which windows read the failing word. A flag on any other window, or a missing flag on a window that must carry it, fails the test. A double error made of two check bits of one segment leaves the data as written, so the windows decode the syndrome that the model expects.
+
+Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR and STORE_ERR with their enables and the level output, and the count of flagged windows.
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -258,7 +287,10 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * the other basis taking its last round from the last-round flag, and a stream without the flag whose readout beat or STOP sets that last round,
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
 * FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules and the three rules of the last-round flag, every image error code,
-* an escalation record written, dropped for a full queue and for a full ring, and a write error.
+* an escalation record written, dropped for a full queue and for a full ring, and a write error,
+* a corrected read in each SECDED store (detector FIFO, candidate and best stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included.
+
+The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
 
 The commit choice of a window without a solution is read from the passes on ``beat_o`` of kao_sched (an injection pass with ``fallback`` set, a capture pass) and from the counts of the window result. Every leg of such a window but the last ran to its cap, so the last leg completed exactly when the iteration count equals the sum of ``leg_cap`` over the legs started.
 
@@ -293,7 +325,7 @@ Results
 
 The figures of the table below were measured on commit 98fbe62 with ``make -f dv/tests.mk test JOBS=2`` and the named tests, on a machine that other jobs shared. The subsections name the commits of their own figures. The verdicts are those of ``bash .ci/run`` on commit 635d314. Both commits have the RTL of this release and its testbench without ``debug_clear_deadline``, which was added later and has its own result below.
 
-Apart from ``backpressure_1004``, which was added after these runs, every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``).
+Apart from ``backpressure_1004``, which was added after these runs, every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), which runs in ``make test-unit`` as the unit test ``model_selftest``.
 
 The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets. The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
 
@@ -355,7 +387,7 @@ Coverage
 Mutants
 ~~~~~~~
 
-The mutant table ``dv/mutants/table.tsv`` holds 54 deliberate test bugs, numbered 1 to 58. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 27 in control logic and 27 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+The mutant table ``dv/mutants/table.tsv`` holds 55 deliberate test bugs, numbered 1 to 59. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 28 in control logic and 27 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
 When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag (``draw.py --since 483c7fd --count 8``), 4 in control logic and 4 in the datapath, and committed before they ran. All eight were killed by their unit tests, first alone (``run.py --only 35,...,42``) and then in every ``bash .ci/run`` since. Rows 43 to 48 were drawn from the lines of the early line-store controls of kao_post, the column-set walk of kao_sched_steer and the per-slot table writes of the checker (``draw.py --since d602327 --count 6 --seed 15``) and committed before they ran. All six were killed, rows 43, 44 and 46 to 48 first alone, and all six in ``bash .ci/run`` on commit 423f058, where ``make mutants`` took 807 s with 2 jobs. Row 45 falls in the decode that checks the walked column sets in simulation (``SetsSettled``), not in the design, so its kill shows that the kao_sched unit test runs that check and says nothing about the design.
 
@@ -368,6 +400,8 @@ Row 53 (kao_csr, ``^`` to ``|`` in ``unused_inputs``) changes a net that only ga
 Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at the loader's ports, because ``table_update_o`` is asserted in the first cycle after reset. Its only consumer is kao_sched_steer, which kao_top reaches through kao_csr and kao_sched without other logic. In that cycle the steering's walk count and settled flag are zero and its walk position is at the first step, so the extra update changes none of its outputs. The harness ``dv/mutants/kao_csr_loader_env.sv`` joins the loader to kao_sched_steer as kao_top does, with ``settled_o`` fed back to ``tables_settled_i``, and ``dv/mutants/kao_csr_loader.eqy`` compares its outputs. The parser and the image checker become the same black boxes in both designs after sim has written the reset values as init values. The update pulse, the walk count and the settled flag are left unmatched, and the walk position is copied into the partitions that read it (``amend``), so their reset state reaches the partition that drives ``settled_o``.
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
+
+Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names, and the row was committed before it ran.
 
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
 
@@ -460,6 +494,30 @@ CI run time
      - 2,905 s (48 minutes)
 
 The run on commit 828c35b (2 cores, after detailed routing of the 1-lane layout had shared the machine until its coverage step) is not in the table, because it did not finish. lint, elab and test-unit took 1,056 s together, coverage 1,297 s and formal 313 s, and all five steps passed. ``make mutants`` had killed each of the first 6 rows, all of them kao_csr rows at 379 to 459 s each, when the run was stopped after 25 minutes of that step. A kao_csr testbench build alone took 313 s on one core before the settle-hold section was added and longer after it, so the kao_csr rows now set most of the mutant step's time.
+
+The kao_csr unit test was then split in two benches that share ``dv/unit/kao_csr_env.svh``. ``csr_settle`` (kao_csr_settle_tb) holds the settle-hold cases and the steering table written with the last image word, against kao_sched_steer. ``csr`` (kao_csr_tb) keeps the registers, commands, counters and image checks, and drives ``tables_settled_i`` from a model that drops it for 16 to 49 cycles after each table update. Each bench was built and run alone with ``make -f dv/tests.mk test TESTS=<test> JOBS=1`` from an empty build folder without ccache, on a machine that other jobs shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Build and run
+     - Run alone
+     - Checks
+   * - kao_csr_tb before the split
+     - 307 s
+     - 1.9 s
+     - 82,395
+   * - kao_csr_tb after the split
+     - 166 s
+     - 0.3 s
+     - 37,895
+   * - kao_csr_settle_tb
+     - 145 s
+     - 0.3 s
+     - 41,031
+
+Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row whose killing section moved, because the model in ``csr`` settles long before the last image word, so its test is now ``csr_settle``. The other eight kao_csr rows still name ``csr``.
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 

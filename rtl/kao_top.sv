@@ -187,6 +187,7 @@ module kao_top
   logic relay_rd_ctx;
   logic [ColW-1:0] relay_rd_col;
   logic [WinRounds-1:0][Lanes-1:0] relay_rd_data;
+  logic relay_rd_err;
   logic patch_valid;
   logic patch_ctx;
   logic [ColW-1:0] patch_col;
@@ -195,6 +196,7 @@ module kao_top
   logic release_ctx;
   logic release_escalate;
   esc_header_t release_header;
+  logic release_debug;
   logic commit_idle;
   logic window_drained;
   logic latency_valid;
@@ -217,12 +219,11 @@ module kao_top
   logic [1:0] sram_commit;
   logic [5:0] sram_access;
 
-  // Store protection
+  // Store read checks
   ecc_report_t [EccUnits-1:0] ecc_report;
   logic [Contexts-1:0] store_err_post;
   logic [Contexts-1:0] store_err_msg;
   logic [Contexts-1:0] store_err_relay;
-  logic relay_rd_err;
 
   // Reset synchronizer
   kao_reset_sync u_reset_sync (
@@ -355,7 +356,6 @@ module kao_top
     .geom_i             (geom),
     .table_i            (base_table),
     .deadline_i         (deadline),
-    .debug_i            (debug_mode),
     .esc_enable_i       (esc_size != '0),
     .arrive_valid_i     (arrive_valid),
     .arrive_basis_i     (arrive_basis),
@@ -387,6 +387,7 @@ module kao_top
     .release_ctx_i      (release_ctx),
     .release_escalate_i (release_escalate),
     .release_header_i   (release_header),
+    .release_debug_i    (release_debug),
     .esc_o              (esc_beat),
     .latency_valid_o    (latency_valid),
     .latency_o          (latency),
@@ -453,6 +454,8 @@ module kao_top
     .write_o        (write_ev),
     .drop_i         (drop),
     .hard_o         (hard_beat),
+    .ecc_o          (ecc_report[EccPost]),
+    .store_err_o    (store_err_post),
     .sram_access_o  (sram_post)
   );
 
@@ -473,8 +476,15 @@ module kao_top
     .beat_i        (beat_msg),
     .rd_data_o     (msg_rd_data),
     .wr_i          (cnu_out),
+    .ecc_o         (ecc_report[EccMsg]),
+    .store_err_o   (store_err_msg),
     .sram_access_o (sram_msg)
   );
+
+  // The engine reports must be zero while the engine clock is stopped
+  `KAO_ASSERT_CLK(EngineReportsIdle, !engine_en && !test_en_i |-> ecc_report[EccPost] == '0 &&
+                  ecc_report[EccMsg] == '0 && store_err_post == '0 && store_err_msg == '0, clk_i,
+                  rst_n)
 
   // Convergence and skip
   kao_conv u_conv (
@@ -510,6 +520,9 @@ module kao_top
     .rd_ctx_i       (relay_rd_ctx),
     .rd_col_i       (relay_rd_col),
     .rd_data_o      (relay_rd_data),
+    .rd_err_o       (relay_rd_err),
+    .ecc_o          (ecc_report[EccRelay]),
+    .store_err_o    (store_err_relay),
     .sram_access_o  (sram_relay)
   );
 
@@ -538,6 +551,7 @@ module kao_top
     .release_ctx_o      (release_ctx),
     .release_escalate_o (release_escalate),
     .release_header_o   (release_header),
+    .release_debug_o    (release_debug),
     .frm_tvalid_o       (frm_tvalid),
     .frm_tready_i       (frm_tready_i),
     .frm_tdata_o        (frm_tdata_o),
@@ -548,15 +562,8 @@ module kao_top
     .ecc_o              (ecc_report[EccCommit])
   );
 
-  // Tie the store checks of the units that do not report them yet
-  assign store_err_post = '0;
-  assign store_err_msg = '0;
-  assign store_err_relay = '0;
-  assign relay_rd_err = 1'b0;
+  // Tie the reports of the units that do not check their reads yet
   assign ecc_report[EccIngress] = '0;
-  assign ecc_report[EccPost] = '0;
-  assign ecc_report[EccMsg] = '0;
-  assign ecc_report[EccRelay] = '0;
 
   // Sink the read checks until kao_csr takes them
   logic unused_ecc;

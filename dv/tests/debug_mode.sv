@@ -47,6 +47,17 @@ function automatic int unsigned case_last_round(kao_tb_case tcase);
   return last;
 endfunction
 
+// Check that no beat on the port carried the last flag
+function automatic void check_no_last_flag();
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    foreach (port_last_flag[basis][index]) begin
+      if (port_last_flag[basis][index]) begin
+        tb_error($sformatf("basis %0d round %0d carries the last flag", basis, index));
+      end
+    end
+  end
+endfunction
+
 // Change CTRL.DEBUG in RUNNING, and keep the value that STOP writes with it
 task automatic write_debug(bit value);
   cfg_debug = value;
@@ -321,14 +332,7 @@ task automatic test_debug_last_deadline();
   port_watch = 0;
   other = 1 - code.memory_basis;
 
-  // Check no beat carried the last flag
-  for (int unsigned basis = 0; basis < Bases; basis++) begin
-    foreach (port_last_flag[basis][index]) begin
-      if (port_last_flag[basis][index]) begin
-        tb_error($sformatf("basis %0d round %0d carries the last flag", basis, index));
-      end
-    end
-  end
+  check_no_last_flag();
 
   // Check the stimulus cut both last windows of the other basis at the deadline
   for (int k = last_round[other] / CommitRounds - 1; k <= last_round[other] / CommitRounds; k++) begin
@@ -488,7 +492,7 @@ task automatic held_toggle(kao_tb_case tcase, int unsigned first, bit second_val
   tb_note($sformatf("held toggle: window %0d sent and decoded", first + 1));
 
   // Check window first of each basis has committed into its record and window first + 1 waits
-  apb_read(RegCounter[CntWindows], committed);
+  apb_read(counter_reg(CntWindows), committed);
   tb_note($sformatf("held toggle: CNT_WINDOWS %0d with %0d windows left", committed, left));
   if (committed != left + Bases) begin
     tb_error($sformatf(
@@ -569,7 +573,7 @@ task automatic test_debug_stall();
       tb_note($sformatf("stall: consumer held for %0d cycles", StallWindows * CommitRounds * RoundCycles));
       while (cycle < stall_start + StallWindows * CommitRounds * RoundCycles) begin
         wait_cycles(256);
-        apb_read(RegCounter[CntWindows], committed);
+        apb_read(counter_reg(CntWindows), committed);
         if (committed > sb.count_windows + CommittedAhead) begin
           tb_error($sformatf(
                    "stall: CNT_WINDOWS %0d with %0d windows left, at most %0d may wait in the records and the FIFO",
