@@ -27,6 +27,21 @@ function automatic void window_last_issue(int unsigned ctx, ref longint unsigned
   end
 endfunction
 
+// Deadline of window k as the decoding chapter gives it, from the later of its last round's
+// arrival and the cycle in which the last round became known
+function automatic longint exact_deadline(int unsigned basis, int unsigned k, int unsigned deadline);
+  int later = int'(sb.expected_windows(basis)) - 1 - int'(k);
+  int record = (k > 0 && sb.window_debug(basis, k - 1)) ? int'(RecordAllowance) : 0;
+  int allowance;
+  longint reference = sb.deadline_reference(basis, k);
+  if (reference < 0) return -1;
+  if (later > 2) later = 2;
+  if (later < 0) later = 0;
+  allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) + record);
+  if (allowance < 0) allowance = 0;
+  return reference + longint'(allowance);
+endfunction
+
 // Check every deadline cut was taken at or after its deadline, from the issue log
 function automatic void check_cut_issue(int unsigned deadline);
   for (int unsigned basis = 0; basis < Bases; basis++) begin
@@ -35,23 +50,23 @@ function automatic void check_cut_issue(int unsigned deadline);
     window_last_issue(basis, last_issue);
     foreach (sb.windows[basis][k]) begin
       logic [31:0] status = sb.windows[basis][k].beats[0];
-      longint floor_cycle;
+      longint deadline_cycle;
       longint margin;
       if (status[29]) continue;
       ordinal++;
       if (!status[28]) continue;
-      floor_cycle = sb.deadline_floor(basis, k, deadline);
-      if (ordinal > last_issue.size() || floor_cycle < 0) begin
+      deadline_cycle = exact_deadline(basis, k, deadline);
+      if (ordinal > last_issue.size() || deadline_cycle < 0) begin
         tb_error($sformatf("basis %0d window %0d: no issued beat or no deadline reference", basis,
                            k));
         continue;
       end
-      margin = longint'(last_issue[ordinal-1]) - floor_cycle;
+      margin = longint'(last_issue[ordinal-1]) - deadline_cycle;
       tb_note($sformatf("basis %0d window %0d: deadline at %0d, last beat issued %0d cycles after it, %s",
-                        basis, k, floor_cycle, margin, window_text(basis, k)));
+                        basis, k, deadline_cycle, margin, window_text(basis, k)));
       if (margin + CutIssueLag < 0) begin
         tb_error($sformatf("basis %0d window %0d: cut at the deadline, but its last beat issued %0d cycles before the deadline at %0d",
-                           basis, k, -margin, floor_cycle));
+                           basis, k, -margin, deadline_cycle));
       end
     end
   end
@@ -119,7 +134,7 @@ task automatic test_debug_share();
     check_port_latency(basis, port_tlast[basis].size(), last_round[basis], port_max);
   end
   tb_note($sformatf("share: largest latency %0d cycles at the ports, %0d below the limit, CNT_MAX_LATENCY %0d",
-                    port_max, CommitLimit - port_max, counters[CntMaxLatency]));
+                    port_max, longint'(CommitLimit) - port_max, counters[CntMaxLatency]));
   if (counters[CntMaxLatency] > CommitLimit) begin
     tb_error($sformatf("CNT_MAX_LATENCY %0d above the limit of %0d", counters[CntMaxLatency],
                        CommitLimit));

@@ -144,7 +144,7 @@ task automatic readout_late_run(kao_tb_case tcase, bit debug, inout longint wors
     check_port_latency(basis, port_tlast[basis].size(), last_round[basis], port_max);
   end
   tb_note($sformatf("largest latency %0d cycles at the ports after the last round, %0d below the limit",
-                    port_max, CommitLimit - port_max));
+                    port_max, longint'(CommitLimit) - port_max));
   check_counter_latency(debug);
   if (port_max > worst) worst = port_max;
 endtask

@@ -236,8 +236,9 @@ function automatic bit check_two_cut(tb_two_cut_t crossing);
   return 1;
 endfunction
 
-task automatic test_two_cuts(bit restart_leg);
-  kao_tb_case tcase = open_case("full_size");
+// One run of a case with a crossing in each of the given contexts
+task automatic two_cuts_run(string name, bit restart_leg, int unsigned contexts[$]);
+  kao_tb_case tcase = open_case(name);
   tb_two_cut_t crossings[$];
   int unsigned position = 0;
   int unsigned target = 0;
@@ -252,7 +253,7 @@ task automatic test_two_cuts(bit restart_leg);
   cfg_watermark = 0;
   cfg_deadline = DeadlineLarge;
   u_source.jitter = 0;
-  tb_note($sformatf("two cuts in %s, FIFO_WMARK 0", leg_name));
+  tb_note($sformatf("two cuts in %s on %s, FIFO_WMARK 0", leg_name, name));
   start_without_stream(tcase, 1);
 
   // Send the rounds at the normal pace. After the last round of a window, hold the next round
@@ -263,14 +264,14 @@ task automatic test_two_cuts(bit restart_leg);
     while (cycle < next_due) @(posedge clk_i);
     send_round(tcase, position, accepted);
     next_due += RoundCycles;
-    if (target < Contexts && round_index >= WinRounds - 1 &&
+    if (target < contexts.size() && round_index >= WinRounds - 1 &&
         round_index % CommitRounds == CommitRounds - 1 && position < tcase.lines.size() &&
         !tcase.lines[position].final_flag) begin
       tb_two_cut_t crossing;
       bit made;
       tb_note($sformatf("round %0d sent, holding round %0d for %s in context %0d", round_index,
-                        round_index + 1, leg_name, target));
-      two_cut_attempt(tcase, target, restart_leg, position, made, crossing);
+                        round_index + 1, leg_name, contexts[target]));
+      two_cut_attempt(tcase, contexts[target], restart_leg, position, made, crossing);
       if (made) begin
         crossings.push_back(crossing);
         target++;
@@ -288,13 +289,14 @@ task automatic test_two_cuts(bit restart_leg);
   issue_log_on = 0;
 
   // Check every crossing
-  if (crossings.size() != Contexts) begin
-    tb_error($sformatf("%0d of %0d crossings in %s made", crossings.size(), Contexts, leg_name));
+  if (crossings.size() != contexts.size()) begin
+    tb_error($sformatf("%s: %0d of %0d crossings in %s made", name, crossings.size(),
+                       contexts.size(), leg_name));
   end
   foreach (crossings[index]) effective += check_two_cut(crossings[index]);
-  if (effective != Contexts) begin
-    tb_error($sformatf("%0d of %0d crossings ended their window with both cuts", effective,
-                       Contexts));
+  if (effective != contexts.size()) begin
+    tb_error($sformatf("%s: %0d of %0d crossings ended their window with both cuts", name,
+                       effective, contexts.size()));
   end
 
   // Check both counters count a window with both flags
@@ -316,5 +318,16 @@ task automatic test_two_cuts(bit restart_leg);
   if (both_windows < effective) begin
     tb_error($sformatf("%0d windows with both flags, fewer than the %0d crossings", both_windows,
                        effective));
+  end
+endtask
+
+// The converging iteration of leg 0 is taken in the context with 48-beat iterations of each
+// mixed case, so that both cuts settle well inside it
+task automatic test_two_cuts(bit restart_leg);
+  if (restart_leg) begin
+    two_cuts_run("full_size", 1, '{0, 1});
+  end else begin
+    two_cuts_run("mixed_beats", 0, '{0});
+    two_cuts_run("mixed_beats_z", 0, '{1});
   end
 endtask
