@@ -34,7 +34,7 @@ The three invariants of the block are checked as follows:
 At the end of every run the scoreboard also checks the following:
 
 * The counters against the status beats, the stream and the escalation records. CNT_ENGINE and CNT_SRAM have no reference and are only reported. CNT_FORWARDS must equal the number of residuals that the model forwards, and CNT_MAX_LATENCY must not exceed the largest latency of any window to its last frame beat by more than 2 cycles. LAST_ROUND must hold the last round of each basis.
-* Every window with the deadline flag must end no more than 2 cycles before its deadline, as given in the decoding chapter. The check takes the earliest reference that the block can use and the final number of later windows, so it is a lower bound only. Tests that change DEADLINE during a run are checked against the lower of the two values.
+* Every window with the deadline flag must end no more than 2 cycles before its deadline, as given in the decoding chapter. The check takes the earliest reference that the block can use, the final number of later windows and the record allowance of the mode in which the window ahead ended, so it is a lower bound only. Tests that change DEADLINE during a run are checked against the lower of the two values.
 * In debug mode, every unconverged window that is not the last of its basis must forward the residual that its correction beats, its detectors and the code give. The scoreboard compares it with the residual that the model adds to the next window. The detectors of the window's own first round are taken from the model, because they hold the patch and forward of the window before it.
 
 The NumPy tools in ``dv/py`` build bivariate-bicycle codes ([[72,12,6]] and [[108,8,10]]) and a hypergraph-product code from cyclic shifts, the space-time phenomenological detector error model, a full-size synthetic quasi-cyclic model (Z = 64, 2 rows of 24 entries per round), images with their CRC and deliberately faulty images, and the stimulus from fixed seeds. ``dv/py/gen_cases.py`` regenerates every case in ``dv/tests/cases``.
@@ -79,7 +79,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``backpressure``
      - Frame consumer ready 20 % of cycles
    * - ``backpressure_1004``
-     - ``backpressure`` with testbench seed 1004 on a ``bb72_120`` stream made with generator seed 1004. It fails and is listed in Known issues
+     - ``backpressure`` with testbench seed 1004 on a ``bb72_120`` stream made with generator seed 1004. X window 4 converges in leg 0, and the watermark and the deadline both keep its restart leg from starting at that boundary, so its status beat (``0x1a202004``) carries both cut flags. Every X and Z window is compared with the model to the end of the run
    * - ``nostall_overflow``
      - No-stall mode with a full FIFO
    * - ``seq_err``
@@ -146,8 +146,14 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``mixed_beats`` with the issue probe. At least one shorter layer must issue in the cycle after the last beat of a 4-beat layer, and at least one restart injection beat right after a layer beat of the other context, whose next beat continues the same iteration
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
+   * - ``two_cuts``, ``two_cuts_leg``
+     - ``full_size`` in the operating mode with FIFO_WMARK at 0 and DEADLINE at 65,535. After the last round of a window the stream holds the next round. Once the window's leg-0 injection has issued, a second model replays the windows that have left with their status beats and gives the window's natural legs. In ``two_cuts`` a window whose leg 0 converges before its natural end is taken, and in ``two_cuts_leg`` a window with a restart leg. 20 cycles into the iteration in which leg 0 converges, or into the first iteration of leg 1, the test writes DEADLINE 0 and sends the held round, which stays in the FIFO. This is done once in each context, and DEADLINE returns to 65,535 when the window has left. The window must carry both cut flags with the planned legs and iterations (1 and the iterations of leg 0, or 2 and one more), no leg may start after both cuts, CNT_WM_CUTS and CNT_DL_CUTS together must count every window with both flags twice, and every beat and escalation record must match the model
+   * - ``readout_late``
+     - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, which must read 3,420. The readout beat is taken 613 cycles after the first beat of the last syndrome round, the latest that the interface chapter allows, so both last windows of Z run to their deadlines. The case runs in debug mode and in the operating mode. Every window's TLAST must come within 4,264 cycles of the arrival of its last round at the ports, and CNT_MAX_LATENCY must be at most 4,264 and agree with the largest TLAST latency from the deadline reference (at most 2 cycles above it, and at most 32 cycles below it, 234 in debug mode)
+   * - ``debug_share``
+     - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
 
-The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 63 top-level entries above (62 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
