@@ -369,7 +369,7 @@ Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at th
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
 
-Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names, and the row was committed before it ran.
+Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names. That test is not in this tree yet, so the row has not run, and it was committed before any run.
 
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
 
@@ -974,6 +974,6 @@ This list holds every missed target, every check that was not run or did not fin
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``model_check`` in ``make test-unit`` compares the model's forwards with those of the second decoder in NumPy, but only on the committed cases of ``dv/tests/cases``, not on the streams generated at test time.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
-* In debug mode the deadline share of a later window includes ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. The share follows the present value of CTRL.DEBUG, not the mode of the window ahead. If DEBUG is cleared while the last windows of a basis decode, the last window could in principle wait up to 203 cycles for the record of a debug window ahead of it without that allowance. ``debug_clear_deadline`` tries this at full size and found no such wait with TREADY high. The deadlines of the window ahead and of the last window lie at least DEADLINE / 4 + 128 cycles apart in either mode, and the record ahead left 847 or more cycles before the last window issued its last beat. The largest latency at the ports was 4,218 cycles, only 46 below the limit. The test covers the reset DEADLINE only, with the readout beat exactly one round after the last syndrome round. A later readout beat counts against the limit cycle for cycle. In trial runs of an earlier version of the test that took the readout beat from the source's jittered pacing, with seeds 1 to 16, readout beats 550 to 599 cycles after round 15 gave latencies of 4,273 to 4,291 cycles for the last window of Z.
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
-* ``backpressure_1004`` fails, and so does ``backpressure`` with seed 1001 and a stream made with generator seed 1001. In both runs an X window (window 4 and window 6) converges after two iterations of leg 0 and starts no further leg, and its status beat (``0x1a202004`` and ``0x1a202006``) has both the watermark-cut and the deadline-cut flag set. The reference model rejects a beat with both flags, because the Cuts section of the decoding chapter says that the status beat carries the flag of the cut that ended the window. That section gives no rule for two cuts at the same boundary, and the Passes section of the microarchitecture chapter says only that both are sampled when a leg ends converged. The model then reports every later X window as out of order, so the rest of the X stream is not compared with it. Either the block must set one flag or the decoding chapter must allow both, and neither the RTL nor the model was changed. The other 22 seeds of ``backpressure`` from 1002 to 1024 pass, with 36 to 50 deadline cuts and 1 to 3 watermark cuts in each run. The failure was not reduced to a shorter case, because the generator draws a different stream for another round count, and a hand-cut stream was not tried.
+* ``backpressure_1004`` no longer shows two cuts at one boundary. On the RTL of this release its X window 4 (and X window 6 of ``backpressure`` with seed 1001 on a stream made with generator seed 1001) converged after two iterations of leg 0 and carried both the watermark-cut and the deadline-cut flag (status ``0x1a202004``), which the reference model rejected. The Cuts section of the decoding chapter now requires both flags in that case. With the DEADLINE reset value of 3,420 the cut points of this stream have moved, so the entry passes with 2 watermark cuts and 44 deadline cuts and no window that carries both flags. The case of two cuts at once is left to ``two_cuts`` and ``two_cuts_leg``, which are not in this tree yet.
+* ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
