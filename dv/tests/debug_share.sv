@@ -64,7 +64,7 @@ function automatic void check_cut_issue(int unsigned deadline);
       margin = longint'(last_issue[ordinal-1]) - deadline_cycle;
       tb_note($sformatf("basis %0d window %0d: deadline at %0d, last beat issued %0d cycles after it, %s",
                         basis, k, deadline_cycle, margin, window_text(basis, k)));
-      if (margin + CutIssueLag < 0) begin
+      if (margin + longint'(CutIssueLag) < 0) begin
         tb_error($sformatf("basis %0d window %0d: cut at the deadline, but its last beat issued %0d cycles before the deadline at %0d",
                            basis, k, -margin, deadline_cycle));
       end
