@@ -34,7 +34,7 @@ The three invariants of the block are checked as follows:
 At the end of every run the scoreboard also checks the following:
 
 * The counters against the status beats, the stream and the escalation records. CNT_ENGINE and CNT_SRAM have no reference and are only reported. CNT_FORWARDS must equal the number of residuals that the model forwards, and CNT_MAX_LATENCY must not exceed the largest latency of any window to its last frame beat by more than 2 cycles. LAST_ROUND must hold the last round of each basis.
-* Every window with the deadline flag must end no more than 2 cycles before its deadline, as given in the decoding chapter. The check takes the earliest reference that the block can use and the final number of later windows, so it is a lower bound only. Tests that change DEADLINE during a run are checked against the lower of the two values.
+* Every window with the deadline flag must end no more than 2 cycles before its deadline, as given in the decoding chapter. The check takes the earliest reference that the block can use, the final number of later windows and the record allowance of the mode in which the window ahead ended, so it is a lower bound only. Tests that change DEADLINE during a run are checked against the lower of the two values.
 * In debug mode, every unconverged window that is not the last of its basis must forward the residual that its correction beats, its detectors and the code give. The scoreboard compares it with the residual that the model adds to the next window. The detectors of the window's own first round are taken from the model, because they hold the patch and forward of the window before it.
 
 The NumPy tools in ``dv/py`` build bivariate-bicycle codes ([[72,12,6]] and [[108,8,10]]) and a hypergraph-product code from cyclic shifts, the space-time phenomenological detector error model, a full-size synthetic quasi-cyclic model (Z = 64, 2 rows of 24 entries per round), images with their CRC and deliberately faulty images, and the stimulus from fixed seeds. ``dv/py/gen_cases.py`` regenerates every case in ``dv/tests/cases``.
@@ -79,7 +79,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``backpressure``
      - Frame consumer ready 20 % of cycles
    * - ``backpressure_1004``
-     - ``backpressure`` with testbench seed 1004 on a ``bb72_120`` stream made with generator seed 1004. It fails and is listed in Known issues
+     - ``backpressure`` with testbench seed 1004 on a ``bb72_120`` stream made with generator seed 1004, every X and Z window compared with the model to the end of the run. At the former DEADLINE reset of 3,500, X window 4 converges in leg 0 and both cuts keep its restart leg from starting, so its status beat (``0x1a202004``) carries both cut flags. At the reset of 3,420 no window of this stream carries both
    * - ``nostall_overflow``
      - No-stall mode with a full FIFO
    * - ``seq_err``
@@ -160,6 +160,12 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``bb72_x`` in debug mode with a double error in the column-11 mask word of X over the commit read of window 4, with the escalation ring on and off. Window 4 must be flagged, with the escalated flag only when the ring is on, and window 5 must not. The model adopts window 4 and must follow the stream from there on
    * - ``store_err_last``
      - The same error over the commit read of the final Z window (window 9), which is flagged and forwards nothing. CNT_FORWARDS must equal the model's count
+   * - ``two_cuts``, ``two_cuts_leg``
+     - ``full_size`` in the operating mode with FIFO_WMARK at 0 and DEADLINE at 65,535. After the last round of a window the stream holds the next round. Once the window's leg-0 injection has issued, a second model replays the windows that have left with their status beats and gives the window's natural legs. In ``two_cuts`` a window whose leg 0 converges before its natural end is taken, and in ``two_cuts_leg`` a window with a restart leg. 20 cycles into the iteration in which leg 0 converges, or into the first iteration of leg 1, the test writes DEADLINE 0 and sends the held round, which stays in the FIFO. This is done once in each context, and DEADLINE returns to 65,535 when the window has left. The window must carry both cut flags with the planned legs and iterations (1 and the iterations of leg 0, or 2 and one more), no leg may start after both cuts, CNT_WM_CUTS and CNT_DL_CUTS together must count every window with both flags twice, and every beat and escalation record must match the model
+   * - ``readout_late``
+     - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, which must read 3,420. The readout beat is taken 613 cycles after the first beat of the last syndrome round, the latest that the interface chapter allows, so both last windows of Z run to their deadlines. The case runs in debug mode and in the operating mode. Every window's TLAST must come within 4,264 cycles of the arrival of its last round at the ports, and CNT_MAX_LATENCY must be at most 4,264 and agree with the largest TLAST latency from the deadline reference (at most 2 cycles above it, and at most 32 cycles below it, 234 in debug mode)
+   * - ``debug_share``
+     - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
 
 The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 68 top-level entries above (67 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
@@ -401,7 +407,7 @@ Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at th
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
 
-Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names, and the row was committed before it ran.
+Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names. That test is not in this tree yet, so the row has not run, and it was committed before any run.
 
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
 
@@ -1030,6 +1036,5 @@ This list holds every missed target, every check that was not run or did not fin
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``model_check`` in ``make test-unit`` compares the model's forwards with those of the second decoder in NumPy, but only on the committed cases of ``dv/tests/cases``, not on the streams generated at test time.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
-* In debug mode the deadline share of a later window includes ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. The share follows the present value of CTRL.DEBUG, not the mode of the window ahead. If DEBUG is cleared while the last windows of a basis decode, the last window could in principle wait up to 203 cycles for the record of a debug window ahead of it without that allowance. ``debug_clear_deadline`` tries this at full size and found no such wait with TREADY high. The deadlines of the window ahead and of the last window lie at least DEADLINE / 4 + 128 cycles apart in either mode, and the record ahead left 847 or more cycles before the last window issued its last beat. The largest latency at the ports was 4,218 cycles, only 46 below the limit. The test covers the reset DEADLINE only, with the readout beat exactly one round after the last syndrome round. A later readout beat counts against the limit cycle for cycle. In trial runs of an earlier version of the test that took the readout beat from the source's jittered pacing, with seeds 1 to 16, readout beats 550 to 599 cycles after round 15 gave latencies of 4,273 to 4,291 cycles for the last window of Z.
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
-* ``backpressure_1004`` fails, and so does ``backpressure`` with seed 1001 and a stream made with generator seed 1001. In both runs an X window (window 4 and window 6) converges after two iterations of leg 0 and starts no further leg, and its status beat (``0x1a202004`` and ``0x1a202006``) has both the watermark-cut and the deadline-cut flag set. The reference model rejects a beat with both flags, because the Cuts section of the decoding chapter says that the status beat carries the flag of the cut that ended the window. That section gives no rule for two cuts at the same boundary, and the Passes section of the microarchitecture chapter says only that both are sampled when a leg ends converged. The model then reports every later X window as out of order, so the rest of the X stream is not compared with it. Either the block must set one flag or the decoding chapter must allow both, and neither the RTL nor the model was changed. The other 22 seeds of ``backpressure`` from 1002 to 1024 pass, with 36 to 50 deadline cuts and 1 to 3 watermark cuts in each run. The failure was not reduced to a shorter case, because the generator draws a different stream for another round count, and a hand-cut stream was not tried.
+* ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
