@@ -147,7 +147,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
    * - ``two_cuts``, ``two_cuts_leg``
-     - ``full_size`` in the operating mode with FIFO_WMARK at 0 and DEADLINE at 65,535. After the last round of a window the stream holds the next round. Once the window's leg-0 injection has issued, a second model replays the windows that have left with their status beats and gives the window's natural legs. In ``two_cuts`` a window whose leg 0 converges before its natural end is taken, and in ``two_cuts_leg`` a window with a restart leg. 20 cycles into the iteration in which leg 0 converges, or into the first iteration of leg 1, the test writes DEADLINE 0 and sends the held round, which stays in the FIFO. This is done once in each context, and DEADLINE returns to 65,535 when the window has left. The window must carry both cut flags with the planned legs and iterations (1 and the iterations of leg 0, or 2 and one more), no leg may start after both cuts, CNT_WM_CUTS and CNT_DL_CUTS together must count every window with both flags twice, and every beat and escalation record must match the model
+     - Runs in the operating mode with FIFO_WMARK at 0 and DEADLINE at 65,535. After the last round of a window the stream holds the next round. Once the window's leg-0 injection has issued, a second model replays the windows that have left with their status beats and gives the window's natural legs. ``two_cuts`` takes a window whose leg 0 converges before its natural end, in X of ``mixed_beats`` and in Z of ``mixed_beats_z``, and raises both cuts 20 cycles into the iteration in which leg 0 converges. ``two_cuts_leg`` takes a window with a restart leg in each context of ``full_size`` and raises both cuts 20 cycles into the first iteration of leg 1. The test writes DEADLINE 0 and sends the held round, which stays in the FIFO, and writes 65,535 again once the window has left. The window must carry both cut flags with the planned legs and iterations (1 and the iterations of leg 0, or 2 and one more), no leg may start after both cuts, CNT_WM_CUTS and CNT_DL_CUTS together must count every window with both flags twice, and every beat and escalation record must match the model
    * - ``readout_late``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, which must read 3,420. The readout beat is taken 613 cycles after the first beat of the last syndrome round, the latest that the interface chapter allows, so both last windows of Z run to their deadlines. The case runs in debug mode and in the operating mode. Every window's TLAST must come within 4,264 cycles of the arrival of its last round at the ports, and CNT_MAX_LATENCY must be at most 4,264 and agree with the largest TLAST latency from the deadline reference (at most 2 cycles above it, and at most 32 cycles below it, 234 in debug mode)
    * - ``debug_share``
@@ -346,6 +346,15 @@ The unit test ``model_check`` builds the model's case runner (``dv/model/kao_mod
 ``debug_clear_deadline`` passes on commit 12aaeb6, whose RTL and testbench are those of this release (``make -f dv/tests.mk test JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
 
 ``short_rounds_clear``, ``mixed_beats_overlap`` and ``flip_in_flight`` were added after commit 635d314 and have not been run in the coverage build or in ``bash .ci/run``. They pass in ``make -f dv/tests.mk test`` with ``JOBS=1`` on commit 9ec71cc. In ``short_rounds_clear`` the four windows of 8 rounds that end at ``L`` in the other basis (experiments of 9 and 13 rounds) started 494 to 547 cycles before the readout beat set ``L``, and no shorter window started before it. In ``mixed_beats_overlap`` 170 layers issued in the cycle after a 4-beat layer (169 of 1 beat and one of 2 beats), and 7 restart injection beats issued right after a layer beat of the other context in mid-iteration. In ``flip_in_flight`` the flip window issued 3 of the 8 layers (9 beats) of the iteration after convergence before its solution pass.
+
+``two_cuts``, ``two_cuts_leg``, ``readout_late`` and ``debug_share`` were added with the rules for two cuts at one boundary, the latest readout beat and the record allowance of the window ahead. They pass, together with ``backpressure_1004``, ``backpressure`` and ``watermark_leg``, in ``make -f dv/tests.mk test JOBS=2`` on the RTL with the DEADLINE reset of 3,420 and the allowance taken from the DEBUG sample of the window ahead, in 38 s. The coverage build and ``bash .ci/run`` have not run them. The figures are these:
+
+* ``two_cuts``: X window 0 of ``mixed_beats`` (leg 0 converges after 9 iterations) and Z window 0 of ``mixed_beats_z`` (after 8) end with both flags, converged, after one leg, with both cuts raised 26 cycles into the converging iteration. CNT_WM_CUTS and CNT_DL_CUTS read 8 and 1, and 7 and 2.
+* ``two_cuts_leg``: X window 0 of ``full_size`` (leg 0 ends on its cap of 8 iterations) ends unconverged after 2 legs and 9 iterations, and Z window 1 (leg 0 converges after 3) ends converged after 2 legs and 4 iterations, both with both flags. CNT_WM_CUTS 9 and CNT_DL_CUTS 3 count 10 cut windows, 2 of them twice.
+* ``readout_late``: the readout beat came 613 cycles after the X beat of round 15. The largest TLAST latency was 4,180 cycles (Z window 3) in debug mode and 4,144 in the operating mode, with CNT_MAX_LATENCY at 3,497 and 3,525.
+* ``debug_share``: every window cut at its deadline issued its last beat 34 to 94 cycles after that deadline. The largest TLAST latency was 4,082 cycles, and CNT_MAX_LATENCY was 3,531.
+
+Each test was also run in a copy of the tree outside the repository with the rule it checks taken out. On a copy of the RTL before these changes (DEADLINE reset 3,500, allowance from the present CTRL.DEBUG), ``readout_late`` fails on the reset value and on a TLAST latency of 4,290 cycles for Z window 3 in debug mode. ``debug_share`` fails on the reset value and on the scoreboard's deadline check, because X window 2, with two later windows, is cut at a deadline that the present DEBUG had moved 406 cycles earlier. Its last beat issued 289 cycles before its deadline, and that of Z window 2 130 cycles before its own. The test in that copy compared these margins as unsigned numbers and so did not flag them itself, which was corrected before the runs above. In that copy ``backpressure_1004`` passes with 0 model mismatches. Its RTL, stream and seeds are those of the run that failed on the status beat of X window 4 with both flags before the model accepted them. The results of the two-cut tests with mutant row 59 and with the model that rejects both flags are given under Mutants and in Known issues.
 
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
@@ -981,4 +990,6 @@ This list holds every missed target, every check that was not run or did not fin
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
+* ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
+* ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
