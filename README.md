@@ -64,7 +64,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis file lists |
 | `make elab` | Yosys elaboration of the whole design, failing on unintended latches, combinational loops, undriven or multiply driven nets |
 | `make test` | Unit and top-level tests with assertions on, fixed seeds |
-| `make test-unit` | The unit tests, including `model_check` |
+| `make test-unit` | The unit tests, including `model_check` and the model self-test `model_selftest` |
 | `make model-check` | `model_check` alone, which compares the reference model with a second bit-exact decoder in NumPy on every case of `dv/tests/cases` (beats, committed decisions and forwarded residuals) and fails on any difference or on a case left out. It took 305 s from a clean build folder on 2 shared cores, with 282 s of processor time |
 | `make coverage` | Every top-level test on a build with line, branch and cover-point counters, checked against 90 % of the RTL's lines and branches and every cover point of the test plan |
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
