@@ -79,6 +79,9 @@ module kao_csr
     input logic                    esc_drop_i,
     input logic        [      5:0] sram_access_i,
 
+    // Store read checks
+    input ecc_report_t [EccUnits-1:0] ecc_i,
+
     // Interrupt
     output logic irq_o
 );
@@ -91,6 +94,11 @@ module kao_csr
   localparam logic [ApbAddrW-1:0] CounterLast = RegCounterBase + ApbAddrW'(4 * (Counters - 1));
   localparam int unsigned CounterIndexW = $clog2(Counters);
   localparam int unsigned CounterSlots = 2 ** CounterIndexW;
+  localparam int unsigned EccSumW = EccCountW + $clog2(EccUnits);
+  localparam int unsigned EccLogValid = 0;
+  localparam int unsigned EccLogUncorr = 1;
+  localparam int unsigned EccLogStore = 4;
+  localparam int unsigned EccLogAddr = 16;
 
   typedef logic [Counters-1:0][CounterW-1:0] counters_t;
 
@@ -114,6 +122,21 @@ module kao_csr
     logic latency_valid;
     logic [TimeW-1:0] latency;
   } activity_t;
+
+  // Store read checks of one cycle, summed over the units, with the word to log
+  typedef struct packed {
+    logic [EccSumW-1:0] corrected;
+    logic [EccSumW-1:0] uncorrectable;
+    store_e store;
+    logic [EccAddrW-1:0] addr;
+  } ecc_event_t;
+
+  typedef struct packed {
+    logic valid;
+    logic uncorrectable;
+    store_e store;
+    logic [EccAddrW-1:0] addr;
+  } ecc_log_t;
 
   block_state_e state_q;
   logic run_request_q;
@@ -140,6 +163,8 @@ module kao_csr
   logic irq_q;
   counters_t counter_q;
   activity_t activity_q;
+  ecc_event_t ecc_event_q;
+  ecc_log_t ecc_log_q;
   logic [ApbDataW-1:0] prdata_q;
 
   logic setup;
@@ -164,6 +189,14 @@ module kao_csr
   logic [IrqW-1:0] irq_clear;
   logic drain_done;
 
+  ecc_event_t ecc_event;
+  logic [EccUnits-1:0] unit_corrected;
+  logic [EccUnits-1:0] unit_uncorrectable;
+  logic ecc_failed;
+  logic ecc_log_clear;
+  logic ecc_log_take;
+  ecc_log_t ecc_log_kept;
+
   logic loader_finish;
   logic loader_error;
   cfg_err_e loader_code;
@@ -187,7 +220,7 @@ module kao_csr
       RegId, RegVersion, RegStatus, RegCfgStatus, RegEscProd, RegFifoLevel, RegLastRound:
       read_only = 1'b1;
       RegCtrl, RegCfgBase, RegCfgLen, RegEscBase, RegEscSize, RegEscCons, RegWatermark,
-          RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl:
+          RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl, RegEccLog:
       ;
       RegIrqTest: write_only = 1'b1;
       default: begin
@@ -327,6 +360,8 @@ module kao_csr
     irq_set[IrqDrained] = drain_done;
     irq_set[IrqEscDrop] = esc_drop_i;
     irq_set[IrqCmdErr] = command_refused;
+    irq_set[IrqEccCorr] = ecc_event_q.corrected != '0;
+    irq_set[IrqStoreErr] = ecc_event_q.uncorrectable != '0;
     if (write && paddr_i == RegIrqTest) begin
       irq_set = irq_set | (pwdata_i[IrqW-1:0] & write_mask[IrqW-1:0]);
     end
@@ -384,6 +419,67 @@ module kao_csr
     end
   end
 
+  // Sum the read checks of every unit and pick the word to log
+  // The lowest unit with an uncorrectable word wins, else the lowest unit with a
+  // corrected word.
+  for (genvar unit = 0; unit < EccUnits; unit++) begin : g_ecc_unit
+    assign unit_corrected[unit] = ecc_i[unit].corrected != '0;
+    assign unit_uncorrectable[unit] = ecc_i[unit].uncorrectable != '0;
+  end
+
+  always_comb begin
+    ecc_event = '0;
+    for (int unit = 0; unit < EccUnits; unit++) begin
+      ecc_event.corrected += EccSumW'(ecc_i[unit].corrected);
+      ecc_event.uncorrectable += EccSumW'(ecc_i[unit].uncorrectable);
+    end
+    for (int unit = EccUnits - 1; unit >= 0; unit--) begin
+      if (unit_corrected[unit]) begin
+        ecc_event.store = ecc_i[unit].store;
+        ecc_event.addr  = ecc_i[unit].addr;
+      end
+    end
+    for (int unit = EccUnits - 1; unit >= 0; unit--) begin
+      if (unit_uncorrectable[unit]) begin
+        ecc_event.store = ecc_i[unit].store;
+        ecc_event.addr  = ecc_i[unit].addr;
+      end
+    end
+  end
+
+  // Register the sums and the pick, so that the counter adds start from flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_event_q <= '0;
+    end else begin
+      ecc_event_q <= ecc_event;
+    end
+  end
+
+  // Keep the first uncorrectable error, or the first corrected one until then
+  // A write of 1 to VALID clears the log before the error of the same cycle is taken.
+  assign ecc_log_clear = write && !decode_error && paddr_i == RegEccLog && pstrb_i[0] &&
+      pwdata_i[EccLogValid];
+  assign ecc_log_kept = ecc_log_clear ? '0 : ecc_log_q;
+  assign ecc_failed = ecc_event_q.corrected != '0 || ecc_event_q.uncorrectable != '0;
+  assign ecc_log_take = ecc_failed && (!ecc_log_kept.valid ||
+      (ecc_event_q.uncorrectable != '0 && !ecc_log_kept.uncorrectable));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_log_q <= '0;
+    end else if (ecc_log_take) begin
+      ecc_log_q <= '{
+          valid: 1'b1,
+          uncorrectable: ecc_event_q.uncorrectable != '0,
+          store: ecc_event_q.store,
+          addr: ecc_event_q.addr
+      };
+    end else begin
+      ecc_log_q <= ecc_log_kept;
+    end
+  end
+
   // Count events from RUN
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,6 +521,8 @@ module kao_csr
       if (activity_q.latency_valid && activity_q.latency > counter_q[CntMaxLatency]) begin
         counter_q[CntMaxLatency] <= activity_q.latency;
       end
+      counter_q[CntEccCorr] <= counter_q[CntEccCorr] + CounterW'(ecc_event_q.corrected);
+      counter_q[CntEccUncorr] <= counter_q[CntEccUncorr] + CounterW'(ecc_event_q.uncorrectable);
     end
   end
 
@@ -481,6 +579,12 @@ module kao_csr
       RegLastRound: begin
         read_data[RoundW-1:0] = last_valid_i[BasisX] ? last_round_i[BasisX] : '0;
         read_data[RoundW+:RoundW] = last_valid_i[BasisZ] ? last_round_i[BasisZ] : '0;
+      end
+      RegEccLog: begin
+        read_data[EccLogValid] = ecc_log_q.valid;
+        read_data[EccLogUncorr] = ecc_log_q.uncorrectable;
+        read_data[EccLogStore+:$bits(store_e)] = ecc_log_q.store;
+        read_data[EccLogAddr+:EccAddrW] = ecc_log_q.addr;
       end
       default: read_data = mapped ? counter_read : '0;
     endcase
@@ -571,5 +675,9 @@ module kao_csr
   `KAO_ASSERT_INIT(CounterIndexFits, RegCounterBase[CounterIndexW+1:0] == '0)
   `KAO_ASSERT_CLK(NoAccessInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `KAO_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)))
+  `KAO_ASSERT_KNOWN(EccReportKnown, ecc_i)
+  `KAO_ASSERT(EccLogHeldUncorr,
+              ecc_log_q.valid && ecc_log_q.uncorrectable && !ecc_log_clear |=> $stable(ecc_log_q))
+  `KAO_ASSERT(EccLogOnlyOnError, !ecc_log_q.valid ##1 ecc_log_q.valid |-> $past(ecc_failed))
 
 endmodule

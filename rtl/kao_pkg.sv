@@ -154,9 +154,10 @@ package kao_pkg;
   localparam logic [ApbAddrW-1:0] RegClkCtrl = 12'h044;
   localparam logic [ApbAddrW-1:0] RegFifoLevel = 12'h048;
   localparam logic [ApbAddrW-1:0] RegLastRound = 12'h04C;
+  localparam logic [ApbAddrW-1:0] RegEccLog = 12'h050;
   localparam logic [ApbAddrW-1:0] RegCounterBase = 12'h080;
   localparam logic [31:0] BlockId = 32'h4B41_4F42;
-  localparam logic [31:0] BlockVersion = 32'h0001_0001;
+  localparam logic [31:0] BlockVersion = 32'h0001_0002;
   localparam logic [FifoLevelW-1:0] WatermarkReset = 7'd48;
   localparam logic [DeadlineW-1:0] DeadlineReset = 16'd3500;
 
@@ -178,9 +179,11 @@ package kao_pkg;
     CntEscalations,
     CntEscDrops,
     CntMaxLatency,
-    CntForwards
+    CntForwards,
+    CntEccCorr,
+    CntEccUncorr
   } counter_e;
-  localparam int unsigned Counters = 17;
+  localparam int unsigned Counters = 19;
   localparam int unsigned CounterW = 32;
 
   // Interrupt sources, bit positions in IRQ_STATUS
@@ -193,9 +196,11 @@ package kao_pkg;
     IrqDmaErr,
     IrqDrained,
     IrqEscDrop,
-    IrqCmdErr
+    IrqCmdErr,
+    IrqEccCorr,
+    IrqStoreErr
   } irq_e;
-  localparam int unsigned IrqW = 9;
+  localparam int unsigned IrqW = 11;
 
   // Block state
   typedef enum logic [1:0] {

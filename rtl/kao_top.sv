@@ -217,6 +217,16 @@ module kao_top
   logic [1:0] sram_commit;
   logic [5:0] sram_access;
 
+  // Store read checks
+  ecc_report_t [EccUnits-1:0] ecc_report;
+
+  // Tie off the reports of units that do not check their reads yet
+  assign ecc_report[EccIngress] = '0;
+  assign ecc_report[EccPost] = '0;
+  assign ecc_report[EccMsg] = '0;
+  assign ecc_report[EccRelay] = '0;
+  assign ecc_report[EccCommit] = '0;
+
   // Reset synchronizer
   kao_reset_sync u_reset_sync (
     .clk_i     (clk_i),
@@ -297,6 +307,7 @@ module kao_top
     .escalation_i    (escalation),
     .esc_drop_i      (esc_drop),
     .sram_access_i   (sram_access),
+    .ecc_i           (ecc_report),
     .irq_o           (irq_o)
   );
 
@@ -637,7 +648,8 @@ module kao_top
                              RegLastRound};
     write_only = addr == RegIrqTest;
     listed = read_only || write_only || addr inside {RegCtrl, RegCfgBase, RegCfgLen, RegEscBase,
-        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl};
+        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl,
+        RegEccLog};
     if (addr >= RegCounterBase && addr < RegCounterBase + ApbAddrW'(4 * Counters)
         && addr[1:0] == 2'b00) begin
       listed = 1'b1;

@@ -28,7 +28,9 @@ module kao_tb_top;
       12'h0B4,
       12'h0B8,
       12'h0BC,
-      12'h0C0
+      12'h0C0,
+      12'h0C4,
+      12'h0C8
   };
   localparam logic [31:0] CtrlLoad = 32'h1;
   localparam logic [31:0] CtrlRun = 32'h2;

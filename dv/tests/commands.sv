@@ -38,7 +38,7 @@ task automatic test_commands();
   apb_expect(RegId, '1, BlockId, "ID after a write");
   apb_write(12'h01C, 32'h0, 1);
   apb_read(12'h01C, data, 1);
-  apb_read(12'h0C4, data, 1);
+  apb_read(12'h0CC, data, 1);
   apb_read(RegIrqTest, data, 1);
   apb_write(RegEscBase, 32'hFFFF_FFFF);
   apb_expect(RegEscBase, '1, 32'hFFFF_FF00, "ESC_RING_BASE low bits");

@@ -4,6 +4,15 @@
   localparam int CrcWord = ImageWords - 1;
   localparam int Timeout = 20000;
 
+  // Interrupt bits and store error registers as the register map gives them
+  localparam logic [31:0] IrqAll = 32'h7FF;
+  localparam int IrqEccCorrBit = 9;
+  localparam int IrqStoreErrBit = 10;
+  localparam logic [ApbAddrW-1:0] EccLogOffset = 12'h050;
+  localparam logic [ApbAddrW-1:0] CntEccCorrOffset = 12'h0C4;
+  localparam logic [ApbAddrW-1:0] CntEccUncorrOffset = 12'h0C8;
+  localparam logic [ApbAddrW-1:0] CounterEnd = 12'h0CC;
+
   logic clk;
   logic rst_n;
 
@@ -67,6 +76,7 @@
   logic escalation;
   logic esc_drop;
   logic [5:0] sram_access;
+  ecc_report_t [EccUnits-1:0] ecc;
   logic irq;
 
   // Table update, and a steering table written together with the last image word
@@ -143,6 +153,7 @@
       .escalation_i   (escalation),
       .esc_drop_i     (esc_drop),
       .sram_access_i  (sram_access),
+      .ecc_i          (ecc),
       .irq_o          (irq)
   );
 
@@ -698,6 +709,7 @@
     escalation = 0;
     esc_drop = 0;
     sram_access = '0;
+    ecc = '0;
     esc_prod = '0;
     foreach (code_seen[code]) code_seen[code] = 0;
     late_override = 1'b0;
