@@ -185,7 +185,7 @@ The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift
    * - ``csr``
      - kao_csr_tb
-     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report
+     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report. The store error counters, ECC_LOG and the interrupts ECC_CORR and STORE_ERR are checked against the rules of the register map, computed in the test, for directed and random reports of all five units in IDLE, LOADING and RUNNING
    * - ``csr_settle``
      - kao_csr_settle_tb
      - The settle phase of kao_csr_loader against kao_sched_steer, with the steering and the lane fill held from the testbench

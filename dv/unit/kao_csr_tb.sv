@@ -95,14 +95,20 @@ module kao_csr_tb;
     check(error, "write to ID refused");
     apb_write(12'h01C, 32'h0, 4'hF, error);
     check(error, "write to a hole refused");
-    apb_read(12'h0C4, value, error);
+    apb_read(CounterEnd, value, error);
     check(error, "read past the counters refused");
-    apb_write(12'h0C4, 32'h0, 4'hF, error);
+    apb_write(CounterEnd, 32'h0, 4'hF, error);
     check(error, "write past the counters refused");
     apb_read(12'h0C0, value, error);
     check(!error && value == 32'h0, "CNT_FORWARDS readable at 0x0C0");
     apb_write(12'h0C0, 32'h0, 4'hF, error);
     check(error, "CNT_FORWARDS write refused");
+    apb_read(CntEccUncorrOffset, value, error);
+    check(!error && value == 32'h0, "CNT_ECC_UNCORR readable at 0x0C8");
+    apb_write(CntEccCorrOffset, 32'h0, 4'hF, error);
+    check(error, "CNT_ECC_CORR write refused");
+    apb_read(EccLogOffset, value, error);
+    check(!error && value == 32'h0, "ECC_LOG empty after reset");
     apb_read(RegIrqTest, value, error);
     check(error, "IRQ_TEST read refused");
     apb_write(RegCounterBase + 12'h4, 32'h0, 4'hF, error);
@@ -122,19 +128,19 @@ module kao_csr_tb;
     check(!clk_gate_en && clk_force, "CLK_CTRL outputs");
 
     // Set, enable, clear interrupts
-    write_ok(RegIrqTest, 32'h1FF);
+    write_ok(RegIrqTest, 32'hFFFF_FFFF);
     read_ok(RegIrqStatus, value);
-    check(value == 32'h1FF, "IRQ_TEST sets every bit");
+    check(value == IrqAll, $sformatf("IRQ_TEST sets every bit, IRQ_STATUS 0x%08h", value));
     check(!irq, "irq low while disabled");
     write_ok(RegIrqEnable, 32'h080);
     repeat (2) @(posedge clk);
     check(irq, "irq high when enabled");
     write_ok(RegIrqStatus, 32'h0FF);
     read_ok(RegIrqStatus, value);
-    check(value == 32'h100, "IRQ_STATUS write one to clear");
+    check(value == (IrqAll & ~32'h0FF), "IRQ_STATUS write one to clear");
     repeat (2) @(posedge clk);
     check(!irq, "irq low after clear");
-    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegIrqStatus, IrqAll);
     write_ok(RegIrqEnable, 32'h0);
 
     // Status inputs
@@ -157,11 +163,12 @@ module kao_csr_tb;
     int unsigned nonzero;
     bit error;
 
-    // List the registers, then the counters at 0x080 to 0x0C0
+    // List the registers, then the counters at 0x080 to 0x0C8
     listed = '{RegId, RegVersion, RegCtrl, RegStatus, RegCfgBase, RegCfgLen, RegCfgStatus,
                RegEscBase, RegEscSize, RegEscProd, RegEscCons, RegWatermark, RegDeadline,
-               RegIrqStatus, RegIrqEnable, RegIrqTest, RegClkCtrl, RegFifoLevel, RegLastRound};
-    for (int offset = 'h080; offset <= 'h0C0; offset += 4) begin
+               RegIrqStatus, RegIrqEnable, RegIrqTest, RegClkCtrl, RegFifoLevel, RegLastRound,
+               EccLogOffset};
+    for (int offset = 'h080; offset < CounterEnd; offset += 4) begin
       listed.push_back(ApbAddrW'(offset));
     end
 
@@ -174,7 +181,7 @@ module kao_csr_tb;
     probes = {probes, 12'h081, 12'h082, 12'h083, 12'h0A6, 12'h0C1, 12'h0C3};
 
     // Record every readable register with the counters of the run
-    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegIrqStatus, IrqAll);
     foreach (listed[index]) begin
       if (listed[index] != RegIrqTest) readable.push_back(listed[index]);
     end
@@ -207,7 +214,7 @@ module kao_csr_tb;
     logic [31:0] value;
     read_ok(RegIrqStatus, value);
     check(value[IrqCmdErr] == expected, what);
-    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegIrqStatus, IrqAll);
   endtask
 
   task automatic test_commands();
@@ -216,7 +223,7 @@ module kao_csr_tb;
     int stop_pulses = 0;
 
     // Refuse RUN without an image, ignore STOP in IDLE
-    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegIrqStatus, IrqAll);
     write_ok(RegCtrl, 32'h2);
     expect_cmd_err(1, "RUN without CFG_VALID refused");
     write_ok(RegCtrl, 32'h4);
@@ -345,7 +352,7 @@ module kao_csr_tb;
     check(value >= 2, "CNT_ROUNDS counting");
 
     // Rising-edge interrupts and the sticky DMA error
-    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegIrqStatus, IrqAll);
     @(negedge clk);
     backpressure = 1'b1;
     dma_err = 1'b1;
@@ -353,7 +360,7 @@ module kao_csr_tb;
     dma_err = 1'b0;
     read_ok(RegIrqStatus, value);
     check(value[IrqBackpressure] && value[IrqDmaErr], "backpressure and DMA error interrupts");
-    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegIrqStatus, IrqAll);
     read_ok(RegIrqStatus, value);
     check(!value[IrqBackpressure], "backpressure level does not re-raise");
     read_ok(RegStatus, value);
@@ -381,7 +388,7 @@ module kao_csr_tb;
     test_unlisted_offsets();
 
     // Run again and check counters and DMA_ERR clear
-    write_ok(RegIrqStatus, 32'h1FF);
+    write_ok(RegIrqStatus, IrqAll);
     write_ok(RegCtrl, 32'h2);
     read_ok(RegStatus, value);
     check(value[1:0] == 2'(StateRunning) && !value[7], "RUN clears DMA_ERR");
@@ -402,6 +409,310 @@ module kao_csr_tb;
     drained = 1'b0;
   endtask
 
+  // Store error rules, kept apart from the design
+  int unsigned ecc_corr_expected;
+  int unsigned ecc_uncorr_expected;
+  bit log_valid_expected;
+  bit log_uncorr_expected;
+  int unsigned log_store_expected;
+  int unsigned log_addr_expected;
+  bit irq_corr_expected;
+  bit irq_store_expected;
+  int unsigned rule_seen[6];
+
+  localparam int RuleFirstCorrected = 0;
+  localparam int RuleFirstUncorr = 1;
+  localparam int RuleReplaced = 2;
+  localparam int RuleKeptUncorr = 3;
+  localparam int RuleKeptCorrected = 4;
+  localparam int RulePriority = 5;
+
+  function automatic ecc_report_t make_report(int corrected, int uncorrectable, int store,
+                                              int addr);
+    ecc_report_t report = '0;
+    if (corrected == 0 && uncorrectable == 0) return report;
+    report.corrected = EccCountW'(corrected);
+    report.uncorrectable = EccCountW'(uncorrectable);
+    report.store = store_e'(store);
+    report.addr = EccAddrW'(addr);
+    return report;
+  endfunction
+
+  // Draw one cycle of reports, most units quiet, counts up to the field maximum
+  function automatic void random_reports(output ecc_report_t [EccUnits-1:0] reports);
+    for (int unit = 0; unit < EccUnits; unit++) begin
+      int corrected = 0;
+      int uncorrectable = 0;
+      case ($urandom_range(9))
+        0, 1: corrected = $urandom_range(3) == 0 ? 31 : $urandom_range(1, 3);
+        2: uncorrectable = $urandom_range(1, 2);
+        3: begin
+          corrected = $urandom_range(1, 31);
+          uncorrectable = $urandom_range(1, 31);
+        end
+        default: ;
+      endcase
+      reports[unit] = make_report(corrected, uncorrectable, $urandom_range(9),
+                                  $urandom_range(4095));
+    end
+  endfunction
+
+  // Apply one cycle of reports to the expected counters, log and interrupts
+  function automatic void ecc_rule(ecc_report_t [EccUnits-1:0] reports);
+    int pick = -1;
+    int uncorrectable_units = 0;
+    for (int unit = 0; unit < EccUnits; unit++) begin
+      ecc_corr_expected += int'(reports[unit].corrected);
+      ecc_uncorr_expected += int'(reports[unit].uncorrectable);
+      if (reports[unit].corrected != 0) irq_corr_expected = 1'b1;
+      if (reports[unit].uncorrectable != 0) irq_store_expected = 1'b1;
+    end
+    for (int unit = EccUnits - 1; unit >= 0; unit--) begin
+      if (reports[unit].corrected != 0) pick = unit;
+    end
+    for (int unit = EccUnits - 1; unit >= 0; unit--) begin
+      if (reports[unit].uncorrectable != 0) begin
+        pick = unit;
+        uncorrectable_units++;
+      end
+    end
+    if (pick < 0) return;
+    if (uncorrectable_units > 1 || (uncorrectable_units == 1 && reports[0].corrected != 0 &&
+                                    reports[0].uncorrectable == 0)) begin
+      rule_seen[RulePriority]++;
+    end
+    if (!log_valid_expected) begin
+      rule_seen[uncorrectable_units > 0 ? RuleFirstUncorr : RuleFirstCorrected]++;
+    end else if (uncorrectable_units > 0 && !log_uncorr_expected) begin
+      rule_seen[RuleReplaced]++;
+    end else begin
+      rule_seen[log_uncorr_expected ? RuleKeptUncorr : RuleKeptCorrected]++;
+      return;
+    end
+    log_valid_expected = 1'b1;
+    log_uncorr_expected = uncorrectable_units > 0;
+    log_store_expected = int'(reports[pick].store);
+    log_addr_expected = int'(reports[pick].addr);
+  endfunction
+
+  function automatic void ecc_rule_clear();
+    log_valid_expected = 1'b0;
+    log_uncorr_expected = 1'b0;
+    log_store_expected = 0;
+    log_addr_expected = 0;
+  endfunction
+
+  // Present reports for one cycle each, then let the last one reach the registers
+  task automatic drive_reports(ecc_report_t [EccUnits-1:0] reports[$]);
+    foreach (reports[index]) begin
+      @(negedge clk);
+      ecc = reports[index];
+      ecc_rule(reports[index]);
+    end
+    @(negedge clk);
+    ecc = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic drive_random(int cycles);
+    ecc_report_t [EccUnits-1:0] reports[$];
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      ecc_report_t [EccUnits-1:0] one;
+      if ($urandom_range(2) == 0) begin
+        one = '0;
+      end else begin
+        random_reports(one);
+      end
+      reports.push_back(one);
+    end
+    drive_reports(reports);
+  endtask
+
+  // Compare the counters, the log and the two interrupt bits with the rules
+  task automatic check_ecc(string name);
+    logic [31:0] value;
+    logic [31:0] log_expected;
+    read_ok(CntEccCorrOffset, value);
+    check(value == ecc_corr_expected, $sformatf("%s: CNT_ECC_CORR %0d, expected %0d", name, value,
+          ecc_corr_expected));
+    read_ok(CntEccUncorrOffset, value);
+    check(value == ecc_uncorr_expected, $sformatf("%s: CNT_ECC_UNCORR %0d, expected %0d", name,
+          value, ecc_uncorr_expected));
+    log_expected = '0;
+    if (log_valid_expected) begin
+      log_expected[0] = 1'b1;
+      log_expected[1] = log_uncorr_expected;
+      log_expected[7:4] = 4'(log_store_expected);
+      log_expected[27:16] = 12'(log_addr_expected);
+    end
+    read_ok(EccLogOffset, value);
+    check(value == log_expected, $sformatf("%s: ECC_LOG 0x%08h, expected 0x%08h", name, value,
+          log_expected));
+    read_ok(RegIrqStatus, value);
+    check(value[IrqEccCorrBit] == irq_corr_expected && value[IrqStoreErrBit] == irq_store_expected,
+          $sformatf("%s: IRQ_STATUS 0x%08h, expected ECC_CORR %0d STORE_ERR %0d", name, value,
+          irq_corr_expected, irq_store_expected));
+    write_ok(RegIrqStatus, (32'h1 << IrqEccCorrBit) | (32'h1 << IrqStoreErrBit));
+    irq_corr_expected = 1'b0;
+    irq_store_expected = 1'b0;
+  endtask
+
+  task automatic clear_log();
+    write_ok(EccLogOffset, 32'h1);
+    ecc_rule_clear();
+  endtask
+
+  // Counters, error log and interrupts of the store read checks
+  task automatic test_ecc();
+    ecc_report_t [EccUnits-1:0] reports[$];
+    ecc_report_t [EccUnits-1:0] one;
+    logic [31:0] value;
+    int run_pulses = 0;
+    ecc_corr_expected = 0;
+    ecc_uncorr_expected = 0;
+    irq_corr_expected = 1'b0;
+    irq_store_expected = 1'b0;
+    foreach (rule_seen[rule]) rule_seen[rule] = 0;
+    ecc_rule_clear();
+    write_ok(RegIrqStatus, IrqAll);
+    check_ecc("no error yet");
+
+    // Keep the first corrected error until an uncorrectable one replaces it
+    one = '0;
+    one[2] = make_report(1, 0, 6, 'h123);
+    reports.delete();
+    reports.push_back(one);
+    one = '0;
+    one[0] = make_report(2, 0, 0, 'h045);
+    reports.push_back(one);
+    drive_reports(reports);
+    check_ecc("first corrected error held");
+    one = '0;
+    one[0] = make_report(1, 0, 0, 'h001);
+    one[3] = make_report(0, 1, 3, 'hABC);
+    reports.delete();
+    reports.push_back(one);
+    one = '0;
+    one[1] = make_report(0, 2, 7, 'h800);
+    reports.push_back(one);
+    drive_reports(reports);
+    check_ecc("uncorrectable error replaces the corrected one and is held");
+
+    // Clear with a write of 1 to VALID, and ignore a write of 0
+    clear_log();
+    check_ecc("log cleared");
+    one = '0;
+    one[4] = make_report(0, 3, 5, 'h7FF);
+    one[2] = make_report(4, 1, 9, 'h00F);
+    reports.delete();
+    reports.push_back(one);
+    drive_reports(reports);
+    check_ecc("lowest unit wins");
+    write_ok(EccLogOffset, 32'hFFFF_FFFE);
+    check_ecc("write of 0 to VALID keeps the log");
+
+    // Take an error that arrives with the clearing write, after the clear
+    one = '0;
+    one[1] = make_report(5, 0, 8, 'h456);
+    fork
+      write_ok(EccLogOffset, 32'h1);
+      begin
+        @(negedge clk);
+        ecc = one;
+        @(negedge clk);
+        ecc = '0;
+      end
+    join
+    ecc_rule_clear();
+    ecc_rule(one);
+    repeat (3) @(negedge clk);
+    check_ecc("error in the cycle of the clear is logged");
+
+    // Sum all five units at the field maximum in one cycle
+    one = '0;
+    for (int unit = 0; unit < EccUnits; unit++) one[unit] = make_report(31, 31, unit, unit);
+    reports.delete();
+    reports.push_back(one);
+    drive_reports(reports);
+    check_ecc("five full reports in one cycle");
+
+    // Draw reports at random, clearing the log between some bursts
+    for (int burst = 0; burst < 12; burst++) begin
+      if ($urandom_range(1) == 0) clear_log();
+      drive_random($urandom_range(1, 40));
+      check_ecc($sformatf("random burst %0d", burst));
+    end
+    foreach (rule_seen[rule]) begin
+      check(rule_seen[rule] > 0, $sformatf("store error rule %0d exercised", rule));
+    end
+    $display("kao_csr_tb: store error rules seen %p", rule_seen);
+
+    // Count and log while LOADING, and keep the counts through LOAD
+    clear_log();
+    build_image();
+    fork
+      load_and_check(32'h2000, 32'(ImageBytes), "image loaded under store errors");
+      begin
+        while (!fetch_busy) @(negedge clk);
+        drive_random(30);
+      end
+    join
+    check_ecc("errors while loading");
+
+    // Clear the counters at RUN and leave the log alone
+    fork
+      write_ok(RegCtrl, 32'h2);
+      for (int cycle = 0; cycle < 8; cycle++) begin
+        @(posedge clk);
+        run_pulses += run;
+      end
+    join
+    check(run_pulses == 1 && running, "RUN taken for the store error counters");
+    ecc_corr_expected = 0;
+    ecc_uncorr_expected = 0;
+    check_ecc("RUN clears the counters and keeps the log");
+    drive_random(25);
+    check_ecc("errors while running");
+    write_ok(RegCtrl, 32'h4);
+    drained = 1'b1;
+    repeat (3) @(posedge clk);
+    read_ok(RegStatus, value);
+    check(value[1:0] == 2'(StateIdle), "IDLE after the store error run");
+    drained = 1'b0;
+    drive_random(25);
+    check_ecc("errors while idle");
+
+    // Raise irq from each new bit alone, by a report and by IRQ_TEST
+    for (int source = 0; source < 2; source++) begin
+      int bit_index = source == 0 ? IrqEccCorrBit : IrqStoreErrBit;
+      write_ok(RegIrqStatus, IrqAll);
+      write_ok(RegIrqEnable, 32'h1 << bit_index);
+      repeat (2) @(posedge clk);
+      check(!irq, $sformatf("irq low before IRQ bit %0d is set", bit_index));
+      write_ok(RegIrqTest, 32'h1 << bit_index);
+      read_ok(RegIrqStatus, value);
+      check(value == (32'h1 << bit_index), $sformatf("IRQ_TEST sets bit %0d alone", bit_index));
+      repeat (2) @(posedge clk);
+      check(irq, $sformatf("irq high from IRQ_TEST bit %0d", bit_index));
+      write_ok(RegIrqStatus, 32'h1 << bit_index);
+      repeat (2) @(posedge clk);
+      check(!irq, $sformatf("irq low after bit %0d is cleared", bit_index));
+      one = '0;
+      one[3] = source == 0 ? make_report(1, 0, 1, 'h010) : make_report(0, 1, 2, 'h020);
+      reports.delete();
+      reports.push_back(one);
+      drive_reports(reports);
+      repeat (2) @(posedge clk);
+      check(irq, $sformatf("irq high from a report on bit %0d", bit_index));
+      read_ok(RegIrqStatus, value);
+      check(value == (32'h1 << bit_index), $sformatf(
+            "report sets IRQ bit %0d alone, IRQ_STATUS 0x%08h", bit_index, value));
+      check_ecc($sformatf("interrupt source %0d", source));
+    end
+    write_ok(RegIrqEnable, 32'h0);
+    write_ok(RegIrqStatus, IrqAll);
+  endtask
+
   initial begin
     start_bench("kao_csr_tb", $sformatf("%0d random images", Trials));
 
@@ -409,6 +720,8 @@ module kao_csr_tb;
     test_registers();
     $display("kao_csr_tb: commands and counters");
     test_commands();
+    $display("kao_csr_tb: store errors");
+    test_ecc();
 
     // Good images, then one change each
     $display("kao_csr_tb: good and faulty images");
