@@ -177,8 +177,8 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
    * - 0x004
      - VERSION
      - RO
-     - 0x00010001
-     - ``[31:16]`` major, ``[15:0]`` minor. Release 1.1 is the first with the last-round flag and CNT_FORWARDS
+     - 0x00010002
+     - ``[31:16]`` major, ``[15:0]`` minor. Release 1.1 added the last-round flag and CNT_FORWARDS, and release 1.2 the store checks (ECC_LOG, CNT_ECC_CORR, CNT_ECC_UNCORR and the interrupts ECC_CORR and STORE_ERR)
    * - 0x008
      - CTRL
      - RW
@@ -238,7 +238,7 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - IRQ_STATUS
      - W1C
      - 0
-     - ``[0]`` CFG_DONE, ``[1]`` CFG_ERR, ``[2]`` BACKPRESSURE, ``[3]`` OVERFLOW, ``[4]`` SEQ_ERR, ``[5]`` DMA_ERR, ``[6]`` DRAINED, ``[7]`` ESC_DROP, ``[8]`` CMD_ERR
+     - ``[10:0]``, one bit per interrupt source (see Interrupts)
    * - 0x03C
      - IRQ_ENABLE
      - RW
@@ -264,13 +264,18 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - RO
      - 0
      - ``[15:0]`` last round of X, ``[31:16]`` last round of Z, valid once the ``last`` flag, the readout round or STOP has set them
-   * - 0x080 to 0x0C0
+   * - 0x050
+     - ECC_LOG
+     - RW
+     - 0
+     - ``[0]`` VALID (write 1 to clear the log), ``[1]`` UNCORR (1 for an uncorrectable or parity error, 0 for a corrected error), ``[7:4]`` STORE, ``[27:16]`` ADDR (see Store errors)
+   * - 0x080 to 0x0C8
      - counters
      - RO
      - 0
      - See below
 
-Counters are 32 bits, count from RUN (which clears them) and wrap. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later appears in the next read.
+Counters are 32 bits, count from RUN (which clears them) and wrap. CNT_ECC_CORR and CNT_ECC_UNCORR count in every block state, LOADING and IDLE included. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later appears in the next read.
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +334,116 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. An event is r
    * - 0x0C0
      - CNT_FORWARDS
      - Windows that forwarded a residual (unconverged windows that are not the last of their basis)
+   * - 0x0C4
+     - CNT_ECC_CORR
+     - Protected RAM words read with a corrected error, summed over the units
+   * - 0x0C8
+     - CNT_ECC_UNCORR
+     - Protected RAM words read with an uncorrectable error or a parity error, summed over the units
+
+Interrupts
+~~~~~~~~~~
+
+Each source sets its bit of IRQ_STATUS, and so does a write of 1 to that bit of IRQ_TEST. A bit stays set until firmware writes 1 to it in IRQ_STATUS. ``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, one cycle after the bit is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - CFG_DONE
+     - A load that ends with the image accepted
+   * - 1
+     - CFG_ERR
+     - A load that ends with the image rejected
+   * - 2
+     - BACKPRESSURE
+     - TREADY going low on a full FIFO (STATUS.BACKPRESSURE rising)
+   * - 3
+     - OVERFLOW
+     - STATUS.OVERFLOW rising
+   * - 4
+     - SEQ_ERR
+     - STATUS.SEQ_ERR rising
+   * - 5
+     - DMA_ERR
+     - A write error response
+   * - 6
+     - DRAINED
+     - DRAINING returning to IDLE
+   * - 7
+     - ESC_DROP
+     - An escalation record dropped
+   * - 8
+     - CMD_ERR
+     - A command refused (see Block states and commands)
+   * - 9
+     - ECC_CORR
+     - A cycle in which a unit reports a word read with a corrected error
+   * - 10
+     - STORE_ERR
+     - A cycle in which a unit reports a word read with an uncorrectable error or a parity error
+
+Store errors
+~~~~~~~~~~~~
+
+Every RAM store of the block checks each word that it reads, with SECDED or with parity. Five units report their checks to the register block in every cycle, in this order of priority: kao_ingress (0), kao_post (1), kao_msg (2), kao_relay (3) and kao_commit (4). Each failing word is counted once, in CNT_ECC_UNCORR when any of its segments is uncorrectable or fails parity, else in CNT_ECC_CORR. Corrected words are not written back, so a word that keeps its error counts again at every read.
+
+ECC_LOG holds the first uncorrectable error since firmware last cleared it. While it holds none, it keeps the first corrected error instead, and a later uncorrectable error replaces that entry. A held uncorrectable error is never replaced, and a held corrected error is not replaced by another corrected one. When several units report in the same cycle, the uncorrectable error of the lowest-numbered unit is taken, or the corrected error of the lowest-numbered unit when none is uncorrectable. A write of 1 to VALID clears the log, and an error reported in the cycle of that write is logged after the clear. RUN and LOAD leave the log as it is. The counters, the log and IRQ_STATUS show a report two cycles after the unit presents it.
+
+STORE names the store and ADDR the word address within it. In a store built from several RAM instances (for example the 8 posterior banks) the instance number is placed in the upper bits of ADDR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 20 54
+
+   * - STORE
+     - Name
+     - Unit
+     - Store
+   * - 0
+     - FIFO
+     - kao_ingress
+     - Detector FIFO
+   * - 1
+     - CANDIDATE
+     - kao_relay
+     - Candidate solution store
+   * - 2
+     - BEST
+     - kao_relay
+     - Best solution store
+   * - 3
+     - PRIOR
+     - kao_relay
+     - Prior table
+   * - 4
+     - STRENGTH
+     - kao_relay
+     - Memory-strength table
+   * - 5
+     - OBS
+     - kao_commit
+     - Observable-mask table
+   * - 6
+     - POST
+     - kao_post
+     - Posterior banks
+   * - 7
+     - LINE_POST
+     - kao_post
+     - Line store of the old posteriors (P_old)
+   * - 8
+     - LINE_MSG
+     - kao_post
+     - Line store of the old messages
+   * - 9
+     - MSG
+     - kao_msg
+     - Message store
 
 Block states and commands
 -------------------------
@@ -516,6 +631,14 @@ Firmware sequence
 3. Set CTRL.RUN, then start the syndrome stream with round 0.
 4. Set CTRL.STOP when the experiment ends (after the readout round, or instead of it), wait for IRQ_STATUS.DRAINED, and read the counters.
 
+To read the store errors, at any time and in any state:
+
+1. Write 1 to IRQ_STATUS.ECC_CORR and STORE_ERR.
+2. Read ECC_LOG. If VALID is set, record UNCORR, STORE and ADDR, then write 1 to VALID to clear the log.
+3. Read CNT_ECC_CORR and CNT_ECC_UNCORR. They are cleared only by RUN, so read them before the next RUN.
+
+An error that arrives between steps 2 and 3 is counted and sets its interrupt bit again. An uncorrectable error that replaces a held corrected entry after the read is cleared with it, but it still appears in CNT_ECC_UNCORR and in IRQ_STATUS.STORE_ERR.
+
 Errors
 ------
 
@@ -538,6 +661,10 @@ Errors
      - Record dropped, CNT_ESC_DROPS, IRQ_STATUS.ESC_DROP
    * - Write error response
      - STATUS.DMA_ERR (sticky until RUN), IRQ_STATUS.DMA_ERR
+   * - Corrected error in a store read
+     - Data used as corrected, CNT_ECC_CORR, ECC_LOG while it holds no error, IRQ_STATUS.ECC_CORR
+   * - Uncorrectable or parity error in a store read
+     - CNT_ECC_UNCORR, ECC_LOG unless it holds an uncorrectable error, IRQ_STATUS.STORE_ERR. A window whose decode or commit read the word is flagged STORE_ERR and unconverged, and decoding goes on. An error while the block is loading or idle flags no window
 
 Reset
 -----
