@@ -489,7 +489,7 @@ The kao_csr unit test was then split in two benches that share ``dv/unit/kao_csr
      - 0.3 s
      - 41,031
 
-Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row whose killing section moved, because the model in ``csr`` settles long before the last image word, so its test is now ``csr_settle``. The other eight kao_csr rows still name ``csr``.
+Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row whose killing section moved, because the model in ``csr`` settles long before the last image word, so its test is now ``csr_settle``. The other eight kao_csr rows still name ``csr``. With the store error logic of release 1.2 in kao_csr, ``run.py --only 4,12,14,16,20,21,29,46,53,58 --parallel 2 --jobs 1`` (without ccache, on the shared machine) killed all nine test rows in 2,115 s: the eight ``csr`` rows at 362 to 433 s each and row 58 in ``csr_settle`` at 230 s, where the loader assertion ``GoodFinishSettled`` fires now that it checks both settle inputs. Row 53 was proved equivalent again in 210 s after the edit moved its line. The unchanged ``csr`` and ``csr_settle`` took 337 s and 272 s in the same run.
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
