@@ -307,6 +307,7 @@ module kao_top
     .escalation_i    (escalation),
     .esc_drop_i      (esc_drop),
     .sram_access_i   (sram_access),
+    .ecc_i           (ecc_report),
     .irq_o           (irq_o)
   );
 
@@ -565,10 +566,6 @@ module kao_top
   // Tie the reports of the units that do not check their reads yet
   assign ecc_report[EccIngress] = '0;
 
-  // Sink the read checks until kao_csr takes them
-  logic unused_ecc;
-  assign unused_ecc = ^ecc_report;
-
   // AXI4 manager
   kao_dma u_dma (
     .clk_i           (clk_i),
@@ -670,7 +667,8 @@ module kao_top
                              RegLastRound};
     write_only = addr == RegIrqTest;
     listed = read_only || write_only || addr inside {RegCtrl, RegCfgBase, RegCfgLen, RegEscBase,
-        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl};
+        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl,
+        RegEccLog};
     if (addr >= RegCounterBase && addr < RegCounterBase + ApbAddrW'(4 * Counters)
         && addr[1:0] == 2'b00) begin
       listed = 1'b1;
