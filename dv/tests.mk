@@ -18,7 +18,7 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := shift ram ram_asap7 cnu msg msg_asap7 ingress window csr dma commit conv post sched relay
+UNIT_TESTS := shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr dma commit conv post sched relay
 
 shift_TOP := kao_shift_tb
 shift_SOURCES := rtl/kao_shift.sv dv/unit/kao_shift_tb.sv
@@ -30,6 +30,11 @@ RAM_SOURCES := rtl/kao_ram_1rw.sv rtl/kao_ram_1r1w.sv dv/unit/kao_ram_1rw_check.
 ram_TOP := kao_ram_tb
 ram_SOURCES := $(RAM_SOURCES)
 ram_FLAGS :=
+
+secded_TOP := kao_secded_tb
+secded_SOURCES := rtl/kao_pkg.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv rtl/kao_parity.sv \
+                  dv/unit/kao_secded_check.sv dv/unit/kao_parity_check.sv dv/unit/kao_secded_tb.sv
+secded_FLAGS :=
 
 cnu_TOP := kao_cnu_tb
 cnu_SOURCES := rtl/kao_pkg.sv rtl/kao_cnu.sv dv/unit/kao_cnu_tb.sv
@@ -46,11 +51,13 @@ msg_asap7_FLAGS := -DKAO_ASAP7
 msg_asap7_ARGS := +verilator+rand+reset+2
 
 ingress_TOP := kao_ingress_tb
-ingress_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_ingress.sv dv/unit/kao_ingress_tb.sv
+ingress_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
+                   rtl/kao_ingress.sv dv/unit/kao_ingress_tb.sv
 ingress_FLAGS :=
 
 window_TOP := kao_window_tb
-window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_shift.sv rtl/kao_ingress.sv \
+window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
+                  rtl/kao_shift.sv rtl/kao_ingress.sv \
                   rtl/kao_window_patch.sv rtl/kao_window_store.sv rtl/kao_window.sv \
                   dv/unit/kao_window_tb.sv
 window_FLAGS :=

@@ -49,7 +49,12 @@ lane count.
 | post_fifo | kao_post_fifo | k-induction | 16 | bitwuzla | No overflow or underflow, the head at stage W - 4 is the message of that layer, data of a watched layer read back unchanged |
 | dma | kao_dma | k-induction | 24 | bitwuzla | At most 4 read bursts outstanding, no read or write burst crosses 4 KB, WLAST exactly on the 17th beat, AWLEN 16, no W beat before its AW |
 | dma_progress | kao_dma | BMC | 60 | bitwuzla | A completed record's AWVALID follows its last beat within 21 cycles |
-| ingress | kao_ingress | k-induction | 12 | yices | Level at most `FifoRounds`, level output matches, words arrive in round order with none lost or repeated, a watched round reads back as written, no overflow in stall mode |
+| ingress | kao_ingress | k-induction | 12 | yices | Level at most `FifoRounds`, level output matches, words arrive in round order with none lost or repeated, a watched round reads back as written through the check stage with no error, no overflow in stall mode |
+| secded_short | kao_secded_enc, kao_secded_dec | k-induction | 1 | yices | At 2, 4, 6, 8, 12, 16 and 32 data bits, for any data: a clean word passes unchanged with no flag, every single error in a data or check bit is corrected and reported as corrected, and every double error is reported as uncorrectable and not as corrected |
+| secded_48 | kao_secded_enc, kao_secded_dec | BMC, complete | 56 | yices | The same at 48 data bits |
+| secded_64 | kao_secded_enc, kao_secded_dec | BMC, complete | 73 | yices | The same at 64 data bits |
+| secded_word | kao_secded_enc, kao_secded_dec | k-induction | 1 | yices | A 72-bit word of a 64-bit and an 8-bit segment, for any data: a clean word passes with no flag, and every single error is corrected and flags its own segment only |
+| parity | kao_parity | k-induction | 1 | yices | Words of 8, 23, 46, 64, 184 and 512 bits in 64-bit segments and of 47 and 376 bits in 47-bit segments, for any data: a clean word is not flagged, and every single error in a data or parity bit flags its own segment only |
 | window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range, no release of a basis while the previous buffer of that basis waits for its return |
 
 ## Environment
@@ -59,12 +64,34 @@ cycles, with `max_beats` from 1 to 4 chosen at reset. It pushes the layer's
 message at `t_last + 9` and pops it when the last beat reaches stage
 `W - 4 = t_last + max_beats + 8`.
 
+The codec harnesses have no state to constrain. The SECDED encoder writes the
+word, one or two bits of `{check, data}` are flipped, and the decoder reads it.
+The data widths are those of the protected stores at 1, 2, 8 and 64 lanes (the
+segment widths 2 to 64), which is why the codec proofs read the full package.
+A flip position that is a free input leaves the solver a parity problem that it
+does not close at 48 and 64 bits within the time limit, so those two proofs
+have one decoder copy per position of the first flip. A step counter moves the
+second flip over every code bit and then removes it, so BMC to the listed depth
+has checked every pair, every single flip and the clean word for any data. It
+is a complete check, although the summary line calls it bounded. A copy per
+pair of flips takes too long to elaborate. The two-segment word is checked for
+single errors and clean words only, and its segments are the same code as the
+proofs above. The 128-bit detector FIFO word and the wider stores are checked
+in simulation by the `secded` unit test, with every single flip and random
+double flips. The parity harness flips one data or parity bit at a time in the
+same way.
+
 The DMA harness keeps AWREADY and WREADY high, returns BVALID within 4 cycles
 of the last W beat, and sends RVALID only while a read burst is accepted and
 not finished (RLAST is free). An image fetch starts 8-byte aligned and only
 when `fetch_busy_o` is low, as the loader does. The ring base is 256-byte
 aligned and the ring size is fixed from reset. Records are 8 consecutive
 beats. A run starts only while `idle_o` is high.
+
+The ingress harness follows the read through the check stage: the watched
+round comes out two cycles after its grant, as written and with no error. Its
+invariants include the check bits of the watched word in the RAM, so errors are
+not injected in this proof.
 
 The ingress harness sends rounds in order (X then Z, or the readout beat of
 the memory basis at a round start) with `running_i` high, `run_i` low and
