@@ -9,12 +9,14 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS kao_pkg.sv kao_ram_1rw.sv kao_ingress.sv kao_ingress_props.sv --top kao_ingress_props
+read_slang -DSYNTHESIS kao_pkg.sv kao_ram_1rw.sv kao_secded_enc.sv kao_secded_dec.sv kao_ingress.sv kao_ingress_props.sv --top kao_ingress_props
 prep -top kao_ingress_props
 
 [files]
 build/formal/small/kao_pkg.sv
 rtl/kao_ram_1rw.sv
+rtl/kao_secded_enc.sv
+rtl/kao_secded_dec.sv
 rtl/kao_ingress.sv
 rtl/kao_assert.svh
 formal/kao_ingress_props.sv

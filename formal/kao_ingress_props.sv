@@ -167,6 +167,8 @@ module kao_ingress_props
 
   logic fifo_rd_gnt;
   logic [DetW-1:0] fifo_rd_data;
+  logic fifo_rd_err;
+  ecc_report_t ecc;
   logic [Bases-1:0] last_valid;
   logic [Bases-1:0] last_empty;
   logic [Bases-1:0][RoundW-1:0] last_round;
@@ -205,6 +207,7 @@ module kao_ingress_props
       .fifo_rd_round_i(read_round),
       .fifo_rd_gnt_o  (fifo_rd_gnt),
       .fifo_rd_data_o (fifo_rd_data),
+      .fifo_rd_err_o  (fifo_rd_err),
       .fifo_free_i    (fifo_free_i),
       .fifo_level_o   (fifo_level),
       .backpressure_o (backpressure),
@@ -212,18 +215,32 @@ module kao_ingress_props
       .seq_err_o      (seq_err),
       .halted_o       (halted),
       .round_done_o   (round_done),
-      .sram_access_o  (sram_access)
+      .sram_access_o  (sram_access),
+      .ecc_o          (ecc)
   );
 
   // Record the word written for the watched round
+  // Its read data comes out of the check stage two cycles after the grant.
+  localparam int unsigned CheckW = secded_check_width(DetW, EccSegmentW);
+
   logic watch_written_q;
   logic [DetW-1:0] watch_word_q;
+  logic [CheckW-1:0] watch_check;
+  logic watch_grant_q;
   logic watch_read_q;
+
+  kao_secded_enc #(
+      .DataWidth(DetW)
+  ) u_watch_check (
+      .data_i (watch_word_q),
+      .check_o(watch_check)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_written_q <= 1'b0;
       watch_word_q <= '0;
+      watch_grant_q <= 1'b0;
       watch_read_q <= 1'b0;
     end else begin
       if (u_dut.ram_write && u_dut.hold_basis_q == watch_basis_q &&
@@ -231,8 +248,9 @@ module kao_ingress_props
         watch_written_q <= 1'b1;
         watch_word_q <= u_dut.hold_data_q;
       end
-      watch_read_q <= fifo_rd_gnt && fifo_rd_basis_i == watch_basis_q &&
+      watch_grant_q <= fifo_rd_gnt && fifo_rd_basis_i == watch_basis_q &&
           read_round == watch_round_q;
+      watch_read_q <= watch_grant_q;
     end
   end
 
@@ -275,7 +293,8 @@ module kao_ingress_props
       no_overflow : assert (!overflow);
       no_sequence_error : assert (!seq_err);
       // No RTL counterpart: the watched round reads back as written
-      watch_read_back : assert (!(watch_read_q && watch_written_q) || fifo_rd_data == watch_word_q);
+      watch_read_back :
+      assert (!(watch_read_q && watch_written_q) || fifo_rd_data == watch_word_q && !fifo_rd_err);
     end
   end
 
@@ -320,7 +339,10 @@ module kao_ingress_props
       assert (!arrive_valid || arrive_round + RoundW'(1) == u_dut.stored_q[arrive_basis]);
       watch_in_ram :
       assert (!(watch_written_q && watch_stored) ||
-                             u_dut.u_fifo.g_flops.mem_q[watch_addr] == watch_word_q);
+                             u_dut.u_fifo.g_flops.mem_q[watch_addr] == {watch_check, watch_word_q});
+      watch_in_check :
+      assert (!(watch_grant_q && watch_written_q) ||
+                              u_dut.u_fifo.g_flops.rdata_q == {watch_check, watch_word_q});
       watch_not_early : assert (watch_written_q || !watch_stored);
     end
   end

@@ -40,7 +40,11 @@ module kao_ingress
     input  logic   [RoundW-1:0] fifo_rd_round_i,
     output logic                fifo_rd_gnt_o,
     output logic   [  DetW-1:0] fifo_rd_data_o,
+    output logic                fifo_rd_err_o,
     input  logic   [ Bases-1:0] fifo_free_i,
+
+    // Read checks
+    output ecc_report_t ecc_o,
 
     // Status
     output logic [Bases-1:0][FifoLevelW-1:0] fifo_level_o,
@@ -55,6 +59,8 @@ module kao_ingress
   localparam int unsigned FifoDepth = Bases * FifoRounds;
   localparam int unsigned StreamLanes = SynDataW / Rows;
   localparam int unsigned FifoAddrFullW = FifoAddrW + 1;
+  localparam int unsigned FifoCheckW = secded_check_width(DetW, EccSegmentW);
+  localparam int unsigned FifoSegments = (DetW + EccSegmentW - 1) / EccSegmentW;
 
   // Beat fields
   logic [RoundW-1:0] beat_round;
@@ -194,17 +200,89 @@ module kao_ingress
   assign ram_addr = ram_write ? {hold_basis_q, hold_round_q[FifoAddrW-1:0]}
                               : {fifo_rd_basis_i, fifo_rd_round_i[FifoAddrW-1:0]};
 
+  // Encode the held word on its way into the RAM
+  logic [FifoCheckW-1:0] hold_check;
+  logic [DetW+FifoCheckW-1:0] ram_rdata;
+
+  kao_secded_enc #(
+      .DataWidth(DetW)
+  ) u_encode (
+      .data_i (hold_data_q),
+      .check_o(hold_check)
+  );
+
   kao_ram_1rw #(
       .Depth(FifoDepth),
-      .Width(DetW)
+      .Width(DetW + FifoCheckW)
   ) u_fifo (
       .clk_i  (clk_i),
       .req_i  (ram_req),
       .we_i   (ram_write),
       .addr_i (ram_addr),
-      .wdata_i(hold_data_q),
-      .rdata_o(fifo_rd_data_o)
+      .wdata_i({hold_check, hold_data_q}),
+      .rdata_o(ram_rdata)
   );
+
+  // Check and correct the word read in the cycle before
+  logic read_valid_q;
+  logic [FifoAddrFullW-1:0] read_addr_q;
+  logic [DetW-1:0] read_data;
+  logic [FifoSegments-1:0] read_corrected;
+  logic [FifoSegments-1:0] read_uncorrectable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_addr_q  <= '0;
+    end else begin
+      read_valid_q <= fifo_rd_gnt_o;
+      if (fifo_rd_gnt_o) begin
+        read_addr_q <= ram_addr;
+      end
+    end
+  end
+
+  kao_secded_dec #(
+      .DataWidth(DetW)
+  ) u_decode (
+      .data_i         (ram_rdata[DetW-1:0]),
+      .check_i        (ram_rdata[DetW+:FifoCheckW]),
+      .data_o         (read_data),
+      .corrected_o    (read_corrected),
+      .uncorrectable_o(read_uncorrectable)
+  );
+
+  // Register the corrected word and its report
+  logic [DetW-1:0] checked_data_q;
+  logic checked_err_q;
+  ecc_report_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_data_q <= '0;
+      checked_err_q <= 1'b0;
+      ecc_q <= '0;
+    end else begin
+      if (read_valid_q) begin
+        checked_data_q <= read_data;
+      end
+      checked_err_q <= read_valid_q && |read_uncorrectable;
+      ecc_q <= '0;
+      if (read_valid_q && |read_uncorrectable) begin
+        ecc_q.uncorrectable <= EccCountW'(1);
+      end else if (read_valid_q && |read_corrected) begin
+        ecc_q.corrected <= EccCountW'(1);
+      end
+      if (read_valid_q && (|read_uncorrectable || |read_corrected)) begin
+        ecc_q.store <= StoreFifo;
+        ecc_q.addr  <= EccAddrW'(read_addr_q);
+      end
+    end
+  end
+
+  assign fifo_rd_data_o = checked_data_q;
+  assign fifo_rd_err_o = checked_err_q;
+  assign ecc_o = ecc_q;
 
   // Update the sequence, errors and holding register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,6 +514,10 @@ module kao_ingress
   `KAO_ASSERT(ResetValues,
               $rose(rst_ni)
               |-> !halted_q && !overflow_q && !seq_err_q && !hold_valid_q && last_valid_q == '0)
+  `KAO_ASSERT(ReportOnlyAfterRead, ecc_q != '0 |-> $past(read_valid_q))
+  `KAO_ASSERT(ErrorOnlyAfterRead, checked_err_q |-> $past(read_valid_q))
+  `KAO_ASSERT(ErrorReported, checked_err_q == (ecc_q.uncorrectable != '0))
   `KAO_ASSERT_INIT(FifoShape, FifoRounds == 2 ** FifoAddrW)
+  `KAO_ASSERT_INIT(AddressFitsReport, FifoAddrFullW <= EccAddrW)
 
 endmodule
