@@ -20,6 +20,7 @@ module kao_window_props
     input logic                                    readout_i,
     input logic                                    fifo_rd_gnt_i,
     input logic        [     DetW-1:0]             fifo_rd_data_i,
+    input logic                                    fifo_rd_err_i,
     input logic        [ Contexts-1:0]             win_ready_i,
     input logic                                    syn_rd_i,
     input logic                                    syn_rd_ctx_i,
@@ -156,6 +157,7 @@ module kao_window_props
       .fifo_rd_round_o   (fifo_rd_round),
       .fifo_rd_gnt_i     (fifo_rd_gnt_i),
       .fifo_rd_data_i    (fifo_rd_data_i),
+      .fifo_rd_err_i     (fifo_rd_err_i),
       .fifo_free_o       (fifo_free),
       .win_valid_o       (win_valid),
       .win_o             (win),
@@ -203,8 +205,8 @@ module kao_window_props
     logic patch_write;
     logic return_write;
 
-    assign load_write = u_dut.load_pending_q && u_dut.load_basis_q == basis_e'(basis) &&
-        u_dut.load_buffer_q == owned_buffer_q[basis];
+    assign load_write = u_dut.write_pending_q && u_dut.write_basis_q == basis_e'(basis) &&
+        u_dut.write_buffer_q == owned_buffer_q[basis];
     assign patch_write = u_dut.walk_apply_valid[basis] &&
         u_dut.walk_target[basis] == owned_buffer_q[basis];
     assign return_write = u_dut.g_basis[basis].u_store.return_now &&
@@ -276,6 +278,8 @@ module kao_window_props
         // LoadWhileDecoding
         assert (!(u_dut.load_pending_q && u_dut.load_basis_q == basis_e'(basis) &&
                   (offer || decoding) && u_dut.load_buffer_q == current));
+        assert (!(u_dut.write_pending_q && u_dut.write_basis_q == basis_e'(basis) &&
+                  (offer || decoding) && u_dut.write_buffer_q == current));
         // FreeInsideWindow and FreeBeforeReturn
         assert ({window, 2'b00} + RoundW'(WinRounds) - free_round < RoundHalf);
         assert (!return_pending || {window + WindowW'(1), 2'b00} - free_round < RoundHalf);

@@ -32,6 +32,7 @@ module kao_window
     output logic   [RoundW-1:0] fifo_rd_round_o,
     input  logic                fifo_rd_gnt_i,
     input  logic   [  DetW-1:0] fifo_rd_data_i,
+    input  logic                fifo_rd_err_i,
     output logic   [ Bases-1:0] fifo_free_o,
 
     // Window hand-over, one per context
@@ -90,6 +91,7 @@ module kao_window
   logic [Bases-1:0][Buffers-1:0] assigned;
   logic [Bases-1:0][Buffers-1:0][LoadW-1:0] loaded;
   logic [Bases-1:0][Buffers-1:0][RoundW-1:0] next_round;
+  logic [Bases-1:0][Buffers-1:0] store_err;
   logic [Bases-1:0] return_pending;
   logic [Bases-1:0] return_buffer;
 
@@ -108,12 +110,16 @@ module kao_window
   logic [Bases-1:0] last_ready_q;
   logic [Bases-1:0][TimeW-1:0] last_time_q;
 
-  // Load pipeline, data one cycle after the grant
+  // Load pipeline, the read in the cycle after the grant and the checked word a cycle later
   logic load_pending_q;
   basis_e load_basis_q;
   logic load_buffer_q;
   logic [WinRoundW-1:0] load_position_q;
   logic load_turn_q;
+  logic write_pending_q;
+  basis_e write_basis_q;
+  logic write_buffer_q;
+  logic [WinRoundW-1:0] write_position_q;
 
   // Patch walk
   logic release_forward;
@@ -208,7 +214,8 @@ module kao_window
     // Offer once loaded and patched
     logic pending_here;
     assign pending_here = load_pending_q && load_basis_q == basis_e'(basis) &&
-        load_buffer_q == current_buffer;
+        load_buffer_q == current_buffer || write_pending_q && write_basis_q == basis_e'(basis) &&
+        write_buffer_q == current_buffer;
     // Hold the next offer while the previous buffer waits to return, because a second
     // release of the basis would overwrite the pending return
     assign offer_ready[basis] = !offer_q[basis] && !decoding_q[basis] && window_exists &&
@@ -224,6 +231,7 @@ module kao_window
       offer_window[basis].final_window = last_known[basis] && windows_after == '0;
       offer_window[basis].has_last_round = readout_last;
       offer_window[basis].last_round = readout_last ? WinRoundW'(last_offset) : '0;
+      offer_window[basis].store_err = store_err[basis][current_buffer];
     end
 
     assign handover[basis] = offer_q[basis] & win_ready_i[basis];
@@ -457,10 +465,11 @@ module kao_window
         .run_i           (run_i),
         .grant_i         (fifo_rd_gnt_i && fifo_rd_basis_o == basis_e'(basis)),
         .grant_buffer_i  (basis_buffer[basis]),
-        .write_i         (load_pending_q && load_basis_q == basis_e'(basis)),
-        .write_buffer_i  (load_buffer_q),
-        .write_position_i(load_position_q),
+        .write_i         (write_pending_q && write_basis_q == basis_e'(basis)),
+        .write_buffer_i  (write_buffer_q),
+        .write_position_i(write_position_q),
         .write_data_i    (fifo_rd_data_i),
+        .write_err_i     (fifo_rd_err_i),
         .apply_valid_i   (walk_apply_valid[basis]),
         .apply_target_i  (walk_target[basis]),
         .apply_data_i    (walk_data[basis]),
@@ -473,6 +482,7 @@ module kao_window
         .assigned_o      (assigned[basis]),
         .loaded_o        (loaded[basis]),
         .next_round_o    (next_round[basis]),
+        .store_err_o     (store_err[basis]),
         .return_pending_o(return_pending[basis]),
         .return_buffer_o (return_buffer[basis]),
         .word_o          (buffer_word[basis])
@@ -577,6 +587,10 @@ module kao_window
       load_buffer_q <= 1'b0;
       load_position_q <= '0;
       load_turn_q <= 1'b0;
+      write_pending_q <= 1'b0;
+      write_basis_q <= BasisX;
+      write_buffer_q <= 1'b0;
+      write_position_q <= '0;
     end else begin
       load_pending_q <= fifo_rd_gnt_i && !run_i;
       if (fifo_rd_gnt_i) begin
@@ -584,6 +598,12 @@ module kao_window
         load_buffer_q <= basis_buffer[load_basis];
         load_position_q <= WinRoundW'(loaded[load_basis][basis_buffer[load_basis]]);
         load_turn_q <= !load_basis;
+      end
+      write_pending_q <= load_pending_q && !run_i;
+      if (load_pending_q) begin
+        write_basis_q <= load_basis_q;
+        write_buffer_q <= load_buffer_q;
+        write_position_q <= load_position_q;
       end
     end
   end

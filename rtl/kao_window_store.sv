@@ -12,13 +12,14 @@ module kao_window_store
     input logic rst_ni,
     input logic run_i,
 
-    // FIFO grant and the word one cycle later
+    // FIFO grant and the checked word two cycles later
     input logic                 grant_i,
     input logic                 grant_buffer_i,
     input logic                 write_i,
     input logic                 write_buffer_i,
     input logic [WinRoundW-1:0] write_position_i,
     input logic [     DetW-1:0] write_data_i,
+    input logic                 write_err_i,
 
     // Boundary patch and residual forward
     input logic                       apply_valid_i,
@@ -39,6 +40,7 @@ module kao_window_store
     output logic [Buffers-1:0]                          assigned_o,
     output logic [Buffers-1:0][    LoadW-1:0]           loaded_o,
     output logic [Buffers-1:0][   RoundW-1:0]           next_round_o,
+    output logic [Buffers-1:0]                          store_err_o,
     output logic                                        return_pending_o,
     output logic                                        return_buffer_o,
     output logic [Buffers-1:0][WinRounds-1:0][DetW-1:0] word_o
@@ -50,6 +52,7 @@ module kao_window_store
   logic [Buffers-1:0] assigned_q;
   logic [Buffers-1:0][LoadW-1:0] loaded_q;
   logic [Buffers-1:0][RoundW-1:0] next_round_q;
+  logic [Buffers-1:0] store_err_q;
   logic return_pending_q;
   logic return_buffer_q;
   logic return_now;
@@ -70,6 +73,7 @@ module kao_window_store
       next_round_q[0] <= RoundW'(0);
       next_round_q[1] <= RoundW'(CommitRounds);
       patch_q <= '0;
+      store_err_q <= '0;
       return_pending_q <= 1'b0;
       return_buffer_q <= 1'b0;
     end else if (run_i) begin
@@ -80,6 +84,7 @@ module kao_window_store
       next_round_q[0] <= RoundW'(0);
       next_round_q[1] <= RoundW'(CommitRounds);
       patch_q <= '0;
+      store_err_q <= '0;
       return_pending_q <= 1'b0;
     end else begin
       if (grant_i) begin
@@ -88,6 +93,9 @@ module kao_window_store
       end
       if (apply_valid_i) begin
         patch_q[apply_target_i] <= patch_q[apply_target_i] ^ apply_data_i;
+      end
+      if (write_i && write_err_i) begin
+        store_err_q[write_buffer_i] <= 1'b1;
       end
       if (release_i) begin
         assigned_q[release_buffer_i] <= 1'b0;
@@ -100,6 +108,7 @@ module kao_window_store
         loaded_q[return_buffer_q] <= '0;
         next_round_q[return_buffer_q] <= {window_q[return_buffer_q] + WindowW'(Buffers), 2'b00};
         patch_q[return_buffer_q] <= '0;
+        store_err_q[return_buffer_q] <= 1'b0;
       end
     end
   end
@@ -123,6 +132,7 @@ module kao_window_store
   assign assigned_o = assigned_q;
   assign loaded_o = loaded_q;
   assign next_round_o = next_round_q;
+  assign store_err_o = store_err_q;
   assign return_pending_o = return_pending_q;
   assign return_buffer_o = return_buffer_q;
 
@@ -141,6 +151,8 @@ module kao_window_store
                 next_round_q[buffer] == {window_q[buffer], 2'b00} + RoundW'(loaded_q[buffer]))
     `KAO_ASSERT(LoadedAtMostWindow, loaded_q[buffer] <= LoadW'(WinRounds))
   end
+  `KAO_ASSERT(ErrorOnlyWithLoad,
+              (store_err_q & ~$past(store_err_q)) != '0 |-> $past(write_i && write_err_i))
   `KAO_ASSERT_INIT(TwoBuffers, Buffers == 2 && CommitRounds == 4)
 
 endmodule
