@@ -134,6 +134,8 @@ module kao_top
   logic [RoundW-1:0] fifo_rd_round;
   logic fifo_rd_gnt;
   logic [DetW-1:0] fifo_rd_data;
+  logic fifo_rd_err;
+  ecc_report_t [EccUnits-1:0] ecc_report;
   logic [Bases-1:0] fifo_free;
   logic [Bases-1:0][FifoLevelW-1:0] fifo_level;
   logic backpressure;
@@ -327,7 +329,9 @@ module kao_top
     .fifo_rd_round_i (fifo_rd_round),
     .fifo_rd_gnt_o   (fifo_rd_gnt),
     .fifo_rd_data_o  (fifo_rd_data),
+    .fifo_rd_err_o   (fifo_rd_err),
     .fifo_free_i     (fifo_free),
+    .ecc_o           (ecc_report[EccIngress]),
     .fifo_level_o    (fifo_level),
     .backpressure_o  (backpressure),
     .overflow_o      (overflow),
@@ -336,6 +340,15 @@ module kao_top
     .round_done_o    (round_done),
     .sram_access_o   (sram_ingress)
   );
+
+  // Tie off the reports of units without read checks and sink what no register reads yet
+  assign ecc_report[EccPost] = '0;
+  assign ecc_report[EccMsg] = '0;
+  assign ecc_report[EccRelay] = '0;
+  assign ecc_report[EccCommit] = '0;
+
+  logic unused_ecc;
+  assign unused_ecc = ^ecc_report;
 
   // Window buffers
   kao_window u_window (
@@ -360,6 +373,7 @@ module kao_top
     .fifo_rd_round_o    (fifo_rd_round),
     .fifo_rd_gnt_i      (fifo_rd_gnt),
     .fifo_rd_data_i     (fifo_rd_data),
+    .fifo_rd_err_i      (fifo_rd_err),
     .fifo_free_o        (fifo_free),
     .win_valid_o        (win_valid),
     .win_o              (win),

@@ -35,6 +35,8 @@ module kao_ingress_tb;
   logic [RoundW-1:0] fifo_rd_round;
   logic fifo_rd_gnt;
   logic [DetW-1:0] fifo_rd_data;
+  logic fifo_rd_err;
+  ecc_report_t ecc;
   logic [Bases-1:0] fifo_free;
   logic [Bases-1:0][FifoLevelW-1:0] fifo_level;
   logic backpressure;
@@ -70,6 +72,7 @@ module kao_ingress_tb;
       .fifo_rd_round_i(fifo_rd_round),
       .fifo_rd_gnt_o  (fifo_rd_gnt),
       .fifo_rd_data_o (fifo_rd_data),
+      .fifo_rd_err_o  (fifo_rd_err),
       .fifo_free_i    (fifo_free),
       .fifo_level_o   (fifo_level),
       .backpressure_o (backpressure),
@@ -77,8 +80,12 @@ module kao_ingress_tb;
       .seq_err_o      (seq_err),
       .halted_o       (halted),
       .round_done_o   (round_done),
-      .sram_access_o  (sram_access)
+      .sram_access_o  (sram_access),
+      .ecc_o          (ecc)
   );
+
+  localparam int unsigned CheckW = secded_check_width(DetW, EccSegmentW);
+  localparam int unsigned WordW = DetW + CheckW;
 
   int unsigned seed;
   int unsigned checks;
@@ -96,7 +103,35 @@ module kao_ingress_tb;
   int writes;
   int gap;
   bit consumer_on;
-  bit ready_seen_low;
+  int flips_single;
+  int flips_double;
+  int reports_corrected;
+  int reports_uncorrectable;
+
+  // Code bit of a segment, the data bits first, then its check bits
+  function automatic int unsigned segment_bit(int unsigned segment, int unsigned index);
+    int unsigned data_bits = DetW - segment * EccSegmentW < EccSegmentW ?
+        DetW - segment * EccSegmentW : EccSegmentW;
+    if (index < data_bits) return segment * EccSegmentW + index;
+    return DetW + secded_check_offset(DetW, EccSegmentW, segment) + index - data_bits;
+  endfunction
+
+  // Flip one bit, or two bits of one segment, of the stored word
+  // Returns the flip mask, applied through the RAM backdoor.
+  function automatic logic [WordW-1:0] draw_flips(bit two);
+    int unsigned segments = (DetW + EccSegmentW - 1) / EccSegmentW;
+    int unsigned segment = $urandom_range(0, segments - 1);
+    int unsigned data_bits = DetW - segment * EccSegmentW < EccSegmentW ?
+        DetW - segment * EccSegmentW : EccSegmentW;
+    int unsigned size = data_bits + secded_hamming_bits(data_bits) + 1;
+    int unsigned first = $urandom_range(0, size - 1);
+    int unsigned second = $urandom_range(0, size - 2);
+    logic [WordW-1:0] mask = '0;
+    if (second >= first) second++;
+    mask[segment_bit(segment, first)] = 1'b1;
+    if (two) mask[segment_bit(segment, second)] = 1'b1;
+    return mask;
+  endfunction  bit ready_seen_low;
 
   // Report a mismatch
   function automatic void check(bit ok, string what);
@@ -207,6 +242,16 @@ module kao_ingress_tb;
       for (int basis = 0; basis < Bases; basis++) begin
         if (consumed[basis] < arrived[basis]) begin
           int round = consumed[basis];
+          int unsigned address = basis * FifoRounds + round % FifoRounds;
+          int kind = $urandom_range(0, 9);
+          logic [WordW-1:0] mask = '0;
+          // Flip one bit in 1 of 10 reads and two bits of one segment in another 1 of 10
+          if (kind <= 1) begin
+            mask = draw_flips(kind == 1);
+            u_dut.u_fifo.flip(address, mask);
+            if (kind == 1) flips_double++;
+            else flips_single++;
+          end
           fifo_rd_req   = 1'b1;
           fifo_rd_basis = basis_e'(basis);
           fifo_rd_round = RoundW'(round);
@@ -217,9 +262,23 @@ module kao_ingress_tb;
           end
           tick();
           fifo_rd_req = 1'b0;
+          tick();
           #1;
-          check(fifo_rd_data == detector[basis][round], $sformatf(
-                "detectors of basis %0d round %0d", basis, round));
+          if (kind == 1) begin
+            // An uncorrectable word is passed on as read
+            check(fifo_rd_data == (detector[basis][round] ^ mask[DetW-1:0]) && fifo_rd_err &&
+                  ecc.uncorrectable == 1 && ecc.corrected == 0 && ecc.store == StoreFifo &&
+                  int'(ecc.addr) == address, $sformatf(
+                  "double flip %h in basis %0d round %0d: data %h err %b report %p", mask, basis,
+                  round, fifo_rd_data ^ detector[basis][round], fifo_rd_err, ecc));
+          end else begin
+            check(fifo_rd_data == detector[basis][round] && !fifo_rd_err, $sformatf(
+                  "detectors of basis %0d round %0d", basis, round));
+            check(kind == 0 ? ecc.corrected == 1 && ecc.uncorrectable == 0 &&
+                  ecc.store == StoreFifo && int'(ecc.addr) == address : ecc == '0, $sformatf(
+                  "report after %s in basis %0d round %0d: %p", kind == 0 ? "a single flip" :
+                  "a clean read", basis, round, ecc));
+          end
           fifo_free[basis] = 1'b1;
           consumed[basis]++;
           break;
@@ -245,6 +304,9 @@ module kao_ingress_tb;
       end
       sram_total += int'(sram_access);
       if (fifo_rd_gnt) grants++;
+      reports_corrected += int'(ecc.corrected);
+      reports_uncorrectable += int'(ecc.uncorrectable);
+      check(fifo_rd_err == (ecc.uncorrectable != 0), "error output matches the report");
       if (arrive_valid) writes++;
     end
   endtask
@@ -469,6 +531,10 @@ module kao_ingress_tb;
     fifo_rd_round = '0;
     fifo_free = '0;
     consumer_on = 1'b0;
+    flips_single = 0;
+    flips_double = 0;
+    reports_corrected = 0;
+    reports_uncorrectable = 0;
     gap = 0;
     arrived = '{0, 0};
     consumed = '{0, 0};
@@ -505,6 +571,12 @@ module kao_ingress_tb;
     test_overflow();
     test_stop_edges();
 
+    check(reports_corrected == flips_single && reports_uncorrectable == flips_double, $sformatf(
+          "reports: %0d corrected for %0d single flips, %0d uncorrectable for %0d double flips",
+          reports_corrected, flips_single, reports_uncorrectable, flips_double));
+    $display("kao_ingress_tb: %0d single and %0d double flips injected, %0d and %0d reported",
+             flips_single, flips_double, reports_corrected, reports_uncorrectable);
+    check(flips_single > 0 && flips_double > 0, "flips injected");
     $display("kao_ingress_tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("PASS kao_ingress_tb");
     else $display("FAIL kao_ingress_tb");

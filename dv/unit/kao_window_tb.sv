@@ -39,6 +39,8 @@ module kao_window_tb;
   logic [RoundW-1:0] fifo_rd_round;
   logic fifo_rd_gnt;
   logic [DetW-1:0] fifo_rd_data;
+  logic fifo_rd_err;
+  ecc_report_t ecc;
   logic [Bases-1:0] fifo_free;
   logic [Bases-1:0][FifoLevelW-1:0] fifo_level;
   logic backpressure;
@@ -96,6 +98,7 @@ module kao_window_tb;
       .fifo_rd_round_i(fifo_rd_round),
       .fifo_rd_gnt_o  (fifo_rd_gnt),
       .fifo_rd_data_o (fifo_rd_data),
+      .fifo_rd_err_o  (fifo_rd_err),
       .fifo_free_i    (fifo_free),
       .fifo_level_o   (fifo_level),
       .backpressure_o (backpressure),
@@ -103,7 +106,8 @@ module kao_window_tb;
       .seq_err_o      (seq_err),
       .halted_o       (halted),
       .round_done_o   (round_done),
-      .sram_access_o  (sram_access)
+      .sram_access_o  (sram_access),
+      .ecc_o          (ecc)
   );
 
   kao_window u_dut (
@@ -128,6 +132,7 @@ module kao_window_tb;
       .fifo_rd_round_o   (fifo_rd_round),
       .fifo_rd_gnt_i     (fifo_rd_gnt),
       .fifo_rd_data_i    (fifo_rd_data),
+      .fifo_rd_err_i     (fifo_rd_err),
       .fifo_free_o       (fifo_free),
       .win_valid_o       (win_valid),
       .win_o             (win),
@@ -184,6 +189,8 @@ module kao_window_tb;
     CovDeadlineOne,
     CovDeadlineTwo,
     CovDeadlineClipped,
+    CovStoreErr,
+    CovStoreErrBoth,
     CovCount
   } cov_e;
   int unsigned coverage[CovCount];
@@ -192,6 +199,9 @@ module kao_window_tb;
 
   logic [DetW-1:0] measure[Bases][MaxRounds];
   logic [DetW-1:0] detector[Bases][MaxRounds];
+  bit round_failed[Bases][MaxRounds];
+  int unsigned flips_single;
+  int unsigned flips_double;
   int last_of[Bases];
   bit empty_of[Bases];
   logic [CommitRounds-1:0][Cols-1:0][Lanes-1:0] hard_sent[Bases][MaxWindows];
@@ -505,6 +515,45 @@ module kao_window_tb;
     end
   endtask
 
+  // Expect the store error flag of a window from its failing rounds
+  function automatic bit window_failed(int basis, int index, int rounds);
+    for (int position = 0; position < rounds; position++) begin
+      if (round_failed[basis][4*index+position]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Flip stored FIFO words through the RAM backdoor as they arrive
+  // A single flip may hit any bit and is corrected. A double flip hits two
+  // check bits of one segment, so every read of the round is uncorrectable
+  // while the detector data, and with it the rest of the model, is unchanged.
+  task automatic inject_flips();
+    localparam int unsigned CheckW = secded_check_width(DetW, EccSegmentW);
+    localparam int unsigned SegmentCheckW = secded_check_width(EccSegmentW, EccSegmentW);
+    forever begin
+      @(negedge clk_i);
+      #1;
+      if (arrive_valid && running && $urandom_range(0, 5) == 0) begin
+        int unsigned address = int'(arrive_basis) * FifoRounds + int'(arrive_round) % FifoRounds;
+        logic [DetW+CheckW-1:0] mask = '0;
+        if ($urandom_range(0, 1) == 0) begin
+          mask[$urandom_range(0, DetW + CheckW - 1)] = 1'b1;
+          flips_single++;
+        end else begin
+          int unsigned segment = $urandom_range(0, DetW / EccSegmentW - 1);
+          int unsigned first = $urandom_range(0, SegmentCheckW - 1);
+          int unsigned second = $urandom_range(0, SegmentCheckW - 2);
+          if (second >= first) second++;
+          mask[DetW+segment*SegmentCheckW+first] = 1'b1;
+          mask[DetW+segment*SegmentCheckW+second] = 1'b1;
+          round_failed[arrive_basis][arrive_round] = 1'b1;
+          flips_double++;
+        end
+        u_ingress.u_fifo.flip(address, mask);
+      end
+    end
+  endtask
+
   // Take offered windows and check their descriptors
   task automatic take_windows();
     forever begin
@@ -522,6 +571,15 @@ module kao_window_tb;
           check(int'(win[basis].rounds) == rounds, $sformatf(
                 "window rounds b%0d k%0d got %0d", basis, index, win[basis].rounds));
           check(win[basis].first_window == (index == 0), "first window flag");
+          check(win[basis].store_err == window_failed(basis, index, rounds), $sformatf(
+                "store error flag b%0d k%0d", basis, index));
+          if (win[basis].store_err) begin
+            coverage[CovStoreErr]++;
+            // A failing round also held by the window before flags both
+            for (int position = 4; position < rounds; position++) begin
+              if (round_failed[basis][4*index+position]) coverage[CovStoreErrBoth]++;
+            end
+          end
           check(win[basis].final_window == final_window, $sformatf(
                 "final window flag b%0d k%0d", basis, index));
           // The final-round column mask applies to the readout round only
@@ -800,6 +858,9 @@ module kao_window_tb;
     watch_arrivals = '{0, 0};
     watch_decoding = '{0, 0};
     for (int basis = 0; basis < Bases; basis++) begin
+      for (int round = 0; round < MaxRounds; round++) begin
+        round_failed[basis][round] = 1'b0;
+      end
       for (int index = 0; index < MaxWindows; index++) begin
         correction[basis][index] = '0;
         final_taken[basis][index] = 1'b0;
@@ -878,6 +939,8 @@ module kao_window_tb;
     patched_rounds = 0;
     forwards_seen = 0;
     walk_longest = 0;
+    flips_single = 0;
+    flips_double = 0;
     coverage = '{default: 0};
     cycle = 0;
     syn_tvalid = 1'b0;
@@ -908,6 +971,7 @@ module kao_window_tb;
       take_windows();
       run_engine();
       watch_times();
+      inject_flips();
     join_none
 
     // Run the experiments back to back without a reset
@@ -918,6 +982,8 @@ module kao_window_tb;
     $display("kao_window_tb: %0d deadline-hit cycles, %0d escalations, %0d patched windows",
              hits_seen, escalations_seen, patched_rounds);
     $display("kao_window_tb: %0d forwards, longest walk %0d cycles", forwards_seen, walk_longest);
+    $display("kao_window_tb: %0d single and %0d double flips injected", flips_single,
+             flips_double);
 
     // Fail on a case that was never reached
     for (int item = 0; item < CovCount; item++) begin
