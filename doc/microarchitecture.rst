@@ -242,6 +242,32 @@ Detector FIFO
 
 Each basis has a 64-round FIFO. Round ``r`` is loaded into the buffers of windows ``floor(r / 4) - 1`` and ``floor(r / 4)``, where they exist, and is freed once its last load is done. Rounds 0 to 3 have one load, and every later round has two, the last window's rounds included, because the window before the last one always holds them too. Both buffers of a basis load in round order, so rounds are freed in order. The FIFO level is the number of rounds written and not yet freed.
 
+Both FIFOs share one ``kao_ram_1rw`` of 128 words, the instance ``u_ingress.u_fifo`` below kao_top. Round ``r`` of basis ``b`` (X = 0, Z = 1) is at address ``b * 64 + (r mod 64)``. Every word carries SECDED check bits above its detectors, 8 per 64-bit segment:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 63:0
+     - Detectors of row 0, lane ``l`` in bit ``l``
+   * - 127:64
+     - Detectors of row 1, lane ``l`` in bit ``64 + l``
+   * - 134:128
+     - Hamming bits of segment 0 (data bits 63:0)
+   * - 135
+     - Overall parity of segment 0
+   * - 142:136
+     - Hamming bits of segment 1 (data bits 127:64)
+   * - 143
+     - Overall parity of segment 1
+
+In a segment, data bit ``i`` takes the code position of the ``i``-th integer from 3 up that is not a power of two. Hamming bit ``k`` is the parity of the data bits whose position has bit ``k`` set, and the overall bit is the parity of the segment's data and Hamming bits. A reduced-lane build keeps the layout with ``DetW = 2 * Lanes`` data bits and ``secded_check_width(DetW, 64)`` check bits above them.
+
+A round word is written once, from the holding register, when its beat has been accepted and the RAM is free. It is read once for each window buffer that loads it, so rounds 0 to 3 are read once and every later round twice, for windows ``floor(r / 4) - 1`` and ``floor(r / 4)``. A read granted in cycle ``t`` (``fifo_rd_gnt_o``) takes the RAM word at the end of ``t``. The decoder checks and corrects it in ``t + 1``, and the corrected word appears on ``fifo_rd_data_o`` with ``fifo_rd_err_o`` in ``t + 2``, when kao_window writes it into the buffer. The load latency from the grant to the buffer write is therefore 2 cycles, one more than without the check. A window is offered only when neither stage of the load pipeline holds a word for its buffer.
+
+kao_ingress reports every failing read on ``ecc_o`` (unit ``EccIngress``) in cycle ``t + 2``. A word with a single error counts as corrected, and a word with a double error as uncorrectable. ``store`` is ``StoreFifo`` and ``addr`` the RAM address of the round. ``fifo_rd_err_o`` is set with an uncorrectable word, whose data is passed on as read. kao_window then sets ``store_err`` in the descriptor of the window whose buffer took the word. A flip stays in the word until the round is written again 64 rounds later, so when both reads of a round in rounds ``4k + 4`` to ``4k + 7`` fail, windows ``k`` and ``k + 1`` are both flagged. Corrected words are not written back.
+
 Window hand-over
 ----------------
 
@@ -364,7 +390,7 @@ Stores
      - Kind
    * - Detector FIFO
      - kao_ingress
-     - 128 words x 128 bits
+     - 128 words x 144 bits (128 data, 16 SECDED check)
      - 1RW SRAM
    * - Window buffers
      - kao_window

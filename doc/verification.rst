@@ -147,7 +147,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``flip_in_flight``
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
 
-The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 16 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 59 top-level entries above (58 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -161,10 +161,13 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_shift
    * - ``ram``
      - kao_ram_tb
-     - kao_ram_1rw and kao_ram_1r1w, behavioral
+     - kao_ram_1rw and kao_ram_1r1w, behavioral, with flips through the ``flip`` backdoor that later reads must return
    * - ``ram_asap7``
      - kao_ram_tb
-     - kao_ram_1rw and kao_ram_1r1w on the macro models (``KAO_ASAP7``)
+     - kao_ram_1rw and kao_ram_1r1w on the macro models (``KAO_ASAP7``), which have no backdoor
+   * - ``secded``
+     - kao_secded_tb
+     - kao_secded_enc and kao_secded_dec at every store width from 2 to 1,024 bits (check bits against the position rule, every single flip, random and, up to 80 code bits, all double flips), and kao_parity on the posterior, line and message store shapes (every single flip)
    * - ``cnu``
      - kao_cnu_tb
      - kao_cnu
@@ -176,10 +179,10 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``)
    * - ``ingress``
      - kao_ingress_tb
-     - kao_ingress
+     - kao_ingress, with single and double flips in FIFO words checked against the read data, ``fifo_rd_err_o`` and ``ecc_o``
    * - ``window``
      - kao_window_tb
-     - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift
+     - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift, with FIFO flips and the ``store_err`` flag of every window
    * - ``csr``
      - kao_csr_tb
      - kao_csr with kao_csr_parser, kao_csr_checker, kao_csr_loader and kao_sched_steer
