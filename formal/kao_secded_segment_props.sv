@@ -57,12 +57,13 @@ module kao_secded_segment_props
         .uncorrectable_o(uncorrectable)
     );
 
+    // Check each pair once, in the copy of its lower bit
     always_comb begin
       if (!second_valid) begin
         single_error_corrected : assert (decoded == data_i && corrected && !uncorrectable);
       end else if (32'(step_q) == first) begin
         clean_word_passes : assert (decoded == data_i && !corrected && !uncorrectable);
-      end else begin
+      end else if (32'(step_q) > first) begin
         double_error_detected : assert (uncorrectable && !corrected);
       end
     end
