@@ -213,9 +213,9 @@ module kao_window
 
     // Offer once loaded and patched
     logic pending_here;
-    assign pending_here = load_pending_q && load_basis_q == basis_e'(basis) &&
-        load_buffer_q == current_buffer || write_pending_q && write_basis_q == basis_e'(basis) &&
-        write_buffer_q == current_buffer;
+    assign pending_here =
+        (load_pending_q && load_basis_q == basis_e'(basis) && load_buffer_q == current_buffer) ||
+        (write_pending_q && write_basis_q == basis_e'(basis) && write_buffer_q == current_buffer);
     // Hold the next offer while the previous buffer waits to return, because a second
     // release of the basis would overwrite the pending return
     assign offer_ready[basis] = !offer_q[basis] && !decoding_q[basis] && window_exists &&
