@@ -184,10 +184,13 @@ The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_shift
    * - ``ram``
      - kao_ram_tb
-     - kao_ram_1rw and kao_ram_1r1w, behavioral
+     - kao_ram_1rw and kao_ram_1r1w, behavioral, with flips through the ``flip`` backdoor that later reads must return
    * - ``ram_asap7``
      - kao_ram_tb
-     - kao_ram_1rw and kao_ram_1r1w on the macro models (``KAO_ASAP7``)
+     - kao_ram_1rw and kao_ram_1r1w on the macro models (``KAO_ASAP7``), which have no backdoor
+   * - ``secded``
+     - kao_secded_tb
+     - kao_secded_enc and kao_secded_dec at every store width from 2 to 1,024 bits (check bits against the position rule, every single flip, random and, up to 80 code bits, all double flips), and kao_parity on the posterior, line and message store shapes (every single flip)
    * - ``cnu``
      - kao_cnu_tb
      - kao_cnu
@@ -199,10 +202,10 @@ The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``)
    * - ``ingress``
      - kao_ingress_tb
-     - kao_ingress
+     - kao_ingress, with single and double flips in FIFO words checked against the read data, ``fifo_rd_err_o`` and ``ecc_o``
    * - ``window``
      - kao_window_tb
-     - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift
+     - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift, with FIFO flips and the ``store_err`` flag of every window
    * - ``csr``
      - kao_csr_tb
      - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report. The store error counters, ECC_LOG and the interrupts ECC_CORR and STORE_ERR are checked against the rules of the register map, computed in the test, for directed and random reports of all five units in IDLE, LOADING and RUNNING
