@@ -391,10 +391,8 @@ module kao_post
   logic bank_fail_ctx_q;
   logic [LinePostParityW-1:0] line_p_fail_q;
   logic [LineAddrW-1:0] line_p_fail_addr_q;
-  logic line_p_fail_ctx_q;
   logic [LineMsgParityW-1:0] line_r_fail_q;
   logic [LineAddrW-1:0] line_r_fail_addr_q;
-  logic line_r_fail_ctx_q;
 
   // Follow every read to its data cycle, then register its mismatches
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -433,9 +431,7 @@ module kao_post
     bank_fail_addr_q     <= bank_data_addr_q;
     bank_fail_ctx_q      <= bank_data_ctx_q;
     line_p_fail_addr_q   <= line_p_data_addr_q;
-    line_p_fail_ctx_q    <= tail_q[2].ctx;
     line_r_fail_addr_q   <= line_r_data_addr_q;
-    line_r_fail_ctx_q    <= tail_q[5].ctx;
   end
 
   // Count the failing words and describe one
@@ -446,6 +442,17 @@ module kao_post
   logic line_r_failed;
   ecc_report_t report_d;
   logic [Contexts-1:0] store_err_d;
+
+  // Hold the line store failures until the write cycle of their beat
+  // A dropped write-back belongs to an abandoned iteration, whose line store
+  // words cannot reach the window, so their failures are counted but flag no
+  // context. The drop is known only in stage W, so these flags pulse in W + 1.
+  // line_r_flag_q[k] holds the failure of the beat in stage W - k.
+  logic [3:0] line_r_flag_q;
+  logic line_p_flag_q;
+  logic line_flag;
+
+  assign line_flag = (line_r_flag_q[0] || line_p_flag_q) && !write_drop;
 
   always_comb begin
     report_d = '0;
@@ -462,12 +469,13 @@ module kao_post
     if (line_r_failed) begin
       report_d.store = StoreLineMsg;
       report_d.addr  = EccAddrW'(line_r_fail_addr_q);
-      store_err_d[line_r_fail_ctx_q] = 1'b1;
     end
     if (line_p_failed) begin
       report_d.store = StoreLinePost;
       report_d.addr  = EccAddrW'(line_p_fail_addr_q);
-      store_err_d[line_p_fail_ctx_q] = 1'b1;
+    end
+    if (line_flag) begin
+      store_err_d[tail_q[0].ctx] = 1'b1;
     end
     for (int slot = Slots - 1; slot >= 0; slot--) begin
       if (bank_failed[slot]) begin
@@ -481,11 +489,15 @@ module kao_post
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecc_o       <= '0;
-      store_err_o <= '0;
+      line_r_flag_q <= '0;
+      line_p_flag_q <= 1'b0;
+      ecc_o         <= '0;
+      store_err_o   <= '0;
     end else begin
-      ecc_o       <= report_d;
-      store_err_o <= store_err_d;
+      line_r_flag_q <= {line_r_failed, line_r_flag_q[3:1]};
+      line_p_flag_q <= line_p_failed;
+      ecc_o         <= report_d;
+      store_err_o   <= store_err_d;
     end
   end
 
@@ -678,10 +690,11 @@ module kao_post
   `KAO_ASSERT(MessageDataOnTime, line_r_data_valid_q == line_r_data_due)
   `KAO_ASSERT_KNOWN(ReportKnown, {ecc_o, store_err_o})
   `KAO_ASSERT(ReportNeverCorrected, ecc_o.corrected == '0)
-  `KAO_ASSERT(ReportWithStoreErr, (ecc_o.uncorrectable != '0) == (store_err_o != '0))
   `KAO_ASSERT(ReportZeroWhenClean, ecc_o.uncorrectable == '0 |-> ecc_o == '0)
   `KAO_ASSERT(ReportAfterRead, ecc_o.uncorrectable != '0 |-> $past(
               bank_read_any, 3) || $past(line_p_read_ahead, 4) || $past(line_r_read_ahead, 4))
+  `KAO_ASSERT(StoreErrAfterRead, store_err_o != '0 |-> $past(
+              bank_read_any, 3) || $past(line_p_read_ahead, 5) || $past(line_r_read_ahead, 8))
 `endif
 
 endmodule

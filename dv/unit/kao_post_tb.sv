@@ -151,6 +151,7 @@ module kao_post_tb;
   int unsigned data_flips;
   int unsigned line_post_flips;
   int unsigned line_msg_flips;
+  int unsigned dropped_line_flips;
   int unsigned failing_reads[store_e];
   int unsigned report_cycles;
   int unsigned multi_reports;
@@ -280,7 +281,7 @@ module kao_post_tb;
   // Expect a failing read in a report cycle
   // The report counts every failing word and describes the lowest failing
   // bank, else the P_old word, else the R_old word.
-  function automatic void expect_fail(int cycle, store_e store, int bank, int address, int ctx);
+  function automatic void expect_fail(int cycle, store_e store, int bank, int address);
     ecc_report_t report;
     int rank;
     rank = (store == StorePost) ? bank : (store == StoreLinePost) ? Slots : Slots + 1;
@@ -293,15 +294,20 @@ module kao_post_tb;
     end
     report.uncorrectable = report.uncorrectable + EccCountW'(1);
     exp_report[cycle] = report;
+    failing_reads[store] = (failing_reads.exists(store) ? failing_reads[store] : 0) + 1;
+  endfunction
+
+  // Expect a store_err_o pulse for a context
+  function automatic void expect_flag(int cycle, int ctx);
     exp_store_err[cycle] = (exp_store_err.exists(cycle) ? exp_store_err[cycle] : '0) |
         Contexts'(1 << ctx);
-    failing_reads[store] = (failing_reads.exists(store) ? failing_reads[store] : 0) + 1;
   endfunction
 
   // Expect the report of a bank read when the word holds a visible flip
   function automatic void bank_read(int cycle, int ctx, int slot, int col);
     if (bank_fails(bank_mask[ctx][slot][col])) begin
-      expect_fail(cycle + int'(BankReportStage), StorePost, slot, ctx * Cols + col, ctx);
+      expect_fail(cycle + int'(BankReportStage), StorePost, slot, ctx * Cols + col);
+      expect_flag(cycle + int'(BankReportStage), ctx);
     end
   endfunction
 
@@ -339,7 +345,10 @@ module kao_post_tb;
 
   // Flip one parity bit of the line store words of a beat after their write
   // A P_old flip may also hit the data of a slot that the beat does not write.
-  function automatic void flip_line(int ctx, int start, bit layer_beat, slot_t [Slots-1:0] slots);
+  // Both words are reported when read, and they flag the context in stage
+  // W + 1 unless the beat's write-back is dropped.
+  function automatic void flip_line(int ctx, int start, bit layer_beat, slot_t [Slots-1:0] slots,
+                                    bit dropped);
     logic [FlipW-1:0] mask;
     int address;
     int unused_slot;
@@ -355,13 +364,15 @@ module kao_post_tb;
       mask[LinePostDataW+$urandom_range(0, LinePostParityW-1)] = 1'b1;
     end
     pending_flips.push_back('{start + 3, FlipLinePost, 0, address, mask});
-    expect_fail(start + write_latency_cycles, StoreLinePost, 0, address, ctx);
+    expect_fail(start + write_latency_cycles, StoreLinePost, 0, address);
+    if (dropped) dropped_line_flips++;
+    else expect_flag(start + write_latency_cycles + 1, ctx);
     line_post_flips++;
     if (layer_beat) begin
       mask = '0;
       mask[LineMsgDataW+$urandom_range(0, LineMsgParityW-1)] = 1'b1;
       pending_flips.push_back('{start + 3, FlipLineMsg, 0, address, mask});
-      expect_fail(start + write_latency_cycles - 3, StoreLineMsg, 0, address, ctx);
+      expect_fail(start + write_latency_cycles - 3, StoreLineMsg, 0, address);
       line_msg_flips++;
     end
   endfunction
@@ -1119,7 +1130,7 @@ module kao_post_tb;
               if (fault_config && $urandom_range(0, 2) == 0) begin
                 int b;
                 b = int'($urandom_range(0, count - 1));
-                flip_line(ctx, next + b, 1'b1, beats[b].slot);
+                flip_line(ctx, next + b, 1'b1, beats[b].slot, job.drop);
               end
             end else begin
               beat_t beats[Cols];
@@ -1128,7 +1139,7 @@ module kao_post_tb;
               if (fault_config && job.kind == BeatInject && $urandom_range(0, 1) == 0) begin
                 int col;
                 col = int'($urandom_range(0, Cols - 1));
-                flip_line(ctx, next + col, 1'b0, beats[col].slot);
+                flip_line(ctx, next + col, 1'b0, beats[col].slot, 1'b0);
               end
             end
             prefer = ctx + 1;
@@ -1175,6 +1186,7 @@ module kao_post_tb;
     data_flips = 0;
     line_post_flips = 0;
     line_msg_flips = 0;
+    dropped_line_flips = 0;
     report_cycles = 0;
     multi_reports = 0;
     flagged_contexts = '0;
@@ -1205,6 +1217,8 @@ module kao_post_tb;
     $display("kao_post_tb: %0d cycles with RAM enables counted", access_checks);
     $display("kao_post_tb: %0d bank flips (%0d in data, %0d silent), %0d P_old and %0d R_old flips",
              bank_flips, data_flips, silent_flips, line_post_flips, line_msg_flips);
+    $display("kao_post_tb: %0d line store flips in beats whose write-back is dropped",
+             dropped_line_flips);
     $display("kao_post_tb: %0d, %0d and %0d failing bank, P_old and R_old reads", failing_reads[
              StorePost], failing_reads[StoreLinePost], failing_reads[StoreLineMsg]);
     $display("kao_post_tb: %0d report cycles, %0d with several words, contexts flagged %b",
@@ -1214,7 +1228,7 @@ module kao_post_tb;
         q_clips == 0 || low_clips == 0 || fallback_sign_changes == 0 ||
         failing_reads[StorePost] == 0 || failing_reads[StoreLinePost] == 0 ||
         failing_reads[StoreLineMsg] == 0 || data_flips == 0 || silent_flips == 0 ||
-        multi_reports == 0 || flagged_contexts != '1) begin
+        multi_reports == 0 || flagged_contexts != '1 || dropped_line_flips == 0) begin
       $display("FAIL kao_post_tb: a scenario was not exercised");
       $fatal(1);
     end
