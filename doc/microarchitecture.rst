@@ -58,14 +58,14 @@ Engine pipeline
      - post, msg, relay, window
      - Bank read addresses from the slot descriptors (bank ``s``, address ``ctx * 12 + col``). Message read at the first beat of a layer (address ``ctx * 16 + layer``). With ``zero_msg`` the read is skipped and the old message is zero. Prior and strength reads for pass beats. Syndrome read at the first beat of a layer.
    * - 1
-     - post
-     - Bank, message, table and syndrome data arrive and are registered. kao_window registers the syndrome word address in stage 0 and picks the word from its buffers in stage 1, then holds it until the next read.
+     - post, msg
+     - Bank, message, table and syndrome data arrive and are registered. kao_window registers the syndrome word address in stage 0 and picks the word from its buffers in stage 1, then holds it until the next read. The parity of every bank and message word read is formed again beside the data path.
    * - 2
-     - post, relay
-     - Injection for pass beats. ``P_old`` in column order and the beat's ``R_old`` are written to the line store. Solution, capture and fallback beats send the hard decisions of the bank data to kao_relay (``hard_beat_t``).
+     - post, msg, relay
+     - Injection for pass beats. ``P_old`` in column order and the beat's ``R_old`` are written to the line store with their parity. Solution, capture and fallback beats send the hard decisions of the bank data to kao_relay (``hard_beat_t``). The parity mismatches of the bank and message reads are registered.
    * - 3, 4
-     - post
-     - Forward y shift, then x shift, of every slot into detector order.
+     - post, msg
+     - Forward y shift, then x shift, of every slot into detector order. The bank and message read checks are reported on ``ecc_o`` and ``store_err_o`` in stage 3.
    * - 5
      - post
      - ``Q = sat(P - R_old)`` and the beat's parity contribution.
@@ -80,16 +80,19 @@ Engine pipeline
      - ``R_old`` is read from the line store and registered.
    * - W - 4
      - post
-     - ``DeltaR = R_new - R_old`` per edge, from the layer's new message and the registered ``R_old``.
+     - ``DeltaR = R_new - R_old`` per edge, from the layer's new message and the registered ``R_old``. The parity mismatches of the ``R_old`` read are registered.
    * - W - 3, W - 2
      - post
-     - Inverse y shift, then inverse x shift, into column order. ``P_old`` is read from the line store in W - 3 and registered in W - 2.
+     - Inverse y shift, then inverse x shift, into column order. ``P_old`` is read from the line store in W - 3 and registered in W - 2. The ``R_old`` check is reported on ``ecc_o`` in W - 3.
    * - W - 1
      - post
-     - Merge of repeated columns, ``P_new = sat(P_old + sum)``, flip detection.
+     - Merge of repeated columns, ``P_new = sat(P_old + sum)``, flip detection. The parity mismatches of the ``P_old`` read are registered.
    * - W
      - post, conv
-     - Bank write, unless the beat carries ``merge_next`` in that slot, is a solution or capture beat, or is a layer beat of a context whose drop flag is set. The write event reaches kao_conv.
+     - Bank write with parity, unless the beat carries ``merge_next`` in that slot, is a solution or capture beat, or is a layer beat of a context whose drop flag is set. The write event reaches kao_conv. The ``P_old`` check is reported on ``ecc_o``.
+   * - W + 1
+     - post
+     - A failing ``R_old`` or ``P_old`` read pulses ``store_err_o`` for the beat's context, unless the beat's write-back was dropped in W.
 
 The write latency is ``W = max_beats + 12``, where ``max_beats`` is the longest layer of the image (1 to 4 beats), so W is 13 to 16. The first beat of a longest layer reaches stage ``W - 4`` exactly when the layer's new message appears. A shorter layer's message waits in a small FIFO in kao_post, which pops it at the layer's last beat.
 
@@ -372,15 +375,15 @@ Stores
      - flops
    * - Posterior banks
      - kao_post
-     - 8 x (24 words x 512 bits)
+     - 8 x (24 words x 520 bits), parity included
      - 1R1W
    * - Line stores
      - kao_post
-     - 32 words x 4,096 bits (``P_old``) and 32 words x 1,472 bits (``R_old``, compressed per beat)
+     - 32 words x 4,160 bits (``P_old``) and 32 words x 1,495 bits (``R_old``, compressed per beat), parity included
      - 1R1W
    * - Message store
      - kao_msg
-     - 32 words x 3,008 bits
+     - 32 words x 3,072 bits, parity included
      - 1R1W
    * - Prior table
      - kao_relay
@@ -410,6 +413,125 @@ Stores
 Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an instance above 4,096 bits is built from the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros.
 
 The prior and strength tables are addressed by concatenated fields, ``{basis, col}`` and ``{basis, set, col}``, so the beat reaches the macro address pins without an adder. Columns 12 to 15 of each block are never written or read. A table line is written in the cycle after its last image word, from the assembled line register, so the address and write enable of a table write come from flops.
+
+Parity of the engine stores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The posterior banks, the two line stores of kao_post and the message store of kao_msg keep even parity above their data in the same RAM word. The parity is formed from the write data in the write cycle, so it adds no RAM access. A read word goes on into the data path as it was read, and its check runs beside it in a stage of its own. The parity of every segment is formed again from the read data, the mismatches are registered in the cycle after the data together with the context and address of the read, and the report is registered one cycle later. No stage lies between the issue of a beat and its write-back, so W, the layer spacing and the 96-cycle iteration are unchanged. A failing word is neither corrected nor rewritten, and decoding goes on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 17 37 14 18
+
+   * - Store
+     - Instance below kao_top
+     - Word
+     - Address
+     - Read
+   * - Posterior bank ``s`` (0 to 7)
+     - ``u_post.g_bank[s].u_bank``
+     - 520 bits. Bits 511 to 0 hold the posteriors in column order, lane ``l`` in bits ``8l + 7`` to ``8l``. Bit ``512 + k`` is the parity of bits ``64k + 63`` to ``64k`` (k = 0 to 7).
+     - ``ctx * 12 + col``
+     - Stage 0 of every layer beat in each slot with a valid entry, and of every solution, capture and restart injection beat in each slot whose column exists
+   * - ``P_old`` line store
+     - ``u_post.u_line_post``
+     - 4,160 bits. Bits 4,095 to 0 hold the beat's posteriors in column order, slot ``s`` and lane ``l`` in bits ``512s + 8l + 7`` to ``512s + 8l``. Bit ``4096 + k`` is the parity of bits ``64k + 63`` to ``64k`` (k = 0 to 63).
+     - Line index of the beat's stage 2
+     - Stage W - 3 of every layer and injection beat
+   * - ``R_old`` line store
+     - ``u_post.u_line_msg``
+     - 1,495 bits. Bits 1,471 to 0 hold the beat's old message rows (``edge_line_t``), lane ``l`` in bits ``23l + 22`` to ``23l``. Bit ``1472 + k`` is the parity of bits ``64k + 63`` to ``64k`` (k = 0 to 22).
+     - Line index of the beat's stage 2
+     - Stage W - 6 of every layer beat
+   * - Message store
+     - ``u_msg.u_store``
+     - 3,072 bits. Bits 3,007 to 0 hold the compressed message (``cmsg_word_t``), lane ``l`` in bits ``47l + 46`` to ``47l``. Bit ``3008 + l`` is the parity of lane ``l``.
+     - ``ctx * 16 + layer``
+     - Stage 0 of the first beat of every layer that does not carry ``zero_msg``
+
+The line index is 0 after reset and advances by one in every engine clock cycle, modulo 32. A beat writes both line stores at the index that it sees in stage 2 and reads them back at the same index. The injection pass of leg 0 does not read the banks, a slot without a valid entry is not read, and a layer beat with ``zero_msg`` does not read the message store, so none of these is checked.
+
+Both units report on ``ecc_o`` (``ecc_report_t``) and ``store_err_o``. The report is all zero in a cycle with no failing word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Value
+   * - ``ecc_o.corrected``
+     - Always 0, because parity corrects nothing.
+   * - ``ecc_o.uncorrectable``
+     - The number of failing words whose report is due in this cycle, 0 to 10 in kao_post (8 banks and both line stores) and 0 or 1 in kao_msg.
+   * - ``ecc_o.store``
+     - ``StorePost``, ``StoreLinePost``, ``StoreLineMsg`` or ``StoreMsg`` for the word described. When several words fail in one cycle, kao_post describes the lowest failing bank, else the ``P_old`` word, else the ``R_old`` word.
+   * - ``ecc_o.addr``
+     - The address of the table above in bits 4 to 0. For a bank word, bits 11 to 9 hold the bank number ``s``. All other bits are 0.
+   * - ``store_err_o[c]``
+     - High for one cycle when a failing read that flags context ``c`` is due. Several failing reads due in one cycle give one pulse.
+
+The report of a read is due in the following stages of the beat that made it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Data
+     - Mismatch registered
+     - ``ecc_o``
+     - ``store_err_o``
+   * - Bank, stage 0
+     - 1
+     - 2
+     - 3
+     - 3
+   * - Message, stage 0
+     - 1
+     - 2
+     - 3
+     - 3
+   * - ``R_old``, stage W - 6
+     - W - 5
+     - W - 4
+     - W - 3
+     - W + 1
+   * - ``P_old``, stage W - 3
+     - W - 2
+     - W - 1
+     - W
+     - W + 1
+
+A failing read flags the context of the beat that made it. Every word is checked whole, also where the beat does not use the data: in lanes at or above Z (a segment spans eight lanes), in the ``P_old`` slots without a valid entry and in the ``R_old`` rows of lanes at or above Z. The one exception is a line-store read of a layer beat whose write-back is dropped. It is counted in ``ecc_o`` but flags no context, because such a beat belongs to the iteration issued ahead of a converged verdict and its line-store words reach nothing but the dropped write. The drop is known in stage W, which is why the line-store flags come in W + 1. Bank and message reads of such a beat do flag the context. Every bank word that they read is read again by the solution pass of the same window, so the window would be flagged by that pass anyway. A message read by the first layer of that iteration can flag a window that converged on clean words. A model that checks the flags must therefore accept a flag for any failing read made by a beat of the context between the window's start and its result, except for the line-store reads of dropped beats.
+
+Every check register is reloaded in every engine cycle. The last flag of a beat is due in W + 1 and the engine clock runs at least 4 cycles past the last write-back, so ``ecc_o`` and ``store_err_o`` of both units are zero whenever the engine clock stops. The assertion ``EngineReportsIdle`` in kao_top checks this on ``clk_i``.
+
+The parity widens the words, which changes the macro tiling of ``kao_ram_1r1w``. The wrapper still picks the 32x46 register file for every store at 64 lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Tiles without parity
+     - Tiles with parity
+     - Control copies
+   * - Posterior banks
+     - 8 x 12
+     - 8 x 12
+     - 1 each
+   * - ``P_old`` line store
+     - 90
+     - 91
+     - 7 (6 without parity)
+   * - ``R_old`` line store
+     - 32
+     - 33
+     - 3
+   * - Message store
+     - 66
+     - 67
+     - 5
+
+The four stores take 187 tiles in place of 184. In the 1-lane top the ``P_old`` word of 65 bits moves from one 64x64 tile to two 32x46 tiles, and the other three stores keep one tile each. The macro threshold scales with the lane count like the word widths, so these stores are built from macros at every lane count, and none of them is a flop store left without protection.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -462,7 +584,7 @@ Before placement no net is buffered, and Yosys merges equal gates and equal flop
    * - ``RegisterControl``
      - Flops with reset, marked ``keep``
      - One cycle before the access
-     - Line stores of kao_post (6 for ``P_old``, 3 for ``R_old``)
+     - Line stores of kao_post (7 for ``P_old``, 3 for ``R_old``)
    * - ``BufferControl``
      - One ``BUFx4_ASAP7_75t_R`` per control bit, marked ``keep``
      - In the access cycle
@@ -470,7 +592,7 @@ Before placement no net is buffered, and Yosys merges equal gates and equal flop
 
 Synthesis merges flops that share their input and folds a plain assignment or a gate equal to another one back into one net. The registered copies and the read-valid flops are therefore marked ``keep``, and the buffered copies are instantiated library cells, which Yosys leaves in place. The write data stays in the access cycle in both modes. Set at most one of the two parameters. Connect ``rst_ni`` when you set ``RegisterControl``, because the input defaults to high. A wrapper on flops, or with neither parameter set, passes its controls through as one copy.
 
-The message store is one ``kao_ram_1r1w`` with ``BufferControl`` set. At 64 lanes it takes 66 tiles of the 32x46 register file in 5 groups of up to 14 tiles. kao_msg receives the beat in the access cycle, so it cannot use ``RegisterControl``, which needs the address a cycle earlier. The read happens in stage 0 and the data arrives in stage 1.
+The message store is one ``kao_ram_1r1w`` with ``BufferControl`` set. At 64 lanes it takes 67 tiles of the 32x46 register file in 5 groups of up to 14 tiles. kao_msg receives the beat in the access cycle, so it cannot use ``RegisterControl``, which needs the address a cycle earlier. The read happens in stage 0 and the data arrives in stage 1.
 
 The port enable of ``kao_reset_sync`` is a flop that only sets, when the second synchronizer stage is high. It opens on the same edge as ``sync_q[2]`` but has a different input, so Yosys does not merge the two and the handshake outputs stay off the reset net.
 

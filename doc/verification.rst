@@ -170,10 +170,10 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_cnu
    * - ``msg``
      - kao_msg_tb
-     - kao_msg with a behavioral store
+     - kao_msg with a behavioral store, with message words flipped through the ``flip`` backdoor after 5,000 clean cycles
    * - ``msg_asap7``
      - kao_msg_tb
-     - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``)
+     - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``), clean, because the macro models have no backdoor
    * - ``ingress``
      - kao_ingress_tb
      - kao_ingress
@@ -194,13 +194,18 @@ The 15 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_conv
    * - ``post``
      - kao_post_tb
-     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg
+     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg, with bank and line-store words flipped in configurations 1, 3 and 5
    * - ``sched``
      - kao_sched_tb
      - kao_sched with kao_sched_steer and kao_sched_board
    * - ``relay``
      - kao_relay_tb
      - kao_relay with kao_adder_tree
+
+Store parity in the unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies.
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
