@@ -196,10 +196,10 @@ The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_cnu
    * - ``msg``
      - kao_msg_tb
-     - kao_msg with a behavioral store
+     - kao_msg with a behavioral store, with message words flipped through the ``flip`` backdoor after 5,000 clean cycles
    * - ``msg_asap7``
      - kao_msg_tb
-     - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``)
+     - kao_msg on register-file tiles with buffered control copies (``KAO_ASAP7``), clean, because the macro models have no backdoor
    * - ``ingress``
      - kao_ingress_tb
      - kao_ingress, with single and double flips in FIFO words checked against the read data, ``fifo_rd_err_o`` and ``ecc_o``
@@ -223,7 +223,7 @@ The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_conv
    * - ``post``
      - kao_post_tb
-     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg
+     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg, with bank and line-store words flipped in configurations 1, 3 and 5
    * - ``sched``
      - kao_sched_tb
      - kao_sched with kao_sched_steer and kao_sched_board
@@ -239,6 +239,11 @@ The store tests flip bits of a RAM word with the ``flip`` backdoor of the RAM mo
 A corrected error must leave every beat equal to the model's run without the flip. For a window flagged STORE_ERR the model takes the committed bits from the correction beats and the iteration and leg counts from the status beat, so detected errors are tested in debug mode. It checks that the flags are those of a flagged window (unconverged and not converged, skipped only with an all-zero syndrome, escalated exactly when the ring is on), that the committed bits lie on existing columns and lanes, and that each frame update follows from the committed bits and the observable masks, either as loaded or with the flip. The window then forwards its residual like any unconverged window that is not final, so the next window's patched syndrome, its decode and its escalation record are compared with a model that has taken the adopted bits. A test declares which windows read the failing word. A flag on any other window, or a missing flag on a window that must carry it, fails the test. A double error made of two check bits of one segment leaves the data as written, so the windows decode the syndrome that the model expects.
 
 Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR and STORE_ERR with their enables and the level output, and the count of flagged windows.
+
+Store parity in the unit tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies.
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
