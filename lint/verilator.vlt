@@ -13,8 +13,3 @@ lint_off -rule UNDRIVEN -file "*rtl/asap7/*"
 // The package holds constants for every unit, and a build of one unit uses
 // only a few of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/kao_pkg.sv"
-
-// Each unit drives its own element of the store-check reports in kao_top, and
-// the elements of units without store checks stay open until those units gain
-// them. The waiver matches nothing once every element is driven.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kao_top.sv" -match "*'ecc_report'*"

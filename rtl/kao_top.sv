@@ -135,7 +135,6 @@ module kao_top
   logic fifo_rd_gnt;
   logic [DetW-1:0] fifo_rd_data;
   logic fifo_rd_err;
-  ecc_report_t [EccUnits-1:0] ecc_report;
   logic [Bases-1:0] fifo_free;
   logic [Bases-1:0][FifoLevelW-1:0] fifo_level;
   logic backpressure;
@@ -352,15 +351,6 @@ module kao_top
     .sram_access_o   (sram_ingress)
   );
 
-  // Tie off the reports of units without read checks and sink what no register reads yet
-  assign ecc_report[EccPost] = '0;
-  assign ecc_report[EccMsg] = '0;
-  assign ecc_report[EccRelay] = '0;
-  assign ecc_report[EccCommit] = '0;
-
-  logic unused_ecc;
-  assign unused_ecc = ^ecc_report;
-
   // Window buffers
   kao_window u_window (
     .clk_i              (clk_i),
@@ -576,9 +566,6 @@ module kao_top
     .sram_access_o      (sram_commit),
     .ecc_o              (ecc_report[EccCommit])
   );
-
-  // Tie the reports of the units that do not check their reads yet
-  assign ecc_report[EccIngress] = '0;
 
   // AXI4 manager
   kao_dma u_dma (
