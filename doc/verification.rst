@@ -379,6 +379,8 @@ Formal proofs
 
 ``make formal`` runs every proof file ``formal/kao_*.sby``, each with a limit of 900 s, and reports a proof in BMC mode as bounded only, with its depth. The five SymbiYosys proofs are described in the Formal proofs guide of the ``formal`` folder. They cover the R_new FIFO of kao_post (k-induction, depth 16, at 2 lanes), the detector FIFO of kao_ingress at 2 lanes and 8 rounds (k-induction, depth 12), the AXI4 rules of kao_dma (k-induction, depth 24), its write progress (bounded, depth 60), and buffer ownership with the buffer release order in kao_window (k-induction, depth 3, at 2 lanes with the 64-round FIFO). The kao_window proof found that a release arriving while the previous buffer of the basis still waited to return (behind its escalation record) overwrote that return, and kao_window now holds the next offer until the return is done. The kao_dma proof showed that a fetch start in the cycle of a burst launch counted a burst that was never issued, and that launch is now suppressed. Neither case showed in the top-level tests. All five passed in ``bash .ci/run`` on commit 635d314, in 231 s on 8 cores. Some proved properties have no concurrent SVA counterpart run in Verilator yet, and the Formal proofs guide lists them.
 
+Five more proofs cover the store protection codes for any data word. ``secded_short`` (k-induction, depth 1) proves the SECDED codec at 2, 4, 6, 8, 12, 16 and 32 data bits: a clean word passes with no flag, every single error in a data or check bit is corrected, and every double error is reported as uncorrectable. ``secded_48`` and ``secded_64`` prove the same at 48 and 64 bits in BMC runs of depth 56 and 73, which step through every pair of flipped bits and are therefore complete. ``secded_word`` (k-induction, depth 1) proves the clean word and every single error of a 72-bit word of two segments, and ``parity`` (k-induction, depth 1) proves that kao_parity flags every single error in its own segment and no clean word, on the posterior, line and message store shapes. The ``secded`` unit test checks the same properties in Verilator at every store width up to 1,024 bits. On a shared machine ``secded_64`` took 451 s and ``secded_48`` 185 s.
+
 The eqy proofs of mutant rows 32, 34, 53 and 55 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
 CI run time
