@@ -301,7 +301,7 @@ The figures of the table below were measured on commit 98fbe62 with ``make -f dv
 
 Apart from ``backpressure_1004``, which was added after these runs, every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``).
 
-The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets. The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
+The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets, and again in ``make model-check`` after the model began to accept both cut flags (65 s for the comparison). The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
 
 .. list-table:: Figures measured by ``make test`` (commit 98fbe62)
    :header-rows: 1
