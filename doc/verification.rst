@@ -341,7 +341,7 @@ The figures of the table below were measured on commit 98fbe62 with ``make -f dv
 
 Apart from ``backpressure_1004``, which was added after these runs, every test of the plan passes, with all block assertions on, in the coverage build that ``make ci`` uses, and the ten tests named below pass in ``make test`` as well. The unit tests of the shifter, the RAM wrappers (behavioral and macro models), kao_cnu (against its independent model), kao_msg (behavioral and macro models), kao_ingress, kao_window, kao_sched, kao_post, kao_relay, kao_conv, kao_commit, kao_csr and kao_dma pass as well. The reference model has its own self-test (``dv/model/kao_model_selftest.sv``), which runs in ``make test-unit`` as the unit test ``model_selftest``.
 
-The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets. The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
+The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets, and again in ``make model-check`` after the model began to accept both cut flags (65 s for the comparison). The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
 
 .. list-table:: Figures measured by ``make test`` (commit 98fbe62)
    :header-rows: 1
@@ -424,7 +424,7 @@ Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at th
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
 
-Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names. That test is not in this tree yet, so the row has not run, and it was committed before any run.
+Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names, and the row was committed before any run. With the row applied by hand to a copy of the tree, ``two_cuts`` fails: X window 0 of ``mixed_beats`` and Z window 0 of ``mixed_beats_z`` end converged after the leg-0 iteration in which both cuts were raised with the watermark flag alone (flags 0x05), and CNT_DL_CUTS reads 0. ``two_cuts_leg`` fails as well, on Z window 1 of ``full_size``, whose leg 1 converges in the iteration of the cuts. ``make mutants`` has not run the row.
 
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
 
