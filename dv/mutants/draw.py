@@ -11,7 +11,7 @@ import sys
 
 UNITS = [
     "kao_ingress", "kao_window", "kao_sched", "kao_post", "kao_cnu", "kao_msg",
-    "kao_conv", "kao_relay", "kao_commit", "kao_csr", "kao_dma",
+    "kao_conv", "kao_relay", "kao_commit", "kao_csr", "kao_dma", "kao_secded", "kao_parity",
 ]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -67,6 +67,8 @@ TEST_OF_UNIT = {
     "kao_commit": "commit",
     "kao_csr": "csr",
     "kao_dma": "dma",
+    "kao_secded": "secded",
+    "kao_parity": "secded",
 }
 
 
