@@ -121,8 +121,9 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              debug_back_to_back:173 debug_held_toggle:174 debug_stall:175 cfg_settle_late:176 \
              cfg_settle_reload:177 debug_clear_deadline:178 \
              short_rounds_clear:179 mixed_beats_overlap:180 flip_in_flight:181 backpressure_1004:1004 \
-             ecc_fifo:201 ecc_check_bit:202 ecc_prior:203 ecc_strength:204 ecc_obs:205 \
-             store_err_fifo:211 store_err_obs:212 store_err_obs_ring_off:213 store_err_last:214
+             ecc_fifo:201 ecc_check_bit:202 ecc_prior:203 ecc_strength:204 ecc_obs:205 ecc_solution:206 \
+             store_err_fifo:211 store_err_obs:212 store_err_obs_ring_off:213 store_err_last:214 \
+             store_err_best:215
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 

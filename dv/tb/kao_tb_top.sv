@@ -1050,6 +1050,8 @@ module kao_tb_top;
       "ecc_prior": test_ecc_prior();
       "ecc_strength": test_ecc_strength();
       "ecc_obs": test_ecc_obs();
+      "ecc_solution": test_ecc_solution();
+      "store_err_best": test_store_err_best();
       "store_err_fifo": test_store_err_fifo();
       "store_err_obs": test_store_err_obs(1, 0);
       "store_err_obs_ring_off": test_store_err_obs(0, 0);

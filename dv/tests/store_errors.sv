@@ -7,6 +7,7 @@ localparam int unsigned PriorStoreW = PriorWordW + secded_check_width(PriorWordW
 localparam int unsigned StrengthStoreW =
     StrengthWordW + secded_check_width(StrengthWordW, EccSegmentW);
 localparam int unsigned ObsStoreW = ObsWordW + secded_check_width(ObsWordW, EccSegmentW);
+localparam int unsigned HardStoreW = HardWordW + secded_check_width(HardWordW, EccSegmentW);
 localparam int unsigned FlipW = 2048;
 
 // Registers of the store checks
@@ -69,6 +70,93 @@ always @(posedge clk_i) begin
     end
   end
 end
+
+// Reads of the solution stores, which only the commit read makes
+typedef struct {
+  longint unsigned cycle;
+  int unsigned ctx;
+  int unsigned store;
+  int unsigned addr;
+} tb_store_read_t;
+
+tb_store_read_t solution_reads[$];
+
+always @(posedge clk_i) begin
+  if (!rst_ni) begin
+    solution_reads.delete();
+  end else begin
+    if (u_dut.u_relay.g_context[0].g_store[0].u_store.req_i &&
+        !u_dut.u_relay.g_context[0].g_store[0].u_store.we_i) begin
+      solution_reads.push_back('{cycle, 0, 0, int'(u_dut.u_relay.g_context[0].g_store[0].u_store.addr_i)});
+    end
+    if (u_dut.u_relay.g_context[0].g_store[1].u_store.req_i &&
+        !u_dut.u_relay.g_context[0].g_store[1].u_store.we_i) begin
+      solution_reads.push_back('{cycle, 0, 1, int'(u_dut.u_relay.g_context[0].g_store[1].u_store.addr_i)});
+    end
+    if (u_dut.u_relay.g_context[1].g_store[0].u_store.req_i &&
+        !u_dut.u_relay.g_context[1].g_store[0].u_store.we_i) begin
+      solution_reads.push_back('{cycle, 1, 0, int'(u_dut.u_relay.g_context[1].g_store[0].u_store.addr_i)});
+    end
+    if (u_dut.u_relay.g_context[1].g_store[1].u_store.req_i &&
+        !u_dut.u_relay.g_context[1].g_store[1].u_store.we_i) begin
+      solution_reads.push_back('{cycle, 1, 1, int'(u_dut.u_relay.g_context[1].g_store[1].u_store.addr_i)});
+    end
+  end
+end
+
+task automatic flip_solution(int unsigned ctx, int unsigned store, int unsigned addr,
+                             logic [FlipW-1:0] mask);
+  case ({ctx[0], store[0]})
+    2'b00: u_dut.u_relay.g_context[0].g_store[0].u_store.flip(addr, HardStoreW'(mask));
+    2'b01: u_dut.u_relay.g_context[0].g_store[1].u_store.flip(addr, HardStoreW'(mask));
+    2'b10: u_dut.u_relay.g_context[1].g_store[0].u_store.flip(addr, HardStoreW'(mask));
+    default: u_dut.u_relay.g_context[1].g_store[1].u_store.flip(addr, HardStoreW'(mask));
+  endcase
+endtask
+
+// Flip the column words of both solution stores of a context over the commit read of its
+// window k. The read of column 0 starts it, and the read of the column ends it, so only that
+// read sees the flips. The store that is not read is the candidate, which no read reaches.
+task automatic flip_over_commit(int unsigned ctx, int unsigned k, int unsigned col,
+                                logic [FlipW-1:0] best_mask, logic [FlipW-1:0] candidate_mask,
+                                output int best_addr);
+  longint unsigned start = cycle;
+  int unsigned windows_seen = 0;
+  int unsigned cursor = 0;
+  int best = -1;
+  best_addr = -1;
+  while (best < 0 && cycle < start + InjectWait) begin
+    @(negedge clk_i);
+    while (cursor < solution_reads.size()) begin
+      if (solution_reads[cursor].ctx == ctx && solution_reads[cursor].addr == 0) begin
+        if (windows_seen == k) best = solution_reads[cursor].store;
+        windows_seen++;
+      end
+      cursor++;
+    end
+  end
+  if (best < 0) begin
+    tb_error($sformatf("no commit read of window %0d of context %0d", k, ctx));
+    return;
+  end
+  flip_solution(ctx, best, col, best_mask);
+  flip_solution(ctx, 1 - best, col, candidate_mask);
+  best_addr = 32 * ctx + 16 * best + col;
+  tb_note($sformatf(
+          "column %0d of solution store %0d (best) and %0d (candidate) of context %0d flipped over the commit read of window %0d",
+          col,
+          best,
+          1 - best,
+          ctx,
+          k
+          ));
+  while (cycle < start + InjectWait) begin
+    @(negedge clk_i);
+    if (solution_reads[solution_reads.size()-1].addr == col) break;
+  end
+  flip_solution(ctx, best, col, best_mask);
+  flip_solution(ctx, 1 - best, col, candidate_mask);
+endtask
 
 function automatic logic [FlipW-1:0] flip_bits(int unsigned first, int second = -1);
   logic [FlipW-1:0] mask = '0;
@@ -388,7 +476,36 @@ task automatic test_ecc_obs();
   check_store_report(1, 0, StoreObs, addr, 0);
 endtask
 
+task automatic test_ecc_solution();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  cfg_debug = 0;
+  tb_note("single errors in column 11 of both solution stores of Z over the commit read of window 3");
+  fork
+    flip_over_commit(1, 3, Cols - 1, flip_bits(64 * 2 + 5), flip_bits(64 * 1 + 7), addr);
+  join_none
+  run_case(tcase);
+  check_store_report(1, 0, StoreBest, addr, 0);
+endtask
+
 // Detected errors in debug mode
+
+// Two data bits of round 1 in the best word, so the window commits them as read
+task automatic test_store_err_best();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  cfg_debug = 1;
+  tb_note("double error in round 1 of the column 11 best word of X at the commit read of window 5");
+  fork
+    begin
+      flip_over_commit(0, 5, Cols - 1, flip_bits(64 * 1 + 4, 64 * 1 + 9), '0, addr);
+      sb.allow_store_err(0, 5, 1);
+    end
+  join_none
+  run_case(tcase);
+  check_store_report(0, 1, StoreBest, addr, 1);
+  check_flagged(0, 5, 1);
+endtask
 
 // Two check bits of one segment, so the data reads as it was written
 task automatic test_store_err_fifo();
