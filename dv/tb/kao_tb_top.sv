@@ -977,6 +977,9 @@ module kao_tb_top;
   `include "debug_mode.sv"
   `include "debug_clear_deadline.sv"
   `include "review_beats.sv"
+  `include "two_cuts.sv"
+  `include "readout_late.sv"
+  `include "debug_share.sv"
   `include "store_errors.sv"
 
   task automatic run_test();
@@ -1044,6 +1047,10 @@ module kao_tb_top;
       "short_rounds_clear": test_short_rounds_clear();
       "mixed_beats_overlap": test_mixed_beats_overlap();
       "flip_in_flight": test_flip_in_flight();
+      "two_cuts": test_two_cuts(0);
+      "two_cuts_leg": test_two_cuts(1);
+      "readout_late": test_readout_late();
+      "debug_share": test_debug_share();
 `ifndef KAO_GATE
       "ecc_fifo": test_ecc_fifo(0);
       "ecc_check_bit": test_ecc_fifo(1);
