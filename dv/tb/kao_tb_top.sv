@@ -1059,6 +1059,8 @@ module kao_tb_top;
       "ecc_obs": test_ecc_obs();
       "ecc_solution": test_ecc_solution();
       "store_err_best": test_store_err_best();
+      "store_err_post": test_store_err_post();
+      "store_err_msg": test_store_err_msg();
       "store_err_fifo": test_store_err_fifo();
       "store_err_obs": test_store_err_obs(1, 0);
       "store_err_obs_ring_off": test_store_err_obs(0, 0);

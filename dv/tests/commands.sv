@@ -32,13 +32,13 @@ task automatic test_commands();
 
   // Register map
   apb_expect(RegId, '1, BlockId, "ID");
-  apb_expect(RegVersion, '1, BlockVersion, "VERSION");
+  apb_expect(RegVersion, '1, 32'h0001_0002, "VERSION");
   apb_expect(RegClkCtrl, '1, 32'h1, "CLK_CTRL");
   apb_write(RegId, 32'h0, 1);
   apb_expect(RegId, '1, BlockId, "ID after a write");
   apb_write(12'h01C, 32'h0, 1);
   apb_read(12'h01C, data, 1);
-  apb_read(counter_reg(Counters), data, 1);
+  apb_read(12'h0CC, data, 1);
   apb_read(RegIrqTest, data, 1);
   apb_write(RegEscBase, 32'hFFFF_FFFF);
   apb_expect(RegEscBase, '1, 32'hFFFF_FF00, "ESC_RING_BASE low bits");

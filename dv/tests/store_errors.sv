@@ -8,6 +8,8 @@ localparam int unsigned StrengthStoreW =
     StrengthWordW + secded_check_width(StrengthWordW, EccSegmentW);
 localparam int unsigned ObsStoreW = ObsWordW + secded_check_width(ObsWordW, EccSegmentW);
 localparam int unsigned HardStoreW = HardWordW + secded_check_width(HardWordW, EccSegmentW);
+localparam int unsigned BankStoreW = PostWordW + PostWordW / EccSegmentW;
+localparam int unsigned MsgStoreW = MsgWordW + Lanes;
 localparam int unsigned FlipW = 2048;
 
 // Registers of the store checks
@@ -114,17 +116,18 @@ task automatic flip_solution(int unsigned ctx, int unsigned store, int unsigned 
   endcase
 endtask
 
-// Flip the column words of both solution stores of a context over the commit read of its
-// window k. The read of column 0 starts it, and the read of the column ends it, so only that
-// read sees the flips. The store that is not read is the candidate, which no read reaches.
-task automatic flip_over_commit(int unsigned ctx, int unsigned k, int unsigned col,
-                                logic [FlipW-1:0] best_mask, logic [FlipW-1:0] candidate_mask,
-                                output int best_addr);
+// Flip column words over the commit read of window k of a context, and nothing else. The
+// solution-store read of column 0 starts that read and the read of the column ends it, and the
+// mask words are read in the same 12 cycles. The solution store that is not read is the
+// candidate, which no read reaches.
+task automatic flip_over_commit(store_e store, int unsigned ctx, int unsigned k, int unsigned col,
+                                logic [FlipW-1:0] mask, logic [FlipW-1:0] candidate_mask,
+                                output int flipped_addr);
   longint unsigned start = cycle;
   int unsigned windows_seen = 0;
   int unsigned cursor = 0;
   int best = -1;
-  best_addr = -1;
+  flipped_addr = -1;
   while (best < 0 && cycle < start + InjectWait) begin
     @(negedge clk_i);
     while (cursor < solution_reads.size()) begin
@@ -139,23 +142,48 @@ task automatic flip_over_commit(int unsigned ctx, int unsigned k, int unsigned c
     tb_error($sformatf("no commit read of window %0d of context %0d", k, ctx));
     return;
   end
-  flip_solution(ctx, best, col, best_mask);
-  flip_solution(ctx, 1 - best, col, candidate_mask);
-  best_addr = 32 * ctx + 16 * best + col;
-  tb_note($sformatf(
-          "column %0d of solution store %0d (best) and %0d (candidate) of context %0d flipped over the commit read of window %0d",
-          col,
-          best,
-          1 - best,
-          ctx,
-          k
-          ));
+  if (store == StoreObs) begin
+    flipped_addr = table_addr(StoreObs, ctx, 0, col);
+    if (flipped_addr < 0) return;
+    u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
+  end else begin
+    flip_solution(ctx, best, col, mask);
+    flip_solution(ctx, 1 - best, col, candidate_mask);
+    flipped_addr = 32 * ctx + 16 * best + col;
+  end
+  tb_note($sformatf("store %0d column %0d of context %0d flipped over the commit read of window %0d",
+                    store, col, ctx, k));
+
+  // Restore once the column has been read
   while (cycle < start + InjectWait) begin
     @(negedge clk_i);
     if (solution_reads[solution_reads.size()-1].addr == col) break;
   end
-  flip_solution(ctx, best, col, best_mask);
-  flip_solution(ctx, 1 - best, col, candidate_mask);
+  repeat (3) @(negedge clk_i);
+  if (store == StoreObs) begin
+    u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
+  end else begin
+    flip_solution(ctx, best, col, mask);
+    flip_solution(ctx, 1 - best, col, candidate_mask);
+  end
+endtask
+
+task automatic flip_bank(int unsigned bank, int unsigned addr, logic [FlipW-1:0] mask);
+  case (bank)
+    0: u_dut.u_post.g_bank[0].u_bank.flip(addr, BankStoreW'(mask));
+    1: u_dut.u_post.g_bank[1].u_bank.flip(addr, BankStoreW'(mask));
+    2: u_dut.u_post.g_bank[2].u_bank.flip(addr, BankStoreW'(mask));
+    3: u_dut.u_post.g_bank[3].u_bank.flip(addr, BankStoreW'(mask));
+    4: u_dut.u_post.g_bank[4].u_bank.flip(addr, BankStoreW'(mask));
+    5: u_dut.u_post.g_bank[5].u_bank.flip(addr, BankStoreW'(mask));
+    6: u_dut.u_post.g_bank[6].u_bank.flip(addr, BankStoreW'(mask));
+    default: u_dut.u_post.g_bank[7].u_bank.flip(addr, BankStoreW'(mask));
+  endcase
+endtask
+
+// Wait for the first syndrome beat, after which the scoreboard holds the run
+task automatic wait_running();
+  while (taken_log.size() == 0) @(posedge clk_i);
 endtask
 
 function automatic logic [FlipW-1:0] flip_bits(int unsigned first, int second = -1);
@@ -306,35 +334,6 @@ task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart,
   endcase
 endtask
 
-// Flip the mask word of a column from the start of window k's decode to the start of window
-// k + 1's, so that only window k's commit read sees it
-task automatic flip_obs_over_window(int unsigned basis, int unsigned k, int unsigned col,
-                                    logic [FlipW-1:0] mask, bit restore, output int flipped_addr);
-  bit found;
-  flipped_addr = -1;
-  for (int unsigned window = 0; window <= k; window++) begin
-    wait_pass(basis, BeatInject, 0, found);
-    if (!found) return;
-    if (window < k) @(negedge clk_i);
-  end
-  flipped_addr = table_addr(StoreObs, basis, 0, col);
-  if (flipped_addr < 0) return;
-  u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
-  tb_note($sformatf(
-          "mask word 0x%03h (basis %0d column %0d) flipped at the start of window %0d",
-          flipped_addr,
-          basis,
-          col,
-          k
-          ));
-  if (!restore) return;
-  @(negedge clk_i);
-  wait_pass(basis, BeatInject, 0, found);
-  if (!found) return;
-  u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
-  tb_note($sformatf("mask word 0x%03h restored at the start of window %0d", flipped_addr, k + 1));
-endtask
-
 // Windows before and including last of a basis must all have been decoded, which the
 // issue-order injections above assume
 function automatic void expect_decoded(int unsigned basis, int unsigned last);
@@ -467,12 +466,11 @@ task automatic test_ecc_obs();
   kao_tb_case tcase = open_case("bb72_x");
   int addr;
   cfg_debug = 0;
-  tb_note("single error in the column 11 mask word of X over the commit of window 3");
+  tb_note("single error in the column 11 mask word of X over the commit read of window 3");
   fork
-    flip_obs_over_window(0, 3, Cols - 1, flip_bits(16 * 3 + 4), 1, addr);
+    flip_over_commit(StoreObs, 0, 3, Cols - 1, flip_bits(16 * 3 + 4), '0, addr);
   join_none
   run_case(tcase);
-  expect_decoded(0, 4);
   check_store_report(1, 0, StoreObs, addr, 0);
 endtask
 
@@ -482,7 +480,7 @@ task automatic test_ecc_solution();
   cfg_debug = 0;
   tb_note("single errors in column 11 of both solution stores of Z over the commit read of window 3");
   fork
-    flip_over_commit(1, 3, Cols - 1, flip_bits(64 * 2 + 5), flip_bits(64 * 1 + 7), addr);
+    flip_over_commit(StoreBest, 1, 3, Cols - 1, flip_bits(64 * 2 + 5), flip_bits(64 * 1 + 7), addr);
   join_none
   run_case(tcase);
   check_store_report(1, 0, StoreBest, addr, 0);
@@ -498,8 +496,9 @@ task automatic test_store_err_best();
   tb_note("double error in round 1 of the column 11 best word of X at the commit read of window 5");
   fork
     begin
-      flip_over_commit(0, 5, Cols - 1, flip_bits(64 * 1 + 4, 64 * 1 + 9), '0, addr);
+      wait_running();
       sb.allow_store_err(0, 5, 1);
+      flip_over_commit(StoreBest, 0, 5, Cols - 1, flip_bits(64 * 1 + 4, 64 * 1 + 9), '0, addr);
     end
   join_none
   run_case(tcase);
@@ -515,9 +514,10 @@ task automatic test_store_err_fifo();
   tb_note("double error in the FIFO word of X round 9, held by windows 1 and 2");
   fork
     begin
-      wait_fifo_write(9, 0, addr);
+      wait_running();
       sb.allow_store_err(0, 1, 1);
       sb.allow_store_err(0, 2, 1);
+      wait_fifo_write(9, 0, addr);
       if (addr >= 0) flip_store(StoreFifo, addr, flip_bits(SynDataW, SynDataW + 1));
     end
   join_none
@@ -532,26 +532,113 @@ task automatic test_store_err_obs(bit ring_on, bit last_window);
   int addr;
   int unsigned basis = last_window ? 1 : 0;
   int unsigned k = last_window ? 9 : 4;
-  logic [FlipW-1:0] mask = flip_bits(16 * 2 + 3, 16 * 3 + 9);
   cfg_debug = 1;
   if (!ring_on) cfg_ring_size = 0;
   tb_note($sformatf("double error in the column 11 mask word of basis %0d over window %0d, ring %0s",
                     basis, k, ring_on ? "on" : "off"));
   fork
     begin
-      flip_obs_over_window(basis, k, Cols - 1, mask, !last_window, addr);
+      wait_running();
       sb.allow_store_err(basis, k, 1);
       model.flip_obs(basis[0], Cols - 1, 2, 16'h1 << 3);
       model.flip_obs(basis[0], Cols - 1, 3, 16'h1 << 9);
+      flip_over_commit(StoreObs, basis, k, Cols - 1, flip_bits(16 * 2 + 3, 16 * 3 + 9), '0, addr);
     end
   join_none
   run_case(tcase);
-  expect_decoded(basis, last_window ? k : k + 1);
   check_store_report(0, 1, StoreObs, addr, 1);
   check_flagged(basis, k, 1);
   if (sb.windows[basis].size() > k && sb.windows[basis][k].beats[0][30] != last_window) begin
     tb_error($sformatf("basis %0d window %0d: final flag %0b", basis, k,
                        sb.windows[basis][k].beats[0][30]));
+  end
+endtask
+
+// A posterior sign flipped after convergence, before the solution pass reads it
+task automatic test_store_err_post();
+  kao_tb_case tcase = open_case("bb72_x");
+  int unsigned bank;
+  int unsigned reads = 1;
+  bit found;
+  cfg_debug = 1;
+  tb_note("parity error in a posterior of round 1 of X window 2, flipped at its first solution pass");
+  fork
+    begin
+      wait_running();
+      sb.allow_store_err(0, 2, 1);
+      for (int unsigned window = 0; window < 3; window++) begin
+        wait_pass(0, BeatInject, 0, found);
+        @(negedge clk_i);
+      end
+      wait_pass(0, BeatSolve, 0, found);
+      if (found) begin
+        bank = (model.cfg[0].bank[Cols-1] + 1) % Slots;
+        flip_bank(bank, Cols - 1, flip_bits(8 * 4 + 7));
+        tb_note($sformatf("sign of lane 4 flipped in bank %0d word %0d", bank, Cols - 1));
+
+        // A restart injection of the window reads the word once more before it rewrites it
+        do @(negedge clk_i); while (!pass_first(0, BeatInject, 0) && !pass_first(0, BeatInject, 1));
+        if (u_dut.u_sched.beat_o.restart) reads = 2;
+        tb_note($sformatf("the word is read %0d times before it is rewritten", reads));
+      end
+    end
+  join_none
+  run_case(tcase);
+  expect_decoded(0, 2);
+  check_store_report(0, reads, StorePost, (bank << 9) | (Cols - 1), 1);
+  check_flagged(0, 2, 1);
+endtask
+
+// A message read by a later iteration of leg 0. An iteration that was abandoned after a
+// converged verdict may or may not flag the window, so the flag is required only when the model's
+// leg 0 ran that iteration.
+task automatic test_store_err_msg();
+  kao_tb_case tcase = open_case("bb72_x");
+  int unsigned window = 0;
+  int unsigned layer = 0;
+  int unsigned iteration = 0;
+  bit leg0 = 0;
+  bit done = 0;
+  cfg_debug = 1;
+  tb_note("parity error in the message word of the first layer of X window 1 or later, at an iteration after the first");
+  fork
+    begin
+      wait_running();
+      while (!done) begin
+        @(negedge clk_i);
+        if (pass_first(0, BeatInject, 0)) begin
+          window++;
+          iteration = 0;
+          leg0 = 1;
+        end else if (pass_first(0, BeatInject, 1)) begin
+          leg0 = 0;
+        end else if (u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == 1'b0 &&
+                     u_dut.u_sched.beat_o.kind == BeatLayer && u_dut.u_sched.beat_o.first &&
+                     u_dut.u_sched.beat_o.iter_first) begin
+          iteration++;
+          if (leg0 && window >= 2 && !u_dut.u_sched.beat_o.zero_msg) begin
+            layer = u_dut.u_sched.beat_o.layer;
+            sb.allow_store_err(0, window - 1);
+            u_dut.u_msg.u_store.flip(layer, MsgStoreW'(flip_bits(47 * 2 + 3)));
+            tb_note($sformatf("message word %0d flipped at iteration %0d of leg 0 of X window %0d",
+                              layer, iteration, window - 1));
+            done = 1;
+          end
+        end
+      end
+    end
+  join_none
+  run_case(tcase);
+  check_store_report(0, 1, StoreMsg, layer, sb.count_store_err);
+  if (sb.count_store_err > 1) tb_error($sformatf("%0d windows flagged", sb.count_store_err));
+  if (window >= 1 && sb.windows[0].size() >= window) begin
+    kao_window_state state = model.windows[0][window-1];
+    bit flagged = sb.windows[0][window-1].beats[0][11];
+    if (!flagged && (state.leg_iterations.size() == 0 || state.leg_iterations[0] >= iteration)) begin
+      tb_error($sformatf("X window %0d: not flagged, but leg 0 ran iteration %0d that read the word",
+                         window - 1, iteration));
+    end
+    tb_note($sformatf("X window %0d: STORE_ERR %0b", window - 1, flagged));
   end
 endtask
 
