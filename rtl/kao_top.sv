@@ -307,6 +307,7 @@ module kao_top
     .escalation_i    (escalation),
     .esc_drop_i      (esc_drop),
     .sram_access_i   (sram_access),
+    .ecc_i           (ecc_report),
     .irq_o           (irq_o)
   );
 
@@ -670,7 +671,8 @@ module kao_top
                              RegLastRound};
     write_only = addr == RegIrqTest;
     listed = read_only || write_only || addr inside {RegCtrl, RegCfgBase, RegCfgLen, RegEscBase,
-        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl};
+        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl,
+        RegEccLog};
     if (addr >= RegCounterBase && addr < RegCounterBase + ApbAddrW'(4 * Counters)
         && addr[1:0] == 2'b00) begin
       listed = 1'b1;
