@@ -153,15 +153,23 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``ecc_strength``
      - The same for the Z strength word of the set of the second restart injection pass of Z, read once by that pass
    * - ``ecc_obs``
-     - ``bb72_x`` in the operating mode with one bit of the column-11 mask word of X flipped from the leg-0 injection of X window 3 to that of window 4, so that only the commit read of window 3 sees it. CNT_ECC_CORR must be 1
+     - ``bb72_x`` in the operating mode with one bit of the column-11 mask word of X flipped over the commit read of X window 3 only. CNT_ECC_CORR must be 1
+   * - ``ecc_solution``
+     - ``bb72_x`` in the operating mode with one bit flipped in the column-11 word of each solution store of Z over the commit read of Z window 3. The commit reads the best word once and never reads the candidate word, so CNT_ECC_CORR must be 1 and the log must name BEST
    * - ``store_err_fifo``
      - ``bb72_x`` in debug mode with two check bits of one segment of the FIFO word of X round 9 flipped right after the write. Both windows that hold the round (X windows 1 and 2) must be flagged STORE_ERR and unconverged, CNT_ECC_UNCORR must be 2 (one load each), and no other window may be flagged
    * - ``store_err_obs``, ``store_err_obs_ring_off``
      - ``bb72_x`` in debug mode with a double error in the column-11 mask word of X over the commit read of window 4, with the escalation ring on and off. Window 4 must be flagged, with the escalated flag only when the ring is on, and window 5 must not. The model adopts window 4 and must follow the stream from there on
    * - ``store_err_last``
-     - The same error over the commit read of the final Z window (window 9), which is flagged and forwards nothing. CNT_FORWARDS must equal the model's count
+     - The same error over the commit read of the final Z window (window 9, which is skipped), which must be flagged and forward nothing. CNT_FORWARDS must equal the model's count
+   * - ``store_err_best``
+     - ``bb72_x`` in debug mode with two data bits of round 1 flipped in the column-11 best word of X over the commit read of window 5. The window commits them as read and must be flagged, and the model takes its committed bits from the correction beats
+   * - ``store_err_post``
+     - ``bb72_x`` in debug mode with the sign of one posterior of round 1 of column 11 flipped in its bank when the first solution pass of X window 2 starts, after convergence. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass
+   * - ``store_err_msg``
+     - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
 
-The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 68 top-level entries above (67 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 76 top-level entries above (75 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +233,7 @@ The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
 Store errors
 ~~~~~~~~~~~~
 
-The store tests flip bits of a RAM word with the ``flip`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over one pass or one commit read is flipped back afterwards.
+The store tests flip bits of a RAM word with the ``flip`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, the reads of the solution-store wrappers, which only the commit read makes (column 0 starts a window's commit read and column 11 ends it), and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over one pass or one commit read is flipped back afterwards, before anything writes it.
 
 A corrected error must leave every beat equal to the model's run without the flip. For a window flagged STORE_ERR the model takes the committed bits from the correction beats and the iteration and leg counts from the status beat, so detected errors are tested in debug mode. It checks that the flags are those of a flagged window (unconverged and not converged, skipped only with an all-zero syndrome, escalated exactly when the ring is on), that the committed bits lie on existing columns and lanes, and that each frame update follows from the committed bits and the observable masks, either as loaded or with the flip. The window then forwards its residual like any unconverged window that is not final, so the next window's patched syndrome, its decode and its escalation record are compared with a model that has taken the adopted bits. A test declares which windows read the failing word. A flag on any other window, or a missing flag on a window that must carry it, fails the test. A double error made of two check bits of one segment leaves the data as written, so the windows decode the syndrome that the model expects.
 

@@ -93,17 +93,6 @@ function automatic void check_last_cut(int unsigned basis, int last_round);
   end
 endfunction
 
-// Check no beat of the run carried the last flag
-function automatic void check_no_last_flag();
-  for (int unsigned basis = 0; basis < Bases; basis++) begin
-    foreach (port_last_flag[basis][index]) begin
-      if (port_last_flag[basis][index]) begin
-        tb_error($sformatf("basis %0d round %0d carries the last flag", basis, index));
-      end
-    end
-  end
-endfunction
-
 task automatic readout_late_run(kao_tb_case tcase, bit debug, inout longint worst);
   int last_round[Bases];
   int unsigned other;
