@@ -10,7 +10,7 @@ module kao_cov_ecc
     input ecc_report_t [EccUnits-1:0] ecc_i
 );
 
-  localparam int unsigned Stores = 16;
+  localparam int unsigned Stores = 10;
 
   // Fold the unit reports into one flag per store and kind
   logic [Stores-1:0] corrected;

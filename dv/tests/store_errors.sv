@@ -25,7 +25,7 @@ localparam int unsigned IrqEccCorr = 9;
 localparam int unsigned IrqStoreErr = 10;
 localparam int unsigned InjectWait = 400000;
 
-// Syndrome beats taken, and RAM writes, in the order they happen
+// Log the syndrome beats taken and the RAM writes in order
 typedef struct {
   longint unsigned cycle;
   int unsigned round;
@@ -73,7 +73,7 @@ always @(posedge clk_i) begin
   end
 end
 
-// Reads of the solution stores, which only the commit read makes
+// Log the solution-store reads, which only the commit read makes
 typedef struct {
   longint unsigned cycle;
   int unsigned ctx;
@@ -193,7 +193,7 @@ function automatic logic [FlipW-1:0] flip_bits(int unsigned first, int second = 
   return mask;
 endfunction
 
-// Backdoor flips by store, at the falling edge to stay clear of the RAM's accesses
+// Flip a store word at the falling edge, clear of the RAM's accesses
 task automatic flip_store(store_e store, int unsigned addr, logic [FlipW-1:0] mask);
   @(negedge clk_i);
   case (store)
@@ -206,7 +206,7 @@ task automatic flip_store(store_e store, int unsigned addr, logic [FlipW-1:0] ma
   tb_note($sformatf("flipped store %0d word 0x%03h with 0x%0h", store, addr, mask));
 endtask
 
-// Address of a table line written at LOAD, found by its place in the image
+// Find a table line's address from its place among the LOAD writes
 function automatic int table_addr(store_e store, int unsigned basis, int unsigned set,
                                   int unsigned col);
   int unsigned position;
@@ -254,7 +254,7 @@ task automatic wait_fifo_write(int unsigned round, bit basis, output int addr);
   if (addr < 0) tb_error($sformatf("no FIFO write seen for round %0d basis %0d", round, basis));
 endtask
 
-// Issued beats seen at the falling edge, in stage 0
+// Match the first beat of a pass, seen at the falling edge in stage 0
 function automatic bit pass_first(int unsigned ctx, beat_kind_e kind, bit restart);
   return u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
       u_dut.u_sched.beat_o.kind == kind && u_dut.u_sched.beat_o.first &&
@@ -271,7 +271,7 @@ task automatic wait_pass(int unsigned ctx, beat_kind_e kind, bit restart, output
   if (!found) tb_error($sformatf("no pass of kind %0d for context %0d", kind, ctx));
 endtask
 
-// Columns of a pass in issue order, from its first beat on
+// Collect the columns of a pass in issue order, from its first beat on
 task automatic follow_pass(int unsigned ctx, beat_kind_e kind, output int unsigned columns[$],
                            output int unsigned set);
   columns.delete();
@@ -306,7 +306,7 @@ task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart,
     @(negedge clk_i);
   end
 
-  // Bracket the pass
+  // Flip the word over the pass
   wait_pass(ctx, BeatInject, restart, found);
   if (!found) return;
   set = u_dut.u_sched.beat_o.set;
@@ -334,8 +334,7 @@ task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart,
   endcase
 endtask
 
-// Windows before and including last of a basis must all have been decoded, which the
-// issue-order injections above assume
+// Check that no window up to last was skipped, as the injections timed from leg-0 passes assume
 function automatic void expect_decoded(int unsigned basis, int unsigned last);
   for (int unsigned k = 0; k <= last && k < sb.windows[basis].size(); k++) begin
     if (sb.windows[basis][k].beats[0][29]) begin
@@ -345,7 +344,7 @@ function automatic void expect_decoded(int unsigned basis, int unsigned last);
   end
 endfunction
 
-// Counters, error log and interrupts of the store checks after the drain
+// Check the store counters, the error log and the interrupts after the drain
 task automatic check_store_report(int unsigned corrected, int unsigned uncorrectable,
                                   store_e store, int addr, int unsigned flagged);
   logic [ApbDataW-1:0] value;
@@ -364,7 +363,7 @@ task automatic check_store_report(int unsigned corrected, int unsigned uncorrect
     tb_error($sformatf("%0d windows flagged STORE_ERR, expected %0d", sb.count_store_err, flagged));
   end
 
-  // Error log and its clear
+  // Check the error log and its clear
   apb_read(RegEccLog, value);
   if (value[EccLogValid] != want_log ||
       (want_log && (value[EccLogKind] != (uncorrectable > 0) ||
@@ -383,7 +382,7 @@ task automatic check_store_report(int unsigned corrected, int unsigned uncorrect
   apb_read(RegEccLog, value);
   if (value[EccLogValid]) tb_error($sformatf("error log 0x%08h after its clear", value));
 
-  // Interrupt bits, their enables and the level output
+  // Check the interrupt bits, their enables and the level output
   apb_write(RegIrqEnable, 32'h0);
   apb_read(RegIrqStatus, value);
   if (value[IrqEccCorr] != (corrected > 0) || value[IrqStoreErr] != (uncorrectable > 0)) begin
@@ -642,7 +641,7 @@ task automatic test_store_err_msg();
   end
 endtask
 
-// Flags, forwards and escalations of the flagged windows of a basis
+// Check the flags, forwards and escalations of the flagged windows of a basis
 task automatic check_flagged(int unsigned basis, int unsigned first, int unsigned count);
   int unsigned forwards = 0;
   foreach (sb.windows[basis][k]) begin
