@@ -1041,5 +1041,5 @@ This list holds every missed target, every check that was not run or did not fin
 * In debug mode the deadline share of a later window includes ``RecordAllowance`` (203 cycles) while CTRL.DEBUG is set. The share follows the present value of CTRL.DEBUG, not the mode of the window ahead. If DEBUG is cleared while the last windows of a basis decode, the last window could in principle wait up to 203 cycles for the record of a debug window ahead of it without that allowance. ``debug_clear_deadline`` tries this at full size and found no such wait with TREADY high. The deadlines of the window ahead and of the last window lie at least DEADLINE / 4 + 128 cycles apart in either mode, and the record ahead left 847 or more cycles before the last window issued its last beat. The largest latency at the ports was 4,218 cycles, only 46 below the limit. The test covers the reset DEADLINE only, with the readout beat exactly one round after the last syndrome round. A later readout beat counts against the limit cycle for cycle. In trial runs of an earlier version of the test that took the readout beat from the source's jittered pacing, with seeds 1 to 16, readout beats 550 to 599 cycles after round 15 gave latencies of 4,273 to 4,291 cycles for the last window of Z.
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``backpressure_1004`` fails, and so does ``backpressure`` with seed 1001 and a stream made with generator seed 1001. In both runs an X window (window 4 and window 6) converges after two iterations of leg 0 and starts no further leg, and its status beat (``0x1a202004`` and ``0x1a202006``) has both the watermark-cut and the deadline-cut flag set. The reference model rejects a beat with both flags, because the Cuts section of the decoding chapter says that the status beat carries the flag of the cut that ended the window. That section gives no rule for two cuts at the same boundary, and the Passes section of the microarchitecture chapter says only that both are sampled when a leg ends converged. The model then reports every later X window as out of order, so the rest of the X stream is not compared with it. Either the block must set one flag or the decoding chapter must allow both, and neither the RTL nor the model was changed. The other 22 seeds of ``backpressure`` from 1002 to 1024 pass, with 36 to 50 deadline cuts and 1 to 3 watermark cuts in each run. The failure was not reduced to a shorter case, because the generator draws a different stream for another round count, and a hand-cut stream was not tried.
-* ``ecc_fifo``, ``ecc_check_bit`` and ``store_err_fifo`` fail, because the detector FIFO does not yet check its reads. A single data-bit flip in the word of X round 1 changes the decode of X window 0 (status ``0x8461c000``, where the model expects ``0x02403000``), a check-bit flip is not counted, and a double error in the word of X round 9 flags neither window that holds the round. The other store tests pass on the RTL of this branch.
+* ``ecc_fifo``, ``ecc_check_bit`` and ``store_err_fifo`` fail, because the detector FIFO does not yet check its reads. A single data-bit flip in the word of X round 1 changes the decode of X window 0 (status ``0x8461c000``, where the model expects ``0x02403000``), a check-bit flip is not counted, and a double error in the word of X round 9 flags neither window that holds the round. With the SECDED checks of the detector FIFO merged in a local copy (not committed), the three tests passed, as did ``ecc_obs`` and ``store_err_best`` in the same build. The other store tests pass on the RTL of this branch.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
