@@ -29,13 +29,11 @@ module kao_cov_ecc
   end
 
   `KAO_COVER(FifoCorrected, corrected[StoreFifo])
-  `KAO_COVER(CandidateCorrected, corrected[StoreCandidate])
   `KAO_COVER(BestCorrected, corrected[StoreBest])
   `KAO_COVER(PriorCorrected, corrected[StorePrior])
   `KAO_COVER(StrengthCorrected, corrected[StoreStrength])
   `KAO_COVER(ObsCorrected, corrected[StoreObs])
   `KAO_COVER(FifoDetected, detected[StoreFifo])
-  `KAO_COVER(CandidateDetected, detected[StoreCandidate])
   `KAO_COVER(BestDetected, detected[StoreBest])
   `KAO_COVER(PriorDetected, detected[StorePrior])
   `KAO_COVER(StrengthDetected, detected[StoreStrength])

@@ -80,11 +80,11 @@ PLAN = [
     ]),
     ("Store checks, corrected per SECDED store and detected per store", [
         f"u_cov_ecc.{store}Corrected"
-        for store in ("Fifo", "Candidate", "Best", "Prior", "Strength", "Obs")
+        for store in ("Fifo", "Best", "Prior", "Strength", "Obs")
     ] + [
         f"u_cov_ecc.{store}Detected"
-        for store in ("Fifo", "Candidate", "Best", "Prior", "Strength", "Obs", "Post", "LinePost",
-                      "LineMsg", "Msg")
+        for store in ("Fifo", "Best", "Prior", "Strength", "Obs", "Post", "LinePost", "LineMsg",
+                      "Msg")
     ]),
     ("Escalation records", [
         "u_dma.u_cov.RecordWritten",
