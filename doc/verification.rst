@@ -1043,3 +1043,4 @@ This list holds every missed target, every check that was not run or did not fin
 * ``backpressure_1004`` fails, and so does ``backpressure`` with seed 1001 and a stream made with generator seed 1001. In both runs an X window (window 4 and window 6) converges after two iterations of leg 0 and starts no further leg, and its status beat (``0x1a202004`` and ``0x1a202006``) has both the watermark-cut and the deadline-cut flag set. The reference model rejects a beat with both flags, because the Cuts section of the decoding chapter says that the status beat carries the flag of the cut that ended the window. That section gives no rule for two cuts at the same boundary, and the Passes section of the microarchitecture chapter says only that both are sampled when a leg ends converged. The model then reports every later X window as out of order, so the rest of the X stream is not compared with it. Either the block must set one flag or the decoding chapter must allow both, and neither the RTL nor the model was changed. The other 22 seeds of ``backpressure`` from 1002 to 1024 pass, with 36 to 50 deadline cuts and 1 to 3 watermark cuts in each run. The failure was not reduced to a shorter case, because the generator draws a different stream for another round count, and a hand-cut stream was not tried.
 * ``ecc_fifo``, ``ecc_check_bit`` and ``store_err_fifo`` fail, because the detector FIFO does not yet check its reads. A single data-bit flip in the word of X round 1 changes the decode of X window 0 (status ``0x8461c000``, where the model expects ``0x02403000``), a check-bit flip is not counted, and a double error in the word of X round 9 flags neither window that holds the round. With the SECDED checks of the detector FIFO merged in a local copy (not committed), the three tests passed, as did ``ecc_obs`` and ``store_err_best`` in the same build. The other store tests pass on the RTL of this branch.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
+* No store test makes a double error in the prior or strength table or a parity error in either line store of kao_post, so the cover points ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` are not reached and ``make coverage`` fails on them. ``make coverage`` has not been run with the store cover points.
