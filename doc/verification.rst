@@ -153,13 +153,21 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``ecc_strength``
      - The same for the Z strength word of the set of the second restart injection pass of Z, read once by that pass
    * - ``ecc_obs``
-     - ``bb72_x`` in the operating mode with one bit of the column-11 mask word of X flipped from the leg-0 injection of X window 3 to that of window 4, so that only the commit read of window 3 sees it. CNT_ECC_CORR must be 1
+     - ``bb72_x`` in the operating mode with one bit of the column-11 mask word of X flipped over the commit read of X window 3 only. CNT_ECC_CORR must be 1
+   * - ``ecc_solution``
+     - ``bb72_x`` in the operating mode with one bit flipped in the column-11 word of each solution store of Z over the commit read of Z window 3. The commit reads the best word once and never reads the candidate word, so CNT_ECC_CORR must be 1 and the log must name BEST
    * - ``store_err_fifo``
      - ``bb72_x`` in debug mode with two check bits of one segment of the FIFO word of X round 9 flipped right after the write. Both windows that hold the round (X windows 1 and 2) must be flagged STORE_ERR and unconverged, CNT_ECC_UNCORR must be 2 (one load each), and no other window may be flagged
    * - ``store_err_obs``, ``store_err_obs_ring_off``
      - ``bb72_x`` in debug mode with a double error in the column-11 mask word of X over the commit read of window 4, with the escalation ring on and off. Window 4 must be flagged, with the escalated flag only when the ring is on, and window 5 must not. The model adopts window 4 and must follow the stream from there on
    * - ``store_err_last``
-     - The same error over the commit read of the final Z window (window 9), which is flagged and forwards nothing. CNT_FORWARDS must equal the model's count
+     - The same error over the commit read of the final Z window (window 9, which is skipped), which must be flagged and forward nothing. CNT_FORWARDS must equal the model's count
+   * - ``store_err_best``
+     - ``bb72_x`` in debug mode with two data bits of round 1 flipped in the column-11 best word of X over the commit read of window 5. The window commits them as read and must be flagged, and the model takes its committed bits from the correction beats
+   * - ``store_err_post``
+     - ``bb72_x`` in debug mode with the sign of one posterior of round 1 of column 11 flipped in its bank when the first solution pass of X window 2 starts, after convergence. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass
+   * - ``store_err_msg``
+     - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
    * - ``two_cuts``, ``two_cuts_leg``
      - Runs in the operating mode with FIFO_WMARK at 0 and DEADLINE at 65,535. After the last round of a window the stream holds the next round. Once the window's leg-0 injection has issued, a second model replays the windows that have left with their status beats and gives the window's natural legs. ``two_cuts`` takes a window whose leg 0 converges before its natural end, in X of ``mixed_beats`` and in Z of ``mixed_beats_z``, and raises both cuts 20 cycles into the iteration in which leg 0 converges. ``two_cuts_leg`` takes a window with a restart leg in each context of ``full_size`` and raises both cuts 20 cycles into the first iteration of leg 1. The test writes DEADLINE 0 and sends the held round, which stays in the FIFO, and writes 65,535 again once the window has left. The window must carry both cut flags with the planned legs and iterations (1 and the iterations of leg 0, or 2 and one more), no leg may start after both cuts, CNT_WM_CUTS and CNT_DL_CUTS together must count every window with both flags twice, and every beat and escalation record must match the model
    * - ``readout_late``
@@ -167,7 +175,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
 
-The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 68 top-level entries above (67 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 76 top-level entries above (75 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -234,7 +242,7 @@ The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
 Store errors
 ~~~~~~~~~~~~
 
-The store tests flip bits of a RAM word with the ``flip`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over one pass or one commit read is flipped back afterwards.
+The store tests flip bits of a RAM word with the ``flip`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, the reads of the solution-store wrappers, which only the commit read makes (column 0 starts a window's commit read and column 11 ends it), and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over one pass or one commit read is flipped back afterwards, before anything writes it.
 
 A corrected error must leave every beat equal to the model's run without the flip. For a window flagged STORE_ERR the model takes the committed bits from the correction beats and the iteration and leg counts from the status beat, so detected errors are tested in debug mode. It checks that the flags are those of a flagged window (unconverged and not converged, skipped only with an all-zero syndrome, escalated exactly when the ring is on), that the committed bits lie on existing columns and lanes, and that each frame update follows from the committed bits and the observable masks, either as loaded or with the flip. The window then forwards its residual like any unconverged window that is not final, so the next window's patched syndrome, its decode and its escalation record are compared with a model that has taken the adopted bits. A test declares which windows read the failing word. A flag on any other window, or a missing flag on a window that must carry it, fails the test. A double error made of two check bits of one segment leaves the data as written, so the windows decode the syndrome that the model expects.
 
@@ -302,7 +310,7 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
 * FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules and the three rules of the last-round flag, every image error code,
 * an escalation record written, dropped for a full queue and for a full ring, and a write error,
-* a corrected read in each SECDED store (detector FIFO, candidate and best stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included.
+* a corrected read in each SECDED store (detector FIFO, solution stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included. A solution-store report always names the best store, so the candidate store has no cover point of its own.
 
 The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
 
@@ -1059,3 +1067,5 @@ This list holds every missed target, every check that was not run or did not fin
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
+* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
+* No store test makes a double error in the prior or strength table or a parity error in either line store of kao_post, so the cover points ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` are not reached and ``make coverage`` fails on them. ``make coverage`` has not been run with the store cover points.

@@ -10,7 +10,7 @@ module kao_cov_ecc
     input ecc_report_t [EccUnits-1:0] ecc_i
 );
 
-  localparam int unsigned Stores = 16;
+  localparam int unsigned Stores = 10;
 
   // Fold the unit reports into one flag per store and kind
   logic [Stores-1:0] corrected;
@@ -29,13 +29,11 @@ module kao_cov_ecc
   end
 
   `KAO_COVER(FifoCorrected, corrected[StoreFifo])
-  `KAO_COVER(CandidateCorrected, corrected[StoreCandidate])
   `KAO_COVER(BestCorrected, corrected[StoreBest])
   `KAO_COVER(PriorCorrected, corrected[StorePrior])
   `KAO_COVER(StrengthCorrected, corrected[StoreStrength])
   `KAO_COVER(ObsCorrected, corrected[StoreObs])
   `KAO_COVER(FifoDetected, detected[StoreFifo])
-  `KAO_COVER(CandidateDetected, detected[StoreCandidate])
   `KAO_COVER(BestDetected, detected[StoreBest])
   `KAO_COVER(PriorDetected, detected[StorePrior])
   `KAO_COVER(StrengthDetected, detected[StoreStrength])
