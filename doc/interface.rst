@@ -112,7 +112,7 @@ Frame stream
 
 For each window of each basis the block emits one status beat and then one beat per committed round. In debug mode 24 correction beats follow each round beat. CTRL.DEBUG is sampled when the window ends, that is, in the cycle in which its decoding finishes (or in which it is found to need none), and that sample decides whether the window's corrections are sent. TLAST is set on the last beat of the window. Windows of one basis leave in window order. The two bases interleave by window in the order in which their windows are committed, so a consumer must sort by ``frm_tuser_o[0]``.
 
-At commit the block copies the whole window's frames into a record of its basis and releases the window buffer at once, so debug mode does not slow decoding. Each basis has one record. A window waits at commit only while the record of its own basis still holds frames that have not left, in either mode, and never for the other basis. The deadline of a window includes, for each later window of its basis, the longest such wait after a debug window ahead of it with a consumer that holds TREADY high, so the 4,264-cycle commit limit holds in debug mode too. A consumer that withdraws TREADY loses nothing. It delays commits only through these waits and the output FIFO.
+At commit the block copies the whole window's frames into a record of its basis and releases the window buffer at once, so debug mode does not slow decoding. Each basis has one record. A window waits at commit only while the record of its own basis still holds frames that have not left, in either mode, and never for the other basis. After a debug window, the deadline of the next window of its basis sets aside the longest such wait with a consumer that holds TREADY high for each later window, so the 4,264-cycle commit limit holds in debug mode too. A consumer that withdraws TREADY loses nothing. It delays commits only through these waits and the output FIFO.
 
 .. list-table:: Status beat (kind 0)
    :header-rows: 1
