@@ -354,7 +354,7 @@ The unit test ``model_check`` builds the model's case runner (``dv/model/kao_mod
 * ``readout_late``: the readout beat came 613 cycles after the X beat of round 15. The largest TLAST latency was 4,180 cycles (Z window 3) in debug mode and 4,144 in the operating mode, with CNT_MAX_LATENCY at 3,497 and 3,525.
 * ``debug_share``: every window cut at its deadline issued its last beat 34 to 94 cycles after that deadline. The largest TLAST latency was 4,082 cycles, and CNT_MAX_LATENCY was 3,531.
 
-Each test was also run in a copy of the tree outside the repository with the rule it checks taken out. On a copy of the RTL before these changes (DEADLINE reset 3,500, allowance from the present CTRL.DEBUG), ``readout_late`` fails on the reset value and on a TLAST latency of 4,290 cycles for Z window 3 in debug mode. ``debug_share`` fails on the reset value and on the scoreboard's deadline check, because X window 2, with two later windows, is cut at a deadline that the present DEBUG had moved 406 cycles earlier. Its last beat issued 289 cycles before its deadline, and that of Z window 2 130 cycles before its own. The test in that copy compared these margins as unsigned numbers and so did not flag them itself, which was corrected before the runs above. In that copy ``backpressure_1004`` passes with 0 model mismatches. Its RTL, stream and seeds are those of the run that failed on the status beat of X window 4 with both flags before the model accepted them. The result of the two-cut tests with mutant row 59 is given under Mutants. Their run in a copy whose model rejects both cut flags had not finished its build when this section was written.
+Each test was also run in a copy of the tree outside the repository with the rule it checks taken out. On a copy of the RTL before these changes (DEADLINE reset 3,500, allowance from the present CTRL.DEBUG), ``readout_late`` fails on the reset value and on a TLAST latency of 4,290 cycles for Z window 3 in debug mode. ``debug_share`` fails on the reset value and on the scoreboard's deadline check, because X window 2, with two later windows, is cut at a deadline that the present DEBUG had moved 406 cycles earlier. Its last beat issued 289 cycles before its deadline, and that of Z window 2 130 cycles before its own. The test in that copy compared these margins as unsigned numbers and so did not flag them itself, which was corrected before the runs above. In that copy ``backpressure_1004`` passes with 0 model mismatches. Its RTL, stream and seeds are those of the run that failed on the status beat of X window 4 with both flags before the model accepted them. The result of the two-cut tests with mutant row 59 is given under Mutants. In a copy whose model rejects both cut flags, both tests fail on the first window with both flags (``two_cuts`` on X window 0, status ``0x1a209000``), and the model then rejects every later window of that basis as out of order.
 
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
