@@ -1,7 +1,7 @@
 Design review
 =============
 
-The design was reviewed against its requirements before the RTL was written. Each finding below came with a concrete failing case, and the specification was changed to remove it. A second set of cases was found later by reading the specification against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis, and row D5 covers the settle hold of CFG_DONE. Each row names the test or assertion that covers it, and the verification chapter gives the status of each test.
+The design was reviewed against its requirements before the RTL was written. Each finding below came with a concrete failing case, and the specification was changed to remove it. A second set of cases was found later by reading the specification against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis, and row D5 covers the settle hold of CFG_DONE. Rows P1 to P6 come from the review of store protection and of the rule for two cuts at one boundary. Each row names the test or assertion that covers it, and the verification chapter gives the status of each test.
 
 .. list-table::
    :header-rows: 1
@@ -112,3 +112,33 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - None
      - No change. The hold waits for the longest derivation or for a settled signal from each unit.
      - ``cfg_settle_late`` and ``cfg_settle_reload`` (base tables packed into the top positions of every beat, so the last table write is word 550, the host holds that word for 400 cycles and then serves one beat per cycle, RUN written in the first APB access after CFG_DONE, a reload with another Z geometry, every frame beat compared with the model). The image format fixes the word of every field, so at least 481 words follow the last table write and 514 follow the last geometry word. These tests therefore pass with or without the hold. They show that a RUN right after CFG_DONE decodes with the new tables, not that the hold exists.
+   * - P1
+     - X window ``k`` converges, and before its solution pass reads it an upset flips the sign of one posterior (+40 to -88). Parity detects it, but the false fault becomes the solution and is committed as converged. Its detectors in round ``4k + 3`` stay unexplained, nothing is forwarded, and the patch hands window ``k + 1`` the defect that the forward exists to remove. A flip in ``P_old`` in the last iteration, or a double error in the best store at the commit read, does the same.
+     - High
+     - A window flagged STORE_ERR is never reported converged. It commits its decision as read, carries unconverged and STORE_ERR, forwards its residual unless it is the last of its basis, and is escalated when the ring is on. The forward's time is already in the deadline allowance.
+     - ``store_err_post`` (the sign of one posterior of X window 2 flipped in its bank when the first solution pass starts, after convergence), ``store_err_best`` (two data bits flipped in a best word over the commit read), ``store_err_msg``, and the kao_commit unit test. In each the flagged window must be unconverged, and the model checks that its forward explains its committed rounds and follows every later window bit for bit
+   * - P2
+     - With the escalation ring off (its reset state), a converged window gets a double error in an observable-mask word. Its frame update is wrong, and nothing in its beats says so, because bits 25 to 31 of the status beat hold seven flags and the rest is used.
+     - High
+     - The window index of the status beat narrows to 11 bits, and bit 11 carries STORE_ERR. The escalation header carries it in bit 55, and VERSION changes.
+     - ``store_err_obs_ring_off`` (a double error in the column-11 mask word of X over the commit read of window 4 with the ring off, status bit 11 set and bit 31 clear), and the kao_commit unit test
+   * - P3
+     - Injection uses the prior and strength words two stages after the read. A correction stage between issue and write-back raises W from 15 to 16 at full size. Dependent layers are 18 cycles apart, so a bubble appears every third layer, and an iteration over both windows takes about 101 cycles instead of 96.
+     - High
+     - No stage is added between issue and write-back. The prior and strength words are corrected inside the existing read stage of kao_relay, and the engine stores get parity checks beside the data path. The microarchitecture chapter gives the module-level timing of the corrected path.
+     - ``full_size_rate`` and ``full_size`` (96 cycles between iteration starts and at most 106 engine-active cycles per iteration, asserted), ``ecc_prior`` (a corrected prior error in leg 0) and ``ecc_strength`` (a corrected strength error in a restart leg), both with frames identical to the model's run without the flip
+   * - P4
+     - Z window ``k`` is accepted at cycle A and its record closes at A + 13. A double error in column 9's mask word is found at about A + 11. A rule that gives errors found after the record to the next window flags window ``k + 1``, which decoded cleanly, while window ``k``'s wrong frame leaves unflagged.
+     - Medium
+     - STORE_ERR is decided when the record closes, after the last column's checks. Escalation and the forward are decided at release, and the window side applies the forward from the release header. Only reads that cannot feed the recorded window flag another window or none.
+     - ``store_err_obs`` (a double error in the column-11 mask word, the last column read, over the commit read of X window 4, which must be flagged while window 5 must not), ``store_err_last`` (the same on the final Z window, which forwards nothing), and the kao_commit unit test (double errors in column 11 flag window ``k`` and never ``k + 1``)
+   * - P5
+     - In the operating mode a posterior flip in X window 37 changes its commit in a way that depends on when the word was read. Window 38's patch and forward depend on those bits, and every later X window diverges from the model.
+     - Medium
+     - Detected-error tests run in debug mode. For a flagged window the model adopts the committed bits from its correction beats and the counts and flags from its status beat. It checks that the flag was allowed and that the forward explains the committed rounds, and it stays bit-exact from there on.
+     - Every ``store_err_*`` test, with the windows that may or must be flagged declared by the test. A flag on any other window, or a missing required flag, fails the test
+   * - P6
+     - No fault found in the rule for two cuts at one boundary. The status beat, the escalation header and the counters already have separate bits for the two cuts, and the fallback rules are unchanged.
+     - None
+     - No change to the RTL. The decoding chapter now states that a window ended by both cuts at one boundary carries both flags and counts in both counters, and the model accepts both flags with the cut-point checks of one cut.
+     - ``two_cuts`` (both cuts stop the legs after a converged leg 0), ``two_cuts_leg`` (both cuts during the first iteration of leg 1), and mutant row 59, which drops the deadline flag and is killed by ``two_cuts``
