@@ -142,13 +142,6 @@ At commit the block copies the whole window's frames into a record of its basis 
    * - 31
      - Escalated (unconverged, with the escalation ring enabled). The record can still be dropped later, which only the counters show
 
-Store errors
-~~~~~~~~~~~~
-
-A window is flagged STORE_ERR when a read that feeds it finds an uncorrectable SECDED error or a parity error in a protected store. Such a window is never reported as converged, even when it found a solution, because the error may have changed its solution. Its status beat has bit 11 and bit 26 (unconverged) set and bit 25 (converged) clear. The window commits its decision as it was read, corrected where the code allows, and its frame updates are formed from the observable masks as read, so they can be wrong. It is escalated when the escalation ring is enabled (bit 31), and it forwards its residual to the next window of its basis like any unconverged window, unless it is the final window of its basis. A skipped window that is flagged keeps bit 29 and also carries bits 11 and 26.
-
-A read feeds a window when it serves that window's decode (detector rounds loaded into its buffer, priors, strengths, posteriors, messages and solution stores during its passes) or its commit read (committed decision words and observable masks). The flag is decided when the window's frame record closes, after the checks of the last column's words, so an error found late in the commit read still flags the window that the read fed. Escalation and the forward are decided at release, which follows the close. A read that cannot feed the window, such as a read for the next window of the basis, flags another window or none. A read made during the window's decode that does not change its result, such as one of an abandoned iteration, can still flag it. Errors found while the block is loading a configuration or is idle flag no window. Every check, corrected or not, is counted and logged as described under Registers and Errors. A single-bit error that the code corrects flags nothing, and the frames are then identical to those of a run without it.
-
 .. list-table:: Round beat (kind 1)
    :header-rows: 1
 
@@ -162,6 +155,13 @@ A read feeds a window when it serves that window's decode (detector rounds loade
 Correction beat ``n`` (kind 2, ``n`` from 0 to 23) holds the committed fault bits ``32n`` to ``32n + 31`` of the round, where fault bit ``j * 64 + c`` is block column ``j``, lane ``c``.
 
 The output FIFO holds 16 beats. When it is full the commit stage waits, and the engine waits behind it, so TREADY can be withdrawn for any time without loss. A consumer that holds TREADY low long enough will fill the detector FIFOs and back-pressure the syndrome stream.
+
+Flagged windows
+~~~~~~~~~~~~~~~
+
+A window is flagged STORE_ERR when a read that feeds it finds an uncorrectable SECDED error or a parity error in a protected store. Such a window is never reported as converged, even when it found a solution, because the error may have changed its solution. Its status beat has bit 11 and bit 26 (unconverged) set and bit 25 (converged) clear. The window commits its decision as it was read, corrected where the code allows, and its frame updates are formed from the observable masks as read, so they can be wrong. It is escalated when the escalation ring is enabled (bit 31), and it forwards its residual to the next window of its basis like any unconverged window, unless it is the final window of its basis. A skipped window that is flagged keeps bit 29 and also carries bits 11 and 26.
+
+A read feeds a window when it serves that window's decode (detector rounds loaded into its buffer, priors, strengths, posteriors, messages and solution stores during its passes) or its commit read (committed decision words and observable masks). The flag is decided when the window's frame record closes, after the checks of the last column's words, so an error found late in the commit read still flags the window that the read fed. Escalation and the forward are decided at release, which follows the close. A read that cannot feed the window, such as a read for the next window of the basis, flags another window or none. A read made during the window's decode that does not change its result, such as one of an abandoned iteration, can still flag it. Errors found while the block is loading a configuration or is idle flag no window. Every check, corrected or not, is counted and logged as described under Registers and Errors. A single-bit error that the code corrects flags nothing, and the frames are then identical to those of a run without it.
 
 AXI4 manager
 ------------
@@ -406,6 +406,8 @@ Store errors
 Every RAM store of the block checks each word that it reads, with SECDED or with parity. Five units report their checks to the register block in every cycle, in this order of priority: kao_ingress (0), kao_post (1), kao_msg (2), kao_relay (3) and kao_commit (4). Each failing word is counted once, in CNT_ECC_UNCORR when any of its segments is uncorrectable or fails parity, else in CNT_ECC_CORR. Corrected words are not written back, so a word that keeps its error counts again at every read.
 
 ECC_LOG holds the first uncorrectable error since firmware last cleared it. While it holds none, it keeps the first corrected error instead, and a later uncorrectable error replaces that entry. A held uncorrectable error is never replaced, and a held corrected error is not replaced by another corrected one. When several units report in the same cycle, the uncorrectable error of the lowest-numbered unit is taken, or the corrected error of the lowest-numbered unit when none is uncorrectable. A write of 1 to VALID clears the log, and an error reported in the cycle of that write is logged after the clear. RUN and LOAD leave the log as it is. The counters, the log and IRQ_STATUS show a report two cycles after the unit presents it.
+
+Stores kept in flops carry no check bits and are not protected: the window buffers and the patch words of kao_window, the base table, geometry and parameters of kao_csr, the frame records and the output FIFO of kao_commit, and the escalation queue of kao_dma.
 
 STORE names the store and ADDR the word address within it. In a store built from several RAM instances (for example the 8 posterior banks) the instance number is placed in the upper bits of ADDR.
 
