@@ -19,6 +19,17 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
  32 bit                                                       +----------+   committed    +-----------+
 ```
 
+## Release 1.2 in progress
+
+This tree holds release 1.1 and the first part of release 1.2 (VERSION 0x0001_0002). Release 1.2 protects every store that is built from SRAM or register-file macros, and it closes three gaps that release 1.1 left in the specification:
+
+- SECDED per 64 data bits protects the detector FIFOs, the candidate and best solution stores, and the prior, memory-strength and observable-mask tables. Even parity protects the posterior banks, the two line stores of kao_post and the message store. The check bits sit in the same word as the data, so no RAM access is added and W and the 96-cycle iteration are unchanged. A corrected error is counted in CNT_ECC_CORR, logged in ECC_LOG and raises IRQ_STATUS.ECC_CORR. An uncorrectable or parity error is counted in CNT_ECC_UNCORR, logged and raises IRQ_STATUS.STORE_ERR, and the window whose decode or commit read the word is flagged STORE_ERR (status beat bit 11, escalation header bit 55). Such a window is never reported converged, forwards its residual unless it is the last of its basis, and is escalated when the ring is on.
+- A window that the watermark and the deadline end at the same iteration boundary carries both cut flags, and both cut counters count it.
+- With the last-round flag clear, the readout beat may come up to 613 cycles (one round and the pacing jitter of 80 cycles) after the first beat of the last syndrome round. The DEADLINE reset value is now 3,420 cycles (3,500 before), which takes up to 80 cycles from the decoding time of each window.
+- The debug allowance in the deadline share of a later window follows the DEBUG sample of the window ahead of it, not the present CTRL.DEBUG.
+
+The closure runs of release 1.2 have not run on this RTL. `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"` were last run on the RTL of release 1.1, and every figure from them in this README is a figure of release 1.1. The Known issues section of Verification lists what release 1.2 still misses.
+
 ## Release 1.1
 
 This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. The last complete CI run (`bash .ci/run` on commit 635d314) passed every step but `make mutants`, which failed on one row whose line had moved. The row was then moved with its line and killed by its test in a run of its own. `bash .ci/run` on commit 828c35b, whose code is that of this release, passed lint, elab, test-unit, coverage and formal on 2 cores of a shared machine, and `make mutants` had killed each of the 6 rows it had finished when the run was stopped. No complete CI run of the present tree is recorded.
@@ -43,6 +54,7 @@ The release does not meet every figure that the block was specified for. The Kno
 - Frame updates per committed round on a 32-bit AXI4-Stream, with a full-correction debug mode
 - APB4 registers, interrupts and per-experiment counters, configuration images fetched over AXI4 and checked (sizes, degrees, banks, placement, CRC-32) before use
 - Escalation of unconverged windows to a host ring
+- Store protection with SECDED on the detector FIFOs, solution stores and the prior, strength and observable-mask tables, parity on the posterior banks, line stores and message store, an error log, two error counters and two interrupts. Stores in flops are not protected: the window buffers and patch words, the base table, geometry and parameters, the frame records and output FIFO, and the escalation queue
 
 ## Documents
 
@@ -111,7 +123,7 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 | Command | What it runs |
 | --- | --- |
 | `make synth` | The full-size top (64 lanes) through Yosys with the slang front end, then the flow's post-synthesis timing report and the worst paths at the slow (WC) and the fast (BC) corner |
-| `make pnr` | The top built with `KAO_LANES=$(PNR_LANES)` (1 by default) through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report and the worst paths at each corner |
+| `make pnr` | The top built with `KAO_LANES=$(PNR_LANES)` (1 by default) through floorplan, macro placement, placement, clock tree, routing and the final report, then the final report and the worst paths at each corner. With `PNR_STOP=grt` the flow stops after global routing and its repairs, and the report gives the timing of that stage at each corner (parasitics from the global routes), the congestion overflow and both power-grid checks |
 | `make gate` | The netlists of `make pnr` after synthesis and after routing in the top-level testbench, then a reset from X and an operating run from X in Icarus Verilog |
 | `make gate-cells` | The Verilator models of the ASAP7 sequential cells against the library cells |
 
