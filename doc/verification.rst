@@ -1059,7 +1059,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
 * Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks. The target protocol decodes hgp with the default image offset of ``gen_cases.py``, while the hgp tests use offset 0.
-* Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32, 34, 53 and 55 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64. The proofs of rows 53 and 55 keep unchanged submodules as black boxes (kao_csr_loader, and the parser and image checker), so they hold only while those submodules are the same in both designs, and the row 53 proof does not start from the reset values.
+* Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32, 34 and 55 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64. The proof of row 55 keeps the parser and the image checker as black boxes, so it holds only while those submodules are the same in both designs. Rows 52 and 53 left the table in release 1.2, because the store error logic changed their lines (the record close of kao_commit and the unused-input sink of kao_csr).
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``model_check`` in ``make test-unit`` compares the model's forwards with those of the second decoder in NumPy, but only on the committed cases of ``dv/tests/cases``, not on the streams generated at test time.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
@@ -1069,3 +1069,8 @@ This list holds every missed target, every check that was not run or did not fin
 * ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
 * No store test makes a double error in the prior or strength table or a parity error in either line store of kao_post, so the cover points ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` are not reached and ``make coverage`` fails on them. ``make coverage`` has not been run with the store cover points.
+* The closure runs of release 1.2 have not run on its RTL. ``make synth`` of the full-size top, ``make pnr PNR_LANES=1 PNR_STOP=grt`` with the gate-level runs of its netlist after global routing, and ``make targets TARGETS_CODES="bb72 bb108 hgp"`` must run on the final RTL of the store protection, so the timing of the new check and correction stages at full size, the area of the check bits and codecs, and the target figures with protection are not known. The paths of the prior and strength correction and of the commit read were timed only at module level before placement (see the microarchitecture chapter). ``PNR_STOP=grt`` was tried once on the RTL of release 1.1 plus the codec files, to check the target and its report, not to give a figure.
+* A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
+* The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
+* The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
+* The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
