@@ -251,7 +251,7 @@ Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR an
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies.
+``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. At both of its resets it leaves a word with a failing parity bit in the store's read register and fails on any report before the first read after the release. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies.
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -434,7 +434,11 @@ The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the par
 
 Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names. The row was committed before any run. ``run.py --only 59 --parallel 1 --jobs 2`` then found ``two_cuts`` passing without the mutant and killed by it, in 1,722 s.
 
-The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53 and 55 have run alone with ``run.py --only``.
+Rows 62 and 65, drawn from the store protection lines, passed their first tests. Row 65 (kao_msg, the reset value of ``data_valid_q``) passed ``post``. The mutant checks the store's read register in the first cycle after reset although no beat read it, and in silicon that register holds whatever the store held at power-up, so it can raise a false report. The ``msg`` test now writes a word, flips its lane 0 parity bit through the backdoor and reads it while the reset is held, at the first reset and at the mid-traffic reset. It then checks that no report and no ``store_err_o`` pulse appear before the first real read. The row's test is now ``msg``. ``run.py --only 65 --parallel 1 --jobs 2`` killed the mutant in 6 s on the first fill cycle after the release, and the unchanged ``msg`` passed in 41 s. The mid-traffic reset alone also kills it.
+
+Row 62 (kao_window_patch, the reset value of ``select_full_q``) is proved equivalent by ``dv/mutants/kao_window_patch.eqy`` at 2 lanes. The flag is read only while ``select_valid_q`` is set, and every walk step that sets ``select_valid_q`` also loads the flag. The proof starts both designs from their reset values and leaves the select flags, the selected word and the y shifter unmatched, so the partition of ``shift_y_q`` carries the reset state of the select stage. ``run.py --only 62 --parallel 1 --jobs 2`` proved it in 30 s with 2 jobs at a peak of 97 MB. The proof fails when the first ``||`` of the flag's load is changed to ``&&`` (the row 63 mutant) and when the reset value of ``select_valid_q`` is changed to 1.
+
+The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53, 55, 62 and 65 have run alone with ``run.py --only``.
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -443,7 +447,7 @@ Formal proofs
 
 Five more proofs cover the store protection codes for any data word. ``secded_short`` (k-induction, depth 1) proves the SECDED codec at 2, 4, 6, 8, 12, 16 and 32 data bits: a clean word passes with no flag, every single error in a data or check bit is corrected, and every double error is reported as uncorrectable. ``secded_48`` and ``secded_64`` prove the same at 48 and 64 bits in BMC runs of depth 56 and 73, which step through every pair of flipped bits and are therefore complete. ``secded_word`` (k-induction, depth 1) proves the clean word and every single error of a 72-bit word of two segments, and ``parity`` (k-induction, depth 1) proves that kao_parity flags every single error in its own segment and no clean word, on the posterior, line and message store shapes. The ``secded`` unit test checks the same properties in Verilator at every store width up to 1,024 bits. On a shared machine ``secded_64`` took 451 s and ``secded_48`` 185 s.
 
-The eqy proofs of mutant rows 32, 34, 53 and 55 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
+The eqy proofs of mutant rows 32, 34, 55 and 62 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
 CI run time
 ~~~~~~~~~~~
@@ -1059,7 +1063,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
 * Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks. The target protocol decodes hgp with the default image offset of ``gen_cases.py``, while the hgp tests use offset 0.
-* Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32, 34 and 55 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64. The proof of row 55 keeps the parser and the image checker as black boxes, so it holds only while those submodules are the same in both designs. Rows 52 and 53 left the table in release 1.2, because the store error logic changed their lines (the record close of kao_commit and the unused-input sink of kao_csr).
+* Mutant row 5 is waived rather than proved by eqy or mcy. The eqy proofs of rows 32, 34, 55 and 62 and the kao_window and kao_ingress proofs run at 2 lanes, not at the full 64. The proof of row 55 keeps the parser and the image checker as black boxes, so it holds only while those submodules are the same in both designs. Rows 52 and 53 left the table in release 1.2, because the store error logic changed their lines (the record close of kao_commit and the unused-input sink of kao_csr).
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``model_check`` in ``make test-unit`` compares the model's forwards with those of the second decoder in NumPy, but only on the committed cases of ``dv/tests/cases``, not on the streams generated at test time.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.

@@ -192,6 +192,46 @@ module kao_msg_tb;
     end
   endtask
 
+  // Leave a failing word in the store's read register while in reset
+  // The store has no reset, so its ports work while rst_n is low. The word is
+  // written, its lane 0 parity bit is flipped, it is read, and the flip is
+  // undone. At the release the read register then holds a failing word that no
+  // beat asked for, as a store with random power-up contents can.
+  task automatic read_bad_word_in_reset();
+    int unsigned word;
+    logic [StoreW-1:0] mask;
+    word = $urandom % MsgDepth;
+    mask = StoreW'(1) << MsgWordW;
+    $display("reading failing word %0d in reset", word);
+
+    // Write the word
+    beat = '0;
+    write = '0;
+    write.valid = 1'b1;
+    {write.ctx, write.layer} = MsgAddrW'(word);
+    write.msg = random_word();
+    model[word] = write.msg;
+    flipped[word] = '0;
+    @(negedge clk);
+
+    // Flip its parity and read it
+    write = '0;
+`ifndef KAO_ASAP7
+    u_dut.u_store.flip(word, mask);
+`endif
+    beat.valid = 1'b1;
+    beat.kind = BeatLayer;
+    beat.first = 1'b1;
+    {beat.ctx, beat.layer} = MsgAddrW'(word);
+    @(negedge clk);
+
+    // Undo the flip in the stored word
+    beat = '0;
+`ifndef KAO_ASAP7
+    u_dut.u_store.flip(word, mask);
+`endif
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -209,7 +249,11 @@ module kao_msg_tb;
     beat = '0;
     write = '0;
     expected = '0;
-    repeat (3) @(negedge clk);
+
+    // Leave a failing word in the read register at the first release
+    @(negedge clk);
+    if (Flips) read_bad_word_in_reset();
+    else repeat (2) @(negedge clk);
     rst_n = 1'b1;
 
     // Check the control copies of the store
@@ -234,6 +278,9 @@ module kao_msg_tb;
       model[word] = write.msg;
       flipped[word] = '0;
       @(negedge clk);
+      check(report === '0 && store_err === '0, $sformatf(
+            "report %p, store_err %b in fill cycle %0d before the first read", report,
+            store_err, word));
     end
     write = '0;
     @(negedge clk);
@@ -253,7 +300,9 @@ module kao_msg_tb;
         @(negedge clk);
         check_cycle(beat, write);
         rst_n = 1'b0;
-        repeat (2) @(negedge clk);
+        @(negedge clk);
+        if (Flips) read_bad_word_in_reset();
+        else repeat (2) @(negedge clk);
         rst_n = 1'b1;
         expected = '0;
         report_due.delete();
