@@ -1,18 +1,10 @@
 // DEBUG cleared in the last windows of a basis
 
-// Deadlines of the last windows from the cycle in which the readout beat is taken, with DEBUG
-// set and clear, for the window ahead (one later window) and for the last window
-localparam int unsigned LaterShare = DeadlineReset / 4 + ForwardAllowance;
-localparam int unsigned AheadDebug = DeadlineReset - LaterShare - RecordAllowance;
-localparam int unsigned AheadOperating = DeadlineReset - LaterShare;
-localparam int unsigned LastDeadline = DeadlineReset;
-
-// DEBUG is set again at several points between the two deadlines of the window ahead, the last
-// just before its operating-mode deadline. The window ahead then stops at the first iteration
-// boundary after the write and ends in debug mode, and each point starts the last window at
-// another phase of its iterations.
+// DEBUG is set again at several points in the last full iteration before the deadline of the
+// window ahead, so that window still decodes at the write and ends in debug mode.
 localparam int unsigned SetLead = 8;
 localparam int unsigned SetStep = 12;
+localparam int unsigned SetPoints = 8;
 
 // The readout beat is offered this many cycles before it is due, which the source takes to put
 // it on the port, so it is taken exactly one round after the last syndrome round.
@@ -25,6 +17,17 @@ localparam int unsigned HoldTail = 500;
 localparam int unsigned HoldRead = 60;
 
 string worst_plan;
+
+// Deadline of the window ahead of the last window of Z from the readout beat. Every run starts
+// in debug mode and writes DEBUG only after the readout beat, so the window before it has
+// ended in debug mode and the share carries the record allowance.
+function automatic int unsigned ahead_deadline();
+  return cfg_deadline - (cfg_deadline / 4 + ForwardAllowance + RecordAllowance);
+endfunction
+
+function automatic int unsigned last_deadline();
+  return cfg_deadline;
+endfunction
 
 typedef enum int unsigned {
   ClearNever,
@@ -77,20 +80,19 @@ task automatic clear_schedule(clear_plan_e plan, int unsigned other, int unsigne
   known = longint'(sb.known_cycle[other]);
   windows_total = sb.expected_windows(0) + sb.expected_windows(1);
   tb_note($sformatf(
-          "clear: last rounds known at %0d, window ahead due at +%0d (debug) or +%0d, last window at +%0d",
+          "clear: last rounds known at %0d, window ahead due at +%0d, last window at +%0d",
           known,
-          AheadDebug,
-          AheadOperating,
-          LastDeadline
+          ahead_deadline(),
+          last_deadline()
           ));
   case (plan)
     ClearAfterAhead: begin
-      wait_until(known + (AheadOperating + LastDeadline) / 2);
+      wait_until(known + (ahead_deadline() + last_deadline()) / 2);
       write_debug(0);
       tb_note($sformatf("clear: DEBUG cleared at +%0d", cycle - known));
     end
     ClearAroundAhead: begin
-      wait_until(known + AheadDebug / 2);
+      wait_until(known + ahead_deadline() / 2);
       write_debug(0);
       tb_note($sformatf("clear: DEBUG cleared at +%0d", cycle - known));
       wait_until(known + set_offset);
@@ -98,16 +100,16 @@ task automatic clear_schedule(clear_plan_e plan, int unsigned other, int unsigne
       tb_note($sformatf("clear: DEBUG set again at +%0d", cycle - known));
     end
     ClearInHold: begin
-      wait_until(known + AheadDebug - HoldLead);
+      wait_until(known + ahead_deadline() - HoldLead);
       u_sink.hold = 1;
       hold_start = longint'(cycle);
       tb_note($sformatf("clear: consumer held at +%0d", cycle - known));
-      wait_until(known + (AheadOperating + LastDeadline) / 2);
+      wait_until(known + (ahead_deadline() + last_deadline()) / 2);
       write_debug(0);
       tb_note($sformatf("clear: DEBUG cleared at +%0d", cycle - known));
 
       // Check both windows ahead sit in their records and both last windows wait at commit
-      wait_until(known + LastDeadline + HoldTail - HoldRead);
+      wait_until(known + last_deadline() + HoldTail - HoldRead);
       apb_read(counter_reg(CntWindows), committed);
       tb_note($sformatf(
               "clear: CNT_WINDOWS %0d of %0d windows before the release, %0d have left",
@@ -122,7 +124,7 @@ task automatic clear_schedule(clear_plan_e plan, int unsigned other, int unsigne
                  windows_total - Bases
                  ));
       end
-      wait_until(known + LastDeadline + HoldTail);
+      wait_until(known + last_deadline() + HoldTail);
       u_sink.hold = 0;
       hold_end = longint'(cycle);
       tb_note($sformatf("clear: consumer released at +%0d", cycle - known));
@@ -166,7 +168,7 @@ endfunction
 
 // One run of the case with the given DEBUG plan
 task automatic clear_run(kao_tb_case tcase, clear_plan_e plan, inout longint worst,
-                         input int unsigned set_offset = AheadOperating - SetLead);
+                         input int unsigned set_point = 0);
   int last_round[Bases];
   int unsigned other;
   int unsigned last_window;
@@ -177,6 +179,7 @@ task automatic clear_run(kao_tb_case tcase, clear_plan_e plan, inout longint wor
   longint ahead_end;
   longint last_end;
   longint counter_max;
+  int unsigned set_offset;
   bit schedule_done = 0;
   tb_line_t syndrome_lines[$];
   tb_line_t readout_lines[$];
@@ -185,13 +188,14 @@ task automatic clear_run(kao_tb_case tcase, clear_plan_e plan, inout longint wor
   last_round[1] = tcase.info_int("last_round_z", -1);
   tb_note($sformatf("clear: run with %s", clear_plan_text(plan)));
 
-  // Start in debug mode without the last-round flag
+  // Start in debug mode without the last-round flag, at the reset DEADLINE
   cfg_debug = 1;
   u_source.last_mode = LastClear;
   u_sink.hold = 0;
-  start_without_stream(tcase, 1);
+  start_at_reset_deadline(tcase);
   port_watch_start();
   other = 1 - code.memory_basis;
+  set_offset = ahead_deadline() - SetLead - set_point * SetStep;
 
   // Tell the scoreboard which last windows end after the clear
   if (plan == ClearAfterAhead || plan == ClearInHold) begin
@@ -270,7 +274,7 @@ task automatic clear_run(kao_tb_case tcase, clear_plan_e plan, inout longint wor
             ));
   end
 
-  // Check the window ahead still decoded when DEBUG was set again, past its debug-mode deadline
+  // Check the window ahead still decoded when DEBUG was set again
   if (plan == ClearAroundAhead && ahead_end < known + set_offset) begin
     tb_error($sformatf(
              "clear: basis %0d window %0d issued its last beat at +%0d, before DEBUG was set again",
@@ -279,6 +283,9 @@ task automatic clear_run(kao_tb_case tcase, clear_plan_e plan, inout longint wor
              ahead_end - known
              ));
   end
+
+  // Check no deadline cut came early, with the record allowance of the window before it
+  check_cut_issue(cfg_deadline);
 
   // Check every TLAST against the arrival of its window's last round
   if (plan == ClearInHold) begin
@@ -319,8 +326,8 @@ task automatic test_debug_clear_deadline();
   if (tcase == null) return;
   clear_run(tcase, ClearNever, worst);
   clear_run(tcase, ClearAfterAhead, worst);
-  for (int offset = AheadOperating - SetLead; offset > AheadDebug; offset -= SetStep) begin
-    clear_run(tcase, ClearAroundAhead, worst, offset);
+  for (int unsigned point = 0; point < SetPoints; point++) begin
+    clear_run(tcase, ClearAroundAhead, worst, point);
   end
   clear_run(tcase, ClearInHold, worst);
   tb_note($sformatf(
