@@ -139,7 +139,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``debug_stall``
      - ``bb72_x`` in debug mode with the consumer held for 8,528 cycles (four windows) once window 1 of both bases has left. During the hold CNT_WINDOWS, read every 256 cycles, may lead the windows that have left by at most 3 (a record per basis and the tail of one window in the output FIFO), and its lead must reach 2. Every beat is compared with the model. A window clear of the hold must leave within 4,264 cycles of its last round, and a window behind it within 4,264 cycles of the later of its last round and the end of the hold
    * - ``debug_clear_deadline``
-     - The full-size case ``debug_clear_deadline`` (readout round 16, dense faults in rounds 12 to 16), sent in debug mode without the last-round flag. The readout beat is taken exactly 533 cycles after round 15, so windows 2 and 3 of both bases run until their deadlines and the last window of Z sends a four-round record. The case runs 20 times: with DEBUG set throughout, with DEBUG cleared between the deadline of the window ahead and that of the last window, 17 times with DEBUG cleared while the window ahead decodes and set again at points 12 cycles apart between its two deadlines (with and without ``RecordAllowance``), and with DEBUG cleared behind a consumer held from before the window ahead commits until after the last windows have ended. Both last windows of Z must carry the deadline flag, and every beat must match the model in the mode of its window. With TREADY high, the TLAST latency of every window at the ports and CNT_MAX_LATENCY must be at most 4,264 cycles. While the consumer is held, CNT_WINDOWS must show the last window of each basis waiting at commit
+     - The full-size case ``debug_clear_deadline`` (readout round 16, dense faults in rounds 12 to 16), sent in debug mode without the last-round flag at the reset DEADLINE, which must read 3,420. The readout beat is taken exactly 533 cycles after round 15, so windows 2 and 3 of both bases run until their deadlines and the last window of Z sends a four-round record. DEBUG is written only after the readout beat, when Z window 1 has ended in debug mode, so the deadline of Z window 2 is 2,234 cycles after the readout beat and that of Z window 3 is 3,420 cycles after it. The case runs 11 times: with DEBUG set throughout, with DEBUG cleared halfway between these two deadlines, 8 times with DEBUG cleared halfway to the deadline of Z window 2 and set again at points 12 cycles apart from 92 to 8 cycles before it, and with DEBUG cleared behind a consumer held from before the window ahead commits until after the last windows have ended. Both last windows of Z must carry the deadline flag, Z window 2 must still decode when DEBUG is set again, and every beat must match the model in the mode of its window. No window cut at its deadline may issue its last beat more than 32 cycles before that deadline, with the record allowance of the mode in which the window before it ended. With TREADY high, the TLAST latency of every window at the ports and CNT_MAX_LATENCY must be at most 4,264 cycles. While the consumer is held, CNT_WINDOWS must show the last window of each basis waiting at commit
    * - ``short_rounds_clear``
      - The experiments of ``short_rounds`` with the last-round flag clear, so the other basis learns ``L`` from the readout beat. From the issue probe, no window of fewer than 8 rounds may issue its leg-0 injection before ``L`` is known, and at least one window of 8 rounds that ends at ``L`` must have started before the readout beat
    * - ``mixed_beats_overlap``
@@ -391,7 +391,7 @@ The unit test ``model_check`` builds the model's case runner (``dv/model/kao_mod
 
 ``debug_held_toggle`` and ``debug_stall`` were not run again on commit 98fbe62, and they pass in ``bash .ci/run`` on commit 635d314.
 
-``debug_clear_deadline`` passes on commit 12aaeb6, whose RTL and testbench are those of this release (``make -f dv/tests.mk test JOBS=2``, 102 s). Over its 19 runs with TREADY high, the largest latency at the ports was 4,218 cycles, 46 below the limit, with DEBUG cleared 1,147 cycles after the readout beat and set again 2,419 cycles after it. With DEBUG set throughout it was 4,206 cycles, and CNT_MAX_LATENCY was at most 3,582 in every run with TREADY high. Z window 3 never waited at commit for the debug record of Z window 2, because that record had left at least 847 cycles before window 3 issued its last beat. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit behind the debug records ahead of them, and both left in the operating mode that they had sampled.
+``debug_clear_deadline`` passes on commit 89bcb4a, whose RTL is that of this release, in ``make -f dv/tests.mk test TESTS="debug_clear_deadline debug_share readout_late debug_last_deadline" JOBS=4`` (63 s of simulation), and the other three tests pass in the same run. Over its 10 runs with TREADY high, the largest latency at the ports was 4,179 cycles, 85 below the limit, with DEBUG set throughout and in every run that set DEBUG again, and 4,083 cycles with DEBUG cleared after the window ahead. CNT_MAX_LATENCY was 3,542 in each of these runs. Z window 2 issued its last beat 2,283 cycles after the readout beat in every run, 49 cycles after its deadline, and in the runs with TREADY high it left 127 cycles later. Z window 3 issued its last beat 3,519 cycles after the readout beat, 99 cycles after its deadline. Because the DEBUG writes no longer move a deadline, the 8 runs that set DEBUG again differ only in the time of that write and give the same window timing. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit, and CNT_MAX_LATENCY was 4,121.
 
 ``short_rounds_clear``, ``mixed_beats_overlap`` and ``flip_in_flight`` were added after commit 635d314 and have not been run in the coverage build or in ``bash .ci/run``. They pass in ``make -f dv/tests.mk test`` with ``JOBS=1`` on commit 9ec71cc. In ``short_rounds_clear`` the four windows of 8 rounds that end at ``L`` in the other basis (experiments of 9 and 13 rounds) started 494 to 547 cycles before the readout beat set ``L``, and no shorter window started before it. In ``mixed_beats_overlap`` 170 layers issued in the cycle after a 4-beat layer (169 of 1 beat and one of 2 beats), and 7 restart injection beats issued right after a layer beat of the other context in mid-iteration. In ``flip_in_flight`` the flip window issued 3 of the 8 layers (9 beats) of the iteration after convergence before its solution pass.
 
@@ -1065,7 +1065,6 @@ This list holds every missed target, every check that was not run or did not fin
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
-* ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
-* ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
+* ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
 * No store test makes a double error in the prior or strength table or a parity error in either line store of kao_post, so the cover points ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` are not reached and ``make coverage`` fails on them. ``make coverage`` has not been run with the store cover points.
