@@ -168,6 +168,12 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``bb72_x`` in debug mode with the sign of one posterior of round 1 of column 11 flipped in its bank when the first solution pass of X window 2 starts, after convergence. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass
    * - ``store_err_msg``
      - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
+   * - ``store_err_prior``
+     - ``bb72_x`` in debug mode with two check bits of one segment of the X prior word of the last column in injection order flipped over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The pass reads the word once, so CNT_ECC_UNCORR must be 1. X window 2 must be flagged and no other window may be
+   * - ``store_err_strength``
+     - The same in the Z strength word of the set of the second restart injection pass of Z, read once by that pass. The window of that pass, counted from the leg-0 injection passes of Z, must be flagged and no other window may be
+   * - ``store_err_line_post``, ``store_err_line_msg``
+     - ``bb72_x`` in debug mode with the parity bit of segment 0 flipped in all 32 words of the ``P_old`` or the ``R_old`` line store, 4 cycles after the first layer beat of an iteration of X window 2, and flipped back 16 cycles later in every word that no beat wrote in between. The beats in flight at the flip read their own words after it, so CNT_ECC_UNCORR must be at least 1, and the error log must name a word read in that interval. The window that each context decodes at the flip may be flagged, and no other window may be
    * - ``two_cuts``, ``two_cuts_leg``
      - Runs in the operating mode with FIFO_WMARK at 0 and DEADLINE at 65,535. After the last round of a window the stream holds the next round. Once the window's leg-0 injection has issued, a second model replays the windows that have left with their status beats and gives the window's natural legs. ``two_cuts`` takes a window whose leg 0 converges before its natural end, in X of ``mixed_beats`` and in Z of ``mixed_beats_z``, and raises both cuts 20 cycles into the iteration in which leg 0 converges. ``two_cuts_leg`` takes a window with a restart leg in each context of ``full_size`` and raises both cuts 20 cycles into the first iteration of leg 1. The test writes DEADLINE 0 and sends the held round, which stays in the FIFO, and writes 65,535 again once the window has left. The window must carry both cut flags with the planned legs and iterations (1 and the iterations of leg 0, or 2 and one more), no leg may start after both cuts, CNT_WM_CUTS and CNT_DL_CUTS together must count every window with both flags twice, and every beat and escalation record must match the model
    * - ``readout_late``
@@ -1068,4 +1074,4 @@ This list holds every missed target, every check that was not run or did not fin
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
-* No store test makes a double error in the prior or strength table or a parity error in either line store of kao_post, so the cover points ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` are not reached and ``make coverage`` fails on them. ``make coverage`` has not been run with the store cover points.
+* ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip.

@@ -1065,6 +1065,10 @@ module kao_tb_top;
       "store_err_obs": test_store_err_obs(1, 0);
       "store_err_obs_ring_off": test_store_err_obs(0, 0);
       "store_err_last": test_store_err_obs(1, 1);
+      "store_err_prior": test_store_err_prior();
+      "store_err_strength": test_store_err_strength();
+      "store_err_line_post": test_store_err_line(StoreLinePost);
+      "store_err_line_msg": test_store_err_line(StoreLineMsg);
 `endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase

@@ -10,6 +10,11 @@ localparam int unsigned ObsStoreW = ObsWordW + secded_check_width(ObsWordW, EccS
 localparam int unsigned HardStoreW = HardWordW + secded_check_width(HardWordW, EccSegmentW);
 localparam int unsigned BankStoreW = PostWordW + PostWordW / EccSegmentW;
 localparam int unsigned MsgStoreW = MsgWordW + Lanes;
+localparam int unsigned LinePostDataW = Slots * PostWordW;
+localparam int unsigned LinePostStoreW = LinePostDataW + LinePostDataW / EccSegmentW;
+localparam int unsigned LineMsgDataW = $bits(kao_post_pkg::edge_line_t);
+localparam int unsigned LineMsgStoreW =
+    LineMsgDataW + (LineMsgDataW + EccSegmentW - 1) / EccSegmentW;
 localparam int unsigned FlipW = 2048;
 
 // Registers of the store checks
@@ -346,7 +351,8 @@ endfunction
 
 // Check the store counters, the error log and the interrupts after the drain
 task automatic check_store_report(int unsigned corrected, int unsigned uncorrectable,
-                                  store_e store, int addr, int unsigned flagged);
+                                  store_e store, int addr, int unsigned flagged,
+                                  bit at_least = 0);
   logic [ApbDataW-1:0] value;
   logic [ApbDataW-1:0] count_corrected;
   logic [ApbDataW-1:0] count_uncorrectable;
@@ -356,8 +362,9 @@ task automatic check_store_report(int unsigned corrected, int unsigned uncorrect
   if (count_corrected != corrected) begin
     tb_error($sformatf("CNT_ECC_CORR %0d, expected %0d", count_corrected, corrected));
   end
-  if (count_uncorrectable != uncorrectable) begin
-    tb_error($sformatf("CNT_ECC_UNCORR %0d, expected %0d", count_uncorrectable, uncorrectable));
+  if (at_least ? count_uncorrectable < uncorrectable : count_uncorrectable != uncorrectable) begin
+    tb_error($sformatf("CNT_ECC_UNCORR %0d, expected %0s%0d", count_uncorrectable,
+                       at_least ? "at least " : "", uncorrectable));
   end
   if (sb.count_store_err != flagged) begin
     tb_error($sformatf("%0d windows flagged STORE_ERR, expected %0d", sb.count_store_err, flagged));
@@ -638,6 +645,231 @@ task automatic test_store_err_msg();
                          window - 1, iteration));
     end
     tb_note($sformatf("X window %0d: STORE_ERR %0b", window - 1, flagged));
+  end
+endtask
+
+// Two check bits of one segment of a prior word, read once by the leg-0 injection of X window 2
+task automatic test_store_err_prior();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  cfg_debug = 1;
+  tb_note("double error in a prior word over the leg-0 injection of X window 2");
+  fork
+    begin
+      wait_running();
+      sb.allow_store_err(0, 2, 1);
+      flip_over_injection(StorePrior, 0, 0, 1, flip_bits(PriorWordW, PriorWordW + 1), addr);
+    end
+  join_none
+  run_case(tcase);
+  expect_decoded(0, 2);
+  check_store_report(0, 1, StorePrior, addr, 1);
+  check_flagged(0, 2, 1);
+endtask
+
+// Find the window of the n-th restart injection of a context and require its flag
+task automatic follow_restarts(int unsigned ctx, int unsigned nth, output int window);
+  longint unsigned start = cycle;
+  int unsigned starts = 0;
+  int unsigned restarts = 0;
+  window = -1;
+  while (restarts < nth && cycle < start + 4 * InjectWait) begin
+    @(negedge clk_i);
+    if (pass_first(ctx, BeatInject, 0)) starts++;
+    if (pass_first(ctx, BeatInject, 1)) restarts++;
+  end
+  if (restarts < nth || starts == 0) begin
+    tb_error($sformatf("no restart injection %0d of context %0d", nth, ctx));
+    return;
+  end
+  window = starts - 1;
+  sb.allow_store_err(ctx, window, 1);
+  tb_note($sformatf("restart injection %0d of context %0d belongs to window %0d", nth, ctx,
+                    window));
+endtask
+
+// The same in a strength word, read once by the second restart injection of Z
+task automatic test_store_err_strength();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  int window = -1;
+  cfg_debug = 1;
+  tb_note("double error in a strength word over the second restart injection of Z");
+  fork
+    begin
+      wait_running();
+      fork
+        flip_over_injection(StoreStrength, 1, 1, 1, flip_bits(StrengthWordW, StrengthWordW + 1),
+                            addr);
+        follow_restarts(1, 2, window);
+      join
+    end
+  join_none
+  run_case(tcase);
+  if (window < 0) begin
+    tb_error("the flipped restart injection was not matched to a window");
+    return;
+  end
+  expect_decoded(1, window);
+  check_store_report(0, 1, StoreStrength, addr, 1);
+  check_flagged(1, window, 1);
+endtask
+
+// Log the line-store accesses of kao_post as the wrapper ports present them
+tb_write_t line_post_writes[$];
+tb_write_t line_post_reads[$];
+tb_write_t line_msg_writes[$];
+tb_write_t line_msg_reads[$];
+
+always @(posedge u_dut.u_post.u_line_post.clk_i) begin
+  if (!rst_ni) begin
+    line_post_writes.delete();
+    line_post_reads.delete();
+  end else begin
+    if (u_dut.u_post.u_line_post.we_i) begin
+      line_post_writes.push_back('{cycle, int'(u_dut.u_post.u_line_post.waddr_i)});
+    end
+    if (u_dut.u_post.u_line_post.re_i) begin
+      line_post_reads.push_back('{cycle, int'(u_dut.u_post.u_line_post.raddr_i)});
+    end
+  end
+end
+
+always @(posedge u_dut.u_post.u_line_msg.clk_i) begin
+  if (!rst_ni) begin
+    line_msg_writes.delete();
+    line_msg_reads.delete();
+  end else begin
+    if (u_dut.u_post.u_line_msg.we_i) begin
+      line_msg_writes.push_back('{cycle, int'(u_dut.u_post.u_line_msg.waddr_i)});
+    end
+    if (u_dut.u_post.u_line_msg.re_i) begin
+      line_msg_reads.push_back('{cycle, int'(u_dut.u_post.u_line_msg.raddr_i)});
+    end
+  end
+end
+
+task automatic flip_line_words(store_e store, bit skip[int], logic [FlipW-1:0] mask);
+  for (int unsigned address = 0; address < 32; address++) begin
+    if (skip.exists(address)) continue;
+    if (store == StoreLinePost) begin
+      u_dut.u_post.u_line_post.flip(address, LinePostStoreW'(mask));
+    end else begin
+      u_dut.u_post.u_line_msg.flip(address, LineMsgStoreW'(mask));
+    end
+  end
+endtask
+
+// Flip one parity bit in every word of a line store for 16 cycles, from 4 cycles after the first
+// layer beat of an iteration of X window 2. That beat wrote its words before the flip and reads
+// them after it, so at least one read fails. A beat that writes a word in the interval renews its
+// parity, and the restore skips that word, because flipping it again would break it.
+task automatic flip_line_store(store_e store, logic [FlipW-1:0] mask, output int windows[Bases],
+                               output bit addresses[int]);
+  longint unsigned start = cycle;
+  longint unsigned flipped;
+  int unsigned starts[Bases] = '{default: 0};
+  bit skip[int];
+  bit found = 0;
+  addresses.delete();
+  foreach (windows[ctx]) windows[ctx] = -1;
+
+  // Count the windows of both contexts up to a layer beat of X window 2
+  while (!found && cycle < start + 4 * InjectWait) begin
+    @(negedge clk_i);
+    for (int unsigned ctx = 0; ctx < Bases; ctx++) begin
+      if (pass_first(ctx, BeatInject, 0)) starts[ctx]++;
+    end
+    found = starts[0] >= 3 && u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == 1'b0 &&
+        u_dut.u_sched.beat_o.kind == BeatLayer && u_dut.u_sched.beat_o.first &&
+        u_dut.u_sched.beat_o.iter_first;
+  end
+  if (!found) begin
+    tb_error("no layer beat of X window 2");
+    return;
+  end
+  repeat (4) begin
+    @(negedge clk_i);
+    for (int unsigned ctx = 0; ctx < Bases; ctx++) begin
+      if (pass_first(ctx, BeatInject, 0)) starts[ctx]++;
+    end
+  end
+
+  // Allow the windows with beats in flight
+  for (int unsigned ctx = 0; ctx < Bases; ctx++) begin
+    if (starts[ctx] == 0) continue;
+    windows[ctx] = starts[ctx] - 1;
+    sb.allow_store_err(ctx, windows[ctx]);
+  end
+
+  // Flip every word, then restore those not written since
+  flipped = cycle;
+  flip_line_words(store, skip, mask);
+  tb_note($sformatf("line store %0d: parity flipped in every word at cycle %0d, in flight %0d and %0d",
+                    store, flipped, windows[0], windows[1]));
+  repeat (16) @(negedge clk_i);
+  if (store == StoreLinePost) begin
+    foreach (line_post_writes[index]) begin
+      if (line_post_writes[index].cycle + 2 >= flipped) skip[line_post_writes[index].addr] = 1;
+    end
+  end else begin
+    foreach (line_msg_writes[index]) begin
+      if (line_msg_writes[index].cycle + 2 >= flipped) skip[line_msg_writes[index].addr] = 1;
+    end
+  end
+  flip_line_words(store, skip, mask);
+  tb_note($sformatf("%0d words restored at cycle %0d, %0d rewritten in between", 32 - skip.size(),
+                    cycle, skip.size()));
+
+  // Keep the addresses read while a flip could be seen
+  repeat (8) @(negedge clk_i);
+  if (store == StoreLinePost) begin
+    foreach (line_post_reads[index]) begin
+      if (line_post_reads[index].cycle + 2 >= flipped) addresses[line_post_reads[index].addr] = 1;
+    end
+  end else begin
+    foreach (line_msg_reads[index]) begin
+      if (line_msg_reads[index].cycle + 2 >= flipped) addresses[line_msg_reads[index].addr] = 1;
+    end
+  end
+endtask
+
+// Parity errors in a line store of kao_post, whose index the testbench cannot follow
+task automatic test_store_err_line(store_e store);
+  kao_tb_case tcase = open_case("bb72_x");
+  int windows[Bases];
+  bit addresses[int];
+  logic [ApbDataW-1:0] value;
+  int addr = -1;
+  int unsigned allowed = 0;
+  int unsigned data_width = store == StoreLinePost ? LinePostDataW : LineMsgDataW;
+  cfg_debug = 1;
+  tb_note($sformatf("parity error in every word of line store %0d for 16 cycles in X window 2",
+                    store));
+  fork
+    begin
+      wait_running();
+      flip_line_store(store, flip_bits(data_width), windows, addresses);
+    end
+  join_none
+  run_case(tcase);
+  foreach (windows[ctx]) begin
+    if (windows[ctx] >= 0) begin
+      expect_decoded(ctx, windows[ctx]);
+      allowed++;
+    end
+  end
+
+  // Check that the log names a word read around the flip
+  apb_read(RegEccLog, value);
+  if (value[EccLogValid]) addr = int'(value[EccLogAddrLsb+:EccAddrW]);
+  if (!addresses.exists(addr)) begin
+    tb_error($sformatf("error log 0x%08h names no line word read during the flip", value));
+  end
+  check_store_report(0, 1, store, addr, sb.count_store_err, 1);
+  if (sb.count_store_err > allowed) begin
+    tb_error($sformatf("%0d windows flagged, at most %0d had beats in flight", sb.count_store_err,
+                       allowed));
   end
 endtask
 
