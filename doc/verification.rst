@@ -1074,4 +1074,4 @@ This list holds every missed target, every check that was not run or did not fin
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * ``debug_clear_deadline`` fails. Its runs that clear DEBUG while the window ahead decodes and set it again between that window's two deadlines were built for a deadline that followed the present value of CTRL.DEBUG. The deadline now follows the DEBUG sample of the window before it, so Z window 2 ends at its debug-ahead deadline in every run (last beat issued 2,282 cycles after the readout beat) and in the operating mode, while the test expects it to run on until DEBUG is set again and to send a debug record. The runs with DEBUG set throughout, cleared after the window ahead and cleared behind a held consumer show no error, and the largest latency at the ports over the runs with TREADY high was 4,177 cycles. The test needs new DEBUG write points for the present rule.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
-* ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip.
+* ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip. The four tests that reach ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` passed in ``make -f dv/tests.mk test``, but ``make coverage`` has not been run with them, so the hit on these cover points has not been seen in the merged database.
