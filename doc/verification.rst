@@ -168,6 +168,12 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``bb72_x`` in debug mode with the sign of one posterior of round 1 of column 11 flipped in its bank when the first solution pass of X window 2 starts, after convergence. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass
    * - ``store_err_msg``
      - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
+   * - ``store_err_prior``
+     - ``bb72_x`` in debug mode with two check bits of one segment of the X prior word of the last column in injection order flipped over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The pass reads the word once, so CNT_ECC_UNCORR must be 1. X window 2 must be flagged and no other window may be
+   * - ``store_err_strength``
+     - The same in the Z strength word of the set of the second restart injection pass of Z, read once by that pass. The window of that pass, counted from the leg-0 injection passes of Z, must be flagged and no other window may be
+   * - ``store_err_line_post``, ``store_err_line_msg``
+     - ``bb72_x`` in debug mode with the parity bit of segment 0 flipped in all 32 words of the ``P_old`` or the ``R_old`` line store, 4 cycles after the first layer beat of an iteration of X window 2, and flipped back 16 cycles later in every word that no beat wrote in between. The beats in flight at the flip read their own words after it, so CNT_ECC_UNCORR must be at least 1, and the error log must name a word read in that interval. The window that each context decodes at the flip may be flagged, and no other window may be
    * - ``two_cuts``, ``two_cuts_leg``
      - Runs in the operating mode with FIFO_WMARK at 0 and DEADLINE at 65,535. After the last round of a window the stream holds the next round. Once the window's leg-0 injection has issued, a second model replays the windows that have left with their status beats and gives the window's natural legs. ``two_cuts`` takes a window whose leg 0 converges before its natural end, in X of ``mixed_beats`` and in Z of ``mixed_beats_z``, and raises both cuts 20 cycles into the iteration in which leg 0 converges. ``two_cuts_leg`` takes a window with a restart leg in each context of ``full_size`` and raises both cuts 20 cycles into the first iteration of leg 1. The test writes DEADLINE 0 and sends the held round, which stays in the FIFO, and writes 65,535 again once the window has left. The window must carry both cut flags with the planned legs and iterations (1 and the iterations of leg 0, or 2 and one more), no leg may start after both cuts, CNT_WM_CUTS and CNT_DL_CUTS together must count every window with both flags twice, and every beat and escalation record must match the model
    * - ``readout_late``
@@ -1071,9 +1077,9 @@ This list holds every missed target, every check that was not run or did not fin
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
-* No store test makes a double error in the prior or strength table or a parity error in either line store of kao_post, so the cover points ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` are not reached and ``make coverage`` fails on them. ``make coverage`` has not been run with the store cover points.
 * The closure runs of release 1.2 have not run on its RTL. ``make synth`` of the full-size top, ``make pnr PNR_LANES=1 PNR_STOP=grt`` with the gate-level runs of its netlist after global routing, and ``make targets TARGETS_CODES="bb72 bb108 hgp"`` must run on the final RTL of the store protection, so the timing of the new check and correction stages at full size, the area of the check bits and codecs, and the target figures with protection are not known. The paths of the prior and strength correction and of the commit read were timed only at module level before placement (see the microarchitecture chapter). ``PNR_STOP=grt`` was tried once on the RTL of release 1.1 plus the codec files, to check the target and its report, not to give a figure.
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
+* ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip. The four tests that reach ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` passed in ``make -f dv/tests.mk test``, but ``make coverage`` has not been run with them, so the hit on these cover points has not been seen in the merged database.
