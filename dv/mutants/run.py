@@ -29,7 +29,7 @@ UNPROVED = "unproved"
 
 # Tests and proofs by the wall time of one mutant run, slowest first, so that the
 # long runs start early and the short ones fill the end. Unlisted tests go last.
-SLOW_FIRST = ["csr", "csr_settle", "eqy:dv/mutants/kao_dma.eqy", "sched", "cnu", "window", "post", "ingress",
+SLOW_FIRST = ["two_cuts", "csr", "csr_settle", "eqy:dv/mutants/kao_dma.eqy", "sched", "cnu", "window", "post", "ingress",
               "eqy:dv/mutants/kao_cnu.eqy", "commit", "dma"]
 
 
@@ -246,8 +246,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="build jobs of each mutant")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run in s")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
-    parser.add_argument("--reuse", metavar="DIR", default="",
-                        help="take the unchanged verdict of a test from DIR/<test> when it passed there")
+    parser.add_argument("--reuse", metavar="DIR", action="append", default=[],
+                        help="take the unchanged verdict of a test from DIR/<test> when it passed there "
+                             "(repeat for more folders, searched in order)")
     parser.add_argument("--since", type=float, default=0.0,
                         help="reuse only verdicts written after this time (seconds since the epoch)")
     parser.add_argument("--check", action="store_true", help="check the old text of every row and stop")
@@ -307,15 +308,17 @@ def main():
     print_lock = threading.Lock()
     if args.reuse:
         for test in list(tests):
-            detail = earlier_pass(root, args.reuse, test, args.since)
-            if detail is None:
-                print(f"mutants: test {test} has no reusable verdict in {args.reuse}, it runs unchanged first",
-                      flush=True)
+            found = [(folder, earlier_pass(root, folder, test, args.since)) for folder in args.reuse]
+            found = [(folder, detail) for folder, detail in found if detail is not None]
+            if not found:
+                print(f"mutants: test {test} has no reusable verdict in {', '.join(args.reuse)}, "
+                      "it runs unchanged first", flush=True)
                 continue
+            folder, detail = found[0]
             baseline_verdict[test] = ("PASS", detail)
             baseline[test].set()
             tests.remove(test)
-            print(f"mutants: test {test} without mutant: PASS {detail} (reused from {args.reuse}/{test})",
+            print(f"mutants: test {test} without mutant: PASS {detail} (reused from {folder}/{test})",
                   flush=True)
 
     def say(text):
