@@ -62,3 +62,4 @@ export PDN_TCL = $(KAO_ROOT)/syn/kao_pdn.tcl
 export TAPCELL_TCL = $(KAO_ROOT)/syn/kao_tapcell.tcl
 export POST_PDN_TCL = $(KAO_ROOT)/syn/kao_pdn_check.tcl
 export POST_DETAIL_PLACE_TCL = $(KAO_ROOT)/syn/kao_place_check.tcl
+export POST_GLOBAL_ROUTE_TCL = $(KAO_ROOT)/syn/kao_grt_report.tcl

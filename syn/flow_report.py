@@ -144,12 +144,12 @@ def rtl_name(pin, tables):
     return f"{module} ({scope}) {parts[-1]}"
 
 
-def print_paths(stage, args, corner, kind, timing):
+def print_paths(stage, args, corner, kind, timing, prefix="paths"):
     # Ten worst paths of one kind, checked against the corner's worst slack
     if corner not in timing:
         fail(f"corner {corner} was not reported")
     check = "setup" if kind == "max" else "hold"
-    paths = worst_paths(args.reports / f"paths_{kind}_{corner}.rpt")
+    paths = worst_paths(args.reports / f"{prefix}_{kind}_{corner}.rpt")
     worst = timing[corner][check][0]
     if abs(paths[0][0] - worst) > 0.01:
         fail(f"worst {check} path slack {paths[0][0]} at {corner} differs from {worst}")
@@ -225,20 +225,34 @@ def grt(args):
     # Size and congestion after global routing
     route_log = args.logs / "5_1_grt.log"
     route_text = read_text(route_log)
-    overflow = re.findall(r"^Total\s.*?(\d+)\s*$", route_text, re.MULTILINE)
+    overflow = re.findall(r"^Total\s+\d+\s+\d+\s+[0-9.]+%\s+\d+\s*/\s*\d+\s*/\s*(\d+)\s*$", route_text,
+                          re.MULTILINE)
     if not overflow:
         fail(f"{route_log} lacks the total overflow of the congestion report")
-    report_log = args.logs / f"grt_report_{args.corners[0]}.log"
-    area = find(read_text(report_log), r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization",
+    report_log = route_log
+    area = find(route_text, r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization",
                 "the design area", report_log)
     print(f"== pnr: after global routing {float(area.group(1)):.1f} um2 at {area.group(2)} % "
           f"utilization, total overflow {int(overflow[-1])}")
     failed = grid_check(args.logs / "2_4_floorplan_pdn.log", "on the floorplan")
     failed |= grid_check(args.logs / "3_5_place_dp.log", "after detailed placement")
     print_steps(args.logs)
-    timing = print_timing("grt", args.reports, args.corners, "5_global_route")
-    print_paths("grt", args, "WC", "max", timing)
-    print_paths("grt", args, "BC", "min", timing)
+    # Worst slack of each corner from the paths of the flow's hook
+    # The flow's own stage report gives the worst of both corners, and its TNS.
+    found = sections(args.reports / "5_global_route.rpt")
+    tns = [title for title in found if title.endswith("report_tns")]
+    if not tns:
+        fail(f"{args.reports / '5_global_route.rpt'} lacks report_tns")
+    setup_tns = float(find(found[tns[0]], r"^tns max (\S+)", "tns max", args.reports).group(1))
+    timing = {}
+    print(f"{'corner':<8}{'setup WNS':>12}{'hold WNS':>11}  (ps), setup TNS of both corners {setup_tns:.1f}")
+    for corner in args.corners:
+        setup = worst_paths(args.reports / f"grt_paths_max_{corner}.rpt")[0]
+        hold = worst_paths(args.reports / f"grt_paths_min_{corner}.rpt")[0]
+        timing[corner] = dict(setup=setup, hold=hold)
+        print(f"{corner:<8}{setup[0]:>12.1f}{hold[0]:>11.1f}")
+    print_paths("grt", args, "WC", "max", timing, "grt_paths")
+    print_paths("grt", args, "BC", "min", timing, "grt_paths")
     failed |= int(overflow[-1]) != 0
     for corner, entry in timing.items():
         if entry["setup"][0] < 0 or entry["hold"][0] < 0:

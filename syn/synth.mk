@@ -97,16 +97,6 @@ pnr: tools-flow
 	  > $(call flow_logs,$(PNR_LANES))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
-	@rm -f $(call flow_reports,$(PNR_LANES))/5_global_route_flow.rpt
-	@for corner in $(FLOW_CORNERS); do \
-	  echo "== flow: global routing timing at corner $$corner"; \
-	  code=0; $(FLOW) KAO_LANES=$(PNR_LANES) CORNERS=$$corner RUN_SCRIPT=$(abspath syn/kao_grt_report.tcl) \
-	    RUN_LOG_NAME_STEM=grt_report_$$corner run \
-	    > $(call flow_logs,$(PNR_LANES))/grt_report_$$corner.log 2>&1 || code=$$?; \
-	  if [ $$code -ne 0 ]; then \
-	    tail -20 $(call flow_logs,$(PNR_LANES))/grt_report_$$corner.log; echo "flow: global routing timing failed at $$corner"; exit 1; \
-	  fi; \
-	done
 	@$(PYTHON) syn/flow_report.py grt --reports $(call flow_reports,$(PNR_LANES)) \
 	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
 else
