@@ -88,16 +88,18 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. `make test` gives the short-run figures, measured on commit 98fbe62, and `make coverage` the coverage, measured in `bash .ci/run` on commit 828c35b with 58 of the 59 top-level entries passing and the listed failure `backpressure_1004`. Both commits have the RTL of this release. The performance targets follow in their own table.
+The figures come from the make target named in each row. They were measured by `make coverage` on commit de27cda, which has the RTL of store protection, with all 80 top-level entries passing. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.1 (commit 98fbe62 for the tests, 828c35b for coverage) are given in brackets. The performance targets follow in their own table.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Engine-active cycles per iteration over both windows, operating mode | 104.3 | at most 106 | `make test` (`full_size_rate`) |
-| Cycles between iteration starts of a context in steady state | 96 on all 32 intervals | 96 | `make test` (`full_size_rate`) |
-| Engine-active cycles per iteration over both windows, debug mode | 103.0 | at most 106 | `make test` (`full_size`) |
-| Largest commit latency of the last windows | 3,667 cycles | at most 4,264 | `make test` (`last_windows_deadline`) |
-| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (26 and 363 before the residual forward) | at most 3 | `make test` (`cascade_stream`) |
-| Line and branch coverage of the RTL | 99.93 % and 99.24 %, 75 of 75 cover points | 90 %, every cover point | `make coverage` |
+| Engine-active cycles per iteration over both windows, operating mode | 105.0 (104.3) | at most 106 | `make coverage` (`full_size_rate`) |
+| Cycles between iteration starts of a context in steady state | 96 on all 30 intervals (96 on all 32) | 96 | `make coverage` (`full_size_rate`) |
+| Engine-active cycles per iteration over both windows, debug mode | 103.2 (103.0) | at most 106 | `make coverage` (`full_size`) |
+| Largest commit latency of the last windows | 3,587 cycles (3,667) | at most 4,264 | `make coverage` (`last_windows_deadline`) |
+| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (1, and 26 and 363 before the residual forward) | at most 3 | `make coverage` (`cascade_stream`) |
+| Line and branch coverage of the RTL | 99.75 % and 99.43 %, 89 of 89 cover points (99.93 % and 99.24 %, 75 of 75) | 90 %, every cover point | `make coverage` |
+
+The engine figures changed with the DEADLINE reset value of 3,420, which ends some windows of `full_size_rate` at another iteration. The store checks add no cycle to the engine loop.
 
 ### Performance targets
 
