@@ -99,7 +99,7 @@ The figures come from the make target named in each row. They were measured by `
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (1, and 26 and 363 before the residual forward) | at most 3 | `make coverage` (`cascade_stream`) |
 | Line and branch coverage of the RTL | 99.75 % and 99.43 %, 89 of 89 cover points (99.93 % and 99.24 %, 75 of 75) | 90 %, every cover point | `make coverage` |
 
-The engine figures changed with the DEADLINE reset value of 3,420, which ends some windows of `full_size_rate` at another iteration. The store checks add no cycle to the engine loop.
+The engine figures differ from those of release 1.1, and stay within their budgets. The DEADLINE reset value and the commit timing both changed in between, and which of the two moved the figures was not checked. No stage was added to the engine loop.
 
 ### Performance targets
 
