@@ -564,6 +564,8 @@ Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row wh
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
+The run on commit 1ee4749 (2 cores given by ``taskset`` on a machine of 8 that seven test and layout jobs shared for most of the run) is not in the table either, because its ``make mutants`` step had not finished when this was written. It holds the store protection RTL, but not the later test of row 65, the eqy proof of row 62, the updated ``debug_clear_deadline`` and the four tests of the prior, strength and line-store errors. lint took 62 s, elab 89 s, test-unit 812 s, coverage 1,927 s and formal 433 s. Coverage failed as expected on that commit, on ``debug_clear_deadline`` (then a listed known failure) and on the four cover points that the later tests reach. The testbench build of the coverage step alone took about 23 minutes. The generated C++ of the top-level testbench grew from 640,214 lines on commit 01d245f to 917,039 lines with store protection, most of it in kao_post, so every testbench build is about 1.4 times as long as before. With the 21 new mutant rows and the testbench build that row 59 needs for ``two_cuts``, ``bash .ci/run`` is expected to take longer than 60 minutes on 2 cores. ``make mutants`` now takes the verdict of ``two_cuts`` without a mutant from the coverage step and starts row 59 first, so its build overlaps the other rows.
+
 The runs in the table predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 
 Gate-level runs
@@ -1077,6 +1079,7 @@ This list holds every missed target, every check that was not run or did not fin
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
+* ``bash .ci/run`` is not shown to stay within 60 minutes on 2 cores. The only run of the store protection RTL (commit 1ee4749, see CI run time) took 3,323 s up to the end of ``make formal`` on a shared machine, and its mutant step had not finished when it was last read. No complete CI run of the present tree is recorded.
 * The closure runs of release 1.2 have not run on its RTL. ``make synth`` of the full-size top, ``make pnr PNR_LANES=1 PNR_STOP=grt`` with the gate-level runs of its netlist after global routing, and ``make targets TARGETS_CODES="bb72 bb108 hgp"`` must run on the final RTL of the store protection, so the timing of the new check and correction stages at full size, the area of the check bits and codecs, and the target figures with protection are not known. The paths of the prior and strength correction and of the commit read were timed only at module level before placement (see the microarchitecture chapter). ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=2`` was tried once on commit d63bb5f, the RTL of release 1.1 with the codec files and the new fields of the package but no store checks, to try the target. It finished global routing after about 2.5 hours on a shared machine, with no overflow, 14,412 um2 at 43 % utilization and both power-grid checks passed. The flow's own report after the repairs of global routing gives a worst setup slack of -13.07 ps at WC, on ``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets (+103.76 ps on the same path in the layout of release 1.1). The per-corner report of that trial read the design back from ``5_1_grt.odb``, which has lost the parasitics of the global routes, so it was replaced by a flow hook (``syn/kao_grt_report.tcl``, run after global routing) that has not yet run inside a flow. ``flow_report.py grt`` was checked only on the reports of the trial.
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
