@@ -28,7 +28,7 @@ This tree holds release 1.1 and the first part of release 1.2 (VERSION 0x0001_00
 - With the last-round flag clear, the readout beat may come up to 613 cycles (one round and the pacing jitter of 80 cycles) after the first beat of the last syndrome round. The DEADLINE reset value is now 3,420 cycles (3,500 before), which takes up to 80 cycles from the decoding time of each window.
 - The debug allowance in the deadline share of a later window follows the DEBUG sample of the window ahead of it, not the present CTRL.DEBUG.
 
-The closure runs of release 1.2 have not run on this RTL. `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"` were last run on the RTL of release 1.1, and every figure from them in this README is a figure of release 1.1. The Known issues section of Verification lists what release 1.2 still misses.
+The closure runs of release 1.2 have not run on this RTL. `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"` were last run on the RTL of release 1.1, and every figure from them in this README is a figure of release 1.1. The Known issues section of Verification lists what release 1.2 still misses. No complete CI run of this tree is recorded. `bash .ci/run` on commit 1ee4749, with the store protection RTL, held to 2 cores of a shared machine, passed lint, elab, test-unit and formal and took 3,323 s up to the end of `make formal` (see CI run time in Verification), so the whole run is expected to exceed the 60 minutes that CI aims at on 2 cores.
 
 ## Release 1.1
 
