@@ -363,63 +363,36 @@ module kao_commit
   assign ecc_o = ecc_q;
 
   // Align the committed words with the corrected mask word
-  if (RelayDelay == 0) begin : g_relay_direct
-    assign project_hard = hard[CommitRounds-1:0];
-    assign project_relay_err = relay_valid & rd_err_i;
-  end else begin : g_relay_delay
-    logic [RelayDelay-1:0][CommitRounds-1:0][Lanes-1:0] hard_q;
-    logic [RelayDelay-1:0] err_q;
+  // The mask word takes longer than the committed words, so only the relay path
+  // is delayed, by RelayDelay stages.
+  logic [RelayDelay-1:0][CommitRounds-1:0][Lanes-1:0] hard_q;
+  logic [RelayDelay-1:0] err_q;
 
-    always_ff @(posedge clk_i) begin
-      hard_q[0] <= hard[CommitRounds-1:0];
+  always_ff @(posedge clk_i) begin
+    hard_q[0] <= hard[CommitRounds-1:0];
+    for (int unsigned stage = 1; stage < RelayDelay; stage++) begin
+      hard_q[stage] <= hard_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q[0] <= relay_valid & rd_err_i;
       for (int unsigned stage = 1; stage < RelayDelay; stage++) begin
-        hard_q[stage] <= hard_q[stage-1];
+        err_q[stage] <= err_q[stage-1];
       end
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        err_q <= '0;
-      end else begin
-        err_q[0] <= relay_valid & rd_err_i;
-        for (int unsigned stage = 1; stage < RelayDelay; stage++) begin
-          err_q[stage] <= err_q[stage-1];
-        end
-      end
-    end
-
-    assign project_hard = hard_q[RelayDelay-1];
-    assign project_relay_err = err_q[RelayDelay-1];
   end
 
-  if (ObsDelay == 0) begin : g_obs_direct
-    assign obs_line = obs_fixed_q;
-    assign project_obs_err = obs_err_q;
-  end else begin : g_obs_delay
-    logic [ObsDelay-1:0][ObsWordW-1:0] obs_q;
-    logic [ObsDelay-1:0] err_q;
+  assign project_hard = hard_q[RelayDelay-1];
+  assign project_relay_err = err_q[RelayDelay-1];
 
-    always_ff @(posedge clk_i) begin
-      obs_q[0] <= obs_fixed_q;
-      for (int unsigned stage = 1; stage < ObsDelay; stage++) begin
-        obs_q[stage] <= obs_q[stage-1];
-      end
-    end
+  assign obs_line = obs_fixed_q;
+  assign project_obs_err = obs_err_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        err_q <= '0;
-      end else begin
-        err_q[0] <= obs_err_q;
-        for (int unsigned stage = 1; stage < ObsDelay; stage++) begin
-          err_q[stage] <= err_q[stage-1];
-        end
-      end
-    end
-
-    assign obs_line = obs_q[ObsDelay-1];
-    assign project_obs_err = err_q[ObsDelay-1];
-  end
+  `KAO_ASSERT_INIT(RelayPathDelayed, RelayDelay >= 1 && ObsDelay == 0)
 
   // Fold the selected mask words in pairs
   function automatic logic [ObsW-1:0] xor_tree(logic [Lanes-1:0][ObsW-1:0] terms);
