@@ -116,17 +116,17 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - X window ``k`` converges, and before its solution pass reads it an upset flips the sign of one posterior (+40 to -88). Parity detects it, but the false fault becomes the solution and is committed as converged. Its detectors in round ``4k + 3`` stay unexplained, nothing is forwarded, and the patch hands window ``k + 1`` the defect that the forward exists to remove. A flip in ``P_old`` in the last iteration, or a double error in the best store at the commit read, does the same.
      - High
      - A window flagged STORE_ERR is never reported converged. It commits its decision as read, carries unconverged and STORE_ERR, forwards its residual unless it is the last of its basis, and is escalated when the ring is on. The forward's time is already in the deadline allowance.
-     - ``store_err_post`` (the sign of one posterior of X window 2 flipped in its bank when the first solution pass starts, after convergence), ``store_err_best`` (two data bits flipped in a best word over the commit read), ``store_err_msg``, and the kao_commit unit test. In each the flagged window must be unconverged, and the model checks that its forward explains its committed rounds and follows every later window bit for bit
+     - ``store_err_post`` (the sign of one posterior of X window 2 flipped in its bank when the first solution pass starts, after convergence), ``store_err_best`` (two data bits flipped in a best word over the commit read), ``store_err_msg``, and the kao_commit unit test. In each the flagged window must be unconverged, and the model checks that its forward explains its committed rounds and follows every later window bit for bit. The words flipped by ``store_err_post`` and ``store_err_best`` belong to column 11, which has no base entry and no observable in ``bb72_x``. The flip therefore adds no fault that leaves a detector unexplained, and the forward of the flagged window carries nothing from it. These tests show the flag, the unconverged status and the adoption by the model, not the failing case itself
    * - P2
      - With the escalation ring off (its reset state), a converged window gets a double error in an observable-mask word. Its frame update is wrong, and nothing in its beats says so, because bits 25 to 31 of the status beat hold seven flags and the rest is used.
      - High
      - The window index of the status beat narrows to 11 bits, and bit 11 carries STORE_ERR. The escalation header carries it in bit 55, and VERSION changes.
-     - ``store_err_obs_ring_off`` (a double error in the column-11 mask word of X over the commit read of window 4 with the ring off, status bit 11 set and bit 31 clear), and the kao_commit unit test
+     - ``store_err_obs_ring_off`` (a double error in the column-11 mask word of X over the commit read of window 4 with the ring off, status bit 11 set and bit 31 clear), and the kao_commit unit test. The column-11 mask of ``bb72_x`` is zero and no fault is committed on that column, so the frame update of the flagged window does not change. The test shows the flag, not a wrong frame update
    * - P3
      - Injection uses the prior and strength words two stages after the read. A correction stage between issue and write-back raises W from 15 to 16 at full size. Dependent layers are 18 cycles apart, so a bubble appears every third layer, and an iteration over both windows takes about 101 cycles instead of 96.
      - High
      - No stage is added between issue and write-back. The prior and strength words are corrected inside the existing read stage of kao_relay, and the engine stores get parity checks beside the data path. The microarchitecture chapter gives the module-level timing of the corrected path.
-     - ``full_size_rate`` and ``full_size`` (96 cycles between iteration starts and at most 106 engine-active cycles per iteration, asserted), ``ecc_prior`` (a corrected prior error in leg 0) and ``ecc_strength`` (a corrected strength error in a restart leg), both with frames identical to the model's run without the flip
+     - ``full_size_rate`` and ``full_size`` (96 cycles between iteration starts and at most 106 engine-active cycles per iteration, asserted), ``ecc_prior`` (a corrected prior error in leg 0) and ``ecc_strength`` (a corrected strength error in a restart leg), both with frames identical to the model's run without the flip. Both flip the word of column 11, the last column of the injection order, which ``bb72_x`` does not use, so their frames would also match the model if the word were not corrected. At the top level they show the single read, its count and its log entry. The kao_relay unit test compares the injected priors and strengths with the written values while single flips are held in the tables
    * - P4
      - Z window ``k`` is accepted at cycle A and its record closes at A + 13. A double error in column 9's mask word is found at about A + 11. A rule that gives errors found after the record to the next window flags window ``k + 1``, which decoded cleanly, while window ``k``'s wrong frame leaves unflagged.
      - Medium

@@ -426,7 +426,7 @@ STORE names the store and ADDR the word address within it. In a store built from
    * - 1
      - CANDIDATE
      - kao_relay
-     - Candidate solution store
+     - Candidate solution store. It is written by the passes and never read, so no report names it
    * - 2
      - BEST
      - kao_relay
