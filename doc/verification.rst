@@ -97,7 +97,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``long_run_debug``
      - The case of ``long_run`` in debug mode, with 24 correction beats per round beat checked at the build's lane count. ``make gate`` can run it on a reduced-lane build
    * - ``commands``
-     - The register map (reset values, the PSLVERR cases with 0x0C4 as the first address past CNT_FORWARDS, write strobes), IRQ_TEST and ``irq_o``, and LOAD, RUN and STOP in each state and together in one write
+     - The register map (reset values, the PSLVERR cases with 0x0CC as the first address past CNT_ECC_UNCORR, write strobes), IRQ_TEST and ``irq_o``, and LOAD, RUN and STOP in each state and together in one write
    * - ``flip_after_converge``
      - A window in which the model flips a hard decision in the iteration after convergence
    * - ``hgp_cascade``
