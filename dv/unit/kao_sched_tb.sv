@@ -816,6 +816,78 @@ module kao_sched_tb;
     converge_at[ctx][2] = leg2;
   endtask
 
+  // Raise the cuts after the last iteration of a leg has started
+  task automatic hit_at_leg_end(int ctx, int leg, bit converges, bit deadline, bit watermark);
+    // Wait for the take, which clears the observed legs
+    do begin
+      @(negedge clk);
+    end while (!win_start[ctx]);
+    @(negedge clk);
+
+    // Wait for the converged verdict, or for the start of the last iteration under the cap.
+    // A deadline raised any earlier would cut the leg instead of meeting its end.
+    if (converges) begin
+      wait (leg_seen[ctx] == leg + 1 && leg_converged[ctx][leg] >= 0);
+    end else begin
+      wait (leg_seen[ctx] == leg + 1 && iteration_seen[ctx] == int'(params.leg_cap[leg]));
+    end
+    @(negedge clk);
+
+    // Raise the chosen cuts
+    if (deadline) begin
+      deadline_hit[ctx]  = 1'b1;
+      deadline_from[ctx] = longint'(cycle);
+    end
+    if (watermark) begin
+      watermark_hit  = 1'b1;
+      watermark_from = longint'(cycle);
+    end
+  endtask
+
+  // Run one window whose last planned leg meets the cuts at its end
+  task automatic run_leg_end_cut(int ctx, int index, int end_leg, bit converges, bit natural_end,
+                                 bit deadline, bit watermark);
+    win_result_t window_result;
+    int iterations;
+    string outcome;
+    string limit;
+    outcome = converges ? "converges" : "completes";
+    limit = natural_end ? "natural end" : "more legs allowed";
+    $display("test 12: ctx %0d, leg %0d %s, %s, deadline %b, watermark %b", ctx, end_leg, outcome,
+             limit, deadline, watermark);
+
+    // Set the limits that make the leg end the window, or not
+    params.leg_limit = LegW'(natural_end && !converges ? end_leg + 1 : 3);
+    params.sol_count = SolW'(natural_end || !converges ? 1 : 2);
+    for (int leg = 0; leg < 3; leg++) begin
+      params.leg_cap[leg] = CapW'(2);
+    end
+    params.leg_cap[end_leg] = CapW'(converges ? 4 : 3);
+    set_plan(ctx, -1, -1, -1);
+    converge_at[ctx][end_leg] = converges ? 1 : -1;
+    score_plan[ctx][0] = 5;
+    score_plan[ctx][1] = 3;
+
+    // Offer the window and cut it at the leg end
+    fork
+      offer(ctx, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      hit_at_leg_end(ctx, end_leg, converges, deadline, watermark);
+    join
+    wait_result(ctx, window_result);
+
+    // Flag a cut only when it kept another leg from starting
+    iterations = (end_leg == 1 ? 2 : 0) + (converges ? 2 : 3);
+    check_result(ctx, window_result, iterations, end_leg + 1, converges,
+                 !natural_end && deadline, !natural_end && watermark, 1'b0);
+
+    // Drop the cuts before the next window
+    deadline_hit[ctx]  = 1'b0;
+    deadline_from[ctx] = -1;
+    watermark_hit      = 1'b0;
+    watermark_from     = -1;
+    @(negedge clk);
+  endtask
+
   initial begin
     win_result_t result_x;
     win_result_t result_z;
@@ -1242,6 +1314,21 @@ module kao_sched_tb;
     join
     wait_result(0, result_x);
     check_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+
+    // Cut windows at the end of leg 0 and of a restart leg
+    $display("test 12: cuts at the end of a leg, with and without the natural end");
+    for (int end_leg = 0; end_leg < 2; end_leg++) begin
+      for (int converges = 0; converges < 2; converges++) begin
+        for (int natural_end = 0; natural_end < 2; natural_end++) begin
+          for (int cuts = 1; cuts < 4; cuts++) begin
+            int number;
+            number = ((end_leg * 2 + converges) * 2 + natural_end) * 3 + cuts - 1;
+            run_leg_end_cut((number + end_leg) % 2, 30 + number, end_leg, converges[0],
+                            natural_end[0], cuts[0], cuts[1]);
+          end
+        end
+      end
+    end
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
