@@ -438,7 +438,9 @@ Row 55 (kao_csr_loader, the reset value of ``update_q``) is not equivalent at th
 
 The row 55 proof took 158 s with 2 jobs at a peak of 202 MB. It fails in the partition that drives ``tables_settled_i`` when the first ``||`` of the ``update_q`` input is changed to ``&&``, and when an update no longer clears ``settled_q`` (the row 57 mutant). ``run.py --only 53,55 --parallel 2`` proved both rows equivalent in 288 s and 320 s with 1 job each, so only row 5 stays waived.
 
-Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``), where a leg that ends converged before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``, so a window whose converged leg meets both cuts at once ends on the watermark alone and loses its deadline-cut flag. The same fault also lets such a leg run past a passed deadline when the watermark is low. Its test is the top-level entry ``two_cuts``, in place of the unit test that the script names. The row was committed before any run. ``run.py --only 59 --parallel 1 --jobs 2`` then found ``two_cuts`` passing without the mutant and killed by it, in 1,722 s.
+Row 59 is the named line ``rtl/kao_sched.sv:674`` (``draw.py --count 0 --line rtl/kao_sched.sv:674``, now line 697), where a leg that ends before the window's natural end samples the deadline. Its drawn operator drops the negation of ``natural_end``. A window whose leg meets both cuts at its end then ends on the watermark alone and loses its deadline-cut flag, a leg that meets only the deadline lets the next leg start, and a window that ends by itself is flagged deadline-cut when the deadline has passed. The row was first given the top-level entry ``two_cuts``, which ``run.py --only 59 --parallel 1 --jobs 2`` found passing without the mutant and killed by it, in 1,722 s. In CI the top-level testbench build of the mutant did not finish within the 1,800 s limit with one build job, so the row timed out.
+
+The row's test is now the unit test ``sched``. Its test 12 raises the deadline, the watermark or both at the end of a leg and checks the window flags, legs and iterations against the cut rules of the decoding chapter. The 24 cases cover leg 0 and a restart leg, a leg that converges and one that runs to its cap, and a window that could start another leg against one that ends by itself. The cuts are raised once the converged verdict is seen, or once the last iteration under the cap has started, so they cut no iteration. ``run.py --only 59 --build build/mut --parallel 1 --jobs 2`` killed the mutant in 36 s, after 95 s for ``sched`` without it, with ccache filled only by that run. The mutant fails the 16 cases that raise the deadline. The cases that raise the watermark alone also fail when the same negation is dropped on the watermark line below, which has no row in the table and was tried in a copy of the tree. ``two_cuts`` stays a top-level test and runs in the coverage step.
 
 Rows 62 and 65, drawn from the store protection lines, passed their first tests. Row 65 (kao_msg, the reset value of ``data_valid_q``) passed ``post``. The mutant checks the store's read register in the first cycle after reset although no beat read it, and in silicon that register holds whatever the store held at power-up, so it can raise a false report. The ``msg`` test now writes a word, flips its lane 0 parity bit through the backdoor and reads it while the reset is held, at the first reset and at the mid-traffic reset. It then checks that no report and no ``store_err_o`` pulse appear before the first real read. The row's test is now ``msg``. ``run.py --only 65 --parallel 1 --jobs 2`` killed the mutant in 6 s on the first fill cycle after the release, and the unchanged ``msg`` passed in 41 s. The mid-traffic reset alone also kills it.
 
@@ -564,7 +566,7 @@ Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row wh
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
-The run on commit 1ee4749 (2 cores given by ``taskset`` on a machine of 8 that seven test and layout jobs shared for most of the run) is not in the table either, because its ``make mutants`` step had not finished when this was written. It holds the store protection RTL, but not the later test of row 65, the eqy proof of row 62, the updated ``debug_clear_deadline`` and the four tests of the prior, strength and line-store errors. lint took 62 s, elab 89 s, test-unit 812 s, coverage 1,927 s and formal 433 s. Coverage failed as expected on that commit, on ``debug_clear_deadline`` (then a listed known failure) and on the four cover points that the later tests reach. The testbench build of the coverage step alone took about 23 minutes. The generated C++ of the top-level testbench grew from 640,214 lines on commit 01d245f to 917,039 lines with store protection, most of it in kao_post, so every testbench build is about 1.4 times as long as before. With the 21 new mutant rows and the testbench build that row 59 needs for ``two_cuts``, ``bash .ci/run`` is expected to take longer than 60 minutes on 2 cores. ``make mutants`` now takes the verdict of ``two_cuts`` without a mutant from the coverage step and starts row 59 first, so its build overlaps the other rows.
+The run on commit 1ee4749 (2 cores given by ``taskset`` on a machine of 8 that seven test and layout jobs shared for most of the run) is not in the table either, because its ``make mutants`` step had not finished when this was written. It holds the store protection RTL, but not the later test of row 65, the eqy proof of row 62, the updated ``debug_clear_deadline`` and the four tests of the prior, strength and line-store errors. lint took 62 s, elab 89 s, test-unit 812 s, coverage 1,927 s and formal 433 s. Coverage failed as expected on that commit, on ``debug_clear_deadline`` (then a listed known failure) and on the four cover points that the later tests reach. The testbench build of the coverage step alone took about 23 minutes. The generated C++ of the top-level testbench grew from 640,214 lines on commit 01d245f to 917,039 lines with store protection, most of it in kao_post, so every testbench build is about 1.4 times as long as before. With the 21 new mutant rows and the testbench build that row 59 then needed for ``two_cuts``, ``bash .ci/run`` was expected to take longer than 60 minutes on 2 cores. Row 59 has since moved to the ``sched`` unit test (see Mutants), so ``make mutants`` builds no top-level testbench.
 
 The runs in the table predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 
