@@ -141,4 +141,4 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - No fault found in the rule for two cuts at one boundary. The status beat, the escalation header and the counters already have separate bits for the two cuts, and the fallback rules are unchanged.
      - None
      - No change to the RTL. The decoding chapter now states that a window ended by both cuts at one boundary carries both flags and counts in both counters, and the model accepts both flags with the cut-point checks of one cut.
-     - ``two_cuts`` (both cuts stop the legs after a converged leg 0), ``two_cuts_leg`` (both cuts during the first iteration of leg 1), and mutant row 59, which drops the deadline flag and is killed by ``two_cuts``
+     - ``two_cuts`` (both cuts stop the legs after a converged leg 0), ``two_cuts_leg`` (both cuts during the first iteration of leg 1), and mutant row 59, which drops the deadline flag and is killed by the ``sched`` unit test (cases with the deadline met at the end of a leg)
