@@ -148,6 +148,11 @@ package kao_model_pkg;
     // Windows predicted so far
     kao_window_state windows[Bases][$];
 
+    // Detector flips of a round as a flagged window reads it, and mask flips as the commit
+    // reads them. Both stay in the store, so every read of the word sees them.
+    logic [Lanes-1:0] round_flip[Bases][int][Rows];
+    logic [ObsW-1:0] obs_flip[Bases][Cols][Lanes];
+
     // Decoder state of the window being predicted
     int post[WinRounds][Cols][Lanes];
     int msg[Layers][Lanes][LayerEdges];
@@ -445,6 +450,84 @@ package kao_model_pkg;
           end
         end
       end
+    endfunction
+
+    // Start window k once it is next in order and its rounds are in
+    function bit open_window(bit basis, int unsigned k, string action, output kao_window_state w,
+                             output bit known_last, output string why);
+      int held;
+      bit final_window;
+      w = null;
+      why = "";
+      if (k != windows[basis].size()) begin
+        why = $sformatf("window %0d %s out of order, expected window %0d", k, action,
+                        windows[basis].size());
+        return 0;
+      end
+      if (!window_bounds(int'(basis), k, held, known_last, final_window)) begin
+        why = $sformatf("window %0d of basis %0d cannot be resolved from the rounds pushed so far",
+                        k, basis);
+        return 0;
+      end
+      w = new();
+      w.basis = int'(basis);
+      w.k = k;
+      w.held = held;
+      w.final_window = final_window;
+      return 1;
+    endfunction
+
+    // Fill in the syndrome and layers of window w and say whether any detector is set. With
+    // as_read set, the detector flips of the store apply as well.
+    function bit prepare_window(kao_window_state w, bit known_last, bit as_read);
+      kao_basis_cfg c;
+      int first;
+      bit nonzero;
+      c = cfg[w.basis];
+      first = 4 * w.k;
+
+      // Read the detectors
+      for (int q = 0; q < WinRounds; q++) begin
+        for (int row = 0; row < Rows; row++) begin
+          w.syndrome[q][row] = (q < w.held) ? detector(w.basis, first + q, row) : '0;
+          if (as_read && q < w.held && round_flip[w.basis].exists(first + q)) begin
+            w.syndrome[q][row] ^= round_flip[w.basis][first+q][row] & lane_mask(w.basis);
+          end
+        end
+      end
+
+      // Patch the boundary from the window before
+      w.forward = '{default: '0};
+      w.forward_in = 0;
+      if (w.k > 0) begin
+        kao_window_state previous;
+        previous = windows[w.basis][w.k-1];
+        foreach (c.entries[n]) begin
+          if (c.entries[n].o != 1) continue;
+          for (int lane = 0; lane < c.z; lane++) begin
+            w.syndrome[0][c.entries[n].row][lane] ^=
+                previous.hard[3][c.entries[n].j][c.pi(lane, c.entries[n].a, c.entries[n].b)];
+          end
+        end
+
+        // Forward the residual of an unconverged window
+        if (previous.status[26]) begin
+          residual(previous, w.forward);
+          w.forward_in = 1;
+          for (int row = 0; row < Rows; row++) w.syndrome[0][row] ^= w.forward[row];
+        end
+      end
+
+      // Note any set detector, then build the layers
+      nonzero = 0;
+      for (int q = 0; q < WinRounds; q++) begin
+        for (int row = 0; row < Rows; row++) if (w.syndrome[q][row] != '0) nonzero = 1;
+      end
+      build_layers(w.basis, w.k, w.held, known_last);
+      w.exists   = exists;
+      w.in_order = '{default: 0};
+      foreach (layer_row[n]) w.in_order[layer_row[n]][layer_q[n]] = 1;
+      return nonzero;
     endfunction
 
     // Engine
@@ -788,9 +871,7 @@ package kao_model_pkg;
                                 output logic [31:0] beats[$], output string why);
       kao_window_state w;
       kao_basis_cfg c;
-      int held;
       bit known_last;
-      bit final_window;
       bit nonzero;
       bit watermark_cut;
       bit deadline_cut;
@@ -809,59 +890,11 @@ package kao_model_pkg;
         why = "no valid image loaded";
         return 0;
       end
-      if (k != windows[basis].size()) begin
-        why = $sformatf("window %0d predicted out of order, expected window %0d", k,
-                        windows[basis].size());
-        return 0;
-      end
-      if (!window_bounds(int'(basis), k, held, known_last, final_window)) begin
-        why = $sformatf("window %0d of basis %0d cannot be resolved from the rounds pushed so far",
-                        k, basis);
-        return 0;
-      end
-      w = new();
-      w.basis = int'(basis);
-      w.k = k;
-      w.held = held;
-      w.final_window = final_window;
+      if (!open_window(basis, k, "predicted", w, known_last, why)) return 0;
 
       // Detectors and the boundary patch
-      nonzero = 0;
-      for (int q = 0; q < WinRounds; q++) begin
-        for (int row = 0; row < Rows; row++) begin
-          w.syndrome[q][row] = (q < held) ? detector(int'(basis), 4 * k + q, row) : '0;
-        end
-      end
-      w.forward = '{default: '0};
-      w.forward_in = 0;
-      if (k > 0) begin
-        kao_window_state previous;
-        previous = windows[basis][k-1];
-        foreach (c.entries[n]) begin
-          if (c.entries[n].o != 1) continue;
-          for (int lane = 0; lane < c.z; lane++) begin
-            w.syndrome[0][c.entries[n].row][lane] ^=
-                previous.hard[3][c.entries[n].j][c.pi(lane, c.entries[n].a, c.entries[n].b)];
-          end
-        end
-
-        // Forward the residual of an unconverged window
-        if (previous.status[26]) begin
-          residual(previous, w.forward);
-          w.forward_in = 1;
-          for (int row = 0; row < Rows; row++) w.syndrome[0][row] ^= w.forward[row];
-        end
-      end
-      for (int q = 0; q < WinRounds; q++) begin
-        for (int row = 0; row < Rows; row++) begin
-          cur_syndrome[q][row] = w.syndrome[q][row];
-          if (w.syndrome[q][row] != '0) nonzero = 1;
-        end
-      end
-      build_layers(int'(basis), k, held, known_last);
-      w.exists   = exists;
-      w.in_order = '{default: 0};
-      foreach (layer_row[n]) w.in_order[layer_row[n]][layer_q[n]] = 1;
+      nonzero = prepare_window(w, known_last, 0);
+      cur_syndrome = w.syndrome;
 
       // Natural run first, then the cut run if the DUT reports one
       watermark_cut = dut_status[27];
@@ -951,24 +984,21 @@ package kao_model_pkg;
       status[27] = !skipped && watermark_cut;
       status[28] = !skipped && deadline_cut;
       status[29] = skipped;
-      status[30] = final_window;
+      status[30] = w.final_window;
       status[31] = unconverged_flag && esc_enable;
       w.status = status;
       beats.push_back(status);
 
       // Round beats and corrections
-      for (int q = 0; q < CommitRounds && q < held; q++) begin
+      for (int q = 0; q < CommitRounds && q < w.held; q++) begin
         logic [31:0] round_beat;
         logic [ObsW-1:0] frame;
         logic [32*CorrectionBeats-1:0] faults;
         int round_number;
-        frame  = '0;
+        frame  = frame_of(basis, w.hard[q], 0);
         faults = '0;
         for (int j = 0; j < Cols; j++) begin
-          for (int lane = 0; lane < c.z; lane++) begin
-            if (w.hard[q][j][lane]) frame ^= ObsW'(c.obs[j][lane]);
-            faults[j*FrameLanes+lane] = w.hard[q][j][lane];
-          end
+          for (int lane = 0; lane < c.z; lane++) faults[j*FrameLanes+lane] = w.hard[q][j][lane];
         end
         round_number = 4 * k + q;
         round_beat   = {round_number[15:0], frame};
@@ -978,27 +1008,30 @@ package kao_model_pkg;
         end
       end
 
-      // Escalation record
-      begin
-        int first_round;
-        first_round = 4 * k;
-        w.record[0] = '0;
-        w.record[0][13:0] = k[13:0];
-        w.record[0][29:14] = first_round[15:0];
-        w.record[0][33:30] = held[3:0];
-        w.record[0][37:34] = w.legs[3:0];
-        w.record[0][46:38] = w.iterations[8:0];
-        w.record[0][47] = basis;
-        w.record[0][54:48] = status[31:25];
-        w.record[0][55] = status[11];
-        for (int q = 0; q < WinRounds; q++) begin
-          w.record[1+2*q] = w.syndrome[q][0];
-          w.record[2+2*q] = w.syndrome[q][1];
-        end
+      // Keep the window and its escalation record
+      close_window(w, beats);
+      return 1;
+    endfunction
+
+    // Keep window w with its beats and its escalation record
+    function void close_window(kao_window_state w, logic [31:0] beats[$]);
+      int first_round;
+      first_round = 4 * w.k;
+      w.record[0] = '0;
+      w.record[0][13:0] = w.k[13:0];
+      w.record[0][29:14] = first_round[15:0];
+      w.record[0][33:30] = w.held[3:0];
+      w.record[0][37:34] = w.legs[3:0];
+      w.record[0][46:38] = w.iterations[8:0];
+      w.record[0][47] = w.basis[0];
+      w.record[0][54:48] = w.status[31:25];
+      w.record[0][55] = w.status[11];
+      for (int q = 0; q < WinRounds; q++) begin
+        w.record[1+2*q] = w.syndrome[q][0];
+        w.record[2+2*q] = w.syndrome[q][1];
       end
       w.beats = beats;
-      windows[basis].push_back(w);
-      return 1;
+      windows[w.basis].push_back(w);
     endfunction
 
     function void escalation_record(bit basis, int unsigned k, output logic [63:0] words[17]);
@@ -1007,11 +1040,6 @@ package kao_model_pkg;
     endfunction
 
     // Store errors
-
-    // Detector flips of a round as a flagged window reads it, and mask flips as the commit
-    // reads them. Both stay in the store, so every read of the word sees them.
-    logic [Lanes-1:0] round_flip[Bases][int][Rows];
-    logic [ObsW-1:0] obs_flip[Bases][Cols][Lanes];
 
     function void clear_store_errors();
       for (int b = 0; b < Bases; b++) begin
@@ -1049,11 +1077,9 @@ package kao_model_pkg;
                               output logic [31:0] beats[$], output string why);
       kao_window_state w;
       kao_basis_cfg c;
-      int held;
       int committed;
       int cap_total;
       bit known_last;
-      bit final_window;
       bit nonzero;
       logic [31:0] status;
       beats = {};
@@ -1069,58 +1095,11 @@ package kao_model_pkg;
         why = "a flagged window in the operating mode leaves its committed bits unknown";
         return 0;
       end
-      if (k != windows[basis].size()) begin
-        why = $sformatf("window %0d adopted out of order, expected window %0d", k,
-                        windows[basis].size());
-        return 0;
-      end
-      if (!window_bounds(int'(basis), k, held, known_last, final_window)) begin
-        why = $sformatf("window %0d of basis %0d cannot be resolved from the rounds pushed so far",
-                        k, basis);
-        return 0;
-      end
-      w = new();
-      w.basis = int'(basis);
-      w.k = k;
-      w.held = held;
-      w.final_window = final_window;
-      committed = (held < CommitRounds) ? held : CommitRounds;
+      if (!open_window(basis, k, "adopted", w, known_last, why)) return 0;
+      committed = (w.held < CommitRounds) ? w.held : CommitRounds;
 
       // Detectors as read, with the patch and forward of the window before
-      for (int q = 0; q < WinRounds; q++) begin
-        for (int row = 0; row < Rows; row++) begin
-          w.syndrome[q][row] = (q < held) ? detector(int'(basis), 4 * k + q, row) : '0;
-          if (q < held && round_flip[basis].exists(4 * k + q)) begin
-            w.syndrome[q][row] ^= round_flip[basis][4*k+q][row] & lane_mask(int'(basis));
-          end
-        end
-      end
-      w.forward = '{default: '0};
-      w.forward_in = 0;
-      if (k > 0) begin
-        kao_window_state previous;
-        previous = windows[basis][k-1];
-        foreach (c.entries[n]) begin
-          if (c.entries[n].o != 1) continue;
-          for (int lane = 0; lane < c.z; lane++) begin
-            w.syndrome[0][c.entries[n].row][lane] ^=
-                previous.hard[3][c.entries[n].j][c.pi(lane, c.entries[n].a, c.entries[n].b)];
-          end
-        end
-        if (previous.status[26]) begin
-          residual(previous, w.forward);
-          w.forward_in = 1;
-          for (int row = 0; row < Rows; row++) w.syndrome[0][row] ^= w.forward[row];
-        end
-      end
-      nonzero = 0;
-      for (int q = 0; q < WinRounds; q++) begin
-        for (int row = 0; row < Rows; row++) if (w.syndrome[q][row] != '0) nonzero = 1;
-      end
-      build_layers(int'(basis), k, held, known_last);
-      w.exists   = exists;
-      w.in_order = '{default: 0};
-      foreach (layer_row[n]) w.in_order[layer_row[n]][layer_q[n]] = 1;
+      nonzero = prepare_window(w, known_last, 1);
 
       // Flags of a flagged window
       status = dut_beats[0];
@@ -1132,7 +1111,7 @@ package kao_model_pkg;
       else if (!status[11]) why = "STORE_ERR clear";
       else if (status[25] || !status[26]) why = "a flagged window must be unconverged only";
       else if (status[29] == nonzero) why = $sformatf("skipped flag %0d", status[29]);
-      else if (status[30] != final_window) why = $sformatf("final flag %0d", status[30]);
+      else if (status[30] != w.final_window) why = $sformatf("final flag %0d", status[30]);
       else if (status[31] != esc_enable) why = $sformatf("escalated flag %0d", status[31]);
       else if (!nonzero && (w.legs != 0 || w.iterations != 0 || status[27] || status[28]))
         why = "a skipped window is never decoded";
@@ -1192,25 +1171,7 @@ package kao_model_pkg;
       end
 
       // Escalation record with the syndrome as decoded
-      begin
-        int first_round;
-        first_round = 4 * k;
-        w.record[0] = '0;
-        w.record[0][13:0] = k[13:0];
-        w.record[0][29:14] = first_round[15:0];
-        w.record[0][33:30] = held[3:0];
-        w.record[0][37:34] = w.legs[3:0];
-        w.record[0][46:38] = w.iterations[8:0];
-        w.record[0][47] = basis;
-        w.record[0][54:48] = status[31:25];
-        w.record[0][55] = status[11];
-        for (int q = 0; q < WinRounds; q++) begin
-          w.record[1+2*q] = w.syndrome[q][0];
-          w.record[2+2*q] = w.syndrome[q][1];
-        end
-      end
-      w.beats = beats;
-      windows[basis].push_back(w);
+      close_window(w, beats);
       return 1;
     endfunction
 
