@@ -91,6 +91,10 @@ module kao_model_selftest;
     end
   endfunction
 
+  function automatic void check_word(string name, logic [31:0] got, logic [31:0] expected);
+    check(name, got == expected, $sformatf("got %08h", got));
+  endfunction
+
   function automatic logic [31:0] status_word(int k, int iterations, int legs, bit converged,
                                               bit unconverged, bit final_window, bit escalated);
     logic [31:0] status;
@@ -103,6 +107,22 @@ module kao_model_selftest;
     status[30] = final_window;
     status[31] = escalated;
     return status;
+  endfunction
+
+  // Status of window 0 cut before it converged
+  function automatic logic [31:0] cut_word(int iterations, int legs, bit watermark, bit deadline);
+    logic [31:0] status;
+    status = status_word(0, iterations, legs, 0, 1, 1, 0);
+    status[27] = watermark;
+    status[28] = deadline;
+    return status;
+  endfunction
+
+  // Push round n of both bases, with detectors in X only
+  function automatic void push_round(kao_model model, int n, logic [127:0] x_data,
+                                     bit last_flag = 0);
+    model.push_beat(x_data, 16'(n), 1'b0, 1'b0, last_flag);
+    model.push_beat('0, 16'(n), 1'b1, 1'b0, last_flag);
   endfunction
 
   // Run a one-round experiment (readout in round 0) and predict window 0 of X
@@ -129,6 +149,22 @@ module kao_model_selftest;
     return text;
   endfunction
 
+  // Row 0 of X on columns 0 to 2, z lanes wide, one leg of up to five iterations
+  function automatic image_builder three_column_image(int z);
+    image_builder image;
+    int caps[8] = '{5, 0, 0, 0, 0, 0, 0, 0};
+    image = new();
+    image.params(0, 1, 1, 0, 0, caps);
+    image.geometry(0, z, z, 1, 1, 0, 2'b01, 12'hFFF);
+    image.bank(0, 0, 0);
+    image.bank(0, 1, 1);
+    image.bank(0, 2, 2);
+    image.entry(0, 0, 0, 4, 0, 1, 0, 0);
+    image.entry(0, 0, 0, 1, 0, 0, 0, 0);
+    image.entry(0, 0, 0, 7, 0, 2, 0, 0);
+    return image;
+  endfunction
+
   // One-lane layer of three columns, worked by hand
   task automatic test_one_lane();
     kao_model model;
@@ -136,17 +172,8 @@ module kao_model_selftest;
     logic [31:0] beats[$];
     string why;
     bit ok;
-    int caps[8] = '{5, 0, 0, 0, 0, 0, 0, 0};
     model = new();
-    image = new();
-    image.params(0, 1, 1, 0, 0, caps);
-    image.geometry(0, 1, 1, 1, 1, 0, 2'b01, 12'hFFF);
-    image.bank(0, 0, 0);
-    image.bank(0, 1, 1);
-    image.bank(0, 2, 2);
-    image.entry(0, 0, 0, 4, 0, 1, 0, 0);
-    image.entry(0, 0, 0, 1, 0, 0, 0, 0);
-    image.entry(0, 0, 0, 7, 0, 2, 0, 0);
+    image = three_column_image(1);
     image.prior(0, 0, 0, 10);
     image.prior(0, 1, 0, 20);
     image.prior(0, 2, 0, 30);
@@ -157,9 +184,8 @@ module kao_model_selftest;
     if (!ok) return;
 
     // Two iterations: the second holds and changes nothing
-    check("one_lane_status", beats[0] == status_word(0, 2, 1, 1, 0, 1, 0), $sformatf(
-          "got %08h", beats[0]));
-    check("one_lane_frame", beats[1] == 32'h0000_1234, $sformatf("got %08h", beats[1]));
+    check_word("one_lane_status", beats[0], status_word(0, 2, 1, 1, 0, 1, 0));
+    check_word("one_lane_frame", beats[1], 32'h0000_1234);
     check("one_lane_posterior",
           model.post[0][0][0] == -10 && model.post[0][1][0] == 10 && model.post[0][2][0] == 20,
           $sformatf("got %0d %0d %0d", model.post[0][0][0], model.post[0][1][0], model.post[0][2][0]
@@ -179,17 +205,8 @@ module kao_model_selftest;
     string why;
     bit ok;
     bit others_zero;
-    int caps[8] = '{5, 0, 0, 0, 0, 0, 0, 0};
     model = new();
-    image = new();
-    image.params(0, 1, 1, 0, 0, caps);
-    image.geometry(0, 2, 2, 1, 1, 0, 2'b01, 12'hFFF);
-    image.bank(0, 0, 0);
-    image.bank(0, 1, 1);
-    image.bank(0, 2, 2);
-    image.entry(0, 0, 0, 4, 0, 1, 0, 0);
-    image.entry(0, 0, 0, 1, 0, 0, 0, 0);
-    image.entry(0, 0, 0, 7, 0, 2, 0, 0);
+    image = three_column_image(2);
     for (int lane = 0; lane < 2; lane++) begin
       image.prior(0, 0, lane, 30);
       image.prior(0, 1, lane, 20);
@@ -202,7 +219,7 @@ module kao_model_selftest;
 
     // Only word 4 of the corrections carries the fault
     check("layout_converged", beats[0][25] == 1'b1, $sformatf("got %08h", beats[0]));
-    check("layout_frame", beats[1] == 32'h0000_0042, $sformatf("got %08h", beats[1]));
+    check_word("layout_frame", beats[1], 32'h0000_0042);
     others_zero = beats.size() == 2 + CorrectionBeats;
     for (int n = 0; n < CorrectionBeats && others_zero; n++) begin
       if (n != 4 && beats[2+n] != '0) others_zero = 0;
@@ -251,8 +268,7 @@ module kao_model_selftest;
           model.post[0][1][0],
           model.post[0][1][1]
           ));
-    check("repeat_status", beats[0] == status_word(0, 2, 1, 0, 1, 1, 1), $sformatf(
-          "got %08h", beats[0]));
+    check_word("repeat_status", beats[0], status_word(0, 2, 1, 0, 1, 1, 1));
     check("repeat_frame", beats.size() == 2 && beats[1] == 32'h0000_0110, beats_text(beats));
     model.escalation_record(1'b0, 0, record);
     check("repeat_record",
@@ -268,6 +284,7 @@ module kao_model_selftest;
     logic [31:0] beats[$];
     string why;
     bit ok;
+    logic [31:0] cut_status;
     int caps[8] = '{1, 2, 0, 0, 0, 0, 0, 0};
     model = new();
     image = new();
@@ -287,59 +304,41 @@ module kao_model_selftest;
     if (!ok) return;
 
     // Injection gives 2 (floor of -7.5) and 23, then two iterations converge
-    check("restart_status", beats[0] == status_word(0, 3, 2, 1, 0, 1, 0), $sformatf(
-          "got %08h", beats[0]));
+    check_word("restart_status", beats[0], status_word(0, 3, 2, 1, 0, 1, 0));
     check("restart_posterior", model.post[0][0][0] == -21 && model.post[0][1][0] == 21, $sformatf(
           "got %0d %0d", model.post[0][0][0], model.post[0][1][0]));
-    check("restart_frame", beats[1] == 32'h0000_8001, $sformatf("got %08h", beats[1]));
+    check_word("restart_frame", beats[1], 32'h0000_8001);
 
     // Watermark cut after leg 0: allowed, leg 0 result is committed unconverged
-    begin
-      logic [31:0] cut_status;
-      cut_status = status_word(0, 1, 1, 0, 1, 1, 0);
-      cut_status[27] = 1'b1;
-      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
-      check("restart_watermark_cut", ok && beats[0] == cut_status && beats[1] == 32'h0000_8001, {
-            why, beats_text(beats)});
-    end
+    cut_status = cut_word(1, 1, 1, 0);
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("restart_watermark_cut", ok && beats[0] == cut_status && beats[1] == 32'h0000_8001, {
+          why, beats_text(beats)});
 
     // Both cuts after leg 0: allowed, with both flags kept
-    begin
-      logic [31:0] cut_status;
-      cut_status = status_word(0, 1, 1, 0, 1, 1, 0);
-      cut_status[27] = 1'b1;
-      cut_status[28] = 1'b1;
-      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
-      check("restart_both_cuts", ok && beats[0] == cut_status && beats[1] == 32'h0000_8001, {
-            why, beats_text(beats)});
-    end
+    cut_status = cut_word(1, 1, 1, 1);
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("restart_both_cuts", ok && beats[0] == cut_status && beats[1] == 32'h0000_8001, {
+          why, beats_text(beats)});
 
     // A cut past the natural end is refused
-    begin
-      logic [31:0] cut_status;
-      cut_status = status_word(0, 3, 2, 1, 0, 1, 0);
-      cut_status[28] = 1'b1;
-      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
-      check("restart_late_cut_refused", !ok, "a cut at the natural end was accepted");
-    end
+    cut_status = status_word(0, 3, 2, 1, 0, 1, 0);
+    cut_status[28] = 1'b1;
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("restart_late_cut_refused", !ok, "a cut at the natural end was accepted");
 
     // A watermark cut inside leg 0 is refused
-    begin
-      logic [31:0] cut_status;
-      caps[0] = 3;
-      image.params(0, 2, 1, 0, 0, caps);
-      cut_status = status_word(0, 1, 1, 0, 1, 1, 0);
-      cut_status[27] = 1'b1;
-      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
-      check("leg0_watermark_refused", !ok, "a watermark cut inside leg 0 was accepted");
-      cut_status[27] = 1'b0;
-      cut_status[28] = 1'b1;
-      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
-      check("leg0_deadline_cut", ok && beats[0] == cut_status, why);
-      cut_status[27] = 1'b1;
-      ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
-      check("leg0_both_cuts_refused", !ok, "both cuts inside leg 0 were accepted");
-    end
+    caps[0] = 3;
+    image.params(0, 2, 1, 0, 0, caps);
+    cut_status = cut_word(1, 1, 1, 0);
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("leg0_watermark_refused", !ok, "a watermark cut inside leg 0 was accepted");
+    cut_status = cut_word(1, 1, 0, 1);
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("leg0_deadline_cut", ok && beats[0] == cut_status, why);
+    cut_status = cut_word(1, 1, 1, 1);
+    ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
+    check("leg0_both_cuts_refused", !ok, "both cuts inside leg 0 were accepted");
   endtask
 
   // Equal minima, zero posteriors, and both scaling modes
@@ -412,9 +411,8 @@ module kao_model_selftest;
           model.post[0][1][0],
           model.post[0][1][1]
           ));
-    check("weight3_status", beats[0] == status_word(0, 4, 2, 1, 0, 1, 0), $sformatf(
-          "got %08h", beats[0]));
-    check("weight3_frame", beats[1] == 32'h0000_0100, $sformatf("got %08h", beats[1]));
+    check_word("weight3_status", beats[0], status_word(0, 4, 2, 1, 0, 1, 0));
+    check_word("weight3_frame", beats[1], 32'h0000_0100);
   endtask
 
   // Restart formula at its limits
@@ -482,8 +480,7 @@ module kao_model_selftest;
     model.start_run();
     for (int n = 0; n < 8; n++) begin
       if (n == 7) ready_early = model.window_ready(1'b0, 0);
-      model.push_beat((n == 3) ? 128'h1 : 128'h0, 16'(n), 1'b0, 1'b0);
-      model.push_beat('0, 16'(n), 1'b1, 1'b0);
+      push_round(model, n, (n == 3) ? 128'h1 : 128'h0);
     end
     ready_full = model.window_ready(1'b0, 0);
     model.push_beat('0, 16'd8, 1'b0, 1'b1);
@@ -551,8 +548,7 @@ module kao_model_selftest;
     if (!ok) return;
     check("best_scores", model.leg_score(1'b0, 0, 0) == 1 && model.leg_score(1'b0, 0, 1) == 2,
           $sformatf("got %0d %0d", model.leg_score(1'b0, 0, 0), model.leg_score(1'b0, 0, 1)));
-    check("best_status", beats[0] == status_word(0, 3, 2, 0, 1, 1, 0), $sformatf(
-          "got %08h", beats[0]));
+    check_word("best_status", beats[0], status_word(0, 3, 2, 0, 1, 1, 0));
     check("best_leg0_committed", model.committed_leg(1'b0, 0) == 0 && beats[1] == 32'h0000_0F00,
           $sformatf("leg %0d, frame %08h", model.committed_leg(1'b0, 0), beats[1]));
 
@@ -567,30 +563,26 @@ module kao_model_selftest;
     // Caps 2 and 2: leg 1 cut after one iteration is never committed, leg 0 gives 01
     caps = '{2, 2, 0, 0, 0, 0, 0, 0};
     image = split_image(caps, 2);
-    cut_status = status_word(0, 3, 2, 0, 1, 1, 0);
-    cut_status[28] = 1'b1;
+    cut_status = cut_word(3, 2, 0, 1);
     ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
     check("best_cut_restart_skipped", ok && beats[0] == cut_status && model.leg_score(1'b0, 0, 1
           ) == -1 && model.committed_leg(1'b0, 0) == 0 && beats[1] == 32'h0000_0F00, {
           why, beats_text(beats)});
 
     // Leg 1 cut right after its injection: still leg 0
-    cut_status = status_word(0, 2, 2, 0, 1, 1, 0);
-    cut_status[28] = 1'b1;
+    cut_status = cut_word(2, 2, 0, 1);
     ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
     check("best_cut_after_injection", ok && model.committed_leg(1'b0, 0
           ) == 0 && beats[1] == 32'h0000_0F00, {why, beats_text(beats)});
 
     // A cut at the cap of leg 0 leaves leg 0 completed
-    cut_status = status_word(0, 2, 1, 0, 1, 1, 0);
-    cut_status[28] = 1'b1;
+    cut_status = cut_word(2, 1, 0, 1);
     ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
     check("best_cut_at_cap", ok && model.leg_score(1'b0, 0, 0) == 1 && model.committed_leg(1'b0, 0
           ) == 0 && beats[1] == 32'h0000_0F00, {why, beats_text(beats)});
 
     // Leg 0 cut after one iteration: no leg completed, the final posterior (21, 10) gives 00
-    cut_status = status_word(0, 1, 1, 0, 1, 1, 0);
-    cut_status[28] = 1'b1;
+    cut_status = cut_word(1, 1, 0, 1);
     ok = run_single(model, image, 128'h1, 1'b0, cut_status, beats, why);
     check("best_leg0_cut_final_posterior", ok && model.committed_leg(1'b0, 0
           ) == -1 && beats[1] == 32'h0, {why, beats_text(beats)});
@@ -617,10 +609,7 @@ module kao_model_selftest;
     check("forward_image", model.load_image(image.words, index) == 0);
     model.set_esc_enable(1'b1);
     model.start_run();
-    for (int n = 0; n < 5; n++) begin
-      model.push_beat((n >= 1) ? 128'h1 : 128'h0, 16'(n), 1'b0, 1'b0);
-      model.push_beat('0, 16'(n), 1'b1, 1'b0);
-    end
+    for (int n = 0; n < 5; n++) push_round(model, n, (n >= 1) ? 128'h1 : 128'h0);
     model.stop();
     check("forward_window_counts", model.window_count(1'b0) == 2 && model.window_count(1'b1) == 2);
 
@@ -663,19 +652,13 @@ module kao_model_selftest;
     image.seal();
     void'(model.load_image(image.words, index));
     model.start_run();
-    for (int n = 0; n < 6; n++) begin
-      model.push_beat('0, 16'(n), 1'b0, 1'b0, n == 5);
-      model.push_beat('0, 16'(n), 1'b1, 1'b0, n == 5);
-    end
+    for (int n = 0; n < 6; n++) push_round(model, n, '0, n == 5);
     check("last_flag_other_basis", !model.last_known(1'b0) && model.last_known(1'b1
           ) && model.last_round[1] == 5 && model.window_count(1'b1) == 2);
     model.push_beat('0, 16'd6, 1'b0, 1'b1);
     check("last_flag_readout", model.last_round[0] == 6 && model.last_round[1] == 5);
     model.start_run();
-    for (int n = 0; n < 6; n++) begin
-      model.push_beat('0, 16'(n), 1'b0, 1'b0, n == 5);
-      model.push_beat('0, 16'(n), 1'b1, 1'b0, n == 5);
-    end
+    for (int n = 0; n < 6; n++) push_round(model, n, '0, n == 5);
     model.stop();
     check("last_flag_stop", model.last_round[0] == 5 && model.last_round[1] == 5);
   endtask
@@ -684,12 +667,10 @@ module kao_model_selftest;
   task automatic test_crc();
     logic [63:0] words[$];
     for (int n = 0; n < CrcWord; n++) words.push_back(64'(n) * 64'h0123_4567_89AB_CDEF + 64'h1111);
-    check("crc_pattern", image_crc(words, CrcWord) == 32'hEC88_0CAD, $sformatf(
-          "got %08h", image_crc(words, CrcWord)));
+    check_word("crc_pattern", image_crc(words, CrcWord), 32'hEC88_0CAD);
     words = {};
     for (int n = 0; n < CrcWord; n++) words.push_back('0);
-    check("crc_zero", image_crc(words, CrcWord) == 32'hF4F6_67B6, $sformatf(
-          "got %08h", image_crc(words, CrcWord)));
+    check_word("crc_zero", image_crc(words, CrcWord), 32'hF4F6_67B6);
   endtask
 
   // Image error codes and their word indices
