@@ -645,13 +645,21 @@ The simulation models of ``kao_ram_1rw`` and ``kao_ram_1r1w`` have a backdoor ta
 
 It XORs ``mask`` into the word at ``address``, check bits included, and the next read of that word returns the flipped word. A later write of the word removes the flip. You call it by hierarchical path from the testbench, for example ``u_dut.u_ingress.u_fifo.flip(address, mask)`` below the kao_top instance ``u_dut``. The word changes at once, so call it away from a rising clock edge (at the falling edge, for example) to avoid a race with an access of the same word. Two calls in one time step both take effect. An address at or past the depth stops the simulation with a fatal error.
 
+A second task flips a single bit:
+
+.. code-block:: systemverilog
+
+   task automatic flip_bit(input int unsigned address, input int unsigned index);
+
+It inverts bit ``index`` of the word at ``address`` and follows the same rules, and a bit index at or past the width is fatal as well. Verilator inlines a task at every call site, and a call of ``flip`` on a wide store copies and XORs the whole word there. Use ``flip_bit`` where a testbench has many call sites or wide stores, to keep the generated model small.
+
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Defines
      - RAM models
-     - ``flip``
+     - ``flip`` and ``flip_bit``
    * - Behavioral (top-level testbench and the unit tests)
      - none
      - flop arrays in the wrappers
@@ -665,7 +673,7 @@ It XORs ``mask`` into the word at ``address``, check bits included, and the next
      - ASAP7 macros
      - none
 
-The task is compiled only outside ``SYNTHESIS`` and ``KAO_ASAP7``, so the product contains no injection logic.
+Both tasks are compiled only outside ``SYNTHESIS`` and ``KAO_ASAP7``, so the product contains no injection logic.
 
 Relay store checks
 ~~~~~~~~~~~~~~~~~~

@@ -256,6 +256,18 @@ module kao_ram_1rw #(
     end
     g_flops.mem_q[address] ^= mask;
   endtask
+
+  // Flip one stored bit
+  // A backdoor is inlined at every call site, where flip copies and XORs a
+  // whole word. The top-level testbench calls this task with scalar arguments
+  // instead, to keep its generated model small.
+  task automatic flip_bit(input int unsigned address, input int unsigned index);
+    if (address >= Depth || index >= Width) begin
+      $fatal(1, "%m: flip of bit %0d of word %0d is past the %0d x %0d array", index, address,
+             Depth, Width);
+    end
+    g_flops.mem_q[address][index] ^= 1'b1;
+  endtask
 `endif
 `endif
 
