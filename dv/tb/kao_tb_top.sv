@@ -1052,23 +1052,11 @@ module kao_tb_top;
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
 `ifndef KAO_GATE
-      "ecc_fifo": test_ecc_fifo(0);
-      "ecc_check_bit": test_ecc_fifo(1);
-      "ecc_prior": test_ecc_prior();
-      "ecc_strength": test_ecc_strength();
-      "ecc_obs": test_ecc_obs();
-      "ecc_solution": test_ecc_solution();
-      "store_err_best": test_store_err_best();
-      "store_err_post": test_store_err_post();
-      "store_err_msg": test_store_err_msg();
-      "store_err_fifo": test_store_err_fifo();
-      "store_err_obs": test_store_err_obs(1, 0);
-      "store_err_obs_ring_off": test_store_err_obs(0, 0);
-      "store_err_last": test_store_err_obs(1, 1);
-      "store_err_prior": test_store_err_prior();
-      "store_err_strength": test_store_err_strength();
-      "store_err_line_post": test_store_err_line(StoreLinePost);
-      "store_err_line_msg": test_store_err_line(StoreLineMsg);
+      "ecc_fifo", "ecc_check_bit", "ecc_prior", "ecc_strength", "ecc_obs", "ecc_solution",
+          "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo", "store_err_obs",
+          "store_err_obs_ring_off", "store_err_last", "store_err_prior", "store_err_strength",
+          "store_err_line_post", "store_err_line_msg":
+      test_store_error(test_name);
 `endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase

@@ -2,20 +2,8 @@
 
 `ifndef KAO_GATE
 
-localparam int unsigned FifoWordW = SynDataW + secded_check_width(SynDataW, EccSegmentW);
-localparam int unsigned PriorStoreW = PriorWordW + secded_check_width(PriorWordW, EccSegmentW);
-localparam int unsigned StrengthStoreW =
-    StrengthWordW + secded_check_width(StrengthWordW, EccSegmentW);
-localparam int unsigned ObsStoreW = ObsWordW + secded_check_width(ObsWordW, EccSegmentW);
-localparam int unsigned HardStoreW = HardWordW + secded_check_width(HardWordW, EccSegmentW);
-localparam int unsigned BankStoreW = PostWordW + PostWordW / EccSegmentW;
-localparam int unsigned MsgStoreW = MsgWordW + Lanes;
 localparam int unsigned LinePostDataW = Slots * PostWordW;
-localparam int unsigned LinePostStoreW = LinePostDataW + LinePostDataW / EccSegmentW;
 localparam int unsigned LineMsgDataW = $bits(kao_post_pkg::edge_line_t);
-localparam int unsigned LineMsgStoreW =
-    LineMsgDataW + (LineMsgDataW + EccSegmentW - 1) / EccSegmentW;
-localparam int unsigned FlipW = 2048;
 
 // Registers of the store checks
 localparam logic [ApbAddrW-1:0] RegCntEccCorr = 12'h0C4;
@@ -111,14 +99,91 @@ always @(posedge clk_i) begin
   end
 end
 
-task automatic flip_solution(int unsigned ctx, int unsigned store, int unsigned addr,
-                             logic [FlipW-1:0] mask);
-  case ({ctx[0], store[0]})
-    2'b00: u_dut.u_relay.g_context[0].g_store[0].u_store.flip(addr, HardStoreW'(mask));
-    2'b01: u_dut.u_relay.g_context[0].g_store[1].u_store.flip(addr, HardStoreW'(mask));
-    2'b10: u_dut.u_relay.g_context[1].g_store[0].u_store.flip(addr, HardStoreW'(mask));
-    default: u_dut.u_relay.g_context[1].g_store[1].u_store.flip(addr, HardStoreW'(mask));
-  endcase
+// Bit positions of one word to flip
+typedef int unsigned tb_bits_t[$];
+
+function automatic tb_bits_t flip_bits(int unsigned first, int second = -1);
+  tb_bits_t bits = '{first};
+  if (second >= 0) bits.push_back(second);
+  return bits;
+endfunction
+
+// Flip requests, served by one process so that each backdoor is expanded once
+// The ram field selects the solution store (2 * context + store) or the posterior bank. The
+// flip takes effect in the time step of the request, because the caller waits for it.
+store_e flip_request_store;
+int unsigned flip_request_ram;
+int unsigned flip_request_addr;
+tb_bits_t flip_request_bits;
+bit flip_requested = 0;
+
+initial begin
+  forever begin
+    wait (flip_requested);
+    foreach (flip_request_bits[position]) begin
+      int unsigned addr;
+      int unsigned index;
+
+      // Assign in every pass, because an initializer runs once in a static process
+      addr  = flip_request_addr;
+      index = flip_request_bits[position];
+      case (flip_request_store)
+        StoreFifo: u_dut.u_ingress.u_fifo.flip_bit(addr, index);
+        StorePrior: u_dut.u_relay.u_prior.flip_bit(addr, index);
+        StoreStrength: u_dut.u_relay.u_strength.flip_bit(addr, index);
+        StoreObs: u_dut.u_commit.u_obs_table.flip_bit(addr, index);
+        StoreBest: begin
+          case (flip_request_ram)
+            0: u_dut.u_relay.g_context[0].g_store[0].u_store.flip_bit(addr, index);
+            1: u_dut.u_relay.g_context[0].g_store[1].u_store.flip_bit(addr, index);
+            2: u_dut.u_relay.g_context[1].g_store[0].u_store.flip_bit(addr, index);
+            default: u_dut.u_relay.g_context[1].g_store[1].u_store.flip_bit(addr, index);
+          endcase
+        end
+        StorePost: begin
+          case (flip_request_ram)
+            0: u_dut.u_post.g_bank[0].u_bank.flip_bit(addr, index);
+            1: u_dut.u_post.g_bank[1].u_bank.flip_bit(addr, index);
+            2: u_dut.u_post.g_bank[2].u_bank.flip_bit(addr, index);
+            3: u_dut.u_post.g_bank[3].u_bank.flip_bit(addr, index);
+            4: u_dut.u_post.g_bank[4].u_bank.flip_bit(addr, index);
+            5: u_dut.u_post.g_bank[5].u_bank.flip_bit(addr, index);
+            6: u_dut.u_post.g_bank[6].u_bank.flip_bit(addr, index);
+            default: u_dut.u_post.g_bank[7].u_bank.flip_bit(addr, index);
+          endcase
+        end
+        StoreMsg: u_dut.u_msg.u_store.flip_bit(addr, index);
+        StoreLinePost: u_dut.u_post.u_line_post.flip_bit(addr, index);
+        StoreLineMsg: u_dut.u_post.u_line_msg.flip_bit(addr, index);
+        default: tb_error($sformatf("no backdoor for store %0d", flip_request_store));
+      endcase
+    end
+    flip_requested = 0;
+  end
+end
+
+// Flip bits of a stored word through the backdoor of its RAM
+task automatic flip_word(store_e store, int unsigned ram, int unsigned addr, tb_bits_t bits);
+  realtime requested = $realtime;
+  flip_request_store = store;
+  flip_request_ram = ram;
+  flip_request_addr = addr;
+  flip_request_bits = bits;
+  flip_requested = 1;
+  wait (!flip_requested);
+  if ($realtime != requested) tb_error("a flip took effect after the time step of its request");
+endtask
+
+// Flip the words that a commit reads, a mask word or both solution words of a column
+task automatic flip_commit_words(store_e store, int unsigned ctx, int unsigned best,
+                                 int unsigned col, int addr, tb_bits_t bits,
+                                 tb_bits_t candidate_bits);
+  if (store == StoreObs) begin
+    flip_word(StoreObs, 0, addr, bits);
+  end else begin
+    flip_word(StoreBest, 2 * ctx + best, col, bits);
+    flip_word(StoreBest, 2 * ctx + 1 - best, col, candidate_bits);
+  end
 endtask
 
 // Flip column words over the commit read of window k of a context, and nothing else. The
@@ -126,7 +191,7 @@ endtask
 // mask words are read in the same 12 cycles. The solution store that is not read is the
 // candidate, which no read reaches.
 task automatic flip_over_commit(store_e store, int unsigned ctx, int unsigned k, int unsigned col,
-                                logic [FlipW-1:0] mask, logic [FlipW-1:0] candidate_mask,
+                                tb_bits_t bits, tb_bits_t candidate_bits,
                                 output int flipped_addr);
   longint unsigned start = cycle;
   int unsigned windows_seen = 0;
@@ -150,12 +215,10 @@ task automatic flip_over_commit(store_e store, int unsigned ctx, int unsigned k,
   if (store == StoreObs) begin
     flipped_addr = table_addr(StoreObs, ctx, 0, col);
     if (flipped_addr < 0) return;
-    u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
   end else begin
-    flip_solution(ctx, best, col, mask);
-    flip_solution(ctx, 1 - best, col, candidate_mask);
     flipped_addr = 32 * ctx + 16 * best + col;
   end
+  flip_commit_words(store, ctx, best, col, flipped_addr, bits, candidate_bits);
   tb_note($sformatf("store %0d column %0d of context %0d flipped over the commit read of window %0d",
                     store, col, ctx, k));
 
@@ -165,25 +228,7 @@ task automatic flip_over_commit(store_e store, int unsigned ctx, int unsigned k,
     if (solution_reads[solution_reads.size()-1].addr == col) break;
   end
   repeat (3) @(negedge clk_i);
-  if (store == StoreObs) begin
-    u_dut.u_commit.u_obs_table.flip(flipped_addr, ObsStoreW'(mask));
-  end else begin
-    flip_solution(ctx, best, col, mask);
-    flip_solution(ctx, 1 - best, col, candidate_mask);
-  end
-endtask
-
-task automatic flip_bank(int unsigned bank, int unsigned addr, logic [FlipW-1:0] mask);
-  case (bank)
-    0: u_dut.u_post.g_bank[0].u_bank.flip(addr, BankStoreW'(mask));
-    1: u_dut.u_post.g_bank[1].u_bank.flip(addr, BankStoreW'(mask));
-    2: u_dut.u_post.g_bank[2].u_bank.flip(addr, BankStoreW'(mask));
-    3: u_dut.u_post.g_bank[3].u_bank.flip(addr, BankStoreW'(mask));
-    4: u_dut.u_post.g_bank[4].u_bank.flip(addr, BankStoreW'(mask));
-    5: u_dut.u_post.g_bank[5].u_bank.flip(addr, BankStoreW'(mask));
-    6: u_dut.u_post.g_bank[6].u_bank.flip(addr, BankStoreW'(mask));
-    default: u_dut.u_post.g_bank[7].u_bank.flip(addr, BankStoreW'(mask));
-  endcase
+  flip_commit_words(store, ctx, best, col, flipped_addr, bits, candidate_bits);
 endtask
 
 // Wait for the first syndrome beat, after which the scoreboard holds the run
@@ -191,24 +236,11 @@ task automatic wait_running();
   while (taken_log.size() == 0) @(posedge clk_i);
 endtask
 
-function automatic logic [FlipW-1:0] flip_bits(int unsigned first, int second = -1);
-  logic [FlipW-1:0] mask = '0;
-  mask[first] = 1'b1;
-  if (second >= 0) mask[second] = 1'b1;
-  return mask;
-endfunction
-
 // Flip a store word at the falling edge, clear of the RAM's accesses
-task automatic flip_store(store_e store, int unsigned addr, logic [FlipW-1:0] mask);
+task automatic flip_store(store_e store, int unsigned addr, tb_bits_t bits);
   @(negedge clk_i);
-  case (store)
-    StoreFifo: u_dut.u_ingress.u_fifo.flip(addr, FifoWordW'(mask));
-    StorePrior: u_dut.u_relay.u_prior.flip(addr, PriorStoreW'(mask));
-    StoreStrength: u_dut.u_relay.u_strength.flip(addr, StrengthStoreW'(mask));
-    StoreObs: u_dut.u_commit.u_obs_table.flip(addr, ObsStoreW'(mask));
-    default: tb_error($sformatf("no backdoor for store %0d", store));
-  endcase
-  tb_note($sformatf("flipped store %0d word 0x%03h with 0x%0h", store, addr, mask));
+  flip_word(store, 0, addr, bits);
+  tb_note($sformatf("flipped store %0d word 0x%03h at bits %p", store, addr, bits));
 endtask
 
 // Find a table line's address from its place among the LOAD writes
@@ -294,7 +326,7 @@ endtask
 // Flip a table word over one injection pass, then restore it. The word of the pass's last
 // column is taken, so a read one beat ahead still falls inside the pass.
 task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart, int unsigned skip,
-                                   logic [FlipW-1:0] mask, output int flipped_addr);
+                                   tb_bits_t bits, output int flipped_addr);
   int unsigned order[$];
   int unsigned columns[$];
   int unsigned set;
@@ -317,11 +349,11 @@ task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart,
   set = u_dut.u_sched.beat_o.set;
   flipped_addr = table_addr(store, ctx, set, order[Cols-1]);
   if (flipped_addr < 0) return;
-  case (store)
-    StorePrior: u_dut.u_relay.u_prior.flip(flipped_addr, PriorStoreW'(mask));
-    StoreStrength: u_dut.u_relay.u_strength.flip(flipped_addr, StrengthStoreW'(mask));
-    default: tb_error($sformatf("store %0d is not read by injection", store));
-  endcase
+  if (store != StorePrior && store != StoreStrength) begin
+    tb_error($sformatf("store %0d is not read by injection", store));
+    return;
+  end
+  flip_word(store, 0, flipped_addr, bits);
   tb_note($sformatf(
           "store %0d word 0x%03h (column %0d, set %0d) flipped over an injection pass of context %0d",
           store,
@@ -333,10 +365,7 @@ task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart,
   follow_pass(ctx, BeatInject, columns, set);
   if (columns != order) tb_error("the injection order changed between two passes");
   repeat (8) @(negedge clk_i);
-  case (store)
-    StorePrior: u_dut.u_relay.u_prior.flip(flipped_addr, PriorStoreW'(mask));
-    default: u_dut.u_relay.u_strength.flip(flipped_addr, StrengthStoreW'(mask));
-  endcase
+  flip_word(store, 0, flipped_addr, bits);
 endtask
 
 // Check that no window up to last was skipped, as the injections timed from leg-0 passes assume
@@ -424,153 +453,160 @@ task automatic check_store_report(int unsigned corrected, int unsigned uncorrect
           ));
 endtask
 
-// Corrected errors in the operating mode
+// Store error tests
+// Every test runs bb72_x with one injection alongside. The names that begin with ecc_ run in
+// the operating mode and expect a corrected error. The others run in debug mode and expect a
+// detected error, which flags the windows that read it.
 
-task automatic test_ecc_fifo(bit check_bit);
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  int unsigned round = check_bit ? 2 : 1;
-  cfg_debug = 0;
-  tb_note($sformatf("single %0s error in the FIFO word of X round %0d, which is loaded once",
-                    check_bit ? "check-bit" : "data-bit", round));
-  fork
-    begin
-      wait_fifo_write(round, 0, addr);
-      if (addr >= 0) flip_store(StoreFifo, addr, flip_bits(check_bit ? SynDataW + 2 : 3));
+// Results of the injection, kept for the checks after the run
+int store_addr;
+int store_window = -1;
+int unsigned post_bank;
+int unsigned post_reads = 1;
+int unsigned msg_window;
+int unsigned msg_layer;
+int unsigned msg_iteration;
+int line_windows[Bases];
+bit line_addresses[int];
+
+function automatic bit store_error_detected(string name);
+  return name.substr(0, 2) != "ecc";
+endfunction
+
+function automatic store_e line_store_of(string name);
+  return name == "store_err_line_post" ? StoreLinePost : StoreLineMsg;
+endfunction
+
+function automatic string store_error_note(string name);
+  case (name)
+    "ecc_fifo": return "single data-bit error in the FIFO word of X round 1, which is loaded once";
+    "ecc_check_bit":
+    return "single check-bit error in the FIFO word of X round 2, which is loaded once";
+    "ecc_prior": return "single error in a prior word over the leg-0 injection of X window 2";
+    "ecc_strength": return "single error in a strength word over the second restart injection of Z";
+    "ecc_obs": return "single error in the column 11 mask word of X over the commit read of window 3";
+    "ecc_solution":
+    return "single errors in column 11 of both solution stores of Z over the commit read of window 3";
+    "store_err_best":
+    return "double error in round 1 of the column 11 best word of X at the commit read of window 5";
+    "store_err_fifo": return "double error in the FIFO word of X round 9, held by windows 1 and 2";
+    "store_err_obs", "store_err_obs_ring_off", "store_err_last": begin
+      bit last_window = name == "store_err_last";
+      return $sformatf("double error in the column 11 mask word of basis %0d over window %0d, ring %0s",
+                       last_window, last_window ? 9 : 4,
+                       name == "store_err_obs_ring_off" ? "off" : "on");
     end
+    "store_err_post":
+    return "parity error in a posterior of round 1 of X window 2, flipped at its first solution pass";
+    "store_err_msg":
+    return {"parity error in the message word of the first layer of X window 1 or later, ",
+            "at an iteration after the first"};
+    "store_err_prior": return "double error in a prior word over the leg-0 injection of X window 2";
+    "store_err_strength":
+    return "double error in a strength word over the second restart injection of Z";
+    "store_err_line_post", "store_err_line_msg":
+    return $sformatf("parity error in every word of line store %0d for 16 cycles in X window 2",
+                     line_store_of(name));
+    default: return "";
+  endcase
+endfunction
+
+task automatic test_store_error(string name);
+  kao_tb_case tcase = open_case("bb72_x");
+  cfg_debug = store_error_detected(name);
+  if (name == "store_err_obs_ring_off") cfg_ring_size = 0;
+  tb_note(store_error_note(name));
+  fork
+    inject_store_error(name);
   join_none
   run_case(tcase);
-  check_store_report(1, 0, StoreFifo, addr, 0);
+  check_store_error(name);
 endtask
 
-task automatic test_ecc_prior();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  cfg_debug = 0;
-  tb_note("single error in a prior word over the leg-0 injection of X window 2");
-  fork
-    flip_over_injection(StorePrior, 0, 0, 1, flip_bits(5), addr);
-  join_none
-  run_case(tcase);
-  expect_decoded(0, 2);
-  check_store_report(1, 0, StorePrior, addr, 0);
-endtask
+// Inject the error of a test, waiting for the run first in debug mode
+task automatic inject_store_error(string name);
+  bit detected = store_error_detected(name);
+  if (detected) wait_running();
+  case (name)
 
-task automatic test_ecc_strength();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  cfg_debug = 0;
-  tb_note("single error in a strength word over the second restart injection of Z");
-  fork
-    flip_over_injection(StoreStrength, 1, 1, 1, flip_bits(3), addr);
-  join_none
-  run_case(tcase);
-  check_store_report(1, 0, StoreStrength, addr, 0);
-endtask
-
-task automatic test_ecc_obs();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  cfg_debug = 0;
-  tb_note("single error in the column 11 mask word of X over the commit read of window 3");
-  fork
-    flip_over_commit(StoreObs, 0, 3, Cols - 1, flip_bits(16 * 3 + 4), '0, addr);
-  join_none
-  run_case(tcase);
-  check_store_report(1, 0, StoreObs, addr, 0);
-endtask
-
-task automatic test_ecc_solution();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  cfg_debug = 0;
-  tb_note("single errors in column 11 of both solution stores of Z over the commit read of window 3");
-  fork
-    flip_over_commit(StoreBest, 1, 3, Cols - 1, flip_bits(64 * 2 + 5), flip_bits(64 * 1 + 7), addr);
-  join_none
-  run_case(tcase);
-  check_store_report(1, 0, StoreBest, addr, 0);
-endtask
-
-// Detected errors in debug mode
-
-// Two data bits of round 1 in the best word, so the window commits them as read
-task automatic test_store_err_best();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  cfg_debug = 1;
-  tb_note("double error in round 1 of the column 11 best word of X at the commit read of window 5");
-  fork
-    begin
-      wait_running();
-      sb.allow_store_err(0, 5, 1);
-      flip_over_commit(StoreBest, 0, 5, Cols - 1, flip_bits(64 * 1 + 4, 64 * 1 + 9), '0, addr);
+    // One FIFO bit in the operating mode. In debug mode two check bits of one segment, so the
+    // data reads as it was written.
+    "ecc_fifo", "ecc_check_bit", "store_err_fifo": begin
+      int unsigned round = 9;
+      tb_bits_t bits = flip_bits(SynDataW, SynDataW + 1);
+      if (name == "ecc_fifo") begin
+        round = 1;
+        bits  = flip_bits(3);
+      end else if (name == "ecc_check_bit") begin
+        round = 2;
+        bits  = flip_bits(SynDataW + 2);
+      end else begin
+        sb.allow_store_err(0, 1, 1);
+        sb.allow_store_err(0, 2, 1);
+      end
+      wait_fifo_write(round, 0, store_addr);
+      if (store_addr >= 0) flip_store(StoreFifo, store_addr, bits);
     end
-  join_none
-  run_case(tcase);
-  check_store_report(0, 1, StoreBest, addr, 1);
-  check_flagged(0, 5, 1);
-endtask
 
-// Two check bits of one segment, so the data reads as it was written
-task automatic test_store_err_fifo();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  cfg_debug = 1;
-  tb_note("double error in the FIFO word of X round 9, held by windows 1 and 2");
-  fork
-    begin
-      wait_running();
-      sb.allow_store_err(0, 1, 1);
-      sb.allow_store_err(0, 2, 1);
-      wait_fifo_write(9, 0, addr);
-      if (addr >= 0) flip_store(StoreFifo, addr, flip_bits(SynDataW, SynDataW + 1));
+    // Prior words are read by the leg-0 injection of X window 2, strength words by the second
+    // restart injection of Z
+    "ecc_prior", "ecc_strength", "store_err_prior", "store_err_strength": begin
+      bit strength = name == "ecc_strength" || name == "store_err_strength";
+      store_e store = strength ? StoreStrength : StorePrior;
+      int unsigned word_width = strength ? StrengthWordW : PriorWordW;
+      tb_bits_t bits = flip_bits(strength ? 3 : 5);
+      if (detected) bits = flip_bits(word_width, word_width + 1);
+      if (name == "store_err_prior") sb.allow_store_err(0, 2, 1);
+      if (name == "store_err_strength") begin
+        fork
+          flip_over_injection(store, 1, 1, 1, bits, store_addr);
+          follow_restarts(1, 2, store_window);
+        join
+      end else begin
+        flip_over_injection(store, strength, strength, 1, bits, store_addr);
+      end
     end
-  join_none
-  run_case(tcase);
-  check_store_report(0, 2, StoreFifo, addr, 2);
-  check_flagged(0, 1, 2);
-endtask
 
-// A double error in the last column's mask word flags the window whose commit read found it
-task automatic test_store_err_obs(bit ring_on, bit last_window);
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  int unsigned basis = last_window ? 1 : 0;
-  int unsigned k = last_window ? 9 : 4;
-  cfg_debug = 1;
-  if (!ring_on) cfg_ring_size = 0;
-  tb_note($sformatf("double error in the column 11 mask word of basis %0d over window %0d, ring %0s",
-                    basis, k, ring_on ? "on" : "off"));
-  fork
-    begin
-      wait_running();
-      sb.allow_store_err(basis, k, 1);
-      model.flip_obs(basis[0], Cols - 1, 2, 16'h1 << 3);
-      model.flip_obs(basis[0], Cols - 1, 3, 16'h1 << 9);
-      flip_over_commit(StoreObs, basis, k, Cols - 1, flip_bits(16 * 2 + 3, 16 * 3 + 9), '0, addr);
+    // A double error in the best word takes two data bits of round 1, so the window commits
+    // them as read. A double error in the last column's mask word flags the window whose
+    // commit read found it.
+    "ecc_obs", "ecc_solution", "store_err_best", "store_err_obs", "store_err_obs_ring_off",
+        "store_err_last": begin
+      store_e store = StoreObs;
+      int unsigned basis = 0;
+      int unsigned k = 3;
+      tb_bits_t bits;
+      tb_bits_t candidate_bits;
+      case (name)
+        "ecc_obs": bits = flip_bits(16 * 3 + 4);
+        "ecc_solution": begin
+          store = StoreBest;
+          basis = 1;
+          bits = flip_bits(64 * 2 + 5);
+          candidate_bits = flip_bits(64 * 1 + 7);
+        end
+        "store_err_best": begin
+          store = StoreBest;
+          k = 5;
+          bits = flip_bits(64 * 1 + 4, 64 * 1 + 9);
+        end
+        default: begin
+          basis = name == "store_err_last";
+          k = basis ? 9 : 4;
+          bits = flip_bits(16 * 2 + 3, 16 * 3 + 9);
+        end
+      endcase
+      if (detected) sb.allow_store_err(basis, k, 1);
+      if (detected && store == StoreObs) begin
+        model.flip_obs(basis[0], Cols - 1, 2, 16'h1 << 3);
+        model.flip_obs(basis[0], Cols - 1, 3, 16'h1 << 9);
+      end
+      flip_over_commit(store, basis, k, Cols - 1, bits, candidate_bits, store_addr);
     end
-  join_none
-  run_case(tcase);
-  check_store_report(0, 1, StoreObs, addr, 1);
-  check_flagged(basis, k, 1);
-  if (sb.windows[basis].size() > k && sb.windows[basis][k].beats[0][30] != last_window) begin
-    tb_error($sformatf("basis %0d window %0d: final flag %0b", basis, k,
-                       sb.windows[basis][k].beats[0][30]));
-  end
-endtask
 
-// A posterior sign flipped after convergence, before the solution pass reads it
-task automatic test_store_err_post();
-  kao_tb_case tcase = open_case("bb72_x");
-  int unsigned bank;
-  int unsigned reads = 1;
-  bit found;
-  cfg_debug = 1;
-  tb_note("parity error in a posterior of round 1 of X window 2, flipped at its first solution pass");
-  fork
-    begin
-      wait_running();
+    // A posterior sign flipped after convergence, before the solution pass reads it
+    "store_err_post": begin
+      bit found;
       sb.allow_store_err(0, 2, 1);
       for (int unsigned window = 0; window < 3; window++) begin
         wait_pass(0, BeatInject, 0, found);
@@ -578,93 +614,179 @@ task automatic test_store_err_post();
       end
       wait_pass(0, BeatSolve, 0, found);
       if (found) begin
-        bank = (model.cfg[0].bank[Cols-1] + 1) % Slots;
-        flip_bank(bank, Cols - 1, flip_bits(8 * 4 + 7));
-        tb_note($sformatf("sign of lane 4 flipped in bank %0d word %0d", bank, Cols - 1));
+        post_bank = (model.cfg[0].bank[Cols-1] + 1) % Slots;
+        flip_word(StorePost, post_bank, Cols - 1, flip_bits(8 * 4 + 7));
+        tb_note($sformatf("sign of lane 4 flipped in bank %0d word %0d", post_bank, Cols - 1));
 
         // A restart injection of the window reads the word once more before it rewrites it
         do @(negedge clk_i); while (!pass_first(0, BeatInject, 0) && !pass_first(0, BeatInject, 1));
-        if (u_dut.u_sched.beat_o.restart) reads = 2;
-        tb_note($sformatf("the word is read %0d times before it is rewritten", reads));
+        if (u_dut.u_sched.beat_o.restart) post_reads = 2;
+        tb_note($sformatf("the word is read %0d times before it is rewritten", post_reads));
       end
     end
-  join_none
-  run_case(tcase);
-  expect_decoded(0, 2);
-  check_store_report(0, reads, StorePost, (bank << 9) | (Cols - 1), 1);
-  check_flagged(0, 2, 1);
-endtask
 
-// A message read by a later iteration of leg 0. An iteration that was abandoned after a
-// converged verdict may or may not flag the window, so the flag is required only when the model's
-// leg 0 ran that iteration.
-task automatic test_store_err_msg();
-  kao_tb_case tcase = open_case("bb72_x");
-  int unsigned window = 0;
-  int unsigned layer = 0;
-  int unsigned iteration = 0;
-  bit leg0 = 0;
-  bit done = 0;
-  cfg_debug = 1;
-  tb_note("parity error in the message word of the first layer of X window 1 or later, at an iteration after the first");
-  fork
-    begin
-      wait_running();
+    // A message read by a later iteration of leg 0
+    "store_err_msg": begin
+      bit leg0 = 0;
+      bit done = 0;
       while (!done) begin
         @(negedge clk_i);
         if (pass_first(0, BeatInject, 0)) begin
-          window++;
-          iteration = 0;
+          msg_window++;
+          msg_iteration = 0;
           leg0 = 1;
         end else if (pass_first(0, BeatInject, 1)) begin
           leg0 = 0;
         end else if (u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == 1'b0 &&
                      u_dut.u_sched.beat_o.kind == BeatLayer && u_dut.u_sched.beat_o.first &&
                      u_dut.u_sched.beat_o.iter_first) begin
-          iteration++;
-          if (leg0 && window >= 2 && !u_dut.u_sched.beat_o.zero_msg) begin
-            layer = u_dut.u_sched.beat_o.layer;
-            sb.allow_store_err(0, window - 1);
-            u_dut.u_msg.u_store.flip(layer, MsgStoreW'(flip_bits(47 * 2 + 3)));
+          msg_iteration++;
+          if (leg0 && msg_window >= 2 && !u_dut.u_sched.beat_o.zero_msg) begin
+            msg_layer = u_dut.u_sched.beat_o.layer;
+            sb.allow_store_err(0, msg_window - 1);
+            flip_word(StoreMsg, 0, msg_layer, flip_bits(47 * 2 + 3));
             tb_note($sformatf("message word %0d flipped at iteration %0d of leg 0 of X window %0d",
-                              layer, iteration, window - 1));
+                              msg_layer, msg_iteration, msg_window - 1));
             done = 1;
           end
         end
       end
     end
-  join_none
-  run_case(tcase);
-  check_store_report(0, 1, StoreMsg, layer, sb.count_store_err);
-  if (sb.count_store_err > 1) tb_error($sformatf("%0d windows flagged", sb.count_store_err));
-  if (window >= 1 && sb.windows[0].size() >= window) begin
-    kao_window_state state = model.windows[0][window-1];
-    bit flagged = sb.windows[0][window-1].beats[0][11];
-    if (!flagged && (state.leg_iterations.size() == 0 || state.leg_iterations[0] >= iteration)) begin
-      tb_error($sformatf("X window %0d: not flagged, but leg 0 ran iteration %0d that read the word",
-                         window - 1, iteration));
+
+    // Parity errors in a line store of kao_post, whose index the testbench cannot follow
+    "store_err_line_post", "store_err_line_msg": begin
+      store_e store = line_store_of(name);
+      flip_line_store(store, store == StoreLinePost ? LinePostDataW : LineMsgDataW, line_windows,
+                      line_addresses);
     end
-    tb_note($sformatf("X window %0d: STORE_ERR %0b", window - 1, flagged));
-  end
+
+    default: tb_error($sformatf("no store error test %s", name));
+  endcase
 endtask
 
-// Two check bits of one segment of a prior word, read once by the leg-0 injection of X window 2
-task automatic test_store_err_prior();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  cfg_debug = 1;
-  tb_note("double error in a prior word over the leg-0 injection of X window 2");
-  fork
-    begin
-      wait_running();
-      sb.allow_store_err(0, 2, 1);
-      flip_over_injection(StorePrior, 0, 0, 1, flip_bits(PriorWordW, PriorWordW + 1), addr);
+// Check the report of the design after the drain
+task automatic check_store_error(string name);
+  bit detected = store_error_detected(name);
+  bit line_test = name == "store_err_line_post" || name == "store_err_line_msg";
+  store_e store;
+  int addr = store_addr;
+  int unsigned corrected = !detected;
+  int unsigned uncorrectable = detected;
+  int unsigned flagged = detected;
+  bit at_least = 0;
+  int unsigned flag_basis = 0;
+  int unsigned flag_first = 0;
+  int unsigned flag_count = detected;
+  int unsigned allowed = 0;
+  logic [ApbDataW-1:0] value;
+
+  // Pick the store and the expected counts, and check what depends on the injection
+  case (name)
+    "ecc_fifo", "ecc_check_bit": store = StoreFifo;
+    "store_err_fifo": begin
+      store = StoreFifo;
+      uncorrectable = 2;
+      flagged = 2;
+      flag_first = 1;
+      flag_count = 2;
     end
-  join_none
-  run_case(tcase);
-  expect_decoded(0, 2);
-  check_store_report(0, 1, StorePrior, addr, 1);
-  check_flagged(0, 2, 1);
+    "ecc_prior", "store_err_prior": begin
+      store = StorePrior;
+      flag_first = 2;
+      expect_decoded(0, 2);
+    end
+    "ecc_strength": store = StoreStrength;
+    "store_err_strength": begin
+      if (store_window < 0) begin
+        tb_error("the flipped restart injection was not matched to a window");
+        return;
+      end
+      store = StoreStrength;
+      flag_basis = 1;
+      flag_first = store_window;
+      expect_decoded(1, store_window);
+    end
+    "ecc_obs": store = StoreObs;
+    "store_err_obs", "store_err_obs_ring_off", "store_err_last": begin
+      store = StoreObs;
+      flag_basis = name == "store_err_last";
+      flag_first = flag_basis ? 9 : 4;
+    end
+    "ecc_solution": store = StoreBest;
+    "store_err_best": begin
+      store = StoreBest;
+      flag_first = 5;
+    end
+    "store_err_post": begin
+      store = StorePost;
+      addr = (post_bank << 9) | (Cols - 1);
+      uncorrectable = post_reads;
+      flag_first = 2;
+      expect_decoded(0, 2);
+    end
+    "store_err_msg": begin
+      store = StoreMsg;
+      addr = msg_layer;
+      flagged = sb.count_store_err;
+      flag_count = 0;
+    end
+    "store_err_line_post", "store_err_line_msg": begin
+      store = line_store_of(name);
+      flagged = sb.count_store_err;
+      at_least = 1;
+      flag_count = 0;
+      foreach (line_windows[ctx]) begin
+        if (line_windows[ctx] >= 0) begin
+          expect_decoded(ctx, line_windows[ctx]);
+          allowed++;
+        end
+      end
+
+      // Check that the log names a word read around the flip
+      addr = -1;
+      apb_read(RegEccLog, value);
+      if (value[EccLogValid]) addr = int'(value[EccLogAddrLsb+:EccAddrW]);
+      if (!line_addresses.exists(addr)) begin
+        tb_error($sformatf("error log 0x%08h names no line word read during the flip", value));
+      end
+    end
+    default: begin
+      tb_error($sformatf("no store error test %s", name));
+      return;
+    end
+  endcase
+
+  check_store_report(corrected, uncorrectable, store, addr, flagged, at_least);
+  if (flag_count > 0) check_flagged(flag_basis, flag_first, flag_count);
+
+  // Check the final flag of the flagged window
+  if (store == StoreObs && detected && sb.windows[flag_basis].size() > flag_first &&
+      sb.windows[flag_basis][flag_first].beats[0][30] != (name == "store_err_last")) begin
+    tb_error($sformatf("basis %0d window %0d: final flag %0b", flag_basis, flag_first,
+                       sb.windows[flag_basis][flag_first].beats[0][30]));
+  end
+
+  // An iteration that was abandoned after a converged verdict may or may not flag the window,
+  // so the flag is required only when the leg 0 of the model ran that iteration
+  if (name == "store_err_msg") begin
+    if (sb.count_store_err > 1) tb_error($sformatf("%0d windows flagged", sb.count_store_err));
+    if (msg_window >= 1 && sb.windows[0].size() >= msg_window) begin
+      kao_window_state state = model.windows[0][msg_window-1];
+      bit flagged_window = sb.windows[0][msg_window-1].beats[0][11];
+      if (!flagged_window &&
+          (state.leg_iterations.size() == 0 || state.leg_iterations[0] >= msg_iteration)) begin
+        tb_error($sformatf("X window %0d: not flagged, but leg 0 ran iteration %0d that read the word",
+                           msg_window - 1, msg_iteration));
+      end
+      tb_note($sformatf("X window %0d: STORE_ERR %0b", msg_window - 1, flagged_window));
+    end
+  end
+
+  // Only the windows with beats in flight may be flagged
+  if (line_test && sb.count_store_err > allowed) begin
+    tb_error($sformatf("%0d windows flagged, at most %0d had beats in flight", sb.count_store_err,
+                       allowed));
+  end
 endtask
 
 // Find the window of the n-th restart injection of a context and require its flag
@@ -686,33 +808,6 @@ task automatic follow_restarts(int unsigned ctx, int unsigned nth, output int wi
   sb.allow_store_err(ctx, window, 1);
   tb_note($sformatf("restart injection %0d of context %0d belongs to window %0d", nth, ctx,
                     window));
-endtask
-
-// The same in a strength word, read once by the second restart injection of Z
-task automatic test_store_err_strength();
-  kao_tb_case tcase = open_case("bb72_x");
-  int addr;
-  int window = -1;
-  cfg_debug = 1;
-  tb_note("double error in a strength word over the second restart injection of Z");
-  fork
-    begin
-      wait_running();
-      fork
-        flip_over_injection(StoreStrength, 1, 1, 1, flip_bits(StrengthWordW, StrengthWordW + 1),
-                            addr);
-        follow_restarts(1, 2, window);
-      join
-    end
-  join_none
-  run_case(tcase);
-  if (window < 0) begin
-    tb_error("the flipped restart injection was not matched to a window");
-    return;
-  end
-  expect_decoded(1, window);
-  check_store_report(0, 1, StoreStrength, addr, 1);
-  check_flagged(1, window, 1);
 endtask
 
 // Log the line-store accesses of kao_post as the wrapper ports present them
@@ -749,26 +844,25 @@ always @(posedge u_dut.u_post.u_line_msg.clk_i) begin
   end
 end
 
-task automatic flip_line_words(store_e store, bit skip[int], logic [FlipW-1:0] mask);
+// Flip one bit in every word of a line store but the skipped ones
+task automatic flip_line_words(store_e store, bit skip[int], int unsigned index);
+  int unsigned words[$];
   for (int unsigned address = 0; address < 32; address++) begin
-    if (skip.exists(address)) continue;
-    if (store == StoreLinePost) begin
-      u_dut.u_post.u_line_post.flip(address, LinePostStoreW'(mask));
-    end else begin
-      u_dut.u_post.u_line_msg.flip(address, LineMsgStoreW'(mask));
-    end
+    if (!skip.exists(address)) words.push_back(address);
   end
+  foreach (words[position]) flip_word(store, 0, words[position], flip_bits(index));
 endtask
 
 // Flip one parity bit in every word of a line store for 16 cycles, from 4 cycles after the first
 // layer beat of an iteration of X window 2. That beat wrote its words before the flip and reads
 // them after it, so at least one read fails. A beat that writes a word in the interval renews its
 // parity, and the restore skips that word, because flipping it again would break it.
-task automatic flip_line_store(store_e store, logic [FlipW-1:0] mask, output int windows[Bases],
+task automatic flip_line_store(store_e store, int unsigned index, output int windows[Bases],
                                output bit addresses[int]);
   longint unsigned start = cycle;
   longint unsigned flipped;
   int unsigned starts[Bases] = '{default: 0};
+  tb_write_t accesses[$];
   bit skip[int];
   bit found = 0;
   addresses.delete();
@@ -804,72 +898,25 @@ task automatic flip_line_store(store_e store, logic [FlipW-1:0] mask, output int
 
   // Flip every word, then restore those not written since
   flipped = cycle;
-  flip_line_words(store, skip, mask);
+  flip_line_words(store, skip, index);
   tb_note($sformatf("line store %0d: parity flipped in every word at cycle %0d, in flight %0d and %0d",
                     store, flipped, windows[0], windows[1]));
   repeat (16) @(negedge clk_i);
-  if (store == StoreLinePost) begin
-    foreach (line_post_writes[index]) begin
-      if (line_post_writes[index].cycle + 2 >= flipped) skip[line_post_writes[index].addr] = 1;
-    end
-  end else begin
-    foreach (line_msg_writes[index]) begin
-      if (line_msg_writes[index].cycle + 2 >= flipped) skip[line_msg_writes[index].addr] = 1;
-    end
+  if (store == StoreLinePost) accesses = line_post_writes;
+  else accesses = line_msg_writes;
+  foreach (accesses[position]) begin
+    if (accesses[position].cycle + 2 >= flipped) skip[accesses[position].addr] = 1;
   end
-  flip_line_words(store, skip, mask);
+  flip_line_words(store, skip, index);
   tb_note($sformatf("%0d words restored at cycle %0d, %0d rewritten in between", 32 - skip.size(),
                     cycle, skip.size()));
 
   // Keep the addresses read while a flip could be seen
   repeat (8) @(negedge clk_i);
-  if (store == StoreLinePost) begin
-    foreach (line_post_reads[index]) begin
-      if (line_post_reads[index].cycle + 2 >= flipped) addresses[line_post_reads[index].addr] = 1;
-    end
-  end else begin
-    foreach (line_msg_reads[index]) begin
-      if (line_msg_reads[index].cycle + 2 >= flipped) addresses[line_msg_reads[index].addr] = 1;
-    end
-  end
-endtask
-
-// Parity errors in a line store of kao_post, whose index the testbench cannot follow
-task automatic test_store_err_line(store_e store);
-  kao_tb_case tcase = open_case("bb72_x");
-  int windows[Bases];
-  bit addresses[int];
-  logic [ApbDataW-1:0] value;
-  int addr = -1;
-  int unsigned allowed = 0;
-  int unsigned data_width = store == StoreLinePost ? LinePostDataW : LineMsgDataW;
-  cfg_debug = 1;
-  tb_note($sformatf("parity error in every word of line store %0d for 16 cycles in X window 2",
-                    store));
-  fork
-    begin
-      wait_running();
-      flip_line_store(store, flip_bits(data_width), windows, addresses);
-    end
-  join_none
-  run_case(tcase);
-  foreach (windows[ctx]) begin
-    if (windows[ctx] >= 0) begin
-      expect_decoded(ctx, windows[ctx]);
-      allowed++;
-    end
-  end
-
-  // Check that the log names a word read around the flip
-  apb_read(RegEccLog, value);
-  if (value[EccLogValid]) addr = int'(value[EccLogAddrLsb+:EccAddrW]);
-  if (!addresses.exists(addr)) begin
-    tb_error($sformatf("error log 0x%08h names no line word read during the flip", value));
-  end
-  check_store_report(0, 1, store, addr, sb.count_store_err, 1);
-  if (sb.count_store_err > allowed) begin
-    tb_error($sformatf("%0d windows flagged, at most %0d had beats in flight", sb.count_store_err,
-                       allowed));
+  if (store == StoreLinePost) accesses = line_post_reads;
+  else accesses = line_msg_reads;
+  foreach (accesses[position]) begin
+    if (accesses[position].cycle + 2 >= flipped) addresses[accesses[position].addr] = 1;
   end
 endtask
 
