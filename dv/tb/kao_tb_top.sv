@@ -985,30 +985,20 @@ module kao_tb_top;
   task automatic run_test();
     case (test_name)
       "smoke_bb72_x": test_smoke_bb72_x();
-      "bb72_x_op": test_decode_case_op("bb72_x");
-      "bb72_z_op": test_decode_case_op("bb72_z");
-      "bb108_op": test_decode_case_op("bb108");
-      "hgp_op": test_decode_case_op("hgp");
+      "bb72_x_op", "bb72_z_op", "bb108_op", "hgp_op":
+      test_decode_case_op(test_name.substr(0, test_name.len() - 4));
       "full_size_op": test_full_size(0);
-      "full_size_rate": test_full_size_rate();
+      "full_size", "full_size_rate": test_full_size_rate(test_name == "full_size");
       "mixed_beats_z": test_mixed_beats_z();
       "watermark_leg": test_watermark_leg();
       "round0_before_run": test_round0_before_run();
-      "bb72_z": begin
-        // Leave the last-round flag clear, so the other basis waits for the readout beat
-        u_source.last_mode = LastClear;
-        test_decode_case("bb72_z");
+      "bb72_z", "bb108", "hgp", "mixed_beats", "min1_eq_min2", "saturated", "flip_after_converge",
+          "hgp_cascade", "fifo_last_window": begin
+        // Leave the last-round flag clear in bb72_z, so the other basis waits for the readout beat
+        if (test_name == "bb72_z") u_source.last_mode = LastClear;
+        test_decode_case(test_name);
       end
-      "bb108": test_decode_case("bb108");
-      "hgp": test_decode_case("hgp");
-      "full_size": test_full_size_rate(1);
-      "mixed_beats": test_decode_case("mixed_beats");
       "all_zero": test_all_zero();
-      "min1_eq_min2": test_decode_case("min1_eq_min2");
-      "saturated": test_decode_case("saturated");
-      "flip_after_converge": test_decode_case("flip_after_converge");
-      "hgp_cascade": test_decode_case("hgp_cascade");
-      "fifo_last_window": test_decode_case("fifo_last_window");
       "last_windows_deadline": test_last_windows_deadline();
       "stop_flush_deadline": test_stop_flush_deadline();
       "round_wrap": test_round_wrap();
@@ -1025,14 +1015,11 @@ module kao_tb_top;
       "cascade_stream": test_cascade_stream();
       "commands": test_commands();
       "targets": test_targets();
-      "residual_first": test_residual_first(1);
-      "residual_first_op": test_residual_first(0);
-      "converged_patch": test_converged_patch(1);
-      "converged_patch_op": test_converged_patch(0);
-      "last_window_late": test_last_window_late(1);
-      "last_window_late_op": test_last_window_late(0);
-      "wm_negative": test_wm_negative(1);
-      "wm_negative_op": test_wm_negative(0);
+      "residual_first", "residual_first_op": test_residual_first(test_name == "residual_first");
+      "converged_patch", "converged_patch_op": test_converged_patch(test_name == "converged_patch");
+      "last_window_late", "last_window_late_op":
+      test_last_window_late(test_name == "last_window_late");
+      "wm_negative", "wm_negative_op": test_wm_negative(test_name == "wm_negative");
       "restart_cut_fallback": test_restart_cut_fallback();
       "row_mask_forward": test_row_mask_forward();
       "stop_after_last_flag": test_stop_after_last_flag();
@@ -1047,8 +1034,7 @@ module kao_tb_top;
       "short_rounds_clear": test_short_rounds_clear();
       "mixed_beats_overlap": test_mixed_beats_overlap();
       "flip_in_flight": test_flip_in_flight();
-      "two_cuts": test_two_cuts(0);
-      "two_cuts_leg": test_two_cuts(1);
+      "two_cuts", "two_cuts_leg": test_two_cuts(test_name == "two_cuts_leg");
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
 `ifndef KAO_GATE
