@@ -14,8 +14,15 @@ KNOWN_ISSUES := dv/known_issues.txt
 # a second, so the build dominates, in test-unit and in each mutant run alike.
 UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Compile each generated C++ file on its own, so that a mutant build recompiles only the
+# files its change reaches and takes the rest from the test-unit objects in ccache.
+# Verilator otherwise groups the files by the number of build jobs, which differs
+# between test-unit and the mutant builds.
+UNIT_GROUPS ?= 0
+
 VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique --x-initial unique \
-                   -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
+                   -Irtl -Idv/unit --build-jobs $(JOBS) --output-groups $(UNIT_GROUPS) \
+                   $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
 UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
@@ -203,8 +210,13 @@ test:
 top:
 	@$(MAKE) -f dv/tests.mk test TESTS="$(TOP_TESTS)"
 
+# Start the longest builds first, so that the short ones fill the end. Unlisted tests
+# follow in the order of UNIT_TESTS.
+UNIT_SLOW_FIRST := csr relay csr_settle model_check model_selftest window cnu ingress commit
+
 unit:
-	@$(MAKE) -f dv/tests.mk test TESTS="model_check $(UNIT_TESTS)"
+	@$(MAKE) -f dv/tests.mk test \
+	  TESTS="$(filter model_check $(UNIT_TESTS),$(UNIT_SLOW_FIRST)) $(filter-out $(UNIT_SLOW_FIRST),model_check $(UNIT_TESTS))"
 
 # Build and run one unit test; a missing PASS line counts as a failure
 $(foreach test,$(UNIT_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: FORCE
