@@ -196,10 +196,9 @@ MUTANT_PARALLEL ?= $(JOBS)
 MUTANT_BUILD_JOBS ?= 1
 MUTANT_TIMEOUT ?= 1800
 
-# Inside make ci, take the unchanged verdict of a unit test from test-unit, or of a
-# top-level test from the coverage run, when it passed there after the CI run began
-# and after the last source edit
-MUTANT_REUSE := $(if $(CI_START),--reuse $(BUILD_DIR)/test --reuse $(BUILD_DIR)/cov/run --since $(CI_START))
+# Inside make ci, take the unchanged verdict of a unit test from test-unit when it
+# passed there after the CI run began and after the last source edit
+MUTANT_REUSE := $(if $(CI_START),--reuse $(BUILD_DIR)/test --since $(CI_START))
 
 .PHONY: mutants mutants-check
 mutants:

@@ -29,8 +29,11 @@ UNPROVED = "unproved"
 
 # Tests and proofs by the wall time of one mutant run, slowest first, so that the
 # long runs start early and the short ones fill the end. Unlisted tests go last.
-SLOW_FIRST = ["two_cuts", "csr", "csr_settle", "eqy:dv/mutants/kao_dma.eqy", "sched", "cnu", "window", "post", "ingress",
-              "eqy:dv/mutants/kao_cnu.eqy", "commit", "dma"]
+# The proofs lead because a test build takes most of its objects from ccache.
+SLOW_FIRST = ["eqy:dv/mutants/kao_csr_loader.eqy", "eqy:dv/mutants/kao_dma.eqy",
+              "eqy:dv/mutants/kao_window_patch.eqy", "eqy:dv/mutants/kao_cnu.eqy",
+              "csr", "relay", "csr_settle", "window", "cnu", "commit", "ingress", "post", "secded",
+              "sched", "msg", "dma", "conv"]
 
 
 def build_rank(test):
