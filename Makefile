@@ -51,16 +51,44 @@ all: ci
 # coverage build, which keeps assertions on and gives each test its verdict.
 CI_STEPS := lint elab test-unit coverage formal mutants
 
+# Run the lanes side by side, each lane's steps in order. Coverage has a lane of its own
+# because most of its testbench build is one compile on one core. Formal goes early, beside
+# that compile, because its proofs have the tightest time limit, and mutants must follow
+# test-unit, whose verdicts they reuse.
+comma := ,
+CI_LANES ?= coverage lint,elab,formal,test-unit,mutants
+CI_LANE_STEPS := $(subst $(comma), ,$(CI_LANES))
+CI_DIR := $(BUILD_DIR)/ci
+
 ci:
-	@echo "== ci: $(CI_STEPS) on $(JOBS) jobs, started $$(date -u +%H:%M:%S)"
-	@start=$$(date +%s); failed=""; summary=""; \
-	for step in $(CI_STEPS); do \
+	@[ "$(sort $(CI_LANE_STEPS))" = "$(sort $(CI_STEPS))" ] && [ $(words $(CI_LANE_STEPS)) -eq $(words $(CI_STEPS)) ] \
+	  || { echo "ci: the lanes '$(CI_LANES)' must hold each of $(CI_STEPS) exactly once"; exit 1; }
+	@echo "== ci: $(CI_STEPS) on $(JOBS) jobs in lanes $(CI_LANES), started $$(date -u +%H:%M:%S)"
+	@mkdir -p $(CI_DIR); \
+	rm -f $(foreach step,$(CI_STEPS),$(CI_DIR)/$(step).result $(CI_DIR)/$(step).log); \
+	start=$$(date +%s); \
+	run_step() { \
+	  local step=$$1 begin result=passed; \
 	  begin=$$(date +%s); \
-	  echo "== ci: $$step"; \
-	  if $(MAKE) $$step JOBS=$(JOBS) CI_START=$$start; then result=passed; else result=FAILED; failed="$$failed $$step"; fi; \
-	  summary="$$summary$$step $$result in $$(( $$(date +%s) - begin )) s\n"; \
+	  echo "== ci: $$step started at $$(( begin - start )) s"; \
+	  $(MAKE) $$step JOBS=$(JOBS) CI_START=$$start 2>&1 | tee $(CI_DIR)/$$step.log | sed -u "s/^/[$$step] /" \
+	    || result=FAILED; \
+	  echo "$$step $$result in $$(( $$(date +%s) - begin )) s, from $$(( begin - start )) s to $$(( $$(date +%s) - start )) s" \
+	    > $(CI_DIR)/$$step.result; \
+	  echo "== ci: $$(cat $(CI_DIR)/$$step.result)"; \
+	}; \
+	run_lane() { \
+	  for step in $${1//,/ }; do run_step $$step; done; \
+	}; \
+	for lane in $(CI_LANES); do run_lane $$lane & done; \
+	wait; \
+	failed=""; \
+	for step in $(CI_STEPS); do \
+	  [ -f $(CI_DIR)/$$step.result ] || echo "$$step FAILED, it did not finish" > $(CI_DIR)/$$step.result; \
+	  echo "ci: $$(cat $(CI_DIR)/$$step.result)"; \
+	  grep -q "^$$step passed " $(CI_DIR)/$$step.result || failed="$$failed $$step"; \
 	done; \
-	printf "$$summary" | sed 's/^/ci: /'; \
+	echo "ci: the output of each step is in $(CI_DIR)/<step>.log"; \
 	if [ -n "$$failed" ]; then \
 	  echo "== ci: FAILED ($${failed# }) in $$(( $$(date +%s) - start )) s"; exit 1; \
 	fi; \
@@ -75,7 +103,7 @@ help:
 	@echo "make mutants   each mutant of dv/mutants/table.tsv against its test"
 	@echo "make test-unit  unit tests and the model cross-check"
 	@echo "make model-check  reference model against the NumPy decoder on every case in dv/tests/cases"
-	@echo "make ci     $(CI_STEPS) in that order"
+	@echo "make ci     $(CI_STEPS), in the lanes $(CI_LANES)"
 	@echo "make synth     full-size synthesis and timing at both corners in ASAP7 (outside CI)"
 	@echo "make pnr       layout of the reduced-lane top through detailed routing (outside CI)"
 	@echo "make gate      gate-level test and reset check of the reduced-lane netlists (outside CI)"
