@@ -2,7 +2,12 @@
 
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_FILES := $(sort $(wildcard formal/kao_*.sby))
-FORMAL_PROOFS ?= $(patsubst formal/kao_%.sby,%,$(FORMAL_FILES))
+FORMAL_NAMES := $(patsubst formal/kao_%.sby,%,$(FORMAL_FILES))
+
+# Start the longest proofs first, so that the short ones fill the end. The list holds
+# the proofs that took over 100 s in CI, longest first. Unlisted proofs follow by name.
+FORMAL_SLOW_FIRST := secded_64 window secded_48
+FORMAL_PROOFS ?= $(filter $(FORMAL_NAMES),$(FORMAL_SLOW_FIRST)) $(filter-out $(FORMAL_SLOW_FIRST),$(FORMAL_NAMES))
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_SOLVERS := yosys-abc yices-smt2 bitwuzla boolector
@@ -53,7 +58,7 @@ formal: tools-formal $(FORMAL_SMALL_PKG)
 	  echo "formal: {} finished in $$(cat $(FORMAL_DIR)/{}.time) s, \
 	$$(grep -h "DONE" $(FORMAL_DIR)/{}.log | tail -1 | sed "s/.*DONE/DONE/")"'; \
 	passed=0; failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
+	for proof in $(sort $(FORMAL_PROOFS)); do \
 	  file=formal/kao_$$proof.sby; \
 	  mode=$$(sed -nE 's/^mode[[:space:]]+([a-z]+).*/\1/p' $$file | head -1); \
 	  depth=$$(sed -nE 's/^depth[[:space:]]+([0-9]+).*/\1/p' $$file | head -1); \

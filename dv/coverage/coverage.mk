@@ -43,6 +43,13 @@ COV_TESTS = $(foreach entry,$(COV_SEEDS),$(word 1,$(subst :, ,$(entry))))
 cov_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(COV_SEEDS))))
 cov_alias = $(word $(2),$(subst :, ,$(filter $(1):%,$(COV_ALIAS_LIST))))
 
+# Start the longest runs first, so that the short ones fill the end. The list holds the
+# tests that took 10 s or more in a coverage run, longest first. Unlisted tests follow
+# in the order of dv/tests.mk.
+COV_SLOW_FIRST := cascade_stream round_wrap debug_clear_deadline long_run_debug long_run short_rounds \
+                  short_rounds_clear seq_err readout_late debug_back_to_back debug_pair cfg_settle_reload
+COV_RUN_ORDER = $(filter $(COV_TESTS),$(COV_SLOW_FIRST)) $(filter-out $(COV_SLOW_FIRST),$(COV_TESTS))
+
 .PHONY: coverage coverage-build coverage-run coverage-report coverage-clean
 
 coverage:
@@ -88,7 +95,7 @@ coverage-run:
 	@rm -rf $(COV_RUN_DIR)
 	@mkdir -p $(COV_RUN_DIR)
 	@echo "coverage: running $(words $(COV_TESTS)) top-level tests on $(COV_JOBS) jobs"
-	@$(COV_MAKE) -k -j $(COV_JOBS) $(foreach test,$(COV_TESTS),$(COV_RUN_DIR)/$(test)/result) \
+	@$(COV_MAKE) -k -j $(COV_JOBS) $(foreach test,$(COV_RUN_ORDER),$(COV_RUN_DIR)/$(test)/result) \
 	  COV_SEED_LIST="$(COV_SEEDS)" COV_ALIAS_LIST="$(COV_ALIASES)" COV_CYCLES=$(COV_MAX_CYCLES) || true
 	@passed=0; failed=0; known=0; \
 	for test in $(COV_TESTS); do \
