@@ -57,22 +57,28 @@ CI_STEPS := lint elab test-unit coverage formal mutants
 # test-unit, whose verdicts they reuse.
 comma := ,
 CI_LANES ?= coverage lint,elab,formal,test-unit,mutants
+
 CI_LANE_STEPS := $(subst $(comma), ,$(CI_LANES))
 CI_DIR := $(BUILD_DIR)/ci
+
+# Run test-unit and the mutants at low priority. They have no tight time limit, and on
+# few cores the coverage build and runs and the proofs would otherwise wait for them.
+CI_NICE_STEPS ?= test-unit mutants
 
 ci:
 	@[ "$(sort $(CI_LANE_STEPS))" = "$(sort $(CI_STEPS))" ] && [ $(words $(CI_LANE_STEPS)) -eq $(words $(CI_STEPS)) ] \
 	  || { echo "ci: the lanes '$(CI_LANES)' must hold each of $(CI_STEPS) exactly once"; exit 1; }
 	@echo "== ci: $(CI_STEPS) on $(JOBS) jobs in lanes $(CI_LANES), started $$(date -u +%H:%M:%S)"
-	@mkdir -p $(CI_DIR); \
-	rm -f $(foreach step,$(CI_STEPS),$(CI_DIR)/$(step).result $(CI_DIR)/$(step).log); \
+	@rm -rf $(CI_DIR); \
+	mkdir -p $(CI_DIR); \
 	start=$$(date +%s); \
 	run_step() { \
-	  local step=$$1 begin result=passed; \
+	  local step=$$1 begin result=passed priority=""; \
 	  begin=$$(date +%s); \
-	  echo "== ci: $$step started at $$(( begin - start )) s"; \
-	  $(MAKE) $$step JOBS=$(JOBS) CI_START=$$start 2>&1 | tee $(CI_DIR)/$$step.log | sed -u "s/^/[$$step] /" \
-	    || result=FAILED; \
+	  case " $(CI_NICE_STEPS) " in *" $$step "*) priority="nice -n 10" ;; esac; \
+	  echo "== ci: $$step started at $$(( begin - start )) s$${priority:+ at low priority}"; \
+	  $$priority $(MAKE) $$step JOBS=$(JOBS) CI_START=$$start 2>&1 | tee $(CI_DIR)/$$step.log \
+	    | sed -u "s/^/[$$step] /" || result=FAILED; \
 	  echo "$$step $$result in $$(( $$(date +%s) - begin )) s, from $$(( begin - start )) s to $$(( $$(date +%s) - start )) s" \
 	    > $(CI_DIR)/$$step.result; \
 	  echo "== ci: $$(cat $(CI_DIR)/$$step.result)"; \
