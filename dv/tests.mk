@@ -14,6 +14,10 @@ KNOWN_ISSUES := dv/known_issues.txt
 # a second, so the build dominates, in test-unit and in each mutant run alike.
 UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Build the largest benches with no optimisation at all. Their build takes less than half
+# the processor time at -O0 and their runs still take seconds.
+UNIT_OPT_NONE := -MAKEFLAGS "OPT_FAST=-O0"
+
 # Compile each generated C++ file on its own, so that a mutant build recompiles only the
 # files its change reaches and takes the rest from the test-unit objects in ccache.
 # Verilator otherwise groups the files by the number of build jobs, which differs
@@ -79,12 +83,12 @@ CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/k
 
 csr_TOP := kao_csr_tb
 csr_SOURCES := $(CSR_SOURCES) dv/unit/kao_csr_tb.sv
-csr_FLAGS :=
+csr_FLAGS := $(UNIT_OPT_NONE)
 
 # The settle phase against the real steering, in a bench of its own to keep both builds short
 csr_settle_TOP := kao_csr_settle_tb
 csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_settle_tb.sv
-csr_settle_FLAGS :=
+csr_settle_FLAGS := $(UNIT_OPT_NONE)
 
 dma_TOP := kao_dma_tb
 dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
@@ -109,7 +113,7 @@ sched_FLAGS :=
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
                  rtl/kao_secded_dec.sv rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
-relay_FLAGS :=
+relay_FLAGS := $(UNIT_OPT_NONE)
 
 conv_TOP := kao_conv_tb
 conv_SOURCES := rtl/kao_pkg.sv rtl/kao_conv.sv dv/unit/kao_conv_tb.sv
