@@ -57,7 +57,6 @@ CI_STEPS := lint elab test-unit coverage formal mutants
 # test-unit, whose verdicts they reuse.
 comma := ,
 CI_LANES ?= coverage lint,elab,formal,test-unit,mutants
-
 CI_LANE_STEPS := $(subst $(comma), ,$(CI_LANES))
 CI_DIR := $(BUILD_DIR)/ci
 
