@@ -14,8 +14,19 @@ KNOWN_ISSUES := dv/known_issues.txt
 # a second, so the build dominates, in test-unit and in each mutant run alike.
 UNIT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Build the largest benches with no optimisation at all. Their build takes less than half
+# the processor time at -O0 and their runs still take seconds.
+UNIT_OPT_NONE := -MAKEFLAGS "OPT_FAST=-O0"
+
+# Compile each generated C++ file on its own, so that a mutant build recompiles only the
+# files its change reaches and takes the rest from the test-unit objects in ccache.
+# Verilator otherwise groups the files by the number of build jobs, which differs
+# between test-unit and the mutant builds.
+UNIT_GROUPS ?= 0
+
 VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique --x-initial unique \
-                   -Irtl -Idv/unit --build-jobs $(JOBS) $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
+                   -Irtl -Idv/unit --build-jobs $(JOBS) --output-groups $(UNIT_GROUPS) \
+                   $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
 UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
@@ -72,12 +83,12 @@ CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/k
 
 csr_TOP := kao_csr_tb
 csr_SOURCES := $(CSR_SOURCES) dv/unit/kao_csr_tb.sv
-csr_FLAGS :=
+csr_FLAGS := $(UNIT_OPT_NONE)
 
 # The settle phase against the real steering, in a bench of its own to keep both builds short
 csr_settle_TOP := kao_csr_settle_tb
 csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_settle_tb.sv
-csr_settle_FLAGS :=
+csr_settle_FLAGS := $(UNIT_OPT_NONE)
 
 dma_TOP := kao_dma_tb
 dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
@@ -102,7 +113,7 @@ sched_FLAGS :=
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
                  rtl/kao_secded_dec.sv rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
-relay_FLAGS :=
+relay_FLAGS := $(UNIT_OPT_NONE)
 
 conv_TOP := kao_conv_tb
 conv_SOURCES := rtl/kao_pkg.sv rtl/kao_conv.sv dv/unit/kao_conv_tb.sv
@@ -203,8 +214,13 @@ test:
 top:
 	@$(MAKE) -f dv/tests.mk test TESTS="$(TOP_TESTS)"
 
+# Start the longest builds first, so that the short ones fill the end. Unlisted tests
+# follow in the order of UNIT_TESTS.
+UNIT_SLOW_FIRST := csr relay csr_settle model_check model_selftest window cnu ingress commit
+
 unit:
-	@$(MAKE) -f dv/tests.mk test TESTS="model_check $(UNIT_TESTS)"
+	@$(MAKE) -f dv/tests.mk test \
+	  TESTS="$(filter model_check $(UNIT_TESTS),$(UNIT_SLOW_FIRST)) $(filter-out $(UNIT_SLOW_FIRST),model_check $(UNIT_TESTS))"
 
 # Build and run one unit test; a missing PASS line counts as a failure
 $(foreach test,$(UNIT_TESTS),$(TEST_DIR)/$(test)/result): $(TEST_DIR)/%/result: FORCE
