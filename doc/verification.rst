@@ -537,6 +537,15 @@ CI run time
      - 231 s
      - 1,199 s
      - 2,905 s (48 minutes)
+   * - f8f45cf
+     - 8
+     - 51 s
+     - 145 s
+     - 404 s
+     - 807 s
+     - 275 s
+     - 248 s
+     - 1,124 s (19 minutes), in two lanes
 
 The run on commit 828c35b (2 cores, after detailed routing of the 1-lane layout had shared the machine until its coverage step) is not in the table, because it did not finish. lint, elab and test-unit took 1,056 s together, coverage 1,297 s and formal 313 s, and all five steps passed. ``make mutants`` had killed each of the first 6 rows, all of them kao_csr rows at 379 to 459 s each, when the run was stopped after 25 minutes of that step. A kao_csr testbench build alone took 313 s on one core before the settle-hold section was added and longer after it, so the kao_csr rows now set most of the mutant step's time.
 
@@ -567,6 +576,15 @@ Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row wh
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
 The run on commit 1ee4749 (2 cores given by ``taskset`` on a machine of 8 that seven test and layout jobs shared for most of the run) is not in the table either, because its ``make mutants`` step had not finished when this was written. It holds the store protection RTL, but not the later test of row 65, the eqy proof of row 62, the updated ``debug_clear_deadline`` and the four tests of the prior, strength and line-store errors. lint took 62 s, elab 89 s, test-unit 812 s, coverage 1,927 s and formal 433 s. Coverage failed as expected on that commit, on ``debug_clear_deadline`` (then a listed known failure) and on the four cover points that the later tests reach. The testbench build of the coverage step alone took about 23 minutes. The generated C++ of the top-level testbench grew from 640,214 lines on commit 01d245f to 917,039 lines with store protection, most of it in kao_post, so every testbench build is about 1.4 times as long as before. With the 21 new mutant rows and the testbench build that row 59 then needed for ``two_cuts``, ``bash .ci/run`` was expected to take longer than 60 minutes on 2 cores. Row 59 has since moved to the ``sched`` unit test (see Mutants), so ``make mutants`` builds no top-level testbench.
+
+The CI run of commit cae7f26, on a machine of 8 cores, failed in ``make mutants`` after 4,223 s. lint took 61 s, elab 99 s, test-unit 294 s, coverage 1,612 s and formal 354 s, and every step but ``make mutants`` passed. Row 59 reached the wall-clock limit of 1,800 s while its mutant built the top-level testbench with one build job, and the other 73 rows were killed, waived or proved equivalent. Four changes followed:
+
+* Row 59 moved to the ``sched`` unit test, so no row builds the top-level testbench.
+* The top-level testbench generates 697,022 lines of C++ in place of 917,078, and its largest file 98,238 lines in place of 149,449. Verilator inlines a task at every call, and the injection task of the line stores, called with a 4,160-bit mask, had been inlined 64 times. Every flip now goes through one process of the testbench that holds the only call of each RAM model's ``flip_bit``, and ``run_test`` calls each test task from one entry. With ``JOBS=2`` the testbench built in 13 minutes 40 seconds (885 s of processor time) on shared cores, where the build of the old code was stopped unfinished after 32 minutes.
+* The unit testbenches are compiled one C++ file at a time (``--output-groups 0``), so a mutant build finds the objects of the unchanged files of ``make test-unit`` in ccache, whatever its job count. A mutant row now takes 9 to 35 s. The csr, csr_settle and relay benches are compiled without C++ optimization, which takes less than half the processor time and leaves each of their runs under 3 s.
+* ``make ci`` runs its steps in two lanes (``CI_LANES``). Coverage has a lane of its own, because most of its time is the testbench build, and lint, elab, formal, test-unit and mutants follow one another in the other. test-unit and mutants run at low priority (``nice``), and the longest unit builds, coverage runs, proofs and mutant rows start first. Each step writes its output to ``build/ci/<step>.log`` and its result line to ``build/ci/<step>.result``. The whole run takes the time of the longer lane.
+
+``bash .ci/run`` on commit f8f45cf, with these changes, passed on all 8 cores of a machine that a layout on 4 threads and a testbench build on 4 jobs shared: coverage gave 99.38 % of lines, 99.43 % of branches and 89 of 89 cover points with all 80 entries passing, and ``make mutants`` killed 69 rows, proved 4 equivalent and kept the one waiver. Line coverage is lower than the 99.75 % of commit de27cda because the RAM models' ``flip`` task, which the top-level tests no longer call, counts as RTL lines.
 
 The runs in the table predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 

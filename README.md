@@ -81,7 +81,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make coverage` | Every top-level test on a build with line, branch and cover-point counters, checked against 90 % of the RTL's lines and branches and every cover point of the test plan |
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
-| `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), formal and mutants |
+| `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), formal and mutants, in two lanes that run side by side (coverage alone, and the other steps in that order), with each step's output in `build/ci` |
 | `make targets` | The three performance targets of the specification on the top-level testbench, with one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time). `TARGETS_CODES=` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three, 121 minutes with 4 runs on a shared machine) |
 
 `BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. `make test TESTS="commit long_run"` runs chosen unit and top-level tests by their names in `dv/tests.mk`. The reduced package of the formal proofs is always written to `build/formal/small`, whatever `BUILD_DIR` is. The CI entry point is `bash .ci/run`. It installs the missing tools that Debian or PyPI packages provide, and stops with a message when a tool is still missing, when Verilator is not version 5 or when Yosys has no `read_slang`. It then runs `make ci`.
