@@ -148,26 +148,30 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``flip_after_converge`` with the issue probe. Before the solution pass of the window and leg that the case names, the context must have issued part of the iteration after convergence, whose posterior writes the block must drop
    * - ``ecc_fifo``, ``ecc_check_bit``
      - ``bb72_x`` in the operating mode with one bit flipped in the detector FIFO word of X round 1 (a data bit) or X round 2 (a check bit), right after the word is written. Rounds 0 to 3 are loaded once, so CNT_ECC_CORR must be 1. Every beat must match the model's run without the flip, CNT_ECC_UNCORR must stay 0, and the error log must hold the corrected error until it is cleared
+   * - ``ecc_fifo_twice``
+     - ``bb72_x`` in the operating mode with data bit 3 (row 0, lane 3, a detector that X decodes) flipped in the FIFO word of X round 9 right after the write. Windows 1 and 2 both load the round. A corrected word is not written back and counts again at every read (see Store errors in the interface chapter), so CNT_ECC_CORR must be 2, CNT_ECC_UNCORR 0, and every beat must match the model's run without the flip
    * - ``ecc_prior``
-     - ``bb72_x`` in the operating mode with one bit of the X prior word of the last column in injection order flipped over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The pass reads the word once, so CNT_ECC_CORR must be 1, and the frames must match the model
+     - ``bb72_x`` in the operating mode with bit 5 of the lane-0 prior flipped in the X prior word of a used column (one with a base entry) over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The column is the used one that comes last in the injection order, and it must not be among the first two. The prior of that lane must be non-zero, so an uncorrected read would inject a different posterior. The pass reads the word once, so CNT_ECC_CORR must be 1, and the frames must match the model's run without the flip
    * - ``ecc_strength``
-     - The same for the Z strength word of the set of the second restart injection pass of Z, read once by that pass
+     - The same for the sign bit of lane 0 in the Z strength word of a used column, in the set of the second restart injection pass of Z, read once by that pass
    * - ``ecc_obs``
-     - ``bb72_x`` in the operating mode with one bit of the column-11 mask word of X flipped over the commit read of X window 3 only. CNT_ECC_CORR must be 1
+     - ``bb72_x`` in the operating mode with one mask bit flipped in the mask word of X over the commit read of one window only. A model run before the stream gives the window (the first from window 2 on) and the lane, column and round of a committed 1 in a used column after column 0. After the run the model's commit of that window must still have a 1 under the flipped mask, so an uncorrected read would change the frame. CNT_ECC_CORR must be 1
    * - ``ecc_solution``
-     - ``bb72_x`` in the operating mode with one bit flipped in the column-11 word of each solution store of Z over the commit read of Z window 3. The commit reads the best word once and never reads the candidate word, so CNT_ECC_CORR must be 1 and the log must name BEST
+     - ``bb72_x`` in the operating mode with one bit flipped in each solution store of Z over the commit read of Z window 3, in the word of the highest used column of Z that has a non-zero observable mask. The flip in the best word is in round 2 of the first lane with a non-zero mask, so an uncorrected read would change the frame of that round. Z window 3 must commit round 2 and not be skipped in the model's run. The commit reads the best word once and never reads the candidate word, so CNT_ECC_CORR must be 1 and the log must name BEST
    * - ``store_err_fifo``
      - ``bb72_x`` in debug mode with two check bits of one segment of the FIFO word of X round 9 flipped right after the write. Both windows that hold the round (X windows 1 and 2) must be flagged STORE_ERR and unconverged, CNT_ECC_UNCORR must be 2 (one load each), and no other window may be flagged
+   * - ``store_err_fifo_data``
+     - The same with data bits 3 and 10 of segment 0 (row 0, lanes 3 and 10) in place of the check bits. The word is passed on as read, so the scoreboard gives the model the flipped detectors of round 9 for the flagged windows. Their escalation records, the forward of window 2 and the decode of window 3 must match a model that decodes round 9 as read
    * - ``store_err_obs``, ``store_err_obs_ring_off``
-     - ``bb72_x`` in debug mode with a double error in the column-11 mask word of X over the commit read of window 4, with the escalation ring on and off. Window 4 must be flagged, with the escalated flag only when the ring is on, and window 5 must not. The model adopts window 4 and must follow the stream from there on
+     - ``full_size`` in debug mode with bits 3 and 9 of one lane's mask flipped in the column-11 mask word of X over the commit read of one window, with the escalation ring on and off. The commit read takes the 12 columns in order, so column 11 is read last. ``bb72_x`` leaves column 11 unused, which is why the test takes ``full_size``. A model run before the stream gives the first window from window 1 on, not the last, that commits a 1 in column 11, and the lane of that 1. That window must be flagged, with the escalated flag only when the ring is on, and the window after it must not. Each round beat in which the window commits a 1 in that lane must carry the frame of the masks as read, which must differ from the frame of the masks as loaded. The model adopts the window and must follow the stream from there on
    * - ``store_err_last``
-     - The same error over the commit read of the final Z window (window 9, which is skipped), which must be flagged and forward nothing. CNT_FORWARDS must equal the model's count
+     - ``bb72_x`` with the same error in lane 2 of the column-11 mask word of Z over the commit read of the final Z window (window 9, which is skipped and commits nothing), which must be flagged and forward nothing. CNT_FORWARDS must equal the model's count
    * - ``store_err_best``
-     - ``bb72_x`` in debug mode with two data bits of round 1 flipped in the column-11 best word of X over the commit read of window 5. The window commits them as read and must be flagged, and the model takes its committed bits from the correction beats
+     - ``bb72_x`` in debug mode with lanes 4 and 9 of round 1 flipped in the best word of X over the commit read of window 5, in the highest used column of X. The window commits them as read and must be flagged, and the model takes its committed bits from the correction beats. The residual that the window forwards into window 6 must be non-zero, so that window 6 matches the model only if the forward was applied
    * - ``store_err_post``
-     - ``bb72_x`` in debug mode with the sign of one posterior of round 1 of column 11 flipped in its bank when the first solution pass of X window 2 starts, after convergence. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass
+     - ``bb72_x`` in debug mode with the sign of the lane-4 posterior of round 1 flipped in its bank when the first solution pass of X window 2 starts, after convergence. The column is the used one that comes last in the injection order. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass. The residual that the window forwards into window 3 must be non-zero, and window 3 must match the model
    * - ``store_err_msg``
-     - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
+     - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The test counts windows by their leg-0 injection passes, so no X window up to the flipped one may be skipped. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
    * - ``store_err_prior``
      - ``bb72_x`` in debug mode with two check bits of one segment of the X prior word of the last column in injection order flipped over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The pass reads the word once, so CNT_ECC_UNCORR must be 1. X window 2 must be flagged and no other window may be
    * - ``store_err_strength``
@@ -181,7 +185,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
 
-The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 76 top-level entries above (75 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 82 top-level entries above (81 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -1078,7 +1082,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
-* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. The detected FIFO error is made of two check bits, so no test shows that a double error in the data bits of a FIFO word is decoded as read.
+* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window.
 * ``bash .ci/run`` is not shown to stay within 60 minutes on 2 cores. The only run of the store protection RTL (commit 1ee4749, see CI run time) took 3,323 s up to the end of ``make formal`` on a shared machine, and its mutant step had not finished when it was last read. No complete CI run of the present tree is recorded.
 * The closure runs of release 1.2 have not run on its RTL. ``make synth`` of the full-size top, ``make pnr PNR_LANES=1 PNR_STOP=grt`` with the gate-level runs of its netlist after global routing, and ``make targets TARGETS_CODES="bb72 bb108 hgp"`` must run on the final RTL of the store protection, so the timing of the new check and correction stages at full size, the area of the check bits and codecs, and the target figures with protection are not known. The paths of the prior and strength correction and of the commit read were timed only at module level before placement (see the microarchitecture chapter). ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=2`` was tried once on commit d63bb5f, the RTL of release 1.1 with the codec files and the new fields of the package but no store checks, to try the target. It finished global routing after about 2.5 hours on a shared machine, with no overflow, 14,412 um2 at 43 % utilization and both power-grid checks passed. The flow's own report after the repairs of global routing gives a worst setup slack of -13.07 ps at WC, on ``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets (+103.76 ps on the same path in the layout of release 1.1). The per-corner report of that trial read the design back from ``5_1_grt.odb``, which has lost the parasitics of the global routes, so it was replaced by a flow hook (``syn/kao_grt_report.tcl``, run after global routing) that has not yet run inside a flow. ``flow_report.py grt`` was checked only on the reports of the trial.
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.

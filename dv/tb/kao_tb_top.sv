@@ -1053,6 +1053,7 @@ module kao_tb_top;
       "debug_share": test_debug_share();
 `ifndef KAO_GATE
       "ecc_fifo": test_ecc_fifo(0);
+      "ecc_fifo_twice": test_ecc_fifo_twice();
       "ecc_check_bit": test_ecc_fifo(1);
       "ecc_prior": test_ecc_prior();
       "ecc_strength": test_ecc_strength();
@@ -1062,6 +1063,7 @@ module kao_tb_top;
       "store_err_post": test_store_err_post();
       "store_err_msg": test_store_err_msg();
       "store_err_fifo": test_store_err_fifo();
+      "store_err_fifo_data": test_store_err_fifo_data();
       "store_err_obs": test_store_err_obs(1, 0);
       "store_err_obs_ring_off": test_store_err_obs(0, 0);
       "store_err_last": test_store_err_obs(1, 1);

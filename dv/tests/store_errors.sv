@@ -424,6 +424,142 @@ task automatic check_store_report(int unsigned corrected, int unsigned uncorrect
           ));
 endtask
 
+// Decode a case in a model of its own before the run, to choose a word that the run uses
+function automatic kao_model preview_case(kao_tb_case tcase);
+  kao_model preview;
+  int unsigned index;
+  if (tcase == null) return null;
+  preview = new();
+  if (preview.load_image(tcase.image, index) != 0) begin
+    tb_error($sformatf("preview: the image is rejected at word %0d", index));
+    return null;
+  end
+  preview.start_run();
+  foreach (tcase.lines[n]) begin
+    preview.push_beat(tcase.lines[n].data, 16'(tcase.lines[n].round), tcase.lines[n].basis,
+                      tcase.lines[n].final_flag, tcase.lines[n].last_flag);
+  end
+  preview.stop();
+
+  // Predict every window without cuts
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    for (int unsigned k = 0; k < preview.window_count(basis[0]); k++) begin
+      logic [31:0] beats[$];
+      string why;
+      if (!preview.predict_window(basis[0], k, '0, 0, beats, why)) begin
+        tb_error($sformatf("preview: basis %0d window %0d: %s", basis, k, why));
+        return null;
+      end
+    end
+  end
+  return preview;
+endfunction
+
+// Check that a block column has a base entry, so its lanes take part in decoding
+function automatic bit column_used(kao_model source, int unsigned basis, int unsigned col);
+  foreach (source.cfg[basis].entries[n]) begin
+    if (source.cfg[basis].entries[n].j == col) return 1;
+  end
+  return 0;
+endfunction
+
+// Find a committed decision bit of 1 in a used column, from the highest column down
+function automatic bit committed_one(kao_model source, int unsigned basis, int unsigned k,
+                                     int unsigned lowest_col, int unsigned highest_col,
+                                     output int unsigned q, output int unsigned col,
+                                     output int unsigned lane);
+  kao_window_state state;
+  q = 0;
+  col = 0;
+  lane = 0;
+  if (source == null || k >= source.windows[basis].size()) return 0;
+  state = source.windows[basis][k];
+  if (state.status[29]) return 0;
+  for (int j = int'(highest_col); j >= int'(lowest_col); j--) begin
+    if (!column_used(source, basis, j)) continue;
+    for (int round = 0; round < CommitRounds && round < state.held; round++) begin
+      for (int c = 0; c < source.cfg[basis].z; c++) begin
+        if (state.hard[round][j][c]) begin
+          q = round;
+          col = j;
+          lane = c;
+          return 1;
+        end
+      end
+    end
+  end
+  return 0;
+endfunction
+
+// Flip a table word of the used column that an injection pass reads last, then restore it. The
+// flip lands one cycle into the pass, so the column must not be among the first two of the order.
+task automatic flip_used_over_injection(store_e store, int unsigned ctx, bit restart,
+                                        int unsigned skip, logic [FlipW-1:0] mask,
+                                        output int flipped_addr, output int col);
+  int unsigned order[$];
+  int unsigned columns[$];
+  int unsigned set;
+  int unsigned unused_set;
+  int position = -1;
+  bit found;
+  flipped_addr = -1;
+  col = -1;
+
+  // Learn the injection order and pick the column
+  wait_pass(ctx, BeatInject, 0, found);
+  if (!found) return;
+  follow_pass(ctx, BeatInject, order, set);
+  foreach (order[index]) begin
+    if (column_used(model, ctx, order[index])) position = index;
+  end
+  if (position < 2) begin
+    tb_error($sformatf("context %0d: no used column after the second beat of the injection order",
+                       ctx));
+    return;
+  end
+  col = order[position];
+  repeat (skip) begin
+    wait_pass(ctx, BeatInject, restart, found);
+    if (!found) return;
+    @(negedge clk_i);
+  end
+
+  // Flip the word over the pass
+  wait_pass(ctx, BeatInject, restart, found);
+  if (!found) return;
+  set = u_dut.u_sched.beat_o.set;
+  flipped_addr = table_addr(store, ctx, set, col);
+  if (flipped_addr < 0) return;
+  fork
+    follow_pass(ctx, BeatInject, columns, unused_set);
+    flip_store(store, flipped_addr, mask);
+  join
+  tb_note($sformatf("store %0d word 0x%03h (column %0d, beat %0d, set %0d) flipped over an injection pass of context %0d",
+                    store, flipped_addr, col, position, set, ctx));
+  if (columns != order) tb_error("the injection order changed between two passes");
+  repeat (8) @(negedge clk_i);
+  flip_store(store, flipped_addr, mask);
+endtask
+
+// Require a non-zero residual from window k into window k + 1, so that the match of window k + 1
+// shows the forward was applied
+function automatic void expect_forward(int unsigned basis, int unsigned k);
+  logic [Lanes-1:0] residual = '0;
+  if (sb.windows[basis].size() <= k + 1 || model.windows[basis].size() <= k + 1) begin
+    tb_error($sformatf("basis %0d: window %0d never left, so the forward of window %0d is unchecked",
+                       basis, k + 1, k));
+    return;
+  end
+  for (int row = 0; row < Rows; row++) residual |= model.forwarded_residual(basis[0], k + 1, row);
+  if (residual == '0) begin
+    tb_error($sformatf("basis %0d window %0d forwards a zero residual, so a lost forward would pass",
+                       basis, k));
+  end else begin
+    tb_note($sformatf("basis %0d window %0d forwards a non-zero residual into window %0d", basis,
+                      k, k + 1));
+  end
+endfunction
+
 // Corrected errors in the operating mode
 
 task automatic test_ecc_fifo(bit check_bit);
@@ -443,52 +579,144 @@ task automatic test_ecc_fifo(bit check_bit);
   check_store_report(1, 0, StoreFifo, addr, 0);
 endtask
 
+// A corrected word is not written back, so each of the two loads of the round counts it
+task automatic test_ecc_fifo_twice();
+  kao_tb_case tcase = open_case("bb72_x");
+  int addr;
+  int unsigned lane = 3;
+  cfg_debug = 0;
+  tb_note($sformatf("single data-bit error in row 0 lane %0d of the FIFO word of X round 9, loaded by windows 1 and 2",
+                    lane));
+  fork
+    begin
+      wait_fifo_write(9, 0, addr);
+      if (addr >= 0) flip_store(StoreFifo, addr, flip_bits(lane));
+    end
+  join_none
+  run_case(tcase);
+  if (tcase == null) return;
+  expect_decoded(0, 2);
+
+  // Check that the bit is a detector the windows decode
+  if (lane >= model.cfg[0].z || model.cfg[0].beats[0] == 0) begin
+    tb_error($sformatf("row 0 lane %0d of X is not decoded, so the flip cannot show", lane));
+  end
+  check_store_report(2, 0, StoreFifo, addr, 0);
+endtask
+
 task automatic test_ecc_prior();
   kao_tb_case tcase = open_case("bb72_x");
   int addr;
+  int col = -1;
+  int unsigned lane = 0;
   cfg_debug = 0;
-  tb_note("single error in a prior word over the leg-0 injection of X window 2");
+  tb_note("single error in a prior word of a used column over the leg-0 injection of X window 2");
   fork
-    flip_over_injection(StorePrior, 0, 0, 1, flip_bits(5), addr);
+    flip_used_over_injection(StorePrior, 0, 0, 1, flip_bits(6 * lane + 5), addr, col);
   join_none
   run_case(tcase);
+  if (tcase == null) return;
   expect_decoded(0, 2);
+
+  // Check that an uncorrected flip would change a prior the injection uses
+  if (col < 0 || lane >= model.cfg[0].z || model.cfg[0].prior[col][lane] == 0) begin
+    tb_error($sformatf("prior of X column %0d lane %0d is not used, so the flip cannot show", col,
+                       lane));
+  end else begin
+    tb_note($sformatf("prior of X column %0d lane %0d: %0d, %0d with the flip", col, lane,
+                      model.cfg[0].prior[col][lane], model.cfg[0].prior[col][lane] ^ 32));
+  end
   check_store_report(1, 0, StorePrior, addr, 0);
 endtask
 
 task automatic test_ecc_strength();
   kao_tb_case tcase = open_case("bb72_x");
   int addr;
+  int col = -1;
+  int unsigned lane = 0;
   cfg_debug = 0;
-  tb_note("single error in a strength word over the second restart injection of Z");
+  tb_note("single error in a strength word of a used column over the second restart injection of Z");
   fork
-    flip_over_injection(StoreStrength, 1, 1, 1, flip_bits(3), addr);
+    flip_used_over_injection(StoreStrength, 1, 1, 1, flip_bits(4 * lane + 3), addr, col);
   join_none
   run_case(tcase);
+  if (tcase == null) return;
+
+  // Check that the sign flip reaches a lane that the restart injection sets
+  if (col < 0 || lane >= model.cfg[1].z) begin
+    tb_error($sformatf("strength of Z column %0d lane %0d is not used, so the flip cannot show",
+                       col, lane));
+  end
   check_store_report(1, 0, StoreStrength, addr, 0);
 endtask
 
+// The mask bit must meet a committed 1, so the frame would change if the read were not corrected
 task automatic test_ecc_obs();
   kao_tb_case tcase = open_case("bb72_x");
+  kao_model preview = preview_case(tcase);
   int addr;
+  int k = -1;
+  int unsigned q;
+  int unsigned col;
+  int unsigned lane;
   cfg_debug = 0;
-  tb_note("single error in the column 11 mask word of X over the commit read of window 3");
+  if (preview == null) return;
+  for (int unsigned window = 2; window < preview.windows[0].size() && k < 0; window++) begin
+    if (committed_one(preview, 0, window, 1, Cols - 1, q, col, lane)) k = window;
+  end
+  if (k < 0) begin
+    tb_error("no X window from window 2 on commits a 1 in a used column after column 0");
+    return;
+  end
+  tb_note($sformatf("single error in lane %0d of the column %0d mask word of X over the commit read of window %0d",
+                    lane, col, k));
   fork
-    flip_over_commit(StoreObs, 0, 3, Cols - 1, flip_bits(16 * 3 + 4), '0, addr);
+    flip_over_commit(StoreObs, 0, k, col, flip_bits(16 * lane + 4), '0, addr);
   join_none
   run_case(tcase);
+
+  // Check that the model's run commits a 1 under the flipped mask
+  if (model.windows[0].size() <= k || !model.windows[0][k].hard[q][col][lane]) begin
+    tb_error($sformatf("X window %0d commits no 1 in round %0d column %0d lane %0d, so the flip cannot show",
+                       k, q, col, lane));
+  end
   check_store_report(1, 0, StoreObs, addr, 0);
 endtask
 
+// The flipped committed bit has a non-zero mask, so an uncorrected read would change the frame
 task automatic test_ecc_solution();
   kao_tb_case tcase = open_case("bb72_x");
+  kao_model preview = preview_case(tcase);
   int addr;
+  int col = -1;
+  int lane = -1;
+  int unsigned q = 2;
+  int unsigned k = 3;
   cfg_debug = 0;
-  tb_note("single errors in column 11 of both solution stores of Z over the commit read of window 3");
+  if (preview == null) return;
+  for (int j = Cols - 1; j >= 1 && col < 0; j--) begin
+    if (!column_used(preview, 1, j)) continue;
+    for (int c = 0; c < preview.cfg[1].z && lane < 0; c++) begin
+      if (preview.cfg[1].obs[j][c] != 0) lane = c;
+    end
+    if (lane >= 0) col = j;
+  end
+  if (col < 0) begin
+    tb_error("no used column of Z after column 0 has an observable mask");
+    return;
+  end
+  tb_note($sformatf("single errors in column %0d of both solution stores of Z over the commit read of window %0d, round %0d lane %0d",
+                    col, k, q, lane));
   fork
-    flip_over_commit(StoreBest, 1, 3, Cols - 1, flip_bits(64 * 2 + 5), flip_bits(64 * 1 + 7), addr);
+    flip_over_commit(StoreBest, 1, k, col, flip_bits(64 * q + lane), flip_bits(64 * 1 + 7), addr);
   join_none
   run_case(tcase);
+
+  // Check that the window commits the round, so the flipped bit would reach its frame
+  if (model.windows[1].size() <= k || model.windows[1][k].status[29] ||
+      model.windows[1][k].held <= q) begin
+    tb_error($sformatf("Z window %0d does not commit round %0d, so the flip cannot show", k, q));
+  end
   check_store_report(1, 0, StoreBest, addr, 0);
 endtask
 
@@ -497,19 +725,31 @@ endtask
 // Two data bits of round 1 in the best word, so the window commits them as read
 task automatic test_store_err_best();
   kao_tb_case tcase = open_case("bb72_x");
+  kao_model preview = preview_case(tcase);
   int addr;
+  int col = -1;
   cfg_debug = 1;
-  tb_note("double error in round 1 of the column 11 best word of X at the commit read of window 5");
+  if (preview == null) return;
+  for (int j = Cols - 1; j >= 1 && col < 0; j--) begin
+    if (column_used(preview, 0, j)) col = j;
+  end
+  if (col < 0 || preview.cfg[0].z <= 9) begin
+    tb_error("X has no used column after column 0 with lanes 4 and 9");
+    return;
+  end
+  tb_note($sformatf("double error in round 1 of the column %0d best word of X at the commit read of window 5",
+                    col));
   fork
     begin
       wait_running();
       sb.allow_store_err(0, 5, 1);
-      flip_over_commit(StoreBest, 0, 5, Cols - 1, flip_bits(64 * 1 + 4, 64 * 1 + 9), '0, addr);
+      flip_over_commit(StoreBest, 0, 5, col, flip_bits(64 * 1 + 4, 64 * 1 + 9), '0, addr);
     end
   join_none
   run_case(tcase);
   check_store_report(0, 1, StoreBest, addr, 1);
   check_flagged(0, 5, 1);
+  expect_forward(0, 5);
 endtask
 
 // Two check bits of one segment, so the data reads as it was written
@@ -532,39 +772,125 @@ task automatic test_store_err_fifo();
   check_flagged(0, 1, 2);
 endtask
 
-// A double error in the last column's mask word flags the window whose commit read found it
-task automatic test_store_err_obs(bit ring_on, bit last_window);
+// Two data bits of one segment, so both windows that load the round decode it as read
+task automatic test_store_err_fifo_data();
   kao_tb_case tcase = open_case("bb72_x");
   int addr;
+  logic [DetW-1:0] flip = DetW'(flip_bits(3, 10));
+  cfg_debug = 1;
+  tb_note("double error in data bits 3 and 10 of the FIFO word of X round 9, held by windows 1 and 2");
+  fork
+    begin
+      wait_running();
+      sb.allow_store_err(0, 1, 1);
+      sb.allow_store_err(0, 2, 1);
+      sb.flip_round(0, 9, flip);
+      wait_fifo_write(9, 0, addr);
+      if (addr >= 0) flip_store(StoreFifo, addr, flip_bits(3, 10));
+    end
+  join_none
+  run_case(tcase);
+  if (tcase == null) return;
+  if ((flip[Lanes-1:0] & model.lane_mask(0)) != flip[Lanes-1:0] || model.cfg[0].beats[0] == 0) begin
+    tb_error("the flipped detectors of X are not decoded, so the flip cannot show");
+  end
+  check_store_report(0, 2, StoreFifo, addr, 2);
+  check_flagged(0, 1, 2);
+endtask
+
+// A double error in a mask word flags the window whose commit read found it. The commit read
+// takes the columns in order, so column 11 is read last in every image. Its lane must commit a 1
+// in the flagged window, which needs an image that uses column 11, except in the final window,
+// which is skipped and commits nothing.
+task automatic test_store_err_obs(bit ring_on, bit last_window);
+  kao_tb_case tcase = open_case(last_window ? "bb72_x" : "full_size");
+  kao_model preview;
+  int addr;
   int unsigned basis = last_window ? 1 : 0;
-  int unsigned k = last_window ? 9 : 4;
+  int unsigned col = Cols - 1;
+  int k = last_window ? 9 : -1;
+  int unsigned q = 0;
+  int unsigned found_col;
+  int unsigned lane = 2;
+  logic [ObsW-1:0] mask_flip = ObsW'(16'h0208);
   cfg_debug = 1;
   if (!ring_on) cfg_ring_size = 0;
-  tb_note($sformatf("double error in the column 11 mask word of basis %0d over window %0d, ring %0s",
-                    basis, k, ring_on ? "on" : "off"));
+
+  // Choose a window that commits a 1 in the last column and has a window after it
+  if (!last_window) begin
+    preview = preview_case(tcase);
+    if (preview == null) return;
+    for (int unsigned window = 1; window + 1 < preview.windows[basis].size() && k < 0; window++) begin
+      if (committed_one(preview, basis, window, col, col, q, found_col, lane)) k = window;
+    end
+    if (k < 0) begin
+      tb_error($sformatf("no window of basis %0d before the last commits a 1 in column %0d", basis,
+                         col));
+      return;
+    end
+  end
+  tb_note($sformatf("double error in lane %0d of the column %0d mask word of basis %0d over window %0d, ring %0s",
+                    lane, col, basis, k, ring_on ? "on" : "off"));
   fork
     begin
       wait_running();
       sb.allow_store_err(basis, k, 1);
-      model.flip_obs(basis[0], Cols - 1, 2, 16'h1 << 3);
-      model.flip_obs(basis[0], Cols - 1, 3, 16'h1 << 9);
-      flip_over_commit(StoreObs, basis, k, Cols - 1, flip_bits(16 * 2 + 3, 16 * 3 + 9), '0, addr);
+      model.flip_obs(basis[0], col, lane, mask_flip);
+      flip_over_commit(StoreObs, basis, k, col, flip_bits(16 * lane + 3, 16 * lane + 9), '0,
+                       addr);
     end
   join_none
   run_case(tcase);
+  if (tcase == null) return;
   check_store_report(0, 1, StoreObs, addr, 1);
   check_flagged(basis, k, 1);
   if (sb.windows[basis].size() > k && sb.windows[basis][k].beats[0][30] != last_window) begin
     tb_error($sformatf("basis %0d window %0d: final flag %0b", basis, k,
                        sb.windows[basis][k].beats[0][30]));
   end
+  if (!last_window) check_frames_as_read(basis, k, col, lane);
 endtask
+
+// Require the round beats of a flagged window to carry the frames of the masks as read, wherever
+// the window commits a 1 under the flipped mask
+function automatic void check_frames_as_read(int unsigned basis, int unsigned k, int unsigned col,
+                                             int unsigned lane);
+  int unsigned checked = 0;
+  if (sb.windows[basis].size() <= k || model.windows[basis].size() <= k) begin
+    tb_error($sformatf("basis %0d window %0d never left", basis, k));
+    return;
+  end
+  for (int unsigned q = 0; q < CommitRounds; q++) begin
+    int unsigned position = 1 + q * (1 + CorrectionBeats);
+    logic [ObsW-1:0] clean;
+    logic [ObsW-1:0] as_read;
+    if (position >= sb.windows[basis][k].beats.size()) break;
+    if (!model.windows[basis][k].hard[q][col][lane]) continue;
+    clean = model.frame_of(basis[0], model.windows[basis][k].hard[q], 0);
+    as_read = model.frame_of(basis[0], model.windows[basis][k].hard[q], 1);
+    checked++;
+    if (clean == as_read || sb.windows[basis][k].beats[position][15:0] != as_read) begin
+      tb_error($sformatf("basis %0d window %0d round %0d: frame 0x%04h, masks as read give 0x%04h and as loaded 0x%04h",
+                         basis, k, q, sb.windows[basis][k].beats[position][15:0], as_read, clean));
+    end
+  end
+  if (checked == 0) begin
+    tb_error($sformatf("basis %0d window %0d commits no 1 in column %0d lane %0d", basis, k, col,
+                       lane));
+  end
+  tb_note($sformatf("basis %0d window %0d: %0d round frames carry the masks as read", basis, k,
+                    checked));
+endfunction
 
 // A posterior sign flipped after convergence, before the solution pass reads it
 task automatic test_store_err_post();
   kao_tb_case tcase = open_case("bb72_x");
   int unsigned bank;
   int unsigned reads = 1;
+  int unsigned order[$];
+  int unsigned set;
+  int unsigned lane = 4;
+  int col = -1;
   bit found;
   cfg_debug = 1;
   tb_note("parity error in a posterior of round 1 of X window 2, flipped at its first solution pass");
@@ -574,13 +900,18 @@ task automatic test_store_err_post();
       sb.allow_store_err(0, 2, 1);
       for (int unsigned window = 0; window < 3; window++) begin
         wait_pass(0, BeatInject, 0, found);
+        if (window == 0 && found) begin
+          follow_pass(0, BeatInject, order, set);
+          foreach (order[index]) if (column_used(model, 0, order[index])) col = order[index];
+        end
         @(negedge clk_i);
       end
       wait_pass(0, BeatSolve, 0, found);
-      if (found) begin
-        bank = (model.cfg[0].bank[Cols-1] + 1) % Slots;
-        flip_bank(bank, Cols - 1, flip_bits(8 * 4 + 7));
-        tb_note($sformatf("sign of lane 4 flipped in bank %0d word %0d", bank, Cols - 1));
+      if (found && col >= 0) begin
+        bank = (model.cfg[0].bank[col] + 1) % Slots;
+        flip_bank(bank, col, flip_bits(8 * lane + 7));
+        tb_note($sformatf("sign of lane %0d flipped in bank %0d word %0d (column %0d)", lane, bank,
+                          col, col));
 
         // A restart injection of the window reads the word once more before it rewrites it
         do @(negedge clk_i); while (!pass_first(0, BeatInject, 0) && !pass_first(0, BeatInject, 1));
@@ -590,9 +921,15 @@ task automatic test_store_err_post();
     end
   join_none
   run_case(tcase);
+  if (tcase == null) return;
+  if (col < 0 || lane >= model.cfg[0].z) begin
+    tb_error($sformatf("X column %0d lane %0d is not used", col, lane));
+    return;
+  end
   expect_decoded(0, 2);
-  check_store_report(0, reads, StorePost, (bank << 9) | (Cols - 1), 1);
+  check_store_report(0, reads, StorePost, (bank << 9) | col, 1);
   check_flagged(0, 2, 1);
+  expect_forward(0, 2);
 endtask
 
 // A message read by a later iteration of leg 0. An iteration that was abandoned after a
@@ -635,6 +972,7 @@ task automatic test_store_err_msg();
     end
   join_none
   run_case(tcase);
+  if (window >= 1) expect_decoded(0, window - 1);
   check_store_report(0, 1, StoreMsg, layer, sb.count_store_err);
   if (sb.count_store_err > 1) tb_error($sformatf("%0d windows flagged", sb.count_store_err));
   if (window >= 1 && sb.windows[0].size() >= window) begin
@@ -873,9 +1211,8 @@ task automatic test_store_err_line(store_e store);
   end
 endtask
 
-// Check the flags, forwards and escalations of the flagged windows of a basis
+// Check the flags and escalations of the flagged windows of a basis
 task automatic check_flagged(int unsigned basis, int unsigned first, int unsigned count);
-  int unsigned forwards = 0;
   foreach (sb.windows[basis][k]) begin
     logic [31:0] status = sb.windows[basis][k].beats[0];
     bit want = k >= first && k < first + count;
@@ -886,14 +1223,9 @@ task automatic check_flagged(int unsigned basis, int unsigned first, int unsigne
     if (want && (status[25] || !status[26] || status[31] != (cfg_ring_size != 0))) begin
       tb_error($sformatf("basis %0d window %0d: flagged with status 0x%08h", basis, k, status));
     end
-    if (want && !status[30]) forwards++;
     tb_note($sformatf("basis %0d window %0d: status 0x%08h%0s", basis, k, status,
                       !status[11] ? "" : status[30] ? ", flagged and final, forwards nothing" :
                       ", flagged, forwards its residual"));
-  end
-  if (model.forward_count() < forwards) begin
-    tb_error($sformatf("the model forwards %0d residuals, fewer than the %0d flagged windows",
-                       model.forward_count(), forwards));
   end
 endtask
 
