@@ -116,12 +116,12 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - X window ``k`` converges, and before its solution pass reads it an upset flips the sign of one posterior (+40 to -88). Parity detects it, but the false fault becomes the solution and is committed as converged. Its detectors in round ``4k + 3`` stay unexplained, nothing is forwarded, and the patch hands window ``k + 1`` the defect that the forward exists to remove. A flip in ``P_old`` in the last iteration, or a double error in the best store at the commit read, does the same.
      - High
      - A window flagged STORE_ERR is never reported converged. It commits its decision as read, carries unconverged and STORE_ERR, forwards its residual unless it is the last of its basis, and is escalated when the ring is on. The forward's time is already in the deadline allowance.
-     - ``store_err_post`` (the sign of one posterior of a used column of X window 2 flipped in its bank when the first solution pass starts, after convergence), ``store_err_best`` (two data bits of a used column flipped in a best word over the commit read), ``store_err_msg``, and the kao_commit unit test. In each the flagged window must be unconverged, and the model checks that its forward explains its committed rounds and follows every later window bit for bit. ``store_err_post`` and ``store_err_best`` also require the forwarded residual to be non-zero, so the next window shows whether it was applied
+     - ``store_err_post`` (the sign of a committed 1 of round 1 of an X window flipped in its bank when the first solution pass starts, after convergence), ``store_err_best`` (two data bits of a used column flipped in a best word over the commit read), ``store_err_msg``, and the kao_commit unit test. In each the flagged window must be unconverged, and the model checks that its forward explains its committed rounds and follows every later window bit for bit. ``store_err_post`` and ``store_err_best`` also require the forwarded residual to be non-zero, so the next window shows whether it was applied
    * - P2
      - With the escalation ring off (its reset state), a converged window gets a double error in an observable-mask word. Its frame update is wrong, and nothing in its beats says so, because bits 25 to 31 of the status beat hold seven flags and the rest is used.
      - High
      - The window index of the status beat narrows to 11 bits, and bit 11 carries STORE_ERR. The escalation header carries it in bit 55, and VERSION changes.
-     - ``store_err_obs_ring_off`` (a double error in one lane of the column-11 mask word of X in ``full_size``, over the commit read of a window that commits a 1 in that lane, with the ring off, status bit 11 set, bit 31 clear and the round frame of the masks as read), and the kao_commit unit test
+     - ``store_err_obs_ring_off`` (a double error in one lane of a column-11 mask word in ``full_size``, over the commit read of a window that commits a 1 in that lane, with the ring off, status bit 11 set, bit 31 clear and the round frame of the masks as read), and the kao_commit unit test
    * - P3
      - Injection uses the prior and strength words two stages after the read. A correction stage between issue and write-back raises W from 15 to 16 at full size. Dependent layers are 18 cycles apart, so a bubble appears every third layer, and an iteration over both windows takes about 101 cycles instead of 96.
      - High
@@ -131,7 +131,7 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - Z window ``k`` is accepted at cycle A and its record closes at A + 13. A double error in column 9's mask word is found at about A + 11. A rule that gives errors found after the record to the next window flags window ``k + 1``, which decoded cleanly, while window ``k``'s wrong frame leaves unflagged.
      - Medium
      - STORE_ERR is decided when the record closes, after the last column's checks. Escalation and the forward are decided at release, and the window side applies the forward from the release header. Only reads that cannot feed the recorded window flag another window or none.
-     - ``store_err_obs`` (a double error in the column-11 mask word of X in ``full_size``, the last column read, over the commit read of a window that commits a 1 under it, which must be flagged while the next window must not), ``store_err_last`` (the same on the final Z window, which forwards nothing), and the kao_commit unit test (double errors in column 11 flag window ``k`` and never ``k + 1``)
+     - ``store_err_obs`` (a double error in a column-11 mask word in ``full_size``, the last column read, over the commit read of a window that commits a 1 under it, which must be flagged while the next window must not), ``store_err_last`` (the same on the final Z window, which forwards nothing), and the kao_commit unit test (double errors in column 11 flag window ``k`` and never ``k + 1``)
    * - P5
      - In the operating mode a posterior flip in X window 37 changes its commit in a way that depends on when the word was read. Window 38's patch and forward depend on those bits, and every later X window diverges from the model.
      - Medium

@@ -956,7 +956,13 @@ package kao_tb_pkg;
           while (position + CorrectionBeats < window.beats.size()) begin
             logic [32*CorrectionBeats-1:0] stream = stream_faults(window, position);
             logic [Cols*Lanes-1:0] faults = column_faults(stream);
-            if (window.beats[position][15:0] != code.frame_update(basis, faults)) begin
+            logic [Lanes-1:0] hard[Cols];
+
+            // A flagged window may form its frame from masks with a detected error
+            for (int unsigned col = 0; col < Cols; col++) hard[col] = faults[col*Lanes+:Lanes];
+            if (window.beats[position][15:0] != code.frame_update(basis, faults) &&
+                !(window.beats[0][11] &&
+                  window.beats[position][15:0] == model.frame_of(basis[0], hard, 1))) begin
               tb_error($sformatf(
                        "basis %0d round %0d: frame update 0x%04h, corrections give 0x%04h",
                        basis,

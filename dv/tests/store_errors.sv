@@ -491,6 +491,27 @@ function automatic bit committed_one(kao_model source, int unsigned basis, int u
   return 0;
 endfunction
 
+// Check that toggling committed bits of a column changes the residual that the window forwards.
+// The forward folds the committed rounds into one, so two entries of a column with the same shift
+// and offsets 0 and 1 cancel, as column 2 of bb72_x does.
+function automatic bit forward_changes(kao_model source, int unsigned basis, int unsigned col,
+                                       int unsigned lanes[$]);
+  logic [Lanes-1:0] toggled[Rows] = '{default: '0};
+  foreach (source.cfg[basis].entries[n]) begin
+    if (source.cfg[basis].entries[n].j != col) continue;
+    foreach (lanes[index]) begin
+      for (int c = 0; c < source.cfg[basis].z; c++) begin
+        if (source.cfg[basis].pi(c, source.cfg[basis].entries[n].a,
+                                 source.cfg[basis].entries[n].b) == int'(lanes[index])) begin
+          toggled[source.cfg[basis].entries[n].row][c] ^= 1'b1;
+        end
+      end
+    end
+  end
+  foreach (toggled[row]) if (toggled[row] != '0) return 1;
+  return 0;
+endfunction
+
 // Flip a table word of the used column that an injection pass reads last, then restore it. The
 // flip lands one cycle into the pass, so the column must not be among the first two of the order.
 task automatic flip_used_over_injection(store_e store, int unsigned ctx, bit restart,
@@ -728,13 +749,16 @@ task automatic test_store_err_best();
   kao_model preview = preview_case(tcase);
   int addr;
   int col = -1;
+  int unsigned lanes[$];
   cfg_debug = 1;
   if (preview == null) return;
-  for (int j = Cols - 1; j >= 1 && col < 0; j--) begin
-    if (column_used(preview, 0, j)) col = j;
+  lanes.push_back(4);
+  lanes.push_back(9);
+  for (int j = Cols - 1; j >= 1 && col < 0 && preview.cfg[0].z > 9; j--) begin
+    if (column_used(preview, 0, j) && forward_changes(preview, 0, j, lanes)) col = j;
   end
-  if (col < 0 || preview.cfg[0].z <= 9) begin
-    tb_error("X has no used column after column 0 with lanes 4 and 9");
+  if (col < 0) begin
+    tb_error("X has no used column after column 0 in which lanes 4 and 9 change the forward");
     return;
   end
   tb_note($sformatf("double error in round 1 of the column %0d best word of X at the commit read of window 5",
@@ -801,7 +825,8 @@ endtask
 // A double error in a mask word flags the window whose commit read found it. The commit read
 // takes the columns in order, so column 11 is read last in every image. Its lane must commit a 1
 // in the flagged window, which needs an image that uses column 11, except in the final window,
-// which is skipped and commits nothing.
+// which is skipped and commits nothing. In full_size only Z commits faults in column 11 before
+// its last window.
 task automatic test_store_err_obs(bit ring_on, bit last_window);
   kao_tb_case tcase = open_case(last_window ? "bb72_x" : "full_size");
   kao_model preview;
@@ -816,16 +841,21 @@ task automatic test_store_err_obs(bit ring_on, bit last_window);
   cfg_debug = 1;
   if (!ring_on) cfg_ring_size = 0;
 
-  // Choose a window that commits a 1 in the last column and has a window after it
+  // Choose the first window, X before Z, that commits a 1 in the last column and is not the last
   if (!last_window) begin
     preview = preview_case(tcase);
     if (preview == null) return;
-    for (int unsigned window = 1; window + 1 < preview.windows[basis].size() && k < 0; window++) begin
-      if (committed_one(preview, basis, window, col, col, q, found_col, lane)) k = window;
+    for (int unsigned candidate = 0; candidate < Bases && k < 0; candidate++) begin
+      for (int unsigned window = 1; window + 1 < preview.windows[candidate].size() && k < 0;
+           window++) begin
+        if (committed_one(preview, candidate, window, col, col, q, found_col, lane)) begin
+          basis = candidate;
+          k = window;
+        end
+      end
     end
     if (k < 0) begin
-      tb_error($sformatf("no window of basis %0d before the last commits a 1 in column %0d", basis,
-                         col));
+      tb_error($sformatf("no window before the last of its basis commits a 1 in column %0d", col));
       return;
     end
   end
@@ -882,27 +912,66 @@ function automatic void check_frames_as_read(int unsigned basis, int unsigned k,
                     checked));
 endfunction
 
-// A posterior sign flipped after convergence, before the solution pass reads it
+// A posterior sign flipped after convergence, before the solution pass reads it. The flipped lane
+// holds a committed 1, so the false solution is lighter and stays the best when a restart leg finds
+// the true one, and its forward is not zero.
 task automatic test_store_err_post();
   kao_tb_case tcase = open_case("bb72_x");
+  kao_model preview = preview_case(tcase);
   int unsigned bank;
   int unsigned reads = 1;
   int unsigned order[$];
   int unsigned set;
-  int unsigned lane = 4;
+  int unsigned k = 0;
+  int unsigned candidate_cols[$];
+  int unsigned candidate_lanes[$];
   int col = -1;
+  int lane = -1;
   bit found;
   cfg_debug = 1;
-  tb_note("parity error in a posterior of round 1 of X window 2, flipped at its first solution pass");
+  if (preview == null) return;
+
+  // Collect the committed 1s of round 1 whose loss changes the forward
+  for (int unsigned window = 2; window + 1 < preview.windows[0].size() &&
+       candidate_cols.size() == 0; window++) begin
+    if (preview.solution_count(0, window) <= 0) continue;
+    for (int unsigned j = 0; j < Cols; j++) begin
+      if (!column_used(preview, 0, j)) continue;
+      for (int unsigned c = 0; c < preview.cfg[0].z; c++) begin
+        int unsigned lanes[$];
+        if (!preview.windows[0][window].hard[1][j][c]) continue;
+        lanes.push_back(c);
+        if (!forward_changes(preview, 0, j, lanes)) continue;
+        candidate_cols.push_back(j);
+        candidate_lanes.push_back(c);
+        k = window;
+      end
+    end
+  end
+  if (candidate_cols.size() == 0) begin
+    tb_error("no converged X window from window 2 on commits a 1 in round 1 that the forward shows");
+    return;
+  end
+  tb_note($sformatf("parity error in a posterior of round 1 of X window %0d, flipped at its first solution pass",
+                    k));
   fork
     begin
       wait_running();
-      sb.allow_store_err(0, 2, 1);
-      for (int unsigned window = 0; window < 3; window++) begin
+      sb.allow_store_err(0, k, 1);
+      for (int unsigned window = 0; window <= k; window++) begin
         wait_pass(0, BeatInject, 0, found);
+
+        // Take the candidate whose column comes last in the injection order
         if (window == 0 && found) begin
           follow_pass(0, BeatInject, order, set);
-          foreach (order[index]) if (column_used(model, 0, order[index])) col = order[index];
+          foreach (order[index]) begin
+            foreach (candidate_cols[candidate]) begin
+              if (candidate_cols[candidate] == order[index]) begin
+                col = candidate_cols[candidate];
+                lane = candidate_lanes[candidate];
+              end
+            end
+          end
         end
         @(negedge clk_i);
       end
@@ -922,14 +991,14 @@ task automatic test_store_err_post();
   join_none
   run_case(tcase);
   if (tcase == null) return;
-  if (col < 0 || lane >= model.cfg[0].z) begin
-    tb_error($sformatf("X column %0d lane %0d is not used", col, lane));
+  if (col < 0) begin
+    tb_error("the posterior flip was not placed");
     return;
   end
-  expect_decoded(0, 2);
+  expect_decoded(0, k);
   check_store_report(0, reads, StorePost, (bank << 9) | col, 1);
-  check_flagged(0, 2, 1);
-  expect_forward(0, 2);
+  check_flagged(0, k, 1);
+  expect_forward(0, k);
 endtask
 
 // A message read by a later iteration of leg 0. An iteration that was abandoned after a
