@@ -163,13 +163,13 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``store_err_fifo_data``
      - The same with data bits 3 and 10 of segment 0 (row 0, lanes 3 and 10) in place of the check bits. The word is passed on as read, so the scoreboard gives the model the flipped detectors of round 9 for the flagged windows. Their escalation records, the forward of window 2 and the decode of window 3 must match a model that decodes round 9 as read
    * - ``store_err_obs``, ``store_err_obs_ring_off``
-     - ``full_size`` in debug mode with bits 3 and 9 of one lane's mask flipped in a column-11 mask word over the commit read of one window, with the escalation ring on and off. The commit read takes the 12 columns in order, so column 11 is read last. ``bb72_x`` leaves column 11 unused, which is why the test takes ``full_size``. A model run before the stream gives the first window from window 1 on, X before Z and not the last of its basis, that commits a 1 in column 11, and the lane of that 1. In ``full_size`` this is a Z window, because X commits a fault in column 11 only in its last window. That window must be flagged, with the escalated flag only when the ring is on, and the window after it must not. Each round beat in which the window commits a 1 in that lane must carry the frame of the masks as read, which must differ from the frame of the masks as loaded. The model adopts the window and must follow the stream from there on
+     - ``full_size`` in debug mode with bits 3 and 9 of one lane's mask flipped in a column-11 mask word over the commit read of one window, with the escalation ring on and off. The commit read takes the 12 columns in order, so column 11 is read last. ``bb72_x`` leaves column 11 unused, which is why the test takes ``full_size``. A model run before the stream gives the first window from window 1 on, X before Z and not the last of its basis, that commits a 1 in column 11, and the lane of that 1. In ``full_size`` this is Z window 1, because X commits a fault in column 11 only in its last window. That window must be flagged, with the escalated flag only when the ring is on, and the window after it must not. Each round beat in which the window commits a 1 in that lane must carry the frame of the masks as read, which must differ from the frame of the masks as loaded. The model adopts the window and must follow the stream from there on
    * - ``store_err_last``
      - ``bb72_x`` with the same error in lane 2 of the column-11 mask word of Z over the commit read of the final Z window (window 9, which is skipped and commits nothing), which must be flagged and forward nothing. CNT_FORWARDS must equal the model's count
    * - ``store_err_best``
      - ``bb72_x`` in debug mode with lanes 4 and 9 of round 1 flipped in the best word of X over the commit read of window 5, in the highest used column of X in which the two lanes change the forwarded residual. The forward folds the committed rounds into one, so a column with two entries of equal shift at offsets 0 and 1 (column 2 of ``bb72_x``) would leave it unchanged. The window commits them as read and must be flagged, and the model takes its committed bits from the correction beats. The residual that the window forwards into window 6 must be non-zero, so that window 6 matches the model only if the forward was applied
    * - ``store_err_post``
-     - ``bb72_x`` in debug mode with the sign of one posterior of round 1 flipped in its bank when the first solution pass of an X window starts, after convergence. A model run before the stream gives the window (the first from window 2 on that has a solution and a window after it) and the column lanes of round 1 where it commits a 1 whose loss changes the forwarded residual. Of these the test takes the one whose column comes last in the injection order. The flip turns the committed 1 into a 0, so the false solution is lighter than the true one and stays the best when a restart leg finds the true one. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass. The residual that the window forwards into the next window must be non-zero, and the next window must match the model
+     - ``bb72_x`` in debug mode with the sign of one posterior of round 1 flipped in its bank when the first solution pass of an X window starts, after convergence. A model run before the stream gives the window, the first from window 2 on that has a solution, has a window after it and commits a 1 in round 1 whose loss changes the forwarded residual (X window 3 in ``bb72_x``), and the column lanes of round 1 where it commits such a 1. Of these the test takes the one whose column comes last in the injection order. The flip turns the committed 1 into a 0, so the false solution is lighter than the true one and stays the best when a restart leg finds the true one. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass. The residual that the window forwards into the next window must be non-zero, and the next window must match the model
    * - ``store_err_msg``
      - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The test counts windows by their leg-0 injection passes, so no X window up to the flipped one may be skipped. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
    * - ``store_err_prior``
