@@ -1082,7 +1082,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
-* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window.
+* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
 * ``bash .ci/run`` is not shown to stay within 60 minutes on 2 cores. The only run of the store protection RTL (commit 1ee4749, see CI run time) took 3,323 s up to the end of ``make formal`` on a shared machine, and its mutant step had not finished when it was last read. No complete CI run of the present tree is recorded.
 * The closure runs of release 1.2 have not run on its RTL. ``make synth`` of the full-size top, ``make pnr PNR_LANES=1 PNR_STOP=grt`` with the gate-level runs of its netlist after global routing, and ``make targets TARGETS_CODES="bb72 bb108 hgp"`` must run on the final RTL of the store protection, so the timing of the new check and correction stages at full size, the area of the check bits and codecs, and the target figures with protection are not known. The paths of the prior and strength correction and of the commit read were timed only at module level before placement (see the microarchitecture chapter). ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=2`` was tried once on commit d63bb5f, the RTL of release 1.1 with the codec files and the new fields of the package but no store checks, to try the target. It finished global routing after about 2.5 hours on a shared machine, with no overflow, 14,412 um2 at 43 % utilization and both power-grid checks passed. The flow's own report after the repairs of global routing gives a worst setup slack of -13.07 ps at WC, on ``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets (+103.76 ps on the same path in the layout of release 1.1). The per-corner report of that trial read the design back from ``5_1_grt.odb``, which has lost the parasitics of the global routes, so it was replaced by a flow hook (``syn/kao_grt_report.tcl``, run after global routing) that has not yet run inside a flow. ``flow_report.py grt`` was checked only on the reports of the trial.
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
