@@ -1038,10 +1038,10 @@ module kao_tb_top;
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
 `ifndef KAO_GATE
-      "ecc_fifo", "ecc_check_bit", "ecc_prior", "ecc_strength", "ecc_obs", "ecc_solution",
-          "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo", "store_err_obs",
-          "store_err_obs_ring_off", "store_err_last", "store_err_prior", "store_err_strength",
-          "store_err_line_post", "store_err_line_msg":
+      "ecc_fifo", "ecc_check_bit", "ecc_fifo_twice", "ecc_prior", "ecc_strength", "ecc_obs",
+          "ecc_solution", "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo",
+          "store_err_fifo_data", "store_err_obs", "store_err_obs_ring_off", "store_err_last",
+          "store_err_prior", "store_err_strength", "store_err_line_post", "store_err_line_msg":
       test_store_error(test_name);
 `endif
       default: tb_error($sformatf("unknown test %s", test_name));

@@ -17,6 +17,7 @@ localparam logic [ApbDataW-1:0] EccLogClear = 32'h1;
 localparam int unsigned IrqEccCorr = 9;
 localparam int unsigned IrqStoreErr = 10;
 localparam int unsigned InjectWait = 400000;
+localparam int unsigned FifoTwiceLane = 3;
 
 // Log the syndrome beats taken and the RAM writes in order
 typedef struct {
@@ -106,6 +107,13 @@ function automatic tb_bits_t flip_bits(int unsigned first, int second = -1);
   tb_bits_t bits = '{first};
   if (second >= 0) bits.push_back(second);
   return bits;
+endfunction
+
+// Turn the bit positions of a FIFO word into the detectors they hold
+function automatic logic [DetW-1:0] detector_mask(tb_bits_t bits);
+  logic [DetW-1:0] mask = '0;
+  foreach (bits[position]) mask[bits[position]] = 1'b1;
+  return mask;
 endfunction
 
 // Flip requests, served by one process so that each backdoor is expanded once
@@ -323,20 +331,38 @@ task automatic follow_pass(int unsigned ctx, beat_kind_e kind, output int unsign
   end
 endtask
 
-// Flip a table word over one injection pass, then restore it. The word of the pass's last
-// column is taken, so a read one beat ahead still falls inside the pass.
+// Flip a table word over one injection pass, then restore it. By default the word of the pass's
+// last column is taken, so a read one beat ahead still falls inside the pass. With used_column
+// the last used column of the order is taken instead and the flip lands one cycle into the pass,
+// so that column must not be among the first two of the order.
 task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart, int unsigned skip,
-                                   tb_bits_t bits, output int flipped_addr);
+                                   tb_bits_t bits, bit used_column, output int flipped_addr,
+                                   output int col);
   int unsigned order[$];
   int unsigned columns[$];
   int unsigned set;
+  int unsigned pass_set;
+  int position = Cols - 1;
   bit found;
   flipped_addr = -1;
+  col = -1;
 
-  // Learn the injection order from an earlier pass of the context
+  // Learn the injection order and pick the column
   wait_pass(ctx, BeatInject, 0, found);
   if (!found) return;
   follow_pass(ctx, BeatInject, order, set);
+  if (used_column) begin
+    position = -1;
+    foreach (order[index]) begin
+      if (column_used(model, ctx, order[index])) position = index;
+    end
+    if (position < 2) begin
+      tb_error($sformatf("context %0d: no used column after the second beat of the injection order",
+                         ctx));
+      return;
+    end
+  end
+  col = order[position];
   repeat (skip) begin
     wait_pass(ctx, BeatInject, restart, found);
     if (!found) return;
@@ -347,24 +373,32 @@ task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart,
   wait_pass(ctx, BeatInject, restart, found);
   if (!found) return;
   set = u_dut.u_sched.beat_o.set;
-  flipped_addr = table_addr(store, ctx, set, order[Cols-1]);
+  flipped_addr = table_addr(store, ctx, set, col);
   if (flipped_addr < 0) return;
   if (store != StorePrior && store != StoreStrength) begin
     tb_error($sformatf("store %0d is not read by injection", store));
     return;
   end
-  flip_word(store, 0, flipped_addr, bits);
+  fork
+    follow_pass(ctx, BeatInject, columns, pass_set);
+    begin
+      if (used_column) @(negedge clk_i);
+      flip_word(store, 0, flipped_addr, bits);
+    end
+  join
   tb_note($sformatf(
-          "store %0d word 0x%03h (column %0d, set %0d) flipped over an injection pass of context %0d",
+          "store %0d word 0x%03h (column %0d, beat %0d, set %0d) flipped over an injection pass of context %0d",
           store,
           flipped_addr,
-          order[Cols-1],
+          col,
+          position,
           set,
           ctx
           ));
-  follow_pass(ctx, BeatInject, columns, set);
   if (columns != order) tb_error("the injection order changed between two passes");
-  repeat (8) @(negedge clk_i);
+
+  // Restore after the pass
+  repeat (used_column ? 9 : 8) @(negedge clk_i);
   flip_word(store, 0, flipped_addr, bits);
 endtask
 
@@ -453,14 +487,160 @@ task automatic check_store_report(int unsigned corrected, int unsigned uncorrect
           ));
 endtask
 
-// Store error tests
-// Every test runs bb72_x with one injection alongside. The names that begin with ecc_ run in
-// the operating mode and expect a corrected error. The others run in debug mode and expect a
-// detected error, which flags the windows that read it.
+// Decode a case in a model of its own before the run, to choose a word that the run uses
+function automatic kao_model preview_case(kao_tb_case tcase);
+  kao_model preview;
+  int unsigned index;
+  if (tcase == null) return null;
+  preview = new();
+  if (preview.load_image(tcase.image, index) != 0) begin
+    tb_error($sformatf("preview: the image is rejected at word %0d", index));
+    return null;
+  end
+  preview.start_run();
+  foreach (tcase.lines[n]) begin
+    preview.push_beat(tcase.lines[n].data, 16'(tcase.lines[n].round), tcase.lines[n].basis,
+                      tcase.lines[n].final_flag, tcase.lines[n].last_flag);
+  end
+  preview.stop();
 
-// Results of the injection, kept for the checks after the run
+  // Predict every window without cuts
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    for (int unsigned k = 0; k < preview.window_count(basis[0]); k++) begin
+      logic [31:0] beats[$];
+      string why;
+      if (!preview.predict_window(basis[0], k, '0, 0, beats, why)) begin
+        tb_error($sformatf("preview: basis %0d window %0d: %s", basis, k, why));
+        return null;
+      end
+    end
+  end
+  return preview;
+endfunction
+
+// Check that a block column has a base entry, so its lanes take part in decoding
+function automatic bit column_used(kao_model source, int unsigned basis, int unsigned col);
+  foreach (source.cfg[basis].entries[n]) begin
+    if (source.cfg[basis].entries[n].j == col) return 1;
+  end
+  return 0;
+endfunction
+
+// Find a committed decision bit of 1 in a used column, from the highest column down
+function automatic bit committed_one(kao_model source, int unsigned basis, int unsigned k,
+                                     int unsigned lowest_col, int unsigned highest_col,
+                                     output int unsigned q, output int unsigned col,
+                                     output int unsigned lane);
+  kao_window_state state;
+  q = 0;
+  col = 0;
+  lane = 0;
+  if (source == null || k >= source.windows[basis].size()) return 0;
+  state = source.windows[basis][k];
+  if (state.status[29]) return 0;
+  for (int j = int'(highest_col); j >= int'(lowest_col); j--) begin
+    if (!column_used(source, basis, j)) continue;
+    for (int round = 0; round < CommitRounds && round < state.held; round++) begin
+      for (int c = 0; c < source.cfg[basis].z; c++) begin
+        if (state.hard[round][j][c]) begin
+          q = round;
+          col = j;
+          lane = c;
+          return 1;
+        end
+      end
+    end
+  end
+  return 0;
+endfunction
+
+// Check that toggling committed bits of a column changes the residual that the window forwards.
+// The forward folds the committed rounds into one, so two entries of a column with the same shift
+// and offsets 0 and 1 cancel, as column 2 of bb72_x does.
+function automatic bit forward_changes(kao_model source, int unsigned basis, int unsigned col,
+                                       int unsigned lanes[$]);
+  logic [Lanes-1:0] toggled[Rows] = '{default: '0};
+  foreach (source.cfg[basis].entries[n]) begin
+    if (source.cfg[basis].entries[n].j != col) continue;
+    foreach (lanes[index]) begin
+      for (int c = 0; c < source.cfg[basis].z; c++) begin
+        if (source.cfg[basis].pi(c, source.cfg[basis].entries[n].a,
+                                 source.cfg[basis].entries[n].b) == int'(lanes[index])) begin
+          toggled[source.cfg[basis].entries[n].row][c] ^= 1'b1;
+        end
+      end
+    end
+  end
+  foreach (toggled[row]) if (toggled[row] != '0) return 1;
+  return 0;
+endfunction
+
+// Require a non-zero residual from window k into window k + 1, so that the match of window k + 1
+// shows the forward was applied
+function automatic void expect_forward(int unsigned basis, int unsigned k);
+  logic [Lanes-1:0] residual = '0;
+  if (sb.windows[basis].size() <= k + 1 || model.windows[basis].size() <= k + 1) begin
+    tb_error($sformatf("basis %0d: window %0d never left, so the forward of window %0d is unchecked",
+                       basis, k + 1, k));
+    return;
+  end
+  for (int row = 0; row < Rows; row++) residual |= model.forwarded_residual(basis[0], k + 1, row);
+  if (residual == '0) begin
+    tb_error($sformatf("basis %0d window %0d forwards a zero residual, so a lost forward would pass",
+                       basis, k));
+  end else begin
+    tb_note($sformatf("basis %0d window %0d forwards a non-zero residual into window %0d", basis,
+                      k, k + 1));
+  end
+endfunction
+
+// Require the round beats of a flagged window to carry the frames of the masks as read, wherever
+// the window commits a 1 under the flipped mask
+function automatic void check_frames_as_read(int unsigned basis, int unsigned k, int unsigned col,
+                                             int unsigned lane);
+  int unsigned checked = 0;
+  if (sb.windows[basis].size() <= k || model.windows[basis].size() <= k) begin
+    tb_error($sformatf("basis %0d window %0d never left", basis, k));
+    return;
+  end
+  for (int unsigned q = 0; q < CommitRounds; q++) begin
+    int unsigned position = 1 + q * (1 + CorrectionBeats);
+    logic [ObsW-1:0] clean;
+    logic [ObsW-1:0] as_read;
+    if (position >= sb.windows[basis][k].beats.size()) break;
+    if (!model.windows[basis][k].hard[q][col][lane]) continue;
+    clean = model.frame_of(basis[0], model.windows[basis][k].hard[q], 0);
+    as_read = model.frame_of(basis[0], model.windows[basis][k].hard[q], 1);
+    checked++;
+    if (clean == as_read || sb.windows[basis][k].beats[position][15:0] != as_read) begin
+      tb_error($sformatf("basis %0d window %0d round %0d: frame 0x%04h, masks as read give 0x%04h and as loaded 0x%04h",
+                         basis, k, q, sb.windows[basis][k].beats[position][15:0], as_read, clean));
+    end
+  end
+  if (checked == 0) begin
+    tb_error($sformatf("basis %0d window %0d commits no 1 in column %0d lane %0d", basis, k, col,
+                       lane));
+  end
+  tb_note($sformatf("basis %0d window %0d: %0d round frames carry the masks as read", basis, k,
+                    checked));
+endfunction
+
+// Store error tests
+// Every test runs bb72_x with one injection alongside, except store_err_obs and
+// store_err_obs_ring_off, which run full_size because bb72_x commits no fault in column 11. The
+// names that begin with ecc_ run in the operating mode and expect a corrected error. The others
+// run in debug mode and expect a detected error, which flags the windows that read it.
+
+// Choices made before the run and results of the injection, kept for the checks after the run
 int store_addr;
 int store_window = -1;
+int store_col = -1;
+int store_lane = -1;
+int unsigned store_round;
+int unsigned store_basis;
+tb_bits_t store_bits;
+int unsigned post_cols[$];
+int unsigned post_lanes[$];
 int unsigned post_bank;
 int unsigned post_reads = 1;
 int unsigned msg_window;
@@ -477,27 +657,174 @@ function automatic store_e line_store_of(string name);
   return name == "store_err_line_post" ? StoreLinePost : StoreLineMsg;
 endfunction
 
+function automatic string store_case_of(string name);
+  return name == "store_err_obs" || name == "store_err_obs_ring_off" ? "full_size" : "bb72_x";
+endfunction
+
+// Choose the window, column and lane of a test from a preview of its case
+function automatic bit choose_store_error(string name, kao_tb_case tcase);
+  kao_model preview;
+  int unsigned q;
+  int unsigned col;
+  int unsigned lane;
+  store_window = -1;
+  store_basis = 0;
+  store_col = Cols - 1;
+  store_lane = 2;
+  case (name)
+    "ecc_obs", "ecc_solution", "store_err_best", "store_err_obs", "store_err_obs_ring_off",
+        "store_err_post": begin
+      preview = preview_case(tcase);
+      if (preview == null) return 0;
+    end
+    default: ;
+  endcase
+  case (name)
+
+    // A committed 1 under the mask bit, so an uncorrected read would change the frame
+    "ecc_obs": begin
+      for (int unsigned window = 2; window < preview.windows[0].size() && store_window < 0;
+           window++) begin
+        if (committed_one(preview, 0, window, 1, Cols - 1, q, col, lane)) begin
+          store_window = window;
+          store_round = q;
+          store_col = col;
+          store_lane = lane;
+        end
+      end
+      if (store_window < 0) begin
+        tb_error("no X window from window 2 on commits a 1 in a used column after column 0");
+        return 0;
+      end
+    end
+
+    // A lane with a non-zero mask, so an uncorrected read would change the frame
+    "ecc_solution": begin
+      store_basis = 1;
+      store_window = 3;
+      store_round = 2;
+      store_col = -1;
+      store_lane = -1;
+      for (int j = Cols - 1; j >= 1 && store_col < 0; j--) begin
+        if (!column_used(preview, 1, j)) continue;
+        for (int c = 0; c < preview.cfg[1].z && store_lane < 0; c++) begin
+          if (preview.cfg[1].obs[j][c] != 0) store_lane = c;
+        end
+        if (store_lane >= 0) store_col = j;
+      end
+      if (store_col < 0) begin
+        tb_error("no used column of Z after column 0 has an observable mask");
+        return 0;
+      end
+    end
+
+    // A column in which lanes 4 and 9 change the forward
+    "store_err_best": begin
+      int unsigned lanes[$];
+      lanes.push_back(4);
+      lanes.push_back(9);
+      store_window = 5;
+      store_col = -1;
+      for (int j = Cols - 1; j >= 1 && store_col < 0 && preview.cfg[0].z > 9; j--) begin
+        if (column_used(preview, 0, j) && forward_changes(preview, 0, j, lanes)) store_col = j;
+      end
+      if (store_col < 0) begin
+        tb_error("X has no used column after column 0 in which lanes 4 and 9 change the forward");
+        return 0;
+      end
+    end
+
+    // The first window, X before Z, that commits a 1 in the last column and is not the last. The
+    // commit read takes the columns in order, so column 11 is read last in every image.
+    "store_err_obs", "store_err_obs_ring_off": begin
+      for (int unsigned basis = 0; basis < Bases && store_window < 0; basis++) begin
+        for (int unsigned window = 1;
+             window + 1 < preview.windows[basis].size() && store_window < 0; window++) begin
+          if (committed_one(preview, basis, window, Cols - 1, Cols - 1, q, col, lane)) begin
+            store_basis = basis;
+            store_window = window;
+            store_round = q;
+            store_lane = lane;
+          end
+        end
+      end
+      if (store_window < 0) begin
+        tb_error($sformatf("no window before the last of its basis commits a 1 in column %0d",
+                           Cols - 1));
+        return 0;
+      end
+    end
+
+    // The final window is skipped and commits nothing, so any lane will do
+    "store_err_last": begin
+      store_basis = 1;
+      store_window = 9;
+    end
+
+    // Committed 1s of round 1 in a converged window whose loss changes the forward. The column is
+    // picked at the run from the injection order.
+    "store_err_post": begin
+      post_cols.delete();
+      post_lanes.delete();
+      for (int unsigned window = 2;
+           window + 1 < preview.windows[0].size() && post_cols.size() == 0; window++) begin
+        if (preview.solution_count(0, window) <= 0) continue;
+        for (int unsigned j = 0; j < Cols; j++) begin
+          if (!column_used(preview, 0, j)) continue;
+          for (int unsigned c = 0; c < preview.cfg[0].z; c++) begin
+            int unsigned lanes[$];
+            if (!preview.windows[0][window].hard[1][j][c]) continue;
+            lanes.push_back(c);
+            if (!forward_changes(preview, 0, j, lanes)) continue;
+            post_cols.push_back(j);
+            post_lanes.push_back(c);
+            store_window = window;
+          end
+        end
+      end
+      if (post_cols.size() == 0) begin
+        tb_error("no converged X window from window 2 on commits a 1 in round 1 that the forward shows");
+        return 0;
+      end
+      store_col = -1;
+      store_lane = -1;
+    end
+    default: ;
+  endcase
+  return 1;
+endfunction
+
 function automatic string store_error_note(string name);
   case (name)
     "ecc_fifo": return "single data-bit error in the FIFO word of X round 1, which is loaded once";
     "ecc_check_bit":
     return "single check-bit error in the FIFO word of X round 2, which is loaded once";
-    "ecc_prior": return "single error in a prior word over the leg-0 injection of X window 2";
-    "ecc_strength": return "single error in a strength word over the second restart injection of Z";
-    "ecc_obs": return "single error in the column 11 mask word of X over the commit read of window 3";
+    "ecc_fifo_twice":
+    return $sformatf("single data-bit error in row 0 lane %0d of the FIFO word of X round 9, loaded by windows 1 and 2",
+                     FifoTwiceLane);
+    "ecc_prior":
+    return "single error in a prior word of a used column over the leg-0 injection of X window 2";
+    "ecc_strength":
+    return "single error in a strength word of a used column over the second restart injection of Z";
+    "ecc_obs":
+    return $sformatf("single error in lane %0d of the column %0d mask word of X over the commit read of window %0d",
+                     store_lane, store_col, store_window);
     "ecc_solution":
-    return "single errors in column 11 of both solution stores of Z over the commit read of window 3";
+    return $sformatf("single errors in column %0d of both solution stores of Z over the commit read of window %0d, round %0d lane %0d",
+                     store_col, store_window, store_round, store_lane);
     "store_err_best":
-    return "double error in round 1 of the column 11 best word of X at the commit read of window 5";
+    return $sformatf("double error in round 1 of the column %0d best word of X at the commit read of window 5",
+                     store_col);
     "store_err_fifo": return "double error in the FIFO word of X round 9, held by windows 1 and 2";
-    "store_err_obs", "store_err_obs_ring_off", "store_err_last": begin
-      bit last_window = name == "store_err_last";
-      return $sformatf("double error in the column 11 mask word of basis %0d over window %0d, ring %0s",
-                       last_window, last_window ? 9 : 4,
-                       name == "store_err_obs_ring_off" ? "off" : "on");
-    end
+    "store_err_fifo_data":
+    return "double error in data bits 3 and 10 of the FIFO word of X round 9, held by windows 1 and 2";
+    "store_err_obs", "store_err_obs_ring_off", "store_err_last":
+    return $sformatf("double error in lane %0d of the column %0d mask word of basis %0d over window %0d, ring %0s",
+                     store_lane, store_col, store_basis, store_window,
+                     name == "store_err_obs_ring_off" ? "off" : "on");
     "store_err_post":
-    return "parity error in a posterior of round 1 of X window 2, flipped at its first solution pass";
+    return $sformatf("parity error in a posterior of round 1 of X window %0d, flipped at its first solution pass",
+                     store_window);
     "store_err_msg":
     return {"parity error in the message word of the first layer of X window 1 or later, ",
             "at an iteration after the first"};
@@ -512,9 +839,11 @@ function automatic string store_error_note(string name);
 endfunction
 
 task automatic test_store_error(string name);
-  kao_tb_case tcase = open_case("bb72_x");
+  kao_tb_case tcase = open_case(store_case_of(name));
+  if (tcase == null) return;
   cfg_debug = store_error_detected(name);
   if (name == "store_err_obs_ring_off") cfg_ring_size = 0;
+  if (!choose_store_error(name, tcase)) return;
   tb_note(store_error_note(name));
   fork
     inject_store_error(name);
@@ -529,27 +858,35 @@ task automatic inject_store_error(string name);
   if (detected) wait_running();
   case (name)
 
-    // One FIFO bit in the operating mode. In debug mode two check bits of one segment, so the
-    // data reads as it was written.
-    "ecc_fifo", "ecc_check_bit", "store_err_fifo": begin
+    // One FIFO bit in the operating mode. In debug mode two bits of one segment, either two check
+    // bits, so the data reads as it was written, or two data bits, which the model takes too.
+    "ecc_fifo", "ecc_check_bit", "ecc_fifo_twice", "store_err_fifo", "store_err_fifo_data": begin
       int unsigned round = 9;
-      tb_bits_t bits = flip_bits(SynDataW, SynDataW + 1);
-      if (name == "ecc_fifo") begin
-        round = 1;
-        bits  = flip_bits(3);
-      end else if (name == "ecc_check_bit") begin
-        round = 2;
-        bits  = flip_bits(SynDataW + 2);
-      end else begin
+      store_bits = flip_bits(SynDataW, SynDataW + 1);
+      case (name)
+        "ecc_fifo": begin
+          round = 1;
+          store_bits = flip_bits(3);
+        end
+        "ecc_check_bit": begin
+          round = 2;
+          store_bits = flip_bits(SynDataW + 2);
+        end
+        "ecc_fifo_twice": store_bits = flip_bits(FifoTwiceLane);
+        "store_err_fifo_data": store_bits = flip_bits(3, 10);
+        default: ;
+      endcase
+      if (detected) begin
         sb.allow_store_err(0, 1, 1);
         sb.allow_store_err(0, 2, 1);
       end
+      if (name == "store_err_fifo_data") sb.flip_round(0, round, detector_mask(store_bits));
       wait_fifo_write(round, 0, store_addr);
-      if (store_addr >= 0) flip_store(StoreFifo, store_addr, bits);
+      if (store_addr >= 0) flip_store(StoreFifo, store_addr, store_bits);
     end
 
     // Prior words are read by the leg-0 injection of X window 2, strength words by the second
-    // restart injection of Z
+    // restart injection of Z. The corrected errors take a used column, in lane 0.
     "ecc_prior", "ecc_strength", "store_err_prior", "store_err_strength": begin
       bit strength = name == "ecc_strength" || name == "store_err_strength";
       store_e store = strength ? StoreStrength : StorePrior;
@@ -559,64 +896,73 @@ task automatic inject_store_error(string name);
       if (name == "store_err_prior") sb.allow_store_err(0, 2, 1);
       if (name == "store_err_strength") begin
         fork
-          flip_over_injection(store, 1, 1, 1, bits, store_addr);
+          flip_over_injection(store, 1, 1, 1, bits, 0, store_addr, store_col);
           follow_restarts(1, 2, store_window);
         join
       end else begin
-        flip_over_injection(store, strength, strength, 1, bits, store_addr);
+        flip_over_injection(store, strength, strength, 1, bits, !detected, store_addr, store_col);
       end
     end
 
     // A double error in the best word takes two data bits of round 1, so the window commits
-    // them as read. A double error in the last column's mask word flags the window whose
-    // commit read found it.
+    // them as read. A double error in a mask word flags the window whose commit read found it.
     "ecc_obs", "ecc_solution", "store_err_best", "store_err_obs", "store_err_obs_ring_off",
         "store_err_last": begin
       store_e store = StoreObs;
-      int unsigned basis = 0;
-      int unsigned k = 3;
       tb_bits_t bits;
       tb_bits_t candidate_bits;
       case (name)
-        "ecc_obs": bits = flip_bits(16 * 3 + 4);
+        "ecc_obs": bits = flip_bits(16 * store_lane + 4);
         "ecc_solution": begin
           store = StoreBest;
-          basis = 1;
-          bits = flip_bits(64 * 2 + 5);
+          bits = flip_bits(64 * store_round + store_lane);
           candidate_bits = flip_bits(64 * 1 + 7);
         end
         "store_err_best": begin
           store = StoreBest;
-          k = 5;
           bits = flip_bits(64 * 1 + 4, 64 * 1 + 9);
         end
-        default: begin
-          basis = name == "store_err_last";
-          k = basis ? 9 : 4;
-          bits = flip_bits(16 * 2 + 3, 16 * 3 + 9);
-        end
+        default: bits = flip_bits(16 * store_lane + 3, 16 * store_lane + 9);
       endcase
-      if (detected) sb.allow_store_err(basis, k, 1);
+      if (detected) sb.allow_store_err(store_basis, store_window, 1);
       if (detected && store == StoreObs) begin
-        model.flip_obs(basis[0], Cols - 1, 2, 16'h1 << 3);
-        model.flip_obs(basis[0], Cols - 1, 3, 16'h1 << 9);
+        model.flip_obs(store_basis[0], store_col, store_lane, ObsW'(16'h0208));
       end
-      flip_over_commit(store, basis, k, Cols - 1, bits, candidate_bits, store_addr);
+      flip_over_commit(store, store_basis, store_window, store_col, bits, candidate_bits,
+                       store_addr);
     end
 
-    // A posterior sign flipped after convergence, before the solution pass reads it
+    // A posterior sign flipped after convergence, before the solution pass reads it. The lane
+    // holds a committed 1, so the false solution is lighter and stays the best when a restart leg
+    // finds the true one.
     "store_err_post": begin
+      int unsigned order[$];
+      int unsigned set;
       bit found;
-      sb.allow_store_err(0, 2, 1);
-      for (int unsigned window = 0; window < 3; window++) begin
+      sb.allow_store_err(0, store_window, 1);
+      for (int unsigned window = 0; window <= store_window; window++) begin
         wait_pass(0, BeatInject, 0, found);
+
+        // Take the candidate whose column comes last in the injection order
+        if (window == 0 && found) begin
+          follow_pass(0, BeatInject, order, set);
+          foreach (order[index]) begin
+            foreach (post_cols[candidate]) begin
+              if (post_cols[candidate] == order[index]) begin
+                store_col  = post_cols[candidate];
+                store_lane = post_lanes[candidate];
+              end
+            end
+          end
+        end
         @(negedge clk_i);
       end
       wait_pass(0, BeatSolve, 0, found);
-      if (found) begin
-        post_bank = (model.cfg[0].bank[Cols-1] + 1) % Slots;
-        flip_word(StorePost, post_bank, Cols - 1, flip_bits(8 * 4 + 7));
-        tb_note($sformatf("sign of lane 4 flipped in bank %0d word %0d", post_bank, Cols - 1));
+      if (found && store_col >= 0) begin
+        post_bank = (model.cfg[0].bank[store_col] + 1) % Slots;
+        flip_word(StorePost, post_bank, store_col, flip_bits(8 * store_lane + 7));
+        tb_note($sformatf("sign of lane %0d flipped in bank %0d word %0d (column %0d)", store_lane,
+                          post_bank, store_col, store_col));
 
         // A restart injection of the window reads the word once more before it rewrites it
         do @(negedge clk_i); while (!pass_first(0, BeatInject, 0) && !pass_first(0, BeatInject, 1));
@@ -683,19 +1029,60 @@ task automatic check_store_error(string name);
   // Pick the store and the expected counts, and check what depends on the injection
   case (name)
     "ecc_fifo", "ecc_check_bit": store = StoreFifo;
-    "store_err_fifo": begin
+
+    // A corrected word is not written back, so each of the two loads of the round counts it
+    "ecc_fifo_twice": begin
+      store = StoreFifo;
+      corrected = 2;
+      expect_decoded(0, 2);
+      if (FifoTwiceLane >= model.cfg[0].z || model.cfg[0].beats[0] == 0) begin
+        tb_error($sformatf("row 0 lane %0d of X is not decoded, so the flip cannot show",
+                           FifoTwiceLane));
+      end
+    end
+    "store_err_fifo", "store_err_fifo_data": begin
+      logic [DetW-1:0] detectors = detector_mask(store_bits);
       store = StoreFifo;
       uncorrectable = 2;
       flagged = 2;
       flag_first = 1;
       flag_count = 2;
+      if (name == "store_err_fifo_data" &&
+          ((detectors[Lanes-1:0] & model.lane_mask(0)) != detectors[Lanes-1:0] ||
+           model.cfg[0].beats[0] == 0)) begin
+        tb_error("the flipped detectors of X are not decoded, so the flip cannot show");
+      end
     end
-    "ecc_prior", "store_err_prior": begin
+
+    // Check that an uncorrected flip would change a prior the injection uses
+    "ecc_prior": begin
+      int unsigned lane = 0;
+      store = StorePrior;
+      expect_decoded(0, 2);
+      if (store_col < 0 || lane >= model.cfg[0].z || model.cfg[0].prior[store_col][lane] == 0) begin
+        tb_error($sformatf("prior of X column %0d lane %0d is not used, so the flip cannot show",
+                           store_col, lane));
+      end else begin
+        tb_note($sformatf("prior of X column %0d lane %0d: %0d, %0d with the flip", store_col,
+                          lane, model.cfg[0].prior[store_col][lane],
+                          model.cfg[0].prior[store_col][lane] ^ 32));
+      end
+    end
+    "store_err_prior": begin
       store = StorePrior;
       flag_first = 2;
       expect_decoded(0, 2);
     end
-    "ecc_strength": store = StoreStrength;
+
+    // Check that the sign flip reaches a lane that the restart injection sets
+    "ecc_strength": begin
+      int unsigned lane = 0;
+      store = StoreStrength;
+      if (store_col < 0 || lane >= model.cfg[1].z) begin
+        tb_error($sformatf("strength of Z column %0d lane %0d is not used, so the flip cannot show",
+                           store_col, lane));
+      end
+    end
     "store_err_strength": begin
       if (store_window < 0) begin
         tb_error("the flipped restart injection was not matched to a window");
@@ -706,29 +1093,52 @@ task automatic check_store_error(string name);
       flag_first = store_window;
       expect_decoded(1, store_window);
     end
-    "ecc_obs": store = StoreObs;
+
+    // Check that the model's run commits a 1 under the flipped mask
+    "ecc_obs": begin
+      store = StoreObs;
+      if (model.windows[0].size() <= store_window ||
+          !model.windows[0][store_window].hard[store_round][store_col][store_lane]) begin
+        tb_error($sformatf("X window %0d commits no 1 in round %0d column %0d lane %0d, so the flip cannot show",
+                           store_window, store_round, store_col, store_lane));
+      end
+    end
     "store_err_obs", "store_err_obs_ring_off", "store_err_last": begin
       store = StoreObs;
-      flag_basis = name == "store_err_last";
-      flag_first = flag_basis ? 9 : 4;
+      flag_basis = store_basis;
+      flag_first = store_window;
     end
-    "ecc_solution": store = StoreBest;
+
+    // Check that the window commits the round, so the flipped bit would reach its frame
+    "ecc_solution": begin
+      store = StoreBest;
+      if (model.windows[1].size() <= store_window || model.windows[1][store_window].status[29] ||
+          model.windows[1][store_window].held <= store_round) begin
+        tb_error($sformatf("Z window %0d does not commit round %0d, so the flip cannot show",
+                           store_window, store_round));
+      end
+    end
     "store_err_best": begin
       store = StoreBest;
-      flag_first = 5;
+      flag_first = store_window;
     end
     "store_err_post": begin
+      if (store_col < 0) begin
+        tb_error("the posterior flip was not placed");
+        return;
+      end
       store = StorePost;
-      addr = (post_bank << 9) | (Cols - 1);
+      addr = (post_bank << 9) | store_col;
       uncorrectable = post_reads;
-      flag_first = 2;
-      expect_decoded(0, 2);
+      flag_first = store_window;
+      expect_decoded(0, store_window);
     end
     "store_err_msg": begin
       store = StoreMsg;
       addr = msg_layer;
       flagged = sb.count_store_err;
       flag_count = 0;
+      if (msg_window >= 1) expect_decoded(0, msg_window - 1);
     end
     "store_err_line_post", "store_err_line_msg": begin
       store = line_store_of(name);
@@ -758,6 +1168,10 @@ task automatic check_store_error(string name);
 
   check_store_report(corrected, uncorrectable, store, addr, flagged, at_least);
   if (flag_count > 0) check_flagged(flag_basis, flag_first, flag_count);
+  if (name == "store_err_best" || name == "store_err_post") expect_forward(0, store_window);
+  if (name == "store_err_obs" || name == "store_err_obs_ring_off") begin
+    check_frames_as_read(store_basis, store_window, store_col, store_lane);
+  end
 
   // Check the final flag of the flagged window
   if (store == StoreObs && detected && sb.windows[flag_basis].size() > flag_first &&
@@ -920,9 +1334,8 @@ task automatic flip_line_store(store_e store, int unsigned index, output int win
   end
 endtask
 
-// Check the flags, forwards and escalations of the flagged windows of a basis
+// Check the flags and escalations of the flagged windows of a basis
 task automatic check_flagged(int unsigned basis, int unsigned first, int unsigned count);
-  int unsigned forwards = 0;
   foreach (sb.windows[basis][k]) begin
     logic [31:0] status = sb.windows[basis][k].beats[0];
     bit want = k >= first && k < first + count;
@@ -933,14 +1346,9 @@ task automatic check_flagged(int unsigned basis, int unsigned first, int unsigne
     if (want && (status[25] || !status[26] || status[31] != (cfg_ring_size != 0))) begin
       tb_error($sformatf("basis %0d window %0d: flagged with status 0x%08h", basis, k, status));
     end
-    if (want && !status[30]) forwards++;
     tb_note($sformatf("basis %0d window %0d: status 0x%08h%0s", basis, k, status,
                       !status[11] ? "" : status[30] ? ", flagged and final, forwards nothing" :
                       ", flagged, forwards its residual"));
-  end
-  if (model.forward_count() < forwards) begin
-    tb_error($sformatf("the model forwards %0d residuals, fewer than the %0d flagged windows",
-                       model.forward_count(), forwards));
   end
 endtask
 
