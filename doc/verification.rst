@@ -185,7 +185,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
 
-The 17 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 82 top-level entries above (81 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 82 top-level entries above (81 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +579,7 @@ Row 58 (``&&`` to ``||`` in the loader's ``settled``) is the only kao_csr row wh
 
 Every run passed but the one on commit 635d314, each starting with an empty ccache. That run failed in ``make mutants`` on row 33 alone, whose line an edit of kao_sched had moved without the table following it, so the row was not built. Commit 6fe2764 followed rows 8, 15 and 33, and ``run.py --only 8,15,33`` then killed all three in 139 s. Every other step of that run passed, with 54 top-level tests, 99.93 % of lines, 99.24 % of branches and 75 of 75 cover points. It shared the machine with the full-size synthesis and a 4-job target run. The run on commit 423f058 shared the machine with the full-size synthesis, and the run on commit b8d3f64 (the Verilator cell models added) with the detailed routing of the 1-lane layout. The 2-core runs stay within the half hour that CI aims at.
 
-The run on commit 1ee4749 (2 cores given by ``taskset`` on a machine of 8 that seven test and layout jobs shared for most of the run) is not in the table either, because its ``make mutants`` step had not finished when this was written. It holds the store protection RTL, but not the later test of row 65, the eqy proof of row 62, the updated ``debug_clear_deadline`` and the four tests of the prior, strength and line-store errors. lint took 62 s, elab 89 s, test-unit 812 s, coverage 1,927 s and formal 433 s. Coverage failed as expected on that commit, on ``debug_clear_deadline`` (then a listed known failure) and on the four cover points that the later tests reach. The testbench build of the coverage step alone took about 23 minutes. The generated C++ of the top-level testbench grew from 640,214 lines on commit 01d245f to 917,039 lines with store protection, most of it in kao_post, so every testbench build is about 1.4 times as long as before. With the 21 new mutant rows and the testbench build that row 59 then needed for ``two_cuts``, ``bash .ci/run`` was expected to take longer than 60 minutes on 2 cores. Row 59 has since moved to the ``sched`` unit test (see Mutants), so ``make mutants`` builds no top-level testbench.
+The run on commit 1ee4749 (2 cores given by ``taskset`` on a machine of 8 that seven test and layout jobs shared for most of the run) is not in the table either, because its ``make mutants`` step had not finished when this was written. It holds the store protection RTL, but not the later test of row 65, the eqy proof of row 62, the updated ``debug_clear_deadline`` and the four tests of the prior, strength and line-store errors. lint took 62 s, elab 89 s, test-unit 812 s, coverage 1,927 s and formal 433 s. Coverage failed as expected on that commit, on ``debug_clear_deadline`` (then a listed known failure) and on the four cover points that the later tests reach. The testbench build of the coverage step alone took about 23 minutes. The generated C++ of the top-level testbench grew from 640,214 lines on commit 01d245f to 917,039 lines with store protection, most of it from the injection task of the line stores (see below), and its build took about 1.4 times as long as before. With the 21 new mutant rows and the testbench build that row 59 then needed for ``two_cuts``, ``bash .ci/run`` was expected to take longer than 60 minutes on 2 cores. Row 59 has since moved to the ``sched`` unit test (see Mutants), so ``make mutants`` builds no top-level testbench.
 
 The CI run of commit cae7f26, on a machine of 8 cores, failed in ``make mutants`` after 4,223 s. lint took 61 s, elab 99 s, test-unit 294 s, coverage 1,612 s and formal 354 s, and every step but ``make mutants`` passed. Row 59 reached the wall-clock limit of 1,800 s while its mutant built the top-level testbench with one build job, and the other 73 rows were killed, waived or proved equivalent. Four changes followed:
 
@@ -1087,8 +1087,8 @@ Known issues
 
 This list holds every missed target, every check that was not run or did not finish, and every known weakness.
 
-* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout items below). ``make synth`` on this release (commit 366b91b, whose RTL is that of commit cda9940) gives 1,833,413 cells, 258,250 um2 and 308 macros, a worst setup slack of +527.2 ps at the slow corner (``last_round_o`` of kao_ingress to ``cap_q`` of kao_sched) and +975.7 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. It took 91 minutes at a peak of 8.4 GB, of which Yosys took 61 and the reports and worst paths of both corners the rest. The ten worst setup paths all end in ``cap_q`` of kao_sched, and none runs through the frame records or the settle hold. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout of this release repairs hold to +13.39 ps at BC after global routing. Before the frame records and the settle hold (commit 423f058) the same target gave 1,807,011 cells and +542.4 ps at WC, in 43 minutes at a peak of 8.3 GB. The two reports before that (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` and ``BufferControl`` of kao_ram_1r1w), addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``).
-* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +527.2 ps, and none was made.
+* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout items below). ``make synth`` on the RTL of release 1.2 (commit cae7f26) gives 1,903,939 cells, 272,334 um2 and 343 macros, a worst setup slack of +76.7 ps at the slow corner and +960.5 ps at the fast corner, and a worst hold slack of +48.5 ps at WC and -1.6 ps at BC, in 96 minutes at a peak of 8.7 GB. The worst setup paths run from ``beat_q`` of kao_post_fwd through the SECDED encoder of kao_relay to the data pins of the solution-store macros, a path that store protection lengthened and that has no wire delay in this report, so a placed full-size netlist may fail it. The worst hold paths run from ``line_q`` of kao_commit to the observable-mask macros, on an ideal clock and before any hold repair. Release 1.1 (commit 366b91b, whose RTL is that of commit cda9940) gave 1,833,413 cells, 258,250 um2 and 308 macros, a worst setup slack of +527.2 ps at the slow corner (``last_round_o`` of kao_ingress to ``cap_q`` of kao_sched) and +975.7 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. It took 91 minutes at a peak of 8.4 GB, of which Yosys took 61 and the reports and worst paths of both corners the rest. The ten worst setup paths all end in ``cap_q`` of kao_sched, and none runs through the frame records or the settle hold. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout of this release repairs hold to +13.39 ps at BC after global routing. Before the frame records and the settle hold (commit 423f058) the same target gave 1,807,011 cells and +542.4 ps at WC, in 43 minutes at a peak of 8.3 GB. The two reports before that (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` and ``BufferControl`` of kao_ram_1r1w), addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``).
+* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +76.7 ps, and none was made.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to bound its run time. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part was about 62,000 cells on the RTL of commit 423f058 (75,102 cells at 1 lane, less about 13,000 per lane, the difference between the flow's 1- and 2-lane tops of commit d602327), and it is about 64,000 on this release (77,186 cells at 1 lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * No clean routed 1-lane layout exists, so ``make pnr PNR_LANES=1`` has no DRC count, no final timing at either corner and no IR drop for a layout with the fixed power grid. The grid is fixed in the flow: ``syn/kao_tapcell.tcl`` drops every row segment narrower than two core M5 strap pitches, the grid is checked on the floorplan and after detailed placement, and the final report runs its IR-drop analysis with the platform's supply voltages and fails on an unconnected instance. Three layouts have run with these settings, and detailed routing finished in none of them. The layout of commit ae0b0a8 (the flow of ``make pnr PNR_LANES=1 FLOW_CORES=4``) passed both grid checks and reached global routing with setup +8.89 ps and hold +0.78 ps (worst of both corners). Its detailed routing with 4 threads reached 8,934 violations at 60 % of the first iteration after 58 minutes, at 21.0 GB resident, and was stopped so that the target runs and CI could use the machine. The RTL of this release (commit cda9940) was then laid out twice with ``make pnr PNR_LANES=1 FLOW_CORES=6``, and both runs gave the same design up to global routing. Both grid checks pass. After global routing the top has 14,361 um2 at 43 % utilization and 87,498 nets routed with no overflow (588,066 um of wire). The worst setup slack is +103.76 ps at WC, on ``paddr_i[6]`` to ``pslverr_o``, an input-to-output path with both port budgets, and +239.66 ps from register to register (``beat_copy_q`` to ``cap_q`` in kao_sched). The worst hold slack is +13.39 ps at BC, within ``beat_q`` of kao_post_fwd. The minimum period is 1,772 ps, and no slew, capacitance or fanout limit is violated. The first of the two (commit 98fbe62) was restarted at detailed routing with 6 threads in place of 2 (``ROUTE_CORES``), and its machine was shut down before the routing ended, which lost its files. Its figures up to global routing, read before that, are those given here. The second (commit da134db, ``ROUTE_CORES=6``) spent 10 minutes on pin access and 49 minutes on the first iteration of detailed routing, which ended with 24,344 violations at a peak of 23.6 GB resident, while up to 11.0 GB of a 20 GB swap file was in use on the machine. The second iteration had reached 60 % with 13,417 violations after another 35 minutes, when the run was stopped so that the CI run of this release could use the machine. The layout of commit d602327 took five iterations to come down to 6 violations. A routed 1-lane top therefore needs more memory than a 24 GB machine has, and it runs only with a swap file. Reducing the lane-independent logic, which sets most of that memory, was not tried, for the reason given in the item above.
 * The gate-level check of this release is incomplete (see Gate-level runs). No routed netlist of this release exists, because its detailed routing did not finish. Its netlist after global routing, which holds every logic cell of a routed netlist, passes the reset and the operating run from X in Icarus with all 62 frame beats equal to the model. It also passes ``long_run`` in Verilator with the cell models (0 model mismatches). Its debug-mode run from X in Icarus passes with all 1,238 frame beats equal to the model. The netlist after synthesis of this release passes the reset, the operating run and the debug-mode run from X in Icarus, and ``long_run`` and ``long_run_debug`` in Verilator with the cell models. The netlist after global routing of commit ae0b0a8 passes all three parts. Both netlists after global routing hold only DFFASRHQNx1, DFFHQx4 and ICGx1 among the sequential cells, the three that the netlist after synthesis holds. The only routed netlist that was run is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X.
@@ -1104,9 +1104,9 @@ This list holds every missed target, every check that was not run or did not fin
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
 * ``bash .ci/run`` is not shown to stay within 60 minutes on 2 cores. The only run of the store protection RTL (commit 1ee4749, see CI run time) took 3,323 s up to the end of ``make formal`` on a shared machine, and its mutant step had not finished when it was last read. No complete CI run of the present tree is recorded.
-* The closure runs of release 1.2 have not run on its RTL. ``make synth`` of the full-size top, ``make pnr PNR_LANES=1 PNR_STOP=grt`` with the gate-level runs of its netlist after global routing, and ``make targets TARGETS_CODES="bb72 bb108 hgp"`` must run on the final RTL of the store protection, so the timing of the new check and correction stages at full size, the area of the check bits and codecs, and the target figures with protection are not known. The paths of the prior and strength correction and of the commit read were timed only at module level before placement (see the microarchitecture chapter). ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=2`` was tried once on commit d63bb5f, the RTL of release 1.1 with the codec files and the new fields of the package but no store checks, to try the target. It finished global routing after about 2.5 hours on a shared machine, with no overflow, 14,412 um2 at 43 % utilization and both power-grid checks passed. The flow's own report after the repairs of global routing gives a worst setup slack of -13.07 ps at WC, on ``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets (+103.76 ps on the same path in the layout of release 1.1). The per-corner report of that trial read the design back from ``5_1_grt.odb``, which has lost the parasitics of the global routes, so it was replaced by a flow hook (``syn/kao_grt_report.tcl``, run after global routing) that has not yet run inside a flow. ``flow_report.py grt`` was checked only on the reports of the trial.
+* The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
-* ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip. The four tests that reach ``PriorDetected``, ``StrengthDetected``, ``LinePostDetected`` and ``LineMsgDetected`` passed in ``make -f dv/tests.mk test``, but ``make coverage`` has not been run with them, so the hit on these cover points has not been seen in the merged database.
+* ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip.

@@ -19,20 +19,27 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
  32 bit                                                       +----------+   committed    +-----------+
 ```
 
-## Release 1.2 in progress
+## Release 1.2
 
-This tree holds release 1.1 and the first part of release 1.2 (VERSION 0x0001_0002). Release 1.2 protects every store that is built from SRAM or register-file macros, and it closes three gaps that release 1.1 left in the specification:
+This is release 1.2 of kaolin-bpd (VERSION 0x0001_0002). It protects every store that is built from SRAM or register-file macros, and it closes three gaps that release 1.1 left in the specification:
 
 - SECDED per 64 data bits protects the detector FIFOs, the candidate and best solution stores, and the prior, memory-strength and observable-mask tables. Even parity protects the posterior banks, the two line stores of kao_post and the message store. The check bits sit in the same word as the data, so no RAM access is added and W and the 96-cycle iteration are unchanged. A corrected error is counted in CNT_ECC_CORR, logged in ECC_LOG and raises IRQ_STATUS.ECC_CORR. An uncorrectable or parity error is counted in CNT_ECC_UNCORR, logged and raises IRQ_STATUS.STORE_ERR, and the window whose decode or commit read the word is flagged STORE_ERR (status beat bit 11, escalation header bit 55). Such a window is never reported converged, forwards its residual unless it is the last of its basis, and is escalated when the ring is on.
 - A window that the watermark and the deadline end at the same iteration boundary carries both cut flags, and both cut counters count it.
 - With the last-round flag clear, the readout beat may come up to 613 cycles (one round and the pacing jitter of 80 cycles) after the first beat of the last syndrome round. The DEADLINE reset value is now 3,420 cycles (3,500 before), which takes up to 80 cycles from the decoding time of each window.
 - The debug allowance in the deadline share of a later window follows the DEBUG sample of the window ahead of it, not the present CTRL.DEBUG.
 
-The closure runs of release 1.2 have not run on this RTL. `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"` were last run on the RTL of release 1.1, and every figure from them in this README is a figure of release 1.1. The Known issues section of Verification lists what release 1.2 still misses. No complete CI run of this tree is recorded. `bash .ci/run` on commit 1ee4749, with the store protection RTL, held to 2 cores of a shared machine, passed lint, elab, test-unit and formal and took 3,323 s up to the end of `make formal` (see CI run time in Verification), so the whole run is expected to exceed the 60 minutes that CI aims at on 2 cores.
+The closure runs of this release used the RTL of commit cae7f26: `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"`. Later commits change the testbench, the simulation-only injection task of the RAM models, the scripts and the documents, and nothing that is synthesized. All three performance targets are met for every code, with commit latencies 2 cycles longer than in release 1.1 because of the read stage of the detector FIFO check. The full-size top meets the clock before placement with +76.7 ps at the slow corner. CI_RESULT_PLACEHOLDER
+
+The release does not meet every figure. The Known issues section of Verification lists each miss with its best figure. The main ones are:
+
+- The 1-lane layout fails hold after global routing, by -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 input ports to the flops of kao_dma, where the input port budget does not cover the insertion delay of the clock tree. Its setup slack is +0.3 ps at WC, with no overflow and both power-grid checks passing. No routed layout of this release exists, because detailed routing of the 1-lane top needs more than the machine's 24 GB and was not attempted.
+- The full-size top has a hold slack of -1.6 ps at the fast corner before placement, before any hold repair, and its worst setup path (+76.7 ps) runs through the new SECDED encoder of the relay solution stores with no wire delay counted.
+- CI_MISS_PLACEHOLDER
+- A message-store read of an iteration that is abandoned after its window converged can flag the window STORE_ERR, because kao_msg cannot tell that the iteration was dropped. The architecture asks that such a read flag no window.
 
 ## Release 1.1
 
-This is release 1.1 of kaolin-bpd. It contains the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. The last complete CI run (`bash .ci/run` on commit 635d314) passed every step but `make mutants`, which failed on one row whose line had moved. The row was then moved with its line and killed by its test in a run of its own. `bash .ci/run` on commit 828c35b, whose code is that of this release, passed lint, elab, test-unit, coverage and formal on 2 cores of a shared machine, and `make mutants` had killed each of the 6 rows it had finished when the run was stopped. No complete CI run of the present tree is recorded.
+Release 1.1 contained the RTL of every unit and feature listed below, the register header, the specification in `doc/`, the testbench with its bit-exact reference model, the NumPy code, error-model and floating-point tools, the unit and top-level tests, and the make targets for lint, elaboration, tests, coverage, formal proofs, mutants, the performance targets and the ASAP7 flow. The last complete CI run (`bash .ci/run` on commit 635d314) passed every step but `make mutants`, which failed on one row whose line had moved. The row was then moved with its line and killed by its test in a run of its own. `bash .ci/run` on commit 828c35b, whose code is that of this release, passed lint, elab, test-unit, coverage and formal on 2 cores of a shared machine, and `make mutants` had killed each of the 6 rows it had finished when the run was stopped. No complete CI run of the present tree is recorded.
 
 Release 1.1 adds the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and the CNT_FORWARDS counter. A window that fails no longer makes the windows after it fail. On a 2,500-round stream at p = 0.3 % the longest run of unconverged windows fell from 363 to 1 (`cascade_stream` in `make test`). All three performance targets are met over the protocol of `make targets`.
 
@@ -105,13 +112,13 @@ The engine figures differ from those of release 1.1, and stay within their budge
 
 `make targets` measures the three performance targets with the protocol given in Verification under Targets. Each code gets one continuous 20,000-round experiment per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The [[72,12,6]] code (bb72) gives the target verdict. The [[108,8,10]] code (bb108) and the [[98,18,4]] hypergraph-product code of the top-level tests (hgp) run the same experiments with seeds of their own, and their figures are reported beside it. A miss of any code is reported as a miss and fails the command.
 
-The figures were measured in one run of the three codes on commit cda9940, whose RTL is that of this release, in 121 minutes. Earlier runs of bb72 alone, on commits efa5a2a, dd5178d and 1830f0b before the frame records, gave the same figures but for latencies a few cycles shorter. The experiments of bb72 and their seeds do not change when the other codes are added, and a cut-down run gave the same bb72 lines with and without them.
+The figures were measured in one run of the three codes on the RTL of commit cae7f26, in 129 minutes with 4 runs at a time on a machine that the full-size synthesis and other builds shared. The figures of release 1.1 (commit cda9940, 121 minutes) are given in brackets where they differ. The latencies are 2 cycles longer, because the detector FIFO check adds a read stage, and every other figure is unchanged. Earlier runs of bb72 alone, on commits efa5a2a, dd5178d and 1830f0b before the frame records, gave the same figures but for latencies a few cycles shorter. The experiments of bb72 and their seeds do not change when the other codes are added, and a cut-down run gave the same bb72 lines with and without them.
 
 | Figure | Target | bb72 | bb108 | hgp | Measured by |
 | --- | --- | --- | --- | --- | --- |
 | Backpressure at p = 0.3 % | 0 | CNT_BACKPRESSURE 0 | CNT_BACKPRESSURE 0 | CNT_BACKPRESSURE 0 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 | Windows committed within 2,132 cycles of their last round at p = 0.3 % | at least 99.9 % | 100.000 % (20,002 of 20,002, end windows included) | 100.000 % (20,002 of 20,002, end windows included) | 100.000 % (20,002 of 20,002, end windows included) | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
-| Largest commit latency at p = 0.3 % | at most 4,264 | 1,232 cycles (end windows at most 522) | 1,446 cycles (end windows at most 590) | 1,450 cycles (end windows at most 522) | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
+| Largest commit latency at p = 0.3 % | at most 4,264 | 1,234 cycles, end windows at most 524 (1,232 and 522) | 1,448 cycles, end windows at most 592 (1,446 and 590) | 1,452 cycles, end windows at most 524 (1,450 and 522) | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 | Observables inside the floating-point model's 95 % interval at p = 0.3 % | all | 24 of 24 | 16 of 16 | 32 of 32 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 | Engine-active fraction at p = 0.1 % | at most 25 % | 9.78 % | 11.66 % | 11.25 % | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 | SRAM accesses per round at p = 0.1 % | below 2,000 | 423.1 | 522.2 | 499.5 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
@@ -151,7 +158,7 @@ You choose the lane count with `PNR_LANES`, and you must pass the same value to 
 
 The RTL builds at 1, 2, 4, 8 and 64 lanes (Verilator and slang lint, and Yosys elaboration with `KAO_ELAB_LANES` set for `lint/elab.tcl`). Below 8 lanes kao_relay pads its lane sums to whole groups of 8, and at 1 lane every lane index is kept 1 bit wide. At 2 lanes the top-level test `long_run` passes on `lanes2`, in which rounds 20 and 21 of Z wait in the detector FIFO while window 3 decodes, and the 64-lane build gives the same log on that case.
 
-The flow's synthesis of the 1-lane top gives 77,186 cells and 13,201 um2 on this release, of which the frame records of kao_commit and the settle hold add about 2,100. Before them it gave 75,102 cells and 12,925 um2, against 79,215 cells and 13,536 um2 before the column sets of kao_sched_steer were refreshed by a walk, the checker's base table was written per slot and the scoreboard history became a countdown per column. The table below is from an earlier RTL. Its cell counts were estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The flow's synthesis of the RTL of commit d602327 gave a smaller share per lane, 79,215 cells at 1 lane and 92,227 at 2 lanes, or about 13,000 per lane. With that share the 77,186 cells of this release hold about 64,000 that do not scale. The largest parts that do not scale are:
+The flow's synthesis of the 1-lane top gives 79,615 cells and 14,391 um2 on release 1.2, and gave 77,186 cells and 13,201 um2 on release 1.1, of which the frame records of kao_commit and the settle hold add about 2,100. Before them it gave 75,102 cells and 12,925 um2, against 79,215 cells and 13,536 um2 before the column sets of kao_sched_steer were refreshed by a walk, the checker's base table was written per slot and the scoreboard history became a countdown per column. The table below is from an earlier RTL. Its cell counts were estimated with a Yosys mapping onto the ASAP7 cells of the slow corner, run by hand outside the flow. It gives 182,928 cells at 8 lanes, close to the 185,768 of the flow's synthesis of an earlier RTL, and 88,297 cells at 2 lanes with the weight groups of kao_relay padded to 8 lanes in a local copy. About 56,700 cells do not scale with the lane count and about 15,800 do per lane. The flow's synthesis of the RTL of commit d602327 gave a smaller share per lane, 79,215 cells at 1 lane and 92,227 at 2 lanes, or about 13,000 per lane. With that share the 77,186 cells of this release hold about 64,000 that do not scale. The largest parts that do not scale are:
 
 | Instance | Cells at 2 lanes | Flops | Content |
 | --- | --- | --- | --- |
@@ -206,15 +213,18 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Full-size top, this release (commit 366b91b, RTL of commit cda9940) | 1,833,413 cells, 258,250 um2, 308 macros. Setup +527.2 ps at the slow corner (WC), from `last_round_o` of kao_ingress to `cap_q` of kao_sched, and +975.7 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 91 minutes at a peak of 8.4 GB | `make synth` |
+| Full-size top, release 1.2 (RTL of commit cae7f26) | 1,903,939 cells, 272,334 um2, 343 macros. Setup +76.7 ps at the slow corner (WC), from `beat_q` of kao_post_fwd through the SECDED encoder of kao_relay to the solution-store macros, and +960.5 ps at BC. Hold +48.5 ps at WC and -1.6 ps at the fast corner (BC), from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 96 minutes at a peak of 8.7 GB. Store protection and the other changes of release 1.2 add 70,526 cells, 14,084 um2 (5.5 %) and 35 macros to release 1.1. Of that area the SECDED encoders and decoders and the parity generators, which synthesize as modules of their own, take 6,604 um2, and the rest is mostly the wider macros of the protected stores | `make synth` |
+| 1-lane top after global routing, release 1.2 (RTL of commit cae7f26) | Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 15,753 um2 at 43 % utilization with no overflow. Setup +0.3 ps at WC (`paddr_i[5]` to `pslverr_o`) and +600.4 ps at BC. Hold -11.8 ps at WC and -31.7 ps at BC, failing, on paths from the AXI4 inputs of kao_dma (`m_axi_awready_i`, `m_axi_rdata_i`, `m_axi_rresp_i`) to its flops. 79,615 cells after synthesis. Synthesis 4 minutes, floorplan 10, placement 21, clock tree 13, global routing 26, each under 2.4 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
+GATE_ROW_PLACEHOLDER
+| Full-size top, release 1.1 (commit 366b91b, RTL of commit cda9940) | 1,833,413 cells, 258,250 um2, 308 macros. Setup +527.2 ps at the slow corner (WC), from `last_round_o` of kao_ingress to `cap_q` of kao_sched, and +975.7 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 91 minutes at a peak of 8.4 GB | `make synth` |
 | Full-size top, before the frame records and the settle hold (commit 423f058) | 1,807,011 cells, 254,331 um2, 308 macros. Setup +542.4 ps at the slow corner (WC), from `win_o` of kao_window to `cap_q` of kao_sched, and +975.3 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 43 minutes at a peak of 8.3 GB | `make synth` |
 | Full-size top, before the fan-out changes (commit ee45e01) | 1,823,589 cells, 256,597 um2. Setup -127.6 ns at WC on `test_en_i` to `pready_o` through the port-enable flop, which Yosys had merged onto the synchronized reset (20,706 loads), then -6.31 ns from `line_index_q` of kao_post to the read addresses of the 32 macros of the message line store. The earlier report of commit 0eea9b2, with the port-enable net left out, had 2,427 failing endpoints, every one behind a net of 68 or more loads | `make synth` |
-| 1-lane top, this release (commit da134db, RTL of commit cda9940) | 77,186 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. After global routing: 14,361 um2 at 43 % utilization, 87,498 nets with no overflow (588,066 um of wire), setup +103.76 ps at WC (`paddr_i[6]` to `pslverr_o`, +239.66 ps from register to register) and hold +13.39 ps at BC (within `beat_q` of kao_post_fwd), minimum period 1,772 ps, no slew, capacitance or fanout violation. Synthesis 5 minutes, floorplan 7, placement 17, clock tree 7, global routing 13, each under 2.2 GB. Detailed routing: pin access 10 minutes, then the first iteration in 49 minutes to 24,344 violations at a peak of 23.6 GB resident, with up to 11.0 GB of a 20 GB swap file in use. The run was stopped at 60 % of the second iteration (13,417 violations) after 35 more minutes, to leave the machine to CI, so it gives no DRC count, no timing after routing and no IR drop | `make pnr PNR_LANES=1 FLOW_CORES=6 ROUTE_CORES=6`, run as far as detailed routing |
-| Netlist after global routing of this release | 87,693 instances without the tap cells. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model), and `long_run` passes in Verilator with the sequential cell models (0 model mismatches). In debug mode the run from X in Icarus gives all 1,238 frame beats equal to the model | `make gate GATE_STAGES=grt PNR_LANES=1`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
+| 1-lane top, release 1.1 (commit da134db, RTL of commit cda9940) | 77,186 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. After global routing: 14,361 um2 at 43 % utilization, 87,498 nets with no overflow (588,066 um of wire), setup +103.76 ps at WC (`paddr_i[6]` to `pslverr_o`, +239.66 ps from register to register) and hold +13.39 ps at BC (within `beat_q` of kao_post_fwd), minimum period 1,772 ps, no slew, capacitance or fanout violation. Synthesis 5 minutes, floorplan 7, placement 17, clock tree 7, global routing 13, each under 2.2 GB. Detailed routing: pin access 10 minutes, then the first iteration in 49 minutes to 24,344 violations at a peak of 23.6 GB resident, with up to 11.0 GB of a 20 GB swap file in use. The run was stopped at 60 % of the second iteration (13,417 violations) after 35 more minutes, to leave the machine to CI, so it gives no DRC count, no timing after routing and no IR drop | `make pnr PNR_LANES=1 FLOW_CORES=6 ROUTE_CORES=6`, run as far as detailed routing |
+| Netlist after global routing of release 1.1 | 87,693 instances without the tap cells. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model), and `long_run` passes in Verilator with the sequential cell models (0 model mismatches). In debug mode the run from X in Icarus gives all 1,238 frame beats equal to the model | `make gate GATE_STAGES=grt PNR_LANES=1`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
 | 1-lane top, RTL of commit ae0b0a8 with the row cut and floorplan grid check of commit 5fa1dae | 75,102 cells after synthesis. Grid check on the floorplan passed for VDD and VSS, and every placed instance reaches both nets (`check_power_grid` run by hand on the placed design, because the check after placement was added to the flow later). After global routing: 14,127 um2 at 43 % utilization, 86,262 nets with no overflow, setup +8.89 ps and hold +0.78 ps (worst of WC and BC), minimum period 1,867 ps, no slew, capacitance or fanout violation. Floorplan 17 minutes, placement 31, clock tree 18, global routing 20, each under 2.3 GB. Detailed routing with 4 threads reached 8,934 violations at 60 % of its first iteration after 58 minutes, at 21.0 GB resident with no swap used, and was stopped so that the target runs and CI could finish | The flow of `make pnr PNR_LANES=1 FLOW_CORES=4`, run as far as detailed routing |
 | 1-lane top after routing (commit d602327 with the power grid of 2f218c8) | 94,594 standard cells, 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die. Setup +19.1 ps at WC (`paddr_i[7]` to `pslverr_o`) and +611.2 ps at BC, hold +24.0 ps at WC and +10.1 ps at BC, no negative slack on any path. 6 router DRC violations (4 shorts, a metal spacing and a cut spacing). The power-grid check of the final report fails on 18 instances in one row next to the two 512x8 macros of kao_relay, whose VDD rail reaches no strap, so these figures come from a report with that check left out (`PWR_NETS_VOLTAGES` and `GND_NETS_VOLTAGES` empty). Detailed routing ran 5 iterations (`DETAILED_ROUTE_END_ITERATION=4`) in 74 minutes at a peak of 24.1 GB, with a 20 GB swap file | `make pnr PNR_LANES=1` |
 | 1-lane top after global routing, same RTL | Setup +1.95 ps at WC, hold +2.88 ps at BC, minimum period 1,874 ps. The two earlier detailed routings stopped, one killed by the kernel at 24.4 GB and one stopped for time after its first iteration | `make pnr PNR_LANES=1` |
 | Routed 1-lane netlist, Icarus from X | Reset passes. The operating run fails from cycle 4,988 on the X of the merge carry of kao_post_back, which this RTL did not reset and which the netlist of this release resets | `make gate GATE_STAGES=route PNR_LANES=1 GATE_PARTS="reset run"` |
-| 1-lane top after synthesis, this release (RTL of commit cda9940) | 77,186 cells, 13,201 um2. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model, 1,678 s on a loaded machine), and `long_run` and `long_run_debug` pass in Verilator with the sequential cell models and their shared cores (0 model mismatches). In debug mode the run from X in Icarus gives all 1,238 frame beats equal to the model (1,290 s at 388 MB) | `make gate GATE_STAGES=synth PNR_LANES=1`, with `GATE_TEST=long_run_debug GATE_PARTS=test` and `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
+| 1-lane top after synthesis, release 1.1 (RTL of commit cda9940) | 77,186 cells, 13,201 um2. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model, 1,678 s on a loaded machine), and `long_run` and `long_run_debug` pass in Verilator with the sequential cell models and their shared cores (0 model mismatches). In debug mode the run from X in Icarus gives all 1,238 frame beats equal to the model (1,290 s at 388 MB) | `make gate GATE_STAGES=synth PNR_LANES=1`, with `GATE_TEST=long_run_debug GATE_PARTS=test` and `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
 | Earlier attempts | Full-size flat mapping stopped by the kernel in ABC at 13.1 GB. Release 1.0: -88.2 ns with a custom script, and the 8-lane layout stopped in global placement at 185,768 cells | `make synth`, `make pnr` |
 
