@@ -95,7 +95,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. They were measured by `make coverage` on commit de27cda, which has the RTL of store protection, with all 80 top-level entries passing. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.1 (commit 98fbe62 for the tests, 828c35b for coverage) are given in brackets. The performance targets follow in their own table.
+The figures come from the make target named in each row. They were measured by `make coverage` inside `bash .ci/run` on commit 70ea210, the tree of release 1.2, with all 82 top-level entries passing. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.1 (commit 98fbe62 for the tests, 828c35b for coverage) are given in brackets. The performance targets follow in their own table.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
@@ -104,7 +104,7 @@ The figures come from the make target named in each row. They were measured by `
 | Engine-active cycles per iteration over both windows, debug mode | 103.2 (103.0) | at most 106 | `make coverage` (`full_size`) |
 | Largest commit latency of the last windows | 3,587 cycles (3,667) | at most 4,264 | `make coverage` (`last_windows_deadline`) |
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (1, and 26 and 363 before the residual forward) | at most 3 | `make coverage` (`cascade_stream`) |
-| Line and branch coverage of the RTL | 99.75 % and 99.43 %, 89 of 89 cover points (99.93 % and 99.24 %, 75 of 75) | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.38 % and 99.43 %, 89 of 89 cover points (99.93 % and 99.24 %, 75 of 75). 6 of the 10 lines missed are the RAM models' `flip` task, which only unit tests call | 90 %, every cover point | `make coverage` |
 
 The engine figures differ from those of release 1.1, and stay within their budgets. The DEADLINE reset value and the commit timing both changed in between, and which of the two moved the figures was not checked. No stage was added to the engine loop.
 
