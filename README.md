@@ -28,13 +28,12 @@ This is release 1.2 of kaolin-bpd (VERSION 0x0001_0002). It protects every store
 - With the last-round flag clear, the readout beat may come up to 613 cycles (one round and the pacing jitter of 80 cycles) after the first beat of the last syndrome round. The DEADLINE reset value is now 3,420 cycles (3,500 before), which takes up to 80 cycles from the decoding time of each window.
 - The debug allowance in the deadline share of a later window follows the DEBUG sample of the window ahead of it, not the present CTRL.DEBUG.
 
-The closure runs of this release used the RTL of commit cae7f26: `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"`. Later commits change the testbench, the simulation-only injection task of the RAM models, the scripts and the documents, and nothing that is synthesized. All three performance targets are met for every code, with commit latencies 2 cycles longer than in release 1.1 because of the read stage of the detector FIFO check. The full-size top meets the clock before placement with +76.7 ps at the slow corner. CI_RESULT_PLACEHOLDER
+The closure runs of this release used the RTL of commit cae7f26: `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"`. Later commits change the testbench, the simulation-only injection task of the RAM models, the scripts and the documents, and nothing that is synthesized. All three performance targets are met for every code, with commit latencies 2 cycles longer than in release 1.1 because of the read stage of the detector FIFO check. The full-size top meets the clock before placement with +76.7 ps at the slow corner. `bash .ci/run` passed on the tree of this release (commit 70ea210) in 1,118 s on 6 cores of a shared machine, and on commit f8f45cf, which lacks only the two newest store tests, in 2,485 s (41 minutes) on 2 cores.
 
 The release does not meet every figure. The Known issues section of Verification lists each miss with its best figure. The main ones are:
 
 - The 1-lane layout fails hold after global routing, by -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 input ports to the flops of kao_dma, where the input port budget does not cover the insertion delay of the clock tree. Its setup slack is +0.3 ps at WC, with no overflow and both power-grid checks passing. No routed layout of this release exists, because detailed routing of the 1-lane top needs more than the machine's 24 GB and was not attempted.
 - The full-size top has a hold slack of -1.6 ps at the fast corner before placement, before any hold repair, and its worst setup path (+76.7 ps) runs through the new SECDED encoder of the relay solution stores with no wire delay counted.
-- CI_MISS_PLACEHOLDER
 - A message-store read of an iteration that is abandoned after its window converged can flag the window STORE_ERR, because kao_msg cannot tell that the iteration was dropped. The architecture asks that such a read flag no window.
 
 ## Release 1.1
@@ -215,7 +214,7 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 | --- | --- | --- |
 | Full-size top, release 1.2 (RTL of commit cae7f26) | 1,903,939 cells, 272,334 um2, 343 macros. Setup +76.7 ps at the slow corner (WC), from `beat_q` of kao_post_fwd through the SECDED encoder of kao_relay to the solution-store macros, and +960.5 ps at BC. Hold +48.5 ps at WC and -1.6 ps at the fast corner (BC), from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 96 minutes at a peak of 8.7 GB. Store protection and the other changes of release 1.2 add 70,526 cells, 14,084 um2 (5.5 %) and 35 macros to release 1.1. Of that area the SECDED encoders and decoders and the parity generators, which synthesize as modules of their own, take 6,604 um2, and the rest is mostly the wider macros of the protected stores | `make synth` |
 | 1-lane top after global routing, release 1.2 (RTL of commit cae7f26) | Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 15,753 um2 at 43 % utilization with no overflow. Setup +0.3 ps at WC (`paddr_i[5]` to `pslverr_o`) and +600.4 ps at BC. Hold -11.8 ps at WC and -31.7 ps at BC, failing, on paths from the AXI4 inputs of kao_dma (`m_axi_awready_i`, `m_axi_rdata_i`, `m_axi_rresp_i`) to its flops. 79,615 cells after synthesis. Synthesis 4 minutes, floorplan 10, placement 21, clock tree 13, global routing 26, each under 2.4 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
-GATE_ROW_PLACEHOLDER
+| Netlist after global routing of release 1.2 | 91,423 instances without the tap cells. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model, 1,225 s), and `long_run` passes in Verilator with the sequential cell models (0 model mismatches). 33 minutes at a peak of 2.4 GB | `make gate GATE_STAGES=grt PNR_LANES=1` |
 | Full-size top, release 1.1 (commit 366b91b, RTL of commit cda9940) | 1,833,413 cells, 258,250 um2, 308 macros. Setup +527.2 ps at the slow corner (WC), from `last_round_o` of kao_ingress to `cap_q` of kao_sched, and +975.7 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 91 minutes at a peak of 8.4 GB | `make synth` |
 | Full-size top, before the frame records and the settle hold (commit 423f058) | 1,807,011 cells, 254,331 um2, 308 macros. Setup +542.4 ps at the slow corner (WC), from `win_o` of kao_window to `cap_q` of kao_sched, and +975.3 ps at BC. Hold +47.7 ps at WC and -2.0 ps at the fast corner (BC), from the write-data registers of kao_post_back to the posterior bank macros, before any hold repair. 43 minutes at a peak of 8.3 GB | `make synth` |
 | Full-size top, before the fan-out changes (commit ee45e01) | 1,823,589 cells, 256,597 um2. Setup -127.6 ns at WC on `test_en_i` to `pready_o` through the port-enable flop, which Yosys had merged onto the synchronized reset (20,706 loads), then -6.31 ns from `line_index_q` of kao_post to the read addresses of the 32 macros of the message line store. The earlier report of commit 0eea9b2, with the port-enable net left out, had 2,427 failing endpoints, every one behind a net of 68 or more loads | `make synth` |
