@@ -9,8 +9,17 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # early budget of a twentieth.
 set io_max [expr {$clk_period * 0.20}]
 set io_min [expr {$clk_period * 0.05}]
+
+# Launch flops outside the block
+# The flops that drive the input ports hang on the same clock tree as the
+# block's own flops, so they launch no earlier than the smallest insertion delay
+# of that tree. The early input budget adds that delay, which an ideal port clock
+# would otherwise charge to every input hold path once the tree is built. The
+# value is below the smallest insertion delay of the 1-lane layout at the fast
+# corner. The late budgets and the output budgets are left as they are.
+set tree_insertion_min 150
 set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
+set_input_delay -min [expr {$io_min + $tree_insertion_min}] -clock clk [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
