@@ -172,7 +172,10 @@ A window is flagged STORE_ERR when an uncorrectable SECDED error or a parity err
 
 * the reads of the detector rounds loaded into its buffer,
 * the reads of priors, strengths, posteriors, messages and the solution stores made for its decode, from its start to its result,
-* its commit read, that is, the committed decision word and the observable-mask word of each of its columns.
+* its commit read, that is, the committed decision word and the observable-mask word of each of its columns,
+* in correlated mode, the reads of its own D1 for the copy to the other basis, the reads of its conditioning store, and the reads of D1 in its phase-2 injection pass.
+
+An uncorrectable error in a read of the copy flags the sending window and turns its copy into a token, so no bit of a word read with an error crosses to the other basis.
 
 An error in any of these flags window ``k``, however late in the commit read it is found. A read that cannot feed window ``k``, such as a read for window ``k + 1`` of the same basis or any read for the other basis, never flags it. Such a read flags the window that it does feed, or none. A read made during the decode of window ``k`` that does not change its result, such as a read of an iteration that is abandoned after a converged verdict, can still flag window ``k``, because the block does not tell these reads apart. Errors found while the block is loading or idle flag no window. STORE_ERR is decided when the frame record of window ``k`` closes, after the checks of its last column, and the forward and the escalation are decided at its release from those final flags.
 
@@ -206,6 +209,71 @@ All-zero windows
 ----------------
 
 A window whose syndrome, after the patch and the forward, is zero in every round it holds is not decoded. It commits the zero hard decision with zero iterations and zero legs and is flagged skipped only (neither converged nor unconverged).
+
+Correlated mode
+---------------
+
+A Y fault on a data qubit flips detectors of both bases, so the X column and the Z column of one data qubit in one round are correlated under depolarizing noise. In correlated mode (image word 1, bit 24) each window is decoded in two phases. Phase 1 is the decoding described in the sections above. Phase 2 is one more leg whose priors are lowered on the columns whose partner the other basis set in its phase 1. With the mode clear, nothing in this section applies, and the decisions, round beats, counters and timing are those of the block without it.
+
+The partner table of basis A pairs block column ``j`` of A with block column ``p(j)`` of the other basis B, or leaves it unpaired. Pairs are mutual. A pair joins lane ``c`` with lane ``c`` and window round ``q`` with window round ``q`` of windows of the same index ``k``. Measurement-error columns are left unpaired by the image builder.
+
+Phase 1 and D1
+~~~~~~~~~~~~~~
+
+Phase 1 of window ``k`` runs exactly as a window runs with the mode clear, up to the point where it would commit. Its result is D1, the hard decision that it would commit, together with its flags, its iteration and leg counts and, when it found a solution, the fact that it did. A window skipped as all-zero has D1 = 0. Phase 1 is flagged STORE_ERR when an error is found in a read that feeds it up to the end of phase 1 (see Store errors).
+
+The exchange
+~~~~~~~~~~~~
+
+At the end of phase 1, window ``A_k`` offers its D1 to ``B_k``. The copy content is, for every block column ``j`` of B that is paired, every window round ``q`` and every lane ``c``:
+
+.. code-block:: text
+
+   C(q, j, c) = D1_A(q, p(j), c)   when round 4k + q is shared
+   C(q, j, c) = 0                  otherwise
+
+A round is shared when both ``A_k`` and ``B_k`` hold it and it is not round 0 of the non-memory basis. Columns of B that are unpaired get 0. ``A_k`` sends a copy of ``C`` when ``C`` is not all zero and its phase 1 was not flagged STORE_ERR. Otherwise it sends a token, which tells ``B_k`` that no phase 2 will follow from A. An uncorrectable error in a read of ``A_k``'s D1 for the copy also turns the copy into a token. A window whose partner window ``B_k`` does not exist sends nothing.
+
+``B_k`` receives the copy as its conditioning word ``cond(q, j, c) = C(q, j, c)``, or all zeros with a token.
+
+Phase 2
+~~~~~~~
+
+``A_k`` runs phase 2 when all of these hold:
+
+* ``A_k`` was not skipped as all-zero,
+* its phase 1 was not flagged STORE_ERR,
+* ``B_k`` exists and delivered a copy to ``A_k`` (not a token),
+* neither cut (below) ended ``A_k`` before phase 2 started.
+
+Phase 2 is one leg with the iteration cap ``corr_cap`` from image word 1. Its injection pass sets every existing column of the window to
+
+.. code-block:: text
+
+   P(q, j, c) = Lambda'(q, j, c) = Lambda1(j, c)   when cond(q, j, c) = 1
+                                   Lambda(j, c)    otherwise
+
+and columns that do not exist to 0. Its iterations then run exactly as those of leg 0: the first treats every message as zero, convergence is judged as usual, and the leg ends when an iteration converges, when it has run ``corr_cap`` iterations, or when it is cut.
+
+The weights of phase 2 are taken under ``Lambda'``. ``W1'`` is the sum of ``Lambda'(q, j, c)`` over every existing window column lane where D1 is 1. When phase 2 converges, ``W2`` is the same sum over its hard decision. The window commits the phase-2 decision when phase 2 converged and either phase 1 found no solution or ``W2 < W1'``. Otherwise it commits D1. A phase 2 that does not converge or is cut leaves D1.
+
+Results and flags
+~~~~~~~~~~~~~~~~~
+
+The committed decision decides the flags, the forward, the escalation and the frames exactly as with the mode clear. A window that commits a phase-2 decision is flagged converged (unless it is flagged STORE_ERR) and CORRELATED (status beat bit 10, escalation header bit 56). A window that commits D1 keeps the flags of phase 1, with CORRELATED clear, plus the flag of any cut that ended it after phase 1.
+
+The iteration and leg counts of the status beat include phase 2. A phase 2 that starts counts as one leg, also when a cut ends it right after its injection pass. CNT_CORR_LEGS counts phase-2 legs started, and CNT_CORR_WINS counts windows with CORRELATED set.
+
+The phase-2 leg is never a candidate of the best hard decision (see Best hard decision), and it never starts a restart leg.
+
+Waits and cuts
+~~~~~~~~~~~~~~
+
+After phase 1 a window first delivers its copy or token, then waits for the copy or token of ``B_k``, then runs phase 2 or not, and then commits. It waits for ``B_k`` only when it could run phase 2, that is, when it was not skipped as all-zero, its phase 1 was not flagged STORE_ERR and ``B_k`` exists. The wait for ``B_k`` also ends when ``B_k`` commits without having delivered a copy.
+
+In every cycle from the end of phase 1 until phase 2 starts or the window commits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg.
+
+The cut points depend on timing, so a model takes them from the status beats. A phase 2 that ran shows as one leg more than phase 1 produced, with the iterations beyond phase 1's. A window that ran no phase 2 although a copy of ``B_k`` was sent carries a cut flag, or ``B_k`` carries one that ended it before it delivered.
 
 Commit
 ------

@@ -119,14 +119,16 @@ At commit the block copies the whole window's frames into a record of its basis 
 
    * - Bits
      - Field
-   * - 10:0
-     - Window index modulo 2,048 (window ``k`` holds rounds from ``4k``)
+   * - 9:0
+     - Window index modulo 1,024 (window ``k`` holds rounds from ``4k``)
+   * - 10
+     - CORRELATED (the committed decision came from phase 2 of correlated mode, see Correlated mode in the decoding chapter). Always 0 with the mode clear
    * - 11
      - STORE_ERR (an uncorrectable or parity error was found in a read that fed the window, see Store errors)
    * - 20:12
-     - Iterations, summed over legs
+     - Iterations, summed over legs, phase 2 included
    * - 24:21
-     - Legs started
+     - Legs started, phase 2 included
    * - 25
      - Converged
    * - 26
@@ -190,8 +192,8 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
    * - 0x004
      - VERSION
      - RO
-     - 0x00010002
-     - ``[31:16]`` major, ``[15:0]`` minor. Release 1.1 added the last-round flag and CNT_FORWARDS, and release 1.2 the store checks (ECC_LOG, CNT_ECC_CORR, CNT_ECC_UNCORR and the interrupts ECC_CORR and STORE_ERR)
+     - 0x00010003
+     - ``[31:16]`` major, ``[15:0]`` minor. Release 1.1 added the last-round flag and CNT_FORWARDS, release 1.2 the store checks (ECC_LOG, CNT_ECC_CORR, CNT_ECC_UNCORR and the interrupts ECC_CORR and STORE_ERR), and release 1.3 correlated mode (image version 2, CORRELATED in the status beat and the escalation header, CNT_CORR_LEGS and CNT_CORR_WINS)
    * - 0x008
      - CTRL
      - RW
@@ -211,12 +213,12 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - CFG_LEN
      - RW
      - 0
-     - Image length in bytes, must be 8,256
+     - Image length in bytes, must be 9,808
    * - 0x018
      - CFG_STATUS
      - RO
      - 0
-     - ``[0]`` CFG_DONE, ``[1]`` CFG_ERR, ``[11:8]`` error code, ``[26:16]`` image word index of the error
+     - ``[0]`` CFG_DONE, ``[1]`` CFG_ERR, ``[12:8]`` error code, ``[26:16]`` image word index of the error
    * - 0x020
      - ESC_RING_BASE
      - RW
@@ -282,7 +284,7 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - RW
      - 0
      - ``[0]`` VALID (write 1 to clear the log), ``[1]`` UNCORR (1 for an uncorrectable or parity error, 0 for a corrected error), ``[7:4]`` STORE, ``[27:16]`` ADDR (see Store errors)
-   * - 0x080 to 0x0C8
+   * - 0x080 to 0x0D0
      - counters
      - RO
      - 0
@@ -353,6 +355,12 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. CNT_ECC_CORR 
    * - 0x0C8
      - CNT_ECC_UNCORR
      - Protected RAM words read with an uncorrectable error or a parity error, summed over the units
+   * - 0x0CC
+     - CNT_CORR_LEGS
+     - Phase-2 legs started in correlated mode (included in CNT_LEGS)
+   * - 0x0D0
+     - CNT_CORR_WINS
+     - Windows that committed a phase-2 solution (status beat bit 10)
 
 Interrupts
 ~~~~~~~~~~
@@ -496,7 +504,7 @@ The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and 
 Configuration image
 -------------------
 
-The image is a sequence of 64-bit little-endian words, 1,032 words (8,256 bytes) in all. Word ``n`` lies at CFG_BASE + 8n. After the header words come one section per basis (X first, then Z), and a CRC word.
+The image is a sequence of 64-bit little-endian words, 1,226 words (9,808 bytes) in all. Word ``n`` lies at CFG_BASE + 8n. After the header words come one section per basis (X first, then Z), and a CRC word.
 
 .. list-table:: Header
    :header-rows: 1
@@ -509,7 +517,7 @@ The image is a sequence of 64-bit little-endian words, 1,032 words (8,256 bytes)
      - Magic 0x4B414F49
    * - 0
      - 39:32
-     - Version 1
+     - Version 2
    * - 1
      - 0
      - Memory basis (0 X, 1 Z)
@@ -525,11 +533,17 @@ The image is a sequence of 64-bit little-endian words, 1,032 words (8,256 bytes)
    * - 1
      - 20:16
      - Scaling parameter: beta 0 to 7 in offset mode, k 8 to 16 in normalized mode
+   * - 1
+     - 24
+     - Correlated mode (see Correlated mode in the decoding chapter)
+   * - 1
+     - 37:32
+     - Iteration cap of phase 2, 1 to 63 when correlated mode is set
    * - 2
      - 6n+5:6n
      - Iteration cap of leg ``n`` (``n`` 0 to 7), 1 to 63 for every leg below the leg limit
 
-Each basis section has 514 words. Its first word is word 3 for X and word 517 for Z.
+Each basis section has 611 words. Its first word is word 3 for X and word 614 for Z.
 
 .. list-table:: Basis section
    :header-rows: 1
@@ -555,19 +569,22 @@ Each basis section has 514 words. Its first word is word 3 for X and word 517 fo
    * - +2 to +33
      - 
      - Base table. Word ``+2 + (i * 4 + beat) * 4 + p / 2`` holds entry position ``p`` (0 to 7) of that beat of row ``i``, in bits 31:0 for even ``p`` and 63:32 for odd ``p``
-   * - +34 to +129
+   * - +34 to +225
      - 
-     - Priors. Column ``j`` uses 8 words from ``+34 + 8j``. Lane ``c`` is byte ``c mod 8`` of word ``c / 8``, low 6 bits
-   * - +130 to +321
+     - Priors. Column ``j`` uses 16 words from ``+34 + 16j``. Words 0 to 7 hold the prior Lambda and words 8 to 15 the conditional prior Lambda1. Lane ``c`` is byte ``c mod 8`` of word ``c / 8`` (of ``8 + c / 8`` for Lambda1), low 6 bits. Lambda1 is loaded with the mode clear too, and then not used
+   * - +226 to +417
      - 
-     - Observable masks. Column ``j`` uses 16 words from ``+130 + 16j``. Lane ``c`` is bits ``16 (c mod 4) + 15`` to ``16 (c mod 4)`` of word ``c / 4``
-   * - +322 to +513
+     - Observable masks. Column ``j`` uses 16 words from ``+226 + 16j``. Lane ``c`` is bits ``16 (c mod 4) + 15`` to ``16 (c mod 4)`` of word ``c / 4``
+   * - +418 to +609
      - 
-     - Strength sets. Set ``s``, column ``j`` uses 4 words from ``+322 + 4 (12s + j)``. Lane ``c`` is the signed 4-bit value at bits ``4 (c mod 16) + 3`` to ``4 (c mod 16)`` of word ``c / 16``
+     - Strength sets. Set ``s``, column ``j`` uses 4 words from ``+418 + 4 (12s + j)``. Lane ``c`` is the signed 4-bit value at bits ``4 (c mod 16) + 3`` to ``4 (c mod 16)`` of word ``c / 16``
+   * - +610
+     - 5j+3:5j, 5j+4
+     - Partner table. Column ``j`` is paired with column ``[5j+3:5j]`` of the other basis when bit ``5j + 4`` is set. Used and checked only in correlated mode
 
 A base entry (32 bits) has ``[0]`` valid, ``[1]`` offset ``o``, ``[7:4]`` column ``j``, ``[13:8]`` x exponent ``a`` and ``[21:16]`` y exponent ``b``. Entry positions within a beat are free. The loader places each valid entry in the slot of its bank, ``(bank_j - o) mod 8``. Other bits of every word are reserved, should be written as 0 and are ignored.
 
-The last word (1,031) holds in bits 31:0 the CRC-32 of bytes 0 to 8,247 (the IEEE 802.3 polynomial, reflected, initial value and final XOR 0xFFFFFFFF, as zlib's ``crc32``).
+The last word (1,225) holds in bits 31:0 the CRC-32 of bytes 0 to 9,799 (the IEEE 802.3 polynomial, reflected, initial value and final XOR 0xFFFFFFFF, as zlib's ``crc32``).
 
 Image checks
 ------------
@@ -583,13 +600,13 @@ The checker runs while the image streams in. The first error in stream order is 
      - Condition
    * - 1
      - LENGTH
-     - CFG_LEN is not 8,256 or CFG_BASE is not 8-byte aligned (found at LOAD, nothing is fetched, index 0)
+     - CFG_LEN is not 9,808 or CFG_BASE is not 8-byte aligned (found at LOAD, nothing is fetched, index 0)
    * - 2
      - MAGIC
      - Word 0 has a wrong magic or version
    * - 3
      - PARAM
-     - A field of word 1 out of range, or the cap of a leg below the leg limit is 0
+     - A field of word 1 out of range, or the cap of a leg below the leg limit is 0, or (correlated mode set) the phase-2 cap is 0 or the caps of the legs below the leg limit and the phase-2 cap add up to more than 511. The sum is checked at word 2
    * - 4
      - SIZE
      - Z, l or m is 0 or above 64, l * m differs from Z, or a row has more than 4 beats
@@ -620,6 +637,15 @@ The checker runs while the image streams in. The first error in stream order is 
    * - 13
      - BUS
      - A read response was SLVERR or DECERR (index of the word that carried it)
+   * - 14
+     - PARTNER
+     - Correlated mode set, and a paired column of a partner table names a column of 12 or above (index of the partner word)
+   * - 15
+     - PAIRING
+     - Correlated mode set, and the pairs are not mutual: X column ``j`` is paired with Z column ``p`` and Z column ``p`` is not paired with ``j``, or the reverse (index of the Z partner word, after the PARTNER check of both words)
+   * - 16
+     - GEOMETRY
+     - Correlated mode set, and the Z section's Z, l or m differs from the X section's (index of the Z section's first word, after its SIZE check)
 
 The checker marks each entry that is followed in the next beat of its row by the same offset and column with ``merge_next``, which the datapath uses to add the two occurrences before a single write.
 
@@ -634,7 +660,7 @@ When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queue
    * - Word
      - Content
    * - 0
-     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, with both cut flags of a window that both cuts ended, ``[55]`` STORE_ERR as in status beat bit 11
+     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, with both cut flags of a window that both cuts ended, ``[55]`` STORE_ERR as in status beat bit 11, ``[56]`` CORRELATED as in status beat bit 10
    * - 1 + 2q, 2 + 2q
      - Detectors of window round ``q`` (0 to 7) as the window decoded them, after the boundary patch and the residual forward, row 0 then row 1. Rounds beyond the last round are 0
 

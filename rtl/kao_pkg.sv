@@ -86,6 +86,8 @@ package kao_pkg;
   localparam int unsigned MsgDepth = Contexts * Layers;
   localparam int unsigned MsgAddrW = 5;
   localparam int unsigned PriorWordW = Lanes * PriorW;
+  localparam int unsigned PriorPairWordW = 2 * PriorWordW;
+  localparam int unsigned CondWordW = HardWordW;
   localparam int unsigned StrengthWordW = Lanes * StrengthW;
   localparam int unsigned ObsWordW = Lanes * ObsW;
 
@@ -157,7 +159,7 @@ package kao_pkg;
   localparam logic [ApbAddrW-1:0] RegEccLog = 12'h050;
   localparam logic [ApbAddrW-1:0] RegCounterBase = 12'h080;
   localparam logic [31:0] BlockId = 32'h4B41_4F42;
-  localparam logic [31:0] BlockVersion = 32'h0001_0002;
+  localparam logic [31:0] BlockVersion = 32'h0001_0003;
   localparam logic [FifoLevelW-1:0] WatermarkReset = 7'd48;
   localparam logic [DeadlineW-1:0] DeadlineReset = 16'd3420;
 
@@ -181,9 +183,11 @@ package kao_pkg;
     CntMaxLatency,
     CntForwards,
     CntEccCorr,
-    CntEccUncorr
+    CntEccUncorr,
+    CntCorrLegs,
+    CntCorrWins
   } counter_e;
-  localparam int unsigned Counters = 19;
+  localparam int unsigned Counters = 21;
   localparam int unsigned CounterW = 32;
 
   // Interrupt sources, bit positions in IRQ_STATUS
@@ -211,7 +215,7 @@ package kao_pkg;
   } block_state_e;
 
   // Image check codes
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CfgOk,
     CfgErrLength,
     CfgErrMagic,
@@ -225,7 +229,10 @@ package kao_pkg;
     CfgErrPlacement,
     CfgErrEntries,
     CfgErrCrc,
-    CfgErrBus
+    CfgErrBus,
+    CfgErrPartner,
+    CfgErrPairing,
+    CfgErrGeometry
   } cfg_err_e;
 
   typedef enum logic {
@@ -250,6 +257,12 @@ package kao_pkg;
 
   typedef entry_t [Rows-1:0][MaxBeats-1:0][Slots-1:0] base_table_t;
 
+  // Partner of a block column in the other basis, correlated mode only
+  typedef struct packed {
+    logic paired;
+    logic [ColW-1:0] col;
+  } partner_t;
+
   typedef struct packed {
     logic [ZW-1:0] z;
     logic [ZW-1:0] l;
@@ -260,6 +273,7 @@ package kao_pkg;
     logic [Cols-1:0][SlotW-1:0] col_bank;
     logic [Lanes-1:0][LaneW-1:0] lane_col;
     logic [Lanes-1:0] lane_mask;
+    partner_t [Cols-1:0] partner;
   } geom_t;
 
   typedef struct packed {
@@ -270,6 +284,8 @@ package kao_pkg;
     logic [ScaleW-1:0] scale_param;
     logic [MaxLegs-1:0][CapW-1:0] leg_cap;
     logic [BeatCountW-1:0] max_beats;
+    logic corr_mode;
+    logic [CapW-1:0] corr_cap;
   } params_t;
 
   // Table writes from the image loader
@@ -345,6 +361,7 @@ package kao_pkg;
     logic restart;
     logic [SetW-1:0] set;
     logic fallback;
+    logic corr;
     logic [ColW-1:0] col;
     slot_t [Slots-1:0] slot;
   } beat_t;
@@ -399,6 +416,7 @@ package kao_pkg;
     logic [LegW-1:0] legs;
     win_flags_t flags;
     logic store_err;
+    logic correlated;
     logic debug;
   } win_result_t;
 
@@ -411,7 +429,8 @@ package kao_pkg;
 
   // Escalation record header
   typedef struct packed {
-    logic [7:0] reserved;
+    logic [6:0] reserved;
+    logic correlated;
     logic store_err;
     win_flags_t flags;
     logic basis;
@@ -513,7 +532,8 @@ package kao_pkg;
     StorePost,
     StoreLinePost,
     StoreLineMsg,
-    StoreMsg
+    StoreMsg,
+    StoreCond
   } store_e;
 
   // Read checks of one unit in one cycle, for the counters and the error log
