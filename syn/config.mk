@@ -58,6 +58,12 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Repair hold with a margin at the slow corner
+# Repair sees only the slow corner, and macro write-data paths that it leaves
+# just above zero there can end a fraction of a picosecond below zero at the fast
+# corner after global routing. The margin covers that difference.
+export HOLD_SLACK_MARGIN ?= 20
 export PDN_TCL = $(KAO_ROOT)/syn/kao_pdn.tcl
 export TAPCELL_TCL = $(KAO_ROOT)/syn/kao_tapcell.tcl
 export POST_PDN_TCL = $(KAO_ROOT)/syn/kao_pdn_check.tcl
