@@ -177,7 +177,7 @@ A window is flagged STORE_ERR when an uncorrectable SECDED error or a parity err
 
 An uncorrectable error in a read of the copy flags the sending window and turns its copy into a token, so no bit of a word read with an error crosses to the other basis.
 
-An error in any of these flags window ``k``, however late in the commit read it is found. A read that cannot feed window ``k``, such as a read for window ``k + 1`` of the same basis or any read for the other basis, never flags it. Such a read flags the window that it does feed, or none. A read made during the decode of window ``k`` that does not change its result, such as a read of an iteration that is abandoned after a converged verdict, can still flag window ``k``, because the block does not tell these reads apart. Errors found while the block is loading or idle flag no window. STORE_ERR is decided when the frame record of window ``k`` closes, after the checks of its last column, and the forward and the escalation are decided at its release from those final flags.
+An error in any of these flags window ``k``, however late in the commit read it is found. A read that cannot feed window ``k``, such as a read for window ``k + 1`` of the same basis or any read for the other basis, never flags it. Such a read flags the window that it does feed, or none. A read made by an abandoned iteration, which is the iteration issued ahead of the converged verdict that ends a leg, feeds no window and flags none. Its error is counted and logged like an error found while the block is idle. A posterior word that such a read finds failing is read again by the solution pass of the same leg before anything writes it, and that read flags window ``k``. Errors found while the block is loading or idle flag no window. STORE_ERR is decided when the frame record of window ``k`` closes, after the checks of its last column, and the forward and the escalation are decided at its release from those final flags.
 
 A flagged window is flagged unconverged and not converged. It keeps its skipped, cut and final flags, its iteration and leg counts, and it is escalated when the escalation ring is enabled. It commits its decision as read (corrected where the code allows), and its frame updates use the observable masks as read. Both can differ from what an error-free decode gives, so a model cannot predict them. It should adopt the committed bits of a flagged window from its correction beats (which is why detected errors are tested in debug mode), check that the flag was allowed, and check that the forward explains the committed rounds.
 

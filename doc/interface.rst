@@ -163,7 +163,7 @@ Flagged windows
 
 A window is flagged STORE_ERR when a read that feeds it finds an uncorrectable SECDED error or a parity error in a protected store. Such a window is never reported as converged, even when it found a solution, because the error may have changed its solution. Its status beat has bit 11 and bit 26 (unconverged) set and bit 25 (converged) clear. The window commits its decision as it was read, corrected where the code allows, and its frame updates are formed from the observable masks as read, so they can be wrong. It is escalated when the escalation ring is enabled (bit 31), and it forwards its residual to the next window of its basis like any unconverged window, unless it is the final window of its basis. A skipped window that is flagged keeps bit 29 and also carries bits 11 and 26.
 
-A read feeds a window when it serves that window's decode (detector rounds loaded into its buffer, priors, strengths, posteriors, messages and solution stores during its passes) or its commit read (committed decision words and observable masks). The flag is decided when the window's frame record closes, after the checks of the last column's words, so an error found late in the commit read still flags the window that the read fed. Escalation and the forward are decided at release, which follows the close. A read that cannot feed the window, such as a read for the next window of the basis, flags another window or none. A read made during the window's decode that does not change its result, such as one of an abandoned iteration, can still flag it. Errors found while the block is loading a configuration or is idle flag no window. Every check, corrected or not, is counted and logged as described under Registers and Errors. A single-bit error that the code corrects flags nothing, and the frames are then identical to those of a run without it.
+A read feeds a window when it serves that window's decode (detector rounds loaded into its buffer, priors, strengths, posteriors, messages and solution stores during its passes) or its commit read (committed decision words and observable masks). The flag is decided when the window's frame record closes, after the checks of the last column's words, so an error found late in the commit read still flags the window that the read fed. Escalation and the forward are decided at release, which follows the close. A read that cannot feed the window, such as a read for the next window of the basis, flags another window or none. An iteration that was issued ahead of the converged verdict of its leg is abandoned, and its reads flag no window. Errors found while the block is loading a configuration or is idle flag no window. Every check, corrected or not, is counted and logged as described under Registers and Errors. A single-bit error that the code corrects flags nothing, and the frames are then identical to those of a run without it.
 
 AXI4 manager
 ------------

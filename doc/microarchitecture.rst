@@ -300,7 +300,30 @@ kao_sched keeps a STORE_ERR bit per context. In the cycle in which it takes a wi
    * - while ``c`` holds no window (idle or loading)
      - No window
 
-A read for window ``k + 1`` is made only after its take, so it never flags window ``k``. The units must therefore report a failing read of a window's decode before its result is loaded. The last reads of a window are the line-store reads of its last layer (``P_old`` in stage W - 3) and the reads of its last solution or capture pass. kao_sched sees the verdict of that beat in W + 1 and loads the result in W + 3 at the earliest, so a pulse that follows its read by at most 6 cycles is always counted. Pass reads end before ``solve_done``, which kao_sched waits for. The beats of an iteration that is abandoned after a converged verdict issue before the solution pass and pass every stage ahead of it, so their reads also come before the result and flag the window, although they cannot change its decision.
+A read for window ``k + 1`` is made only after its take, so it never flags window ``k``. The units must therefore report a failing read of a window's decode before its result is loaded. The last reads of a window are the line-store reads of its last layer (``P_old`` in stage W - 3) and the reads of its last solution or capture pass. kao_sched sees the verdict of that beat in W + 1 and loads the result in W + 3 at the earliest, so a pulse that follows its read by at most 6 cycles is always counted. Pass reads end before ``solve_done``, which kao_sched waits for.
+
+A message read can be made by the iteration issued ahead of a converged verdict, which is then abandoned and must flag no window. kao_msg therefore reports a failing read with the ``iter_tag`` of its beat (``store_err_tag_o``), and kao_sched takes these pulses apart from the other units on ``msg_store_err_i`` and ``msg_store_err_tag_i``, together with the drop flags of kao_conv on ``drop_i``. A pulse is handled as follows:
+
+* While the drop flag of its context is set, the pulse is discarded. In that time only the abandoned iteration reads the message store, because the solution and injection passes do not read it and the first iteration of the next leg carries ``zero_msg``.
+* Otherwise the pulse sets a held bit of its context and tag.
+* At the next verdict of the context, whose tag is the parity of the leg's verdict count, the held bit of that tag is moved into the STORE_ERR bit. The held bit of the other tag, which belongs to the iteration issued ahead, is moved in as well after an unconverged verdict and cleared after a converged one. Both held bits are then clear. A take also clears them.
+
+.. list-table:: Message-store error timing, for a read in stage 0 of a beat issued in cycle ``t``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - Pulse on ``msg_store_err_i`` with the tag
+     - ``t + 3``
+   * - Verdict of the iteration before, and the drop flag when it is converged
+     - ``t_L + W + 1``, where ``t_L < t`` is the issue cycle of that iteration's last beat
+   * - STORE_ERR bit set by a held bit
+     - The cycle after the verdict that moves it
+
+A beat of the iteration issued ahead can report before or after the verdict of the iteration before it, because ``t + 3`` can fall on either side of ``t_L + W + 1``. A report that comes first is held and then cleared by a converged verdict, and one that comes later finds the drop flag set. A read of an iteration that is kept reaches STORE_ERR at the latest in W + 2 after that iteration's last beat, and the result is loaded in W + 3 at the earliest, so no held error is lost. The assertion ``MsgErrNotHeldAtResult`` in kao_sched checks that no held bit remains when a result loads, and ``MsgErrUnderDropIsAbandoned`` checks that every pulse under the drop flag carries the tag of the abandoned iteration. The message data path and the report of ``ecc_o`` are unchanged, so no stage lies between the issue of a beat and its write-back and the error is still counted and logged.
+
+kao_post needs no tag. Its line-store flags already leave out every beat whose write-back is dropped, and a bank word read by the abandoned iteration is read again by the solution pass of the same leg before the context writes it, so its flag changes no window (see Parity of the engine stores).
 
 kao_commit decides the window's STORE_ERR at the close of its record. It starts from the result's ``store_err`` and ORs in ``rd_err_i`` of every committed-word read and the uncorrectable flag of every mask word of the window's commit read. The close takes the checks of column 11, so an error in the last column's words flags the window itself. The final flags (converged cleared and unconverged set when STORE_ERR is set, escalated when unconverged and ESC_RING_SIZE was not 0 at the accept) go into the record's status beat and, one cycle later, into the release header and ``release_escalate_o``. kao_window takes the forward from that header and kao_csr counts converged, unconverged and forwarded windows from it.
 
@@ -569,7 +592,9 @@ Both units report on ``ecc_o`` (``ecc_report_t``) and ``store_err_o``. The repor
    * - ``ecc_o.addr``
      - The address of the table above in bits 4 to 0. For a bank word, bits 11 to 9 hold the bank number ``s``. All other bits are 0.
    * - ``store_err_o[c]``
-     - High for one cycle when a failing read that flags context ``c`` is due. Several failing reads due in one cycle give one pulse.
+     - High for one cycle when a failing read that flags context ``c`` is due. Several failing reads due in one cycle give one pulse. kao_sched decides whether a pulse of kao_msg flags the window (see Store errors).
+   * - ``store_err_tag_o``
+     - kao_msg only. The ``iter_tag`` of the beat whose failing read ``store_err_o`` reports, and 0 in every other cycle.
 
 The report of a read is due in the following stages of the beat that made it.
 
@@ -602,7 +627,7 @@ The report of a read is due in the following stages of the beat that made it.
      - W
      - W + 1
 
-A failing read flags the context of the beat that made it. Every word is checked whole, also where the beat does not use the data: in lanes at or above Z (a segment spans eight lanes), in the ``P_old`` slots without a valid entry and in the ``R_old`` rows of lanes at or above Z. The one exception is a line-store read of a layer beat whose write-back is dropped. It is counted in ``ecc_o`` but flags no context, because such a beat belongs to the iteration issued ahead of a converged verdict and its line-store words reach nothing but the dropped write. The drop is known in stage W, which is why the line-store flags come in W + 1. Bank and message reads of such a beat do flag the context. Every bank word that they read is read again by the solution pass of the same window, so the window would be flagged by that pass anyway. A message read by the first layer of that iteration can flag a window that converged on clean words. A model that checks the flags must therefore accept a flag for any failing read made by a beat of the context between the window's start and its result, except for the line-store reads of dropped beats.
+A failing read flags the context of the beat that made it, unless the beat belongs to an abandoned iteration. Every word is checked whole, also where the beat does not use the data: in lanes at or above Z (a segment spans eight lanes), in the ``P_old`` slots without a valid entry and in the ``R_old`` rows of lanes at or above Z. A layer beat whose write-back is dropped belongs to the iteration issued ahead of a converged verdict. Its line-store reads are counted in ``ecc_o`` but flag no context, because its line-store words reach nothing but the dropped write. The drop is known in stage W, which is why the line-store flags come in W + 1. Its message read pulses ``store_err_o`` of kao_msg with its tag, and kao_sched discards that pulse (see Store errors). Its bank reads do pulse ``store_err_o`` of kao_post. Every bank word that they read is read again by the solution pass of the same window before the context writes it, so the window is flagged by that pass in any case. A model that checks the flags can therefore treat every read of an abandoned iteration as one that feeds no window.
 
 Every check register is reloaded in every engine cycle. The last flag of a beat is due in W + 1 and the engine clock runs at least 4 cycles past the last write-back, so ``ecc_o`` and ``store_err_o`` of both units are zero whenever the engine clock stops. The assertion ``EngineReportsIdle`` in kao_top checks this on ``clk_i``.
 

@@ -261,7 +261,7 @@ Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR an
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. At both of its resets it leaves a word with a failing parity bit in the store's read register and fails on any report before the first read after the release. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies.
+``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. It drives a random ``iter_tag`` on every beat and checks the tag that goes with each ``store_err_o`` pulse. At both of its resets it leaves a word with a failing parity bit in the store's read register and fails on any report before the first read after the release. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies. ``sched`` (its test 13) pulses ``msg_store_err_i`` 3 cycles after the first beat of every layer of one planned iteration, with that beat's ``iter_tag``, and drives ``drop_i`` as kao_conv does. It expects the window flag exactly when that iteration ran and is not abandoned in its own plan, where every iteration after the converged one of a leg is abandoned. It covers every iteration of a leg 0 that converges in its third iteration, in each context, a restart leg and a leg that ends unconverged, and it fails unless some pulses waited for the verdict ahead of them and some abandoned pulses came before and after the converged verdict.
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1122,10 +1122,9 @@ This list holds every missed target, every check that was not run or did not fin
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
-* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
+* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a flag, and a missing one, on a window whose flipped message was read by an iteration that the model's leg 0 does not run. Such an iteration is abandoned, and its read must flag no window, so the test does not yet check that rule at the top level. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
 * The CI run time on 2 cores is shown on commit f8f45cf, not on the final tree. ``bash .ci/run`` there took 2,485 s (41 minutes) on 2 cores given by ``taskset`` while other jobs shared the machine. Commit 70ea210 adds the strengthened store tests and two new entries of a few seconds each, and it passed on 6 cores in 1,118 s (see CI run time).
 * The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
-* A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.

@@ -18,6 +18,7 @@ module kao_msg
     // Read checks
     output ecc_report_t                ecc_o,
     output logic        [Contexts-1:0] store_err_o,
+    output logic                       store_err_tag_o,
 
     // Activity
     output logic [1:0] sram_access_o
@@ -85,8 +86,10 @@ module kao_msg
   // the report and store_err_o are zero whenever that clock stops.
   logic data_valid_q;
   logic [MsgAddrW-1:0] data_addr_q;
+  logic data_tag_q;
   logic [Lanes-1:0] fail_q;
   logic [MsgAddrW-1:0] fail_addr_q;
+  logic fail_tag_q;
   logic failed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,24 +104,31 @@ module kao_msg
 
   always_ff @(posedge clk_i) begin
     data_addr_q <= read_addr;
+    data_tag_q  <= beat_i.iter_tag;
     fail_addr_q <= data_addr_q;
+    fail_tag_q  <= data_tag_q;
   end
 
   // Report the failing word, its address is {ctx, layer}
+  // The iteration tag goes with the flag, so that kao_sched can drop the flag of a
+  // read made by the iteration issued ahead of a converged verdict.
   assign failed = |fail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecc_o       <= '0;
-      store_err_o <= '0;
+      ecc_o           <= '0;
+      store_err_o     <= '0;
+      store_err_tag_o <= 1'b0;
     end else begin
       ecc_o <= '0;
       store_err_o <= '0;
+      store_err_tag_o <= 1'b0;
       if (failed) begin
         ecc_o.uncorrectable <= EccCountW'(1);
         ecc_o.store <= StoreMsg;
         ecc_o.addr <= EccAddrW'(fail_addr_q);
         store_err_o[fail_addr_q[MsgAddrW-1]] <= 1'b1;
+        store_err_tag_o <= fail_tag_q;
       end
     end
   end
@@ -143,9 +153,9 @@ module kao_msg
     end
   end
 
-  // Only the layer fields of the beat address the store
+  // Only the layer fields and the iteration tag of the beat are used
   logic unused_beat;
-  assign unused_beat = ^{beat_i.iter_first, beat_i.iter_last, beat_i.iter_tag, beat_i.last,
+  assign unused_beat = ^{beat_i.iter_first, beat_i.iter_last, beat_i.last,
                          beat_i.beat, beat_i.restart, beat_i.set, beat_i.fallback, beat_i.col,
                          beat_i.slot};
 
@@ -159,8 +169,9 @@ module kao_msg
 
   // A report must never outlive its read, because the register would then hold
   // it while the engine clock is off.
-  `KAO_ASSERT_KNOWN(ReportKnown, {ecc_o, store_err_o})
+  `KAO_ASSERT_KNOWN(ReportKnown, {ecc_o, store_err_o, store_err_tag_o})
   `KAO_ASSERT(ReportWithStoreErr, (ecc_o.uncorrectable != '0) == (store_err_o != '0))
   `KAO_ASSERT(ReportAfterRead, ecc_o != '0 |-> $past(read_en, 3))
+  `KAO_ASSERT(TagOnlyWithFlag, store_err_tag_o |-> store_err_o != '0)
 
 endmodule

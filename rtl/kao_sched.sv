@@ -42,6 +42,9 @@ module kao_sched
 
     // Store errors
     input logic [Contexts-1:0] store_err_i,
+    input logic [Contexts-1:0] msg_store_err_i,
+    input logic                msg_store_err_tag_i,
+    input logic [Contexts-1:0] drop_i,
 
     // Window results
     input  logic                debug_i,
@@ -468,17 +471,40 @@ module kao_sched
   // new window takes only its own load flag then.
   logic [Contexts-1:0] store_err_q, store_err_d;
 
+  // Hold message-store errors by iteration tag until the verdict ahead of them
+  // A read made by the iteration issued ahead of a converged verdict flags no window. Its
+  // error can arrive before that verdict, and is then discarded with it, or after it, while
+  // the drop flag is set.
+  logic [Contexts-1:0][1:0] msg_err_q, msg_err_d;
+  logic [Contexts-1:0][1:0] msg_err_held;
+  logic [Contexts-1:0] msg_err_tag;
+  logic [Contexts-1:0] msg_err_kept;
+
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
+      msg_err_held[c] = msg_err_q[c];
+      if (msg_store_err_i[c] && !drop_i[c]) begin
+        msg_err_held[c][msg_store_err_tag_i] = 1'b1;
+      end
+
+      // Keep the judged iteration's own errors, and those of the next one unless it is abandoned
+      msg_err_tag[c] = ctx_q[c].verdicts[0];
+      msg_err_kept[c] = verdict_now[c] && (msg_err_held[c][msg_err_tag[c]] ||
+                                           (!verdict_converged_i && msg_err_held[c][!msg_err_tag[c]]));
+      msg_err_d[c] = (verdict_now[c] || win_start_d[c]) ? '0 : msg_err_held[c];
+
       store_err_d[c] = win_start_d[c] ? win_i[c].store_err : store_err_q[c] | store_err_i[c];
+      store_err_d[c] = store_err_d[c] | msg_err_kept[c];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_err_q <= '0;
+      msg_err_q   <= '0;
     end else begin
       store_err_q <= store_err_d;
+      msg_err_q   <= msg_err_d;
     end
   end
 
@@ -812,7 +838,8 @@ module kao_sched
   `KAO_ASSERT_KNOWN(BeatValidKnown, beat_o.valid)
   `KAO_ASSERT(BeatCopiesEqual, beat_o == beat_q && beat_post_o == beat_q && beat_msg_o == beat_q)
   `KAO_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
-  `KAO_ASSERT_KNOWN(StoreErrKnown, store_err_i)
+  `KAO_ASSERT_KNOWN(StoreErrKnown, {store_err_i, msg_store_err_i, drop_i})
+  `KAO_ASSERT(MsgStoreErrTagKnown, msg_store_err_i != '0 |-> !$isunknown(msg_store_err_tag_i))
   `KAO_ASSERT_KNOWN(BusyKnown, engine_busy_o)
 
 `ifndef KAO_ASSERTIONS_OFF
@@ -942,6 +969,33 @@ module kao_sched
     `KAO_ASSERT(RunAheadLimit,
                 beat_o.valid && beat_o.ctx == 1'(c) && beat_o.iter_first |->
                     started_q[c] - judged_q[c] <= IterCountW'(1))
+  end
+
+  // Remember the tag of the iteration that each converged verdict abandons
+  logic [Contexts-1:0] abandoned_tag_q;
+  logic [Contexts-1:0] abandoned_tag;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      abandoned_tag[c] = verdict_now[c] && verdict_converged_i ? !msg_err_tag[c] :
+          abandoned_tag_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandoned_tag_q <= '0;
+    end else begin
+      abandoned_tag_q <= abandoned_tag;
+    end
+  end
+
+  // Check that only the abandoned iteration reads the message store under the drop flag,
+  // and that no message-store error is still held when its window's result loads
+  for (genvar c = 0; c < Contexts; c++) begin : g_msg_err
+    `KAO_ASSERT(MsgErrUnderDropIsAbandoned,
+                msg_store_err_i[c] && drop_i[c] |-> msg_store_err_tag_i == abandoned_tag[c])
+    `KAO_ASSERT(MsgErrNotHeldAtResult, result_load && result_ctx == 1'(c) |-> msg_err_q[c] == '0)
   end
 `endif
 

@@ -224,6 +224,7 @@ module kao_top
   ecc_report_t [EccUnits-1:0] ecc_report;
   logic [Contexts-1:0] store_err_post;
   logic [Contexts-1:0] store_err_msg;
+  logic store_err_msg_tag;
   logic [Contexts-1:0] store_err_relay;
 
   // Reset synchronizer
@@ -430,7 +431,10 @@ module kao_top
     .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
-    .store_err_i         (store_err_post | store_err_msg | store_err_relay),
+    .store_err_i         (store_err_post | store_err_relay),
+    .msg_store_err_i     (store_err_msg),
+    .msg_store_err_tag_i (store_err_msg_tag),
+    .drop_i              (drop),
     .debug_i             (debug_mode),
     .record_free_i       (record_free),
     .result_valid_o      (result_valid),
@@ -476,20 +480,21 @@ module kao_top
 
   // Compressed message store
   kao_msg u_msg (
-    .clk_i         (clk_engine),
-    .rst_ni        (rst_n),
-    .beat_i        (beat_msg),
-    .rd_data_o     (msg_rd_data),
-    .wr_i          (cnu_out),
-    .ecc_o         (ecc_report[EccMsg]),
-    .store_err_o   (store_err_msg),
-    .sram_access_o (sram_msg)
+    .clk_i           (clk_engine),
+    .rst_ni          (rst_n),
+    .beat_i          (beat_msg),
+    .rd_data_o       (msg_rd_data),
+    .wr_i            (cnu_out),
+    .ecc_o           (ecc_report[EccMsg]),
+    .store_err_o     (store_err_msg),
+    .store_err_tag_o (store_err_msg_tag),
+    .sram_access_o   (sram_msg)
   );
 
   // The engine reports must be zero while the engine clock is stopped
   `KAO_ASSERT_CLK(EngineReportsIdle, !engine_en && !test_en_i |-> ecc_report[EccPost] == '0 &&
-                  ecc_report[EccMsg] == '0 && store_err_post == '0 && store_err_msg == '0, clk_i,
-                  rst_n)
+                  ecc_report[EccMsg] == '0 && store_err_post == '0 && store_err_msg == '0 &&
+                  !store_err_msg_tag, clk_i, rst_n)
 
   // Convergence and skip
   kao_conv u_conv (

@@ -28,17 +28,19 @@ module kao_msg_tb;
   cmsg_word_t read_data;
   ecc_report_t report;
   logic [Contexts-1:0] store_err;
+  logic store_err_tag;
   logic [1:0] sram_access;
 
   kao_msg u_dut (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .beat_i        (beat),
-    .rd_data_o     (read_data),
-    .wr_i          (write),
-    .ecc_o         (report),
-    .store_err_o   (store_err),
-    .sram_access_o (sram_access)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .beat_i          (beat),
+    .rd_data_o       (read_data),
+    .wr_i            (write),
+    .ecc_o           (report),
+    .store_err_o     (store_err),
+    .store_err_tag_o (store_err_tag),
+    .sram_access_o   (sram_access)
   );
 
   always #5 clk = ~clk;
@@ -56,12 +58,14 @@ module kao_msg_tb;
   logic [StoreW-1:0] flipped[MsgDepth];
   ecc_report_t report_due[int];
   logic [Contexts-1:0] store_err_due[int];
+  logic store_err_tag_due[int];
   int unsigned check_index;
   int unsigned flips;
   int unsigned silent_flips;
   int unsigned data_flips;
   int unsigned bad_reads;
   int unsigned reports;
+  int unsigned tagged_reports[2];
 
   task automatic check(bit condition, string message);
     checks++;
@@ -129,6 +133,7 @@ module kao_msg_tb;
       beat.kind = ($urandom % 4 == 0) ? beat_kind_e'(1 + $urandom % 3) : BeatLayer;
       beat.first = 1'($urandom % 2);
       beat.zero_msg = $urandom % 4 == 0;
+      beat.iter_tag = 1'($urandom % 2);
       beat.ctx = 1'($urandom % 2);
       beat.layer = LayerW'($urandom);
       beat.col = ColW'($urandom);
@@ -147,13 +152,15 @@ module kao_msg_tb;
 
   // Check the outputs of the last cycle, then apply its write to the model
   // The data goes on as read, flips included, and a failing read is reported
-  // two cycles after its data with the word address {ctx, layer}.
+  // two cycles after its data with the word address {ctx, layer} and the
+  // iteration tag of the beat that read it.
   task automatic check_cycle(beat_t last_beat, cnu_out_t last_write);
     logic first_beat;
     logic read_en;
     logic [MsgAddrW-1:0] read_addr;
     ecc_report_t report_expected;
     logic [Contexts-1:0] store_err_expected;
+    logic store_err_tag_expected;
     first_beat = last_beat.valid && last_beat.kind == BeatLayer && last_beat.first;
     read_en = first_beat && !last_beat.zero_msg;
     read_addr = address(last_beat.ctx, last_beat.layer);
@@ -169,17 +176,26 @@ module kao_msg_tb;
       report_expected.addr = EccAddrW'(read_addr);
       report_due[check_index+ReportDelay] = report_expected;
       store_err_due[check_index+ReportDelay] = Contexts'(1) << last_beat.ctx;
+      store_err_tag_due[check_index+ReportDelay] = last_beat.iter_tag;
       bad_reads++;
     end
     report_expected = report_due.exists(check_index) ? report_due[check_index] : '0;
     store_err_expected = store_err_due.exists(check_index) ? store_err_due[check_index] : '0;
+    store_err_tag_expected = store_err_tag_due.exists(check_index) ?
+        store_err_tag_due[check_index] : 1'b0;
     report_due.delete(check_index);
     store_err_due.delete(check_index);
-    if (report != '0) reports++;
+    store_err_tag_due.delete(check_index);
+    if (report != '0) begin
+      reports++;
+      tagged_reports[store_err_tag]++;
+    end
     check(report === report_expected, $sformatf("report %p, expected %p", report,
           report_expected));
     check(store_err === store_err_expected, $sformatf("store_err %b, expected %b", store_err,
           store_err_expected));
+    check(store_err_tag === store_err_tag_expected, $sformatf(
+          "store_err_tag %b, expected %b", store_err_tag, store_err_tag_expected));
     check_index++;
     check(read_data === cmsg_word_t'(expected), $sformatf(
           "read data of ctx %0d layer %0d differs", last_beat.ctx, last_beat.layer));
@@ -244,6 +260,7 @@ module kao_msg_tb;
     data_flips = 0;
     bad_reads = 0;
     reports = 0;
+    tagged_reports = '{0, 0};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     beat = '0;
@@ -288,6 +305,7 @@ module kao_msg_tb;
     check(report === '0 && store_err === '0, "report before the first read");
     report_due.delete();
     store_err_due.delete();
+    store_err_tag_due.delete();
 
     $display("random reads and writes for %0d cycles, clean for the first %0d", Cycles,
              CleanCycles);
@@ -307,6 +325,7 @@ module kao_msg_tb;
         expected = '0;
         report_due.delete();
         store_err_due.delete();
+        store_err_tag_due.delete();
         @(negedge clk);
         check_cycle(beat, write);
       end
@@ -336,8 +355,11 @@ module kao_msg_tb;
     check(report_due.size() == 0, "reports never appeared");
     $display("%0d flips (%0d in data, %0d leaving parity even), %0d failing reads, %0d reports",
              flips, data_flips, silent_flips, bad_reads, reports);
+    $display("%0d reports with iteration tag 0, %0d with tag 1", tagged_reports[0],
+             tagged_reports[1]);
     if (Flips) begin
       check(bad_reads > 50 && silent_flips > 0 && data_flips > 0, "too few flips or failing reads");
+      check(tagged_reports[0] > 10 && tagged_reports[1] > 10, "too few reports of either tag");
     end else begin
       check(reports == 0, "report in a run without flips");
     end

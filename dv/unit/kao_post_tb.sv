@@ -68,6 +68,7 @@ module kao_post_tb;
   ecc_report_t msg_report;
   logic [Contexts-1:0] post_store_err;
   logic [Contexts-1:0] msg_store_err;
+  logic msg_store_err_tag;
 
   kao_post u_post (
       .clk_i         (clk),
@@ -94,14 +95,15 @@ module kao_post_tb;
   );
 
   kao_msg u_msg (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .beat_i       (beat),
-      .rd_data_o    (msg_rd_data),
-      .wr_i         (cnu_out),
-      .ecc_o        (msg_report),
-      .store_err_o  (msg_store_err),
-      .sram_access_o(sram_msg)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .beat_i         (beat),
+      .rd_data_o      (msg_rd_data),
+      .wr_i           (cnu_out),
+      .ecc_o          (msg_report),
+      .store_err_o    (msg_store_err),
+      .store_err_tag_o(msg_store_err_tag),
+      .sram_access_o  (sram_msg)
   );
 
   // Reference state
@@ -925,7 +927,9 @@ module kao_post_tb;
       if (post_store_err !== store_err_expected) begin
         fail($sformatf("store_err_o %b, expected %b", post_store_err, store_err_expected), cycle);
       end
-      if (msg_report !== '0 || msg_store_err !== '0) fail("report of the message store", cycle);
+      if (msg_report !== '0 || msg_store_err !== '0 || msg_store_err_tag !== 1'b0) begin
+        fail("report of the message store", cycle);
+      end
       if (post_report != '0) report_cycles++;
       if (post_report.uncorrectable > 1) multi_reports++;
       flagged_contexts |= post_store_err;

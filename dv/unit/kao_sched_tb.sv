@@ -34,6 +34,9 @@ module kao_sched_tb;
   logic solve_done;
   logic solve_done_ctx;
   logic [Contexts-1:0] store_err;
+  logic [Contexts-1:0] msg_store_err;
+  logic msg_store_err_tag;
+  logic [Contexts-1:0] drop_flag;
   logic result_valid;
   win_result_t result;
   logic result_ready;
@@ -71,6 +74,9 @@ module kao_sched_tb;
       .solve_done_i       (solve_done),
       .solve_done_ctx_i   (solve_done_ctx),
       .store_err_i        (store_err),
+      .msg_store_err_i    (msg_store_err),
+      .msg_store_err_tag_i(msg_store_err_tag),
+      .drop_i             (drop_flag),
       .debug_i            (debug),
       .record_free_i      (record_free),
       .result_valid_o     (result_valid),
@@ -288,6 +294,30 @@ module kao_sched_tb;
   longint last_verdict_cycle[Contexts];
   int verdict_iteration;
 
+  // Failing message reads, planned by context, leg and iteration
+  // kao_msg reports a read 3 cycles after its beat. The drop flag of kao_conv rises with a
+  // converged verdict and falls after the write-back of the first injection beat.
+  localparam int MsgReportDelay = 3;
+  typedef struct {
+    longint due;
+    int ctx;
+    bit tag;
+    int iteration;
+    bit abandoned;
+  } msg_report_t;
+  msg_report_t msg_queue[$];
+  msg_report_t msg_shown;
+  bit msg_shown_valid;
+  int msg_fail_ctx;
+  int msg_fail_leg;
+  int msg_fail_iteration;
+  bit msg_expect_flag[Contexts];
+  longint drop_flag_clear_at[Contexts];
+  int msg_reports_kept;
+  int msg_reports_ahead;
+  int msg_abandoned_before;
+  int msg_abandoned_after;
+
   // Unit in progress
   bit unit_open;
   beat_t unit_beat;
@@ -423,6 +453,23 @@ module kao_sched_tb;
       unit_beat = beat;
     end
 
+    // Fail the message read of the planned iteration
+    // An iteration after the converged one of its leg is abandoned, so its reads must not
+    // flag the window.
+    if (beat.first && !beat.zero_msg && ctx == msg_fail_ctx && leg_seen[ctx] - 1 == msg_fail_leg &&
+        iteration_seen[ctx] - 1 == msg_fail_iteration) begin
+      msg_report_t report;
+      int converged_at;
+      converged_at = converge_at[ctx][leg_seen[ctx]-1];
+      report.due = longint'(cycle) + MsgReportDelay;
+      report.ctx = ctx;
+      report.tag = beat.iter_tag;
+      report.iteration = iteration_seen[ctx] - 1;
+      report.abandoned = converged_at >= 0 && report.iteration > converged_at;
+      msg_queue.push_back(report);
+      if (!report.abandoned) msg_expect_flag[ctx] = 1'b1;
+    end
+
     check(beat.last == (int'(beat.beat) == int'(geom[ctx].row_beats[row]) - 1), "last flag");
     check(beat.zero_msg == (iteration_seen[ctx] == 1), "zero_msg flag");
     check(beat.iter_tag == ((iteration_seen[ctx] - 1) % 2 == 1), "iter_tag flag");
@@ -506,6 +553,7 @@ module kao_sched_tb;
       end
       unit_open = 1'b1;
       if (beat.kind == BeatInject) begin
+        drop_flag_clear_at[ctx] = longint'(cycle) + Latency;
         expect_fallback[ctx] = 1'b0;
         if (leg_seen[ctx] > 0 && !any_solution(
                 ctx, leg_seen[ctx]
@@ -614,6 +662,17 @@ module kao_sched_tb;
         end
       end
 
+      // Count the paths of the message report shown in this cycle
+      if (msg_shown_valid) begin
+        if (msg_shown.abandoned) begin
+          if (drop_flag[msg_shown.ctx]) msg_abandoned_after++;
+          else msg_abandoned_before++;
+        end else begin
+          msg_reports_kept++;
+          if (verdicts_sent[msg_shown.ctx] < msg_shown.iteration) msg_reports_ahead++;
+        end
+      end
+
       // Verdict seen by the sequencer in this cycle
       if (verdict_valid) begin
         verdicts_sent[verdict_ctx]++;
@@ -648,6 +707,7 @@ module kao_sched_tb;
           verdict_converged <= verdict.iteration == converge_at[verdict.ctx][verdict.leg];
           if (verdict.iteration == converge_at[verdict.ctx][verdict.leg]) begin
             verdict_score <= '0;
+            drop_flag[verdict.ctx] <= 1'b1;
           end else begin
             // Draw small scores so that ties are frequent
             automatic
@@ -662,6 +722,22 @@ module kao_sched_tb;
           verdict_leg <= verdict.leg;
           verdict_iteration <= verdict.iteration;
         end
+      end
+
+      // Drop flag and message report of the next cycle
+      for (int c = 0; c < Contexts; c++) begin
+        if (drop_flag_clear_at[c] == longint'(cycle)) begin
+          drop_flag[c] <= 1'b0;
+        end
+      end
+      msg_store_err <= '0;
+      msg_store_err_tag <= 1'b0;
+      msg_shown_valid = 1'b0;
+      if (msg_queue.size() > 0 && msg_queue[0].due <= longint'(cycle) + 1) begin
+        msg_shown = msg_queue.pop_front();
+        msg_shown_valid = 1'b1;
+        msg_store_err[msg_shown.ctx] <= 1'b1;
+        msg_store_err_tag <= msg_shown.tag;
       end
 
       solve_done <= 1'b0;
@@ -888,6 +964,34 @@ module kao_sched_tb;
     @(negedge clk);
   endtask
 
+  // Run one window per context with a failing message read in one planned iteration
+  // The flag is expected exactly when that iteration ran and was not abandoned.
+  task automatic run_msg_error(int ctx, int index, int leg, int iteration, int iterations, int legs,
+                               bit converges);
+    win_result_t window_result;
+    if (leg == 0) begin
+      set_plan(0, converges ? 2 : -1, -1, -1);
+      set_plan(1, converges ? 2 : -1, -1, -1);
+    end
+    msg_fail_ctx = ctx;
+    msg_fail_leg = leg;
+    msg_fail_iteration = iteration;
+    msg_expect_flag = '{1'b0, 1'b0};
+    fork
+      offer(0, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    join
+    for (int c = 0; c < Contexts; c++) begin
+      wait_result(c, window_result);
+      $display("ctx %0d failing read in leg %0d iteration %0d: flag expected %b", ctx, leg,
+               iteration, msg_expect_flag[c]);
+      check_result(c, window_result, iterations, legs, converges, 1'b0, 1'b0, 1'b0,
+                   msg_expect_flag[c]);
+    end
+    msg_fail_ctx = -1;
+    repeat (20) @(negedge clk);
+  endtask
+
   initial begin
     win_result_t result_x;
     win_result_t result_z;
@@ -918,6 +1022,17 @@ module kao_sched_tb;
     solve_done = 1'b0;
     solve_done_ctx = 1'b0;
     store_err = '0;
+    msg_store_err = '0;
+    msg_store_err_tag = 1'b0;
+    drop_flag = '0;
+    msg_shown_valid = 1'b0;
+    msg_fail_ctx = -1;
+    msg_fail_leg = -1;
+    msg_fail_iteration = -1;
+    msg_reports_kept = 0;
+    msg_reports_ahead = 0;
+    msg_abandoned_before = 0;
+    msg_abandoned_after = 0;
     result_ready = 1'b1;
     debug = 1'b0;
     record_free = '1;
@@ -926,6 +1041,8 @@ module kao_sched_tb;
       drop[c] = 1'b0;
       dropping[c] = 1'b0;
       drop_clear_at[c] = -1;
+      drop_flag_clear_at[c] = -1;
+      msg_expect_flag[c] = 1'b0;
       last_issue[c] = -1;
       last_verdict_cycle[c] = -1;
       deadline_from[c] = -1;
@@ -1329,6 +1446,42 @@ module kao_sched_tb;
         end
       end
     end
+
+    // Message-store errors by iteration
+    // X and Z run the same plan side by side, so that an iteration issues ahead of each
+    // verdict, and the read of one planned iteration of one context fails.
+    $display("test 13: message-store errors of kept and abandoned iterations");
+    params.sol_count  = SolW'(1);
+    params.leg_limit  = LegW'(1);
+    params.leg_cap[0] = CapW'(6);
+    for (int ctx = 0; ctx < Contexts; ctx++) begin
+      for (int iteration = 0; iteration < 4; iteration++) begin
+        run_msg_error(ctx, 40 + 4 * ctx + iteration, 0, iteration, 3, 1, 1'b1);
+      end
+    end
+
+    $display("test 13b: message-store errors in a restart leg");
+    params.leg_limit  = LegW'(2);
+    params.leg_cap[0] = CapW'(2);
+    params.leg_cap[1] = CapW'(6);
+    for (int iteration = 1; iteration < 3; iteration++) begin
+      set_plan(0, -1, 1, -1);
+      set_plan(1, -1, 1, -1);
+      run_msg_error(iteration % 2, 50 + iteration, 1, iteration, 4, 2, 1'b1);
+    end
+
+    $display("test 13c: a message-store error in the last iteration of an unconverged leg");
+    params.leg_limit  = LegW'(1);
+    params.leg_cap[0] = CapW'(3);
+    run_msg_error(0, 53, 0, 2, 3, 1, 1'b0);
+
+    $display("message reports: %0d kept, %0d of them ahead of a verdict", msg_reports_kept,
+             msg_reports_ahead);
+    $display("abandoned message reports: %0d before the verdict, %0d after it",
+             msg_abandoned_before, msg_abandoned_after);
+    check(msg_reports_kept > 0 && msg_reports_ahead > 0, "no message report waited for a verdict");
+    check(msg_abandoned_before > 0 && msg_abandoned_after > 0,
+          "abandoned message reads not seen both before and after the converged verdict");
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");

@@ -28,13 +28,12 @@ This is release 1.2 of kaolin-bpd (VERSION 0x0001_0002). It protects every store
 - With the last-round flag clear, the readout beat may come up to 613 cycles (one round and the pacing jitter of 80 cycles) after the first beat of the last syndrome round. The DEADLINE reset value is now 3,420 cycles (3,500 before), which takes up to 80 cycles from the decoding time of each window.
 - The debug allowance in the deadline share of a later window follows the DEBUG sample of the window ahead of it, not the present CTRL.DEBUG.
 
-The closure runs of this release used the RTL of commit cae7f26: `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"`. Later commits change the testbench, the simulation-only injection task of the RAM models, the scripts and the documents, and nothing that is synthesized. All three performance targets are met for every code, with commit latencies 2 cycles longer than in release 1.1 because of the read stage of the detector FIFO check. The full-size top meets the clock before placement with +76.7 ps at the slow corner. `bash .ci/run` passed on the tree of this release (commit 70ea210) in 1,118 s on 6 cores of a shared machine, and on commit f8f45cf, which lacks the strengthened store tests and their two new entries, in 2,485 s (41 minutes) on 2 cores.
+The closure runs of this release used the RTL of commit cae7f26: `make synth` of the full-size top, `make pnr PNR_LANES=1 PNR_STOP=grt` with the gate-level runs of its netlist, and `make targets TARGETS_CODES="bb72 bb108 hgp"`. Later commits change the testbench, the simulation-only injection task of the RAM models, the scripts and the documents. The only synthesized change since is the store-error path of kao_msg and kao_sched, which drops the window flag of a message read made by an abandoned iteration, and no synthesis or layout run covers it. All three performance targets are met for every code, with commit latencies 2 cycles longer than in release 1.1 because of the read stage of the detector FIFO check. The full-size top meets the clock before placement with +76.7 ps at the slow corner. `bash .ci/run` passed on the tree of this release (commit 70ea210) in 1,118 s on 6 cores of a shared machine, and on commit f8f45cf, which lacks the strengthened store tests and their two new entries, in 2,485 s (41 minutes) on 2 cores.
 
 The release does not meet every figure. The Known issues section of Verification lists each miss with its best figure. The main ones are:
 
 - The 1-lane layout fails hold after global routing, by -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 input ports to the flops of kao_dma, where the input port budget does not cover the insertion delay of the clock tree. Its setup slack is +0.3 ps at WC, with no overflow and both power-grid checks passing. No routed layout of this release exists, because detailed routing of the 1-lane top needs more than the machine's 24 GB and was not attempted.
 - The full-size top has a hold slack of -1.6 ps at the fast corner before placement, before any hold repair, and its worst setup path (+76.7 ps) runs through the new SECDED encoder of the relay solution stores with no wire delay counted.
-- A message-store read of an iteration that is abandoned after its window converged can flag the window STORE_ERR, because kao_msg cannot tell that the iteration was dropped. The architecture asks that such a read flag no window.
 
 ## Release 1.1
 
