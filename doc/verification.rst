@@ -428,7 +428,7 @@ Coverage
 Mutants
 ~~~~~~~
 
-The mutant table ``dv/mutants/table.tsv`` holds 74 deliberate test bugs, numbered 1 to 80. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 37 in control logic and 37 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+The mutant table ``dv/mutants/table.tsv`` holds 76 deliberate test bugs, numbered 1 to 82. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 38 in control logic and 38 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
 When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag (``draw.py --since 483c7fd --count 8``), 4 in control logic and 4 in the datapath, and committed before they ran. All eight were killed by their unit tests, first alone (``run.py --only 35,...,42``) and then in every ``bash .ci/run`` since. Rows 43 to 48 were drawn from the lines of the early line-store controls of kao_post, the column-set walk of kao_sched_steer and the per-slot table writes of the checker (``draw.py --since d602327 --count 6 --seed 15``) and committed before they ran. All six were killed, rows 43, 44 and 46 to 48 first alone, and all six in ``bash .ci/run`` on commit 423f058, where ``make mutants`` took 807 s with 2 jobs. Row 45 falls in the decode that checks the walked column sets in simulation (``SetsSettled``), not in the design, so its kill shows that the kao_sched unit test runs that check and says nothing about the design.
 
@@ -449,6 +449,8 @@ The row's test is now the unit test ``sched``. Its test 12 raises the deadline, 
 Rows 62 and 65, drawn from the store protection lines, passed their first tests. Row 65 (kao_msg, the reset value of ``data_valid_q``) passed ``post``. The mutant checks the store's read register in the first cycle after reset although no beat read it, and in silicon that register holds whatever the store held at power-up, so it can raise a false report. The ``msg`` test now writes a word, flips its lane 0 parity bit through the backdoor and reads it while the reset is held, at the first reset and at the mid-traffic reset. It then checks that no report and no ``store_err_o`` pulse appear before the first real read. The row's test is now ``msg``. ``run.py --only 65 --parallel 1 --jobs 2`` killed the mutant in 6 s on the first fill cycle after the release, and the unchanged ``msg`` passed in 41 s. The mid-traffic reset alone also kills it.
 
 Row 62 (kao_window_patch, the reset value of ``select_full_q``) is proved equivalent by ``dv/mutants/kao_window_patch.eqy`` at 2 lanes. The flag is read only while ``select_valid_q`` is set, and every walk step that sets ``select_valid_q`` also loads the flag. The proof starts both designs from their reset values and leaves the select flags, the selected word and the y shifter unmatched, so the partition of ``shift_y_q`` carries the reset state of the select stage. ``run.py --only 62 --parallel 1 --jobs 2`` proved it in 30 s with 2 jobs at a peak of 97 MB. The proof fails when the first ``||`` of the flag's load is changed to ``&&`` (the row 63 mutant) and when the reset value of ``select_valid_q`` is changed to 1.
+
+Rows 81 and 82 were drawn from the lines that drop the flag of a message read made by an abandoned iteration (``draw.py --since 109cd85 --count 1 --line rtl/kao_sched.sv:486``) and committed before they ran. The named line is the filter that discards a pulse under the drop flag. ``run.py --only 81,82 --build build/mut --parallel 1 --jobs 2`` killed both in 165 s without ccache. Row 81 (kao_msg, the reset value of ``store_err_tag_o``) failed ``post`` in the first cycle after reset. Row 82 (``&&`` to ``||`` in that filter) failed ``sched`` in its first window, because every cycle without the drop flag then holds an error. The abandoned-iteration cases of test 13 were shown to fail in scratch copies of the tree: with each message-store pulse ORed straight into the STORE_ERR bit, three windows of tests 13 and 13b were flagged although their failing read was abandoned, and with the drop-flag filter removed, ``MsgErrNotHeldAtResult`` fired.
 
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53, 55, 62 and 65 have run alone with ``run.py --only``.
 

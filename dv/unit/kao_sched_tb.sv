@@ -983,8 +983,8 @@ module kao_sched_tb;
     join
     for (int c = 0; c < Contexts; c++) begin
       wait_result(c, window_result);
-      $display("ctx %0d failing read in leg %0d iteration %0d: flag expected %b", ctx, leg,
-               iteration, msg_expect_flag[c]);
+      $display("ctx %0d with a failing read of ctx %0d in leg %0d iteration %0d: flag expected %b",
+               c, ctx, leg, iteration, msg_expect_flag[c]);
       check_result(c, window_result, iterations, legs, converges, 1'b0, 1'b0, 1'b0,
                    msg_expect_flag[c]);
     end
