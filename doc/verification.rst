@@ -151,7 +151,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``ecc_fifo_twice``
      - ``bb72_x`` in the operating mode with data bit 3 (row 0, lane 3, a detector that X decodes) flipped in the FIFO word of X round 9 right after the write. Windows 1 and 2 both load the round. A corrected word is not written back and counts again at every read (see Store errors in the interface chapter), so CNT_ECC_CORR must be 2, CNT_ECC_UNCORR 0, and every beat must match the model's run without the flip
    * - ``ecc_prior``
-     - ``bb72_x`` in the operating mode with bit 5 of the lane-0 prior flipped in the X prior word of a used column (one with a base entry) over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The column is the used one that comes last in the injection order, and it must not be among the first two. The prior of that lane must be non-zero, so an uncorrected read would inject a different posterior. The pass reads the word once, so CNT_ECC_CORR must be 1, and the frames must match the model's run without the flip
+     - ``bb72_x`` in the operating mode with one prior bit flipped in the X prior word of a used column (one with a base entry) from the second beat of the leg-0 injection pass of X window 2 until the commit read of that window starts. Every pass of the window reads the word once, so CNT_ECC_CORR must equal the number of passes, which must be one injection pass per leg and one solution pass per solution of the model's run. The bit is chosen when the injection order is known. Columns are tried from the end of the order down to its third column, and the first column, lane and bit for which the model, decoding the window with the flipped prior, gives a different beat of that window are taken. The beats must match the model's run without the flip
    * - ``ecc_strength``
      - The same for the sign bit of lane 0 in the Z strength word of a used column, in the set of the second restart injection pass of Z, read once by that pass
    * - ``ecc_obs``
@@ -171,7 +171,9 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``store_err_post``
      - ``bb72_x`` in debug mode with the sign of one posterior of round 1 flipped in its bank when the first solution pass of an X window starts, after convergence. A model run before the stream gives the window, the first from window 2 on that has a solution, has a window after it and commits a 1 in round 1 whose loss changes the forwarded residual (X window 3 in ``bb72_x``), and the column lanes of round 1 where it commits such a 1. Of these the test takes the one whose column comes last in the injection order. The flip turns the committed 1 into a 0, so the false solution is lighter than the true one and stays the best when a restart leg finds the true one. The window must be flagged and unconverged, and CNT_ECC_UNCORR must count the solution-pass read and, when a restart leg follows, the read of its injection pass. The residual that the window forwards into the next window must be non-zero, and the next window must match the model
    * - ``store_err_msg``
-     - ``bb72_x`` in debug mode with one lane's parity broken in the message word of the first layer of X window 1 or later, at the first iteration after the first in leg 0. The test counts windows by their leg-0 injection passes, so no X window up to the flipped one may be skipped. The read counts once in CNT_ECC_UNCORR. The window may be flagged, and must be when the model's leg 0 runs that iteration
+     - ``bb72_x`` in debug mode with a data bit of lane 2 flipped in the message word of the first layer of an X window, as the second iteration of leg 0 reads it. A model run before the stream gives the window, the first from window 1 on whose leg 0 runs at least two iterations, so the read feeds the window. The test counts windows by their leg-0 injection passes, so no X window up to the flipped one may be skipped. The read counts once in CNT_ECC_UNCORR. The window must be flagged and no other window may be
+   * - ``store_err_msg_abandoned``
+     - The same flip at the read of the iteration that follows the converging iteration of leg 0, which issues ahead of the converged verdict and is abandoned. A model run before the stream gives the X windows, from window 1 on, whose leg 0 converges. The flip is made in the first of them in which that iteration issues before the solution pass. The next leg and the next window start with zero messages and write the word before any other read. CNT_ECC_UNCORR must be 1 and ECC_LOG and IRQ_STATUS.STORE_ERR must show the error. No window may be flagged, the window must be converged with the leg-0 iteration count of the model, and every beat must match the model
    * - ``store_err_prior``
      - ``bb72_x`` in debug mode with two check bits of one segment of the X prior word of the last column in injection order flipped over the leg-0 injection pass of X window 2, and restored 8 cycles after the pass. The pass reads the word once, so CNT_ECC_UNCORR must be 1. X window 2 must be flagged and no other window may be
    * - ``store_err_strength``
@@ -1122,10 +1124,10 @@ This list holds every missed target, every check that was not run or did not fin
 * The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
-* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
+* The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
 * The CI run time on 2 cores is shown on commit f8f45cf, not on the final tree. ``bash .ci/run`` there took 2,485 s (41 minutes) on 2 cores given by ``taskset`` while other jobs shared the machine. Commit 70ea210 adds the strengthened store tests and two new entries of a few seconds each, and it passed on 6 cores in 1,118 s (see CI run time).
 * The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
-* A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
+* A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does. ``store_err_msg_abandoned`` fails on it, because X window 1 of ``bb72_x`` is flagged STORE_ERR and escalated after its leg 0 converged in 2 iterations and the abandoned third iteration read the flipped word. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.

@@ -1041,7 +1041,8 @@ module kao_tb_top;
       "ecc_fifo", "ecc_check_bit", "ecc_fifo_twice", "ecc_prior", "ecc_strength", "ecc_obs",
           "ecc_solution", "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo",
           "store_err_fifo_data", "store_err_obs", "store_err_obs_ring_off", "store_err_last",
-          "store_err_prior", "store_err_strength", "store_err_line_post", "store_err_line_msg":
+          "store_err_prior", "store_err_strength", "store_err_line_post", "store_err_line_msg",
+          "store_err_msg_abandoned":
       test_store_error(test_name);
 `endif
       default: tb_error($sformatf("unknown test %s", test_name));

@@ -643,9 +643,13 @@ int unsigned post_cols[$];
 int unsigned post_lanes[$];
 int unsigned post_bank;
 int unsigned post_reads = 1;
-int unsigned msg_window;
+int msg_window = -1;
 int unsigned msg_layer;
 int unsigned msg_iteration;
+int unsigned prior_passes;
+int msg_choice_windows[$];
+int unsigned msg_choice_iterations[$];
+kao_tb_case store_case;
 int line_windows[Bases];
 bit line_addresses[int];
 
@@ -673,7 +677,7 @@ function automatic bit choose_store_error(string name, kao_tb_case tcase);
   store_lane = 2;
   case (name)
     "ecc_obs", "ecc_solution", "store_err_best", "store_err_obs", "store_err_obs_ring_off",
-        "store_err_post": begin
+        "store_err_post", "store_err_msg", "store_err_msg_abandoned": begin
       preview = preview_case(tcase);
       if (preview == null) return 0;
     end
@@ -789,10 +793,205 @@ function automatic bit choose_store_error(string name, kao_tb_case tcase);
       store_col = -1;
       store_lane = -1;
     end
+
+    // The second iteration of leg 0 in the first X window from window 1 on that runs it. The
+    // first iteration does not converge, since the flip comes after it, so the read feeds the window.
+    "store_err_msg": begin
+      msg_choice_windows.delete();
+      msg_choice_iterations.delete();
+      for (int unsigned window = 1; window < preview.windows[0].size(); window++) begin
+        kao_window_state state;
+        state = preview.windows[0][window];
+        if (state.status[29]) break;
+        if (state.leg_iterations.size() > 0 && state.leg_iterations[0] >= 2) begin
+          msg_choice_windows.push_back(window);
+          msg_choice_iterations.push_back(1);
+          break;
+        end
+      end
+      if (msg_choice_windows.size() == 0) begin
+        tb_error("no X window from window 1 on runs a second iteration in leg 0");
+        return 0;
+      end
+    end
+
+    // The iteration after the converging one in every X window whose leg 0 converges. It is
+    // abandoned wherever it issues ahead of the verdict, which the run shows.
+    "store_err_msg_abandoned": begin
+      msg_choice_windows.delete();
+      msg_choice_iterations.delete();
+      for (int unsigned window = 1; window < preview.windows[0].size(); window++) begin
+        kao_window_state state;
+        state = preview.windows[0][window];
+        if (state.status[29]) break;
+        if (state.leg_iterations.size() > 0 && state.leg_unsat[0] < 0) begin
+          msg_choice_windows.push_back(window);
+          msg_choice_iterations.push_back(state.leg_iterations[0]);
+        end
+      end
+      if (msg_choice_windows.size() == 0) begin
+        tb_error("no X window from window 1 on converges in leg 0");
+        return 0;
+      end
+      tb_note($sformatf("%0d X windows converge in leg 0", msg_choice_windows.size()));
+    end
     default: ;
   endcase
   return 1;
 endfunction
+
+// Decode X windows 0 to k of the case with one prior changed in window k, as every pass of the
+// window reads it when the flip is held over the window and not corrected
+function automatic kao_window_state decode_with_prior(int unsigned k, int unsigned col,
+                                                      int unsigned lane, int value);
+  kao_model trial = new();
+  int unsigned index;
+  int loaded;
+  logic [31:0] beats[$];
+  string why;
+  if (trial.load_image(store_case.image, index) != 0) return null;
+  trial.start_run();
+  foreach (store_case.lines[n]) begin
+    trial.push_beat(store_case.lines[n].data, 16'(store_case.lines[n].round),
+                    store_case.lines[n].basis, store_case.lines[n].final_flag,
+                    store_case.lines[n].last_flag);
+  end
+  trial.stop();
+  loaded = trial.cfg[0].prior[col][lane];
+  for (int unsigned window = 0; window <= k; window++) begin
+    bit ok;
+    if (window == k) trial.cfg[0].prior[col][lane] = value;
+    ok = trial.predict_window(0, window, '0, 0, beats, why);
+    if (window == k) trial.cfg[0].prior[col][lane] = loaded;
+    if (!ok) return null;
+  end
+  return trial.windows[0][k];
+endfunction
+
+// Choose a prior bit whose uncorrected reads change a beat of X window k. Columns are tried from
+// the end of the injection order down to its third column, lanes with a committed 1 first and
+// high bits first.
+function automatic bit choose_prior_flip(int unsigned order[$], int unsigned k, output int col,
+                                         output tb_bits_t bits);
+  kao_model preview = preview_case(store_case);
+  kao_window_state clean;
+  int unsigned lanes[$];
+  col = -1;
+  if (preview == null || preview.windows[0].size() <= k) return 0;
+  clean = preview.windows[0][k];
+  if (clean.status[29] || clean.solutions == 0) begin
+    tb_error($sformatf("X window %0d is skipped or finds no solution", k));
+    return 0;
+  end
+
+  for (int position = int'(order.size()) - 1; position >= 2; position--) begin
+    int unsigned j;
+    j = order[position];
+    if (!column_used(preview, 0, j)) continue;
+
+    // Put the lanes with a committed 1 first
+    lanes.delete();
+    for (int unsigned c = 0; c < preview.cfg[0].z; c++) begin
+      bit one;
+      one = 0;
+      for (int unsigned q = 0; q < WinRounds; q++) one |= clean.hard[q][j][c];
+      if (one) lanes.push_front(c);
+      else lanes.push_back(c);
+    end
+
+    // Try each bit of each lane
+    foreach (lanes[index]) begin
+      for (int bit_index = PriorW - 1; bit_index >= 0; bit_index--) begin
+        int unsigned c;
+        int loaded;
+        int wrong;
+        kao_window_state trial;
+        c = lanes[index];
+        loaded = preview.cfg[0].prior[j][c];
+        wrong = loaded ^ (1 << bit_index);
+        trial = decode_with_prior(k, j, c, wrong);
+        if (trial == null) begin
+          tb_error($sformatf("X window %0d cannot be decoded with a changed prior", k));
+          return 0;
+        end
+        if (trial.status == clean.status && trial.beats == clean.beats) continue;
+        col = j;
+        store_lane = c;
+        bits = flip_bits(PriorW * c + bit_index);
+        tb_note($sformatf("prior of X column %0d lane %0d: %0d, read as %0d without correction, X window %0d then gives status 0x%08h and %0d beats for 0x%08h and %0d",
+                          j, c, loaded, wrong, k, trial.status, trial.beats.size(), clean.status,
+                          clean.beats.size()));
+        return 1;
+      end
+    end
+  end
+  tb_error($sformatf("no single prior error of X window %0d changes a beat", k));
+  return 0;
+endfunction
+
+// Flip one prior bit from the second beat of the leg-0 injection of X window k until its commit
+// read starts, so that every pass of the window reads it. The commit read comes after the last
+// pass of the window and before window k + 1 is taken. Windows are counted by their leg-0
+// injection passes.
+task automatic flip_prior_over_window(int unsigned k, output int flipped_addr, output int col);
+  int unsigned order[$];
+  int unsigned columns[$];
+  int unsigned set;
+  int unsigned cursor;
+  longint unsigned start;
+  tb_bits_t bits;
+  bit found;
+  bit committing = 0;
+  flipped_addr = -1;
+  col = -1;
+  prior_passes = 0;
+
+  // Learn the injection order and choose the bit
+  wait_pass(0, BeatInject, 0, found);
+  if (!found) return;
+  follow_pass(0, BeatInject, order, set);
+  if (!choose_prior_flip(order, k, col, bits)) return;
+  repeat (k - 1) begin
+    wait_pass(0, BeatInject, 0, found);
+    if (!found) return;
+    @(negedge clk_i);
+  end
+
+  // Flip the word one beat into the leg-0 injection of window k
+  wait_pass(0, BeatInject, 0, found);
+  if (!found) return;
+  flipped_addr = table_addr(StorePrior, 0, 0, col);
+  if (flipped_addr < 0) return;
+  fork
+    follow_pass(0, BeatInject, columns, set);
+    begin
+      @(negedge clk_i);
+      flip_word(StorePrior, 0, flipped_addr, bits);
+      cursor = solution_reads.size();
+    end
+  join
+  if (columns != order) tb_error("the injection order changed between two passes");
+  prior_passes = 1;
+  tb_note($sformatf("prior word 0x%03h (column %0d) flipped at bits %p in the leg-0 injection of X window %0d",
+                    flipped_addr, col, bits, k));
+
+  // Count the passes up to the commit read, then restore
+  start = cycle;
+  while (!committing && cycle < start + InjectWait) begin
+    @(negedge clk_i);
+    if (u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == 1'b0 &&
+        u_dut.u_sched.beat_o.kind != BeatLayer && u_dut.u_sched.beat_o.first) begin
+      prior_passes++;
+    end
+    while (cursor < solution_reads.size()) begin
+      if (solution_reads[cursor].ctx == 0) committing = 1;
+      cursor++;
+    end
+  end
+  if (!committing) tb_error($sformatf("no commit read of X window %0d", k));
+  flip_word(StorePrior, 0, flipped_addr, bits);
+  tb_note($sformatf("prior word restored at the commit read, after %0d passes", prior_passes));
+endtask
 
 function automatic string store_error_note(string name);
   case (name)
@@ -803,7 +1002,8 @@ function automatic string store_error_note(string name);
     return $sformatf("single data-bit error in row 0 lane %0d of the FIFO word of X round 9, loaded by windows 1 and 2",
                      FifoTwiceLane);
     "ecc_prior":
-    return "single error in a prior word of a used column over the leg-0 injection of X window 2";
+    return {"single error in a prior word of a used column held over every pass of X window 2, ",
+            "in a bit whose uncorrected reads change a beat of the window"};
     "ecc_strength":
     return "single error in a strength word of a used column over the second restart injection of Z";
     "ecc_obs":
@@ -826,8 +1026,11 @@ function automatic string store_error_note(string name);
     return $sformatf("parity error in a posterior of round 1 of X window %0d, flipped at its first solution pass",
                      store_window);
     "store_err_msg":
-    return {"parity error in the message word of the first layer of X window 1 or later, ",
-            "at an iteration after the first"};
+    return $sformatf("parity error in the message word of the first layer of X window %0d, read by iteration %0d of leg 0",
+                     msg_choice_windows[0], msg_choice_iterations[0] + 1);
+    "store_err_msg_abandoned":
+    return {"parity error in the message word of the first layer of an X window, read only by the ",
+            "iteration issued ahead of the converged verdict of leg 0"};
     "store_err_prior": return "double error in a prior word over the leg-0 injection of X window 2";
     "store_err_strength":
     return "double error in a strength word over the second restart injection of Z";
@@ -844,6 +1047,7 @@ task automatic test_store_error(string name);
   cfg_debug = store_error_detected(name);
   if (name == "store_err_obs_ring_off") cfg_ring_size = 0;
   if (!choose_store_error(name, tcase)) return;
+  store_case = tcase;
   tb_note(store_error_note(name));
   fork
     inject_store_error(name);
@@ -885,9 +1089,13 @@ task automatic inject_store_error(string name);
       if (store_addr >= 0) flip_store(StoreFifo, store_addr, store_bits);
     end
 
+    // A prior bit held over every pass of X window 2, chosen so that the window's beats show a
+    // failed correction
+    "ecc_prior": flip_prior_over_window(2, store_addr, store_col);
+
     // Prior words are read by the leg-0 injection of X window 2, strength words by the second
-    // restart injection of Z. The corrected errors take a used column, in lane 0.
-    "ecc_prior", "ecc_strength", "store_err_prior", "store_err_strength": begin
+    // restart injection of Z. ecc_strength takes lane 0 of a used column.
+    "ecc_strength", "store_err_prior", "store_err_strength": begin
       bit strength = name == "ecc_strength" || name == "store_err_strength";
       store_e store = strength ? StoreStrength : StorePrior;
       int unsigned word_width = strength ? StrengthWordW : PriorWordW;
@@ -971,33 +1179,8 @@ task automatic inject_store_error(string name);
       end
     end
 
-    // A message read by a later iteration of leg 0
-    "store_err_msg": begin
-      bit leg0 = 0;
-      bit done = 0;
-      while (!done) begin
-        @(negedge clk_i);
-        if (pass_first(0, BeatInject, 0)) begin
-          msg_window++;
-          msg_iteration = 0;
-          leg0 = 1;
-        end else if (pass_first(0, BeatInject, 1)) begin
-          leg0 = 0;
-        end else if (u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == 1'b0 &&
-                     u_dut.u_sched.beat_o.kind == BeatLayer && u_dut.u_sched.beat_o.first &&
-                     u_dut.u_sched.beat_o.iter_first) begin
-          msg_iteration++;
-          if (leg0 && msg_window >= 2 && !u_dut.u_sched.beat_o.zero_msg) begin
-            msg_layer = u_dut.u_sched.beat_o.layer;
-            sb.allow_store_err(0, msg_window - 1);
-            flip_word(StoreMsg, 0, msg_layer, flip_bits(47 * 2 + 3));
-            tb_note($sformatf("message word %0d flipped at iteration %0d of leg 0 of X window %0d",
-                              msg_layer, msg_iteration, msg_window - 1));
-            done = 1;
-          end
-        end
-      end
-    end
+    // A message read by a chosen iteration of leg 0
+    "store_err_msg", "store_err_msg_abandoned": flip_message(name == "store_err_msg");
 
     // Parity errors in a line store of kao_post, whose index the testbench cannot follow
     "store_err_line_post", "store_err_line_msg": begin
@@ -1008,6 +1191,77 @@ task automatic inject_store_error(string name);
 
     default: tb_error($sformatf("no store error test %s", name));
   endcase
+endtask
+
+// Match the first beat of an iteration of a context
+function automatic bit iteration_first(int unsigned ctx);
+  return u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
+      u_dut.u_sched.beat_o.kind == BeatLayer && u_dut.u_sched.beat_o.first &&
+      u_dut.u_sched.beat_o.iter_first;
+endfunction
+
+// Flip the message word of the first layer as the chosen leg-0 iteration of a chosen X window
+// reads it. Windows are counted by their leg-0 injection passes. The word is not restored,
+// because the next leg and the next window start with zero messages and write it before any
+// other read.
+task automatic flip_message(bit feeds);
+  longint unsigned start = cycle;
+  int window = -1;
+  int target = -1;
+  int unsigned iteration = 0;
+  bit leg0 = 0;
+  msg_window = -1;
+  while (msg_window < 0 && msg_choice_windows.size() > 0 && cycle < start + 4 * InjectWait) begin
+    @(negedge clk_i);
+
+    // Follow the windows and legs of X
+    if (pass_first(0, BeatInject, 0)) begin
+      window++;
+      iteration = 0;
+      leg0 = 1;
+      target = -1;
+      foreach (msg_choice_windows[index]) begin
+        if (msg_choice_windows[index] == window) target = msg_choice_iterations[index];
+      end
+      continue;
+    end
+    if (pass_first(0, BeatInject, 1)) leg0 = 0;
+    if (!leg0 || target < 0) continue;
+
+    // Drop a window whose leg 0 ends before the chosen iteration issues
+    if (pass_first(0, BeatSolve, 0) || pass_first(0, BeatCapture, 0)) begin
+      tb_note($sformatf("X window %0d: leg 0 ended before iteration %0d issued", window,
+                        target + 1));
+      foreach (msg_choice_windows[index]) begin
+        if (msg_choice_windows[index] == window) begin
+          msg_choice_windows.delete(index);
+          msg_choice_iterations.delete(index);
+          break;
+        end
+      end
+      target = -1;
+      continue;
+    end
+    if (!iteration_first(0)) continue;
+
+    // Flip the word that this first beat reads
+    if (iteration == target) begin
+      if (u_dut.u_sched.beat_o.zero_msg) begin
+        tb_error($sformatf("X window %0d: iteration %0d of leg 0 reads no message", window,
+                           iteration + 1));
+        return;
+      end
+      msg_layer = u_dut.u_sched.beat_o.layer;
+      msg_window = window;
+      msg_iteration = iteration;
+      if (feeds) sb.allow_store_err(0, window, 1);
+      flip_word(StoreMsg, 0, msg_layer, flip_bits(47 * 2 + 3));
+      tb_note($sformatf("message word %0d flipped at the read of iteration %0d of leg 0 of X window %0d",
+                        msg_layer, iteration + 1, window));
+    end
+    iteration++;
+  end
+  if (msg_window < 0) tb_error("no chosen iteration of leg 0 issued its first beat");
 endtask
 
 // Check the report of the design after the drain
@@ -1054,18 +1308,21 @@ task automatic check_store_error(string name);
       end
     end
 
-    // Check that an uncorrected flip would change a prior the injection uses
+    // Every pass of the window reads the word once, and a window with a solution has a solution
+    // pass for each solution and an injection pass for each leg
     "ecc_prior": begin
-      int unsigned lane = 0;
+      kao_window_state state;
       store = StorePrior;
       expect_decoded(0, 2);
-      if (store_col < 0 || lane >= model.cfg[0].z || model.cfg[0].prior[store_col][lane] == 0) begin
-        tb_error($sformatf("prior of X column %0d lane %0d is not used, so the flip cannot show",
-                           store_col, lane));
-      end else begin
-        tb_note($sformatf("prior of X column %0d lane %0d: %0d, %0d with the flip", store_col,
-                          lane, model.cfg[0].prior[store_col][lane],
-                          model.cfg[0].prior[store_col][lane] ^ 32));
+      if (store_col < 0 || model.windows[0].size() <= 2) begin
+        tb_error("the prior flip was not placed");
+        return;
+      end
+      state = model.windows[0][2];
+      corrected = prior_passes;
+      if (state.solutions == 0 || prior_passes != state.legs + state.solutions) begin
+        tb_error($sformatf("X window 2: %0d passes seen, the model gives %0d legs and %0d solutions",
+                           prior_passes, state.legs, state.solutions));
       end
     end
     "store_err_prior": begin
@@ -1133,12 +1390,15 @@ task automatic check_store_error(string name);
       flag_first = store_window;
       expect_decoded(0, store_window);
     end
-    "store_err_msg": begin
+    "store_err_msg", "store_err_msg_abandoned": begin
+      if (msg_window < 0) return;
       store = StoreMsg;
       addr = msg_layer;
-      flagged = sb.count_store_err;
-      flag_count = 0;
-      if (msg_window >= 1) expect_decoded(0, msg_window - 1);
+      flagged = name == "store_err_msg";
+      flag_first = msg_window;
+      flag_count = flagged;
+      expect_decoded(0, msg_window);
+      if (name == "store_err_msg_abandoned") check_abandoned(msg_window, msg_iteration);
     end
     "store_err_line_post", "store_err_line_msg": begin
       store = line_store_of(name);
@@ -1180,28 +1440,36 @@ task automatic check_store_error(string name);
                        sb.windows[flag_basis][flag_first].beats[0][30]));
   end
 
-  // An iteration that was abandoned after a converged verdict may or may not flag the window,
-  // so the flag is required only when the leg 0 of the model ran that iteration
-  if (name == "store_err_msg") begin
-    if (sb.count_store_err > 1) tb_error($sformatf("%0d windows flagged", sb.count_store_err));
-    if (msg_window >= 1 && sb.windows[0].size() >= msg_window) begin
-      kao_window_state state = model.windows[0][msg_window-1];
-      bit flagged_window = sb.windows[0][msg_window-1].beats[0][11];
-      if (!flagged_window &&
-          (state.leg_iterations.size() == 0 || state.leg_iterations[0] >= msg_iteration)) begin
-        tb_error($sformatf("X window %0d: not flagged, but leg 0 ran iteration %0d that read the word",
-                           msg_window - 1, msg_iteration));
-      end
-      tb_note($sformatf("X window %0d: STORE_ERR %0b", msg_window - 1, flagged_window));
-    end
-  end
-
   // Only the windows with beats in flight may be flagged
   if (line_test && sb.count_store_err > allowed) begin
     tb_error($sformatf("%0d windows flagged, at most %0d had beats in flight", sb.count_store_err,
                        allowed));
   end
 endtask
+
+// Require a converged, unflagged window whose leg 0 converged at the iteration before the
+// flipped one, so the read belonged to an abandoned iteration
+function automatic void check_abandoned(int unsigned k, int unsigned iteration);
+  logic [31:0] status;
+  if (sb.windows[0].size() <= k) begin
+    tb_error($sformatf("X window %0d never left", k));
+    return;
+  end
+  status = sb.windows[0][k].beats[0];
+  if (!status[25] || status[26] || status[11]) begin
+    tb_error($sformatf("X window %0d: status 0x%08h, expected converged and not flagged", k,
+                       status));
+  end
+  if (status[11]) return;
+  if (model.leg_iteration_count(0, k, 0) != int'(iteration) || model.leg_score(0, k, 0) >= 0) begin
+    tb_error($sformatf("X window %0d: leg 0 ran %0d iterations (score %0d), so iteration %0d was not abandoned",
+                       k, model.leg_iteration_count(0, k, 0), model.leg_score(0, k, 0),
+                       iteration + 1));
+    return;
+  end
+  tb_note($sformatf("X window %0d: status 0x%08h, leg 0 converged after %0d iterations", k, status,
+                    iteration));
+endfunction
 
 // Find the window of the n-th restart injection of a context and require its flag
 task automatic follow_restarts(int unsigned ctx, int unsigned nth, output int window);
