@@ -794,8 +794,7 @@ function automatic bit choose_store_error(string name, kao_tb_case tcase);
       store_lane = -1;
     end
 
-    // The second iteration of leg 0 in the first X window from window 1 on that runs it. The
-    // first iteration does not converge, since the flip comes after it, so the read feeds the window.
+    // Second iteration of leg 0, in the first window that runs one
     "store_err_msg": begin
       msg_choice_windows.delete();
       msg_choice_iterations.delete();
@@ -815,8 +814,7 @@ function automatic bit choose_store_error(string name, kao_tb_case tcase);
       end
     end
 
-    // The iteration after the converging one in every X window whose leg 0 converges. It is
-    // abandoned wherever it issues ahead of the verdict, which the run shows.
+    // Iteration after the converging one, in every window whose leg 0 converges
     "store_err_msg_abandoned": begin
       msg_choice_windows.delete();
       msg_choice_iterations.delete();
@@ -840,8 +838,7 @@ function automatic bit choose_store_error(string name, kao_tb_case tcase);
   return 1;
 endfunction
 
-// Decode X windows 0 to k of the case with one prior changed in window k, as every pass of the
-// window reads it when the flip is held over the window and not corrected
+// Decode X windows 0 to k with one prior of window k changed
 function automatic kao_window_state decode_with_prior(int unsigned k, int unsigned col,
                                                       int unsigned lane, int value);
   kao_model trial = new();
@@ -868,9 +865,8 @@ function automatic kao_window_state decode_with_prior(int unsigned k, int unsign
   return trial.windows[0][k];
 endfunction
 
-// Choose a prior bit whose uncorrected reads change a beat of X window k. Columns are tried from
-// the end of the injection order down to its third column, lanes with a committed 1 first and
-// high bits first.
+// Choose a prior bit whose uncorrected reads change a beat of X window k. The flip lands on the
+// second beat of the injection pass, so the first two columns of the order are not taken.
 function automatic bit choose_prior_flip(int unsigned order[$], int unsigned k, output int col,
                                          output tb_bits_t bits);
   kao_model preview = preview_case(store_case);
@@ -929,10 +925,8 @@ function automatic bit choose_prior_flip(int unsigned order[$], int unsigned k, 
   return 0;
 endfunction
 
-// Flip one prior bit from the second beat of the leg-0 injection of X window k until its commit
-// read starts, so that every pass of the window reads it. The commit read comes after the last
-// pass of the window and before window k + 1 is taken. Windows are counted by their leg-0
-// injection passes.
+// Hold a prior flip from the second beat of the leg-0 injection of X window k to its commit read,
+// which follows the last pass of the window and comes before window k + 1 is taken
 task automatic flip_prior_over_window(int unsigned k, output int flipped_addr, output int col);
   int unsigned order[$];
   int unsigned columns[$];
@@ -1089,8 +1083,7 @@ task automatic inject_store_error(string name);
       if (store_addr >= 0) flip_store(StoreFifo, store_addr, store_bits);
     end
 
-    // A prior bit held over every pass of X window 2, chosen so that the window's beats show a
-    // failed correction
+    // Prior bit held over every pass of X window 2
     "ecc_prior": flip_prior_over_window(2, store_addr, store_col);
 
     // Prior words are read by the leg-0 injection of X window 2, strength words by the second
@@ -1200,10 +1193,8 @@ function automatic bit iteration_first(int unsigned ctx);
       u_dut.u_sched.beat_o.iter_first;
 endfunction
 
-// Flip the message word of the first layer as the chosen leg-0 iteration of a chosen X window
-// reads it. Windows are counted by their leg-0 injection passes. The word is not restored,
-// because the next leg and the next window start with zero messages and write it before any
-// other read.
+// Flip the first-layer message word as a chosen leg-0 iteration of X reads it. The word is not
+// restored, because the next leg or window starts with zero messages and writes it first.
 task automatic flip_message(bit feeds);
   longint unsigned start = cycle;
   int window = -1;
@@ -1308,8 +1299,7 @@ task automatic check_store_error(string name);
       end
     end
 
-    // Every pass of the window reads the word once, and a window with a solution has a solution
-    // pass for each solution and an injection pass for each leg
+    // Count one read per pass, an injection per leg and a solution pass per solution
     "ecc_prior": begin
       kao_window_state state;
       store = StorePrior;
@@ -1447,8 +1437,7 @@ task automatic check_store_error(string name);
   end
 endtask
 
-// Require a converged, unflagged window whose leg 0 converged at the iteration before the
-// flipped one, so the read belonged to an abandoned iteration
+// Check the window whose abandoned iteration read the flip
 function automatic void check_abandoned(int unsigned k, int unsigned iteration);
   logic [31:0] status;
   if (sb.windows[0].size() <= k) begin
