@@ -263,7 +263,7 @@ Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR an
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. At both of its resets it leaves a word with a failing parity bit in the store's read register and fails on any report before the first read after the release. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies.
+``post`` and ``msg`` flip stored words through the ``flip`` backdoor and predict every ``ecc_o`` report and ``store_err_o`` pulse from their own model of the word layout and the read schedule (see Parity of the engine stores in the microarchitecture chapter). ``post`` runs configurations 0, 2, 4 and 6 clean and fails on any report there. In configurations 1, 3 and 5 it flips one or two of the bank words that the next job reads, either a parity bit, a data bit in a lane below Z, or a data bit together with the parity bit of its segment, which parity cannot see. It also flips one bit of the line-store words of a beat after their write, a parity bit or a data bit of a slot without a valid entry, and checks that these flips flag no context when the beat's write-back is dropped. A data flip enters the reference posteriors, so the existing checks show that the data path takes the word as read. ``msg`` runs 5,000 clean cycles and then flips one to three bits of a random word, or a data bit with the parity bit of its lane, about every 40 cycles, also across its reset. It drives a random ``iter_tag`` on every beat and checks the tag that goes with each ``store_err_o`` pulse. At both of its resets it leaves a word with a failing parity bit in the store's read register and fails on any report before the first read after the release. ``msg_asap7`` runs clean on the macro models and checks that the store has 67 tiles and 5 control copies. ``sched`` (its test 13) pulses ``msg_store_err_i`` 3 cycles after the first beat of every layer of one planned iteration, with that beat's ``iter_tag``, and drives ``drop_i`` as kao_conv does. It expects the window flag exactly when that iteration ran and is not abandoned in its own plan, where every iteration after the converged one of a leg is abandoned. It covers every iteration of a leg 0 that converges in its third iteration, in each context, a restart leg and a leg that ends unconverged, and it fails unless some pulses waited for the verdict ahead of them and some abandoned pulses came before and after the converged verdict.
 
 FIFO level in long_run
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -430,7 +430,7 @@ Coverage
 Mutants
 ~~~~~~~
 
-The mutant table ``dv/mutants/table.tsv`` holds 74 deliberate test bugs, numbered 1 to 80. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 37 in control logic and 37 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+The mutant table ``dv/mutants/table.tsv`` holds 76 deliberate test bugs, numbered 1 to 82. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 38 in control logic and 38 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
 When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag (``draw.py --since 483c7fd --count 8``), 4 in control logic and 4 in the datapath, and committed before they ran. All eight were killed by their unit tests, first alone (``run.py --only 35,...,42``) and then in every ``bash .ci/run`` since. Rows 43 to 48 were drawn from the lines of the early line-store controls of kao_post, the column-set walk of kao_sched_steer and the per-slot table writes of the checker (``draw.py --since d602327 --count 6 --seed 15``) and committed before they ran. All six were killed, rows 43, 44 and 46 to 48 first alone, and all six in ``bash .ci/run`` on commit 423f058, where ``make mutants`` took 807 s with 2 jobs. Row 45 falls in the decode that checks the walked column sets in simulation (``SetsSettled``), not in the design, so its kill shows that the kao_sched unit test runs that check and says nothing about the design.
 
@@ -451,6 +451,8 @@ The row's test is now the unit test ``sched``. Its test 12 raises the deadline, 
 Rows 62 and 65, drawn from the store protection lines, passed their first tests. Row 65 (kao_msg, the reset value of ``data_valid_q``) passed ``post``. The mutant checks the store's read register in the first cycle after reset although no beat read it, and in silicon that register holds whatever the store held at power-up, so it can raise a false report. The ``msg`` test now writes a word, flips its lane 0 parity bit through the backdoor and reads it while the reset is held, at the first reset and at the mid-traffic reset. It then checks that no report and no ``store_err_o`` pulse appear before the first real read. The row's test is now ``msg``. ``run.py --only 65 --parallel 1 --jobs 2`` killed the mutant in 6 s on the first fill cycle after the release, and the unchanged ``msg`` passed in 41 s. The mid-traffic reset alone also kills it.
 
 Row 62 (kao_window_patch, the reset value of ``select_full_q``) is proved equivalent by ``dv/mutants/kao_window_patch.eqy`` at 2 lanes. The flag is read only while ``select_valid_q`` is set, and every walk step that sets ``select_valid_q`` also loads the flag. The proof starts both designs from their reset values and leaves the select flags, the selected word and the y shifter unmatched, so the partition of ``shift_y_q`` carries the reset state of the select stage. ``run.py --only 62 --parallel 1 --jobs 2`` proved it in 30 s with 2 jobs at a peak of 97 MB. The proof fails when the first ``||`` of the flag's load is changed to ``&&`` (the row 63 mutant) and when the reset value of ``select_valid_q`` is changed to 1.
+
+Rows 81 and 82 were drawn from the lines that drop the flag of a message read made by an abandoned iteration (``draw.py --since 109cd85 --count 1 --line rtl/kao_sched.sv:486``) and committed before they ran. The named line is the filter that discards a pulse under the drop flag. ``run.py --only 81,82 --build build/mut --parallel 1 --jobs 2`` killed both in 165 s without ccache. Row 81 (kao_msg, the reset value of ``store_err_tag_o``) failed ``post`` in the first cycle after reset. Row 82 (``&&`` to ``||`` in that filter) failed ``sched`` in its first window, because every cycle without the drop flag then holds an error. The abandoned-iteration cases of test 13 were shown to fail in scratch copies of the tree: with each message-store pulse ORed straight into the STORE_ERR bit, three windows of tests 13 and 13b were flagged although their failing read was abandoned, and with the drop-flag filter removed, ``MsgErrNotHeldAtResult`` fired.
 
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53, 55, 62 and 65 have run alone with ``run.py --only``.
 
@@ -1127,7 +1129,6 @@ This list holds every missed target, every check that was not run or did not fin
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
 * The CI run time on 2 cores is shown on commit f8f45cf, not on the final tree. ``bash .ci/run`` there took 2,485 s (41 minutes) on 2 cores given by ``taskset`` while other jobs shared the machine. Commit 70ea210 adds the strengthened store tests and two new entries of a few seconds each, and it passed on 6 cores in 1,118 s (see CI run time).
 * The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
-* A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does. ``store_err_msg_abandoned`` fails on it, because X window 1 of ``bb72_x`` is flagged STORE_ERR and escalated after its leg 0 converged in 2 iterations and the abandoned third iteration read the flipped word. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
