@@ -126,7 +126,7 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - Injection uses the prior and strength words two stages after the read. A correction stage between issue and write-back raises W from 15 to 16 at full size. Dependent layers are 18 cycles apart, so a bubble appears every third layer, and an iteration over both windows takes about 101 cycles instead of 96.
      - High
      - No stage is added between issue and write-back. The prior and strength words are corrected inside the existing read stage of kao_relay, and the engine stores get parity checks beside the data path. The microarchitecture chapter gives the module-level timing of the corrected path.
-     - ``full_size_rate`` and ``full_size`` (96 cycles between iteration starts and at most 106 engine-active cycles per iteration, asserted), ``ecc_prior`` (a corrected prior error in leg 0) and ``ecc_strength`` (a corrected strength error in a restart leg), both in a lane below Z of a used column and with frames identical to the model's run without the flip. The kao_relay unit test compares the injected priors and strengths with the written values while single flips are held in the tables
+     - ``full_size_rate`` and ``full_size`` (96 cycles between iteration starts and at most 106 engine-active cycles per iteration, asserted), ``ecc_prior`` (a corrected prior error held over every pass of a window, leg 0 included) and ``ecc_strength`` (a corrected strength error in a restart leg), both in a lane below Z of a used column and with frames identical to the model's run without the flip. The kao_relay unit test compares the injected priors and strengths with the written values while single flips are held in the tables
    * - P4
      - Z window ``k`` is accepted at cycle A and its record closes at A + 13. A double error in column 9's mask word is found at about A + 11. A rule that gives errors found after the record to the next window flags window ``k + 1``, which decoded cleanly, while window ``k``'s wrong frame leaves unflagged.
      - Medium

@@ -254,7 +254,7 @@ The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
 Store errors
 ~~~~~~~~~~~~
 
-The store tests flip bits of a RAM word with the ``flip_bit`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. Every flip goes through one testbench process that holds the only call of each backdoor, and the caller waits for it in the same time step, so the generated model has one copy of each backdoor. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, the reads of the solution-store wrappers, which only the commit read makes (column 0 starts a window's commit read and column 11 ends it), and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over one pass or one commit read is flipped back afterwards, before anything writes it.
+The store tests flip bits of a RAM word with the ``flip_bit`` backdoor of the RAM models, by hierarchical path below ``u_dut``, at a falling clock edge. Every flip goes through one testbench process that holds the only call of each backdoor, and the caller waits for it in the same time step, so the generated model has one copy of each backdoor. A flip must reach a known number of reads, because CNT_ECC_CORR and CNT_ECC_UNCORR count every read of a failing word. The tests therefore time each flip from events the testbench can see without the unit bodies: the accepted syndrome beat and the write port of the FIFO wrapper that follows it, the passes on ``beat_o`` of kao_sched, the reads of the solution-store wrappers, which only the commit read makes (column 0 starts a window's commit read and column 11 ends it), and the order of the table writes at LOAD, which gives the word of each column, set and basis. A word flipped over a pass, a window's passes or a commit read is flipped back afterwards, before anything writes it. A flipped message word is left to the next leg or window, which starts with zero messages and writes the word before it reads it again.
 
 A corrected error must leave every beat equal to the model's run without the flip. For a window flagged STORE_ERR the model takes the committed bits from the correction beats and the iteration and leg counts from the status beat, so detected errors are tested in debug mode. It checks that the flags are those of a flagged window (unconverged and not converged, skipped only with an all-zero syndrome, escalated exactly when the ring is on), that the committed bits lie on existing columns and lanes, and that each frame update follows from the committed bits and the observable masks, either as loaded or with the flip. The window then forwards its residual like any unconverged window that is not final, so the next window's patched syndrome, its decode and its escalation record are compared with a model that has taken the adopted bits. A test declares which windows read the failing word. A flag on any other window, or a missing flag on a window that must carry it, fails the test. A double error made of two check bits of one segment leaves the data as written, so the windows decode the syndrome that the model expects.
 
