@@ -143,7 +143,7 @@ An injection pass of a restart leg can also carry ``fallback``. Its beats then s
 
 Solution and capture passes take the columns in ascending order, because kao_relay expects its hard decisions that way. An injection pass first takes the columns of the same-round entries of row 0 (row 1 when row 0 has no beats), which are the columns of the first layer of an ordinary window, and then the other columns, each group in ascending order. The first layer of the leg can then start before the last injection write has landed. kao_sched_steer derives the order from the base table (see Slot steering).
 
-kao_relay reports ``solve_done`` for the context once the pass has been absorbed and the selection is made, about 8 cycles after the last beat.
+kao_relay takes each hard-decision beat through three stages before its word lands in the candidate store. The bank of the beat's column is looked up in stage 1 from the issued beat, the slots are rotated into round order and registered in stage 2, and the word is encoded and written in stage 3. The weight runs beside the write in stages 2 to 5. The selection is made in stage 6 of the pass's last beat, and the best pointer and ``solve_done`` change in stage 7, so ``solve_done`` comes 7 cycles after the issue of the last beat. The last write of a pass lands 4 cycles before its store can become the best, and no commit read of a context can come before its window result, which waits for ``solve_done``. The assertions ``CandidateIsBest``, ``SwapDuringWrite`` and ``ReadDuringWrite`` in kao_relay check that a write never goes to the best store and never shares its cycle with a swap or a commit read of its context. Because ``solve_done`` and the commit read latency are unchanged by the write stage, the 96-cycle iteration, the 106-cycle budget, ``ForwardAllowance`` and ``RecordAllowance`` keep their values.
 
 kao_sched decides how a leg ends in the cycle its solution pass is granted, so the injection pass of the next leg follows the solution pass without a gap. It counts the solution, capture and fallback passes whose ``solve_done`` is still to come, and presents the window result only once that count is zero. For a leg that ends converged, the watermark and the deadline are sampled in that cycle.
 
@@ -152,7 +152,7 @@ Fallback
 
 A window that ends without a solution commits the end-of-leg hard decision of its completed leg with the lowest score. kao_sched classifies every leg as it ends. A leg that ends on its cap, also when a cut arrives at that boundary, has completed. A leg halted by a cut before its cap is cut, and a restart leg can be cut before its first iteration once its injection pass has been granted. Leg 0 is never cut before its first iteration. The score of a completed leg is the score of its last verdict.
 
-Each context keeps a fallback flag and the score of the held fallback, both cleared when a window is taken. When a completed leg ends without a solution in the window and another leg starts, kao_sched compares the leg with the held fallback. The leg is kept when no fallback is held or its score is strictly lower, so the earlier leg wins a tie. The injection pass of the next leg is then issued with ``fallback`` set. kao_relay writes its hard decisions to the candidate store and swaps the stores at the end of the pass without a weight. It reports ``solve_done`` about 8 cycles after the last beat, as for a solution pass.
+Each context keeps a fallback flag and the score of the held fallback, both cleared when a window is taken. When a completed leg ends without a solution in the window and another leg starts, kao_sched compares the leg with the held fallback. The leg is kept when no fallback is held or its score is strictly lower, so the earlier leg wins a tie. The injection pass of the next leg is then issued with ``fallback`` set. kao_relay writes its hard decisions to the candidate store and swaps the stores at the end of the pass without a weight. Its writes and its ``solve_done`` follow the timing of a solution pass (see Passes).
 
 When the window ends without a solution, kao_sched chooses as follows.
 
@@ -738,7 +738,7 @@ You can predict the reads of a flipped word from the pass schedule. A flip stays
    * - Strength ``(basis, set, col)``
      - One read in stage 0 of every injection-pass beat of that column in a restart leg that uses the set (leg ``n`` uses set ``(n - 1) mod 4``). Leg 0 never reads the table.
    * - Solution store ``(c, k, col)``
-     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included. The commit read takes the 12 words of the store in column order, one per cycle. Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
+     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included. The commit read takes the 12 words of the store in column order, one per cycle. Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store (each in stage 3 of its beat) before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
 
 Timing
 ^^^^^^
@@ -780,10 +780,18 @@ These paths were timed with a module-level mapping onto the slow-corner cells (`
      - 1,051
      -
      -
-   * - ``hard_i`` through the encoder to the store macro write data, with setup
-     - 1,507
+   * - Column bank lookup to ``round_slot_q``, with setup
+     - 567
      -
-     - 369
+     - 1,309
+   * - ``hard_i`` through the rotation to ``write_word_q``, with setup
+     - 471
+     -
+     - 1,405
+   * - ``write_word_q`` through the encoder to the store macro write data, with setup
+     - 1,003
+     -
+     - 873
    * - Prior macro to ``prior_s2_q``, with setup
      - 1,003
      -

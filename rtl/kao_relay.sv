@@ -249,39 +249,89 @@ module kao_relay
   logic [Contexts-1:0] committed_q, committed_d;
   logic [Contexts-1:0] zero_q, zero_d;
   logic [Contexts-1:0][WeightW-1:0] best_weight_q, best_weight_d;
-  logic [HardWordW-1:0] hard_word;
   logic [Contexts-1:0][Stores-1:0] store_req;
-  logic [Contexts-1:0][Stores-1:0] store_we;
   logic [Contexts-1:0][Stores-1:0][StoreAddrW-1:0] store_addr;
   logic [HardCheckW-1:0] hard_check;
   logic [Contexts-1:0][Stores-1:0][HardRamW-1:0] store_rdata;
 
-  // Rotate slot order into round order, taking round q of column j from slot (q + bank_j) mod 8
+  // Look up the column bank in stage 1
+  // The rotation select of every round is registered from the beat two
+  // cycles ahead of its hard decisions, so the geometry lookup, the rotation
+  // and the encoder each get a cycle of their own.
+  logic [ColW-1:0] bank_col_s1_q;
+  logic bank_ctx_s1_q;
+  logic [WinRounds-1:0][SlotW-1:0] round_slot_d, round_slot_q;
+
   always_comb begin
     logic [SlotW-1:0] bank;
-    bank = geom_i[hard_i.ctx].col_bank[hard_i.col];
+    bank = geom_i[bank_ctx_s1_q].col_bank[bank_col_s1_q];
     for (int unsigned q = 0; q < WinRounds; q++) begin
-      hard_word[q*Lanes+:Lanes] = hard_i.bits[SlotW'(q)+bank];
+      round_slot_d[q] = SlotW'(q) + bank;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_col_s1_q <= '0;
+      bank_ctx_s1_q <= 1'b0;
+      round_slot_q  <= '0;
+    end else begin
+      bank_col_s1_q <= beat_i.col;
+      bank_ctx_s1_q <= beat_i.ctx;
+      round_slot_q  <= round_slot_d;
+    end
+  end
+
+  // Rotate slot order into round order in stage 2
+  // Round q of column j comes from slot (q + bank_j) mod 8.
+  logic [HardWordW-1:0] hard_word;
+  logic [Contexts-1:0][Stores-1:0] write_store;
+
+  always_comb begin
+    for (int unsigned q = 0; q < WinRounds; q++) begin
+      hard_word[q*Lanes+:Lanes] = hard_i.bits[round_slot_q[q]];
+    end
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      for (int unsigned k = 0; k < Stores; k++) begin
+        write_store[c][k] = hard_i.valid && hard_i.ctx == c[0] && best_ptr_q[c] != k[0];
+      end
+    end
+  end
+
+  // Register the candidate write
+  logic [Contexts-1:0][Stores-1:0] write_store_q;
+  logic [StoreAddrW-1:0] write_col_q;
+  logic [HardWordW-1:0] write_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_store_q <= '0;
+      write_col_q   <= '0;
+      write_word_q  <= '0;
+    end else begin
+      write_store_q <= write_store;
+      if (hard_i.valid) begin
+        write_col_q  <= StoreAddrW'(hard_i.col);
+        write_word_q <= hard_word;
+      end
+    end
+  end
+
+  // Encode and write in stage 3
   kao_secded_enc #(
       .DataWidth(HardWordW)
   ) u_store_enc (
-      .data_i (hard_word),
+      .data_i (write_word_q),
       .check_o(hard_check)
   );
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < Stores; k++) begin
-        logic candidate_write;
         logic committed_read;
-        candidate_write  = hard_i.valid && hard_i.ctx == c[0] && best_ptr_q[c] != k[0];
         committed_read   = rd_i && rd_ctx_i == c[0] && best_ptr_q[c] == k[0];
-        store_req[c][k]  = candidate_write || committed_read;
-        store_we[c][k]   = candidate_write;
-        store_addr[c][k] = candidate_write ? StoreAddrW'(hard_i.col) : StoreAddrW'(rd_col_i);
+        store_req[c][k]  = write_store_q[c][k] || committed_read;
+        store_addr[c][k] = write_store_q[c][k] ? write_col_q : StoreAddrW'(rd_col_i);
       end
     end
   end
@@ -294,9 +344,9 @@ module kao_relay
       ) u_store (
           .clk_i  (clk_i),
           .req_i  (store_req[c][k]),
-          .we_i   (store_we[c][k]),
+          .we_i   (write_store_q[c][k]),
           .addr_i (store_addr[c][k]),
-          .wdata_i({hard_check, hard_word}),
+          .wdata_i({hard_check, write_word_q}),
           .rdata_o(store_rdata[c][k])
       );
     end
@@ -503,17 +553,17 @@ module kao_relay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
-      read_ctx_q <= 1'b0;
-      read_ptr_q <= 1'b0;
-      read_zero_q <= 1'b0;
-      read_col_q <= '0;
+      read_ctx_q   <= 1'b0;
+      read_ptr_q   <= 1'b0;
+      read_zero_q  <= 1'b0;
+      read_col_q   <= '0;
     end else begin
       read_valid_q <= rd_i;
       if (rd_i) begin
-        read_ctx_q <= rd_ctx_i;
-        read_ptr_q <= best_ptr_q[rd_ctx_i];
+        read_ctx_q  <= rd_ctx_i;
+        read_ptr_q  <= best_ptr_q[rd_ctx_i];
         read_zero_q <= zero_q[rd_ctx_i];
-        read_col_q <= StoreAddrW'(rd_col_i);
+        read_col_q  <= StoreAddrW'(rd_col_i);
       end
     end
   end
@@ -534,7 +584,7 @@ module kao_relay
   );
 
   assign rd_data_o = read_zero_q ? '0 : read_word;
-  assign rd_err_o = read_valid_q && !read_zero_q && |read_uncorrectable;
+  assign rd_err_o  = read_valid_q && !read_zero_q && |read_uncorrectable;
 
   // Classify the words checked in this cycle
   // A skipped window reads its store but commits zeros, so its read is
@@ -695,6 +745,7 @@ module kao_relay
     beat_i.iter_tag,
     beat_i.zero_msg,
     beat_i.fallback,
+    beat_i.corr,
     beat_i.slot
   };
 
@@ -744,6 +795,10 @@ module kao_relay
   `KAO_ASSERT(HardOnlyForPasses,
               hard_i.valid |-> hard_i.kind inside {BeatSolve, BeatCapture, BeatInject})
 
+  // Check that the rotation select belongs to the beat of the hard decisions
+  `KAO_ASSERT(RotationAligned,
+              hard_i.valid |-> round_slot_q[0] == geom_i[hard_i.ctx].col_bank[hard_i.col])
+
 `ifndef KAO_ASSERTIONS_OFF
   // Check that a fallback pass covers every column once, in consecutive beats
   logic [Cols-1:0] fallback_cols_q;
@@ -782,8 +837,11 @@ module kao_relay
     `KAO_ASSERT_NEVER(FallbackAfterSolution,
                       select_q.valid && select_q.fallback && select_q.ctx == 1'(c) && has_best_q[c])
     `KAO_ASSERT_NEVER(SwapDuringPass, select_swap[c] && hard_i.valid && hard_i.ctx == 1'(c))
-    `KAO_ASSERT_NEVER(CandidateIsBest,
-                      hard_i.valid && hard_i.ctx == 1'(c) && store_we[c][best_ptr_q[c]])
+    `KAO_ASSERT_NEVER(CandidateIsBest, write_store_q[c][best_ptr_q[c]])
+
+    // Check that the write of stage 3 lands before a swap or read of the context
+    `KAO_ASSERT_NEVER(SwapDuringWrite, select_swap[c] && |write_store_q[c])
+    `KAO_ASSERT_NEVER(ReadDuringWrite, rd_i && rd_ctx_i == 1'(c) && |write_store_q[c])
 
     // Check that kao_commit reads a context only once its committed set exists
     `KAO_ASSERT(ReadCommitted, rd_i && rd_ctx_i == 1'(c) |-> committed_q[c])
