@@ -34,7 +34,7 @@ Units
    * - kao_conv
      - Layer parity and flip accumulation per context and iteration, the convergence verdict with the iteration score, the write-drop flags and the all-zero skip.
    * - kao_relay
-     - Prior and strength tables, solution weight (adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
+     - Prior and strength tables, solution weight (the beat weight in kao_relay_weight, adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
    * - kao_commit
      - Observable-mask table with its SECDED check, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), patch and forward words to kao_window, the final flags of each window, escalation headers, one frame record per basis, and the frame sequencer with its output FIFO.
    * - kao_csr

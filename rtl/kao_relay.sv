@@ -52,12 +52,6 @@ module kao_relay
   localparam int unsigned Stores = 2;
   localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
   localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
-  localparam int unsigned LaneSumW = PriorW + SlotW;
-  localparam int unsigned GroupLanes = 8;
-  localparam int unsigned Groups = (Lanes + GroupLanes - 1) / GroupLanes;
-  localparam int unsigned PaddedLanes = Groups * GroupLanes;
-  localparam int unsigned GroupSumW = LaneSumW + 3;
-  localparam int unsigned BeatWeightW = GroupSumW + 3;
   localparam int unsigned PriorCheckW = secded_check_width(PriorWordW, EccSegmentW);
   localparam int unsigned StrengthCheckW = secded_check_width(StrengthWordW, EccSegmentW);
   localparam int unsigned HardCheckW = secded_check_width(HardWordW, EccSegmentW);
@@ -362,75 +356,13 @@ module kao_relay
   } weight_tag_t;
 
   weight_tag_t tag_s3_q, tag_s4_q, tag_s5_q;
-  logic [Lanes-1:0][LaneSumW-1:0] lane_sum_d, lane_sum_q;
-  logic [Groups-1:0][GroupSumW-1:0] group_sum_d, group_sum_q;
-  logic [BeatWeightW-1:0] beat_weight_d, beat_weight_q;
-
-  // Sum each lane over the eight slots in stage 2
-  logic [Lanes-1:0][Slots-1:0][PriorW-1:0] lane_terms;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Lanes; c++) begin
-      for (int unsigned s = 0; s < Slots; s++) begin
-        lane_terms[c][s] = hard_i.bits[s][c] ? prior_s2_q[c*PriorW+:PriorW] : '0;
-      end
-    end
-  end
-
-  for (genvar c = 0; c < Lanes; c++) begin : g_lane_sum
-    kao_adder_tree #(
-        .Width(PriorW)
-    ) u_lane_sum (
-        .terms_i(lane_terms[c]),
-        .sum_o  (lane_sum_d[c])
-    );
-  end
-
-  // Pad the lane sums to whole groups
-  logic [PaddedLanes-1:0][LaneSumW-1:0] lane_sum_padded;
-
-  always_comb begin
-    lane_sum_padded = '0;
-    for (int unsigned c = 0; c < Lanes; c++) begin
-      lane_sum_padded[c] = lane_sum_q[c];
-    end
-  end
-
-  // Sum eight lanes per group in stage 3
-  for (genvar g = 0; g < Groups; g++) begin : g_group_sum
-    kao_adder_tree #(
-        .Width(LaneSumW)
-    ) u_group_sum (
-        .terms_i(lane_sum_padded[g*GroupLanes+:GroupLanes]),
-        .sum_o  (group_sum_d[g])
-    );
-  end
-
-  // Sum the groups in stage 4
-  logic [Slots-1:0][GroupSumW-1:0] group_terms;
-
-  always_comb begin
-    group_terms = '0;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_terms[g] = group_sum_q[g];
-    end
-  end
-
-  kao_adder_tree #(
-      .Width(GroupSumW)
-  ) u_beat_sum (
-      .terms_i(group_terms),
-      .sum_o  (beat_weight_d)
-  );
+  logic [WeightW-1:0] beat_weight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_s3_q <= '0;
       tag_s4_q <= '0;
       tag_s5_q <= '0;
-      lane_sum_q <= '0;
-      group_sum_q <= '0;
-      beat_weight_q <= '0;
     end else begin
       tag_s3_q.valid <= hard_i.valid;
       tag_s3_q.ctx <= hard_i.ctx;
@@ -439,17 +371,18 @@ module kao_relay
       tag_s3_q.last <= hard_i.last;
       tag_s4_q <= tag_s3_q;
       tag_s5_q <= tag_s4_q;
-      if (hard_i.valid) begin
-        lane_sum_q <= lane_sum_d;
-      end
-      if (tag_s3_q.valid) begin
-        group_sum_q <= group_sum_d;
-      end
-      if (tag_s4_q.valid) begin
-        beat_weight_q <= beat_weight_d;
-      end
     end
   end
+
+  // Weigh each beat in stages 2 to 4
+  kao_relay_weight u_weight (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (hard_i.valid),
+      .bits_i  (hard_i.bits),
+      .prior_i (prior_s2_q),
+      .weight_o(beat_weight)
+  );
 
   // Accumulate over the pass in stage 5
   logic [WeightW-1:0] weight_acc_q;
@@ -457,7 +390,7 @@ module kao_relay
   weight_tag_t select_q;
   logic [WeightW-1:0] select_weight_q;
 
-  assign pass_weight = weight_acc_q + WeightW'(beat_weight_q);
+  assign pass_weight = weight_acc_q + beat_weight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -752,7 +685,6 @@ module kao_relay
   // Assertions
 
   `KAO_ASSERT_INIT(TableFieldsFit, Bases == 2 && StrengthSets == 2 ** SetW && Cols <= 2 ** ColW)
-  `KAO_ASSERT_INIT(TreeFitsSlots, Groups <= Slots && GroupLanes == Slots && PaddedLanes >= Lanes)
 
   `KAO_ASSERT_INIT(StoreAddrFits, 2 + StoreAddrW <= EccAddrW && StrengthAddrW <= EccAddrW)
 
