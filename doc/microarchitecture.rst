@@ -135,7 +135,7 @@ Passes
 
 A pass is 12 consecutive beats, one per block column ``j``. The beat of column ``j`` reads bank ``s`` at address ``ctx * 12 + j`` for every slot, which holds window round ``q = (s - bank_j) mod 8``. Slots of columns that do not exist are marked invalid. The kinds are:
 
-* Injection: writes ``Lambda`` (leg 0) or the restart value (``restart`` set, strength set ``set``) at stage W.
+* Injection: writes ``Lambda`` (leg 0) or the restart value (``restart`` set, strength set ``set``) at stage W. A beat with ``corr`` set (phase 2) writes ``Lambda1`` on every slot lane whose conditioning bit is 1 and ``Lambda`` elsewhere. The conditioning bits reach kao_post on ``inj_cond_i`` in stage 1 beside ``inj_prior_i`` and ``inj_prior1_i``, one bit per slot and lane in slot (bank) order. With ``corr`` clear they are ignored, and kao_top holds them at zero until a conditioning store drives them.
 * Solution: sends the hard decisions to kao_relay, which adds the weight, writes the candidate store and selects at the end.
 * Capture: like a solution pass, but its result becomes the committed hard decision. It is issued only for a window without a solution whose last leg is committed (see Fallback).
 
@@ -471,7 +471,7 @@ Stores
      - 1R1W
    * - Prior table
      - kao_relay
-     - 32 words x 432 bits (384 data, 48 check), 24 used
+     - 32 words x 864 bits (768 data, 96 check), 24 used
      - 1RW SRAM
    * - Strength table
      - kao_relay
@@ -497,6 +497,8 @@ Stores
 Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an instance above 4,096 bits is built from the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros.
 
 The prior and strength tables are addressed by concatenated fields, ``{basis, col}`` and ``{basis, set, col}``, so the beat reaches the macro address pins without an adder. Columns 12 to 15 of each block are never written or read. A table line is written in the cycle after its last image word, from the assembled line register, so the address and write enable of a table write come from flops.
+
+A prior word holds both priors of its column, Lambda in its low half and Lambda1 in its high half, so one read of a pass beat gives both. The line register takes image words 0 to 7 of the column into Lambda and words 8 to 15 into Lambda1, and the word is written after word 15. Lambda1 is loaded and checked with the mode clear too. At 64 lanes the word is built from 14 tiles of ``fakeram7_128x64``, the tile that ``kao_ram_1rw`` picks for it, so no other macro is needed.
 
 Observable-mask table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -691,7 +693,7 @@ Every word of the six kao_relay RAMs carries SECDED check bits above its data, 8
    * - Prior table
      - ``u_relay.u_prior``
      - 32
-     - Prior of lane ``c`` in bits ``6c + 5`` to ``6c`` (6 segments), check bits 431 to 384
+     - Lambda of lane ``c`` in bits ``6c + 5`` to ``6c`` and Lambda1 of lane ``c`` in bits ``384 + 6c + 5`` to ``384 + 6c`` (12 segments, 6 for each), check bits 863 to 768
    * - Strength table
      - ``u_relay.u_strength``
      - 128
@@ -751,7 +753,7 @@ The prior and strength words are corrected inside the existing read stage, and t
 
    * - Read
      - Latency
-   * - Injection operands (``inj_prior_o``, ``inj_strength_o``)
+   * - Injection operands (``inj_prior_o``, ``inj_prior1_o``, ``inj_strength_o``)
      - Corrected words in stage 1, registered by kao_post in stage 1 as before. W and the layer spacing are unchanged.
    * - Solution-pass priors
      - Corrected word in stage 1, registered in ``prior_s2_q`` for the weight in stage 2 as before
@@ -769,9 +771,13 @@ These paths were timed with a module-level mapping onto the slow-corner cells (`
      - Next unit (ps)
      - Slack (ps)
    * - Prior macro to ``inj_prior_o``, then kao_post_fwd to its operand registers (8 lanes)
-     - 943
-     - 526
-     - 407
+     - 916
+     - 532
+     - 428
+   * - Prior macro to ``inj_prior1_o``, then kao_post_fwd to ``prior1_q`` (8 lanes)
+     - 902
+     - 73
+     - 901
    * - Commit read macro to ``rd_data_o``, then kao_commit to its record registers
      - 1,072
      - 509
@@ -793,11 +799,11 @@ These paths were timed with a module-level mapping onto the slow-corner cells (`
      -
      - 873
    * - Prior macro to ``prior_s2_q``, with setup
-     - 1,003
+     - 968
      -
-     - 873
+     - 908
 
-Of the 943 ps to ``inj_prior_o``, the macro access takes 218 ps, the hold multiplexer of the wrapper about 90 ps and the decoder the rest. The kao_commit figure is that of the unit before its own store checks, so the logic that kao_commit places between ``rd_data_i`` and a register must stay within about 780 ps. In this mapping the six instances are built from 48 tiles of ``fakeram7_128x64`` (7 for the prior table, 5 for the strength table and 9 for each solution store).
+Of the 916 ps to ``inj_prior_o``, the macro access takes 218 ps, the hold multiplexer of the wrapper about 90 ps and the decoder the rest. The kao_commit figure is that of the unit before its own store checks, so the logic that kao_commit places between ``rd_data_i`` and a register must stay within about 780 ps. In this mapping the six instances are built from 55 tiles of ``fakeram7_128x64`` (14 for the prior table, 5 for the strength table and 9 for each solution store). The Lambda1 half of the prior word adds 7 tiles and leaves the read paths as they were, because each segment is decoded on its own. The ``Lambda1`` select of kao_post_fwd sits in stage 2 beside the restart arithmetic, whose path from ``strength_q`` stays the longest of the stage.
 
 Reports
 ^^^^^^^

@@ -241,13 +241,13 @@ The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_conv
    * - ``post``
      - kao_post_tb
-     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg, with bank and line-store words flipped in configurations 1, 3 and 5
+     - kao_post with kao_post_fifo, kao_post_fwd, kao_post_back, kao_shift and kao_msg, with bank and line-store words flipped in configurations 1, 3 and 5. Every configuration ends with a phase-2 injection (``corr`` set) against random conditioning bits and Lambda1 words, which the other injections receive too and must ignore
    * - ``sched``
      - kao_sched_tb
      - kao_sched with kao_sched_steer and kao_sched_board
    * - ``relay``
      - kao_relay_tb
-     - kao_relay with kao_relay_weight, kao_adder_tree, kao_secded_enc and kao_secded_dec, with single and double flips in every store
+     - kao_relay with kao_relay_weight, kao_adder_tree, kao_secded_enc and kao_secded_dec, with single and double flips in every store and in both halves (Lambda and Lambda1) of the prior word
 
 Store errors
 ~~~~~~~~~~~~

@@ -26,8 +26,10 @@ module kao_post
     input cmsg_word_t msg_rd_data_i,
 
     // Injection operands, stage 1
-    input logic [   PriorWordW-1:0] inj_prior_i,
-    input logic [StrengthWordW-1:0] inj_strength_i,
+    input logic [   PriorWordW-1:0]            inj_prior_i,
+    input logic [   PriorWordW-1:0]            inj_prior1_i,
+    input logic [        Slots-1:0][Lanes-1:0] inj_cond_i,
+    input logic [StrengthWordW-1:0]            inj_strength_i,
 
     // Check-node unit
     output cnu_in_t  cnu_o,
@@ -125,6 +127,8 @@ module kao_post
       .msg_rd_data_i (msg_rd_data_i),
       .syn_rd_data_i (syn_rd_data_i),
       .inj_prior_i   (inj_prior_i),
+      .inj_prior1_i  (inj_prior1_i),
+      .inj_cond_i    (inj_cond_i),
       .inj_strength_i(inj_strength_i),
       .line_p_write_o(line_p_write_ahead),
       .line_p_wdata_o(line_p_wdata),

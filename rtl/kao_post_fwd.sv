@@ -20,6 +20,8 @@ module kao_post_fwd
     input cmsg_word_t                                    msg_rd_data_i,
     input logic       [        Lanes-1:0]                syn_rd_data_i,
     input logic       [   PriorWordW-1:0]                inj_prior_i,
+    input logic       [   PriorWordW-1:0]                inj_prior1_i,
+    input logic       [        Slots-1:0][    Lanes-1:0] inj_cond_i,
     input logic       [StrengthWordW-1:0]                inj_strength_i,
 
     // Line store write enables in stage 1, data in stage 2
@@ -48,6 +50,8 @@ module kao_post_fwd
   operand_beat_t operand_d;
   operand_beat_t operand_q;
   logic [PriorWordW-1:0] prior_q;
+  logic [PriorWordW-1:0] prior1_q;
+  logic [Slots-1:0][Lanes-1:0] take_prior1_q;
   logic [StrengthWordW-1:0] strength_q;
   cmsg_word_t message_q;
   logic [Lanes-1:0] syndrome_q;
@@ -93,8 +97,10 @@ module kao_post_fwd
   always_ff @(posedge clk_i) begin
     operand_q <= operand_d;
     if (beat_q[1].valid && beat_q[1].kind == BeatInject) begin
-      prior_q    <= inj_prior_i;
-      strength_q <= inj_strength_i;
+      prior_q       <= inj_prior_i;
+      prior1_q      <= inj_prior1_i;
+      strength_q    <= inj_strength_i;
+      take_prior1_q <= beat_q[1].corr ? inj_cond_i : '0;
     end
     if (beat_q[1].valid && is_layer(beat_q[1].kind) && beat_q[1].first) begin
       message_q  <= msg_rd_data_i;
@@ -126,6 +132,8 @@ module kao_post_fwd
           value = operand_q[slot][lane][PostW-1:0];
         end else if (beat_q[2].restart) begin
           value = saturate(WideW'(restart_sum >>> 3));
+        end else if (take_prior1_q[slot][lane]) begin
+          value = PostW'(prior1_q[lane*PriorW+:PriorW]);
         end else begin
           value = PostW'(prior_q[lane*PriorW+:PriorW]);
         end
@@ -351,6 +359,8 @@ module kao_post_fwd
   `KAO_ASSERT(LayerBeatsBackToBack, layer_open |-> layer_follows)
   `KAO_ASSERT(LayerStartsFirst, issue_layer && !beat_i.first |-> layer_open)
   `KAO_ASSERT(MergeInLayer, |issue_merge |-> issue_layer && !beat_i.last)
+  `KAO_ASSERT_NEVER(CorrRestart,
+                    beat_i.valid && beat_i.corr && beat_i.kind == BeatInject && beat_i.restart)
 
   // Check the outputs
   `KAO_ASSERT_NEVER(QInRange, cnu_head_d.valid && |q_outside)

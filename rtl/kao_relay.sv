@@ -19,6 +19,7 @@ module kao_relay
 
     // Injection operands, stage 1
     output logic [   PriorWordW-1:0] inj_prior_o,
+    output logic [   PriorWordW-1:0] inj_prior1_o,
     output logic [StrengthWordW-1:0] inj_strength_o,
 
     // Hard decisions of pass beats, stage 2
@@ -51,19 +52,20 @@ module kao_relay
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
   localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
+  localparam int unsigned PriorHalfWords = PriorWordsPerCol / 2;
   localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
-  localparam int unsigned PriorCheckW = secded_check_width(PriorWordW, EccSegmentW);
+  localparam int unsigned PriorCheckW = secded_check_width(PriorPairWordW, EccSegmentW);
   localparam int unsigned StrengthCheckW = secded_check_width(StrengthWordW, EccSegmentW);
   localparam int unsigned HardCheckW = secded_check_width(HardWordW, EccSegmentW);
-  localparam int unsigned PriorSegments = (PriorWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned PriorSegments = (PriorPairWordW + EccSegmentW - 1) / EccSegmentW;
   localparam int unsigned StrengthSegments = (StrengthWordW + EccSegmentW - 1) / EccSegmentW;
   localparam int unsigned HardSegments = (HardWordW + EccSegmentW - 1) / EccSegmentW;
-  localparam int unsigned PriorRamW = PriorWordW + PriorCheckW;
+  localparam int unsigned PriorRamW = PriorPairWordW + PriorCheckW;
   localparam int unsigned StrengthRamW = StrengthWordW + StrengthCheckW;
   localparam int unsigned HardRamW = HardWordW + HardCheckW;
 
   // Assemble each table line before writing it
-  logic [PriorWordW-1:0] prior_line_q, prior_line_d;
+  logic [PriorPairWordW-1:0] prior_line_q, prior_line_d;
   logic [StrengthWordW-1:0] strength_line_q, strength_line_d;
   logic prior_write_d, prior_write_q;
   logic strength_write_d, strength_write_q;
@@ -80,12 +82,15 @@ module kao_relay
 
     // Keep only the lanes that exist, because a reduced-lane build still loads a 64-lane image
     if (cfg_write_i.valid && cfg_write_i.table_id == TablePrior) begin
-      // Take lane 8w + b from the low six bits of byte b of word w
-      for (int unsigned word = 0; word < PriorWordsPerCol; word++) begin
-        for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
-          if (cfg_write_i.word == 4'(word) && word * LanesPerPriorWord + b < Lanes) begin
-            prior_line_d[(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
-                cfg_write_i.data[b*PriorByteW+:PriorW];
+      // Take lane 8w + b of Lambda from word w and of Lambda1 from word 8 + w
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned word = 0; word < PriorHalfWords; word++) begin
+          for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
+            if (cfg_write_i.word == 4'(half * PriorHalfWords + word) &&
+                word * LanesPerPriorWord + b < Lanes) begin
+              prior_line_d[half*PriorWordW+(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
+                  cfg_write_i.data[b*PriorByteW+:PriorW];
+            end
           end
         end
       end
@@ -132,7 +137,7 @@ module kao_relay
   logic [StrengthCheckW-1:0] strength_check;
 
   kao_secded_enc #(
-      .DataWidth(PriorWordW)
+      .DataWidth(PriorPairWordW)
   ) u_prior_enc (
       .data_i (prior_line_q),
       .check_o(prior_check)
@@ -191,7 +196,7 @@ module kao_relay
   // The decoder sits between the macro output and the injection operand
   // registers of kao_post. Injection takes the words in stage 1, so a stage
   // of its own here would lengthen every beat.
-  logic [PriorWordW-1:0] prior_word;
+  logic [PriorPairWordW-1:0] prior_word;
   logic [StrengthWordW-1:0] strength_word;
   logic [PriorSegments-1:0] prior_corrected;
   logic [PriorSegments-1:0] prior_uncorrectable;
@@ -199,10 +204,10 @@ module kao_relay
   logic [StrengthSegments-1:0] strength_uncorrectable;
 
   kao_secded_dec #(
-      .DataWidth(PriorWordW)
+      .DataWidth(PriorPairWordW)
   ) u_prior_dec (
-      .data_i         (prior_rdata[PriorWordW-1:0]),
-      .check_i        (prior_rdata[PriorRamW-1:PriorWordW]),
+      .data_i         (prior_rdata[PriorPairWordW-1:0]),
+      .check_i        (prior_rdata[PriorRamW-1:PriorPairWordW]),
       .data_o         (prior_word),
       .corrected_o    (prior_corrected),
       .uncorrectable_o(prior_uncorrectable)
@@ -218,7 +223,8 @@ module kao_relay
       .uncorrectable_o(strength_uncorrectable)
   );
 
-  assign inj_prior_o = prior_word;
+  assign inj_prior_o = prior_word[PriorWordW-1:0];
+  assign inj_prior1_o = prior_word[PriorPairWordW-1:PriorWordW];
   assign inj_strength_o = strength_word;
 
   // Keep the priors of solution and capture beats for stage 2
@@ -232,7 +238,7 @@ module kao_relay
     end else begin
       hard_pass_s1_q <= pass_beat && beat_i.kind != BeatInject;
       if (hard_pass_s1_q) begin
-        prior_s2_q <= prior_word;
+        prior_s2_q <= prior_word[PriorWordW-1:0];
       end
     end
   end

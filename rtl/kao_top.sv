@@ -172,6 +172,8 @@ module kao_top
   logic engine_busy;
   cmsg_word_t msg_rd_data;
   logic [PriorWordW-1:0] inj_prior;
+  logic [PriorWordW-1:0] inj_prior1;
+  logic [Slots-1:0][Lanes-1:0] inj_cond;
   logic [StrengthWordW-1:0] inj_strength;
   cnu_in_t cnu_in;
   cnu_out_t cnu_out;
@@ -439,6 +441,9 @@ module kao_top
     .engine_busy_o       (engine_busy)
   );
 
+  // Leave the conditioning bits clear, as no unit holds a conditioning word yet
+  assign inj_cond = '0;
+
   // Posterior banks and edge datapath
   kao_post u_post (
     .clk_i          (clk_engine),
@@ -452,6 +457,8 @@ module kao_top
     .syn_rd_data_i  (syn_rd_data),
     .msg_rd_data_i  (msg_rd_data),
     .inj_prior_i    (inj_prior),
+    .inj_prior1_i   (inj_prior1),
+    .inj_cond_i     (inj_cond),
     .inj_strength_i (inj_strength),
     .cnu_o          (cnu_in),
     .cnu_i          (cnu_out),
@@ -517,6 +524,7 @@ module kao_top
     .win_start_i    (win_start),
     .win_skip_i     (win_skip),
     .inj_prior_o    (inj_prior),
+    .inj_prior1_o   (inj_prior1),
     .inj_strength_o (inj_strength),
     .hard_i         (hard_beat),
     .solve_done_o   (solve_done),

@@ -35,6 +35,7 @@ module kao_post_tb;
     logic restart;
     logic [SetW-1:0] set;
     logic fallback;
+    logic corr;
     logic drop;
     logic hand_check;
   } job_t;
@@ -55,6 +56,8 @@ module kao_post_tb;
   logic [Lanes-1:0] syn_rd_data;
   cmsg_word_t msg_rd_data;
   logic [PriorWordW-1:0] inj_prior;
+  logic [PriorWordW-1:0] inj_prior1;
+  logic [Slots-1:0][Lanes-1:0] inj_cond;
   logic [StrengthWordW-1:0] inj_strength;
   cnu_in_t cnu_in;
   cnu_out_t cnu_out;
@@ -81,6 +84,8 @@ module kao_post_tb;
       .syn_rd_data_i (syn_rd_data),
       .msg_rd_data_i (msg_rd_data),
       .inj_prior_i   (inj_prior),
+      .inj_prior1_i  (inj_prior1),
+      .inj_cond_i    (inj_cond),
       .inj_strength_i(inj_strength),
       .cnu_o         (cnu_in),
       .cnu_i         (cnu_out),
@@ -108,6 +113,8 @@ module kao_post_tb;
   int ref_post[Contexts][Slots][Cols][Lanes];
   bit exists[Contexts][Slots][Cols];
   logic [PriorWordW-1:0] prior_word[Contexts][Cols];
+  logic [PriorWordW-1:0] prior1_word[Contexts][Cols];
+  logic [Slots-1:0][Lanes-1:0] cond_word[Contexts][Cols];
   logic [StrengthWordW-1:0] strength_word[Contexts][StrengthSets][Cols];
   logic [Lanes-1:0] syndrome[Contexts][Layers];
   cmsg_word_t stored_msg[Contexts][Layers];
@@ -175,6 +182,8 @@ module kao_post_tb;
   int unsigned q_clips;
   int unsigned low_clips;
   int unsigned fallback_sign_changes;
+  int unsigned prior1_lanes;
+  int unsigned ignored_cond_lanes;
   int unsigned seed;
 
   // Clock
@@ -219,9 +228,13 @@ module kao_post_tb;
     syn_rd_data <= syn_rd ? syndrome[syn_rd_ctx][syn_rd_layer] : {$urandom, $urandom};
     if (beat.valid && beat.kind == BeatInject) begin
       inj_prior    <= prior_word[beat.ctx][beat.col];
+      inj_prior1   <= prior1_word[beat.ctx][beat.col];
+      inj_cond     <= cond_word[beat.ctx][beat.col];
       inj_strength <= strength_word[beat.ctx][beat.set][beat.col];
     end else begin
       inj_prior    <= {12{$urandom}};
+      inj_prior1   <= {12{$urandom}};
+      inj_cond     <= {16{$urandom}};
       inj_strength <= {8{$urandom}};
     end
   end
@@ -422,8 +435,12 @@ module kao_post_tb;
           end
         end
         exists[ctx][col%Slots][col] = 1'b1;
+        for (int slot = 0; slot < Slots; slot++) begin
+          cond_word[ctx][col][slot] = {$urandom, $urandom};
+        end
         for (int lane = 0; lane < Lanes; lane++) begin
           prior_word[ctx][col][lane*PriorW+:PriorW] = PriorW'($urandom_range(heavy ? 48 : 0, 63));
+          prior1_word[ctx][col][lane*PriorW+:PriorW] = PriorW'($urandom_range(0, 63));
           for (int set = 0; set < StrengthSets; set++) begin
             strength_word[ctx][set][col][lane*StrengthW+:StrengthW] =
                 heavy ? StrengthW'(-8) : StrengthW'($urandom);
@@ -564,6 +581,7 @@ module kao_post_tb;
       beats[b].iter_first = job.zero_msg && b == 0;
       beats[b].iter_last = job.iter_last && b == count - 1;
       beats[b].iter_tag = job.iter_tag;
+      beats[b].corr = job.corr;
       beats[b].zero_msg = job.zero_msg;
       for (int slot = 0; slot < Slots; slot++) begin
         slot_t entry;
@@ -810,6 +828,7 @@ module kao_post_tb;
       beats[col].restart = job.restart;
       beats[col].set = job.set;
       beats[col].fallback = job.fallback;
+      beats[col].corr = job.corr;
       beats[col].col = ColW'(col);
       hard = '0;
       hard.valid = 1'b1;
@@ -829,17 +848,27 @@ module kao_post_tb;
         if (exists[ctx][slot][col]) begin
           for (int lane = 0; lane < Lanes; lane++) begin
             int prior;
+            int prior1;
+            bit take_prior1;
             int strength;
             int value;
             int bank_value;
             prior = int'(prior_word[ctx][col][lane*PriorW+:PriorW]);
+            prior1 = int'(prior1_word[ctx][col][lane*PriorW+:PriorW]);
+            take_prior1 = cond_word[ctx][col][slot][lane];
             strength = int'($signed(strength_word[ctx][job.set][col][lane*StrengthW+:StrengthW]));
             value = ref_post[ctx][slot][col][lane];
             bank_value = lane < size_z[ctx] ? value : 0;
             if (lane >= size_z[ctx]) begin
               value = 0;
             end else if (job.kind == BeatInject) begin
-              value = job.restart ? sat(prior + floor_div8(strength * (value - prior))) : prior;
+              if (job.restart) value = sat(prior + floor_div8(strength * (value - prior)));
+              else if (job.corr && take_prior1) value = prior1;
+              else value = prior;
+              if (take_prior1 && prior1 != prior && !job.restart) begin
+                if (job.corr) prior1_lanes++;
+                else ignored_cond_lanes++;
+              end
             end
             if (job.kind == BeatInject) begin
               ref_post[ctx][slot][col][lane] = value;
@@ -1028,6 +1057,23 @@ module kao_post_tb;
     job = '0;
     job.kind = BeatCapture;
     jobs.push_back(job);
+    job = '0;
+    job.kind = BeatInject;
+    job.corr = 1'b1;
+    jobs.push_back(job);
+    for (int index = 0; index < LayersPerCtx; index++) begin
+      job = '0;
+      job.kind = BeatLayer;
+      job.layer = 2'(index);
+      job.zero_msg = 1'b1;
+      job.iter_last = index == LayersPerCtx - 1;
+      job.corr = 1'b1;
+      jobs.push_back(job);
+    end
+    job = '0;
+    job.kind = BeatSolve;
+    job.corr = 1'b1;
+    jobs.push_back(job);
   endtask
 
   // Flip one or two of the bank words that a job reads
@@ -1181,6 +1227,8 @@ module kao_post_tb;
     q_clips = 0;
     low_clips = 0;
     fallback_sign_changes = 0;
+    prior1_lanes = 0;
+    ignored_cond_lanes = 0;
     bank_flips = 0;
     silent_flips = 0;
     data_flips = 0;
@@ -1214,6 +1262,8 @@ module kao_post_tb;
              q_clips, low_clips, PostMax);
     $display("kao_post_tb: %0d fallback lanes whose injection changes the sign",
              fallback_sign_changes);
+    $display("kao_post_tb: %0d lanes injected with Lambda1, %0d conditioning bits ignored",
+             prior1_lanes, ignored_cond_lanes);
     $display("kao_post_tb: %0d cycles with RAM enables counted", access_checks);
     $display("kao_post_tb: %0d bank flips (%0d in data, %0d silent), %0d P_old and %0d R_old flips",
              bank_flips, data_flips, silent_flips, line_post_flips, line_msg_flips);
@@ -1226,6 +1276,7 @@ module kao_post_tb;
     if (checks == 0 || access_checks == 0 || merges == 0 || dropped_layers == 0 ||
         fifo_peak < MaxBeats - 1 ||
         q_clips == 0 || low_clips == 0 || fallback_sign_changes == 0 ||
+        prior1_lanes == 0 || ignored_cond_lanes == 0 ||
         failing_reads[StorePost] == 0 || failing_reads[StoreLinePost] == 0 ||
         failing_reads[StoreLineMsg] == 0 || data_flips == 0 || silent_flips == 0 ||
         multi_reports == 0 || flagged_contexts != '1 || dropped_line_flips == 0) begin

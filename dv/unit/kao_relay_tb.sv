@@ -11,6 +11,7 @@ module kao_relay_tb;
   logic [Contexts-1:0] win_start;
   logic [Contexts-1:0] win_skip;
   logic [PriorWordW-1:0] inj_prior;
+  logic [PriorWordW-1:0] inj_prior1;
   logic [StrengthWordW-1:0] inj_strength;
   hard_beat_t hard;
   logic solve_done;
@@ -33,6 +34,7 @@ module kao_relay_tb;
     .win_start_i      (win_start),
     .win_skip_i       (win_skip),
     .inj_prior_o      (inj_prior),
+    .inj_prior1_o     (inj_prior1),
     .inj_strength_o   (inj_strength),
     .hard_i           (hard),
     .solve_done_o     (solve_done),
@@ -52,12 +54,16 @@ module kao_relay_tb;
   int unsigned errors;
   int unsigned checks;
   int unsigned seed;
-  localparam int unsigned PriorRamW = PriorWordW + secded_check_width(PriorWordW, EccSegmentW);
+  localparam int unsigned PriorRamW = PriorPairWordW +
+      secded_check_width(PriorPairWordW, EccSegmentW);
   localparam int unsigned StrengthRamW = StrengthWordW +
       secded_check_width(StrengthWordW, EccSegmentW);
   localparam int unsigned HardRamW = HardWordW + secded_check_width(HardWordW, EccSegmentW);
+  localparam int unsigned PriorSegments = (PriorPairWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned MaskW = PriorRamW > HardRamW ? PriorRamW : HardRamW;
 
   int prior[Bases][Cols][Lanes];
+  int prior1[Bases][Cols][Lanes];
   int strength[Bases][StrengthSets][Cols][Lanes];
 
   task automatic check(bit condition, string message);
@@ -108,9 +114,11 @@ module kao_relay_tb;
           cfg_write.word = 4'(w);
           cfg_write.last = w == PriorWordsPerCol - 1;
           for (int k = 0; k < 8; k++) begin
-            prior[b][j][8*w+k] = $urandom % 64;
+            int value = $urandom % 64;
+            if (w < 8) prior[b][j][8*w+k] = value;
+            else prior1[b][j][8*(w-8)+k] = value;
             // upper two bits of every byte are ignored
-            cfg_write.data[8*k+:8] = 8'(prior[b][j][8*w+k]) | 8'(($urandom % 4) << 6);
+            cfg_write.data[8*k+:8] = 8'(value) | 8'(($urandom % 4) << 6);
           end
         end
         for (int set = 0; set < StrengthSets; set++) begin
@@ -164,6 +172,8 @@ module kao_relay_tb;
         for (int c = 0; c < Lanes; c++) begin
           check(int'(inj_prior[6*c+:6]) == prior[ctx][j-1][c],
                 $sformatf("prior ctx %0d col %0d lane %0d", ctx, j - 1, c));
+          check(int'(inj_prior1[6*c+:6]) == prior1[ctx][j-1][c],
+                $sformatf("prior1 ctx %0d col %0d lane %0d", ctx, j - 1, c));
           if (kind == BeatInject && set >= 0) begin
             check(int'(inj_strength[4*c+:4]) == strength[ctx][set][j-1][c],
                   $sformatf("strength ctx %0d set %0d col %0d lane %0d", ctx, set, j - 1, c));
@@ -341,8 +351,11 @@ module kao_relay_tb;
 
   // Apply a flip of data bits to the expected priors or strengths, so that
   // run_pass expects the word as read
-  task automatic model_prior_flip(int basis, int col, logic [PriorWordW-1:0] mask);
-    for (int c = 0; c < Lanes; c++) prior[basis][col][c] ^= int'(mask[PriorW*c+:PriorW]);
+  task automatic model_prior_flip(int basis, int col, logic [PriorPairWordW-1:0] mask);
+    for (int c = 0; c < Lanes; c++) begin
+      prior[basis][col][c] ^= int'(mask[PriorW*c+:PriorW]);
+      prior1[basis][col][c] ^= int'(mask[PriorWordW+PriorW*c+:PriorW]);
+    end
   endtask
 
   task automatic model_strength_flip(int basis, int set, int col, logic [StrengthWordW-1:0] mask);
@@ -355,12 +368,12 @@ module kao_relay_tb;
   endfunction
 
   // Pick two distinct data bits of one segment
-  function automatic logic [HardRamW-1:0] double_mask(int segment, int data_width);
+  function automatic logic [MaskW-1:0] double_mask(int segment, int data_width);
     int width = data_width - segment * EccSegmentW < EccSegmentW ?
         data_width - segment * EccSegmentW : EccSegmentW;
     int first = random_bit(0, width);
     int second = (first + 1 + random_bit(0, width - 1)) % width;
-    logic [HardRamW-1:0] mask = '0;
+    logic [MaskW-1:0] mask = '0;
     mask[segment*EccSegmentW+first] = 1'b1;
     mask[segment*EccSegmentW+second] = 1'b1;
     return mask;
@@ -545,7 +558,7 @@ module kao_relay_tb;
 
     $display("single prior flips are corrected at every read");
     prior_mask[0] = PriorRamW'(1) << random_bit(0, PriorWordW);
-    prior_mask[1] = PriorRamW'(1) << random_bit(PriorWordW, PriorRamW - PriorWordW);
+    prior_mask[1] = PriorRamW'(1) << random_bit(PriorPairWordW, PriorRamW - PriorPairWordW);
     flip_prior(0, 3, prior_mask[0]);
     flip_prior(1, 11, prior_mask[1]);
     run_pass(0, BeatInject, -1, random_pass(0));
@@ -597,7 +610,7 @@ module kao_relay_tb;
     $display("double flips in one beat's prior and strength words");
     // Column 1 has a double prior error and a single strength error, column 2
     // the reverse. The uncorrectable word is named in both cycles.
-    prior_mask[0] = PriorRamW'(double_mask(2, PriorWordW));
+    prior_mask[0] = PriorRamW'(double_mask(2, PriorPairWordW));
     strength_mask[0] = StrengthRamW'(1) << random_bit(0, StrengthWordW);
     prior_mask[1] = PriorRamW'(1) << random_bit(0, PriorWordW);
     strength_mask[1] = '0;
@@ -607,7 +620,7 @@ module kao_relay_tb;
     flip_strength(0, 0, 1, strength_mask[0]);
     flip_prior(0, 2, prior_mask[1]);
     flip_strength(0, 0, 2, strength_mask[1]);
-    model_prior_flip(0, 1, prior_mask[0][PriorWordW-1:0]);
+    model_prior_flip(0, 1, prior_mask[0][PriorPairWordW-1:0]);
     model_strength_flip(0, 0, 2, strength_mask[1][StrengthWordW-1:0]);
     run_pass(0, BeatInject, 0, random_pass(0));
     expected.delete();
@@ -618,7 +631,7 @@ module kao_relay_tb;
     flip_strength(0, 0, 1, strength_mask[0]);
     flip_prior(0, 2, prior_mask[1]);
     flip_strength(0, 0, 2, strength_mask[1]);
-    model_prior_flip(0, 1, prior_mask[0][PriorWordW-1:0]);
+    model_prior_flip(0, 1, prior_mask[0][PriorPairWordW-1:0]);
     model_strength_flip(0, 0, 2, strength_mask[1][StrengthWordW-1:0]);
 
     $display("a double prior flip in a solution pass weighs the word as read");
@@ -626,9 +639,9 @@ module kao_relay_tb;
     win_start = 2'b10;
     @(negedge clk);
     win_start = '0;
-    prior_mask[2] = PriorRamW'(double_mask(5, PriorWordW));
+    prior_mask[2] = PriorRamW'(double_mask(5, PriorPairWordW));
     flip_prior(1, 8, prior_mask[2]);
-    model_prior_flip(1, 8, prior_mask[2][PriorWordW-1:0]);
+    model_prior_flip(1, 8, prior_mask[2][PriorPairWordW-1:0]);
     pass_d = random_pass(50);
     run_pass(1, BeatSolve, -1, pass_d);
     wait_done(1);
@@ -638,7 +651,7 @@ module kao_relay_tb;
     expected.push_back(report(0, 1, StorePrior, 16 + 8));
     expect_seen("prior double", expected, 0, 1);
     flip_prior(1, 8, prior_mask[2]);
-    model_prior_flip(1, 8, prior_mask[2][PriorWordW-1:0]);
+    model_prior_flip(1, 8, prior_mask[2][PriorPairWordW-1:0]);
 
     $display("a double strength flip in a restart injection");
     strength_mask[2] = StrengthRamW'(double_mask(1, StrengthWordW));
@@ -650,6 +663,26 @@ module kao_relay_tb;
     expect_seen("strength double", expected, 0, 1);
     flip_strength(1, 1, 9, strength_mask[2]);
     model_strength_flip(1, 1, 9, strength_mask[2][StrengthWordW-1:0]);
+
+    $display("a single Lambda1 flip is corrected");
+    prior_mask[3] = PriorRamW'(1) << random_bit(PriorWordW, PriorWordW);
+    flip_prior(0, 6, prior_mask[3]);
+    run_pass(0, BeatInject, -1, random_pass(0));
+    expected.delete();
+    expected.push_back(report(1, 0, StorePrior, 6));
+    expect_seen("Lambda1 single", expected);
+    flip_prior(0, 6, prior_mask[3]);
+
+    $display("a double Lambda1 flip is detected and used as read");
+    prior_mask[3] = PriorRamW'(double_mask(PriorSegments / 2 + 3, PriorPairWordW));
+    flip_prior(1, 10, prior_mask[3]);
+    model_prior_flip(1, 10, prior_mask[3][PriorPairWordW-1:0]);
+    run_pass(1, BeatInject, -1, random_pass(0));
+    expected.delete();
+    expected.push_back(report(0, 1, StorePrior, 16 + 10));
+    expect_seen("Lambda1 double", expected, 0, 1);
+    flip_prior(1, 10, prior_mask[3]);
+    model_prior_flip(1, 10, prior_mask[3][PriorPairWordW-1:0]);
 
     $display("single flips in the best store are corrected at the commit read");
     pass_a = random_pass(20);
@@ -666,7 +699,7 @@ module kao_relay_tb;
     expect_seen("best store", expected);
 
     $display("a flip in the candidate store is overwritten by the next pass");
-    flip_store(0, 0, 4, double_mask(3, HardWordW));
+    flip_store(0, 0, 4, HardRamW'(double_mask(3, HardWordW)));
     run_pass(0, BeatSolve, -1, pass_c);
     wait_done(0);
     check_committed(0, pass_c, 1'b0);
@@ -674,7 +707,7 @@ module kao_relay_tb;
     expect_seen("candidate store", expected);
 
     $display("a double flip in the best store raises rd_err_o");
-    store_mask = double_mask(5, HardWordW);
+    store_mask = HardRamW'(double_mask(5, HardWordW));
     flip_store(0, 0, 10, store_mask);
     check_committed(0, pass_c, 1'b0, 10, store_mask[HardWordW-1:0]);
     expected.delete();
@@ -683,7 +716,7 @@ module kao_relay_tb;
     flip_store(0, 0, 10, store_mask);
 
     $display("a skipped window counts its store read and raises no rd_err_o");
-    store_mask = double_mask(0, HardWordW);
+    store_mask = HardRamW'(double_mask(0, HardWordW));
     flip_store(0, 0, 3, store_mask);
     @(negedge clk);
     win_start = 2'b01;
