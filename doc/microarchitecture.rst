@@ -760,7 +760,7 @@ The prior and strength words are corrected inside the existing read stage, and t
    * - Commit read (``rd_i`` to ``rd_data_o`` and ``rd_err_o``)
      - One cycle, as before. The decoder follows the store select, so one decoder serves the four stores.
 
-These paths were timed with a module-level mapping onto the slow-corner cells (``syn/kao_fanout.tcl``, see README) followed by OpenSTA with the slow-corner libraries, an ideal 1,876 ps clock, no wire load and zero port delays. The figures are before placement.
+These paths were timed with a module-level mapping onto the slow-corner cells (``syn/kao_fanout.tcl``, see README) followed by OpenSTA with the slow-corner libraries (``syn/kao_unit_sta.tcl``), an ideal 1,876 ps clock, no wire load and zero port delays. The figures are before placement.
 
 .. list-table::
    :header-rows: 1

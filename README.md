@@ -149,6 +149,12 @@ python3 syn/kao_fanout.py build/fanout/mapped.json --top kao_msg --limit 16
 
 `FLOW_HOME` must point at the flow scripts. `KAO_FANOUT_LANES` selects a reduced-lane build (64 by default), and `KAO_FANOUT_BLACKBOX` lists modules to leave out, which keeps a 64-lane kao_post near 300 MB (`KAO_FANOUT_BLACKBOX="kao_shift kao_post_fwd kao_post_back kao_post_fifo"`).
 
+You can time the same mapping with OpenSTA. `syn/kao_unit_sta.tcl` reads `mapped.v` with the slow-corner libraries and the macro libraries, sets an ideal 1,876 ps clock on `clk_i` with zero port delays, and prints the worst path from register to register, from register to macro pin and from input port, and the ten worst endpoints. There is no wire delay, so the figures are those of an unplaced module.
+
+```
+KAO_STA_TOP=kao_relay KAO_STA_NETLIST=build/fanout/mapped.v sta -exit syn/kao_unit_sta.tcl
+```
+
 ### Reduced-lane build
 
 The full-size top has over a million cells, so the layout runs on a reduced-lane build. Even the 1-lane top, about 91,000 instances after placement, needs more memory in detailed routing than a 24 GB machine has (see Results), so you must give `make pnr` a swap file of about 20 GB or a larger machine. With `KAO_LANES=8` the engine has 8 check lanes in place of 64, and the image format, the 128-bit syndrome stream, the frame stream and the register map stay as they are. Lanes 8 to 63 of stream words and image tables are ignored, and an image whose Z exceeds 8 is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store that is built from macros at full size is built from macros in the reduced build too.
