@@ -34,7 +34,7 @@ Units
    * - kao_conv
      - Layer parity and flip accumulation per context and iteration, the convergence verdict with the iteration score, the write-drop flags and the all-zero skip.
    * - kao_relay
-     - Prior and strength tables, solution weight (adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
+     - Prior and strength tables, solution weight (the beat weight in kao_relay_weight, adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
    * - kao_commit
      - Observable-mask table with its SECDED check, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), patch and forward words to kao_window, the final flags of each window, escalation headers, one frame record per basis, and the frame sequencer with its output FIFO.
    * - kao_csr
@@ -135,7 +135,7 @@ Passes
 
 A pass is 12 consecutive beats, one per block column ``j``. The beat of column ``j`` reads bank ``s`` at address ``ctx * 12 + j`` for every slot, which holds window round ``q = (s - bank_j) mod 8``. Slots of columns that do not exist are marked invalid. The kinds are:
 
-* Injection: writes ``Lambda`` (leg 0) or the restart value (``restart`` set, strength set ``set``) at stage W.
+* Injection: writes ``Lambda`` (leg 0) or the restart value (``restart`` set, strength set ``set``) at stage W. A beat with ``corr`` set (phase 2) writes ``Lambda1`` on every slot lane whose conditioning bit is 1 and ``Lambda`` elsewhere. The conditioning bits reach kao_post on ``inj_cond_i`` in stage 1 beside ``inj_prior_i`` and ``inj_prior1_i``, one bit per slot and lane in slot (bank) order. With ``corr`` clear they are ignored, and kao_top holds them at zero until a conditioning store drives them.
 * Solution: sends the hard decisions to kao_relay, which adds the weight, writes the candidate store and selects at the end.
 * Capture: like a solution pass, but its result becomes the committed hard decision. It is issued only for a window without a solution whose last leg is committed (see Fallback).
 
@@ -143,7 +143,7 @@ An injection pass of a restart leg can also carry ``fallback``. Its beats then s
 
 Solution and capture passes take the columns in ascending order, because kao_relay expects its hard decisions that way. An injection pass first takes the columns of the same-round entries of row 0 (row 1 when row 0 has no beats), which are the columns of the first layer of an ordinary window, and then the other columns, each group in ascending order. The first layer of the leg can then start before the last injection write has landed. kao_sched_steer derives the order from the base table (see Slot steering).
 
-kao_relay reports ``solve_done`` for the context once the pass has been absorbed and the selection is made, about 8 cycles after the last beat.
+kao_relay takes each hard-decision beat through three stages before its word lands in the candidate store. The bank of the beat's column is looked up in stage 1 from the issued beat, the slots are rotated into round order and registered in stage 2, and the word is encoded and written in stage 3. The weight runs beside the write in stages 2 to 5. The selection is made in stage 6 of the pass's last beat, and the best pointer and ``solve_done`` change in stage 7, so ``solve_done`` comes 7 cycles after the issue of the last beat. The last write of a pass lands 4 cycles before its store can become the best, and no commit read of a context can come before its window result, which waits for ``solve_done``. The assertions ``CandidateIsBest``, ``SwapDuringWrite`` and ``ReadDuringWrite`` in kao_relay check that a write never goes to the best store and never shares its cycle with a swap or a commit read of its context. Because ``solve_done`` and the commit read latency are unchanged by the write stage, the 96-cycle iteration, the 106-cycle budget, ``ForwardAllowance`` and ``RecordAllowance`` keep their values.
 
 kao_sched decides how a leg ends in the cycle its solution pass is granted, so the injection pass of the next leg follows the solution pass without a gap. It counts the solution, capture and fallback passes whose ``solve_done`` is still to come, and presents the window result only once that count is zero. For a leg that ends converged, the watermark and the deadline are sampled in that cycle.
 
@@ -152,7 +152,7 @@ Fallback
 
 A window that ends without a solution commits the end-of-leg hard decision of its completed leg with the lowest score. kao_sched classifies every leg as it ends. A leg that ends on its cap, also when a cut arrives at that boundary, has completed. A leg halted by a cut before its cap is cut, and a restart leg can be cut before its first iteration once its injection pass has been granted. Leg 0 is never cut before its first iteration. The score of a completed leg is the score of its last verdict.
 
-Each context keeps a fallback flag and the score of the held fallback, both cleared when a window is taken. When a completed leg ends without a solution in the window and another leg starts, kao_sched compares the leg with the held fallback. The leg is kept when no fallback is held or its score is strictly lower, so the earlier leg wins a tie. The injection pass of the next leg is then issued with ``fallback`` set. kao_relay writes its hard decisions to the candidate store and swaps the stores at the end of the pass without a weight. It reports ``solve_done`` about 8 cycles after the last beat, as for a solution pass.
+Each context keeps a fallback flag and the score of the held fallback, both cleared when a window is taken. When a completed leg ends without a solution in the window and another leg starts, kao_sched compares the leg with the held fallback. The leg is kept when no fallback is held or its score is strictly lower, so the earlier leg wins a tie. The injection pass of the next leg is then issued with ``fallback`` set. kao_relay writes its hard decisions to the candidate store and swaps the stores at the end of the pass without a weight. Its writes and its ``solve_done`` follow the timing of a solution pass (see Passes).
 
 When the window ends without a solution, kao_sched chooses as follows.
 
@@ -494,7 +494,7 @@ Stores
      - 1R1W
    * - Prior table
      - kao_relay
-     - 32 words x 432 bits (384 data, 48 check), 24 used
+     - 32 words x 864 bits (768 data, 96 check), 24 used
      - 1RW SRAM
    * - Strength table
      - kao_relay
@@ -520,6 +520,8 @@ Stores
 Every RAM sits behind ``kao_ram_1rw`` or ``kao_ram_1r1w``. For synthesis an instance above 4,096 bits is built from the ASAP7 fakeram (one-port) and fakeregfile (1R1W) macros.
 
 The prior and strength tables are addressed by concatenated fields, ``{basis, col}`` and ``{basis, set, col}``, so the beat reaches the macro address pins without an adder. Columns 12 to 15 of each block are never written or read. A table line is written in the cycle after its last image word, from the assembled line register, so the address and write enable of a table write come from flops.
+
+A prior word holds both priors of its column, Lambda in its low half and Lambda1 in its high half, so one read of a pass beat gives both. The line register takes image words 0 to 7 of the column into Lambda and words 8 to 15 into Lambda1, and the word is written after word 15. Lambda1 is loaded and checked with the mode clear too. At 64 lanes the word is built from 14 tiles of ``fakeram7_128x64``, the tile that ``kao_ram_1rw`` picks for it, so no other macro is needed.
 
 Observable-mask table
 ~~~~~~~~~~~~~~~~~~~~~
@@ -716,7 +718,7 @@ Every word of the six kao_relay RAMs carries SECDED check bits above its data, 8
    * - Prior table
      - ``u_relay.u_prior``
      - 32
-     - Prior of lane ``c`` in bits ``6c + 5`` to ``6c`` (6 segments), check bits 431 to 384
+     - Lambda of lane ``c`` in bits ``6c + 5`` to ``6c`` and Lambda1 of lane ``c`` in bits ``384 + 6c + 5`` to ``384 + 6c`` (12 segments, 6 for each), check bits 863 to 768
    * - Strength table
      - ``u_relay.u_strength``
      - 128
@@ -763,7 +765,7 @@ You can predict the reads of a flipped word from the pass schedule. A flip stays
    * - Strength ``(basis, set, col)``
      - One read in stage 0 of every injection-pass beat of that column in a restart leg that uses the set (leg ``n`` uses set ``(n - 1) mod 4``). Leg 0 never reads the table.
    * - Solution store ``(c, k, col)``
-     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included. The commit read takes the 12 words of the store in column order, one per cycle. Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
+     - One read by the commit read of every window of context ``c`` while ``k`` is the best store, skipped windows included. The commit read takes the 12 words of the store in column order, one per cycle. Passes never read the solution stores. A solution, capture or fallback pass writes all 12 words of the candidate store (each in stage 3 of its beat) before a selection can make it the best, so a flip in the candidate store is overwritten before it is read.
 
 Timing
 ^^^^^^
@@ -776,14 +778,14 @@ The prior and strength words are corrected inside the existing read stage, and t
 
    * - Read
      - Latency
-   * - Injection operands (``inj_prior_o``, ``inj_strength_o``)
+   * - Injection operands (``inj_prior_o``, ``inj_prior1_o``, ``inj_strength_o``)
      - Corrected words in stage 1, registered by kao_post in stage 1 as before. W and the layer spacing are unchanged.
    * - Solution-pass priors
      - Corrected word in stage 1, registered in ``prior_s2_q`` for the weight in stage 2 as before
    * - Commit read (``rd_i`` to ``rd_data_o`` and ``rd_err_o``)
      - One cycle, as before. The decoder follows the store select, so one decoder serves the four stores.
 
-These paths were timed with a module-level mapping onto the slow-corner cells (``syn/kao_fanout.tcl``, see README) followed by OpenSTA with the slow-corner libraries, an ideal 1,876 ps clock, no wire load and zero port delays. The figures are before placement.
+These paths were timed with a module-level mapping onto the slow-corner cells (``syn/kao_fanout.tcl``, see README) followed by OpenSTA with the slow-corner libraries (``syn/kao_unit_sta.tcl``), an ideal 1,876 ps clock, no wire load and zero port delays. The figures are before placement.
 
 .. list-table::
    :header-rows: 1
@@ -794,9 +796,13 @@ These paths were timed with a module-level mapping onto the slow-corner cells (`
      - Next unit (ps)
      - Slack (ps)
    * - Prior macro to ``inj_prior_o``, then kao_post_fwd to its operand registers (8 lanes)
-     - 943
-     - 526
-     - 407
+     - 916
+     - 532
+     - 428
+   * - Prior macro to ``inj_prior1_o``, then kao_post_fwd to ``prior1_q`` (8 lanes)
+     - 902
+     - 73
+     - 901
    * - Commit read macro to ``rd_data_o``, then kao_commit to its record registers
      - 1,072
      - 509
@@ -805,16 +811,24 @@ These paths were timed with a module-level mapping onto the slow-corner cells (`
      - 1,051
      -
      -
-   * - ``hard_i`` through the encoder to the store macro write data, with setup
-     - 1,507
+   * - Column bank lookup to ``round_slot_q``, with setup
+     - 567
      -
-     - 369
-   * - Prior macro to ``prior_s2_q``, with setup
+     - 1,309
+   * - ``hard_i`` through the rotation to ``write_word_q``, with setup
+     - 471
+     -
+     - 1,405
+   * - ``write_word_q`` through the encoder to the store macro write data, with setup
      - 1,003
      -
      - 873
+   * - Prior macro to ``prior_s2_q``, with setup
+     - 968
+     -
+     - 908
 
-Of the 943 ps to ``inj_prior_o``, the macro access takes 218 ps, the hold multiplexer of the wrapper about 90 ps and the decoder the rest. The kao_commit figure is that of the unit before its own store checks, so the logic that kao_commit places between ``rd_data_i`` and a register must stay within about 780 ps. In this mapping the six instances are built from 48 tiles of ``fakeram7_128x64`` (7 for the prior table, 5 for the strength table and 9 for each solution store).
+Of the 916 ps to ``inj_prior_o``, the macro access takes 218 ps, the hold multiplexer of the wrapper about 90 ps and the decoder the rest. The kao_commit figure is that of the unit before its own store checks, so the logic that kao_commit places between ``rd_data_i`` and a register must stay within about 780 ps. In this mapping the six instances are built from 55 tiles of ``fakeram7_128x64`` (14 for the prior table, 5 for the strength table and 9 for each solution store). The Lambda1 half of the prior word adds 7 tiles and leaves the read paths as they were, because each segment is decoded on its own. The ``Lambda1`` select of kao_post_fwd sits in stage 2 beside the restart arithmetic, whose path from ``strength_q`` stays the longest of the stage.
 
 Reports
 ^^^^^^^

@@ -19,6 +19,7 @@ module kao_relay
 
     // Injection operands, stage 1
     output logic [   PriorWordW-1:0] inj_prior_o,
+    output logic [   PriorWordW-1:0] inj_prior1_o,
     output logic [StrengthWordW-1:0] inj_strength_o,
 
     // Hard decisions of pass beats, stage 2
@@ -51,25 +52,20 @@ module kao_relay
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
   localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
+  localparam int unsigned PriorHalfWords = PriorWordsPerCol / 2;
   localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
-  localparam int unsigned LaneSumW = PriorW + SlotW;
-  localparam int unsigned GroupLanes = 8;
-  localparam int unsigned Groups = (Lanes + GroupLanes - 1) / GroupLanes;
-  localparam int unsigned PaddedLanes = Groups * GroupLanes;
-  localparam int unsigned GroupSumW = LaneSumW + 3;
-  localparam int unsigned BeatWeightW = GroupSumW + 3;
-  localparam int unsigned PriorCheckW = secded_check_width(PriorWordW, EccSegmentW);
+  localparam int unsigned PriorCheckW = secded_check_width(PriorPairWordW, EccSegmentW);
   localparam int unsigned StrengthCheckW = secded_check_width(StrengthWordW, EccSegmentW);
   localparam int unsigned HardCheckW = secded_check_width(HardWordW, EccSegmentW);
-  localparam int unsigned PriorSegments = (PriorWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned PriorSegments = (PriorPairWordW + EccSegmentW - 1) / EccSegmentW;
   localparam int unsigned StrengthSegments = (StrengthWordW + EccSegmentW - 1) / EccSegmentW;
   localparam int unsigned HardSegments = (HardWordW + EccSegmentW - 1) / EccSegmentW;
-  localparam int unsigned PriorRamW = PriorWordW + PriorCheckW;
+  localparam int unsigned PriorRamW = PriorPairWordW + PriorCheckW;
   localparam int unsigned StrengthRamW = StrengthWordW + StrengthCheckW;
   localparam int unsigned HardRamW = HardWordW + HardCheckW;
 
   // Assemble each table line before writing it
-  logic [PriorWordW-1:0] prior_line_q, prior_line_d;
+  logic [PriorPairWordW-1:0] prior_line_q, prior_line_d;
   logic [StrengthWordW-1:0] strength_line_q, strength_line_d;
   logic prior_write_d, prior_write_q;
   logic strength_write_d, strength_write_q;
@@ -86,12 +82,15 @@ module kao_relay
 
     // Keep only the lanes that exist, because a reduced-lane build still loads a 64-lane image
     if (cfg_write_i.valid && cfg_write_i.table_id == TablePrior) begin
-      // Take lane 8w + b from the low six bits of byte b of word w
-      for (int unsigned word = 0; word < PriorWordsPerCol; word++) begin
-        for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
-          if (cfg_write_i.word == 4'(word) && word * LanesPerPriorWord + b < Lanes) begin
-            prior_line_d[(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
-                cfg_write_i.data[b*PriorByteW+:PriorW];
+      // Take lane 8w + b of Lambda from word w and of Lambda1 from word 8 + w
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned word = 0; word < PriorHalfWords; word++) begin
+          for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
+            if (cfg_write_i.word == 4'(half * PriorHalfWords + word) &&
+                word * LanesPerPriorWord + b < Lanes) begin
+              prior_line_d[half*PriorWordW+(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
+                  cfg_write_i.data[b*PriorByteW+:PriorW];
+            end
           end
         end
       end
@@ -138,7 +137,7 @@ module kao_relay
   logic [StrengthCheckW-1:0] strength_check;
 
   kao_secded_enc #(
-      .DataWidth(PriorWordW)
+      .DataWidth(PriorPairWordW)
   ) u_prior_enc (
       .data_i (prior_line_q),
       .check_o(prior_check)
@@ -197,7 +196,7 @@ module kao_relay
   // The decoder sits between the macro output and the injection operand
   // registers of kao_post. Injection takes the words in stage 1, so a stage
   // of its own here would lengthen every beat.
-  logic [PriorWordW-1:0] prior_word;
+  logic [PriorPairWordW-1:0] prior_word;
   logic [StrengthWordW-1:0] strength_word;
   logic [PriorSegments-1:0] prior_corrected;
   logic [PriorSegments-1:0] prior_uncorrectable;
@@ -205,10 +204,10 @@ module kao_relay
   logic [StrengthSegments-1:0] strength_uncorrectable;
 
   kao_secded_dec #(
-      .DataWidth(PriorWordW)
+      .DataWidth(PriorPairWordW)
   ) u_prior_dec (
-      .data_i         (prior_rdata[PriorWordW-1:0]),
-      .check_i        (prior_rdata[PriorRamW-1:PriorWordW]),
+      .data_i         (prior_rdata[PriorPairWordW-1:0]),
+      .check_i        (prior_rdata[PriorRamW-1:PriorPairWordW]),
       .data_o         (prior_word),
       .corrected_o    (prior_corrected),
       .uncorrectable_o(prior_uncorrectable)
@@ -224,7 +223,8 @@ module kao_relay
       .uncorrectable_o(strength_uncorrectable)
   );
 
-  assign inj_prior_o = prior_word;
+  assign inj_prior_o = prior_word[PriorWordW-1:0];
+  assign inj_prior1_o = prior_word[PriorPairWordW-1:PriorWordW];
   assign inj_strength_o = strength_word;
 
   // Keep the priors of solution and capture beats for stage 2
@@ -238,7 +238,7 @@ module kao_relay
     end else begin
       hard_pass_s1_q <= pass_beat && beat_i.kind != BeatInject;
       if (hard_pass_s1_q) begin
-        prior_s2_q <= prior_word;
+        prior_s2_q <= prior_word[PriorWordW-1:0];
       end
     end
   end
@@ -249,39 +249,89 @@ module kao_relay
   logic [Contexts-1:0] committed_q, committed_d;
   logic [Contexts-1:0] zero_q, zero_d;
   logic [Contexts-1:0][WeightW-1:0] best_weight_q, best_weight_d;
-  logic [HardWordW-1:0] hard_word;
   logic [Contexts-1:0][Stores-1:0] store_req;
-  logic [Contexts-1:0][Stores-1:0] store_we;
   logic [Contexts-1:0][Stores-1:0][StoreAddrW-1:0] store_addr;
   logic [HardCheckW-1:0] hard_check;
   logic [Contexts-1:0][Stores-1:0][HardRamW-1:0] store_rdata;
 
-  // Rotate slot order into round order, taking round q of column j from slot (q + bank_j) mod 8
+  // Look up the column bank in stage 1
+  // The rotation select of every round is registered from the beat two
+  // cycles ahead of its hard decisions, so the geometry lookup, the rotation
+  // and the encoder each get a cycle of their own.
+  logic [ColW-1:0] bank_col_s1_q;
+  logic bank_ctx_s1_q;
+  logic [WinRounds-1:0][SlotW-1:0] round_slot_d, round_slot_q;
+
   always_comb begin
     logic [SlotW-1:0] bank;
-    bank = geom_i[hard_i.ctx].col_bank[hard_i.col];
+    bank = geom_i[bank_ctx_s1_q].col_bank[bank_col_s1_q];
     for (int unsigned q = 0; q < WinRounds; q++) begin
-      hard_word[q*Lanes+:Lanes] = hard_i.bits[SlotW'(q)+bank];
+      round_slot_d[q] = SlotW'(q) + bank;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_col_s1_q <= '0;
+      bank_ctx_s1_q <= 1'b0;
+      round_slot_q  <= '0;
+    end else begin
+      bank_col_s1_q <= beat_i.col;
+      bank_ctx_s1_q <= beat_i.ctx;
+      round_slot_q  <= round_slot_d;
+    end
+  end
+
+  // Rotate slot order into round order in stage 2
+  // Round q of column j comes from slot (q + bank_j) mod 8.
+  logic [HardWordW-1:0] hard_word;
+  logic [Contexts-1:0][Stores-1:0] write_store;
+
+  always_comb begin
+    for (int unsigned q = 0; q < WinRounds; q++) begin
+      hard_word[q*Lanes+:Lanes] = hard_i.bits[round_slot_q[q]];
+    end
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      for (int unsigned k = 0; k < Stores; k++) begin
+        write_store[c][k] = hard_i.valid && hard_i.ctx == c[0] && best_ptr_q[c] != k[0];
+      end
+    end
+  end
+
+  // Register the candidate write
+  logic [Contexts-1:0][Stores-1:0] write_store_q;
+  logic [StoreAddrW-1:0] write_col_q;
+  logic [HardWordW-1:0] write_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_store_q <= '0;
+      write_col_q   <= '0;
+      write_word_q  <= '0;
+    end else begin
+      write_store_q <= write_store;
+      if (hard_i.valid) begin
+        write_col_q  <= StoreAddrW'(hard_i.col);
+        write_word_q <= hard_word;
+      end
+    end
+  end
+
+  // Encode and write in stage 3
   kao_secded_enc #(
       .DataWidth(HardWordW)
   ) u_store_enc (
-      .data_i (hard_word),
+      .data_i (write_word_q),
       .check_o(hard_check)
   );
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < Stores; k++) begin
-        logic candidate_write;
         logic committed_read;
-        candidate_write  = hard_i.valid && hard_i.ctx == c[0] && best_ptr_q[c] != k[0];
         committed_read   = rd_i && rd_ctx_i == c[0] && best_ptr_q[c] == k[0];
-        store_req[c][k]  = candidate_write || committed_read;
-        store_we[c][k]   = candidate_write;
-        store_addr[c][k] = candidate_write ? StoreAddrW'(hard_i.col) : StoreAddrW'(rd_col_i);
+        store_req[c][k]  = write_store_q[c][k] || committed_read;
+        store_addr[c][k] = write_store_q[c][k] ? write_col_q : StoreAddrW'(rd_col_i);
       end
     end
   end
@@ -294,9 +344,9 @@ module kao_relay
       ) u_store (
           .clk_i  (clk_i),
           .req_i  (store_req[c][k]),
-          .we_i   (store_we[c][k]),
+          .we_i   (write_store_q[c][k]),
           .addr_i (store_addr[c][k]),
-          .wdata_i({hard_check, hard_word}),
+          .wdata_i({hard_check, write_word_q}),
           .rdata_o(store_rdata[c][k])
       );
     end
@@ -312,75 +362,13 @@ module kao_relay
   } weight_tag_t;
 
   weight_tag_t tag_s3_q, tag_s4_q, tag_s5_q;
-  logic [Lanes-1:0][LaneSumW-1:0] lane_sum_d, lane_sum_q;
-  logic [Groups-1:0][GroupSumW-1:0] group_sum_d, group_sum_q;
-  logic [BeatWeightW-1:0] beat_weight_d, beat_weight_q;
-
-  // Sum each lane over the eight slots in stage 2
-  logic [Lanes-1:0][Slots-1:0][PriorW-1:0] lane_terms;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Lanes; c++) begin
-      for (int unsigned s = 0; s < Slots; s++) begin
-        lane_terms[c][s] = hard_i.bits[s][c] ? prior_s2_q[c*PriorW+:PriorW] : '0;
-      end
-    end
-  end
-
-  for (genvar c = 0; c < Lanes; c++) begin : g_lane_sum
-    kao_adder_tree #(
-        .Width(PriorW)
-    ) u_lane_sum (
-        .terms_i(lane_terms[c]),
-        .sum_o  (lane_sum_d[c])
-    );
-  end
-
-  // Pad the lane sums to whole groups
-  logic [PaddedLanes-1:0][LaneSumW-1:0] lane_sum_padded;
-
-  always_comb begin
-    lane_sum_padded = '0;
-    for (int unsigned c = 0; c < Lanes; c++) begin
-      lane_sum_padded[c] = lane_sum_q[c];
-    end
-  end
-
-  // Sum eight lanes per group in stage 3
-  for (genvar g = 0; g < Groups; g++) begin : g_group_sum
-    kao_adder_tree #(
-        .Width(LaneSumW)
-    ) u_group_sum (
-        .terms_i(lane_sum_padded[g*GroupLanes+:GroupLanes]),
-        .sum_o  (group_sum_d[g])
-    );
-  end
-
-  // Sum the groups in stage 4
-  logic [Slots-1:0][GroupSumW-1:0] group_terms;
-
-  always_comb begin
-    group_terms = '0;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_terms[g] = group_sum_q[g];
-    end
-  end
-
-  kao_adder_tree #(
-      .Width(GroupSumW)
-  ) u_beat_sum (
-      .terms_i(group_terms),
-      .sum_o  (beat_weight_d)
-  );
+  logic [WeightW-1:0] beat_weight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_s3_q <= '0;
       tag_s4_q <= '0;
       tag_s5_q <= '0;
-      lane_sum_q <= '0;
-      group_sum_q <= '0;
-      beat_weight_q <= '0;
     end else begin
       tag_s3_q.valid <= hard_i.valid;
       tag_s3_q.ctx <= hard_i.ctx;
@@ -389,17 +377,18 @@ module kao_relay
       tag_s3_q.last <= hard_i.last;
       tag_s4_q <= tag_s3_q;
       tag_s5_q <= tag_s4_q;
-      if (hard_i.valid) begin
-        lane_sum_q <= lane_sum_d;
-      end
-      if (tag_s3_q.valid) begin
-        group_sum_q <= group_sum_d;
-      end
-      if (tag_s4_q.valid) begin
-        beat_weight_q <= beat_weight_d;
-      end
     end
   end
+
+  // Weigh each beat in stages 2 to 4
+  kao_relay_weight u_weight (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (hard_i.valid),
+      .bits_i  (hard_i.bits),
+      .prior_i (prior_s2_q),
+      .weight_o(beat_weight)
+  );
 
   // Accumulate over the pass in stage 5
   logic [WeightW-1:0] weight_acc_q;
@@ -407,7 +396,7 @@ module kao_relay
   weight_tag_t select_q;
   logic [WeightW-1:0] select_weight_q;
 
-  assign pass_weight = weight_acc_q + WeightW'(beat_weight_q);
+  assign pass_weight = weight_acc_q + beat_weight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -503,17 +492,17 @@ module kao_relay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
-      read_ctx_q <= 1'b0;
-      read_ptr_q <= 1'b0;
-      read_zero_q <= 1'b0;
-      read_col_q <= '0;
+      read_ctx_q   <= 1'b0;
+      read_ptr_q   <= 1'b0;
+      read_zero_q  <= 1'b0;
+      read_col_q   <= '0;
     end else begin
       read_valid_q <= rd_i;
       if (rd_i) begin
-        read_ctx_q <= rd_ctx_i;
-        read_ptr_q <= best_ptr_q[rd_ctx_i];
+        read_ctx_q  <= rd_ctx_i;
+        read_ptr_q  <= best_ptr_q[rd_ctx_i];
         read_zero_q <= zero_q[rd_ctx_i];
-        read_col_q <= StoreAddrW'(rd_col_i);
+        read_col_q  <= StoreAddrW'(rd_col_i);
       end
     end
   end
@@ -534,7 +523,7 @@ module kao_relay
   );
 
   assign rd_data_o = read_zero_q ? '0 : read_word;
-  assign rd_err_o = read_valid_q && !read_zero_q && |read_uncorrectable;
+  assign rd_err_o  = read_valid_q && !read_zero_q && |read_uncorrectable;
 
   // Classify the words checked in this cycle
   // A skipped window reads its store but commits zeros, so its read is
@@ -695,13 +684,13 @@ module kao_relay
     beat_i.iter_tag,
     beat_i.zero_msg,
     beat_i.fallback,
+    beat_i.corr,
     beat_i.slot
   };
 
   // Assertions
 
   `KAO_ASSERT_INIT(TableFieldsFit, Bases == 2 && StrengthSets == 2 ** SetW && Cols <= 2 ** ColW)
-  `KAO_ASSERT_INIT(TreeFitsSlots, Groups <= Slots && GroupLanes == Slots && PaddedLanes >= Lanes)
 
   `KAO_ASSERT_INIT(StoreAddrFits, 2 + StoreAddrW <= EccAddrW && StrengthAddrW <= EccAddrW)
 
@@ -744,6 +733,10 @@ module kao_relay
   `KAO_ASSERT(HardOnlyForPasses,
               hard_i.valid |-> hard_i.kind inside {BeatSolve, BeatCapture, BeatInject})
 
+  // Check that the rotation select belongs to the beat of the hard decisions
+  `KAO_ASSERT(RotationAligned,
+              hard_i.valid |-> round_slot_q[0] == geom_i[hard_i.ctx].col_bank[hard_i.col])
+
 `ifndef KAO_ASSERTIONS_OFF
   // Check that a fallback pass covers every column once, in consecutive beats
   logic [Cols-1:0] fallback_cols_q;
@@ -782,8 +775,11 @@ module kao_relay
     `KAO_ASSERT_NEVER(FallbackAfterSolution,
                       select_q.valid && select_q.fallback && select_q.ctx == 1'(c) && has_best_q[c])
     `KAO_ASSERT_NEVER(SwapDuringPass, select_swap[c] && hard_i.valid && hard_i.ctx == 1'(c))
-    `KAO_ASSERT_NEVER(CandidateIsBest,
-                      hard_i.valid && hard_i.ctx == 1'(c) && store_we[c][best_ptr_q[c]])
+    `KAO_ASSERT_NEVER(CandidateIsBest, write_store_q[c][best_ptr_q[c]])
+
+    // Check that the write of stage 3 lands before a swap or read of the context
+    `KAO_ASSERT_NEVER(SwapDuringWrite, select_swap[c] && |write_store_q[c])
+    `KAO_ASSERT_NEVER(ReadDuringWrite, rd_i && rd_ctx_i == 1'(c) && |write_store_q[c])
 
     // Check that kao_commit reads a context only once its committed set exists
     `KAO_ASSERT(ReadCommitted, rd_i && rd_ctx_i == 1'(c) |-> committed_q[c])
