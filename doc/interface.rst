@@ -606,7 +606,7 @@ The checker runs while the image streams in. The first error in stream order is 
      - Word 0 has a wrong magic or version
    * - 3
      - PARAM
-     - A field of word 1 out of range, or the cap of a leg below the leg limit is 0, or (correlated mode set) the phase-2 cap is 0 or the caps of the legs below the leg limit and the phase-2 cap add up to more than 511. The sum is checked at word 2
+     - A field of word 1 out of range, or the cap of a leg below the leg limit is 0, or (correlated mode set) the phase-2 cap is 0 or the caps of the legs below the leg limit and the phase-2 cap add up to more than 511. A phase-2 cap of 0 is reported at word 1 and the sum at word 2
    * - 4
      - SIZE
      - Z, l or m is 0 or above 64, l * m differs from Z, or a row has more than 4 beats

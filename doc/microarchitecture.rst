@@ -212,7 +212,9 @@ Some state is derived from the tables after their words have been written. The l
 
 The other tables need no settle phase. kao_relay writes a prior or strength line in the cycle after the line's last word leaves the parser, and kao_commit writes an observable-mask line in that cycle itself. The last image word is the CRC word, which writes no table, and its verdict comes at least two cycles after the last table word leaves the parser, so every line has been written before the settle phase starts. kao_window, kao_ingress, kao_post and kao_conv read the base table and the geometry directly and keep nothing derived from them.
 
-With the image layout of the specification, the last base word is followed by 481 words and the last geometry word by 514, so every state has settled before the last word arrives and the settle phase lasts one cycle.
+With the image layout of the specification, the last base word is followed by 578 words and the last geometry word by 611, so every state has settled before the last word arrives and the settle phase lasts one cycle.
+
+The parser decides the word-level checks in its decode stage, from the word and from the parameters and geometry already captured. The phase-2 iteration sum of word 2 adds the caps of the legs below the leg limit and the phase-2 cap in 10 bits. The GEOMETRY check compares the Z geometry word with the captured X sizes. The PAIRING check decodes both partner tables into 12 x 12 relations (X column by Z column) and compares them, so it needs no search over the columns. The partner table is captured into ``geom[basis].partner`` with every column unpaired while the mode is clear, so a unit that reads the table outside correlated mode finds no pairs. The partner word raises no ``table_update``, because the slot steering does not depend on it.
 
 Observing the issue
 -------------------

@@ -127,7 +127,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``cascade_stream``
      - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
    * - ``cfg_settle_late``, ``cfg_settle_reload``
-     - Images whose base tables fill the top positions of every beat, with a 4-beat row 1 in Z, so the last table write is word 550. The host memory holds that word for 400 cycles and then serves one beat per cycle. ``cfg_settle_late`` polls CFG_STATUS back to back after a reset and writes RUN in the next access. ``cfg_settle_reload`` then loads ``late_geometry`` (Z of 5 x 7 in place of 8 x 8) without a reset, with RUN written every third cycle until the block enters RUNNING, and loads ``late_tables`` again. RUNNING must not start before the CRC word is taken, and every frame beat must match the model
+     - Images whose base tables fill the top positions of every beat, with a 4-beat row 1 in Z, so the last table write is word 647. The host memory holds that word for 400 cycles and then serves one beat per cycle. ``cfg_settle_late`` polls CFG_STATUS back to back after a reset and writes RUN in the next access. ``cfg_settle_reload`` then loads ``late_geometry`` (Z of 5 x 7 in place of 8 x 8) without a reset, with RUN written every third cycle until the block enters RUNNING, and loads ``late_tables`` again. RUNNING must not start before the CRC word is taken, and every frame beat must match the model
    * - ``debug_pair``
      - The [[72,12,6]] image of ``all_zero`` with its X section copied over Z, and a stream with the same measurement words in both bases and single faults on the columns of the code's entries from round 8 on. Window 0 is skipped in both bases, so every later window holding 8 rounds decodes alike in both and the two commit within a few cycles. The status beats of the two bases must be equal, the last beats issued for a window in the two contexts at most 16 cycles apart (issue probe), and their TLAST beats at most two debug windows apart. The case runs once in debug mode and once with DEBUG toggled before the last round of each window is sent, every beat compared with the model in the mode of its window
    * - ``debug_last_deadline``
@@ -226,7 +226,7 @@ The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift, with FIFO flips and the ``store_err`` flag of every window
    * - ``csr``
      - kao_csr_tb
-     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report. The store error counters, ECC_LOG and the interrupts ECC_CORR and STORE_ERR are checked against the rules of the register map, computed in the test, for directed and random reports of all five units in IDLE, LOADING and RUNNING
+     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report. Random version-2 images, with and without correlated mode, are loaded whole and with one change each, and every verdict, the parameters, the geometry with its partner tables, the base table and the table write stream are compared with a reference check written in the test from the image chapter. Directed images reach every code from 1 to 16, including the phase-2 cap, the iteration sum of 511 and 512, PARTNER in both sections ahead of PAIRING and of a later GEOMETRY fault, four kinds of pairs that are not mutual, and partner and geometry faults that pass with the mode clear. The store error counters, ECC_LOG and the interrupts ECC_CORR and STORE_ERR are checked against the rules of the register map, computed in the test, for directed and random reports of all five units in IDLE, LOADING and RUNNING. CNT_CORR_LEGS and CNT_CORR_WINS are checked against the pulses and results that the test drives
    * - ``csr_settle``
      - kao_csr_settle_tb
      - The settle phase of kao_csr_loader against kao_sched_steer, with the steering and the lane fill held from the testbench
@@ -1119,7 +1119,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``model_check`` in ``make test-unit`` compares the model's forwards with those of the second decoder in NumPy, but only on the committed cases of ``dv/tests/cases``, not on the streams generated at test time.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
-* The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
+* The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 578 cycles after the last table write (word 647), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. With version-1 images, where the gap was 481 words, ``cfg_settle_late`` and ``cfg_settle_reload`` saw ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after the last table write, so they would pass with the hold removed. These figures have not been measured again with version-2 images. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.

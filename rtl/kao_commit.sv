@@ -57,7 +57,7 @@ module kao_commit
   localparam int unsigned HalfW = FrmDataW;
   localparam int unsigned LowLanes = (Lanes < HalfW) ? Lanes : HalfW;
   localparam int unsigned CorrBeats = 2 * Cols;
-  localparam int unsigned StatusIndexW = 11;
+  localparam int unsigned StatusIndexW = 10;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoPtrW = $clog2(FifoDepth);
   localparam int unsigned FifoCountW = FifoPtrW + 1;
@@ -436,6 +436,7 @@ module kao_commit
     result_q.legs,
     result_q.iterations,
     store_err,
+    result_q.correlated,
     result_q.window.index[StatusIndexW-1:0]
   };
 
@@ -532,6 +533,7 @@ module kao_commit
   always_comb begin
     release_header_o             = '0;
     release_header_o.store_err   = final_err_q;
+    release_header_o.correlated  = result_q.correlated;
     release_header_o.flags       = flags_q;
     release_header_o.basis       = result_q.ctx;
     release_header_o.iterations  = result_q.iterations;
@@ -796,6 +798,9 @@ module kao_commit
   `KAO_ASSERT(RelayLanesInCode, relay_valid |-> (rd_data_i & ~{WinRounds{lane_mask}}) == '0)
   `KAO_ASSERT(RelayErrKnown, relay_valid |-> !$isunknown(rd_err_i))
   `KAO_ASSERT(ReleaseAfterClose, release_valid_o |-> closed_q)
+  `KAO_ASSERT(CorrelatedNotSkipped, release_valid_o && result_q.correlated |-> !flags_q.skipped)
+  `KAO_ASSERT(CorrelatedConverged,
+              release_valid_o && result_q.correlated |-> flags_q.converged != final_err_q)
   `KAO_ASSERT(FlaggedUnconverged, release_valid_o && release_header_o.store_err |->
                                   release_header_o.flags.unconverged &&
                                   !release_header_o.flags.converged)

@@ -80,6 +80,7 @@ module kao_csr
     input logic                    escalation_i,
     input logic                    esc_drop_i,
     input logic        [      5:0] sram_access_i,
+    input logic                    corr_leg_i,
 
     // Store read checks
     input ecc_report_t [EccUnits-1:0] ecc_i,
@@ -123,6 +124,8 @@ module kao_csr
     logic esc_drop;
     logic latency_valid;
     logic [TimeW-1:0] latency;
+    logic corr_leg;
+    logic correlated;
   } activity_t;
 
   // Store read checks of one cycle, summed over the units, with the word to log
@@ -418,6 +421,8 @@ module kao_csr
       activity_q.esc_drop <= esc_drop_i;
       activity_q.latency_valid <= latency_valid_i;
       activity_q.latency <= latency_i;
+      activity_q.corr_leg <= corr_leg_i;
+      activity_q.correlated <= result_fire_i && result_i.correlated;
     end
   end
 
@@ -525,6 +530,8 @@ module kao_csr
       end
       counter_q[CntEccCorr] <= counter_q[CntEccCorr] + CounterW'(ecc_event_q.corrected);
       counter_q[CntEccUncorr] <= counter_q[CntEccUncorr] + CounterW'(ecc_event_q.uncorrectable);
+      counter_q[CntCorrLegs]  <= counter_q[CntCorrLegs] + CounterW'(activity_q.corr_leg);
+      counter_q[CntCorrWins]  <= counter_q[CntCorrWins] + CounterW'(activity_q.correlated);
     end
   end
 
@@ -562,7 +569,7 @@ module kao_csr
       RegCfgStatus: begin
         read_data[0] = cfg_done_q;
         read_data[1] = cfg_err_q;
-        read_data[11:8] = cfg_err_q ? loader_code : CfgOk;
+        read_data[12:8] = cfg_err_q ? loader_code : CfgOk;
         read_data[26:16] = cfg_err_q ? loader_index : '0;
       end
       RegEscBase: read_data[AxiAddrW-1:8] = esc_base_q;

@@ -34,6 +34,8 @@ module kao_csr_parser
   localparam int unsigned EntryW = 32;
   localparam int unsigned ImageSizeW = 7;
   localparam int unsigned ImageExpW = 6;
+  localparam int unsigned PartnerW = $bits(partner_t);
+  localparam int unsigned CapSumW = IterW + 1;
   localparam int unsigned PairWords = Rows * MaxBeats * Slots / 2;
   localparam int unsigned PairW = $clog2(PairWords);
   localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
@@ -48,6 +50,7 @@ module kao_csr_parser
     RegionPrior,
     RegionObs,
     RegionStrength,
+    RegionPartner,
     RegionCrc
   } region_e;
 
@@ -169,13 +172,16 @@ module kao_csr_parser
               default: begin
                 cursor_d.set = cursor_q.set + 1'b1;
                 if (cursor_q.set == SetW'(StrengthSets - 1)) begin
-                  cursor_d.region = (cursor_q.basis == BasisX) ? RegionGeom : RegionCrc;
-                  cursor_d.basis  = BasisZ;
+                  cursor_d.region = RegionPartner;
                 end
               end
             endcase
           end
         end
+      end
+      RegionPartner: begin
+        cursor_d.region = (cursor_q.basis == BasisX) ? RegionGeom : RegionCrc;
+        cursor_d.basis  = BasisZ;
       end
       default: cursor_d = cursor_q;
     endcase
@@ -225,7 +231,16 @@ module kao_csr_parser
   logic [ScaleW-1:0] field_scale;
   logic scale_bad;
   logic params_bad;
+  logic field_corr;
+  logic [CapW-1:0] field_corr_cap;
   logic caps_bad;
+  logic [CapSumW-1:0] cap_sum;
+  logic geometry_bad;
+  partner_t [Cols-1:0] field_partner;
+  logic partner_bad;
+  logic [Cols-1:0][Cols-1:0] x_names_z;
+  logic [Cols-1:0][Cols-1:0] z_names_x;
+  logic pairing_bad;
   cfg_err_e word_error;
   img_entry_t [1:0] entry;
   logic [RowW-1:0] base_row;
@@ -248,26 +263,65 @@ module kao_csr_parser
       || (size_product != (2 * ImageSizeW)'(field_z)) || (field_beats[0] > BeatCountW'(MaxBeats))
       || (field_beats[1] > BeatCountW'(MaxBeats));
 
+  // Compare the Z geometry with the X geometry
+  assign geometry_bad = params_q.corr_mode && (field_z != ImageSizeW'(geom_q[BasisX].z)
+      || field_l != ImageSizeW'(geom_q[BasisX].l) || field_m != ImageSizeW'(geom_q[BasisX].m));
+
   // Split the parameter word
   assign field_legs = in_data_q[7:4];
   assign field_sols = in_data_q[11:8];
   assign field_mode = scale_mode_e'(in_data_q[12]);
   assign field_scale = in_data_q[20:16];
+  assign field_corr = in_data_q[24];
+  assign field_corr_cap = in_data_q[37:32];
   assign scale_bad = (field_mode == ScaleOffset) ? (field_scale > ScaleW'(7))
       : ((field_scale < ScaleW'(8)) || (field_scale > ScaleW'(16)));
   assign params_bad = (field_legs == '0) || (field_legs > LegW'(MaxLegs)) || (field_sols == '0)
-      || (field_sols > SolW'(MaxLegs)) || scale_bad;
+      || (field_sols > SolW'(MaxLegs)) || scale_bad || (field_corr && field_corr_cap == '0);
 
-  // Check the cap of every leg below the limit
+  // Check the cap of every leg below the limit, and add them up with the phase-2 cap
+  // The status beat counts at most 511 iterations per window, phase 2 included.
   always_comb begin
     caps_bad = 1'b0;
+    cap_sum  = CapSumW'(params_q.corr_cap);
     for (int unsigned leg = 0; leg < MaxLegs; leg++) begin
-      if ((LegW + 1)'(leg) < (LegW + 1)'(params_q.leg_limit)
-          && in_data_q[leg*CapW+:CapW] == '0) begin
-        caps_bad = 1'b1;
+      if ((LegW + 1)'(leg) < (LegW + 1)'(params_q.leg_limit)) begin
+        cap_sum = cap_sum + CapSumW'(in_data_q[leg*CapW+:CapW]);
+        if (in_data_q[leg*CapW+:CapW] == '0) caps_bad = 1'b1;
+      end
+    end
+    if (params_q.corr_mode && cap_sum > CapSumW'(2 ** IterW - 1)) caps_bad = 1'b1;
+  end
+
+  // Split the partner word
+  for (genvar col = 0; col < Cols; col++) begin : g_partner
+    assign field_partner[col].paired = in_data_q[col*PartnerW+ColW];
+    assign field_partner[col].col = in_data_q[col*PartnerW+:ColW];
+  end
+
+  // Check the partner columns, then that X and Z pair each other
+  // Both tables are compared as 12 x 12 relations indexed by X column, then Z column. The
+  // X table has passed its own column check when the Z word arrives.
+  always_comb begin
+    partner_bad = 1'b0;
+    for (int unsigned col = 0; col < Cols; col++) begin
+      if (field_partner[col].paired && field_partner[col].col >= ColW'(Cols)) partner_bad = 1'b1;
+    end
+    partner_bad = partner_bad && params_q.corr_mode;
+  end
+
+  always_comb begin
+    for (int unsigned col_x = 0; col_x < Cols; col_x++) begin
+      for (int unsigned col_z = 0; col_z < Cols; col_z++) begin
+        x_names_z[col_x][col_z] = geom_q[BasisX].partner[col_x].paired
+            && geom_q[BasisX].partner[col_x].col == ColW'(col_z);
+        z_names_x[col_x][col_z] = field_partner[col_z].paired
+            && field_partner[col_z].col == ColW'(col_x);
       end
     end
   end
+
+  assign pairing_bad = params_q.corr_mode && in_cursor_q.basis == BasisZ && x_names_z != z_names_x;
 
   // Decode both entries of a base word
   for (genvar position = 0; position < 2; position++) begin : g_decode
@@ -322,7 +376,20 @@ module kao_csr_parser
         end
         RegionHeadParams: if (params_bad) word_error = CfgErrParam;
         RegionHeadCaps: if (caps_bad) word_error = CfgErrParam;
-        RegionGeom: if (size_bad) word_error = CfgErrSize;
+        RegionGeom: begin
+          if (size_bad) begin
+            word_error = CfgErrSize;
+          end else if (in_cursor_q.basis == BasisZ && geometry_bad) begin
+            word_error = CfgErrGeometry;
+          end
+        end
+        RegionPartner: begin
+          if (partner_bad) begin
+            word_error = CfgErrPartner;
+          end else if (pairing_bad) begin
+            word_error = CfgErrPairing;
+          end
+        end
         RegionCrc: if (in_data_q[31:0] != ~crc_q) word_error = CfgErrCrc;
         default: word_error = CfgOk;
       endcase
@@ -412,6 +479,8 @@ module kao_csr_parser
             params_q.sol_count   <= field_sols;
             params_q.scale_mode  <= field_mode;
             params_q.scale_param <= field_scale;
+            params_q.corr_mode   <= field_corr;
+            params_q.corr_cap    <= field_corr_cap;
           end
           RegionHeadCaps: begin
             for (int unsigned leg = 0; leg < MaxLegs; leg++) begin
@@ -440,6 +509,14 @@ module kao_csr_parser
               geom_q[in_cursor_q.basis].col_bank[col] <= in_data_q[col*SlotW+:SlotW];
             end
           end
+          // Keep every column unpaired with the mode clear, as the table is then unchecked
+          RegionPartner: begin
+            for (int unsigned col = 0; col < Cols; col++) begin
+              geom_q[in_cursor_q.basis].partner[col].paired <= field_partner[col].paired
+                  && params_q.corr_mode;
+              geom_q[in_cursor_q.basis].partner[col].col <= field_partner[col].col;
+            end
+          end
           default: ;
         endcase
       end
@@ -465,6 +542,59 @@ module kao_csr_parser
   assign cfg_write_o = cfg_write_q;
   assign geom_write_o = decode && !in_err_q && in_cursor_q.region == RegionGeom;
   assign lanes_busy_o = |lane_busy_q;
+
+`ifndef KAO_ASSERTIONS_OFF
+  // Index of a word of a basis section
+  function automatic logic [ImageIndexW-1:0] section_word(basis_e basis, int unsigned offset);
+    return ImageIndexW'(ImageHeaderWords + offset) + ((basis == BasisZ) ? ImageIndexW'(
+        BasisSectionWords) : '0);
+  endfunction
+
+  // Check that the regions tile the section
+  `KAO_ASSERT_INIT(PriorsAfterBase, SectionPriors == SectionBase + PairWords)
+  `KAO_ASSERT_INIT(ObsAfterPriors, SectionObs == SectionPriors + Cols * PriorWordsPerCol)
+  `KAO_ASSERT_INIT(StrengthsAfterObs, SectionStrengths == SectionObs + Cols * ObsWordsPerCol)
+  `KAO_ASSERT_INIT(PartnerAfterStrengths,
+                   SectionPartner == SectionStrengths + StrengthSets * Cols * StrengthWordsPerCol)
+  `KAO_ASSERT_INIT(PartnerLast, BasisSectionWords == SectionPartner + 1)
+
+  // Find the first word of each region
+  logic region_start;
+  logic [ImageIndexW-1:0] region_index;
+  always_comb begin
+    region_start = 1'b1;
+    case (in_cursor_q.region)
+      RegionGeom: region_index = section_word(in_cursor_q.basis, SectionGeometry);
+      RegionBanks: region_index = section_word(in_cursor_q.basis, SectionBanks);
+      RegionPrior: region_index = section_word(in_cursor_q.basis, SectionPriors);
+      RegionObs: region_index = section_word(in_cursor_q.basis, SectionObs);
+      RegionStrength: region_index = section_word(in_cursor_q.basis, SectionStrengths);
+      RegionPartner: region_index = section_word(in_cursor_q.basis, SectionPartner);
+      default: begin
+        region_start = 1'b0;
+        region_index = '0;
+      end
+    endcase
+    if (in_cursor_q.word != '0 || in_cursor_q.col != '0 || in_cursor_q.set != '0) begin
+      region_start = 1'b0;
+    end
+  end
+
+  `KAO_ASSERT(RegionAtOffset, in_valid_q && region_start |-> in_index_q == region_index)
+
+  // Find any paired column
+  logic any_paired;
+  always_comb begin
+    any_paired = 1'b0;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      for (int unsigned col = 0; col < Cols; col++) begin
+        any_paired = any_paired || geom_q[basis].partner[col].paired;
+      end
+    end
+  end
+
+  `KAO_ASSERT_NEVER(PairedWithoutMode, any_paired && !params_q.corr_mode)
+`endif
 
   `KAO_ASSERT(LastIsCrcWord, in_valid_q && in_last_q |-> in_cursor_q.region == RegionCrc)
   `KAO_ASSERT(LastIndex, in_valid_q && in_last_q |-> in_index_q == ImageIndexW'(ImageWords - 1))

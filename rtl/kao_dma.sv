@@ -450,5 +450,12 @@ module kao_dma
   `KAO_ASSERT(RecordBeatsInOrder,
               esc_i.valid && !esc_i.first && fill_active_q |-> fill_round_q != '0)
   `KAO_ASSERT_KNOWN(AxiValidKnown, {arvalid_q, awvalid_q, wvalid_q})
+  `KAO_ASSERT(HeaderReservedZero, record_take |-> esc_i.header.reserved == '0)
+
+  // Place STORE_ERR at header bit 55 and CORRELATED at bit 56
+  localparam esc_header_t HeaderBit55 = esc_header_t'(64'h1 << 55);
+  localparam esc_header_t HeaderBit56 = esc_header_t'(64'h1 << 56);
+  `KAO_ASSERT_INIT(HeaderWidth, $bits(esc_header_t) == AxiDataW)
+  `KAO_ASSERT_INIT(HeaderFlagBits, HeaderBit55.store_err && HeaderBit56.correlated)
 
 endmodule

@@ -110,15 +110,26 @@ package kao_pkg;
 
   // Configuration image
   localparam logic [31:0] ImageMagic = 32'h4B41_4F49;
-  localparam logic [7:0] ImageVersion = 8'd1;
+  localparam logic [7:0] ImageVersion = 8'd2;
   localparam int unsigned ImageWordW = 64;
-  localparam int unsigned BasisSectionWords = 514;
-  localparam int unsigned ImageWords = 3 + Bases * BasisSectionWords + 1;
+  localparam int unsigned ImageHeaderWords = 3;
+  localparam int unsigned BasisSectionWords = 611;
+  localparam int unsigned ImageWords = ImageHeaderWords + Bases * BasisSectionWords + 1;
   localparam int unsigned ImageBytes = ImageWords * 8;
   localparam int unsigned ImageIndexW = 11;
-  localparam int unsigned PriorWordsPerCol = 8;
+  localparam int unsigned PriorWordsPerCol = 16;
   localparam int unsigned ObsWordsPerCol = 16;
   localparam int unsigned StrengthWordsPerCol = 4;
+
+  // Word offsets within a basis section
+  // Prior words 0 to 7 of a column hold Lambda and words 8 to 15 hold Lambda1.
+  localparam int unsigned SectionGeometry = 0;
+  localparam int unsigned SectionBanks = 1;
+  localparam int unsigned SectionBase = 2;
+  localparam int unsigned SectionPriors = 34;
+  localparam int unsigned SectionObs = 226;
+  localparam int unsigned SectionStrengths = 418;
+  localparam int unsigned SectionPartner = 610;
 
   // AXI and streams
   localparam int unsigned AxiAddrW = 32;

@@ -308,6 +308,7 @@ module kao_top
     .escalation_i    (escalation),
     .esc_drop_i      (esc_drop),
     .sram_access_i   (sram_access),
+    .corr_leg_i      (1'b0),
     .ecc_i           (ecc_report),
     .irq_o           (irq_o)
   );

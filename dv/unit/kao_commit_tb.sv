@@ -136,6 +136,7 @@ module kao_commit_tb;
   bit flip_held[Contexts];
   int esc_force;
   int unsigned flagged_seen;
+  int unsigned correlated_seen;
   int unsigned flagged_final_seen;
   int unsigned flagged_ring_off_seen;
   int unsigned corrected_seen;
@@ -237,7 +238,9 @@ module kao_commit_tb;
     flags.escalated = escalate;
 
     frame.user = {FrameStatus, window.ctx};
-    frame.data = {flags, window.legs, window.iterations, store_err, window.window.index[10:0]};
+    frame.data = {flags, window.legs, window.iterations, store_err, window.correlated,
+                  window.window.index[9:0]};
+    if (window.correlated) correlated_seen++;
     frame.care = '1;
     frame.last = 1'b0;
     frame_queue.push_back(frame);
@@ -296,6 +299,7 @@ module kao_commit_tb;
     release_entry.debug = debug_mode;
     release_entry.header = '0;
     release_entry.header.store_err = store_err;
+    release_entry.header.correlated = window.correlated;
     release_entry.header.flags = flags;
     release_entry.header.basis = window.ctx;
     release_entry.header.iterations = window.iterations;
@@ -621,6 +625,16 @@ module kao_commit_tb;
     window.flags.final_window = window.window.final_window;
     window.debug = stress ? 1'b1 : debug;
     window.store_err = errors_planned.result_err;
+
+    // Give a phase-2 decision the flags that its commit brings
+    window.correlated = $urandom_range(0, 3) == 0;
+    if (window.correlated) begin
+      window.flags.converged = 1'b1;
+      window.flags.unconverged = 1'b0;
+      window.flags.skipped = 1'b0;
+      window.flags.watermark_cut = 1'b0;
+      window.flags.deadline_cut = 1'b0;
+    end
     busy[ctx] = 1'b1;
 
     @(negedge clk);
@@ -661,6 +675,7 @@ module kao_commit_tb;
     first_checked = 0;
     esc_force = -1;
     flagged_seen = 0;
+    correlated_seen = 0;
     flagged_final_seen = 0;
     flagged_ring_off_seen = 0;
     corrected_seen = 0;
@@ -843,6 +858,10 @@ module kao_commit_tb;
     if (corrected_seen < 2 * Cols || report_queue.size() != 0) begin
       fail($sformatf("%0d corrected reads reported, %0d reports left", corrected_seen,
                      report_queue.size()));
+    end
+    if (correlated_seen == 0 || correlated_seen == Windows) begin
+      fail($sformatf("%0d of %0d windows correlated, both kinds are needed", correlated_seen,
+                     Windows));
     end
     if (forwards_seen == 0 || forwards_seen == Windows) begin
       fail($sformatf("%0d of %0d windows forwarded, both kinds are needed", forwards_seen, Windows

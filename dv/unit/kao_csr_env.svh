@@ -11,7 +11,17 @@
   localparam logic [ApbAddrW-1:0] EccLogOffset = 12'h050;
   localparam logic [ApbAddrW-1:0] CntEccCorrOffset = 12'h0C4;
   localparam logic [ApbAddrW-1:0] CntEccUncorrOffset = 12'h0C8;
-  localparam logic [ApbAddrW-1:0] CounterEnd = 12'h0CC;
+  localparam logic [ApbAddrW-1:0] CntCorrLegsOffset = 12'h0CC;
+  localparam logic [ApbAddrW-1:0] CntCorrWinsOffset = 12'h0D0;
+  localparam logic [ApbAddrW-1:0] CounterEnd = 12'h0D4;
+
+  // Image layout as the specification gives it
+  localparam int Version = 2;
+  localparam int PriorOffset = 34;
+  localparam int ObsOffset = 226;
+  localparam int StrengthOffset = 418;
+  localparam int PartnerOffset = 610;
+  localparam int CapSumLimit = 511;
 
   logic clk;
   logic rst_n;
@@ -79,6 +89,7 @@
   logic escalation;
   logic esc_drop;
   logic [5:0] sram_access;
+  logic corr_leg;
   ecc_report_t [EccUnits-1:0] ecc;
   logic irq;
 
@@ -94,7 +105,7 @@
   int unsigned seed;
   int unsigned checks;
   int unsigned errors;
-  int unsigned code_seen[16];
+  int unsigned code_seen[32];
 
   kao_csr u_dut (
       .clk_i          (clk),
@@ -158,6 +169,7 @@
       .escalation_i   (escalation),
       .esc_drop_i     (esc_drop),
       .sram_access_i  (sram_access),
+      .corr_leg_i     (corr_leg),
       .ecc_i          (ecc),
       .irq_o          (irq)
   );
@@ -216,6 +228,11 @@
   function automatic void ref_check(logic [31:0] base, logic [31:0] length, output int code,
                                     output int index);
     int legs;
+    bit corr;
+    int corr_cap;
+    int size_z[Bases];
+    int partner_paired[Bases][Cols];
+    int partner_col[Bases][Cols];
     int size_l[Bases];
     int size_m[Bases];
     int beats[Bases][Rows];
@@ -229,6 +246,8 @@
     code  = 0;
     index = 0;
     legs  = 0;
+    corr  = 0;
+    corr_cap = 0;
     count = '{0, 0};
     foreach (ref_valid[b, r, t, s]) begin
       ref_valid[b][r][t][s] = 0;
@@ -247,15 +266,23 @@
       end
       if (n < CrcWord) crc = crc_bytes(crc, word, 8);
       if (n == 0) begin
-        if (word[31:0] != 32'h4B414F49 || word[39:32] != 8'd1) code = 2;
+        if (word[31:0] != 32'h4B414F49 || word[39:32] != 8'(Version)) code = 2;
       end else if (n == 1) begin
         int scale = field(word, 16, 5);
         legs = field(word, 4, 4);
+        corr = word[24];
+        corr_cap = field(word, 32, 6);
         if (legs < 1 || legs > 8 || field(word, 8, 4) < 1 || field(word, 8, 4) > 8) code = 3;
         if (word[12] == 1'b0 && scale > 7) code = 3;
         if (word[12] == 1'b1 && (scale < 8 || scale > 16)) code = 3;
+        if (corr && corr_cap == 0) code = 3;
       end else if (n == 2) begin
-        for (int leg = 0; leg < legs; leg++) if (field(word, 6 * leg, 6) == 0) code = 3;
+        int sum = corr_cap;
+        for (int leg = 0; leg < legs; leg++) begin
+          if (field(word, 6 * leg, 6) == 0) code = 3;
+          sum += field(word, 6 * leg, 6);
+        end
+        if (corr && sum > CapSumLimit) code = 3;
       end else if (n == CrcWord) begin
         if (word[31:0] != ~crc) code = 12;
       end else begin
@@ -263,6 +290,7 @@
         int offset = (n - 3) % Sections;
         if (offset == 0) begin
           int z = field(word, 0, 7);
+          size_z[b]   = z;
           size_l[b]   = field(word, 8, 7);
           size_m[b]   = field(word, 16, 7);
           beats[b][0] = field(word, 24, 3);
@@ -270,9 +298,28 @@
           if (z < 1 || z > 64 || size_l[b] < 1 || size_l[b] > 64 || size_m[b] < 1 || size_m[b] > 64
               || size_l[b] * size_m[b] != z || beats[b][0] > 4 || beats[b][1] > 4)
             code = 4;
+          else if (corr && b == 1 && (size_z[1] != size_z[0] || size_l[1] != size_l[0]
+                   || size_m[1] != size_m[0]))
+            code = 16;
+        end else if (offset == PartnerOffset) begin
+          for (int j = 0; j < Cols; j++) begin
+            partner_paired[b][j] = int'(word[5*j+4]);
+            partner_col[b][j] = field(word, 5 * j, 4);
+            if (corr && partner_paired[b][j] != 0 && partner_col[b][j] >= Cols) code = 14;
+          end
+          if (corr && b == 1 && code == 0) begin
+            for (int j = 0; j < Cols; j++) begin
+              if (partner_paired[0][j] != 0 && (partner_paired[1][partner_col[0][j]] == 0
+                  || partner_col[1][partner_col[0][j]] != j))
+                code = 15;
+              if (partner_paired[1][j] != 0 && (partner_paired[0][partner_col[1][j]] == 0
+                  || partner_col[0][partner_col[1][j]] != j))
+                code = 15;
+            end
+          end
         end else if (offset == 1) begin
           for (int j = 0; j < Cols; j++) bank[b][j] = field(word, 3 * j, 3);
-        end else if (offset < 34) begin
+        end else if (offset < PriorOffset) begin
           int row = (offset - 2) / 16;
           int beat = ((offset - 2) % 16) / 4;
           for (int half = 0; half < 2 && code == 0; half++) begin
@@ -365,21 +412,37 @@
   function automatic void build_random_image();
     int legs = 1 + $urandom_range(7);
     int mode = $urandom_range(1);
+    bit corr = $urandom_range(2) != 0;
+    int size_l[Bases];
+    int size_m[Bases];
     for (int n = 0; n < ImageWords; n++) begin
       image[n] = {$urandom, $urandom};
       bus_error[n] = 0;
     end
-    image[0] = {24'h0, 8'h01, 32'h4B414F49};
+    image[0] = {24'h0, 8'(Version), 32'h4B414F49};
     image[1] = 64'($urandom_range(1)) | 64'(legs << 4) | 64'((1 + $urandom_range(7)) << 8) |
-        64'(mode << 12) | 64'((mode ? 8 + $urandom_range(8) : $urandom_range(7)) << 16);
+        64'(mode << 12) | 64'((mode ? 8 + $urandom_range(8) : $urandom_range(7)) << 16) |
+        (64'(corr) << 24) | (64'(corr ? 1 + $urandom_range(62) : $urandom_range(63)) << 32);
     image[2] = '0;
     for (int leg = 0; leg < MaxLegs; leg++) begin
       image[2][leg*6+:6] = 6'(leg < legs ? 1 + $urandom_range(62) : $urandom_range(63));
     end
+
+    // Share the X sizes with Z in correlated mode, and now and then without it
+    size_l[0] = 1 + $urandom_range(7);
+    size_m[0] = 1 + $urandom_range(64 / size_l[0] - 1);
+    if (corr || $urandom_range(1) == 0) begin
+      size_l[1] = size_l[0];
+      size_m[1] = size_m[0];
+    end else begin
+      size_l[1] = 1 + $urandom_range(7);
+      size_m[1] = 1 + $urandom_range(64 / size_l[1] - 1);
+    end
+
     for (int b = 0; b < Bases; b++) begin
       int section = 3 + b * Sections;
-      int l = 1 + $urandom_range(7);
-      int m = 1 + $urandom_range(64 / l - 1);
+      int l = size_l[b];
+      int m = size_m[b];
       int beats[Rows];
       int banks[Cols];
       int taken[Rows][MaxBeats][Slots];
@@ -432,7 +495,30 @@
         end
       end
     end
+    if (corr) build_partners();
     seal();
+  endfunction
+
+  // Pair some X columns with distinct Z columns, both ways, with random unused bits
+  function automatic void build_partners();
+    int order[$];
+    logic [63:0] word[Bases];
+    word[0] = {$urandom, $urandom};
+    word[1] = {$urandom, $urandom};
+    for (int j = 0; j < Cols; j++) begin
+      word[0][5*j+4] = 1'b0;
+      word[1][5*j+4] = 1'b0;
+      order.push_back(j);
+    end
+    order.shuffle();
+    for (int j = 0; j < Cols; j++) begin
+      if ($urandom_range(2) != 0) begin
+        word[0][5*j+:5] = {1'b1, 4'(order[j])};
+        word[1][5*order[j]+:5] = {1'b1, 4'(j)};
+      end
+    end
+    image[3+PartnerOffset] = word[0];
+    image[3+Sections+PartnerOffset] = word[1];
   endfunction
 
   // Draw random images until the reference accepts one
@@ -554,26 +640,26 @@
   function automatic void expect_writes();
     expected_writes.delete();
     for (int b = 0; b < Bases; b++) begin
-      for (int offset = 34; offset < Sections; offset++) begin
+      for (int offset = PriorOffset; offset < PartnerOffset; offset++) begin
         cfg_write_t write = '0;
         int k;
         write.valid = 1'b1;
         write.basis = basis_e'(b);
         write.data  = image[3+b*Sections+offset];
-        if (offset < 130) begin
-          k = offset - 34;
+        if (offset < ObsOffset) begin
+          k = offset - PriorOffset;
           write.table_id = TablePrior;
-          write.col = ColW'(k / 8);
-          write.word = 4'(k % 8);
-          write.last = k % 8 == 7;
-        end else if (offset < 322) begin
-          k = offset - 130;
+          write.col = ColW'(k / 16);
+          write.word = 4'(k % 16);
+          write.last = k % 16 == 15;
+        end else if (offset < StrengthOffset) begin
+          k = offset - ObsOffset;
           write.table_id = TableObs;
           write.col = ColW'(k / 16);
           write.word = 4'(k % 16);
           write.last = k % 16 == 15;
         end else begin
-          k = offset - 322;
+          k = offset - StrengthOffset;
           write.table_id = TableStrength;
           write.set = SetW'(k / 4 / 12);
           write.col = ColW'((k / 4) % 12);
@@ -616,6 +702,8 @@
     check(params.sol_count == image[1][11:8], "params solution count");
     check(params.scale_mode == scale_mode_e'(image[1][12]), "params scale mode");
     check(params.scale_param == image[1][20:16], "params scale parameter");
+    check(params.corr_mode == image[1][24], "params correlated mode");
+    check(params.corr_cap == image[1][37:32], "params phase-2 cap");
     for (int leg = 0; leg < MaxLegs; leg++) begin
       check(params.leg_cap[leg] == image[2][leg*6+:6], "params leg cap");
     end
@@ -631,7 +719,12 @@
       if (field(word, 24, 3) > widest) widest = field(word, 24, 3);
       if (field(word, 28, 3) > widest) widest = field(word, 28, 3);
       for (int j = 0; j < Cols; j++) begin
+        logic [63:0] partner = image[3+b*Sections+PartnerOffset];
         check(geom[b].col_bank[j] == image[4+b*Sections][3*j+:3], "geometry bank");
+        check(geom[b].partner[j].paired == (partner[5*j+4] && image[1][24]), $sformatf(
+              "partner b%0d c%0d paired only in correlated mode", b, j));
+        check(geom[b].partner[j].col == partner[5*j+:4], $sformatf("partner b%0d c%0d column", b,
+              j));
       end
       for (int lane = 0; lane < Lanes; lane++) begin
         check(geom[b].lane_col[lane] == LaneW'(lane % m), $sformatf("lane column %0d", lane));
@@ -681,7 +774,7 @@
       check(write_errors == 0 && expected_writes.size() == 0, {name, ": table write stream"});
       write_compare = 0;
     end else begin
-      check(value[1:0] == 2'b10 && int'(value[11:8]) == code && int'(value[26:16]) == index,
+      check(value[1:0] == 2'b10 && int'(value[12:8]) == code && int'(value[26:16]) == index,
             $sformatf("%s: CFG_STATUS 0x%08h, expected code %0d index %0d", name, value, code, index
             ));
     end
@@ -728,6 +821,7 @@
     escalation = 0;
     esc_drop = 0;
     sram_access = '0;
+    corr_leg = 0;
     ecc = '0;
     esc_prod = '0;
     foreach (code_seen[code]) code_seen[code] = 0;

@@ -152,7 +152,7 @@ module kao_csr_settle_tb;
 
   // Hold the lane fill flag of the parser
   // The flag is forced, because with the image layout the last geometry word comes
-  // 514 words before the CRC word, so no real fill runs in the settle phase.
+  // 611 words before the CRC word, so no real fill runs in the settle phase.
   task automatic hold_lanes(bit busy);
     lane_hold = busy;
     if (busy) begin
@@ -292,7 +292,7 @@ module kao_csr_settle_tb;
       read_ok(RegCfgStatus, value);
       waited++;
     end while (value[1:0] == 2'b00 && waited < 200);
-    check(value[1:0] == 2'b10 && int'(value[11:8]) == code && int'(value[26:16]) == index &&
+    check(value[1:0] == 2'b10 && int'(value[12:8]) == code && int'(value[26:16]) == index &&
           tables_settled === 1'b0 && lane_hold,
           $sformatf("rejected image reported under both holds, CFG_STATUS 0x%08h", value));
     settle_gate = 1'b1;

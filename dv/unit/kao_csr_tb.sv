@@ -5,7 +5,8 @@
 module kao_csr_tb;
   import kao_pkg::*;
 
-  localparam int Trials = 60;
+  localparam int Trials = 72;
+  localparam int MutateKinds = 9;
 
   `include "kao_csr_env.svh"
 
@@ -67,12 +68,29 @@ module kao_csr_tb;
         image[n][bit_index] = !image[n][bit_index];
       end
       5: bus_error[$urandom_range(CrcWord)] = 1;
-      default: begin
+      6: begin
         bit_index = $urandom_range(31);
         image[CrcWord][bit_index] = !image[CrcWord][bit_index];
       end
+      7: begin
+        n = section + PartnerOffset;
+        bit_index = $urandom_range(59);
+        image[n][bit_index] = !image[n][bit_index];
+      end
+      default: begin
+        case ($urandom_range(3))
+          0: image[1][24] = !image[1][24];
+          1: image[1][37:32] = $urandom_range(1) == 0 ? 6'd0 : 6'($urandom_range(63));
+          2: image[2][47:0] = {8{6'(56 + $urandom_range(7))}};
+          default: begin
+            // Swap l and m of Z, which keeps Z and so passes the size check
+            n = 3 + Sections;
+            image[n][22:0] = {image[n][14:8], 1'b0, image[n][22:16], 1'b0, image[n][6:0]};
+          end
+        endcase
+      end
     endcase
-    if (kind < 5) seal();
+    if (kind != 5 && kind != 6) seal();
   endtask
 
   // Registers, commands and counters
@@ -107,6 +125,12 @@ module kao_csr_tb;
     check(!error && value == 32'h0, "CNT_ECC_UNCORR readable at 0x0C8");
     apb_write(CntEccCorrOffset, 32'h0, 4'hF, error);
     check(error, "CNT_ECC_CORR write refused");
+    apb_read(CntCorrLegsOffset, value, error);
+    check(!error && value == 32'h0, "CNT_CORR_LEGS readable at 0x0CC");
+    apb_read(CntCorrWinsOffset, value, error);
+    check(!error && value == 32'h0, "CNT_CORR_WINS readable at 0x0D0");
+    apb_write(CntCorrWinsOffset, 32'h0, 4'hF, error);
+    check(error, "CNT_CORR_WINS write refused");
     apb_read(EccLogOffset, value, error);
     check(!error && value == 32'h0, "ECC_LOG empty after reset");
     apb_read(RegIrqTest, value, error);
@@ -221,6 +245,9 @@ module kao_csr_tb;
     logic [31:0] value;
     int run_pulses = 0;
     int stop_pulses = 0;
+    int legs_expected = 0;
+    int wins_expected = 0;
+    int windows_expected = 0;
 
     // Refuse RUN without an image, ignore STOP in IDLE
     write_ok(RegIrqStatus, IrqAll);
@@ -320,6 +347,34 @@ module kao_csr_tb;
     read_ok(12'h0C0, value);
     check(value == 1, "CNT_FORWARDS after one unconverged window");
 
+    // Count phase-2 legs from their pulses and correlated windows at the result
+    $display("kao_csr_tb: correlated counters");
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      @(negedge clk);
+      corr_leg = cycle % 3 == 1 || cycle % 7 == 0;
+      result = '0;
+      result.correlated = cycle % 5 != 4;
+      result.flags.converged = 1'b1;
+      result_fire = cycle % 4 == 0;
+      legs_expected += int'(corr_leg);
+      wins_expected += int'(result_fire && result.correlated);
+      windows_expected += int'(result_fire);
+    end
+    @(negedge clk);
+    corr_leg = 1'b0;
+    result_fire = 1'b0;
+    result = '0;
+    read_ok(CntCorrLegsOffset, value);
+    check(value == 32'(legs_expected), $sformatf("CNT_CORR_LEGS %0d, expected %0d", value,
+          legs_expected));
+    read_ok(CntCorrWinsOffset, value);
+    check(value == 32'(wins_expected) && wins_expected < windows_expected, $sformatf(
+          "CNT_CORR_WINS %0d, expected %0d", value, wins_expected));
+    read_ok(RegCounterBase + 4 * CntWindows, value);
+    check(value == 32'(2 + windows_expected), "CNT_WINDOWS with the correlated windows");
+    read_ok(RegCounterBase + 4 * CntLegs, value);
+    check(value == 4, "CNT_LEGS left to the scheduler's leg count");
+
     // Count forwards only for unconverged windows that are not final
     // Kind 5 converged in kao_sched and was flagged STORE_ERR at its commit, so it
     // counts as unconverged and forwarded.
@@ -343,11 +398,11 @@ module kao_csr_tb;
     read_ok(12'h0C0, value);
     check(value == 4, $sformatf("CNT_FORWARDS %0d, expected 4", value));
     read_ok(RegCounterBase + 4 * CntWindows, value);
-    check(value == 8, "CNT_WINDOWS with the forward cases");
+    check(value == 32'(8 + windows_expected), "CNT_WINDOWS with the forward cases");
     read_ok(RegCounterBase + 4 * CntUnconverged, value);
     check(value == 5, "CNT_UNCONVERGED with the forward cases");
     read_ok(RegCounterBase + 4 * CntConverged, value);
-    check(value == 2, "CNT_CONVERGED leaves out the flagged window");
+    check(value == 32'(2 + windows_expected), "CNT_CONVERGED leaves out the flagged window");
 
     // Read a counter while it counts
     @(negedge clk);
@@ -404,6 +459,10 @@ module kao_csr_tb;
     check(value == 0, "CNT_FORWARDS clears at RUN");
     read_ok(RegCounterBase + 4 * CntTotal, value);
     check(value > 0 && value < 10, "CNT_CYCLES counts from RUN");
+    read_ok(CntCorrLegsOffset, value);
+    check(value == 0, "CNT_CORR_LEGS clears at RUN");
+    read_ok(CntCorrWinsOffset, value);
+    check(value == 0, "CNT_CORR_WINS clears at RUN");
     write_ok(RegCtrl, 32'h4);
     repeat (5) @(posedge clk);
     read_ok(RegStatus, value);
@@ -719,6 +778,162 @@ module kao_csr_tb;
     write_ok(RegIrqStatus, IrqAll);
   endtask
 
+  // Draw good images until one has the mode asked for
+  task automatic build_image_mode(bit corr);
+    do build_image(); while (image[1][24] != corr);
+  endtask
+
+  // Load an image whose verdict the specification fixes, and check the reference agrees
+  task automatic load_expect(string name, int code, int index);
+    int ref_code;
+    int ref_index;
+    ref_check(32'h2000, 32'(ImageBytes), ref_code, ref_index);
+    check(ref_code == code && ref_index == index, $sformatf(
+          "%s: reference verdict %0d at word %0d, expected %0d at word %0d", name, ref_code,
+          ref_index, code, index));
+    load_and_check(32'h2000, 32'(ImageBytes), name);
+  endtask
+
+  function automatic void set_partner(int b, int j, bit paired, int col);
+    image[3+b*Sections+PartnerOffset][5*j+:5] = {paired, 4'(col)};
+  endfunction
+
+  function automatic void clear_partners();
+    image[3+PartnerOffset] = '0;
+    image[3+Sections+PartnerOffset] = '0;
+  endfunction
+
+  // Phase-2 cap, iteration sum, partner, pairing and geometry checks
+  // The partner words are 613 (X) and 1224 (Z), and the Z section starts at word 614.
+  task automatic test_correlated_checks();
+    build_image_mode(1);
+    image[1][37:32] = 6'd0;
+    seal();
+    load_expect("phase-2 cap 0", 3, 1);
+    build_image_mode(0);
+    image[1][37:32] = 6'd0;
+    seal();
+    load_expect("phase-2 cap 0 with the mode clear", 0, 0);
+
+    // Add the caps of legs 0 to 7 and phase 2 to 512, then to 511
+    build_image_mode(1);
+    image[1][7:4] = 4'd8;
+    image[1][37:32] = 6'd63;
+    image[2][47:0] = {6'd8, {7{6'd63}}};
+    seal();
+    load_expect("caps add up to 512", 3, 2);
+    image[2][47:42] = 6'd7;
+    seal();
+    load_expect("caps add up to 511", 0, 0);
+    image[1][24] = 1'b0;
+    image[2][47:42] = 6'd63;
+    seal();
+    load_expect("caps add up to 567 with the mode clear", 0, 0);
+
+    // Leave the caps of legs at or above the limit out of the sum
+    build_image_mode(1);
+    image[1][7:4] = 4'd4;
+    image[1][37:32] = 6'd63;
+    image[2][47:0] = {8{6'd63}};
+    seal();
+    load_expect("caps of 4 legs and phase 2 add up to 315", 0, 0);
+
+    // Partner columns of 12 and above
+    build_image_mode(1);
+    set_partner(0, 5, 1, 12);
+    seal();
+    load_expect("X partner names column 12", 14, 613);
+    build_image_mode(1);
+    set_partner(1, 11, 1, 15);
+    seal();
+    load_expect("Z partner names column 15", 14, 1224);
+    build_image_mode(1);
+    clear_partners();
+    set_partner(0, 0, 1, 0);
+    set_partner(1, 0, 1, 0);
+    set_partner(0, 2, 1, 7);
+    set_partner(1, 4, 1, 13);
+    seal();
+    load_expect("Z partner fault ahead of its pairing fault", 14, 1224);
+    build_image_mode(1);
+    set_partner(0, 1, 1, 14);
+    image[3+Sections][22:16] = image[3+Sections][22:16] + 7'd1;
+    seal();
+    load_expect("X partner fault ahead of a Z geometry fault", 14, 613);
+    build_image_mode(1);
+    bus_error[1224] = 1;
+    load_expect("bus error at the Z partner word", 13, 1224);
+
+    // Pairs that are not mutual
+    build_image_mode(1);
+    clear_partners();
+    set_partner(0, 2, 1, 7);
+    seal();
+    load_expect("X column paired, Z column unpaired", 15, 1224);
+    build_image_mode(1);
+    clear_partners();
+    set_partner(1, 9, 1, 1);
+    seal();
+    load_expect("Z column paired, X column unpaired", 15, 1224);
+    build_image_mode(1);
+    clear_partners();
+    set_partner(0, 2, 1, 7);
+    set_partner(1, 7, 1, 3);
+    seal();
+    load_expect("Z column names another X column", 15, 1224);
+    build_image_mode(1);
+    clear_partners();
+    set_partner(0, 0, 1, 5);
+    set_partner(0, 1, 1, 5);
+    set_partner(1, 5, 1, 0);
+    seal();
+    load_expect("two X columns name one Z column", 15, 1224);
+    build_image_mode(1);
+    clear_partners();
+    for (int j = 0; j < Cols; j++) begin
+      set_partner(0, j, 1, Cols - 1 - j);
+      set_partner(1, Cols - 1 - j, 1, j);
+    end
+    seal();
+    load_expect("every column paired", 0, 0);
+    for (int j = 0; j < Cols; j++) begin
+      set_partner(0, j, 0, 15);
+      set_partner(1, j, 0, 15);
+    end
+    seal();
+    load_expect("no column paired, column fields of 15", 0, 0);
+
+    // Partner faults with the mode clear
+    build_image_mode(0);
+    set_partner(0, 0, 1, 15);
+    set_partner(1, 3, 1, 9);
+    seal();
+    load_expect("partner faults with the mode clear", 0, 0);
+
+    // Z sizes that differ from X
+    do build_image_mode(1); while (image[3][14:8] == image[3][22:16]);
+    image[3+Sections][22:0] = {image[3][14:8], 1'b0, image[3][22:16], 1'b0, image[3][6:0]};
+    seal();
+    load_expect("Z swaps l and m", 16, 614);
+    do build_image_mode(1); while (image[3][6:0] == 7'd1);
+    image[3+Sections][22:0] = {7'd1, 1'b0, 7'd1, 1'b0, 7'd1};
+    seal();
+    load_expect("Z of 1 against a larger X", 16, 614);
+    build_image_mode(1);
+    image[3+Sections][22:0] = {7'd5, 1'b0, 7'd3, 1'b0, 7'd16};
+    seal();
+    load_expect("Z size fault ahead of its geometry fault", 4, 614);
+    build_image_mode(0);
+    image[3][22:0] = {7'd8, 1'b0, 7'd8, 1'b0, 7'd64};
+    image[3+Sections][22:0] = {7'd4, 1'b0, 7'd2, 1'b0, 7'd8};
+    for (int n = 2; n < PriorOffset; n++) begin
+      image[3+n] = '0;
+      image[3+Sections+n] = '0;
+    end
+    seal();
+    load_expect("Z sizes differ with the mode clear", 0, 0);
+  endtask
+
   initial begin
     start_bench("kao_csr_tb", $sformatf("%0d random images", Trials));
 
@@ -734,59 +949,63 @@ module kao_csr_tb;
     for (int trial = 0; trial < Trials; trial++) begin
       build_image();
       load_and_check(32'h2000, 32'(ImageBytes), $sformatf("image %0d", trial));
-      mutate(trial % 7);
+      mutate(trial % MutateKinds);
       load_and_check(32'h2000, 32'(ImageBytes), $sformatf("image %0d changed", trial));
     end
 
     // Directed codes
     $display("kao_csr_tb: directed checks");
-    build_image();
+    build_image_mode(0);
     load_and_check(32'h2004, 32'(ImageBytes), "unaligned base");
     load_and_check(32'h2000, 32'(ImageBytes) - 8, "short length");
-    build_image();
-    image[0][39:32] = 8'd2;
+    build_image_mode(0);
+    image[0][39:32] = 8'd1;
     seal();
-    load_and_check(32'h2000, 32'(ImageBytes), "wrong version");
-    build_image();
+    load_expect("version 1", 2, 0);
+    build_image_mode(1);
+    image[0][39:32] = 8'd3;
+    seal();
+    load_expect("version 3", 2, 0);
+    build_image_mode(0);
     image[1][7:4] = 4'd9;
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "leg limit above 8");
-    build_image();
+    build_image_mode(0);
     image[1][12] = 1'b1;
     image[1][20:16] = 5'd17;
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "normalized parameter above 16");
-    build_image();
+    build_image_mode(0);
     image[1][7:4]   = 4'd8;
     image[2][47:42] = 6'd0;
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "zero cap of leg 7");
-    build_image();
+    build_image_mode(0);
     image[3][14:8]  = 7'd3;
     image[3][22:16] = 7'd5;
     image[3][6:0]   = 7'd16;
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "l * m differs from Z");
-    build_image();
+    build_image_mode(0);
     build_full_table(BasisZ);
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "too many entries");
-    build_image();
+    build_image_mode(0);
     build_full_table(BasisX, 48);
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "exactly 48 entries");
-    build_image();
+    build_image_mode(0);
     build_full_table(BasisX, 49);
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "49 entries");
-    build_image();
+    build_image_mode(0);
     build_full_table(BasisX);
     for (int n = 5; n < 37; n++) image[n] = '0;
     put_entry(BasisX, 0, 0, 3, make_entry(0, 2, 1, 1));
     put_entry(BasisX, 0, 2, 6, make_entry(0, 2, 1, 1));
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "duplicate two beats apart");
-    build_image();
+    build_image_mode(0);
     build_full_table(BasisX);
     for (int n = 5; n < 37; n++) image[n] = '0;
     put_entry(BasisX, 1, 0, 7, make_entry(1, 3, 1, 1));
@@ -795,7 +1014,7 @@ module kao_csr_tb;
     put_entry(BasisX, 1, 2, 2, make_entry(1, 3, 2, 1));
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "placement across another column");
-    build_image();
+    build_image_mode(0);
     build_full_table(BasisX);
     for (int n = 5; n < 37; n++) image[n] = '0;
     put_entry(BasisX, 0, 0, 0, make_entry(0, 5, 1, 1));
@@ -804,13 +1023,17 @@ module kao_csr_tb;
     put_entry(BasisX, 0, 2, 0, make_entry(1, 6, 3, 1));
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "merge chain over three beats");
-    build_image();
+    build_image_mode(0);
     put_entry(BasisZ, 0, 0, 4, make_entry(1, 13, 0, 0));
     put_entry(BasisZ, 0, 0, 5, make_entry(1, 3, 60, 0));
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "two faults in one word");
 
-    for (int code = 0; code <= 13; code++) begin
+    // Correlated mode checks
+    $display("kao_csr_tb: correlated mode checks");
+    test_correlated_checks();
+
+    for (int code = 0; code <= 16; code++) begin
       check(code_seen[code] > 0, $sformatf("reference verdict %0d exercised", code));
     end
     $display("kao_csr_tb: verdicts seen %p", code_seen);

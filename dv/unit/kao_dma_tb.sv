@@ -29,6 +29,7 @@ module kao_dma_tb;
   logic esc_drop;
   logic dma_err;
   logic idle;
+  int unsigned correlated_headers;
 
   logic [AxiIdW-1:0] awid;
   logic [AxiAddrW-1:0] awaddr;
@@ -314,9 +315,31 @@ module kao_dma_tb;
   // Send one record of eight beats
   task automatic send_record(int tag, output record_t expected);
     esc_header_t header;
-    header = esc_header_t'({$urandom, $urandom});
-    header.reserved = '0;
-    expected.words[0] = 64'(header);
+    logic [63:0] word;
+    header = '0;
+    header.window = WindowW'($urandom);
+    header.first_round = RoundW'($urandom);
+    header.rounds = (WinRoundW + 1)'($urandom);
+    header.legs = LegW'($urandom);
+    header.iterations = IterW'($urandom);
+    header.basis = 1'($urandom);
+    header.flags = win_flags_t'($urandom);
+    header.store_err = 1'($urandom);
+    header.correlated = 1'($urandom);
+    if (header.correlated) correlated_headers++;
+
+    // Place the fields as the record table of the specification gives them
+    word = '0;
+    word[13:0] = header.window;
+    word[29:14] = header.first_round;
+    word[33:30] = header.rounds;
+    word[37:34] = header.legs;
+    word[46:38] = header.iterations;
+    word[47] = header.basis;
+    word[54:48] = header.flags;
+    word[55] = header.store_err;
+    word[56] = header.correlated;
+    expected.words[0] = word;
     for (int round = 0; round < WinRounds; round++) begin
       logic [DetW-1:0] data = {$urandom, $urandom, 32'(tag), 32'(round)};
       @(negedge clk);
@@ -500,7 +523,9 @@ module kao_dma_tb;
     fetch(32'h0004_0A00, -1);
 
     $display("kao_dma_tb: escalation ring");
+    correlated_headers = 0;
     test_escalation();
+    check(correlated_headers > 0, "a header with CORRELATED set was sent");
 
     if (errors == 0) begin
       $display("PASS kao_dma_tb: %0d checks", checks);
