@@ -25,6 +25,10 @@ LATE_TABLE_WORD = kao_image.table_word_index(kao_image.SECTION_BASE[1], 1, 3, 7)
 # Every leg may run the largest cap and the window stops at its first solution
 HARD_PARAMS = dict(leg_limit=8, sol_count=1, caps=[63] * 8)
 
+# A window that needs this many iterations of 96 cycles overruns the DEADLINE reset value of
+# 3,420 cycles, so the deadline ends it
+DEADLINE_ITERATIONS = 36
+
 
 def css_case(code, memory_basis, p, rounds, seed, readout=True, garbage=False, round_p=None,
              prior_p=None, check=None, notes=(), faults=(), **params):
@@ -84,7 +88,8 @@ def build_cases():
                                   "iterations and at least two windows of each basis are decoded."])
     cases["stop_after_4k3"] = css_case("bb72", 1, 0.01, 12, 108, readout=False)
     for fault in ("magic", "version", "param", "cap", "size", "beats", "column", "shift", "degree",
-                  "conflict", "duplicate", "placement", "crc", "reserved_crc"):
+                  "conflict", "duplicate", "placement", "crc", "reserved_crc",
+                  *kao_image.CORRELATED_FAULTS):
         cases[f"bad_{fault}"] = dict(kind="bad", fault=fault, seed=300)
     cases["bad_entries"] = dict(kind="bad_entries", seed=301)
 
@@ -179,7 +184,7 @@ def build_cases():
         memory_basis=1, p=0.001, rounds=20, seed=171, readout=True, garbage=False,
         layout="late", params=dict(DEFAULT_PARAMS),
         notes=["Every beat holds its entries in its top positions, so the last table word is",
-               "word 550, the last word of row 1 beat 3 of the Z section."])
+               "word 647, the last word of row 1 beat 3 of the Z section."])
     cases["late_geometry"] = dict(
         kind="late", shapes=[(4, 8), (5, 7)], beats=[[2, 2], [1, 4]], fill=[0.6, 0.8],
         memory_basis=0, p=0.001, rounds=20, seed=172, readout=True, garbage=False,
@@ -360,13 +365,13 @@ def review_check(name, case, words, experiment):
     elif check == "last_window_late":
         last = experiment.last[memory]
         need(last % 4 == 0, f"last round {last} is not 4K + 4")
-        lines.append("// screen_x and screen_z add the residual forward, with the final posterior "
-                     "committed by a window without a solution")
+        lines.append("// screen_x and screen_z add the residual forward, with the best hard "
+                     "decision committed by a window without a solution")
         for basis, tag in ((0, "x"), (1, "z")):
             raw = [tuple(word) for word in experiment.raw[basis]]
             screen = screen_windows(decoder, basis, raw, experiment.last[basis], set())
             lines.append(f"screen_{tag} {iteration_summary(screen)}")
-            need(screen[-2]["iterations"] >= 100,
+            need(screen[-2]["iterations"] >= DEADLINE_ITERATIONS,
                  f"window {screen[-2]['k']} of basis {basis} runs only "
                  f"{screen[-2]['iterations']} iterations")
     elif check == "debug_clear_deadline":
@@ -400,8 +405,9 @@ def restart_density(words, experiment):
         for result in decoder.decode(basis, raw, experiment.last[basis]):
             if result["skipped"] or result["solutions"]:
                 continue
+            # Read the decision of the leg-1 injection, which the window does not commit
             held = result["held"]
-            ones = int(result["hard"][:held, :, :model.z].sum())
+            ones = int(result["leg_hard"][1][:held, :, :model.z].sum())
             shares.append(ones / (held * kao_decode.COLS * model.z))
     return shares
 

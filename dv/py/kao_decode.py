@@ -40,17 +40,25 @@ class Basis:
                                                  j=(field >> 4) & 0xF, a=(field >> 8) & 0x3F,
                                                  b=(field >> 16) & 0x3F))
         lanes = range(LANES)
-        self.prior = np.array([[(words[base + 34 + 8 * j + c // 8] >> (8 * (c % 8))) & 0x3F
+
+        def lane_field(index, width, c):
+            return (words[index] >> (width * (c % (64 // width)))) & ((1 << width) - 1)
+
+        self.prior = np.array([[lane_field(kao_image.prior_word_index(base, j, c), 8, c) & 0x3F
                                 for c in lanes] for j in range(COLS)], dtype=np.int64)
-        self.obs = np.array([[(words[base + 130 + 16 * j + c // 4] >> (16 * (c % 4))) & 0xFFFF
+        self.prior1 = np.array([[lane_field(kao_image.prior_word_index(base, j, c, True), 8, c)
+                                 & 0x3F for c in lanes] for j in range(COLS)], dtype=np.int64)
+        self.obs = np.array([[lane_field(kao_image.obs_word_index(base, j, c), 16, c)
                               for c in lanes] for j in range(COLS)], dtype=np.int64)
         self.strength = np.zeros((4, COLS, LANES), dtype=np.int64)
         for s in range(4):
             for j in range(COLS):
                 for c in lanes:
-                    nibble = (words[base + 322 + 4 * (12 * s + j) + c // 16] >> (4 * (c % 16))) & 0xF
+                    nibble = lane_field(kao_image.strength_word_index(base, s, j, c), 4, c)
                     self.strength[s, j, c] = nibble - 16 if nibble & 8 else nibble
+        self.partner = kao_image.partners_of(words[base + kao_image.PARTNER_OFFSET])
         self.prior[:, self.z:] = 0
+        self.prior1[:, self.z:] = 0
         self.obs[:, self.z:] = 0
         self.strength[:, :, self.z:] = 0
 
@@ -70,6 +78,8 @@ class Decoder:
         self.scale_mode = (words[1] >> 12) & 1
         self.scale_param = (words[1] >> 16) & 0x1F
         self.caps = [(words[2] >> (6 * n)) & 0x3F for n in range(8)]
+        self.corr_mode = (words[1] >> kao_image.CORR_MODE_BIT) & 1
+        self.corr_cap = (words[1] >> kao_image.CORR_CAP_SHIFT) & 0x3F
         self.bases = [Basis(words, kao_image.SECTION_BASE[b]) for b in range(2)]
         self.events = dict.fromkeys(EVENTS, 0)
         self.readout = True
@@ -303,7 +313,7 @@ class Decoder:
         result.update(better_seen=better_seen, iterations=iterations, legs=legs,
                       solutions=solutions, skipped=False, hard=hard, extra_flips=extra_flips,
                       weights=weights, better=better, leg_ends=leg_ends, scores=scores,
-                      committed_leg=committed_leg)
+                      committed_leg=committed_leg, leg_hard=leg_hard)
         return result
 
     # Run one layered iteration in place and return the failed parity count and the flip flag.
@@ -465,9 +475,9 @@ def tiny_words(z, l, m, entries, banks, prior, strengths, leg_limit, caps, memor
             index = kao_image.table_word_index(base, 0, 0, position)
             words[index] |= kao_image.entry_word(entry) << (32 * (position % 2))
         for (j, c), value in prior.items():
-            words[base + 34 + 8 * j + c // 8] |= value << (8 * (c % 8))
+            words[kao_image.prior_word_index(base, j, c)] |= value << (8 * (c % 8))
         for (s, j, c), value in strengths.items():
-            words[base + 322 + 4 * (12 * s + j) + c // 16] |= (value & 0xF) << (4 * (c % 16))
+            words[kao_image.strength_word_index(base, s, j, c)] |= (value & 0xF) << (4 * (c % 16))
     return kao_image.seal(words)
 
 

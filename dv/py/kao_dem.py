@@ -20,6 +20,9 @@ STRENGTH_SETS = 4
 PRIOR_SCALE = 4.0
 PRIOR_MAX = 63
 
+# Share of the flips of a paired data column that are Y faults, which flip the partner too
+Y_SHARE = 0.5
+
 
 def prior_value(p):
     if p <= 0.0:
@@ -42,6 +45,7 @@ class BasisModel:
         # table[i][beat][position] = (o, j, a, b) or None
         self.table = [[[None] * SLOTS for _ in range(MAX_BEATS)] for _ in range(ROWS)]
         self.priors = np.zeros((COLS, LANES), dtype=np.int64)
+        self.partner = [None] * COLS
         self.obs = np.zeros((COLS, LANES), dtype=np.int64)
         self.strength = np.zeros((STRENGTH_SETS, COLS, LANES), dtype=np.int64)
         self.fault_prob = np.zeros(COLS)
@@ -108,6 +112,10 @@ def css_basis(code, basis, memory_basis, p, rng, shuffle_positions=True):
     model.place(0, 0, (0, 2, 0, 0), prng)
     model.place(0, 0, (1, 2, 0, 0), prng)
 
+    # Pair the data blocks with those of the other basis, which order their qubits alike
+    model.partner[0] = 0
+    model.partner[1] = 1
+
     # Priors and observables
     model.fault_prob[0:3] = p
     for j in range(3):
@@ -173,9 +181,19 @@ def random_basis(l, m, beats, p, rng, fill=1.0, obs_density=0.5):
     return model
 
 
+def conditional_priors(model):
+    """Lambda1 of every column. A paired column flips with probability Y_SHARE once its
+    partner is set, and an unpaired column keeps Lambda."""
+    prior1 = model.priors.copy()
+    for j, partner in enumerate(model.partner):
+        if partner is not None:
+            prior1[j, :model.z] = prior_value(Y_SHARE)
+    return prior1
+
+
 class ImageModel:
     def __init__(self, memory_basis, bases, leg_limit=3, sol_count=2, scale_mode=0,
-                 scale_param=1, caps=None):
+                 scale_param=1, caps=None, corr_mode=0, corr_cap=0):
         self.memory_basis = memory_basis
         self.bases = bases
         self.leg_limit = leg_limit
@@ -183,6 +201,8 @@ class ImageModel:
         self.scale_mode = scale_mode
         self.scale_param = scale_param
         self.caps = list(caps) if caps is not None else [12, 8, 8, 8, 6, 6, 6, 6]
+        self.corr_mode = corr_mode
+        self.corr_cap = corr_cap
 
 
 def css_image(code_name, memory_basis, p, seed, **params):

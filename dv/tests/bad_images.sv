@@ -33,7 +33,13 @@ task automatic test_bad_images();
       "bad_duplicate",
       "bad_placement",
       "bad_entries",
-      "bad_reserved_crc"
+      "bad_reserved_crc",
+      "bad_corr_cap",
+      "bad_cap_sum",
+      "bad_geometry",
+      "bad_partner_x",
+      "bad_partner",
+      "bad_pairing"
   };
   kao_tb_case good = open_case("bb72_x");
   logic [AxiAddrW-1:0] base;
