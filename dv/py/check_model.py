@@ -148,6 +148,28 @@ def forwards(decoder, windows):
     return found, problems
 
 
+def status_problems(decoder, windows):
+    """Check the index and CORRELATED fields of every status beat and record header."""
+    problems = []
+    for basis in range(2):
+        for k, window in enumerate(windows[basis]):
+            status = window["status"]
+            correlated = status >> 10 & 1
+            where = f"basis {basis} window {k}"
+            if status & 0x3FF != k % 1024:
+                problems.append(f"{where}: status index {status & 0x3FF}")
+            if correlated and not decoder.corr_mode:
+                problems.append(f"{where}: CORRELATED with the mode clear")
+            if correlated and not (status >> 25 & 1 or status >> 11 & 1):
+                problems.append(f"{where}: CORRELATED on a window that is not converged")
+            if window["record"] is not None:
+                header = window["record"][0]
+                if header >> 56 & 1 != correlated or header & 0x3FFF != k:
+                    problems.append(f"{where}: record header {header:016x} against status "
+                                    f"{status:08x}")
+    return problems
+
+
 def compare_case(name, decoder, outputs, notes):
     """List the differences between the two model outputs of one case."""
     problems = []
@@ -188,6 +210,7 @@ def compare_case(name, decoder, outputs, notes):
     for model in MODELS:
         residuals[model], found = forwards(decoder, windows[model])
         problems += [f"{model} {text}" for text in found]
+        problems += [f"{model} {text}" for text in status_problems(decoder, windows[model])]
         counts = [(len(windows[model][basis]), sum(map(unconverged, windows[model][basis])),
                    len(residuals[model][basis])) for basis in range(2)]
         notes.append(f"case {name}: {model} windows/unconverged/forwarded X {counts[0][0]}/"

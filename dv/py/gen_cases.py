@@ -31,11 +31,35 @@ DEADLINE_ITERATIONS = 36
 
 
 def css_case(code, memory_basis, p, rounds, seed, readout=True, garbage=False, round_p=None,
-             prior_p=None, check=None, notes=(), faults=(), **params):
+             prior_p=None, check=None, notes=(), faults=(), correlated=False, expect=(),
+             **params):
     merged = dict(DEFAULT_PARAMS, **params)
     return dict(kind="css", code=code, memory_basis=memory_basis, p=p, rounds=rounds, seed=seed,
                 readout=readout, garbage=garbage, params=merged, round_p=round_p or {},
-                prior_p=prior_p, check=check, notes=list(notes), faults=list(faults))
+                prior_p=prior_p, check=check, notes=list(notes), faults=list(faults),
+                correlated=correlated, expect=list(expect))
+
+
+def phase2_kind(decoder, results, basis, result):
+    """How window k of a basis ended correlated mode, as one word."""
+    phase2 = result.get("phase2")
+    if phase2 is not None:
+        if not phase2["converged"]:
+            return "cap" if phase2["iterations"] == decoder.corr_cap else "unconverged"
+        if not phase2["committed"]:
+            return "kept"
+        return "lower" if phase2["after_solution"] else "after_failure_commit"
+    reason = result["no_phase2"]
+    if reason == "skipped" or reason == "no partner window":
+        return reason.replace(" ", "_")
+
+    # Tell a partner D1 without any set paired column from one set only outside shared rounds
+    partner = results[1 - basis][result["k"]]
+    if partner["skipped"]:
+        return "partner_skipped"
+    model = decoder.bases[1 - basis]
+    paired = [j for j, other in enumerate(model.partner) if other is not None]
+    return "unshared_only" if partner["d1"][:, paired].any() else "no_paired_bit"
 
 
 def build_cases():
@@ -191,6 +215,30 @@ def build_cases():
         layout="late", params=dict(DEFAULT_PARAMS),
         notes=["The layout of late_tables with another Z geometry (l = 5, m = 7) and other",
                "tables, loaded after late_tables without a reset."])
+
+    # Correlated mode on Y-correlated noise, seeds found by a search with the bit-exact model
+    corr_params = dict(correlated=True, check="correlated", corr_mode=1, corr_cap=10, leg_limit=2,
+                       sol_count=1, caps=[8, 6, 0, 0, 0, 0, 0, 0])
+    cases["corr_bb72"] = css_case(
+        "bb72", 0, 0.01, 20, 22, expect=("lower", "kept", "after_failure", "cap"),
+        notes=["Phase 2 commits a lower weight than D1 in two windows, and one phase 2 runs",
+               "after a phase 1 without a solution."], **corr_params)
+    cases["corr_bb72_quiet"] = css_case(
+        "bb72", 0, 0.01, 20, 52, expect=("partner_skipped", "kept", "cap"),
+        notes=["Three windows are all-zero, so their partner windows get a token and run no",
+               "phase 2."], **corr_params)
+    cases["corr_hgp"] = css_case(
+        "hgp", 0, 0.01, 20, 8, expect=("after_failure_commit", "kept", "no_paired_bit"),
+        notes=["Phase 2 commits in a window whose phase 1 found no solution, and one window",
+               "gets a token from a partner whose D1 sets no paired column."], **corr_params)
+    cases["corr_hgp_z"] = css_case(
+        "hgp", 1, 0.01, 20, 1, expect=("lower", "kept", "after_failure", "cap"),
+        notes=["Memory basis Z. Phase 2 commits a lower weight in both bases."], **corr_params)
+    cases["corr_bb72_z"] = css_case(
+        "bb72", 1, 0.01, 20, 41, expect=("no_paired_bit", "unshared_only", "no_partner_window"),
+        notes=["Memory basis Z. Two windows get a token from a partner whose D1 sets no paired",
+               "column, one from a partner whose D1 sets paired columns only in rounds that",
+               "are not shared, and the last window of Z has no partner window."], **corr_params)
     return cases
 
 
@@ -270,11 +318,8 @@ def decode_all(words, experiment):
     """Bit-exact decode of both bases; returns the decoder (with its event counts) and results."""
     decoder = kao_decode.Decoder(words)
     decoder.readout = experiment.readout
-    results = []
-    for basis in (0, 1):
-        raw = [tuple(word) for word in experiment.raw[basis]]
-        results.append(decoder.decode(basis, raw, experiment.last[basis]))
-    return decoder, results
+    raws = [[tuple(word) for word in experiment.raw[basis]] for basis in (0, 1)]
+    return decoder, decoder.decode_pair(raws, experiment.last)
 
 
 def iteration_summary(results):
@@ -288,6 +333,7 @@ def review_check(name, case, words, experiment):
     memory = case["memory_basis"]
     events = decoder.events
     lines = ["// windows_x and windows_z give iterations/legs/solutions of every window",
+             "// (phase 2 included in correlated mode)",
              f"windows_x {iteration_summary(results[0])}",
              f"windows_z {iteration_summary(results[1])}"]
     check = case["check"]
@@ -324,6 +370,19 @@ def review_check(name, case, words, experiment):
             need(result["iterations"] >= 100,
                  f"window {result['k']} runs only {result['iterations']} iterations")
         lines += [f"last_round {last}", f"hard_windows {windows[-2]['k']} {windows[-1]['k']}"]
+    elif check == "correlated":
+        kinds = set()
+        for basis, tag in ((0, "x"), (1, "z")):
+            words = [phase2_kind(decoder, results, basis, result) for result in results[basis]]
+            kinds.update(words)
+            if any(result["phase2"] and not result["phase2"]["after_solution"]
+                   for result in results[basis]):
+                kinds.add("after_failure")
+            lines.append(f"phase2_{tag} " + " ".join(f"{k}:{word}" for k, word in enumerate(words)))
+            committed = [str(result["k"]) for result in results[basis] if result["correlated"]]
+            lines.append(f"correlated_{tag} {','.join(committed) if committed else 'none'}")
+        for wanted in case["expect"]:
+            need(wanted in kinds, f"no window of kind {wanted}")
     elif check == "min1_eq_min2":
         need(events["ties"] > 0 and events["ties_below_max"] > 0, "no check-node ties")
     elif check == "saturated":
@@ -477,7 +536,8 @@ def write_case(name, case, out_dir):
         raise SystemExit(f"{name}: generated image fails the check {kao_image.check(words)}")
     experiment = kao_stim.Experiment(image, case["rounds"], case["readout"], case["seed"] + 1,
                                      garbage=case.get("garbage", False),
-                                     round_p=case.get("round_p"))
+                                     round_p=case.get("round_p"),
+                                     correlated=case.get("correlated", False))
     if case.get("faults"):
         place_faults(experiment, case["faults"])
     review = []
@@ -509,6 +569,8 @@ def write_case(name, case, out_dir):
         f"prior_scale {kao_dem.PRIOR_SCALE}",
         f"garbage_bits {int(case.get('garbage', False))}",
     ]
+    if params.get("corr_mode"):
+        info += [f"corr_mode 1", f"corr_cap {params['corr_cap']}", "noise y_correlated"]
     if case.get("prior_p"):
         info.append(f"prior_p {case['prior_p']}")
     if "strength" in case:

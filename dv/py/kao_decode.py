@@ -109,34 +109,139 @@ class Decoder:
 
     def decode(self, basis, raw, last):
         """All windows of one basis; returns a list of window results."""
-        model = self.bases[basis]
-        dets = self.detectors(basis, raw)
-        results = []
-        previous_hard = None
-        residual = None
-        for k in range(last // 4 + 1 if last >= 0 else 0):
-            held = min(8, last - 4 * k + 1)
-            syndrome = np.zeros((8, 2, LANES), dtype=np.int64)
-            syndrome[:held] = dets[4 * k:4 * k + held]
-            if k > 0:
-                for entry in model.entries:
-                    if entry["o"] == 1:
-                        perm = model.permutation(entry["a"], entry["b"])
-                        syndrome[0, entry["row"], :model.z] ^= previous_hard[3, entry["j"], perm]
-                if residual is not None:
-                    syndrome[0] ^= residual
-            result = self.window(basis, k, held, last, syndrome)
+        if self.corr_mode:
+            raise ValueError("correlated mode couples the bases, decode them with decode_pair")
+        raws = [[], []]
+        lasts = [-1, -1]
+        raws[basis] = raw
+        lasts[basis] = last
+        return self.decode_pair(raws, lasts)[basis]
+
+    def decode_pair(self, raws, lasts):
+        """All windows of both bases, window index by window index; returns both result lists."""
+        if self.corr_mode and self.cuts:
+            raise ValueError("cut points are not modelled in correlated mode")
+        dets = [self.detectors(basis, raws[basis]) for basis in (0, 1)]
+        counts = [last // 4 + 1 if last >= 0 else 0 for last in lasts]
+        results = [[], []]
+        for k in range(max(counts)):
+            phase1 = {}
+            for basis in (0, 1):
+                if k < counts[basis]:
+                    phase1[basis] = self.window(basis, k, min(8, lasts[basis] - 4 * k + 1),
+                                                lasts[basis], self.window_syndrome(
+                                                    basis, k, lasts[basis], dets[basis],
+                                                    results[basis]))
+
+            # Exchange D1 between the windows of index k, then run phase 2
+            if self.corr_mode:
+                copies = {basis: self.copy(basis, k, phase1) for basis in phase1}
+                for basis, result in phase1.items():
+                    self.phase2(basis, result, phase1.get(1 - basis), copies.get(1 - basis))
 
             # Forward the residual of an unconverged window that is not the last
-            residual = None
-            if not result["skipped"] and result["solutions"] == 0 and k < last // 4:
-                residual = self.forward(basis, k, last, result["syndrome"], result["hard"])
-            result["forwarded"] = residual is not None
-            result["forward"] = (residual if residual is not None
-                                 else np.zeros((2, LANES), dtype=np.int64))
-            previous_hard = result["hard"]
-            results.append(result)
+            for basis, result in phase1.items():
+                residual = None
+                last = lasts[basis]
+                if not result["skipped"] and result["solutions"] == 0 and k < last // 4:
+                    residual = self.forward(basis, k, last, result["syndrome"], result["hard"])
+                result["forwarded"] = residual is not None
+                result["forward"] = (residual if residual is not None
+                                     else np.zeros((2, LANES), dtype=np.int64))
+                results[basis].append(result)
         return results
+
+    # Detectors of window k after the patch and the forward of window k - 1
+    def window_syndrome(self, basis, k, last, dets, previous):
+        model = self.bases[basis]
+        held = min(8, last - 4 * k + 1)
+        syndrome = np.zeros((8, 2, LANES), dtype=np.int64)
+        syndrome[:held] = dets[4 * k:4 * k + held]
+        if k > 0:
+            for entry in model.entries:
+                if entry["o"] == 1:
+                    perm = model.permutation(entry["a"], entry["b"])
+                    syndrome[0, entry["row"], :model.z] ^= previous[-1]["hard"][3, entry["j"], perm]
+            syndrome[0] ^= previous[-1]["forward"]
+        return syndrome
+
+    def copy(self, basis, k, phase1):
+        """Copy content that window k of a basis offers the other basis, or None for a token
+        or for nothing sent."""
+        other = 1 - basis
+        if other not in phase1:
+            return None
+        sender = phase1[basis]
+        receiver = self.bases[other]
+        content = np.zeros((8, COLS, LANES), dtype=np.int64)
+        shared = [q for q in range(min(sender["held"], phase1[other]["held"])) if 4 * k + q != 0]
+        for j, partner in enumerate(receiver.partner):
+            if partner is not None:
+                for q in shared:
+                    content[q, j, :receiver.z] = sender["hard"][q, partner, :receiver.z]
+        if sender["skipped"]:
+            sender["sent"] = "token (skipped)"
+        elif not content.any():
+            sender["sent"] = "token (no paired bit of D1 in a shared round)"
+        else:
+            sender["sent"] = f"copy of {int(content.sum())} bits"
+        return content if content.any() else None
+
+    def phase2(self, basis, result, partner, cond):
+        """Decide and run phase 2 of one window from the conditioning word of its partner."""
+        model = self.bases[basis]
+        result["d1"] = result["hard"]
+        result["phase2"] = None
+        if result["skipped"]:
+            result["no_phase2"] = "skipped"
+            return
+        if partner is None:
+            result["no_phase2"] = "no partner window"
+            return
+        if cond is None:
+            result["no_phase2"] = f"partner window sent a {partner['sent']}"
+            return
+        result["no_phase2"] = None
+
+        # Inject Lambda' and run one leg like leg 0
+        exists = result["exists"][:, :, None]
+        lambda1 = np.where(exists, np.where(cond == 1, model.prior1[None], model.prior[None]), 0)
+        post = lambda1.copy()
+        messages = {}
+        iterations = 0
+        converged = False
+        while iterations < self.corr_cap:
+            unsatisfied, flipped = self.iterate(basis, result["layers"], result["syndrome"], post,
+                                                messages, iterations == 0, self.events)
+            iterations += 1
+            if unsatisfied == 0 and not flipped:
+                converged = True
+                break
+        hard = (post < 0).astype(np.int64)
+        if converged:
+            trial_post = post.copy()
+            trial_messages = {key: value.copy() for key, value in messages.items()}
+            self.iterate(basis, result["layers"], result["syndrome"], trial_post, trial_messages,
+                         False, None)
+            changed = int(((trial_post < 0).astype(np.int64) != hard).sum())
+            if changed:
+                result["extra_flips"].append((result["legs"], result["iterations"] + iterations,
+                                              changed))
+
+        # Weigh both decisions under Lambda' and keep the lower
+        w1 = int((result["d1"] * lambda1).sum())
+        w2 = int((hard * lambda1).sum())
+        commit = converged and (result["solutions"] == 0 or w2 < w1)
+        result["phase2"] = dict(iterations=iterations, converged=converged, w1=w1, w2=w2,
+                                committed=commit, cond_bits=int(cond.sum()),
+                                after_solution=result["solutions"] > 0)
+        result["iterations"] += iterations
+        result["legs"] += 1
+        if converged:
+            result["solutions"] += 1
+        if commit:
+            result["hard"] = hard
+            result["correlated"] = True
 
     # Tell whether layer (row, q) of window k is decoded
     def in_order(self, basis, k, held, row, q):
@@ -199,7 +304,7 @@ class Decoder:
                                 or (model.final_mask >> j) & 1)
         cut = self.cuts.get((basis, k))
         result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4),
-                      cut=cut[0] if cut else None)
+                      cut=cut[0] if cut else None, exists=exists, correlated=False)
         if not syndrome.any():
             result.update(iterations=0, legs=0, solutions=0, skipped=True,
                           hard=np.zeros((8, COLS, LANES), dtype=np.int64), extra_flips=[],
@@ -208,6 +313,7 @@ class Decoder:
             return result
 
         layers = self.layers(basis, k, held, exists)
+        result["layers"] = layers
         prior = np.where(exists[:, :, None], model.prior[None, :, :], 0)
         post = np.zeros((8, COLS, LANES), dtype=np.int64)
         messages = {}
@@ -375,7 +481,8 @@ class Decoder:
         status = self.frames(basis, result, 0, esc)[0][1]
         header = ((result["k"] & 0x3FFF) | ((4 * result["k"] & 0xFFFF) << 14)
                   | (result["held"] << 30) | (result["legs"] << 34) | (result["iterations"] << 38)
-                  | (basis << 47) | ((status >> 25) << 48) | (((status >> 11) & 1) << 55))
+                  | (basis << 47) | ((status >> 25) << 48) | (((status >> 11) & 1) << 55)
+                  | (((status >> 10) & 1) << 56))
         words = [header]
         for q in range(8):
             for row in range(2):
@@ -391,7 +498,9 @@ class Decoder:
         store_err = bool(result.get("store_err", False))
         converged = not skipped and result["solutions"] > 0 and not store_err
         unconverged = store_err or (not skipped and result["solutions"] == 0)
-        status = ((result["k"] & 0x7FF) | (store_err << 11) | (result["iterations"] << 12)
+        correlated = bool(result.get("correlated", False))
+        status = ((result["k"] & 0x3FF) | (correlated << 10) | (store_err << 11)
+                  | (result["iterations"] << 12)
                   | (result["legs"] << 21)
                   | (converged << 25) | (unconverged << 26)
                   | ((result.get("cut") == "watermark") << 27)
@@ -450,6 +559,18 @@ def parse_cut(text):
     return (int(fields[0]), int(fields[1])), (fields[2], int(fields[3]), int(fields[4]))
 
 
+def phase2_summary(result):
+    phase2 = result.get("phase2")
+    if phase2 is None:
+        return f"no phase 2 ({result.get('no_phase2', 'mode clear')})"
+    text = (f"phase 2 on {phase2['cond_bits']} conditioned lanes, {phase2['iterations']} "
+            f"iterations, W1' {phase2['w1']}")
+    if not phase2["converged"]:
+        return text + ", unconverged, keeps D1"
+    verdict = "commits the phase-2 decision" if phase2["committed"] else "keeps D1"
+    return text + f", W2 {phase2['w2']}, {verdict}"
+
+
 def lane_word(bits):
     value = 0
     for c in range(LANES):
@@ -478,6 +599,19 @@ def tiny_words(z, l, m, entries, banks, prior, strengths, leg_limit, caps, memor
             words[kao_image.prior_word_index(base, j, c)] |= value << (8 * (c % 8))
         for (s, j, c), value in strengths.items():
             words[kao_image.strength_word_index(base, s, j, c)] |= (value & 0xF) << (4 * (c % 16))
+    return kao_image.seal(words)
+
+
+def correlated_words(prior_x, prior_z, lambda1, corr_cap=4):
+    """Z 2 (l 1, m 2) with entries (0, 0, 0, 0) and (0, 1, 0, 1) in both bases, columns 0 and
+    1 paired, and Lambda1 of both columns set to lambda1."""
+    words = tiny_words(2, 1, 2, [(0, 0, 0, 0), (0, 1, 0, 1)], {0: 0, 1: 1}, {}, {}, 1, [8])
+    words[1] |= (1 << kao_image.CORR_MODE_BIT) | (corr_cap << kao_image.CORR_CAP_SHIFT)
+    for base, prior in zip(kao_image.SECTION_BASE, (prior_x, prior_z)):
+        for (j, c), value in prior.items():
+            words[kao_image.prior_word_index(base, j, c)] |= value << (8 * c)
+            words[kao_image.prior_word_index(base, j, c, True)] |= lambda1 << (8 * c)
+        words[base + kao_image.PARTNER_OFFSET] = kao_image.partner_word([0, 1] + [None] * 10)
     return kao_image.seal(words)
 
 
@@ -600,6 +734,45 @@ def selftest():
                                 for result in x],
            [(1, False, False), (0, False, True), (0, False, True)])
 
+    # Check the copy content: round 0 and rounds that one window lacks are not shared
+    decoder = Decoder(correlated_words({(0, 0): 5, (0, 1): 5}, {(0, 0): 5, (0, 1): 5}, 1))
+    sender = dict(held=8, skipped=False, hard=ones(shape, (0, 0, 1), (2, 0, 1), (2, 2, 1)))
+    content = decoder.copy(0, 0, {0: sender, 1: dict(held=3)})
+    expect("copy of shared paired rounds", [tuple(int(x) for x in point)
+                                            for point in np.argwhere(content)], [(2, 0, 1)])
+    expect("token when no shared round holds a bit",
+           decoder.copy(0, 0, {0: sender, 1: dict(held=2)}), None)
+
+    # Check phase 2 on one detector event in round 1 of both bases. Phase 1 of X takes
+    # column 0 and phase 1 of Z column 1, and each copy makes the other column free.
+    def pair_stream(lambda1):
+        words = correlated_words({(0, 0): 5, (0, 1): 5, (1, 0): 6, (1, 1): 6},
+                                 {(0, 0): 6, (0, 1): 6, (1, 0): 5, (1, 1): 5}, lambda1)
+        decoder = Decoder(words)
+        decoder.readout = False
+        raw = [(0, 0)] + [(1, 0)] * 8
+        return decoder, decoder.decode_pair([raw, raw], [8, 8])
+
+    decoder, results = pair_stream(0)
+    x, z = results[0][0], results[1][0]
+    expect("phase 2 commits a lower weight", (x["correlated"], x["phase2"]["w1"],
+                                              x["phase2"]["w2"]), (True, 5, 0))
+    expect("phase-2 decision of X", hard_bits(x), [(1, 1, 1)])
+    expect("phase-2 decision of Z", hard_bits(z), [(1, 0, 0)])
+    expect("counts with phase 2", (x["iterations"], x["legs"], x["solutions"]), (4, 2, 2))
+    status = decoder.frames(0, x, 0, 1)[0][1]
+    expect("CORRELATED and converged bits", (status >> 10 & 1, status >> 25 & 1), (1, 1))
+    expect("later windows skipped", [result.get("no_phase2") for result in results[0][1:]],
+           ["skipped", "skipped"])
+
+    decoder, results = pair_stream(6)
+    x = results[0][0]
+    expect("phase 2 on a tie keeps D1", (x["correlated"], x["phase2"]["converged"],
+                                        x["phase2"]["w1"], x["phase2"]["w2"]), (False, True, 5, 5))
+    expect("D1 kept on a tie", hard_bits(x), [(1, 0, 0)])
+    status = decoder.frames(0, x, 0, 1)[0][1]
+    expect("CORRELATED clear on a tie", status >> 10 & 1, 0)
+
     print(f"selftest: {failures} failed", flush=True)
     return failures
 
@@ -625,8 +798,9 @@ def main():
     decoder.readout = not stopped
     lines = [f"image 0 0"]
     failures = 0
+    both = decoder.decode_pair(raw, last)
     for basis in range(2):
-        results = decoder.decode(basis, raw[basis], last[basis])
+        results = both[basis]
         lines.append(f"windows {basis} {len(results)}")
         frame_total = 0
         for result in results:
@@ -653,6 +827,8 @@ def main():
                              else f"leg {result['committed_leg']}")
                 print(f"basis {basis} window {result['k']}: leg scores {scores}, "
                       f"commits {committed}")
+            if decoder.corr_mode:
+                print(f"basis {basis} window {result['k']}: {phase2_summary(result)}")
             if result["extra_flips"]:
                 leg, iteration, lanes = result["extra_flips"][0]
                 print(f"flip_after_converge basis {basis} window {result['k']}: "

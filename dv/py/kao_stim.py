@@ -15,8 +15,10 @@ ROUND_MASK = 0xFFFF
 class Experiment:
     """Syndrome rounds 0 to rounds - 1 of both bases, then a readout round or STOP."""
 
-    def __init__(self, image, rounds, readout, seed, garbage=False, round_p=None):
+    def __init__(self, image, rounds, readout, seed, garbage=False, round_p=None,
+                 correlated=False):
         self.image = image
+        self.correlated = correlated
         self.round_p = dict(round_p or {})
         self.rounds = rounds
         self.readout = readout
@@ -28,7 +30,10 @@ class Experiment:
         self.last = [rounds - 1, rounds - 1]
         if readout:
             self.last[memory] = rounds
-        self.faults = [self.sample(basis) for basis in (0, 1)]
+        if correlated:
+            self.faults = self.sample_correlated()
+        else:
+            self.faults = [self.sample(basis) for basis in (0, 1)]
         self.detectors = [self.syndrome(basis) for basis in (0, 1)]
         self.raw = [self.measurements(basis) for basis in (0, 1)]
 
@@ -46,6 +51,42 @@ class Experiment:
                     continue
                 draws = self.np_rng.random(model.z)
                 faults[r, j, :model.z] = draws < p
+        return faults
+
+    def rate(self, basis, j, r):
+        p = self.image.bases[basis].fault_prob[j]
+        return self.round_p[r] if p > 0.0 and r in self.round_p else p
+
+    def sample_correlated(self):
+        """Every data qubit suffers X, Y or Z with probability p/2 each, so both of its paired
+        columns flip together on Y. Unpaired columns flip on their own with probability p."""
+        models = self.image.bases
+        faults = [np.zeros((max(self.last[basis] + 1, 0), kao_dem.COLS, kao_dem.LANES),
+                           dtype=np.uint8) for basis in (0, 1)]
+        for r in range(max(self.last) + 1):
+            for basis in (0, 1):
+                model = models[basis]
+                for j in range(kao_dem.COLS):
+                    partner = model.partner[j]
+                    p = self.rate(basis, j, r)
+
+                    # Draw each pair once, from the X side
+                    if partner is not None and basis == 1:
+                        continue
+                    if p <= 0.0:
+                        continue
+                    draws = self.np_rng.random(model.z)
+                    if partner is None:
+                        flips = [draws < p, None]
+                    else:
+                        flips = [draws < p, (draws >= p / 2) & (draws < 3 * p / 2)]
+                    targets = [(basis, j), (1, partner)]
+                    for (target, column), flip in zip(targets, flips):
+                        if flip is None or r > self.last[target]:
+                            continue
+                        if not models[target].column_exists(column, r, self.last[target]):
+                            continue
+                        faults[target][r, column, :model.z] = flip
         return faults
 
     # Detectors as the decoder forms them, before any patch
@@ -149,10 +190,14 @@ def main():
     parser.add_argument("--rounds", type=int, default=40)
     parser.add_argument("--stop", action="store_true", help="end with STOP instead of a readout")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--correlated", type=int, default=0, metavar="CAP",
+                        help="set correlated mode with this phase-2 cap and draw Y-correlated noise")
     parser.add_argument("--out", default=".")
     args = parser.parse_args()
-    image, _ = kao_dem.css_image(args.code, args.memory_basis, args.p, args.seed)
-    experiment = Experiment(image, args.rounds, not args.stop, args.seed + 1)
+    image, _ = kao_dem.css_image(args.code, args.memory_basis, args.p, args.seed,
+                                 corr_mode=int(args.correlated > 0), corr_cap=args.correlated)
+    experiment = Experiment(image, args.rounds, not args.stop, args.seed + 1,
+                            correlated=args.correlated > 0)
     header = "kao_stim.py " + " ".join(f"--{k.replace('_', '-')} {v}" for k, v in vars(args).items())
     kao_image.write_hex(f"{args.out}/image.hex", kao_image.build(image), header)
     experiment.write(f"{args.out}/rounds.txt", f"{args.out}/faults.txt", header)
