@@ -187,21 +187,26 @@ class Decoder:
             sender["sent"] = f"copy of {int(content.sum())} bits"
         return content if content.any() else None
 
-    def phase2(self, basis, result, partner, cond):
-        """Decide and run phase 2 of one window from the conditioning word of its partner."""
-        model = self.bases[basis]
+    @staticmethod
+    def phase2_gate(result, partner, cond):
+        """Keep D1 and return the reason why a window runs no phase 2, or None."""
         result["d1"] = result["hard"]
         result["phase2"] = None
         if result["skipped"]:
             result["no_phase2"] = "skipped"
-            return
-        if partner is None:
+        elif partner is None:
             result["no_phase2"] = "no partner window"
-            return
-        if cond is None:
+        elif cond is None:
             result["no_phase2"] = f"partner window sent a {partner['sent']}"
+        else:
+            result["no_phase2"] = None
+        return result["no_phase2"]
+
+    def phase2(self, basis, result, partner, cond):
+        """Decide and run phase 2 of one window from the conditioning word of its partner."""
+        model = self.bases[basis]
+        if self.phase2_gate(result, partner, cond):
             return
-        result["no_phase2"] = None
 
         # Inject Lambda' and run one leg like leg 0
         exists = result["exists"][:, :, None]

@@ -52,6 +52,13 @@ class FloatDecoder(kao_decode.Decoder):
             values[:, self.bases[basis].z:] = 0.0
             self.real_prior.append(values)
 
+        # Take Lambda1 of the paired columns from the image, which holds it exactly (log 1)
+        self.real_prior1 = []
+        for basis, model in enumerate(self.bases):
+            paired = np.array([partner is not None for partner in model.partner])[:, None]
+            self.real_prior1.append(np.where(paired, model.prior1 / prior_scale,
+                                             self.real_prior[basis]))
+
     def scale(self, values):
         if self.scale_mode == 0:
             return np.maximum(values - self.scale_param / self.prior_scale, 0.0)
@@ -130,7 +137,8 @@ class FloatDecoder(kao_decode.Decoder):
             for j in range(COLS):
                 exists[q, j] = (4 * k + q != last or not self.readout or basis != self.memory
                                 or (model.final_mask >> j) & 1)
-        result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4), layers=[])
+        result = dict(k=k, held=held, syndrome=syndrome, final=(k == last // 4), layers=[],
+                      exists=exists, correlated=False)
         if not syndrome.any():
             result.update(iterations=0, legs=0, solutions=0, skipped=True,
                           hard=np.zeros((8, COLS, LANES), dtype=np.int64))
@@ -184,23 +192,72 @@ class FloatDecoder(kao_decode.Decoder):
                       hard=hard, score=fallback_score)
         return result
 
-    def decode(self, basis, raw, last):
-        """All windows of one basis with the boundary patch and the residual forward."""
-        model = self.bases[basis]
-        dets = self.detectors(basis, raw)
-        results = []
-        previous = None
-        for k in range(last // 4 + 1 if last >= 0 else 0):
-            held = min(8, last - 4 * k + 1)
-            syndrome = np.zeros((8, 2, LANES), dtype=np.int64)
-            syndrome[:held] = dets[4 * k:4 * k + held]
-            if previous is not None:
-                self.patch(basis, previous, syndrome)
-                if not previous["skipped"] and previous["solutions"] == 0:
-                    syndrome[0, :, :model.z] ^= self.residual(basis, previous)
-            previous = self.window(basis, k, held, last, syndrome)
-            results.append(previous)
+    def decode_pair(self, raws, lasts):
+        """All windows of both bases with the boundary patch, the residual forward and, in
+        correlated mode, the exchange and phase 2."""
+        dets = [self.detectors(basis, raws[basis]) for basis in (0, 1)]
+        counts = [last // 4 + 1 if last >= 0 else 0 for last in lasts]
+        results = [[], []]
+        for k in range(max(counts)):
+            phase1 = {}
+            for basis in (0, 1):
+                if k >= counts[basis]:
+                    continue
+                model = self.bases[basis]
+                held = min(8, lasts[basis] - 4 * k + 1)
+                syndrome = np.zeros((8, 2, LANES), dtype=np.int64)
+                syndrome[:held] = dets[basis][4 * k:4 * k + held]
+                if k > 0:
+                    previous = results[basis][-1]
+                    self.patch(basis, previous, syndrome)
+                    if not previous["skipped"] and previous["solutions"] == 0:
+                        syndrome[0, :, :model.z] ^= self.residual(basis, previous)
+                phase1[basis] = self.window(basis, k, held, lasts[basis], syndrome)
+
+            # Exchange D1 and run phase 2
+            if self.corr_mode:
+                copies = {basis: self.copy(basis, k, phase1) for basis in phase1}
+                for basis, result in phase1.items():
+                    self.phase2(basis, result, phase1.get(1 - basis), copies.get(1 - basis))
+            for basis, result in phase1.items():
+                results[basis].append(result)
         return results
+
+    def phase2(self, basis, result, partner, cond):
+        if self.phase2_gate(result, partner, cond):
+            return
+
+        # Inject Lambda' and run one leg like leg 0
+        exists = result["exists"][:, :, None]
+        lambda1 = np.where(exists, np.where(cond == 1, self.real_prior1[basis][None],
+                                            self.real_prior[basis][None]), 0.0)
+        post = lambda1.copy()
+        messages = {}
+        converged = False
+        iterations = 0
+        while iterations < self.corr_cap:
+            held_all, flipped, _ = self.iterate(basis, result["layers"], result["syndrome"], post,
+                                                messages, iterations == 0)
+            iterations += 1
+            if held_all and not flipped:
+                converged = True
+                break
+
+        # Keep the phase-2 decision only when it is lighter under Lambda'
+        hard = (post < 0).astype(np.int64)
+        w1 = float((result["d1"] * lambda1).sum())
+        w2 = float((hard * lambda1).sum())
+        commit = converged and (result["solutions"] == 0 or w2 < w1)
+        result["phase2"] = dict(iterations=iterations, converged=converged, w1=w1, w2=w2,
+                                committed=commit, cond_bits=int(cond.sum()),
+                                after_solution=result["solutions"] > 0)
+        result["iterations"] += iterations
+        result["legs"] += 1
+        if converged:
+            result["solutions"] += 1
+        if commit:
+            result["hard"] = hard
+            result["correlated"] = True
 
     # Round 3 of the committed decision through the offset-1 entries
     def patch(self, basis, previous, syndrome):
@@ -255,11 +312,15 @@ def main():
     decoder = FloatDecoder(words, priors)
     raw, last, stopped = kao_decode.read_rounds(f"{args.case_dir}/rounds.txt")
     decoder.readout = not stopped
+    both = decoder.decode_pair(raw, last)
     for basis in range(2):
-        results = decoder.decode(basis, raw[basis], last[basis])
+        results = both[basis]
         for result in results:
             print(f"basis {basis} window {result['k']}: iterations {result['iterations']} "
                   f"legs {result['legs']} solutions {result['solutions']}", flush=True)
+            if decoder.corr_mode:
+                print(f"basis {basis} window {result['k']}: "
+                      f"{kao_decode.phase2_summary(result)}", flush=True)
         total = 0
         for frame in decoder.observable_flips(basis, results):
             total ^= frame
