@@ -15,6 +15,7 @@ import threading
 import time
 
 import gen_cases
+import kao_decode
 import kao_dem
 import kao_float
 import kao_image
@@ -57,6 +58,10 @@ GROUPS = {
     "t2": dict(p=0.003, base=5001, step=1000, with_float=True, title="target 2"),
 }
 
+# Benefit of correlated mode, each Y-correlated sample decoded with the mode set and clear
+BENEFIT = dict(p=0.003, base=11001, step=1000, title="correlated-mode benefit")
+BENEFIT_CAP = 10
+
 
 def wilson(failures, trials, z=Z95):
     """Wilson score interval of a binomial proportion."""
@@ -74,9 +79,11 @@ def wilson(failures, trials, z=Z95):
 
 
 class Plan:
-    """One experiment from RUN to its readout round with its named seed."""
+    """One experiment from RUN to its readout round with its named seed. A phase-2 cap above 0
+    sets correlated mode, and correlated noise draws Y-correlated faults."""
 
-    def __init__(self, group, code, memory, p, rounds, seed, with_float):
+    def __init__(self, group, code, memory, p, rounds, seed, with_float, corr_cap=0,
+                 correlated_noise=False):
         self.group = group
         self.code = code
         self.memory = memory
@@ -84,20 +91,28 @@ class Plan:
         self.rounds = rounds
         self.seed = seed
         self.with_float = with_float
+        self.corr_cap = corr_cap
+        self.correlated_noise = correlated_noise
         self.name = f"{group}_{code}_{'xz'[memory]}_{seed}"
+        if group == "b2":
+            self.name += "_set" if corr_cap else "_clear"
+        elif correlated_noise:
+            self.name += "_corr"
 
     def spec(self):
         return (f"{self.group} {self.code} {self.memory} {self.p} {self.rounds} {self.seed} "
-                f"{int(self.with_float)}")
+                f"{int(self.with_float)} {self.corr_cap} {int(self.correlated_noise)}")
 
     @classmethod
     def parse(cls, text):
-        group, code, memory, p, rounds, seed, with_float = text.split()
-        return cls(group, code, int(memory), float(p), int(rounds), int(seed), with_float == "1")
+        group, code, memory, p, rounds, seed, with_float, corr_cap, noise = text.split()
+        return cls(group, code, int(memory), float(p), int(rounds), int(seed), with_float == "1",
+                   int(corr_cap), noise == "1")
 
 
-def make_plan(codes, rounds, trials, trial_rounds):
-    """Experiments of every figure, per code and memory basis."""
+def make_plan(codes, rounds, trials, trial_rounds, corr_cap=0):
+    """Experiments of every figure, per code and memory basis. With a phase-2 cap every
+    experiment runs in correlated mode on Y-correlated noise."""
     plans = []
     for group, setting in GROUPS.items():
         for code in codes:
@@ -111,7 +126,20 @@ def make_plan(codes, rounds, trials, trial_rounds):
                     length = rounds
                 for seed in seeds:
                     plans.append(Plan(group, code, memory, setting["p"], length, seed,
-                                      setting["with_float"]))
+                                      setting["with_float"], corr_cap, corr_cap > 0))
+    return plans
+
+
+def make_benefit_plan(codes, trials, trial_rounds, corr_cap):
+    """Short Y-correlated experiments, each once with the mode set and once with it clear."""
+    plans = []
+    for code in codes:
+        for memory in (0, 1):
+            first = BENEFIT["base"] + BENEFIT["step"] * (2 * CODES[code]["slot"] + memory)
+            for index in range(trials):
+                for cap in (corr_cap, 0):
+                    plans.append(Plan("b2", code, memory, BENEFIT["p"], trial_rounds,
+                                      first + 2 * index, False, cap, True))
     return plans
 
 
@@ -184,6 +212,10 @@ def other_seeds():
 def seed_clashes(args):
     """Seeds used twice by the protocol of every known code, or also by another test."""
     plans = make_plan(list(CODES), args.rounds, args.trials, args.trial_rounds)
+
+    # Count the seeds of each benefit pair once, because both halves decode the same samples
+    plans += [plan for plan in make_benefit_plan(list(CODES), args.trials, args.trial_rounds,
+                                                 BENEFIT_CAP) if plan.corr_cap]
     owner = {}
     clashes = []
     for plan in plans:
@@ -213,14 +245,25 @@ def check_seeds(args):
 
 
 # Stimulus, truth and the floating-point decoding of one experiment
+def stimulus(plan):
+    """Image and samples of a plan. The samples do not depend on the mode bit."""
+    image, _ = kao_dem.css_image(plan.code, plan.memory, plan.p, plan.seed,
+                                 **gen_cases.DEFAULT_PARAMS, corr_mode=int(plan.corr_cap > 0),
+                                 corr_cap=plan.corr_cap)
+    words = kao_image.build(image)
+    experiment = kao_stim.Experiment(image, plan.rounds, True, plan.seed + 1,
+                                     correlated=plan.correlated_noise)
+    return image, words, experiment
+
+
 def prepare(plan, folder):
     os.makedirs(folder, exist_ok=True)
-    image, _ = kao_dem.css_image(plan.code, plan.memory, plan.p, plan.seed,
-                                 **gen_cases.DEFAULT_PARAMS)
-    words = kao_image.build(image)
-    experiment = kao_stim.Experiment(image, plan.rounds, True, plan.seed + 1)
+    image, words, experiment = stimulus(plan)
     header = (f"kao_targets.py {plan.name}: {plan.code}, memory basis {plan.memory}, "
               f"p {plan.p}, {plan.rounds} rounds, image seed {plan.seed}, fault seed {plan.seed + 1}")
+    if plan.corr_cap or plan.correlated_noise:
+        header += (f", correlated mode {'set' if plan.corr_cap else 'clear'}, "
+                   f"{'Y-correlated' if plan.correlated_noise else 'independent'} noise")
     kao_image.write_hex(os.path.join(folder, "image.hex"), words, header)
     experiment.write(os.path.join(folder, "rounds.txt"), os.path.join(folder, "faults.txt"), header)
 
@@ -239,8 +282,9 @@ def prepare(plan, folder):
     decoder = kao_float.FloatDecoder(words, priors)
     with open(os.path.join(folder, "float.tmp"), "w") as handle:
         handle.write(f"// {header}\n")
+        both = decoder.decode_pair(experiment.raw, experiment.last)
         for basis in (0, 1):
-            results = decoder.decode(basis, experiment.raw[basis], experiment.last[basis])
+            results = both[basis]
             model = decoder.bases[basis]
             for result in results:
                 k = result["k"]
@@ -351,17 +395,18 @@ class Job:
 
 
 def make_jobs(plans, batch):
-    jobs = [Job(plan.name, [plan]) for plan in plans if plan.group != "t2"]
+    jobs = [Job(plan.name, [plan]) for plan in plans if plan.group not in ("t2", "b2")]
 
-    # Batch each code and memory basis on its own, so that no batch and no testbench seed
-    # depends on the other codes of the run
+    # Batch each code, memory basis and mode on its own, so that no batch and no testbench
+    # seed depends on the other codes of the run
     keys = []
     for plan in plans:
-        if plan.group == "t2" and (plan.code, plan.memory) not in keys:
-            keys.append((plan.code, plan.memory))
-    for code, memory in keys:
-        short = [plan for plan in plans
-                 if plan.group == "t2" and plan.code == code and plan.memory == memory]
+        key = (plan.group, plan.code, plan.memory, plan.corr_cap)
+        if plan.group in ("t2", "b2") and key not in keys:
+            keys.append(key)
+    for group, code, memory, corr_cap in keys:
+        short = [plan for plan in plans if (plan.group, plan.code, plan.memory,
+                                            plan.corr_cap) == (group, code, memory, corr_cap)]
         for start in range(0, len(short), batch):
             chunk = short[start:start + batch]
             jobs.append(Job(f"batch_{chunk[0].name}", chunk))
@@ -875,6 +920,93 @@ def score_activity(report, code, chosen, runs, complete):
                    "below 2,000", sram_details)
 
 
+def memory_flips(frames, basis, last):
+    """XOR of the frame updates of the memory basis over its committed rounds, or None when a
+    window or a round is missing."""
+    total = 0
+    for k in range(last // 4 + 1):
+        rounds = list(window_rounds(k, last))
+        window = frames.get((basis, k))
+        if window is None or sorted(window) != rounds:
+            return None
+        for r in rounds:
+            total ^= window[r]
+    return total
+
+
+def truth_flips(truth, basis, last):
+    total = 0
+    for r in range(last + 1):
+        total ^= truth[basis].get(r, 0)
+    return total
+
+
+def model_outcome(spec):
+    """Bit-exact decode of one benefit plan without cuts: (flips, true flips)."""
+    plan = Plan.parse(spec)
+    image, words, experiment = stimulus(plan)
+    decoder = kao_decode.Decoder(words)
+    raws = [[tuple(word) for word in experiment.raw[basis]] for basis in (0, 1)]
+    results = decoder.decode_pair(raws, experiment.last)
+    basis = plan.memory
+    model = decoder.bases[basis]
+    frames = {}
+    for result in results[basis]:
+        window = frames.setdefault((basis, result["k"]), {})
+        for q in range(min(4, result["held"])):
+            frame = 0
+            for value in model.obs[:, :model.z][result["hard"][q, :, :model.z].astype(bool)]:
+                frame ^= int(value)
+            window[4 * result["k"] + q] = frame
+    last = experiment.last[basis]
+    true = 0
+    for flips in experiment.observable_flips(basis)[:last + 1]:
+        true ^= flips
+    return memory_flips(frames, basis, last), true
+
+
+def score_benefit(report, plans, outcomes, source):
+    """Logical failures per observable with the mode set and clear on the same samples."""
+    complete = True
+    for code in dict.fromkeys(plan.code for plan in plans):
+        report.say()
+        report.say(f"== {code} {CODES[code]['label']}, {BENEFIT['title']} at p = "
+                   f"{BENEFIT['p'] * 100:.1f} % with Y-correlated noise, {source}")
+        for memory in (0, 1):
+            pairs = {}
+            for plan in plans:
+                if plan.code == code and plan.memory == memory:
+                    pairs.setdefault(plan.seed, {})[plan.corr_cap > 0] = outcomes.get(plan.name)
+            usable = [(pair[True], pair[False]) for pair in pairs.values()
+                      if pair.get(True) and pair.get(False) and pair[True][1] == pair[False][1]]
+            if len(usable) != len(pairs):
+                report.say(f"memory {'XZ'[memory]}: {len(pairs) - len(usable)} of {len(pairs)} "
+                           f"pairs without a usable outcome in both modes")
+                complete = False
+            if not usable:
+                continue
+
+            # Count failures and the trials that fail in one mode only
+            worse_set = sum(1 for (flips, true), (other, _) in usable
+                            if flips != true and other == true)
+            worse_clear = sum(1 for (flips, true), (other, _) in usable
+                              if flips == true and other != true)
+            report.say(f"memory {'XZ'[memory]}: {len(usable)} trials, a logical failure with "
+                       f"the mode set {sum(1 for (f, t), _ in usable if f != t)} times and "
+                       f"clear {sum(1 for _, (f, t) in usable if f != t)} times, only set "
+                       f"{worse_set}, only clear {worse_clear}")
+            for bit in range(observable_count(code, memory)):
+                counts = [sum(((flips ^ true) >> bit) & 1 for flips, true in side)
+                          for side in zip(*usable)]
+                intervals = [wilson(count, len(usable)) for count in counts]
+                report.say(f"  observable {bit:2d}: set {counts[0]}, clear {counts[1]} of "
+                           f"{len(usable)}, intervals [{intervals[0][0] * len(usable):.2f}, "
+                           f"{intervals[0][1] * len(usable):.2f}] and "
+                           f"[{intervals[1][0] * len(usable):.2f}, "
+                           f"{intervals[1][1] * len(usable):.2f}]")
+    return complete
+
+
 def print_seeds(plans):
     for code in CODES:
         for group, setting in GROUPS.items():
@@ -899,6 +1031,60 @@ def add_protocol(parser):
                         help="syndrome rounds of each target 2 experiment")
     parser.add_argument("--batch", type=int, default=BATCH,
                         help="target 2 experiments per simulation")
+    parser.add_argument("--correlated", type=int, default=0, metavar="CAP",
+                        help="phase-2 cap: run every experiment in correlated mode on "
+                        "Y-correlated noise (0 keeps the mode clear and the noise independent)")
+
+
+def benefit(args, codes):
+    """Run or score the benefit protocol, or decode it with the bit-exact model."""
+    plans = make_benefit_plan(codes, args.trials, args.trial_rounds,
+                              args.correlated or BENEFIT_CAP)
+    print(f"targets: benefit protocol, {len(plans) // 2} Y-correlated experiments of "
+          f"{args.trial_rounds} rounds, each with the mode set (phase-2 cap "
+          f"{args.correlated or BENEFIT_CAP}) and clear", flush=True)
+    report = Score(args.trials < TRIALS or args.trial_rounds != TRIAL_ROUNDS)
+    outcomes = {}
+    if args.command == "benefit-model":
+        with concurrent.futures.ProcessPoolExecutor(max(1, args.parallel)) as pool:
+            specs = [plan.spec() for plan in plans]
+            for count, (plan, outcome) in enumerate(zip(plans, pool.map(model_outcome, specs)), 1):
+                outcomes[plan.name] = outcome if outcome[0] is not None else None
+                if count % 50 == 0 or count == len(plans):
+                    print(f"targets: {count} of {len(plans)} decoded", flush=True)
+        complete = score_benefit(report, plans, outcomes, "kao_decode.py without cuts")
+        if report.cut_down:
+            report.say("cut-down run, not the protocol of 400 trials of 50 rounds")
+        return complete
+
+    # Run the pairs on the testbench, then read their frames
+    if args.command == "benefit":
+        if not os.access(args.tb, os.X_OK):
+            sys.exit(f"targets: testbench binary {args.tb} not found")
+        if os.path.isdir(args.out):
+            shutil.rmtree(args.out)
+        os.makedirs(args.out)
+        Runner(args, make_jobs(plans, args.batch)).run()
+    runs, passed = load_runs(args, plans, report)
+    for plan in plans:
+        run = runs.get(plan.name)
+        if run is None or not passed[plan.name]:
+            continue
+        try:
+            truth = read_truth(os.path.join(args.out, plan.name, "truth.txt"))
+        except OSError as error:
+            report.say(f"{plan.name}: no truth ({error})")
+            continue
+        last = run.last.get(plan.memory, -1)
+        flips = memory_flips(run.frames, plan.memory, last)
+        if flips is not None and last >= 0:
+            outcomes[plan.name] = (flips, truth_flips(truth, plan.memory, last))
+    complete = score_benefit(report, plans, outcomes, "the block on the testbench")
+    if report.cut_down:
+        report.say("cut-down run, not the protocol of 400 trials of 50 rounds")
+    with open(os.path.join(args.out, "benefit.txt"), "w") as handle:
+        handle.write("\n".join(report.lines) + "\n")
+    return complete and all(passed.values())
 
 
 def main():
@@ -918,6 +1104,24 @@ def main():
 
     seeds_parser = commands.add_parser("seeds", help="list the seeds and check them for clashes")
     add_protocol(seeds_parser)
+
+    benefit_parser = commands.add_parser(
+        "benefit", help="run the benefit experiments on the testbench, then score them")
+    benefit_parser.add_argument("--tb", required=True, help="top-level testbench binary")
+    benefit_parser.add_argument("--out", required=True)
+    benefit_parser.add_argument("--parallel", type=int, default=4)
+    benefit_parser.add_argument("--progress", type=float, default=60.0)
+    add_protocol(benefit_parser)
+
+    benefit_score_parser = commands.add_parser("benefit-score",
+                                               help="score the benefit experiments of a run")
+    benefit_score_parser.add_argument("--out", required=True)
+    add_protocol(benefit_score_parser)
+
+    benefit_model_parser = commands.add_parser(
+        "benefit-model", help="decode the benefit experiments with kao_decode.py, without cuts")
+    benefit_model_parser.add_argument("--parallel", type=int, default=2)
+    add_protocol(benefit_model_parser)
 
     prepare_parser = commands.add_parser("prepare", help="stimulus and float decoding")
     prepare_parser.add_argument("--plans", required=True,
@@ -942,7 +1146,12 @@ def main():
     unknown = [code for code in codes if code not in CODES]
     if not codes or unknown or len(set(codes)) != len(codes):
         sys.exit(f"targets: codes '{args.codes}', expected each of {', '.join(CODES)} at most once")
-    plans = make_plan(codes, args.rounds, args.trials, args.trial_rounds)
+    if not 0 <= args.correlated <= 63:
+        sys.exit(f"targets: phase-2 cap {args.correlated}, expected 0 to 63")
+    plans = make_plan(codes, args.rounds, args.trials, args.trial_rounds, args.correlated)
+    if args.command.startswith("benefit"):
+        check_seeds(args)
+        sys.exit(0 if benefit(args, codes) else 1)
 
     # Refuse to run or score a protocol whose seeds clash
     if args.command == "seeds":

@@ -7,11 +7,12 @@ TARGETS_ROUNDS ?= 20000
 TARGETS_TRIALS ?= 400
 TARGETS_TRIAL_ROUNDS ?= 50
 TARGETS_BATCH ?= 20
+TARGETS_CORRELATED ?= 0
 TARGETS_TB := $(BUILD_DIR)/test/tb/obj/Vkao_tb_top
 TARGETS_PROTOCOL = --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) --trials $(TARGETS_TRIALS) \
-  --trial-rounds $(TARGETS_TRIAL_ROUNDS) --batch $(TARGETS_BATCH)
+  --trial-rounds $(TARGETS_TRIAL_ROUNDS) --batch $(TARGETS_BATCH) --correlated $(TARGETS_CORRELATED)
 
-.PHONY: targets targets-score targets-seeds
+.PHONY: targets targets-score targets-seeds targets-benefit targets-benefit-score targets-benefit-model
 
 # Build the top-level testbench, then run and score every experiment
 targets:
@@ -28,3 +29,17 @@ targets-score:
 # List the seeds of the protocol and check them against each other and the other tests
 targets-seeds:
 	$(PYTHON) dv/py/kao_targets.py seeds $(TARGETS_PROTOCOL)
+
+# Decode the same Y-correlated samples with correlated mode set and clear
+targets-benefit:
+	@echo "== targets-benefit: testbench build in $(BUILD_DIR)/test/tb, $(TARGETS_JOBS) parallel runs"
+	$(MAKE) -f dv/tests.mk TEST_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) $(TARGETS_TB)
+	$(PYTHON) dv/py/kao_targets.py benefit --tb $(TARGETS_TB) --out $(TARGETS_DIR)/benefit \
+	  --parallel $(TARGETS_JOBS) $(TARGETS_PROTOCOL)
+
+targets-benefit-score:
+	$(PYTHON) dv/py/kao_targets.py benefit-score --out $(TARGETS_DIR)/benefit $(TARGETS_PROTOCOL)
+
+# The same protocol on the bit-exact NumPy decoder, without the testbench and without cuts
+targets-benefit-model:
+	$(PYTHON) dv/py/kao_targets.py benefit-model --parallel $(TARGETS_JOBS) $(TARGETS_PROTOCOL)
