@@ -210,8 +210,9 @@ class Decoder:
 
         # Inject Lambda' and run one leg like leg 0
         exists = result["exists"][:, :, None]
-        lambda1 = np.where(exists, np.where(cond == 1, model.prior1[None], model.prior[None]), 0)
-        post = lambda1.copy()
+        lambda_prime = np.where(exists, np.where(cond == 1, model.prior1[None],
+                                                 model.prior[None]), 0)
+        post = lambda_prime.copy()
         messages = {}
         iterations = 0
         converged = False
@@ -234,8 +235,8 @@ class Decoder:
                                               changed))
 
         # Weigh both decisions under Lambda' and keep the lower
-        w1 = int((result["d1"] * lambda1).sum())
-        w2 = int((hard * lambda1).sum())
+        w1 = int((result["d1"] * lambda_prime).sum())
+        w2 = int((hard * lambda_prime).sum())
         commit = converged and (result["solutions"] == 0 or w2 < w1)
         result["phase2"] = dict(iterations=iterations, converged=converged, w1=w1, w2=w2,
                                 committed=commit, cond_bits=int(cond.sum()),

@@ -229,9 +229,9 @@ class FloatDecoder(kao_decode.Decoder):
 
         # Inject Lambda' and run one leg like leg 0
         exists = result["exists"][:, :, None]
-        lambda1 = np.where(exists, np.where(cond == 1, self.real_prior1[basis][None],
-                                            self.real_prior[basis][None]), 0.0)
-        post = lambda1.copy()
+        lambda_prime = np.where(exists, np.where(cond == 1, self.real_prior1[basis][None],
+                                                 self.real_prior[basis][None]), 0.0)
+        post = lambda_prime.copy()
         messages = {}
         converged = False
         iterations = 0
@@ -245,8 +245,8 @@ class FloatDecoder(kao_decode.Decoder):
 
         # Keep the phase-2 decision only when it is lighter under Lambda'
         hard = (post < 0).astype(np.int64)
-        w1 = float((result["d1"] * lambda1).sum())
-        w2 = float((hard * lambda1).sum())
+        w1 = float((result["d1"] * lambda_prime).sum())
+        w2 = float((hard * lambda_prime).sum())
         commit = converged and (result["solutions"] == 0 or w2 < w1)
         result["phase2"] = dict(iterations=iterations, converged=converged, w1=w1, w2=w2,
                                 committed=commit, cond_bits=int(cond.sum()),

@@ -191,7 +191,8 @@ def main():
     parser.add_argument("--stop", action="store_true", help="end with STOP instead of a readout")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--correlated", type=int, default=0, metavar="CAP",
-                        help="set correlated mode with this phase-2 cap and draw Y-correlated noise")
+                        help="set correlated mode with this phase-2 cap and draw "
+                        "Y-correlated noise")
     parser.add_argument("--out", default=".")
     args = parser.parse_args()
     image, _ = kao_dem.css_image(args.code, args.memory_basis, args.p, args.seed,
