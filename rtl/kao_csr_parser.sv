@@ -551,7 +551,7 @@ module kao_csr_parser
   endfunction
 
   // Check that the regions tile the section
-  `KAO_ASSERT_INIT(PriorsAfterBase, SectionPriors == SectionBase + PairWords)
+  `KAO_ASSERT_INIT(PriorsAfterBase, SectionPriors == SectionBaseTable + PairWords)
   `KAO_ASSERT_INIT(ObsAfterPriors, SectionObs == SectionPriors + Cols * PriorWordsPerCol)
   `KAO_ASSERT_INIT(StrengthsAfterObs, SectionStrengths == SectionObs + Cols * ObsWordsPerCol)
   `KAO_ASSERT_INIT(PartnerAfterStrengths,

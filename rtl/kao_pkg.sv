@@ -125,7 +125,7 @@ package kao_pkg;
   // Prior words 0 to 7 of a column hold Lambda and words 8 to 15 hold Lambda1.
   localparam int unsigned SectionGeometry = 0;
   localparam int unsigned SectionBanks = 1;
-  localparam int unsigned SectionBase = 2;
+  localparam int unsigned SectionBaseTable = 2;
   localparam int unsigned SectionPriors = 34;
   localparam int unsigned SectionObs = 226;
   localparam int unsigned SectionStrengths = 418;
