@@ -219,26 +219,31 @@ def build_cases():
     # Correlated mode on Y-correlated noise, seeds found by a search with the bit-exact model
     corr_params = dict(correlated=True, check="correlated", corr_mode=1, corr_cap=10, leg_limit=2,
                        sol_count=1, caps=[8, 6, 0, 0, 0, 0, 0, 0])
+    corr_notes = ["A converged phase 2 counts as a solution in the natural lines of both models,",
+                  "and the check-node events and flips after convergence include phase 2."]
     cases["corr_bb72"] = css_case(
         "bb72", 0, 0.01, 20, 22, expect=("lower", "kept", "after_failure", "cap"),
         notes=["Phase 2 commits a lower weight than D1 in two windows, and one phase 2 runs",
-               "after a phase 1 without a solution."], **corr_params)
+               "after a phase 1 without a solution."] + corr_notes, **corr_params)
     cases["corr_bb72_quiet"] = css_case(
         "bb72", 0, 0.01, 20, 52, expect=("partner_skipped", "kept", "cap"),
-        notes=["Three windows are all-zero, so their partner windows get a token and run no",
-               "phase 2."], **corr_params)
+        notes=["Three windows of X are all-zero, and the two of them that have a partner",
+               "window send it a token, so it runs no phase 2."] + corr_notes, **corr_params)
     cases["corr_hgp"] = css_case(
         "hgp", 0, 0.01, 20, 8, expect=("after_failure_commit", "kept", "no_paired_bit"),
         notes=["Phase 2 commits in a window whose phase 1 found no solution, and one window",
-               "gets a token from a partner whose D1 sets no paired column."], **corr_params)
+               "gets a token from a partner whose D1 sets no paired column."] + corr_notes,
+        **corr_params)
     cases["corr_hgp_z"] = css_case(
         "hgp", 1, 0.01, 20, 1, expect=("lower", "kept", "after_failure", "cap"),
-        notes=["Memory basis Z. Phase 2 commits a lower weight in both bases."], **corr_params)
+        notes=["Memory basis Z. Phase 2 commits a lower weight in both bases."] + corr_notes,
+        **corr_params)
     cases["corr_bb72_z"] = css_case(
         "bb72", 1, 0.01, 20, 41, expect=("no_paired_bit", "unshared_only", "no_partner_window"),
         notes=["Memory basis Z. Two windows get a token from a partner whose D1 sets no paired",
                "column, one from a partner whose D1 sets paired columns only in rounds that",
-               "are not shared, and the last window of Z has no partner window."], **corr_params)
+               "are not shared, and the last window of Z has no partner window."] + corr_notes,
+        **corr_params)
     return cases
 
 
