@@ -361,6 +361,8 @@ Apart from ``backpressure_1004``, which was added after these runs, every test o
 
 The unit test ``model_check`` builds the model's case runner (``dv/model/kao_model_run.sv``) and runs ``dv/py/check_model.py``, which compares the model with a second bit-exact decoder in NumPy on every case of ``dv/tests/cases``, the committed decisions and forwarded residuals included, and checks the model's verdict on each faulty image against the one the generator expects. The test passes only if the script ends without error and its last line counts every case folder as passed, so a missing NumPy, a crash, an output that cannot be read or a case left out fails it. It runs in ``make test-unit`` and therefore in CI, and ``make model-check`` runs it alone. It passed all 67 cases (52 decoded streams and 15 faulty images) on commit 85e4729 in both targets, and again in ``make model-check`` after the model began to accept both cut flags (65 s for the comparison). The streams that ``dv/tests.mk`` generates at test time (``long_run``, ``cascade_stream`` and the 120-round stream) are not in ``dv/tests/cases``, so the second decoder does not see them.
 
+Every case was regenerated for image version 2 with correlated mode clear. On all 52 decoded streams ``kao_decode.py`` then gave the same beats, records and forwards as on the version-1 images. The folder now holds 78 cases, 57 decoded streams (5 of them in correlated mode: ``corr_bb72``, ``corr_bb72_quiet``, ``corr_bb72_z``, ``corr_hgp`` and ``corr_hgp_z``) and 21 faulty images. Each correlated case lists in its ``case.txt`` how every window ended its phase 2 and which windows committed a phase-2 decision, and the generator fails when a case lacks a kind of window it is meant to hold. ``make model-check`` on commit eb783a2 compared them with the reference model of image version 1, which rejects every version-2 image with LENGTH, so all 78 cases failed.
+
 .. list-table:: Figures measured by ``make test`` (commit 98fbe62)
    :header-rows: 1
    :widths: 25 45 30
@@ -931,6 +933,51 @@ The full protocol of the three codes ran once, ``make targets TARGETS_CODES="bb7
 The full run time of the three codes was estimated from that run. Each long experiment was taken as 20 times its cut-down time, because 20,000 rounds take 20 times the simulation and the stimulus of 1,000 (a 20,000-round stimulus took 66 s of processor time against 3 s). Each batch was counted 20 times, once for each batch of its code and memory basis. Placing the jobs on the runs in the order of the runner gives 87 minutes for bb72 alone and 240 minutes for the three codes at ``TARGETS_JOBS=4``, at the speed of that loaded machine. Scaled to the 17 minutes that bb72 alone took at ``TARGETS_JOBS=4`` (same RTL and testbench, commit efa5a2a), the three codes need about 47 minutes at ``TARGETS_JOBS=4`` and about 31 minutes at ``TARGETS_JOBS=6``. The same scaling gives 23 minutes for bb72 alone at ``TARGETS_JOBS=3``, against 21 measured. Six runs reach that figure only when two cores are free of other jobs. The full run took 121 minutes at ``TARGETS_JOBS=4`` on a machine loaded by other jobs. A simulation took at most 173 MB and a preparation 44 MB in the cut-down run, and the 20,000-round simulations were not measured.
 
 ``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
+
+Correlated mode
+~~~~~~~~~~~~~~~
+
+``TARGETS_CORRELATED`` sets correlated mode in every image of the protocol with that phase-2 cap (1 to 63) and draws Y-correlated noise. In every round each data qubit suffers X, Y or Z with probability p/2 each, so each data column of each basis flips with probability p and a Y fault flips the data columns of both bases. Each measurement column flips on its own with probability p. The image pairs each data block of X with the same data block of Z, lane for lane, and sets Lambda1 of a paired column to 0, because the column flips with probability one half once its partner is set. The experiments keep their seeds, their names end in ``_corr``, and the floating-point model runs the same two phases. The default of 0 leaves the mode clear and the noise independent.
+
+``make targets-benefit`` measures what the mode gains. It decodes the same Y-correlated samples twice on the testbench, once with the mode set and once with it clear, in 400 experiments of 50 rounds at p = 0.3 % per code and memory basis. The two images of a pair differ only in word 1 and the CRC word, and both hold the partner table and Lambda1. The seeds start at 11001 for bb72 memory X and step by 1,000 for each further memory basis and code, and each pair takes the odd seeds of its range once. The summary gives, per memory basis, the trials with a logical failure in each mode and the trials that fail in one mode only, and per observable the two failure counts with their 95 % Wilson intervals. These figures are not targets. The command fails when a testbench check fails or a pair lacks an outcome in either mode, and ``TARGETS_CORRELATED`` sets its phase-2 cap (10 when it is 0). ``make targets-benefit-score`` scores a finished run again. ``make targets-benefit-model`` decodes the same pairs with ``kao_decode.py`` instead of the block, without the testbench and without cuts.
+
+Neither ``make targets TARGETS_CORRELATED=10`` nor ``make targets-benefit`` has been run. The protocol was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
+
+.. list-table:: Benefit on the bit-exact model, 400 trials of 50 rounds per memory basis at p = 0.3 %, phase-2 cap 10
+   :header-rows: 1
+
+   * - Code
+     - Memory basis
+     - Failures, mode set
+     - Failures, mode clear
+     - Only with the mode set
+     - Only with the mode clear
+   * - bb72
+     - X
+     - 1
+     - 2
+     - 0
+     - 1
+   * - bb72
+     - Z
+     - 0
+     - 1
+     - 0
+     - 1
+   * - hgp
+     - X
+     - 11
+     - 44
+     - 0
+     - 33
+   * - hgp
+     - Z
+     - 16
+     - 40
+     - 0
+     - 24
+
+With so few failures, bb72 shows no significant difference between the two modes at this rate. On hgp the mode removes about two thirds of the failures, and no trial fails with the mode set that passes with it clear.
 
 Measurements
 ~~~~~~~~~~~~
