@@ -110,9 +110,9 @@ package kao_pkg;
 
   // Configuration image
   localparam logic [31:0] ImageMagic = 32'h4B41_4F49;
-  localparam logic [7:0] ImageVersion = 8'd1;
+  localparam logic [7:0] ImageVersion = 8'd2;
   localparam int unsigned ImageWordW = 64;
-  localparam int unsigned BasisSectionWords = 514;
+  localparam int unsigned BasisSectionWords = 611;
   localparam int unsigned ImageWords = 3 + Bases * BasisSectionWords + 1;
   localparam int unsigned ImageBytes = ImageWords * 8;
   localparam int unsigned ImageIndexW = 11;

@@ -4,8 +4,18 @@ package kao_model_pkg;
 
   import kao_pkg::*;
 
-  localparam int unsigned SectionBase[Bases] = '{3, 517};
+  localparam int unsigned SectionBase[Bases] = '{3, 3 + BasisSectionWords};
   localparam int unsigned CrcWord = ImageWords - 1;
+
+  // Section layout of image version 2
+  localparam int unsigned PriorOffset = 34;
+  localparam int unsigned PriorStride = 16;
+  localparam int unsigned CondPriorWords = 8;
+  localparam int unsigned ObsOffset = 226;
+  localparam int unsigned StrengthOffset = 418;
+  localparam int unsigned PartnerOffset = 610;
+  localparam int unsigned PartnerFieldW = 5;
+  localparam int unsigned CapSumMax = 511;
 
   // Frame stream layout, which keeps 64 lanes per column in a reduced-lane build
   localparam int unsigned FrameLanes = 64;
@@ -29,6 +39,41 @@ package kao_model_pkg;
     int a;
     int b;
   } model_edge_t;
+
+  // What a window offers its partner at the end of phase 1
+  typedef enum int {
+    OfferNone,
+    OfferCopy,
+    OfferTokenAllZero,
+    OfferTokenNoPaired,
+    OfferTokenStoreErr
+  } offer_e;
+
+  // Why a window ran no phase 2
+  typedef enum int {
+    NoPhase2None,
+    NoPhase2ModeClear,
+    NoPhase2AllZero,
+    NoPhase2StoreErr,
+    NoPhase2TokenAllZero,
+    NoPhase2TokenNoPaired,
+    NoPhase2TokenStoreErr,
+    NoPhase2NoPartner,
+    NoPhase2PartnerCut,
+    NoPhase2Watermark,
+    NoPhase2Deadline,
+    NoPhase2BothCuts
+  } no_phase2_e;
+
+  // How a phase 2 that started ended
+  typedef enum int {
+    Phase2None,
+    Phase2Lower,
+    Phase2NotLower,
+    Phase2Rescue,
+    Phase2Cap,
+    Phase2Cut
+  } phase2_e;
 
   // CRC-32 as zlib computes it, over the little-endian bytes of the words
   function automatic logic [31:0] image_crc(logic [63:0] words[$], int unsigned count);
@@ -83,6 +128,8 @@ package kao_model_pkg;
     int prior[Cols][Lanes];
     int obs[Cols][Lanes];
     int strength[StrengthSets][Cols][Lanes];
+    int cond_prior[Cols][Lanes];
+    int partner[Cols];
 
     function int pi(int c, int a, int b);
       int c1;
@@ -125,6 +172,24 @@ package kao_model_pkg;
     logic [31:0] status;
     logic [31:0] beats[$];
     logic [63:0] record[EscRecordWords];
+
+    // Correlated mode
+    bit skipped;
+    bit adopted;
+    logic [Lanes-1:0] first_hard[WinRounds][Cols];
+    int first_solutions;
+    int first_legs;
+    int first_iterations;
+    bit first_cut;
+    offer_e offer;
+    bit phase2;
+    int phase2_iterations;
+    phase2_e phase2_outcome;
+    no_phase2_e no_phase2;
+    bit correlated;
+    int weight_first;
+    int weight_second;
+    logic [Lanes-1:0] cond[WinRounds][Cols];
   endclass
 
   class kao_model;
@@ -136,6 +201,8 @@ package kao_model_pkg;
     int scale_mode;
     int scale_param;
     int leg_cap[MaxLegs];
+    bit corr_mode;
+    int corr_cap;
     kao_basis_cfg cfg[Bases];
     bit esc_enable;
 
@@ -147,6 +214,16 @@ package kao_model_pkg;
 
     // Windows predicted so far
     kao_window_state windows[Bases][$];
+
+    // First phase of a partner window, run ahead of its own status beat when the other basis
+    // needs its copy, and the checks left open until a partner window is predicted
+    kao_window_state ahead[Bases][int];
+    bit ahead_used[Bases][int];
+    string partner_check[Bases][int];
+    bit not_ready;
+    int unsigned corr_legs;
+    int unsigned corr_wins;
+    int unsigned adopted_decoded;
 
     // Detector flips of a round as a flagged window reads it, and mask flips as the commit
     // reads them. Both stay in the store, so every read of the word sees them.
@@ -163,6 +240,7 @@ package kao_model_pkg;
     model_edge_t layer_edges[Layers][$];
     logic [Lanes-1:0] cur_syndrome[WinRounds][Rows];
     int last_unsat;
+    bit quiet_run;
 
     // Check-node and saturation events of natural runs
     bit counting;
@@ -218,15 +296,26 @@ package kao_model_pkg;
       sol_count = int'(words[1][11:8]);
       scale_mode = int'(words[1][12]);
       scale_param = int'(words[1][20:16]);
+      corr_mode = words[1][24];
+      corr_cap = int'(words[1][37:32]);
       index = 1;
       if (leg_limit < 1 || leg_limit > 8 || sol_count < 1 || sol_count > 8)
         return int'(CfgErrParam);
       if (scale_mode == 0 && scale_param > 7) return int'(CfgErrParam);
       if (scale_mode == 1 && (scale_param < 8 || scale_param > 16)) return int'(CfgErrParam);
+      if (corr_mode && corr_cap == 0) return int'(CfgErrParam);
       index = 2;
       for (int leg = 0; leg < MaxLegs; leg++) begin
         leg_cap[leg] = int'(words[2][6*leg+:6]);
         if (leg < leg_limit && leg_cap[leg] == 0) return int'(CfgErrParam);
+      end
+
+      // Sum of the caps in correlated mode
+      if (corr_mode) begin
+        int cap_sum;
+        cap_sum = corr_cap;
+        for (int leg = 0; leg < leg_limit; leg++) cap_sum += leg_cap[leg];
+        if (cap_sum > int'(CapSumMax)) return int'(CfgErrParam);
       end
 
       // Basis sections
@@ -246,6 +335,8 @@ package kao_model_pkg;
         if (c.z < 1 || c.z > int'(Lanes) || c.l < 1 || c.l > 64 || c.m < 1 || c.m > 64)
           return int'(CfgErrSize);
         if (c.l * c.m != c.z || c.beats[0] > 4 || c.beats[1] > 4) return int'(CfgErrSize);
+        if (corr_mode && b == 1 && (c.z != cfg[0].z || c.l != cfg[0].l || c.m != cfg[0].m))
+          return int'(CfgErrGeometry);
         for (int j = 0; j < Cols; j++) c.bank[j] = int'(words[base+1][3*j+:3]);
 
         // Base table in stream order
@@ -295,13 +386,33 @@ package kao_model_pkg;
         // Tables
         for (int j = 0; j < Cols; j++) begin
           for (int lane = 0; lane < Lanes; lane++) begin
+            int prior_word;
             logic [3:0] nibble;
-            c.prior[j][lane] = int'(words[base+34+8*j+lane/8][8*(lane%8)+:6]);
-            c.obs[j][lane]   = int'(words[base+130+16*j+lane/4][16*(lane%4)+:16]);
+            prior_word = base + PriorOffset + PriorStride * j + lane / 8;
+            c.prior[j][lane] = int'(words[prior_word][8*(lane%8)+:6]);
+            c.cond_prior[j][lane] = int'(words[prior_word+CondPriorWords][8*(lane%8)+:6]);
+            c.obs[j][lane] = int'(words[base+ObsOffset+16*j+lane/4][16*(lane%4)+:16]);
             for (int set = 0; set < StrengthSets; set++) begin
-              nibble = words[base+322+4*(12*set+j)+lane/16][4*(lane%16)+:4];
+              nibble = words[base+StrengthOffset+4*(12*set+j)+lane/16][4*(lane%16)+:4];
               c.strength[set][j][lane] = int'($signed(nibble));
             end
+          end
+        end
+
+        // Partner table, read in either mode and checked only in correlated mode
+        index = base + PartnerOffset;
+        for (int j = 0; j < Cols; j++) begin
+          logic [PartnerFieldW-1:0] field;
+          field = words[index][PartnerFieldW*j+:PartnerFieldW];
+          c.partner[j] = field[4] ? int'(field[3:0]) : -1;
+          if (corr_mode && c.partner[j] >= int'(Cols)) return int'(CfgErrPartner);
+        end
+        if (corr_mode && b == 1) begin
+          for (int j = 0; j < Cols; j++) begin
+            if (cfg[0].partner[j] >= 0 && cfg[1].partner[cfg[0].partner[j]] != j)
+              return int'(CfgErrPairing);
+            if (cfg[1].partner[j] >= 0 && cfg[0].partner[cfg[1].partner[j]] != j)
+              return int'(CfgErrPairing);
           end
         end
       end
@@ -325,8 +436,14 @@ package kao_model_pkg;
         last_set[b] = 0;
         last_round[b] = -1;
         windows[b] = {};
+        ahead[b].delete();
+        partner_check[b].delete();
       end
       readout_seen = 0;
+      not_ready = 0;
+      corr_legs = 0;
+      corr_wins = 0;
+      adopted_decoded = 0;
     endfunction
 
     function void push_beat(logic [127:0] data, logic [15:0] round, bit basis, bit final_flag,
@@ -457,7 +574,7 @@ package kao_model_pkg;
                              output bit known_last, output string why);
       int held;
       bit final_window;
-      w = null;
+      w   = null;
       why = "";
       if (k != windows[basis].size()) begin
         why = $sformatf("window %0d %s out of order, expected window %0d", k, action,
@@ -764,7 +881,7 @@ package kao_model_pkg;
       fallback_unsat = 0;
       stopped = 0;
       leg0_cut_inside = 0;
-      counting = !cut;
+      counting = !cut && !quiet_run;
       while (w.legs < leg_limit && w.solutions < sol_count) begin
         int leg_iterations;
         bit converged;
@@ -793,7 +910,7 @@ package kao_model_pkg;
         if (converged) begin
           int candidate_weight;
           hard_decision(w.basis, candidate);
-          if (!cut) check_extra_iteration(w, candidate);
+          if (!cut && !quiet_run) check_extra_iteration(w, candidate);
           candidate_weight = weight(w.basis, candidate);
           if (w.solutions > 0 && candidate_weight < w.best_weight) w.better++;
           if (w.solutions == 0) first = candidate;
@@ -865,12 +982,321 @@ package kao_model_pkg;
       end
     endfunction
 
+    // Correlated mode
+
+    function void inject_cond(int basis, logic [Lanes-1:0] cond[WinRounds][Cols]);
+      kao_basis_cfg c;
+      c = cfg[basis];
+      for (int q = 0; q < WinRounds; q++) begin
+        for (int j = 0; j < Cols; j++) begin
+          for (int lane = 0; lane < Lanes; lane++) begin
+            if (!exists[q][j] || lane >= c.z) post[q][j][lane] = 0;
+            else if (cond[q][j][lane]) post[q][j][lane] = c.cond_prior[j][lane];
+            else post[q][j][lane] = c.prior[j][lane];
+          end
+        end
+      end
+    endfunction
+
+    // Weight under the conditioned priors Lambda'
+    function int cond_weight(int basis, logic [Lanes-1:0] hard[WinRounds][Cols],
+                             logic [Lanes-1:0] cond[WinRounds][Cols]);
+      int total;
+      total = 0;
+      for (int q = 0; q < WinRounds; q++) begin
+        for (int j = 0; j < Cols; j++) begin
+          if (!exists[q][j]) continue;
+          for (int lane = 0; lane < cfg[basis].z; lane++) begin
+            if (!hard[q][j][lane]) continue;
+            total += cond[q][j][lane] ? cfg[basis].cond_prior[j][lane] : cfg[basis].prior[j][lane];
+          end
+        end
+      end
+      return total;
+    endfunction
+
+    // What window w offers window k of the other basis, which holds dest_held rounds, and the
+    // conditioning word that a copy carries
+    function offer_e offer_of(kao_window_state w, int dest_held,
+                              output logic [Lanes-1:0] cond[WinRounds][Cols]);
+      kao_basis_cfg dest;
+      bit any;
+      dest = cfg[!w.basis[0]];
+      cond = '{default: '0};
+      if (w.adopted) return OfferTokenStoreErr;
+      if (w.skipped) return OfferTokenAllZero;
+      any = 0;
+      for (int q = 0; q < WinRounds; q++) begin
+        if (q >= w.held || q >= dest_held || 4 * w.k + q == 0) continue;
+        for (int j = 0; j < Cols; j++) begin
+          if (dest.partner[j] < 0) continue;
+          cond[q][j] = w.first_hard[q][dest.partner[j]] & lane_mask(!w.basis[0]);
+          if (cond[q][j] != '0) any = 1;
+        end
+      end
+      return any ? OfferCopy : OfferTokenNoPaired;
+    endfunction
+
+    // Run the first phase of a window whose syndrome and layers are prepared
+    function void first_phase(kao_window_state w, bit nonzero, bit quiet);
+      bit leg0_cut_inside;
+      bit saved_counting;
+      w.skipped = !nonzero;
+      if (nonzero) begin
+        saved_counting = counting;
+        quiet_run = quiet;
+        void'(run_legs(w, 0, 0, 0, leg0_cut_inside));
+        quiet_run = 0;
+        counting  = saved_counting;
+      end else begin
+        w.legs = 0;
+        w.iterations = 0;
+        w.solutions = 0;
+        w.committed_leg = -1;
+        w.leg_unsat = {};
+        w.leg_iterations = {};
+        w.hard = '{default: '0};
+      end
+      w.natural_legs = w.legs;
+      w.natural_iterations = w.iterations;
+      w.natural_better = w.better;
+      w.natural_better_seen = w.better_seen;
+    endfunction
+
+    // Window k of the other basis, as predicted, or run ahead to the end of its first phase.
+    // Returns 0 while its existence or its rounds are not known yet.
+    function bit partner_state(bit basis, int unsigned k, output kao_window_state partner,
+                               output bit partner_exists);
+      bit other;
+      int held;
+      bit known_last;
+      bit final_window;
+      bit nonzero;
+      other = !basis;
+      partner = null;
+      partner_exists = 0;
+      if (k < windows[other].size()) begin
+        partner = windows[other][k];
+        partner_exists = 1;
+        return 1;
+      end
+
+      // The window exists once its first round is in or the last round lies at or after it
+      if (last_set[other]) partner_exists = (last_round[other] >= 4 * int'(k));
+      else if (raw[other].size() > 4 * k) partner_exists = 1;
+      else return 0;
+      if (!partner_exists) return 1;
+      if (ahead[other].exists(k)) begin
+        partner = ahead[other][k];
+        return 1;
+      end
+
+      // Run its first phase from the predicted window before it
+      if (k != windows[other].size()) return 0;
+      if (!window_bounds(int'(other), int'(k), held, known_last, final_window)) return 0;
+      partner = new();
+      partner.basis = int'(other);
+      partner.k = k;
+      partner.held = held;
+      partner.final_window = final_window;
+      nonzero = prepare_window(partner, known_last, 0);
+      cur_syndrome = partner.syndrome;
+      first_phase(partner, nonzero, 1);
+      partner.first_hard = partner.hard;
+      ahead[other][k] = partner;
+      return 1;
+    endfunction
+
+    // Phase 2 from the conditioning word of window w. With cut set, no iteration starts once
+    // cut_iterations have run. Returns whether the leg converged and leaves its decision in hard.
+    function bit second_phase(kao_window_state w, bit cut, int cut_iterations,
+                              output int iterations,
+                              output logic [Lanes-1:0] hard[WinRounds][Cols]);
+      bit converged;
+      bit saved_counting;
+      saved_counting = counting;
+      counting = !cut;
+      inject_cond(w.basis, w.cond);
+      iterations = 0;
+      converged  = 0;
+      while (iterations < corr_cap) begin
+        if (cut && iterations == cut_iterations) break;
+        converged = iterate(w.basis, iterations == 0);
+        iterations++;
+        if (converged) break;
+      end
+      hard_decision(w.basis, hard);
+      if (converged && !cut) begin
+        w.legs = w.first_legs + 1;
+        w.iterations = w.first_iterations + iterations;
+        check_extra_iteration(w, hard);
+      end
+      counting = saved_counting;
+      return converged;
+    endfunction
+
+    // Decide and run phase 2 of window w after its first phase. The status beat tells whether
+    // phase 2 started and where a cut took it. Without a beat (no legs) the natural run applies.
+    function bit correlate(kao_window_state w, kao_window_state partner, bit partner_exists,
+                           logic [31:0] dut_status, output string why);
+      offer_e incoming;
+      bit follow;
+      bit expected;
+      bit ran;
+      bit any_cut;
+      bit converged;
+      int dut_legs;
+      int dut_iterations;
+      int natural_second;
+      logic [Lanes-1:0] second[WinRounds][Cols];
+      why = "";
+      dut_legs = int'(dut_status[24:21]);
+      dut_iterations = int'(dut_status[20:12]);
+      any_cut = dut_status[27] || dut_status[28];
+      follow = (dut_legs != 0);
+      incoming = OfferNone;
+      w.cond = '{default: '0};
+      if (partner_exists) incoming = offer_of(partner, w.held, w.cond);
+
+      // Reason from the rules alone
+      if (w.skipped) w.no_phase2 = NoPhase2AllZero;
+      else if (!partner_exists) w.no_phase2 = NoPhase2NoPartner;
+      else if (incoming == OfferTokenAllZero) w.no_phase2 = NoPhase2TokenAllZero;
+      else if (incoming == OfferTokenNoPaired) w.no_phase2 = NoPhase2TokenNoPaired;
+      else if (incoming == OfferTokenStoreErr) w.no_phase2 = NoPhase2TokenStoreErr;
+      else w.no_phase2 = NoPhase2None;
+      expected = (w.no_phase2 == NoPhase2None);
+      ran = follow ? (!w.skipped && dut_legs == w.natural_legs + 1) : expected;
+      if (ran && !expected) begin
+        why = $sformatf(
+            "phase 2 started (%0d legs after %0d in phase 1), but %s",
+            dut_legs,
+            w.natural_legs,
+            w.no_phase2.name()
+        );
+        return 0;
+      end
+
+      // Natural phase 2, which the natural counts include
+      if (expected) begin
+        converged = second_phase(w, 0, 0, natural_second, second);
+        w.natural_legs = w.first_legs + 1;
+        w.natural_iterations = w.first_iterations + natural_second;
+      end
+
+      // A phase 2 that started: cut inside it, or run to its end
+      if (ran) begin
+        corr_legs++;
+        w.phase2 = 1;
+        w.legs = w.first_legs + 1;
+        w.weight_first = cond_weight(w.basis, w.first_hard, w.cond);
+        if (any_cut) begin
+          w.phase2_iterations = dut_iterations - w.first_iterations;
+          if (w.phase2_iterations < 0 || w.phase2_iterations >= natural_second) begin
+            why = $sformatf(
+                "phase 2 cut after %0d iterations, outside its natural run of %0d iterations",
+                w.phase2_iterations,
+                natural_second
+            );
+            return 0;
+          end
+          w.iterations = dut_iterations;
+          w.phase2_outcome = Phase2Cut;
+          w.hard = w.first_hard;
+          return 1;
+        end
+        w.phase2_iterations = natural_second;
+        w.iterations = w.first_iterations + natural_second;
+        if (!converged) begin
+          w.phase2_outcome = Phase2Cap;
+          w.hard = w.first_hard;
+          return 1;
+        end
+        w.weight_second = cond_weight(w.basis, second, w.cond);
+        if (w.first_solutions == 0) w.phase2_outcome = Phase2Rescue;
+        else if (w.weight_second < w.weight_first) w.phase2_outcome = Phase2Lower;
+        else w.phase2_outcome = Phase2NotLower;
+        w.correlated = (w.phase2_outcome != Phase2NotLower);
+        w.hard = w.correlated ? second : w.first_hard;
+        if (w.correlated) corr_wins++;
+        return 1;
+      end
+
+      // No phase 2 although a copy came: this window or its partner carries a cut
+      w.legs = w.first_legs;
+      w.iterations = w.first_iterations;
+      w.hard = w.first_hard;
+      if (!expected) return 1;
+      if (any_cut) begin
+        if (dut_status[27] && dut_status[28]) w.no_phase2 = NoPhase2BothCuts;
+        else if (dut_status[27]) w.no_phase2 = NoPhase2Watermark;
+        else w.no_phase2 = NoPhase2Deadline;
+        return 1;
+      end
+      w.no_phase2 = NoPhase2PartnerCut;
+      if (w.k < windows[!w.basis[0]].size()) begin
+        why = partner_cut_problem(windows[!w.basis[0]][w.k]);
+        return (why == "");
+      end
+      partner_check[!w.basis[0]][w.k] = $sformatf(
+          "window %0d of basis %0d ran no phase 2 after its copy, with no cut of its own",
+          w.k,
+          w.basis
+      );
+      return 1;
+    endfunction
+
+    // A partner that kept a window from phase 2 must carry a cut and have run no phase 2
+    function string partner_cut_problem(kao_window_state partner);
+      if (partner.adopted) return "";
+      if (!partner.status[27] && !partner.status[28]) begin
+        return
+            $sformatf("no phase 2 after a copy, but partner window %0d carries no cut", partner.k);
+      end
+      if (partner.phase2) begin
+        return $sformatf("no phase 2 after a copy, but partner window %0d ran its own phase 2",
+                         partner.k);
+      end
+      return "";
+    endfunction
+
+    // Checks of window w against its partner once both are predicted
+    function string partner_checks(kao_window_state w);
+      kao_window_state partner;
+      logic [Lanes-1:0] cond[WinRounds][Cols];
+      offer_e offer;
+      string problem;
+      problem = "";
+      if (partner_check[w.basis].exists(w.k)) begin
+        problem = partner_cut_problem(w);
+        if (problem != "") problem = {partner_check[w.basis][w.k], ": ", problem};
+        partner_check[w.basis].delete(w.k);
+      end
+      if (problem != "" || w.k >= windows[!w.basis[0]].size()) return problem;
+      partner = windows[!w.basis[0]][w.k];
+      if (!partner.phase2) return "";
+      offer = offer_of(w, partner.held, cond);
+      if (offer != OfferCopy) begin
+        return $sformatf("partner window %0d ran phase 2, but this window offers %s", w.k,
+                         offer.name());
+      end
+      if (cond != partner.cond) begin
+        return $sformatf(
+            "partner window %0d ran phase 2 on a copy that differs from this window's first decision",
+            w.k
+        );
+      end
+      return "";
+    endfunction
+
     // Prediction
 
     function bit predict_window(bit basis, int unsigned k, logic [31:0] dut_status, bit debug,
                                 output logic [31:0] beats[$], output string why);
       kao_window_state w;
+      kao_window_state partner;
       kao_basis_cfg c;
+      bit partner_exists;
       bit known_last;
       bit nonzero;
       bit watermark_cut;
@@ -880,9 +1306,11 @@ package kao_model_pkg;
       bit skipped;
       bit stopped;
       bit leg0_cut_inside;
+      bit wait_cut;
       logic [31:0] status;
       beats = {};
       why = "";
+      not_ready = 0;
       c = cfg[basis];
 
       // Window order and bounds
@@ -892,6 +1320,16 @@ package kao_model_pkg;
       end
       if (!open_window(basis, k, "predicted", w, known_last, why)) return 0;
 
+      // Run the partner's first phase ahead, before this window takes the engine state
+      partner = null;
+      partner_exists = 0;
+      if (corr_mode && !partner_state(basis, k, partner, partner_exists)) begin
+        not_ready = 1;
+        why = $sformatf("window %0d of basis %0d is not resolved yet, so its copy is unknown", k,
+                        !basis);
+        return 0;
+      end
+
       // Detectors and the boundary patch
       nonzero = prepare_window(w, known_last, 0);
       cur_syndrome = w.syndrome;
@@ -900,35 +1338,22 @@ package kao_model_pkg;
       watermark_cut = dut_status[27];
       deadline_cut = dut_status[28];
       skipped = !nonzero;
+      wait_cut = 0;
+      first_phase(w, nonzero, 0);
       if (skipped) begin
-        w.legs = 0;
-        w.iterations = 0;
-        w.solutions = 0;
-        w.natural_legs = 0;
-        w.natural_iterations = 0;
-        w.natural_better = 0;
-        w.natural_better_seen = 0;
-        w.committed_leg = -1;
-        w.leg_unsat = {};
-        w.hard = '{default: '0};
         if (watermark_cut || deadline_cut) begin
           why = $sformatf("window %0d is all-zero and is never decoded, but a cut is reported", k);
           return 0;
         end
-      end else begin
-        void'(run_legs(w, 0, 0, 0, leg0_cut_inside));
-        w.natural_legs = w.legs;
-        w.natural_iterations = w.iterations;
-        w.natural_better = w.better;
-        w.natural_better_seen = w.better_seen;
+      end else if (watermark_cut || deadline_cut) begin
+        int cut_legs;
+        int cut_iterations;
+        cut_legs = int'(dut_status[24:21]);
+        cut_iterations = int'(dut_status[20:12]);
 
-        // Check every flagged cut at the point the counts give. A watermark and a deadline
-        // that end the window at one boundary both flag it, so both are checked there.
-        if (watermark_cut || deadline_cut) begin
-          int cut_legs;
-          int cut_iterations;
-          cut_legs = int'(dut_status[24:21]);
-          cut_iterations = int'(dut_status[20:12]);
+        // In correlated mode a cut can also come after phase 1 or inside phase 2
+        wait_cut = corr_mode && cut_legs == w.natural_legs && cut_iterations == w.natural_iterations;
+        if (!wait_cut && !(corr_mode && cut_legs == w.natural_legs + 1)) begin
           if (cut_legs < 1 || cut_iterations < 1) begin
             why = $sformatf(
                 "cut before the first iteration of leg 0 (legs %0d, iterations %0d)",
@@ -937,6 +1362,9 @@ package kao_model_pkg;
             );
             return 0;
           end
+
+          // Check every flagged cut at the point the counts give. A watermark and a deadline
+          // that end the window at one boundary both flag it, so both are checked there.
           stopped = run_legs(w, 1, cut_legs, cut_iterations, leg0_cut_inside);
           if (!stopped) begin
             why = $sformatf(
@@ -964,19 +1392,34 @@ package kao_model_pkg;
             );
             return 0;
           end
-          if (watermark_cut && leg0_cut_inside) begin
-            why = $sformatf("watermark cut inside leg 0 (iterations %0d%s)", cut_iterations,
-                            deadline_cut ? ", with a deadline cut" : "");
+
+          // The check after phase 1 can add a watermark flag to a deadline cut in leg 0
+          if (watermark_cut && leg0_cut_inside && !(corr_mode && deadline_cut)) begin
+            why = $sformatf(
+                "watermark cut inside leg 0 (iterations %0d%s)",
+                cut_iterations,
+                deadline_cut ? ", with a deadline cut" : ""
+            );
             return 0;
           end
+          w.first_cut = 1;
         end
       end
 
+      // Keep the first decision, then run phase 2 where it applies
+      w.first_hard = w.hard;
+      w.first_solutions = w.solutions;
+      w.first_legs = w.legs;
+      w.first_iterations = w.iterations;
+      if (!corr_mode) w.no_phase2 = NoPhase2ModeClear;
+      else if (!correlate(w, partner, partner_exists, dut_status, why)) return 0;
+
       // Status beat
-      converged_flag = !skipped && (w.solutions > 0);
-      unconverged_flag = !skipped && (w.solutions == 0);
+      converged_flag = !skipped && (w.solutions > 0 || w.correlated);
+      unconverged_flag = !skipped && !converged_flag;
       status = '0;
-      status[10:0] = k[10:0];
+      status[9:0] = k[9:0];
+      status[10] = w.correlated;
       status[20:12] = w.iterations[8:0];
       status[24:21] = w.legs[3:0];
       status[25] = converged_flag;
@@ -1008,8 +1451,12 @@ package kao_model_pkg;
         end
       end
 
-      // Keep the window and its escalation record
+      // Keep the window and its escalation record, then check it against its partner
       close_window(w, beats);
+      if (corr_mode) begin
+        why = partner_checks(w);
+        if (why != "") return 0;
+      end
       return 1;
     endfunction
 
@@ -1026,12 +1473,14 @@ package kao_model_pkg;
       w.record[0][47] = w.basis[0];
       w.record[0][54:48] = w.status[31:25];
       w.record[0][55] = w.status[11];
+      w.record[0][56] = w.status[10];
       for (int q = 0; q < WinRounds; q++) begin
         w.record[1+2*q] = w.syndrome[q][0];
         w.record[2+2*q] = w.syndrome[q][1];
       end
       w.beats = beats;
       windows[w.basis].push_back(w);
+      if (ahead[w.basis].exists(w.k)) ahead[w.basis].delete(w.k);
     endfunction
 
     function void escalation_record(bit basis, int unsigned k, output logic [63:0] words[17]);
@@ -1107,15 +1556,19 @@ package kao_model_pkg;
       w.legs = int'(status[24:21]);
       cap_total = 0;
       for (int leg = 0; leg < w.legs && leg < MaxLegs; leg++) cap_total += leg_cap[leg];
-      if (status[10:0] != k[10:0]) why = $sformatf("window index %0d", status[10:0]);
+      if (corr_mode) cap_total += corr_cap;
+      if (status[9:0] != k[9:0]) why = $sformatf("window index %0d", status[9:0]);
       else if (!status[11]) why = "STORE_ERR clear";
+      else if (status[10] && !corr_mode) why = "CORRELATED set with the mode clear";
+      else if (status[10] && !nonzero) why = "CORRELATED set on a skipped window";
       else if (status[25] || !status[26]) why = "a flagged window must be unconverged only";
       else if (status[29] == nonzero) why = $sformatf("skipped flag %0d", status[29]);
       else if (status[30] != w.final_window) why = $sformatf("final flag %0d", status[30]);
       else if (status[31] != esc_enable) why = $sformatf("escalated flag %0d", status[31]);
       else if (!nonzero && (w.legs != 0 || w.iterations != 0 || status[27] || status[28]))
         why = "a skipped window is never decoded";
-      else if (nonzero && (w.legs < 1 || w.legs > leg_limit)) why = $sformatf("%0d legs", w.legs);
+      else if (nonzero && (w.legs < 1 || w.legs > leg_limit + int'(corr_mode)))
+        why = $sformatf("%0d legs", w.legs);
       else if (nonzero && (w.iterations < 1 || w.iterations > cap_total))
         why = $sformatf("%0d iterations over %0d legs", w.iterations, w.legs);
       else if (dut_beats.size() != 1 + committed * (1 + CorrectionBeats))
@@ -1131,6 +1584,19 @@ package kao_model_pkg;
       w.natural_legs = w.legs;
       w.natural_iterations = w.iterations;
       beats.push_back(status);
+
+      // A flagged window is taken to have sent a token, and its partner cannot have used a copy
+      w.adopted = 1;
+      w.skipped = !nonzero;
+      w.no_phase2 = corr_mode ? NoPhase2StoreErr : NoPhase2ModeClear;
+      w.correlated = status[10];
+      if (corr_mode && nonzero) adopted_decoded++;
+      if (status[10]) corr_wins++;
+      if (corr_mode && k < windows[!basis].size() && windows[!basis][k].phase2) begin
+        why = $sformatf("flagged window: partner window %0d ran phase 2 on its copy", k);
+        return 0;
+      end
+      if (partner_check[basis].exists(k)) partner_check[basis].delete(k);
 
       // Committed bits from the correction beats, which must stay inside the code
       w.hard = '{default: '0};
@@ -1150,8 +1616,12 @@ package kao_model_pkg;
               return 0;
             end
             if (lane >= c.z || !w.exists[q][j]) begin
-              why = $sformatf("flagged window: committed bit on round %0d column %0d lane %0d, which does not exist",
-                              q, j, lane);
+              why = $sformatf(
+                  "flagged window: committed bit on round %0d column %0d lane %0d, which does not exist",
+                  q,
+                  j,
+                  lane
+              );
               return 0;
             end
             w.hard[q][j][lane] = 1'b1;
@@ -1249,6 +1719,31 @@ package kao_model_pkg;
     function int committed_leg(bit basis, int unsigned k);
       if (k >= windows[basis].size()) return -1;
       return windows[basis][k].committed_leg;
+    endfunction
+
+    // Correlated mode of window k: why it ran no phase 2, and how its phase 2 ended
+    function no_phase2_e no_phase2_reason(bit basis, int unsigned k);
+      if (k >= windows[basis].size()) return NoPhase2None;
+      return windows[basis][k].no_phase2;
+    endfunction
+
+    function phase2_e phase2_outcome(bit basis, int unsigned k);
+      if (k >= windows[basis].size()) return Phase2None;
+      return windows[basis][k].phase2_outcome;
+    endfunction
+
+    // Checks still waiting for a partner window, with the first of them
+    function int unsigned open_partner_checks(output string first);
+      int unsigned count;
+      count = 0;
+      first = "";
+      for (int b = 0; b < Bases; b++) begin
+        foreach (partner_check[b][k]) begin
+          if (count == 0) first = partner_check[b][k];
+          count++;
+        end
+      end
+      return count;
     endfunction
 
     function int windows_predicted(bit basis);

@@ -5,6 +5,38 @@ module kao_model_run;
   import kao_pkg::*;
   import kao_model_pkg::*;
 
+  // Predict the windows of both bases in turn, so that window k of one basis finds window
+  // k - 1 of the other, which correlated mode needs for its copy
+  function automatic void predict_ready(kao_model model, ref int next_window[Bases],
+                                        input bit debug, input bit all_windows, ref int errors);
+    bit progress;
+    do begin
+      progress = 0;
+      for (int b = 0; b < Bases; b++) begin
+        logic [31:0] beats[$];
+        string why;
+        if (!model.window_ready(b[0], next_window[b])) continue;
+        if (all_windows && next_window[b] >= int'(model.window_count(b[0]))) continue;
+        if (!model.predict_window(b[0], next_window[b], '0, debug, beats, why)) begin
+          if (model.not_ready) continue;
+          $display("FAIL window %0d of basis %0d: %s", next_window[b], b, why);
+          errors++;
+          return;
+        end
+        next_window[b]++;
+        progress = 1;
+      end
+    end while (progress);
+    if (!all_windows) return;
+    for (int b = 0; b < Bases; b++) begin
+      if (next_window[b] < int'(model.window_count(b[0]))) begin
+        $display("FAIL basis %0d: %0d of %0d windows predicted", b, next_window[b],
+                 model.window_count(b[0]));
+        errors++;
+      end
+    end
+  endfunction
+
   initial begin
     kao_model model;
     logic [63:0] words[$];
@@ -85,17 +117,7 @@ module kao_model_run;
       end
 
       // In stream mode, predict each window as soon as it is resolved
-      if (stream != 0) begin
-        for (int b = 0; b < Bases; b++) begin
-          forever begin
-            logic [31:0] beats[$];
-            string why;
-            if (!model.window_ready(b[0], next_window[b])) break;
-            if (!model.predict_window(b[0], next_window[b], '0, debug != 0, beats, why)) break;
-            next_window[b]++;
-          end
-        end
-      end
+      if (stream != 0) predict_ready(model, next_window, debug != 0, 0, errors);
     end
     $fclose(fd);
     if (stream != 0) begin
@@ -105,22 +127,16 @@ module kao_model_run;
     $display("pushed %0d beats, last rounds X %0d Z %0d", beats_pushed, model.last_round[0],
              model.last_round[1]);
 
-    // Predict every window of both bases
+    // Predict every window of both bases, then print them basis by basis
+    predict_ready(model, next_window, debug != 0, 1, errors);
     for (int b = 0; b < Bases; b++) begin
       int count;
       count = int'(model.window_count(b[0]));
       $fdisplay(out, "windows %0d %0d", b, count);
-      for (int k = 0; k < count; k++) begin
-        logic [31:0] beats[$];
+      for (int k = 0; k < count && k < next_window[b]; k++) begin
+        logic [31:0] beats [ $];
         logic [63:0] record[17];
-        string why;
-        if (k < next_window[b]) begin
-          beats = model.windows[b][k].beats;
-        end else if (!model.predict_window(b[0], k, '0, debug != 0, beats, why)) begin
-          $display("FAIL window %0d of basis %0d: %s", k, b, why);
-          errors++;
-          break;
-        end
+        beats = model.windows[b][k].beats;
         foreach (beats[n]) begin
           int kind;
           kind = (n == 0) ? 0 : ((debug != 0 && (n - 1) % 25 != 0) ? 2 : 1);

@@ -65,15 +65,29 @@ module kao_model_selftest;
     endfunction
 
     function void prior(int basis, int j, int lane, int value);
-      words[SectionBase[basis]+34+8*j+lane/8][8*(lane%8)+:8] = value[7:0];
+      words[SectionBase[basis]+PriorOffset+PriorStride*j+lane/8][8*(lane%8)+:8] = value[7:0];
     endfunction
 
     function void obs(int basis, int j, int lane, int value);
-      words[SectionBase[basis]+130+16*j+lane/4][16*(lane%4)+:16] = value[15:0];
+      words[SectionBase[basis]+ObsOffset+16*j+lane/4][16*(lane%4)+:16] = value[15:0];
     endfunction
 
     function void strength(int basis, int set, int j, int lane, int value);
-      words[SectionBase[basis]+322+4*(12*set+j)+lane/16][4*(lane%16)+:4] = value[3:0];
+      words[SectionBase[basis]+StrengthOffset+4*(12*set+j)+lane/16][4*(lane%16)+:4] = value[3:0];
+    endfunction
+
+    function void cond_prior(int basis, int j, int lane, int value);
+      words[SectionBase[basis]+PriorOffset+PriorStride*j+CondPriorWords+lane/8][8*(lane%8)+:8] =
+          value[7:0];
+    endfunction
+
+    function void correlated(int cap);
+      words[1][24] = 1'b1;
+      words[1][37:32] = cap[5:0];
+    endfunction
+
+    function void partner(int basis, int j, int other);
+      words[SectionBase[basis]+PartnerOffset][PartnerFieldW*j+:PartnerFieldW] = {1'b1, 4'(other)};
     endfunction
 
     function void seal();
@@ -99,7 +113,7 @@ module kao_model_selftest;
                                               bit unconverged, bit final_window, bit escalated);
     logic [31:0] status;
     status = '0;
-    status[10:0] = k[10:0];
+    status[9:0] = k[9:0];
     status[20:12] = iterations[8:0];
     status[24:21] = legs[3:0];
     status[25] = converged;
@@ -667,10 +681,10 @@ module kao_model_selftest;
   task automatic test_crc();
     logic [63:0] words[$];
     for (int n = 0; n < CrcWord; n++) words.push_back(64'(n) * 64'h0123_4567_89AB_CDEF + 64'h1111);
-    check_word("crc_pattern", image_crc(words, CrcWord), 32'hEC88_0CAD);
+    check_word("crc_pattern", image_crc(words, CrcWord), 32'hC314_D9A0);
     words = {};
     for (int n = 0; n < CrcWord; n++) words.push_back('0);
-    check_word("crc_zero", image_crc(words, CrcWord), 32'hF4F6_67B6);
+    check_word("crc_zero", image_crc(words, CrcWord), 32'h755F_421F);
   endtask
 
   // Image error codes and their word indices
@@ -716,7 +730,7 @@ module kao_model_selftest;
     expect_code("image_length", image, 1, 0, 0);
 
     image = good_image();
-    image.words[0][39:32] = 8'd2;
+    image.words[0][39:32] = 8'd1;
     expect_code("image_magic", image, 2, 0);
 
     image = good_image();
@@ -736,13 +750,13 @@ module kao_model_selftest;
 
     image   = good_image();
     image.geometry(1, 5, 2, 2, 1, 0, 2'b01, 12'hFFF);
-    expect_code("image_size_product", image, 4, 517);
+    expect_code("image_size_product", image, 4, SectionBase[1]);
     image = good_image();
     image.geometry(0, 3, 3, 1, 5, 1, 2'b01, 12'hFFF);
     expect_code("image_size_beats", image, 4, 3);
     image = good_image();
     image.geometry(1, Lanes + 1, Lanes + 1, 1, 1, 0, 2'b01, 12'hFFF);
-    expect_code("image_size_lanes", image, 4, 517);
+    expect_code("image_size_lanes", image, 4, SectionBase[1]);
 
     image = good_image();
     image.entry(0, 0, 1, 3, 0, 12, 0, 0);
@@ -790,7 +804,7 @@ module kao_model_selftest;
     image = good_image();
     image.words[0][63:40] = '1;
     image.words[3][63:48] = '1;
-    image.words[1031][63:32] = '1;
+    image.words[CrcWord][63:32] = '1;
     expect_code("image_reserved", image, 0, 0);
 
     // Order: the earlier word wins, then the lower position, then the table order
@@ -815,6 +829,193 @@ module kao_model_selftest;
     expect_code("image_order_z_section", image, 5, entry_word);
   endtask
 
+  // Both bases: row 0 of one lane on columns 0 and 1, priors 10 and 20, X column 0 paired with
+  // Z column 1 and X column 1 with Z column 0. Rounds 0 and 1 are held and round 1 is shared.
+  // Phase 1 of either basis converges at iteration 2 on column 0 (weight 10). Z gets the copy
+  // cond(1, col 1) = 1 and, with Lambda1 = 4 there, phase 2 starts from P = (10, 4), gives
+  // R = (-4, -10) and P = (6, -6), and converges at its iteration 2 on column 1 with W2 = 4
+  // below W1' = 10. X gets cond(1, col 1) = 1, whose Lambda1 is given per test.
+  function automatic image_builder corr_image(int x_cond_prior, bit mode);
+    image_builder image;
+    int caps[8] = '{5, 0, 0, 0, 0, 0, 0, 0};
+    image = new();
+    image.params(0, 1, 1, 0, 0, caps);
+    if (mode) image.correlated(6);
+    for (int basis = 0; basis < Bases; basis++) begin
+      image.geometry(basis, 1, 1, 1, 1, 0, 2'b00, 12'hFFF);
+      image.bank(basis, 0, 0);
+      image.bank(basis, 1, 1);
+      image.entry(basis, 0, 0, 0, 0, 0, 0, 0);
+      image.entry(basis, 0, 0, 1, 0, 1, 0, 0);
+      image.prior(basis, 0, 0, 10);
+      image.prior(basis, 1, 0, 20);
+      image.cond_prior(basis, 0, 0, 10);
+      image.obs(basis, 0, 0, 16'h0001);
+      image.obs(basis, 1, 0, 16'h0002);
+    end
+    image.cond_prior(0, 1, 0, x_cond_prior);
+    image.cond_prior(1, 1, 0, 4);
+    image.partner(0, 0, 1);
+    image.partner(0, 1, 0);
+    image.partner(1, 1, 0);
+    image.partner(1, 0, 1);
+    image.seal();
+    return image;
+  endfunction
+
+  // Load the image and push rounds 0 and 1 of both bases, with detector 1 in round 1 where set
+  function automatic kao_model corr_run(image_builder image, bit x_detector, bit z_detector);
+    kao_model model;
+    int unsigned index;
+    model = new();
+    void'(model.load_image(image.words, index));
+    model.start_run();
+    model.push_beat('0, 16'd0, 1'b0, 1'b0);
+    model.push_beat('0, 16'd0, 1'b1, 1'b0);
+    model.push_beat(128'(x_detector), 16'd1, 1'b0, 1'b0);
+    model.push_beat(128'(z_detector), 16'd1, 1'b1, 1'b0);
+    model.stop();
+    return model;
+  endfunction
+
+  function automatic logic [31:0] corr_status(int iterations, int legs, bit converged,
+                                              bit correlated);
+    logic [31:0] status;
+    status = status_word(0, iterations, legs, converged, !converged, 1, 0);
+    status[10] = correlated;
+    return status;
+  endfunction
+
+  task automatic test_correlated();
+    kao_model model;
+    logic [31:0] beats[$];
+    logic [31:0] dut;
+    string why;
+    string open_check;
+    bit ok;
+
+    // Natural run: X keeps D1 (equal weights), Z commits phase 2
+    model = corr_run(corr_image(20, 1), 1, 1);
+    check("corr_image", model.cfg_valid && model.corr_mode && model.corr_cap == 6);
+    ok = model.predict_window(1'b0, 0, '0, 1'b0, beats, why);
+    check("corr_x_not_lower", ok && beats.size() == 3 && beats[0] == corr_status(4, 2, 1, 0
+          ) && beats[2] == 32'h0001_0001 && model.phase2_outcome(1'b0, 0) == Phase2NotLower, {
+          why, beats_text(beats)});
+    ok = model.predict_window(1'b1, 0, '0, 1'b0, beats, why);
+    check("corr_z_lower", ok && beats.size() == 3 && beats[0] == corr_status(4, 2, 1, 1
+          ) && beats[2] == 32'h0001_0002 && model.phase2_outcome(1'b1, 0) == Phase2Lower, {
+          why, beats_text(beats)});
+    check("corr_counts", model.corr_legs == 2 && model.corr_wins == 1, $sformatf(
+          "legs %0d wins %0d", model.corr_legs, model.corr_wins));
+
+    // Z first, then X with a lower Lambda1 on its conditioned column
+    model = corr_run(corr_image(3, 1), 1, 1);
+    ok = model.predict_window(1'b1, 0, '0, 1'b0, beats, why);
+    ok &= model.predict_window(1'b0, 0, '0, 1'b0, beats, why);
+    check("corr_x_lower_after_z", ok && beats[0] == corr_status(4, 2, 1, 1
+          ) && beats[2] == 32'h0001_0002, {why, beats_text(beats)});
+
+    // Mode clear: one leg, nothing correlated
+    model = corr_run(corr_image(3, 0), 1, 1);
+    ok = model.predict_window(1'b0, 0, '0, 1'b0, beats, why);
+    check("corr_mode_clear", ok && beats[0] == corr_status(2, 1, 1, 0) && model.no_phase2_reason(
+          1'b0, 0) == NoPhase2ModeClear, {why, beats_text(beats)});
+
+    // An all-zero Z sends a token, so X runs no phase 2
+    model = corr_run(corr_image(3, 1), 1, 0);
+    ok = model.predict_window(1'b0, 0, '0, 1'b0, beats, why);
+    check("corr_token_all_zero", ok && beats[0] == corr_status(2, 1, 1, 0
+          ) && model.no_phase2_reason(1'b0, 0) == NoPhase2TokenAllZero, {why, beats_text(beats)});
+    ok = model.predict_window(1'b1, 0, '0, 1'b0, beats, why);
+    check("corr_skipped", ok && beats[0][29] && model.no_phase2_reason(1'b1, 0) == NoPhase2AllZero,
+          {why, beats_text(beats)});
+
+    // The block reports phase 2 after a token
+    model = corr_run(corr_image(3, 1), 1, 0);
+    ok = model.predict_window(1'b0, 0, corr_status(4, 2, 1, 1), 1'b0, beats, why);
+    check("corr_phase2_after_token", !ok, "accepted");
+
+    // A deadline cut while waiting keeps D1
+    model = corr_run(corr_image(3, 1), 1, 1);
+    dut = corr_status(2, 1, 1, 0);
+    dut[28] = 1'b1;
+    ok = model.predict_window(1'b0, 0, dut, 1'b0, beats, why);
+    check("corr_wait_cut",
+          ok && beats[0] == dut && beats[2] == 32'h0001_0001 && model.no_phase2_reason(1'b0, 0
+          ) == NoPhase2Deadline, {why, beats_text(beats)});
+
+    // A cut right after the phase-2 injection counts the leg and keeps D1
+    model = corr_run(corr_image(3, 1), 1, 1);
+    dut = corr_status(2, 2, 1, 0);
+    dut[27] = 1'b1;
+    ok = model.predict_window(1'b1, 0, dut, 1'b0, beats, why);
+    check("corr_phase2_cut",
+          ok && beats[0] == dut && beats[2] == 32'h0001_0001 && model.phase2_outcome(1'b1, 0
+          ) == Phase2Cut && model.corr_legs == 1, {why, beats_text(beats)});
+
+    // A cut past the natural end of phase 2 is refused
+    model = corr_run(corr_image(3, 1), 1, 1);
+    dut = corr_status(4, 2, 1, 0);
+    dut[28] = 1'b1;
+    ok = model.predict_window(1'b1, 0, dut, 1'b0, beats, why);
+    check("corr_phase2_late_cut", !ok, "accepted");
+
+    // No phase 2 and no cut of its own: the partner must carry a cut
+    model = corr_run(corr_image(3, 1), 1, 1);
+    ok = model.predict_window(1'b0, 0, corr_status(2, 1, 1, 0), 1'b0, beats, why);
+    check("corr_partner_cut_open", ok && model.open_partner_checks(open_check
+          ) == 1 && model.no_phase2_reason(1'b0, 0) == NoPhase2PartnerCut, why);
+    dut = corr_status(2, 1, 1, 0);
+    dut[28] = 1'b1;
+    ok = model.predict_window(1'b1, 0, dut, 1'b0, beats, why);
+    check("corr_partner_cut_closed", ok && model.open_partner_checks(open_check) == 0, why);
+    model = corr_run(corr_image(3, 1), 1, 1);
+    ok = model.predict_window(1'b0, 0, corr_status(2, 1, 1, 0), 1'b0, beats, why);
+    ok = model.predict_window(1'b1, 0, corr_status(4, 2, 1, 1), 1'b0, beats, why);
+    check("corr_partner_without_cut", !ok, "accepted");
+  endtask
+
+  // Checks of image version 2 in correlated mode
+  // The good image with Z in the geometry of X, as correlated mode needs
+  function automatic image_builder corr_good_image();
+    image_builder image;
+    image = good_image();
+    image.geometry(1, 3, 3, 1, 1, 0, 2'b01, 12'hFFF);
+    image.entry(1, 0, 0, 2, 0, 3, 1, 0);
+    image.seal();
+    return image;
+  endfunction
+
+  task automatic test_corr_codes();
+    image_builder image;
+    int caps[8] = '{63, 63, 63, 63, 63, 63, 63, 63};
+    image = corr_good_image();
+    image.correlated(0);
+    expect_code("image_corr_cap", image, 3, 1);
+    image = corr_good_image();
+    image.params(1, 8, 1, 1, 12, caps);
+    image.correlated(7);
+    expect_code("image_corr_cap_sum_511", image, 0, 0);
+    image.correlated(8);
+    expect_code("image_corr_cap_sum", image, 3, 2);
+    image = corr_good_image();
+    image.correlated(4);
+    image.words[SectionBase[0]+PartnerOffset][PartnerFieldW*3+:PartnerFieldW] = {1'b1, 4'd12};
+    expect_code("image_partner", image, 14, SectionBase[0] + PartnerOffset);
+    image = good_image();
+    image.words[SectionBase[0]+PartnerOffset][PartnerFieldW*3+:PartnerFieldW] = {1'b1, 4'd12};
+    expect_code("image_partner_mode_clear", image, 0, 0);
+    image = corr_good_image();
+    image.correlated(4);
+    image.partner(0, 2, 5);
+    expect_code("image_pairing", image, 15, SectionBase[1] + PartnerOffset);
+    image.partner(1, 5, 2);
+    expect_code("image_pairing_mutual", image, 0, 0);
+    image = good_image();
+    image.correlated(4);
+    expect_code("image_geometry", image, 16, SectionBase[1]);
+  endtask
+
   initial begin
     test_one_lane();
     test_correction_layout();
@@ -831,6 +1032,8 @@ module kao_model_selftest;
     test_last_flag();
     test_crc();
     test_image_codes();
+    test_correlated();
+    test_corr_codes();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS kao_model_selftest");
     else $display("FAIL kao_model_selftest");

@@ -242,7 +242,7 @@ package kao_tb_pkg;
     function void parse(logic [ImageWordW-1:0] words[$]);
       memory_basis = words[1][0];
       for (int unsigned basis = 0; basis < Bases; basis++) begin
-        int unsigned base = 3 + basis * BasisSectionWords;
+        int unsigned base = SectionBase[basis];
         logic [63:0] geometry = words[base];
         lanes[basis] = geometry[6:0];
         size_l[basis] = geometry[14:8];
@@ -269,7 +269,7 @@ package kao_tb_pkg;
         end
         for (int unsigned col = 0; col < Cols; col++) begin
           for (int unsigned lane = 0; lane < Lanes; lane++) begin
-            obs[basis][col][lane] = words[base+130+16*col+lane/4][16*(lane%4)+:16];
+            obs[basis][col][lane] = words[base+ObsOffset+16*col+lane/4][16*(lane%4)+:16];
           end
         end
       end
@@ -440,6 +440,10 @@ package kao_tb_pkg;
     int unsigned count_wm_cuts;
     int unsigned count_dl_cuts;
     int unsigned count_escalated;
+    int unsigned count_correlated;
+
+    // Windows whose partner in the other basis is not resolved yet, in arrival order
+    kao_tb_window waiting[$];
 
     // Windows that read a failing word and may or must carry STORE_ERR, and the flips of the
     // detector rounds that those windows decode as read
@@ -476,6 +480,8 @@ package kao_tb_pkg;
       count_wm_cuts = 0;
       count_dl_cuts = 0;
       count_escalated = 0;
+      count_correlated = 0;
+      waiting.delete();
       count_store_err = 0;
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         store_err_allowed[basis].delete();
@@ -728,12 +734,9 @@ package kao_tb_pkg;
     // Window from the frame stream
     function void frame_window(kao_tb_window window);
       logic [31:0] status;
-      logic [31:0] expected[$];
-      string why;
       int unsigned basis = window.users[0][0];
       int unsigned per_round;
       bit window_on;
-      bit ok;
 
       window.basis = basis;
       window.index = windows[basis].size();
@@ -771,12 +774,12 @@ package kao_tb_pkg;
           break;
         end
       end
-      if (status[10:0] != window.index[10:0]) begin
+      if (status[9:0] != window.index[9:0]) begin
         tb_error($sformatf(
                  "basis %0d window %0d: status carries window index %0d",
                  basis,
                  window.index,
-                 status[10:0]
+                 status[9:0]
                  ));
       end
 
@@ -788,10 +791,57 @@ package kao_tb_pkg;
       count_dl_cuts += status[28];
       count_skipped += status[29];
       count_escalated += status[31];
+      count_correlated += status[10];
       count_iterations += status_iterations(status);
       count_legs += status_legs(status);
 
-      // Compare with the model, which follows a flagged window from its beats
+      // Compare with the model once the partner window that it needs is known
+      waiting.push_back(window);
+      compare_waiting(0);
+    endfunction
+
+    // Compare every waiting window whose turn has come. With final set, a window that still
+    // cannot be predicted fails.
+    function void compare_waiting(bit final_pass);
+      bit progress;
+      do begin
+        progress = 0;
+        foreach (waiting[position]) begin
+          kao_tb_window window = waiting[position];
+          if (model.windows_predicted(window.basis[0]) != int'(window.index)) continue;
+          if (!compare_window(window, final_pass)) continue;
+          waiting.delete(position);
+          progress = 1;
+          break;
+        end
+      end while (progress);
+      if (final_pass) begin
+        string first;
+        foreach (waiting[position]) begin
+          mismatches++;
+          tb_error($sformatf(
+                   "basis %0d window %0d: never compared with the model",
+                   waiting[position].basis,
+                   waiting[position].index
+                   ));
+        end
+        waiting.delete();
+        if (model.open_partner_checks(first) != 0) begin
+          mismatches++;
+          tb_error($sformatf("partner check left open: %s", first));
+        end
+      end
+    endfunction
+
+    // Compare one window with the model, which follows a flagged window from its beats. Returns
+    // 0 only when the model needs a partner window that is not resolved yet.
+    function bit compare_window(kao_tb_window window, bit final_pass);
+      logic [31:0] status = window.beats[0];
+      logic [31:0] expected[$];
+      string why;
+      int unsigned basis = window.basis;
+      bit window_on = window_debug(basis, window.index);
+      bit ok;
       if (status[11]) begin
         count_store_err++;
         if (!store_err_allowed[basis].exists(window.index)) begin
@@ -811,6 +861,7 @@ package kao_tb_pkg;
                    ));
         end
         ok = model.predict_window(basis[0], window.index, status, window_on, expected, why);
+        if (!ok && model.not_ready && !final_pass) return 0;
       end
       if (!ok) begin
         mismatches++;
@@ -821,7 +872,7 @@ package kao_tb_pkg;
                  status,
                  why
                  ));
-        return;
+        return 1;
       end
       if (expected.size() != window.beats.size()) begin
         mismatches++;
@@ -848,6 +899,7 @@ package kao_tb_pkg;
           break;
         end
       end
+      return 1;
     endfunction
 
     function void esc_write(kao_tb_record record);
@@ -857,6 +909,7 @@ package kao_tb_pkg;
 
     // Committed rounds: each round leaves once, in order, per basis
     function void check_rounds();
+      compare_waiting(1);
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         int unsigned expected_round = 0;
         int unsigned want = expected_windows(basis);

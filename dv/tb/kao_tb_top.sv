@@ -750,6 +750,25 @@ module kao_tb_top;
                counters[CntEscDrops]
                ));
     end
+    if (counters[CntCorrWins] != sb.count_correlated || model.corr_wins != sb.count_correlated) begin
+      tb_error($sformatf(
+               "CNT_CORR_WINS %0d, status beats give %0d, the model %0d",
+               counters[CntCorrWins],
+               sb.count_correlated,
+               model.corr_wins
+               ));
+    end
+
+    // Flagged windows may have started a phase 2 that the model cannot see
+    if (counters[CntCorrLegs] < model.corr_legs ||
+        counters[CntCorrLegs] > model.corr_legs + model.adopted_decoded) begin
+      tb_error($sformatf(
+               "CNT_CORR_LEGS %0d, the model starts %0d phase-2 legs and follows %0d flagged windows",
+               counters[CntCorrLegs],
+               model.corr_legs,
+               model.adopted_decoded
+               ));
+    end
     if (counters[CntForwards] != model.forward_count()) begin
       tb_error($sformatf(
                "CNT_FORWARDS %0d, the model forwards %0d residuals",
