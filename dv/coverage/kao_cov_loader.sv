@@ -29,6 +29,9 @@ module kao_cov_loader
   `KAO_COVER(ImageErrEntries, failed && code_i == CfgErrEntries)
   `KAO_COVER(ImageErrCrc, failed && code_i == CfgErrCrc)
   `KAO_COVER(ImageErrBus, failed && code_i == CfgErrBus)
+  `KAO_COVER(ImageErrPartner, failed && code_i == CfgErrPartner)
+  `KAO_COVER(ImageErrPairing, failed && code_i == CfgErrPairing)
+  `KAO_COVER(ImageErrGeometry, failed && code_i == CfgErrGeometry)
 
 endmodule
 

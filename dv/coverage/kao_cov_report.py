@@ -76,7 +76,8 @@ PLAN = [
     ("Image error codes", [
         f"u_csr.u_loader.u_cov.ImageErr{code}"
         for code in ("Length", "Magic", "Param", "Size", "Column", "Shift", "Degree", "Conflict",
-                     "Duplicate", "Placement", "Entries", "Crc", "Bus")
+                     "Duplicate", "Placement", "Entries", "Crc", "Bus", "Partner", "Pairing",
+                     "Geometry")
     ]),
     ("Store checks, corrected per SECDED store and detected per store", [
         f"u_cov_ecc.{store}Corrected"
@@ -85,6 +86,15 @@ PLAN = [
         f"u_cov_ecc.{store}Detected"
         for store in ("Fifo", "Best", "Prior", "Strength", "Obs", "Post", "LinePost", "LineMsg",
                       "Msg")
+    ]),
+    ("Correlated mode: every end of a phase 2, as the reference model reads it", [
+        f"u_cov_corr.Phase2End{end}"
+        for end in ("Lower", "NotLower", "Rescue", "Cap", "Cut")
+    ]),
+    ("Correlated mode: every reason for no phase 2, as the reference model reads it", [
+        f"u_cov_corr.Skip{reason}"
+        for reason in ("ModeClear", "AllZero", "StoreErr", "TokenAllZero", "TokenNoPaired",
+                       "TokenStoreErr", "NoPartner", "PartnerCut", "Watermark", "Deadline")
     ]),
     ("Escalation records", [
         "u_dma.u_cov.RecordWritten",
