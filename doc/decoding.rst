@@ -271,7 +271,7 @@ Waits and cuts
 
 After phase 1 a window first delivers its copy or token, then waits for the copy or token of ``B_k``, then runs phase 2 or not, and then commits. It waits for ``B_k`` only when it could run phase 2, that is, when it was not skipped as all-zero, its phase 1 was not flagged STORE_ERR and ``B_k`` exists. The wait for ``B_k`` also ends when ``B_k`` commits without having delivered a copy.
 
-In every cycle from the end of phase 1 until phase 2 starts or the window commits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg.
+In every cycle from the end of phase 1 until phase 2 starts or the window commits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg. As with the mode clear, a window carries the flag of a cut only when the cut kept an iteration or a leg from starting, so a phase 2 that converges or completes ``corr_cap`` iterations at the boundary where a cut is taken ends without that flag.
 
 The cut points depend on timing, so a model takes them from the status beats. A phase 2 that ran shows as one leg more than phase 1 produced, with the iterations beyond phase 1's. A window that ran no phase 2 although a copy of ``B_k`` was sent carries a cut flag, or ``B_k`` carries one that ended it before it delivered.
 

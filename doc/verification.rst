@@ -184,8 +184,12 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, which must read 3,420. The readout beat is taken 613 cycles after the first beat of the last syndrome round, the latest that the interface chapter allows, so both last windows of Z run to their deadlines. The case runs in debug mode and in the operating mode. Every window's TLAST must come within 4,264 cycles of the arrival of its last round at the ports, and CNT_MAX_LATENCY must be at most 4,264 and agree with the largest TLAST latency from the deadline reference (at most 2 cycles above it, and at most 32 cycles below it, 234 in debug mode)
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
+   * - ``corr_bb72``, ``corr_bb72_op``, ``corr_bb72_z``
+     - ``bb72_x`` in debug mode and in the operating mode, and ``bb72_z``, with correlated mode set in the image and a phase-2 cap of 8. These cases pair the two data blocks of X and Z and give them Lambda1 = 0. CNT_CORR_LEGS and CNT_CORR_WINS must be above 0, at least one phase 2 must commit a lower weight, and no window may be decoded with the mode clear. The test reports every end of phase 2 and every reason for no phase 2 that the model read
+   * - ``corr_deadline``
+     - ``bb72_x`` in correlated mode at a DEADLINE of 600 cycles. At least one window must carry the deadline flag, and at least one deadline cut must end a phase 2 or keep it from starting
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 82 top-level entries above (81 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 86 top-level entries above (85 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -258,6 +262,47 @@ A corrected error must leave every beat equal to the model's run without the fli
 
 Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR and STORE_ERR with their enables and the level output, and the count of flagged windows.
 
+Correlated mode
+~~~~~~~~~~~~~~~
+
+Window ``k`` of one basis needs the first decision (D1) of window ``k`` of the other basis for its phase 2. When the partner's status beat has not arrived yet, the model runs the partner's phase 1 ahead from the partner's predicted window ``k - 1``, and checks later that the partner's own beats give the same copy. The scoreboard holds a window whose partner cannot be resolved yet (its rounds are not in, or its window ``k - 1`` is not predicted) and compares it as soon as it can. A window still held at the end of the run fails the test.
+
+The model reads from each status beat whether phase 2 ran, in the order below:
+
+* Legs one above the natural count of phase 1 mean that phase 2 started. A phase 2 is accepted only when the rules of the decoding chapter allow it, and a cut flag then needs an iteration count inside the natural run of phase 2.
+* A cut flag with exactly the natural counts of phase 1 is a cut after phase 1, while the window waits for its partner or is about to commit.
+* Any other cut flag is a cut inside phase 1, checked as with the mode clear. A watermark flag on a deadline cut inside leg 0 is accepted in correlated mode, because the check after phase 1 can add it.
+* A window that received a copy but ran no phase 2 and carries no cut must have a partner with a cut flag and no phase 2 of its own. The check waits for the partner when needed, and one still open at the end of the run fails the test.
+
+Every window gets one reason for no phase 2 or one end of phase 2, which the model keeps for the cover points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Meaning
+   * - ``Phase2Lower``
+     - Phase 2 converged below W1' and its decision was committed (CORRELATED)
+   * - ``Phase2NotLower``
+     - Phase 2 converged without a lower weight, and D1 was committed
+   * - ``Phase2Rescue``
+     - Phase 1 found no solution and phase 2 converged (CORRELATED)
+   * - ``Phase2Cap``
+     - Phase 2 ran ``corr_cap`` iterations without converging
+   * - ``Phase2Cut``
+     - A cut ended phase 2
+   * - ``NoPhase2ModeClear``, ``NoPhase2AllZero``, ``NoPhase2StoreErr``
+     - Mode clear, the window was all-zero, or the window was flagged STORE_ERR
+   * - ``NoPhase2TokenAllZero``, ``NoPhase2TokenNoPaired``, ``NoPhase2TokenStoreErr``
+     - A token came from an all-zero partner, from a D1 with no set paired column in a shared round, or from a partner flagged STORE_ERR
+   * - ``NoPhase2NoPartner``
+     - Window ``k`` of the other basis does not exist
+   * - ``NoPhase2Watermark``, ``NoPhase2Deadline``, ``NoPhase2BothCuts``, ``NoPhase2PartnerCut``
+     - A copy came, but a cut of the window itself or of its partner kept phase 2 from starting
+
+CNT_CORR_WINS must equal the count of CORRELATED status beats and the model's count. CNT_CORR_LEGS must lie between the model's count of phase-2 legs and that count plus the number of decoded windows flagged STORE_ERR, because the model cannot tell whether a flagged window started phase 2. The natural counts that ``model_check`` prints include a phase 2 that the rules allow, and the solution count is that of phase 1.
+
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -320,6 +365,7 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
 * FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules and the three rules of the last-round flag, every image error code,
 * an escalation record written, dropped for a full queue and for a full ring, and a write error,
+* every end of phase 2 and every reason for no phase 2 in correlated mode, as the model reads them from the beats (``u_cov_corr``, bound in kao_top and fed from the scoreboard),
 * a corrected read in each SECDED store (detector FIFO, solution stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included. A solution-store report always names the best store, so the candidate store has no cover point of its own.
 
 The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
@@ -1128,5 +1174,9 @@ This list holds every missed target, every check that was not run or did not fin
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
+* The RTL of correlated mode is not on the branch that holds its tests, so ``corr_bb72``, ``corr_bb72_op``, ``corr_bb72_z`` and ``corr_deadline`` fail and are listed in ``dv/known_issues.txt``. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
+* When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
+* The correlated tests run the css cases with the mode set in the testbench, whose X and Z faults are independent. No case has Y faults, so phase 2 is not shown to correct a correlated error.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
 * ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip.
