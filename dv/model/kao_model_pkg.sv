@@ -1180,8 +1180,8 @@ package kao_model_pkg;
       // Natural phase 2, which the natural counts include
       if (expected) begin
         converged = second_phase(w, 0, 0, natural_second, second);
-        w.natural_legs = w.first_legs + 1;
-        w.natural_iterations = w.first_iterations + natural_second;
+        w.natural_legs = w.natural_legs + 1;
+        w.natural_iterations = w.natural_iterations + natural_second;
       end
 
       // A phase 2 that started: cut inside it, or run to its end
