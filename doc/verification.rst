@@ -184,12 +184,12 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, which must read 3,420. The readout beat is taken 613 cycles after the first beat of the last syndrome round, the latest that the interface chapter allows, so both last windows of Z run to their deadlines. The case runs in debug mode and in the operating mode. Every window's TLAST must come within 4,264 cycles of the arrival of its last round at the ports, and CNT_MAX_LATENCY must be at most 4,264 and agree with the largest TLAST latency from the deadline reference (at most 2 cycles above it, and at most 32 cycles below it, 234 in debug mode)
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
-   * - ``corr_bb72``, ``corr_bb72_op``, ``corr_bb72_z``
-     - ``bb72_x`` in debug mode and in the operating mode, and ``bb72_z``, with correlated mode set in the image and a phase-2 cap of 8. These cases pair the two data blocks of X and Z and give them Lambda1 = 0. CNT_CORR_LEGS and CNT_CORR_WINS must be above 0, at least one phase 2 must commit a lower weight, and no window may be decoded with the mode clear. The test reports every end of phase 2 and every reason for no phase 2 that the model read
-   * - ``corr_deadline``
-     - ``bb72_x`` in correlated mode at a DEADLINE of 600 cycles. At least one window must carry the deadline flag, and at least one deadline cut must end a phase 2 or keep it from starting
+   * - ``corr_bb72``, ``corr_bb72_quiet``, ``corr_bb72_z``, ``corr_hgp``, ``corr_hgp_z``, ``corr_bb72_op``
+     - The correlated cases of ``gen_cases.py`` (Y-correlated noise, a phase-2 cap of 10) in debug mode, and ``corr_bb72`` in the operating mode. For every window that no cut touched, in either basis, the end of correlated mode that the model read from the beats must be the one that the NumPy decoder wrote into the case notes (``phase2_x`` and ``phase2_z``). Between them the cases give a lower weight, a rescue after a phase 1 without a solution, a phase 2 that reaches its cap, one without a lower weight, and tokens from an all-zero partner, from a D1 with no set paired column and from paired bits outside the shared rounds, and a window without a partner
+   * - ``corr_deadline``, ``corr_watermark``
+     - ``corr_bb72`` at a DEADLINE of 600 cycles, and at a FIFO_WMARK of 0. At least one cut of that kind must end a phase 2 or keep one from starting, in the window itself or in its partner
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 86 top-level entries above (85 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 90 top-level entries above (89 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -1174,9 +1174,8 @@ This list holds every missed target, every check that was not run or did not fin
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
-* The RTL of correlated mode is not on the branch that holds its tests, so ``corr_bb72``, ``corr_bb72_op``, ``corr_bb72_z`` and ``corr_deadline`` fail and are listed in ``dv/known_issues.txt``. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* The RTL of correlated mode is not on the branch that holds its tests, so the eight ``corr_`` tests fail and are listed in ``dv/known_issues.txt``. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
-* The correlated tests run the css cases with the mode set in the testbench, whose X and Z faults are independent. No case has Y faults, so phase 2 is not shown to correct a correlated error.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
 * ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip.

@@ -145,7 +145,8 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              store_err_best:215 store_err_post:216 store_err_msg:217 \
              store_err_prior:218 store_err_strength:219 store_err_line_post:220 \
              store_err_line_msg:221 ecc_fifo_twice:207 store_err_fifo_data:222 \
-             corr_bb72:301 corr_bb72_op:302 corr_bb72_z:303 corr_deadline:304
+             corr_bb72:301 corr_bb72_op:302 corr_bb72_z:303 corr_deadline:304 corr_bb72_quiet:305 \
+             corr_hgp:306 corr_hgp_z:307 corr_watermark:308
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 

@@ -183,6 +183,7 @@ package kao_model_pkg;
     bit first_cut;
     offer_e offer;
     bit phase2;
+    bit natural_phase2_solution;
     int phase2_iterations;
     phase2_e phase2_outcome;
     no_phase2_e no_phase2;
@@ -1180,6 +1181,7 @@ package kao_model_pkg;
       // Natural phase 2, which the natural counts include
       if (expected) begin
         converged = second_phase(w, 0, 0, natural_second, second);
+        w.natural_phase2_solution = converged;
         w.natural_legs = w.natural_legs + 1;
         w.natural_iterations = w.natural_iterations + natural_second;
       end
@@ -1670,9 +1672,10 @@ package kao_model_pkg;
       return windows[basis][k].natural_legs;
     endfunction
 
+    // Solutions of the window, with a natural phase 2 that converged
     function int solution_count(bit basis, int unsigned k);
       if (k >= windows[basis].size()) return -1;
-      return windows[basis][k].solutions;
+      return windows[basis][k].solutions + int'(windows[basis][k].natural_phase2_solution);
     endfunction
 
     // Later solutions of the natural run that strictly beat the best one before them

@@ -144,6 +144,11 @@ module kao_model_run;
         end
         $fdisplay(out, "natural %0d %0d %0d %0d %0d", b, k, model.natural_iterations(b[0], k),
                   model.natural_legs(b[0], k), model.solution_count(b[0], k));
+        if (model.corr_mode) begin
+          $display("correlated basis %0d window %0d: %s %s, weights %0d and %0d", b, k,
+                   model.windows[b][k].no_phase2.name(), model.windows[b][k].phase2_outcome.name(),
+                   model.windows[b][k].weight_first, model.windows[b][k].weight_second);
+        end
         if (model.flips_after_convergence(b[0], k)) begin
           $display("flip_after_converge basis %0d window %0d: %s", b, k, model.extra_flip_text(
                    b[0], k));

@@ -1057,10 +1057,10 @@ module kao_tb_top;
       "two_cuts", "two_cuts_leg": test_two_cuts(test_name == "two_cuts_leg");
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
-      "corr_bb72": test_correlated("bb72_x", 1);
-      "corr_bb72_op": test_correlated("bb72_x", 0);
-      "corr_bb72_z": test_correlated("bb72_z", 1);
-      "corr_deadline": test_correlated_deadline();
+      "corr_bb72", "corr_bb72_quiet", "corr_bb72_z", "corr_hgp", "corr_hgp_z":
+      test_correlated(test_name, 1);
+      "corr_bb72_op": test_correlated("corr_bb72", 0);
+      "corr_deadline", "corr_watermark": test_correlated_cuts(test_name == "corr_watermark");
 `ifndef KAO_GATE
       "ecc_fifo", "ecc_check_bit", "ecc_fifo_twice", "ecc_prior", "ecc_strength", "ecc_obs",
           "ecc_solution", "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo",
