@@ -4,16 +4,14 @@ package kao_model_pkg;
 
   import kao_pkg::*;
 
-  localparam int unsigned SectionBase[Bases] = '{3, 3 + BasisSectionWords};
+  localparam int unsigned SectionBase[Bases] = '{
+      ImageHeaderWords,
+      ImageHeaderWords + BasisSectionWords
+  };
   localparam int unsigned CrcWord = ImageWords - 1;
 
-  // Section layout of image version 2
-  localparam int unsigned PriorOffset = 34;
-  localparam int unsigned PriorStride = 16;
+  // Fields of image version 2 beyond the section offsets of kao_pkg
   localparam int unsigned CondPriorWords = 8;
-  localparam int unsigned ObsOffset = 226;
-  localparam int unsigned StrengthOffset = 418;
-  localparam int unsigned PartnerOffset = 610;
   localparam int unsigned PartnerFieldW = 5;
   localparam int unsigned CapSumMax = 511;
 
@@ -389,19 +387,19 @@ package kao_model_pkg;
           for (int lane = 0; lane < Lanes; lane++) begin
             int prior_word;
             logic [3:0] nibble;
-            prior_word = base + PriorOffset + PriorStride * j + lane / 8;
+            prior_word = base + SectionPriors + PriorWordsPerCol * j + lane / 8;
             c.prior[j][lane] = int'(words[prior_word][8*(lane%8)+:6]);
             c.cond_prior[j][lane] = int'(words[prior_word+CondPriorWords][8*(lane%8)+:6]);
-            c.obs[j][lane] = int'(words[base+ObsOffset+16*j+lane/4][16*(lane%4)+:16]);
+            c.obs[j][lane] = int'(words[base+SectionObs+16*j+lane/4][16*(lane%4)+:16]);
             for (int set = 0; set < StrengthSets; set++) begin
-              nibble = words[base+StrengthOffset+4*(12*set+j)+lane/16][4*(lane%16)+:4];
+              nibble = words[base+SectionStrengths+4*(12*set+j)+lane/16][4*(lane%16)+:4];
               c.strength[set][j][lane] = int'($signed(nibble));
             end
           end
         end
 
         // Partner table, read in either mode and checked only in correlated mode
-        index = base + PartnerOffset;
+        index = base + SectionPartner;
         for (int j = 0; j < Cols; j++) begin
           logic [PartnerFieldW-1:0] field;
           field = words[index][PartnerFieldW*j+:PartnerFieldW];

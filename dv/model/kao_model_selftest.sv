@@ -65,19 +65,19 @@ module kao_model_selftest;
     endfunction
 
     function void prior(int basis, int j, int lane, int value);
-      words[SectionBase[basis]+PriorOffset+PriorStride*j+lane/8][8*(lane%8)+:8] = value[7:0];
+      words[SectionBase[basis]+SectionPriors+PriorWordsPerCol*j+lane/8][8*(lane%8)+:8] = value[7:0];
     endfunction
 
     function void obs(int basis, int j, int lane, int value);
-      words[SectionBase[basis]+ObsOffset+16*j+lane/4][16*(lane%4)+:16] = value[15:0];
+      words[SectionBase[basis]+SectionObs+16*j+lane/4][16*(lane%4)+:16] = value[15:0];
     endfunction
 
     function void strength(int basis, int set, int j, int lane, int value);
-      words[SectionBase[basis]+StrengthOffset+4*(12*set+j)+lane/16][4*(lane%16)+:4] = value[3:0];
+      words[SectionBase[basis]+SectionStrengths+4*(12*set+j)+lane/16][4*(lane%16)+:4] = value[3:0];
     endfunction
 
     function void cond_prior(int basis, int j, int lane, int value);
-      words[SectionBase[basis]+PriorOffset+PriorStride*j+CondPriorWords+lane/8][8*(lane%8)+:8] =
+      words[SectionBase[basis]+SectionPriors+PriorWordsPerCol*j+CondPriorWords+lane/8][8*(lane%8)+:8] =
           value[7:0];
     endfunction
 
@@ -87,7 +87,7 @@ module kao_model_selftest;
     endfunction
 
     function void partner(int basis, int j, int other);
-      words[SectionBase[basis]+PartnerOffset][PartnerFieldW*j+:PartnerFieldW] = {1'b1, 4'(other)};
+      words[SectionBase[basis]+SectionPartner][PartnerFieldW*j+:PartnerFieldW] = {1'b1, 4'(other)};
     endfunction
 
     function void seal();
@@ -1000,15 +1000,15 @@ module kao_model_selftest;
     expect_code("image_corr_cap_sum", image, 3, 2);
     image = corr_good_image();
     image.correlated(4);
-    image.words[SectionBase[0]+PartnerOffset][PartnerFieldW*3+:PartnerFieldW] = {1'b1, 4'd12};
-    expect_code("image_partner", image, 14, SectionBase[0] + PartnerOffset);
+    image.words[SectionBase[0]+SectionPartner][PartnerFieldW*3+:PartnerFieldW] = {1'b1, 4'd12};
+    expect_code("image_partner", image, 14, SectionBase[0] + SectionPartner);
     image = good_image();
-    image.words[SectionBase[0]+PartnerOffset][PartnerFieldW*3+:PartnerFieldW] = {1'b1, 4'd12};
+    image.words[SectionBase[0]+SectionPartner][PartnerFieldW*3+:PartnerFieldW] = {1'b1, 4'd12};
     expect_code("image_partner_mode_clear", image, 0, 0);
     image = corr_good_image();
     image.correlated(4);
     image.partner(0, 2, 5);
-    expect_code("image_pairing", image, 15, SectionBase[1] + PartnerOffset);
+    expect_code("image_pairing", image, 15, SectionBase[1] + SectionPartner);
     image.partner(1, 5, 2);
     expect_code("image_pairing_mutual", image, 0, 0);
     image = good_image();

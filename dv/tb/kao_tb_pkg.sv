@@ -269,7 +269,7 @@ package kao_tb_pkg;
         end
         for (int unsigned col = 0; col < Cols; col++) begin
           for (int unsigned lane = 0; lane < Lanes; lane++) begin
-            obs[basis][col][lane] = words[base+ObsOffset+16*col+lane/4][16*(lane%4)+:16];
+            obs[basis][col][lane] = words[base+SectionObs+16*col+lane/4][16*(lane%4)+:16];
           end
         end
       end
