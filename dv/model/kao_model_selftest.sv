@@ -888,6 +888,8 @@ module kao_model_selftest;
 
   task automatic test_correlated();
     kao_model model;
+    image_builder image;
+    int unsigned index;
     logic [31:0] beats[$];
     logic [31:0] dut;
     string why;
@@ -973,6 +975,25 @@ module kao_model_selftest;
     ok = model.predict_window(1'b0, 0, corr_status(2, 1, 1, 0), 1'b0, beats, why);
     ok = model.predict_window(1'b1, 0, corr_status(4, 2, 1, 1), 1'b0, beats, why);
     check("corr_partner_without_cut", !ok, "accepted");
+
+    // Round 0 is never shared: X sets its column 0 only in round 0 (row mask on, measurement 1
+    // in rounds 0 and 1), so Z gets a token, while X gets the copy of Z's round 1
+    image = corr_image(3, 1);
+    image.geometry(0, 1, 1, 1, 1, 0, 2'b01, 12'hFFF);
+    image.seal();
+    model = new();
+    void'(model.load_image(image.words, index));
+    model.start_run();
+    model.push_beat(128'h1, 16'd0, 1'b0, 1'b0);
+    model.push_beat('0, 16'd0, 1'b1, 1'b0);
+    model.push_beat(128'h1, 16'd1, 1'b0, 1'b0);
+    model.push_beat(128'h1, 16'd1, 1'b1, 1'b0);
+    model.stop();
+    ok = model.predict_window(1'b0, 0, '0, 1'b0, beats, why);
+    ok &= model.predict_window(1'b1, 0, '0, 1'b0, beats, why);
+    check("corr_round0_not_shared",
+          ok && model.windows[0][0].first_hard[0][0] == 1'b1 && model.no_phase2_reason(1'b1, 0
+          ) == NoPhase2TokenNoPaired && model.windows[0][0].phase2, why);
   endtask
 
   // Checks of image version 2 in correlated mode
