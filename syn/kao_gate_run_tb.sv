@@ -6,7 +6,7 @@ module kao_gate_run_tb;
 
   localparam integer HalfPeriod = 938;
   localparam integer RoundCycles = 533;
-  localparam integer ImageWords = 1032;
+  localparam integer ImageWords = 1226;
   localparam integer ImageBytes = ImageWords * 8;
   localparam [31:0] ImageBase = 32'h1000_0000;
   localparam integer MaxLines = 1024;
