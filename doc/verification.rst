@@ -265,7 +265,7 @@ Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR an
 Correlated mode
 ~~~~~~~~~~~~~~~
 
-Window ``k`` of one basis needs the first decision (D1) of window ``k`` of the other basis for its phase 2. When the partner's status beat has not arrived yet, the model runs the partner's phase 1 ahead from the partner's predicted window ``k - 1``, and checks later that the partner's own beats give the same copy. The scoreboard holds a window whose partner cannot be resolved yet (its rounds are not in, or its window ``k - 1`` is not predicted) and compares it as soon as it can. A window still held at the end of the run fails the test.
+Window ``k`` of one basis needs the first decision (D1) of window ``k`` of the other basis for its phase 2. When the partner's status beat has not arrived yet, the model runs the partner's phase 1 ahead from the partner's predicted window ``k - 1``, and checks later that the partner's own beats give the same copy. In correlated mode the scoreboard therefore holds a window whose partner cannot be resolved yet (its rounds are not in, or its window ``k - 1`` is not predicted) and compares it as soon as it can. A window still held at the end of the run fails the test.
 
 The model reads from each status beat whether phase 2 ran, in the order below:
 
@@ -274,7 +274,7 @@ The model reads from each status beat whether phase 2 ran, in the order below:
 * Any other cut flag is a cut inside phase 1, checked as with the mode clear. A watermark flag on a deadline cut inside leg 0 is accepted in correlated mode, because the check after phase 1 can add it.
 * A window that received a copy but ran no phase 2 and carries no cut must have a partner with a cut flag and no phase 2 of its own. The check waits for the partner when needed, and one still open at the end of the run fails the test.
 
-Every window gets one reason for no phase 2 or one end of phase 2, which the model keeps for the cover points:
+Every window gets one reason for no phase 2 or one end of phase 2. You can read them with ``no_phase2_reason`` and ``phase2_outcome`` of the model, and the cover points count them:
 
 .. list-table::
    :header-rows: 1
@@ -303,7 +303,7 @@ Every window gets one reason for no phase 2 or one end of phase 2, which the mod
 
 CNT_CORR_WINS must equal the count of CORRELATED status beats and the model's count. CNT_CORR_LEGS must lie between the model's count of phase-2 legs and that count plus the number of decoded windows flagged STORE_ERR, because the model cannot tell whether a flagged window started phase 2. The natural counts that ``model_check`` prints include a phase 2 that the rules allow, and a natural phase 2 that converged counts as one more solution, as in the NumPy decoder.
 
-``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
+``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
 
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
