@@ -750,6 +750,25 @@ module kao_tb_top;
                counters[CntEscDrops]
                ));
     end
+    if (counters[CntCorrWins] != sb.count_correlated || model.corr_wins != sb.count_correlated) begin
+      tb_error($sformatf(
+               "CNT_CORR_WINS %0d, status beats give %0d, the model %0d",
+               counters[CntCorrWins],
+               sb.count_correlated,
+               model.corr_wins
+               ));
+    end
+
+    // Flagged windows may have started a phase 2 that the model cannot see
+    if (counters[CntCorrLegs] < model.corr_legs ||
+        counters[CntCorrLegs] > model.corr_legs + model.adopted_decoded) begin
+      tb_error($sformatf(
+               "CNT_CORR_LEGS %0d, the model starts %0d phase-2 legs and follows %0d flagged windows",
+               counters[CntCorrLegs],
+               model.corr_legs,
+               model.adopted_decoded
+               ));
+    end
     if (counters[CntForwards] != model.forward_count()) begin
       tb_error($sformatf(
                "CNT_FORWARDS %0d, the model forwards %0d residuals",
@@ -981,6 +1000,7 @@ module kao_tb_top;
   `include "readout_late.sv"
   `include "debug_share.sv"
   `include "store_errors.sv"
+  `include "correlated.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1037,6 +1057,10 @@ module kao_tb_top;
       "two_cuts", "two_cuts_leg": test_two_cuts(test_name == "two_cuts_leg");
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
+      "corr_bb72", "corr_bb72_quiet", "corr_bb72_z", "corr_hgp", "corr_hgp_z":
+      test_correlated(test_name, 1);
+      "corr_bb72_op": test_correlated("corr_bb72", 0);
+      "corr_deadline", "corr_watermark": test_correlated_cuts(test_name == "corr_watermark");
 `ifndef KAO_GATE
       "ecc_fifo", "ecc_check_bit", "ecc_fifo_twice", "ecc_prior", "ecc_strength", "ecc_obs",
           "ecc_solution", "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo",
