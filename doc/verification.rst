@@ -270,8 +270,8 @@ Window ``k`` of one basis needs the first decision (D1) of window ``k`` of the o
 The model reads from each status beat whether phase 2 ran, in the order below:
 
 * Legs one above the natural count of phase 1 mean that phase 2 started. A phase 2 is accepted only when the rules of the decoding chapter allow it, and a cut flag then needs an iteration count inside the natural run of phase 2.
-* A cut flag with exactly the natural counts of phase 1 is a cut after phase 1, while the window waits for its partner or is about to commit.
-* Any other cut flag is a cut inside phase 1, checked as with the mode clear. A watermark flag on a deadline cut inside leg 0 is accepted in correlated mode, because the check after phase 1 can add it.
+* A cut flag with exactly the natural counts of phase 1 is a cut in the wait after phase 1. Only a window whose partner window exists waits, so any other window with such a flag fails.
+* Any other cut flag is a cut inside phase 1, checked as with the mode clear. A watermark flag on a deadline cut inside leg 0 is accepted in a window that waits, because the check in the wait can add it.
 * A window that received a copy but ran no phase 2 and carries no cut must have a partner with a cut flag and no phase 2 of its own. The check waits for the partner when needed, and one still open at the end of the run fails the test.
 
 Every window gets one reason for no phase 2 or one end of phase 2. You can read them with ``no_phase2_reason`` and ``phase2_outcome`` of the model, and the cover points count them:

@@ -1351,8 +1351,10 @@ package kao_model_pkg;
         cut_legs = int'(dut_status[24:21]);
         cut_iterations = int'(dut_status[20:12]);
 
-        // In correlated mode a cut can also come after phase 1 or inside phase 2
-        wait_cut = corr_mode && cut_legs == w.natural_legs && cut_iterations == w.natural_iterations;
+        // In correlated mode a cut can also come inside phase 2, or after phase 1 in a window
+        // that waits for its partner
+        wait_cut = corr_mode && partner_exists && cut_legs == w.natural_legs &&
+            cut_iterations == w.natural_iterations;
         if (!wait_cut && !(corr_mode && cut_legs == w.natural_legs + 1)) begin
           if (cut_legs < 1 || cut_iterations < 1) begin
             why = $sformatf(
@@ -1393,8 +1395,9 @@ package kao_model_pkg;
             return 0;
           end
 
-          // The check after phase 1 can add a watermark flag to a deadline cut in leg 0
-          if (watermark_cut && leg0_cut_inside && !(corr_mode && deadline_cut)) begin
+          // The check in the wait can add a watermark flag to a deadline cut in leg 0
+          if (watermark_cut && leg0_cut_inside && !(corr_mode && partner_exists && deadline_cut))
+          begin
             why = $sformatf(
                 "watermark cut inside leg 0 (iterations %0d%s)",
                 cut_iterations,

@@ -976,6 +976,21 @@ module kao_model_selftest;
     ok = model.predict_window(1'b1, 0, corr_status(4, 2, 1, 1), 1'b0, beats, why);
     check("corr_partner_without_cut", !ok, "accepted");
 
+    // A window without a partner window does not wait, so it cannot be cut after phase 1
+    model = new();
+    void'(model.load_image(corr_image(3, 1).words, index));
+    model.start_run();
+    model.push_beat('0, 16'd0, 1'b0, 1'b0);
+    model.push_beat(128'h1, 16'd1, 1'b0, 1'b0);
+    model.stop();
+    dut = corr_status(2, 1, 1, 0);
+    dut[28] = 1'b1;
+    ok = model.predict_window(1'b0, 0, dut, 1'b0, beats, why);
+    check("corr_no_partner_wait_cut", !ok, "accepted");
+    ok = model.predict_window(1'b0, 0, '0, 1'b0, beats, why);
+    check("corr_no_partner", ok && beats[0] == corr_status(2, 1, 1, 0) && model.no_phase2_reason(
+          1'b0, 0) == NoPhase2NoPartner, {why, beats_text(beats)});
+
     // Round 0 is never shared: X sets its column 0 only in round 0 (row mask on, measurement 1
     // in rounds 0 and 1), so Z gets a token, while X gets the copy of Z's round 1
     image = corr_image(3, 1);
