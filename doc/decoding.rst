@@ -255,7 +255,7 @@ Phase 2 is one leg with the iteration cap ``corr_cap`` from image word 1. Its in
 
 and columns that do not exist to 0. Its iterations then run exactly as those of leg 0: the first treats every message as zero, convergence is judged as usual, and the leg ends when an iteration converges, when it has run ``corr_cap`` iterations, or when it is cut.
 
-The weights of phase 2 are taken under ``Lambda'``. ``W1'`` is the sum of ``Lambda'(q, j, c)`` over every existing window column lane where D1 is 1. When phase 2 converges, ``W2`` is the same sum over its hard decision. The window commits the phase-2 decision when phase 2 converged and either phase 1 found no solution or ``W2 < W1'``. Otherwise it commits D1. A phase 2 that does not converge or is cut leaves D1.
+The weights of phase 2 are taken under ``Lambda'``. ``W1'`` is the sum of ``Lambda'(q, j, c)`` over every existing window column lane where D1 is 1. When phase 2 converges, ``W2`` is the same sum over its hard decision. The window commits the phase-2 decision when phase 2 converged and either phase 1 found no solution or ``W2 < W1'``. Otherwise it commits D1. A phase 2 that does not converge or is cut leaves D1. A window carries the flag of a cut only when the cut kept an iteration or a leg from starting, as with the mode clear. A phase 2 that converges or completes ``corr_cap`` iterations at the boundary where a cut is taken therefore ends without that flag.
 
 Results and flags
 ~~~~~~~~~~~~~~~~~
@@ -271,7 +271,7 @@ Waits and cuts
 
 After phase 1 a window first delivers its copy or token, then waits for the copy or token of ``B_k``, then runs phase 2 or not, and then commits. It waits for ``B_k`` only when it could run phase 2, that is, when it was not skipped as all-zero, its phase 1 was not flagged STORE_ERR and ``B_k`` exists. The wait for ``B_k`` also ends when ``B_k`` commits without having delivered a copy.
 
-In every cycle from the end of phase 1 until phase 2 starts or the window commits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg. As with the mode clear, a window carries the flag of a cut only when the cut kept an iteration or a leg from starting, so a phase 2 that converges or completes ``corr_cap`` iterations at the boundary where a cut is taken ends without that flag.
+In every cycle from the end of phase 1 until phase 2 starts or the window commits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg.
 
 The cut points depend on timing, so a model takes them from the status beats. A phase 2 that ran shows as one leg more than phase 1 produced, with the iterations beyond phase 1's. A window that ran no phase 2 although a copy of ``B_k`` was sent carries a cut flag, or ``B_k`` carries one that ended it before it delivered.
 
