@@ -309,7 +309,7 @@ package kao_model_pkg;
         if (leg < leg_limit && leg_cap[leg] == 0) return int'(CfgErrParam);
       end
 
-      // Sum of the caps in correlated mode
+      // Check the sum of the caps in correlated mode
       if (corr_mode) begin
         int cap_sum;
         cap_sum = corr_cap;
@@ -398,7 +398,7 @@ package kao_model_pkg;
           end
         end
 
-        // Partner table, read in either mode and checked only in correlated mode
+        // Read the partner table, which only correlated mode checks
         index = base + SectionPartner;
         for (int j = 0; j < Cols; j++) begin
           logic [PartnerFieldW-1:0] field;
@@ -1157,7 +1157,7 @@ package kao_model_pkg;
       w.cond = '{default: '0};
       if (partner_exists) incoming = offer_of(partner, w.held, w.cond);
 
-      // Reason from the rules alone
+      // Find the reason from the rules alone
       if (w.skipped) w.no_phase2 = NoPhase2AllZero;
       else if (!partner_exists) w.no_phase2 = NoPhase2NoPartner;
       else if (incoming == OfferTokenAllZero) w.no_phase2 = NoPhase2TokenAllZero;
@@ -1176,7 +1176,7 @@ package kao_model_pkg;
         return 0;
       end
 
-      // Natural phase 2, which the natural counts include
+      // Run the natural phase 2, which the natural counts include
       if (expected) begin
         converged = second_phase(w, 0, 0, natural_second, second);
         w.natural_phase2_solution = converged;
@@ -1184,7 +1184,7 @@ package kao_model_pkg;
         w.natural_iterations = w.natural_iterations + natural_second;
       end
 
-      // A phase 2 that started: cut inside it, or run to its end
+      // Follow a phase 2 that started to its cut or its end
       if (ran) begin
         corr_legs++;
         w.phase2 = 1;
@@ -1222,7 +1222,7 @@ package kao_model_pkg;
         return 1;
       end
 
-      // No phase 2 although a copy came: this window or its partner carries a cut
+      // Find the cut that kept phase 2 from starting after a copy, here or in the partner
       w.legs = w.first_legs;
       w.iterations = w.first_iterations;
       w.hard = w.first_hard;
@@ -1725,7 +1725,7 @@ package kao_model_pkg;
       return windows[basis][k].committed_leg;
     endfunction
 
-    // Correlated mode of window k: why it ran no phase 2, and how its phase 2 ended
+    // Why window k ran no phase 2, and how its phase 2 ended
     function no_phase2_e no_phase2_reason(bit basis, int unsigned k);
       if (k >= windows[basis].size()) return NoPhase2None;
       return windows[basis][k].no_phase2;
