@@ -305,7 +305,7 @@ CNT_CORR_WINS must equal the count of CORRELATED status beats and the model's co
 
 ``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes.
 
-With version-2 images and the mode clear, ``make -f dv/tests.mk top JOBS=2`` on commit cf61f8c, which holds the image parser of version 2 but not the RTL of correlated mode, passes all 82 entries that existed before correlated mode, and the eight ``corr_`` tests fail as listed in the Known issues. ``make -f dv/tests.mk unit JOBS=2`` on the same commit passes 18 of 19 unit tests. ``relay`` fails because its testbench still loads eight prior words per column. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
+With version-2 images and the mode clear, ``make -f dv/tests.mk top JOBS=2`` on commit cf61f8c, which holds the image parser of version 2 but not the RTL of correlated mode, passes all 82 entries that existed before correlated mode, and the eight ``corr_`` tests fail as listed in the Known issues. The coverage build (``make -f dv/coverage/coverage.mk coverage-build``) compiles with ``u_cov_corr``, and ``smoke_bb72_x`` run on it counts ``SkipModeClear`` once for each of its 21 windows. ``make -f dv/tests.mk unit JOBS=2`` on the same commit passes 18 of 19 unit tests. ``relay`` fails because its testbench still loads eight prior words per column. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
 
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
