@@ -307,7 +307,7 @@ CNT_CORR_WINS must equal the count of CORRELATED status beats and the model's co
 
 ``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes.
 
-With version-2 images and the mode clear, ``make -f dv/tests.mk top JOBS=2`` on commit cf61f8c, which holds the image parser of version 2 but not the RTL of correlated mode, passes all 82 entries that existed before correlated mode, and the eight ``corr_`` tests fail as listed in the Known issues. The coverage build (``make -f dv/coverage/coverage.mk coverage-build``) compiles with ``u_cov_corr``, and ``smoke_bb72_x`` run on it counts ``SkipModeClear`` once for each of its 21 windows. ``make -f dv/tests.mk unit JOBS=2`` on the same commit passes 18 of 19 unit tests. ``relay`` fails because its testbench still loads eight prior words per column. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
+With version-2 images and the mode clear, ``make -f dv/tests.mk top JOBS=2`` on commit cf61f8c, which holds the image parser of version 2 but not the RTL of correlated mode, passes all 82 entries that existed before correlated mode, and the eight ``corr_`` tests fail as listed in the Known issues. The coverage build (``make -f dv/coverage/coverage.mk coverage-build``) compiles with ``u_cov_corr``, and ``smoke_bb72_x`` run on it counts ``SkipModeClear`` once for each of its 21 windows. ``make -f dv/tests.mk unit JOBS=2`` on the same commit passed 18 of 19 unit tests. ``relay`` failed there because that commit lacked the relay testbench of image version 2, and it passes with it (all 19 unit tests and ``model_check`` pass on the merge of these branches, commit 55821f8). Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
 
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1229,7 +1229,6 @@ This list holds every missed target, every check that was not run or did not fin
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * The RTL of correlated mode is not on the branch that holds its tests, so the eight ``corr_`` tests fail and are listed in ``dv/known_issues.txt``. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
-* The ``relay`` unit test fails, because its testbench loads eight prior words per column while image version 2 has sixteen. It is listed in ``dv/known_issues.txt``.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
