@@ -39,6 +39,22 @@ module kao_sched
     input logic [ScoreW-1:0] verdict_score_i,
     input logic solve_done_i,
     input logic solve_done_ctx_i,
+    input logic solve_corr_i,
+
+    // End of stream of both bases
+    input logic [Bases-1:0]             last_valid_i,
+    input logic [Bases-1:0]             last_empty_i,
+    input logic [Bases-1:0][RoundW-1:0] last_round_i,
+
+    // Correlated exchange
+    output logic [Contexts-1:0]                xchg_req_o,
+    output logic [Contexts-1:0]                xchg_token_o,
+    output logic [Contexts-1:0][WinRounds-1:0] xchg_shared_o,
+    input  logic [Contexts-1:0]                xchg_done_i,
+    input  logic [Contexts-1:0]                xchg_copy_i,
+    output logic [Contexts-1:0]                cond_held_o,
+    output logic                               corr_leg_o,
+    output logic                               corr_win_o,
 
     // Store errors
     input logic [Contexts-1:0] store_err_i,
@@ -76,7 +92,9 @@ module kao_sched
     PhaseLayers,
     PhasePass,
     PhaseWaitDone,
-    PhaseResult
+    PhaseResult,
+    PhaseDeliver,
+    PhasePartner
   } phase_e;
 
   // Track the decode state of one context
@@ -100,6 +118,11 @@ module kao_sched
     logic fallback;
     logic [ScoreW-1:0] fallback_score;
     logic fallback_next;
+    logic corr;
+    logic delivered;
+    logic token;
+    logic correlated;
+    logic wait_cut;
     win_flags_t flags;
   } context_t;
 
@@ -119,6 +142,7 @@ module kao_sched
     logic restart;
     logic [SetW-1:0] set;
     logic fallback;
+    logic corr;
   } unit_t;
 
   // Map walk steps 0 to 7 to rounds 0, 2, 4, 6, 1, 3, 5, 7
@@ -234,11 +258,17 @@ module kao_sched
           cand[c].kind = BeatInject;
           cand[c].fallback = ctx_q[c].fallback_next;
           cand_eligible[c] = 1'b1;
+          if (ctx_q[c].corr) begin
+            cand[c].restart = 1'b0;
+            cand[c].set = '0;
+            cand[c].corr = 1'b1;
+          end
         end
         PhasePass: begin
           cand[c].kind = ctx_q[c].capture ? BeatCapture : BeatSolve;
           cand[c].restart = 1'b0;
           cand[c].set = '0;
+          cand[c].corr = ctx_q[c].corr;
           cand_eligible[c] = 1'b1;
         end
         PhaseLayers: begin
@@ -379,6 +409,7 @@ module kao_sched
         beat_d.restart = source.restart;
         beat_d.set = source.set;
         beat_d.fallback = source.fallback;
+        beat_d.corr = source.corr;
       end
     end
   end
@@ -506,6 +537,7 @@ module kao_sched
       result_d.legs = ctx_q[result_ctx].legs;
       result_d.flags = ctx_q[result_ctx].flags;
       result_d.store_err = store_err_q[result_ctx] | store_err_i[result_ctx];
+      result_d.correlated = ctx_q[result_ctx].correlated;
       result_d.debug = ended_debug_q[result_ctx];
     end
   end
@@ -553,6 +585,51 @@ module kao_sched
     end
   end
 
+  // Exchange the phase-1 decisions of both contexts
+  logic corr_mode;
+  window_t [Contexts-1:0] corr_window;
+  logic [Contexts-1:0] corr_deliver;
+  logic [Contexts-1:0] corr_token;
+  logic [Contexts-1:0] corr_commit;
+  logic [Contexts-1:0] partner_exists;
+  logic [Contexts-1:0] partner_done;
+  logic [Contexts-1:0] partner_copy;
+  logic [Contexts-1:0] partner_token;
+
+  assign corr_mode = params_i.corr_mode;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      corr_window[c]  = ctx_q[c].window;
+      corr_deliver[c] = ctx_d[c].phase == PhaseDeliver;
+      corr_token[c]   = ctx_d[c].token;
+      corr_commit[c]  = result_load && result_ctx == c[0];
+    end
+  end
+
+  kao_sched_corr u_corr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .run_i           (run_i),
+      .window_i        (corr_window),
+      .deliver_i       (corr_deliver),
+      .token_i         (corr_token),
+      .commit_i        (corr_commit),
+      .last_valid_i    (last_valid_i),
+      .last_empty_i    (last_empty_i),
+      .last_round_i    (last_round_i),
+      .partner_exists_o(partner_exists),
+      .partner_done_o  (partner_done),
+      .partner_copy_o  (partner_copy),
+      .partner_token_o (partner_token),
+      .cond_held_o     (cond_held_o),
+      .xchg_req_o      (xchg_req_o),
+      .xchg_token_o    (xchg_token_o),
+      .xchg_shared_o   (xchg_shared_o),
+      .xchg_done_i     (xchg_done_i),
+      .xchg_copy_i     (xchg_copy_i)
+  );
+
   // Step the context state machines
   always_comb begin
     ctx_d = ctx_q;
@@ -571,7 +648,12 @@ module kao_sched
       logic leg_cut;
       logic deadline_stop;
       logic watermark_stop;
+      logic wait_cut;
+      logic phase1_err;
+      phase_e end_phase;
       state = ctx_q[c];
+      wait_cut = deadline_hit_i[c] || watermark_hit_i;
+      end_phase = corr_mode ? PhaseDeliver : PhaseResult;
       leg_end = 1'b0;
       leg_completed = 1'b0;
       active = active_layers(
@@ -602,7 +684,9 @@ module kao_sched
             if (skip) begin
               win_skip_d[c] = 1'b1;
               state.flags.skipped = 1'b1;
-              state.phase = PhaseResult;
+              // Hold a skipped window for a cycle in correlated mode, so that the exchange
+              // sees its window index before the delivery starts
+              state.phase = corr_mode ? PhaseWaitDone : PhaseResult;
             end else begin
               state.legs  = LegW'(1);
               state.phase = PhaseInject;
@@ -671,6 +755,51 @@ module kao_sched
 
         PhaseWaitDone: begin
           if (solves_pending_d[c] == '0) begin
+            state.phase = state.corr ? PhaseResult : end_phase;
+          end
+        end
+
+        // Deliver the copy or token, unless the partner window is gone or never comes
+        PhaseDeliver: begin
+          if (xchg_done_i[c]) begin
+            state.delivered = 1'b1;
+          end
+          // A partner window that has already committed needs no delivery
+          if (!xchg_done_i[c] && !partner_exists[c]) begin
+            state.phase = PhaseResult;
+          end else if (!xchg_done_i[c] && partner_done[c]) begin
+            state.phase = state.token ? PhaseResult : PhasePartner;
+          end else if (wait_cut) begin
+            state.wait_cut = 1'b1;
+            state.flags.deadline_cut = state.flags.deadline_cut || deadline_hit_i[c];
+            state.flags.watermark_cut = state.flags.watermark_cut || watermark_hit_i;
+            state.phase = PhaseResult;
+          end else if (xchg_done_i[c]) begin
+            state.phase = state.token ? PhaseResult : PhasePartner;
+          end
+        end
+
+        // Wait for the partner's copy or token, then run phase 2 on a copy
+        PhasePartner: begin
+          if (wait_cut) begin
+            state.wait_cut = 1'b1;
+            state.flags.deadline_cut = state.flags.deadline_cut || deadline_hit_i[c];
+            state.flags.watermark_cut = state.flags.watermark_cut || watermark_hit_i;
+            state.phase = PhaseResult;
+          end else if (partner_copy[c]) begin
+            state.corr = 1'b1;
+            state.legs = state.legs + 1'b1;
+            state.issued = '0;
+            state.verdicts = '0;
+            state.converged = 1'b0;
+            state.halted = 1'b0;
+            state.cut_deadline = 1'b0;
+            state.cut_watermark = 1'b0;
+            state.capture = 1'b0;
+            state.fallback_next = 1'b0;
+            state.step = state.first_step;
+            state.phase = PhaseInject;
+          end else if (partner_token[c] || partner_done[c] || !partner_exists[c]) begin
             state.phase = PhaseResult;
           end
         end
@@ -690,8 +819,12 @@ module kao_sched
       leg_better = leg_completed &&
           (!ctx_q[c].fallback || ctx_q[c].last_score < ctx_q[c].fallback_score);
 
-      // Start the next leg or end the window
-      if (leg_end) begin
+      // End phase 2 with the cut that stopped it, keeping the flags of phase 1
+      if (leg_end && state.corr) begin
+        state.flags.deadline_cut = state.flags.deadline_cut || state.cut_deadline;
+        state.flags.watermark_cut = state.flags.watermark_cut || state.cut_watermark;
+        state.phase = solves_pending_d[c] == '0 ? PhaseResult : PhaseWaitDone;
+      end else if (leg_end) begin
         natural_end = state.solutions >= params_i.sol_count || state.legs >= params_i.leg_limit;
         leg_cut = state.cut_deadline || state.cut_watermark;
         deadline_stop = leg_cut ? state.cut_deadline : !natural_end && deadline_hit_i[c];
@@ -701,7 +834,7 @@ module kao_sched
         if (natural_end || leg_cut || deadline_stop || watermark_stop) begin
           if (state.solutions != '0) begin
             state.flags.converged = 1'b1;
-            state.phase = solves_pending_d[c] == '0 ? PhaseResult : PhaseWaitDone;
+            state.phase = solves_pending_d[c] == '0 ? end_phase : PhaseWaitDone;
           end else if (leg_better || !state.fallback) begin
             state.flags.unconverged = 1'b1;
             state.capture = 1'b1;
@@ -709,7 +842,7 @@ module kao_sched
           end else begin
             // Commit the held fallback, whose selection may still be on its way
             state.flags.unconverged = 1'b1;
-            state.phase = solves_pending_d[c] == '0 ? PhaseResult : PhaseWaitDone;
+            state.phase = solves_pending_d[c] == '0 ? end_phase : PhaseWaitDone;
           end
         end else begin
           // Keep the end of this leg as the fallback while its posterior is injected
@@ -728,10 +861,27 @@ module kao_sched
         end
       end
 
+      // Take the phase-2 choice with its selection
+      if (solve_done_i && solve_done_ctx_i == c[0] && solve_corr_i) begin
+        state.correlated = 1'b1;
+      end
+
+      // Send a token for a skipped window or a phase 1 with a store error
+      phase1_err = win_start_d[c] ? win_i[c].store_err : store_err_q[c] | store_err_i[c];
+      if (ctx_q[c].phase != PhaseDeliver && state.phase == PhaseDeliver) begin
+        state.token = state.flags.skipped || phase1_err;
+      end
+
+      // Commit a chosen phase-2 decision as converged
+      if (state.phase == PhaseResult && state.correlated) begin
+        state.flags.converged   = 1'b1;
+        state.flags.unconverged = 1'b0;
+      end
+
       ctx_d[c] = state;
 
       // Look up the cap of the leg one cycle ahead
-      cap_d[c] = params_i.leg_cap[LegIndexW'(state.legs-1'b1)];
+      cap_d[c] = state.corr ? params_i.corr_cap : params_i.leg_cap[LegIndexW'(state.legs-1'b1)];
     end
   end
 
@@ -765,8 +915,9 @@ module kao_sched
   always_comb begin
     decoding = 1'b0;
     for (int unsigned c = 0; c < Contexts; c++) begin
+      // Let the engine clock stop while a window waits for the other basis
       if (ctx_q[c].phase != PhaseIdle && ctx_q[c].phase != PhaseResult) begin
-        decoding = 1'b1;
+        decoding = decoding || !(ctx_q[c].phase inside {PhaseDeliver, PhasePartner});
       end
     end
     if (issue) begin
@@ -787,6 +938,10 @@ module kao_sched
   end
 
   assign engine_busy_o = decoding | beat_q.valid | (busy_count_q != '0);
+
+  // Pulse once per phase-2 leg and once per window that commits a phase-2 decision
+  assign corr_leg_o = beat_q.valid && beat_q.first && beat_q.kind == BeatInject && beat_q.corr;
+  assign corr_win_o = result_valid_q && result_ready_i && result_q.correlated;
 
   // Mark the run input and the duplicated parameter and geometry fields as unused
   logic unused_inputs;
@@ -907,6 +1062,43 @@ module kao_sched
                     beat_o.kind == BeatInject && beat_o.restart)
   end
   `KAO_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o))
+
+  // Check that correlated mode stays out of the way with the mode clear
+  `KAO_ASSERT_NEVER(CorrBeatModeClear, beat_o.valid && beat_o.corr && !corr_mode)
+  `KAO_ASSERT_NEVER(CorrLegModeClear, corr_leg_o && !corr_mode)
+  `KAO_ASSERT_NEVER(CorrResultModeClear, result_valid_o && result_o.correlated && !corr_mode)
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_exchange
+    logic waits;
+    assign waits = ctx_q[c].phase inside {PhaseDeliver, PhasePartner};
+
+    `KAO_ASSERT_NEVER(WaitModeClear, waits && !corr_mode)
+    // Check one delivery per window, and none only after a cut or without a partner window
+    `KAO_ASSERT(DeliverOnce, xchg_done_i[c] |-> ctx_q[c].phase == PhaseDeliver && !ctx_q[c].delivered)
+    `KAO_ASSERT(DeliveredOrExcused,
+                corr_mode && corr_commit[c] && ctx_q[c].phase == PhaseResult |->
+                    ctx_q[c].delivered || ctx_q[c].wait_cut || !partner_exists[c] ||
+                    partner_done[c])
+    `KAO_ASSERT(Phase2OnCopy,
+                ctx_q[c].phase == PhasePartner && ctx_d[c].phase == PhaseInject |->
+                    partner_copy[c] && !ctx_q[c].token)
+    `KAO_ASSERT_NEVER(Phase2Fallback, ctx_q[c].corr && ctx_q[c].fallback_next)
+  end
+
+`ifdef FORMAL
+  // Single-expression forms for a later proof
+  CorrBeatModeClearFormal :
+  assert property (@(posedge clk_i) !rst_ni || !(beat_o.valid && beat_o.corr && !corr_mode));
+  for (genvar c = 0; c < Contexts; c++) begin : g_formal
+    DeliverOnceFormal :
+    assert property (@(posedge clk_i) !rst_ni || !xchg_done_i[c] ||
+                     (ctx_q[c].phase == PhaseDeliver && !ctx_q[c].delivered));
+    DeliveredOrExcusedFormal :
+    assert property (@(posedge clk_i) !rst_ni || !(corr_mode && corr_commit[c] &&
+                     ctx_q[c].phase == PhaseResult) || ctx_q[c].delivered || ctx_q[c].wait_cut ||
+                     !partner_exists[c] || partner_done[c]);
+  end
+`endif
 
   // Check that no window or beat starts on unsettled column sets
   `KAO_ASSERT_NEVER(WindowWhileUnsettled, |win_start_d && !tables_settled)

@@ -104,6 +104,7 @@ module kao_sched_board
       beat_i.restart,
       beat_i.set,
       beat_i.fallback,
+      beat_i.corr,
       beat_i.col
     };
     for (int unsigned s = 0; s < Slots; s++) begin

@@ -15,6 +15,7 @@ rtl/kao_window_store.sv
 rtl/kao_window.sv
 rtl/kao_sched_steer.sv
 rtl/kao_sched_board.sv
+rtl/kao_sched_corr.sv
 rtl/kao_sched.sv
 rtl/kao_post_pkg.sv
 rtl/kao_post_fifo.sv

@@ -403,6 +403,25 @@ module kao_top
   assign watermark_hit = (fifo_level[BasisX] > watermark) | (fifo_level[BasisZ] > watermark);
 
   // Layer sequencer
+  // Correlated exchange between kao_sched and kao_relay
+  logic solve_corr;
+  logic [Contexts-1:0] xchg_req;
+  logic [Contexts-1:0] xchg_token;
+  logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
+  logic [Contexts-1:0] xchg_done;
+  logic [Contexts-1:0] xchg_copy;
+  logic [Contexts-1:0] cond_held;
+  logic corr_leg;
+  logic corr_win;
+
+  // Answer every exchange with a token until the conditioning stores are in
+  assign solve_corr = 1'b0;
+  assign xchg_done = xchg_req;
+  assign xchg_copy = '0;
+
+  logic unused_corr;
+  assign unused_corr = ^{xchg_token, xchg_shared, cond_held, corr_leg, corr_win};
+
   kao_sched u_sched (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
@@ -430,6 +449,18 @@ module kao_top
     .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
+    .solve_corr_i        (solve_corr),
+    .last_valid_i        (last_valid),
+    .last_empty_i        (last_empty),
+    .last_round_i        (last_round),
+    .xchg_req_o          (xchg_req),
+    .xchg_token_o        (xchg_token),
+    .xchg_shared_o       (xchg_shared),
+    .xchg_done_i         (xchg_done),
+    .xchg_copy_i         (xchg_copy),
+    .cond_held_o         (cond_held),
+    .corr_leg_o          (corr_leg),
+    .corr_win_o          (corr_win),
     .store_err_i         (store_err_post | store_err_msg | store_err_relay),
     .debug_i             (debug_mode),
     .record_free_i       (record_free),

@@ -12,6 +12,7 @@ module kao_sched_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic run = 1'b0;
 
   params_t params;
   geom_t [Bases-1:0] geom;
@@ -42,11 +43,23 @@ module kao_sched_tb;
   logic engine_busy;
   logic table_update;
   logic tables_settled;
+  logic solve_corr;
+  logic [Bases-1:0] last_valid;
+  logic [Bases-1:0] last_empty;
+  logic [Bases-1:0][RoundW-1:0] last_round;
+  logic [Contexts-1:0] xchg_req;
+  logic [Contexts-1:0] xchg_token;
+  logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
+  logic [Contexts-1:0] xchg_done;
+  logic [Contexts-1:0] xchg_copy;
+  logic [Contexts-1:0] cond_held;
+  logic corr_leg;
+  logic corr_win;
 
   kao_sched u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .run_i              (1'b0),
+      .run_i              (run),
       .params_i           (params),
       .mem_basis_i        (params.mem_basis),
       .geom_i             (geom),
@@ -70,6 +83,18 @@ module kao_sched_tb;
       .verdict_score_i    (verdict_score),
       .solve_done_i       (solve_done),
       .solve_done_ctx_i   (solve_done_ctx),
+      .solve_corr_i       (solve_corr),
+      .last_valid_i       (last_valid),
+      .last_empty_i       (last_empty),
+      .last_round_i       (last_round),
+      .xchg_req_o         (xchg_req),
+      .xchg_token_o       (xchg_token),
+      .xchg_shared_o      (xchg_shared),
+      .xchg_done_i        (xchg_done),
+      .xchg_copy_i        (xchg_copy),
+      .cond_held_o        (cond_held),
+      .corr_leg_o         (corr_leg),
+      .corr_win_o         (corr_win),
       .store_err_i        (store_err),
       .debug_i            (debug),
       .record_free_i      (record_free),
@@ -303,10 +328,80 @@ module kao_sched_tb;
   verdict_t verdict_queue[$];
   longint solve_queue[$];
   int solve_ctx_queue[$];
+  bit solve_corr_queue[$];
   win_result_t results[Contexts][$];
+
+  // Correlated mode: the relay side of the exchange and what the test expects of it
+  bit corr_expected[Contexts];
+  bit corr_choice[Contexts];
+  int corr_legs_seen[Contexts];
+  int corr_leg_at[Contexts];
+  int corr_solve_passes[Contexts];
+  int corr_leg_pulses;
+  int corr_win_pulses;
+  bit paired_set[Contexts];
+  int xchg_delay[Contexts];
+  int xchg_age[Contexts];
+  bit xchg_ready[Contexts];
+  int xchg_copies[Contexts];
+  int xchg_tokens[Contexts];
+  int xchg_requests[Contexts];
+  bit expect_token[Contexts];
+  logic [WinRounds-1:0] expect_shared[Contexts];
+  longint xchg_forbidden_from[Contexts];
+  longint xchg_forbidden_to[Contexts];
+
+  // Finish a delivery after the set delay, copying only when a paired bit is set
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      xchg_done[c] = xchg_req[c] && xchg_ready[c];
+      xchg_copy[c] = !xchg_token[c] && paired_set[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (xchg_req[c] && xchg_age[c] == 0) begin
+          xchg_requests[c]++;
+          check(params.corr_mode, "exchange request with the mode clear");
+          check(xchg_token[c] == expect_token[c], $sformatf(
+                "ctx %0d token %b, expected %b", c, xchg_token[c], expect_token[c]));
+          check(xchg_shared[c] == expect_shared[c], $sformatf(
+                "ctx %0d shared rounds %b, expected %b", c, xchg_shared[c], expect_shared[c]));
+          if (longint'(cycle) >= xchg_forbidden_from[c] && longint'(cycle) < xchg_forbidden_to[c]) begin
+            fail($sformatf("ctx %0d delivery while the receiver still held its store", c));
+          end
+        end
+        if (xchg_done[c]) begin
+          if (xchg_copy[c]) begin
+            xchg_copies[c]++;
+          end else begin
+            xchg_tokens[c]++;
+          end
+        end
+        if (xchg_req[c] && !xchg_done[c]) begin
+          xchg_age[c]++;
+        end else begin
+          xchg_age[c] = 0;
+        end
+        xchg_ready[c] <= xchg_req[c] && !xchg_done[c] && xchg_delay[c] >= 0 &&
+            xchg_age[c] >= xchg_delay[c];
+      end
+      if (corr_leg) begin
+        corr_leg_pulses++;
+      end
+      if (corr_win) begin
+        corr_win_pulses++;
+      end
+    end
+  end
 
   task automatic reset_context(int ctx);
     leg_seen[ctx] = 0;
+    corr_legs_seen[ctx] = 0;
+    corr_leg_at[ctx] = -1;
+    corr_solve_passes[ctx] = 0;
     iteration_seen[ctx] = 0;
     walk_index[ctx] = 0;
     verdicts_sent[ctx] = 0;
@@ -505,7 +600,26 @@ module kao_sched_tb;
         early_passes++;
       end
       unit_open = 1'b1;
-      if (beat.kind == BeatInject) begin
+      if (beat.kind == BeatInject && beat.corr) begin
+        // Phase 2 injects like leg 0, with no restart, strength set or fallback
+        check(corr_expected[ctx], $sformatf("ctx %0d phase 2 started unexpectedly", ctx));
+        check(params.corr_mode, "phase-2 beat with the mode clear");
+        expect_fallback[ctx] = 1'b0;
+        dropping[ctx] = 1'b0;
+        leg_seen[ctx]++;
+        corr_legs_seen[ctx]++;
+        corr_leg_at[ctx] = leg_seen[ctx] - 1;
+        iteration_seen[ctx] = 0;
+        walk_index[ctx] = 0;
+        verdicts_sent[ctx] = 0;
+        check(!beat.restart && beat.set == '0, "phase-2 injection carries restart fields");
+        if (deadline_from[ctx] >= 0 && cycle > deadline_from[ctx] + 2) begin
+          fail($sformatf("ctx %0d phase 2 started after the deadline", ctx));
+        end
+        if (watermark_from >= 0 && cycle > watermark_from + 2) begin
+          fail($sformatf("ctx %0d phase 2 started above the watermark", ctx));
+        end
+      end else if (beat.kind == BeatInject) begin
         expect_fallback[ctx] = 1'b0;
         if (leg_seen[ctx] > 0 && !any_solution(
                 ctx, leg_seen[ctx]
@@ -532,7 +646,12 @@ module kao_sched_tb;
         end
       end else if (beat.kind == BeatSolve) begin
         solve_passes[ctx]++;
+        check(beat.corr == (corr_leg_at[ctx] == leg_seen[ctx] - 1), "corr flag of a solution pass");
+        if (beat.corr) begin
+          corr_solve_passes[ctx]++;
+        end
       end else begin
+        check(!beat.corr, "capture pass in phase 2");
         capture_passes[ctx]++;
       end
     end else begin
@@ -578,6 +697,7 @@ module kao_sched_tb;
       if (beat.kind != BeatInject || beat.fallback) begin
         solve_queue.push_back(longint'(cycle) + SolveDelay);
         solve_ctx_queue.push_back(ctx);
+        solve_corr_queue.push_back(beat.corr && corr_choice[ctx]);
       end
     end
   endtask
@@ -665,10 +785,12 @@ module kao_sched_tb;
       end
 
       solve_done <= 1'b0;
+      solve_corr <= 1'b0;
       if (solve_queue.size() > 0 && solve_queue[0] <= longint'(cycle) + 1) begin
         void'(solve_queue.pop_front());
         solve_done <= 1'b1;
         solve_done_ctx <= solve_ctx_queue.pop_front() != 0;
+        solve_corr <= solve_corr_queue.pop_front();
       end
 
       if (result_valid && result_ready) begin
@@ -778,6 +900,50 @@ module kao_sched_tb;
           "ctx %0d fallback passes %0d, expected %0d", ctx, fallback_passes[ctx], fallbacks));
     check(capture_passes[ctx] == captures, $sformatf(
           "ctx %0d capture passes %0d, expected %0d", ctx, capture_passes[ctx], captures));
+  endtask
+
+  // Check a correlated-mode result, whose capture passes follow phase 1 only
+  task automatic check_corr_result(int ctx, win_result_t window_result, int iterations, int legs,
+                                   bit converged, bit deadline_cut, bit watermark_cut,
+                                   bit skipped, bit correlated, bit store_error, int corr_legs);
+    $display("ctx %0d result: iterations %0d legs %0d flags %b correlated %b store_err %b", ctx,
+             window_result.iterations, window_result.legs, window_result.flags,
+             window_result.correlated, window_result.store_err);
+    check(int'(window_result.ctx) == ctx, "result context");
+    check(window_result.window == active_window[ctx], "result window");
+    check(int'(window_result.iterations) == iterations, $sformatf(
+          "ctx %0d iterations %0d, expected %0d", ctx, window_result.iterations, iterations));
+    check(int'(window_result.legs) == legs, $sformatf(
+          "ctx %0d legs %0d, expected %0d", ctx, window_result.legs, legs));
+    check(window_result.flags.converged == (converged && !skipped), "converged flag");
+    check(window_result.flags.unconverged == (!converged && !skipped), "unconverged flag");
+    check(window_result.flags.skipped == skipped, "skipped flag");
+    check(window_result.flags.deadline_cut == deadline_cut, $sformatf(
+          "ctx %0d deadline_cut %b, expected %b", ctx, window_result.flags.deadline_cut,
+          deadline_cut));
+    check(window_result.flags.watermark_cut == watermark_cut, $sformatf(
+          "ctx %0d watermark_cut %b, expected %b", ctx, window_result.flags.watermark_cut,
+          watermark_cut));
+    check(window_result.correlated == correlated, $sformatf(
+          "ctx %0d correlated %b, expected %b", ctx, window_result.correlated, correlated));
+    check(window_result.store_err == store_error, "store_err flag");
+    check(corr_legs_seen[ctx] == corr_legs, $sformatf(
+          "ctx %0d phase-2 legs %0d, expected %0d", ctx, corr_legs_seen[ctx], corr_legs));
+    if (!skipped) begin
+      check(observed_iterations(ctx) == iterations, "observed iterations disagree");
+      check(leg_seen[ctx] == legs, "observed legs disagree");
+    end
+  endtask
+
+  // Set the exchange plan of one context
+  task automatic plan_exchange(int ctx, bit paired, int delay, bit token, logic [7:0] shared,
+                               bit phase2, bit choice);
+    paired_set[ctx] = paired;
+    xchg_delay[ctx] = delay;
+    expect_token[ctx] = token;
+    expect_shared[ctx] = shared;
+    corr_expected[ctx] = phase2;
+    corr_choice[ctx] = choice;
   endtask
 
   function automatic window_t make_window(int index, int rounds, bit first, bit final_window,
@@ -939,6 +1105,21 @@ module kao_sched_tb;
 
     table_update = 1'b0;
     update_cycle = -1;
+    last_valid = '0;
+    last_empty = '0;
+    last_round = '0;
+    corr_leg_pulses = 0;
+    corr_win_pulses = 0;
+    for (int c = 0; c < Contexts; c++) begin
+      plan_exchange(c, 1'b0, 0, 1'b0, '0, 1'b0, 1'b0);
+      xchg_age[c] = 0;
+      xchg_ready[c] = 1'b0;
+      xchg_copies[c] = 0;
+      xchg_tokens[c] = 0;
+      xchg_requests[c] = 0;
+      xchg_forbidden_from[c] = -1;
+      xchg_forbidden_to[c] = -1;
+    end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -1329,6 +1510,199 @@ module kao_sched_tb;
         end
       end
     end
+
+
+    // Correlated mode, from a new experiment so that window indices start at 0
+    check(xchg_requests[0] == 0 && xchg_requests[1] == 0 && corr_leg_pulses == 0,
+          "exchange activity with the mode clear");
+    @(negedge clk);
+    run = 1'b1;
+    @(negedge clk);
+    run = 1'b0;
+    params.corr_mode = 1'b1;
+    params.corr_cap = CapW'(4);
+    params.leg_limit = LegW'(1);
+    params.sol_count = SolW'(1);
+    params.leg_cap[0] = CapW'(3);
+
+    $display("test 13: both windows copy, X commits phase 2, Z keeps D1");
+    // Z ends at round 5, so rounds 1 to 5 are shared in window 0
+    last_valid[1] = 1'b1;
+    last_round[1] = RoundW'(5);
+    set_plan(0, 1, 0, -1);
+    set_plan(1, 0, 2, -1);
+    plan_exchange(0, 1'b1, 12, 1'b0, 8'b0011_1110, 1'b1, 1'b1);
+    plan_exchange(1, 1'b1, 12, 1'b0, 8'b0011_1110, 1'b1, 1'b0);
+    fork
+      offer(0, make_window(0, 8, 1'b1, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(0, 6, 1'b1, 1'b1, 1'b0, 0), 1'b0);
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 3, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1);
+    check(corr_solve_passes[0] == 1, "X phase-2 solution pass");
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 4, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    check(xchg_copies[0] == 1 && xchg_copies[1] == 1, "one copy each way");
+    check(corr_leg_pulses == 2, "phase-2 leg pulses");
+    check(corr_win_pulses == 1, "correlated window pulses");
+    last_valid[1] = 1'b0;
+
+    $display("test 14: a token from X, a copy from Z, X phase 2 runs to its cap");
+    set_plan(0, -1, -1, -1);
+    set_plan(1, 0, -1, -1);
+    plan_exchange(0, 1'b0, 3, 1'b0, 8'hff, 1'b1, 1'b0);
+    plan_exchange(1, 1'b1, 14, 1'b0, 8'hff, 1'b0, 1'b0);
+    fork
+      offer(0, make_window(1, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(1, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 7, 2, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    check(capture_passes[0] == 1, "X captures phase 1 before the exchange");
+    check(corr_solve_passes[0] == 0, "unconverged phase 2 ran a solution pass");
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    check(xchg_tokens[0] == 1 && xchg_copies[1] == 2, "token from X, copy from Z");
+
+    $display("test 15: a skipped X and a Z with a phase-1 store error send tokens");
+    set_plan(1, 0, -1, -1);
+    plan_exchange(0, 1'b1, 2, 1'b1, 8'hff, 1'b0, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b1, 8'hff, 1'b0, 1'b0);
+    // Hold X at its result, so that Z still has a window to deliver to
+    record_free[0] = 1'b0;
+    fork
+      offer(0, make_window(2, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      offer(1, make_window(2, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      pulse_after_take(1, 6);
+    join
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 0);
+    record_free[0] = 1'b1;
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 0);
+    check(xchg_tokens[0] == 2 && xchg_tokens[1] == 1, "forced tokens");
+
+    $display("test 16: no partner window, no delivery and no wait");
+    last_valid[1] = 1'b1;
+    last_round[1] = RoundW'(4 * 3 - 1);
+    set_plan(0, 0, -1, -1);
+    plan_exchange(0, 1'b1, 2, 1'b0, 8'hff, 1'b0, 1'b0);
+    offer(0, make_window(3, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    check(xchg_requests[0] == 3, "delivery requested without a partner window");
+    last_valid[1] = 1'b0;
+    // Close window 3 of Z, whose partner has committed
+    plan_exchange(1, 1'b1, 2, 1'b1, 8'hff, 1'b0, 1'b0);
+    offer(1, make_window(3, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 0);
+    check(xchg_requests[1] == 3, "delivery requested for a committed window");
+
+    $display("test 17: the deadline ends X in its delivery wait, Z runs no phase 2");
+    set_plan(0, 0, -1, -1);
+    set_plan(1, 2, 0, -1);
+    plan_exchange(0, 1'b1, -1, 1'b0, 8'hff, 1'b0, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b0, 8'hff, 1'b0, 1'b0);
+    fork
+      offer(0, make_window(4, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(4, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        wait (xchg_req[0]);
+        repeat (5) @(negedge clk);
+        deadline_hit[0]  = 1'b1;
+        deadline_from[0] = longint'(cycle);
+      end
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 1, 1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    deadline_hit[0]  = 1'b0;
+    deadline_from[0] = -1;
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 3, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    check(xchg_copies[0] + xchg_tokens[0] == 3, "a window cut in its delivery wait delivered");
+
+    $display("test 18: the watermark ends X in its partner wait, Z still runs phase 2");
+    params.leg_cap[0] = CapW'(6);
+    set_plan(0, 0, -1, -1);
+    set_plan(1, 5, 0, -1);
+    plan_exchange(0, 1'b1, 2, 1'b0, 8'hff, 1'b0, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b1);
+    fork
+      offer(0, make_window(5, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(5, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        wait (xchg_copies[0] == 2);
+        repeat (3) @(negedge clk);
+        watermark_hit  = 1'b1;
+        watermark_from = longint'(cycle);
+        wait (results[0].size() != 0);
+        @(negedge clk);
+        watermark_hit  = 1'b0;
+        watermark_from = -1;
+      end
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 1, 1, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 0);
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 7, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1);
+    check(xchg_copies[1] == 2, "Z delivered to a committed window");
+    params.leg_cap[0] = CapW'(3);
+
+    $display("test 19: the deadline cuts X phase 2 after its injection pass");
+    set_plan(0, -1, -1, -1);
+    set_plan(1, 0, -1, -1);
+    plan_exchange(0, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    fork
+      offer(0, make_window(6, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(6, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        wait (corr_legs_seen[0] == 1);
+        @(negedge clk);
+        deadline_hit[0]  = 1'b1;
+        deadline_from[0] = longint'(cycle);
+      end
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 3, 2, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    check(leg_iterations[0][1] == 0, "phase 2 ran an iteration after the deadline");
+    deadline_hit[0]  = 1'b0;
+    deadline_from[0] = -1;
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 5, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+
+    $display("test 20: a delivery waits until the receiver has committed its last copy");
+    set_plan(0, 0, 0, -1);
+    set_plan(1, 0, 0, -1);
+    plan_exchange(0, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    record_free[1] = 1'b0;
+    fork
+      offer(0, make_window(7, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(7, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 2, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    check(cond_held[1], "Z store released before its window committed");
+    plan_exchange(0, 1'b1, 2, 1'b1, 8'hff, 1'b0, 1'b0);
+    xchg_forbidden_from[0] = longint'(cycle);
+    xchg_forbidden_to[0] = longint'(cycle) + 1000;
+    offer(0, make_window(8, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+    repeat (60) @(negedge clk);
+    check(results[0].size() == 0, "X committed before delivering its token");
+    xchg_forbidden_to[0] = longint'(cycle) + 1;
+    record_free[1] = 1'b1;
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 2, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 0);
+    plan_exchange(1, 1'b1, 2, 1'b1, 8'hff, 1'b0, 1'b0);
+    offer(1, make_window(8, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 0);
+    check(corr_win_pulses == 2, "correlated window pulses at the end");
+    params.corr_mode = 1'b0;
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
