@@ -205,6 +205,8 @@ The 128 cycles for each later window are the allowance for the boundary patch an
 
 At the reset value of DEADLINE the share of a later window is 983 cycles, or 1,186 cycles with ``R``. A window with one later window then has 2,437 cycles (2,234 after a debug window), and a window with two later windows has 1,454 cycles (1,048 after a debug window).
 
+Correlated mode keeps these shares. A window that waits for the other basis checks its deadline in every cycle of the wait and ends there at once, and phase 2 is cut at an iteration boundary as a restart leg is. The time from a window's deadline to its commit is therefore no longer than with the mode clear, and every window still commits within 4,264 cycles of its last round.
+
 All-zero windows
 ----------------
 
@@ -271,7 +273,9 @@ Waits and cuts
 
 After phase 1 a window first delivers its copy or token, then waits for the copy or token of ``B_k``, then runs phase 2 or not, and then commits. It waits for ``B_k`` only when it could run phase 2, that is, when it was not skipped as all-zero, its phase 1 was not flagged STORE_ERR and ``B_k`` exists. The wait for ``B_k`` also ends when ``B_k`` commits without having delivered a copy.
 
-In every cycle from the end of phase 1 until phase 2 starts or the window commits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg.
+In every cycle of both waits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg.
+
+A window that does not wait is not cut after phase 1. That is a window whose partner window does not exist, and a window that sends a token because it was skipped or flagged, once its token is delivered. When the partner window has committed before a window's delivery, the window delivers nothing and goes on to wait for the partner's copy or token, which may already be in.
 
 The cut points depend on timing, so a model takes them from the status beats. A phase 2 that ran shows as one leg more than phase 1 produced, with the iterations beyond phase 1's. A window that ran no phase 2 although a copy of ``B_k`` was sent carries a cut flag, or ``B_k`` carries one that ended it before it delivered.
 

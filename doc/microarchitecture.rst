@@ -24,7 +24,7 @@ Units
    * - kao_window
      - Decides window starts, shares the FIFO read port between the bases, keeps deadlines and pushes escalation records. It serves the engine's layer syndrome reads. Per basis, kao_window_store holds the two 8-round buffers in flops with their patch words and ownership state, and kao_window_patch walks the base entries to form the boundary patch and the residual forward.
    * - kao_sched
-     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, applies caps and cuts, chooses the fallback of a window without a solution, and collects the store errors of each window. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
+     - Walks the layers of both contexts (context 0 decodes X, context 1 decodes Z), inserts injection, solution and capture passes, counts iterations, legs and solutions, applies caps and cuts, chooses the fallback of a window without a solution, collects the store errors of each window and sequences the two phases of correlated mode. kao_sched_corr keeps the delivery slots of the correlated exchange. The slot steering and column sets are in kao_sched_steer and the hazard scoreboard is in kao_sched_board.
    * - kao_post
      - Eight 1R1W posterior banks, the line store for ``P_old`` and ``R_old``, the new-message FIFO and the beat descriptors of the write-back stages. kao_post_fwd holds injection, the forward two-stage shifter, Q and the read-time parity. kao_post_back holds DeltaR, the inverse two-stage shifter, merge, saturation and flip detection.
    * - kao_cnu
@@ -34,7 +34,7 @@ Units
    * - kao_conv
      - Layer parity and flip accumulation per context and iteration, the convergence verdict with the iteration score, the write-drop flags and the all-zero skip.
    * - kao_relay
-     - Prior and strength tables, solution weight (adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision.
+     - Prior and strength tables, solution weight (adder trees built from kao_adder_tree), candidate and best stores with selection, the fallback, and the read port for the committed hard decision. kao_relay_corr holds the conditioning stores, the copy of D1 to the other context and the phase-2 reads of correlated mode.
    * - kao_commit
      - Observable-mask table with its SECDED check, projection (an XOR tree over the 64 lanes of a column, accumulated over the 12 columns), patch and forward words to kao_window, the final flags of each window, escalation headers, one frame record per basis, and the frame sequencer with its output FIFO.
    * - kao_csr
@@ -439,6 +439,137 @@ Each basis keeps the DEBUG sample of the window ahead in a flop of its own (``ah
 
 Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the flag of the window ahead and the number of later windows, their sum, and the compare with the cycle count. Because the flag and the window index change together, the selected allowance always belongs to the window whose reference it meets. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a new window index or number of later windows three cycles after it changes.
 
+Correlated mode
+---------------
+
+With ``params.corr_mode`` set, kao_sched runs every window in two phases and kao_relay carries the phase-1 decision (D1) of each window to its partner window of the other basis. With the mode clear, none of the states, stores or signals below is used, and the beats, decisions, counters and timing are those of the block without the mode.
+
+Phases in kao_sched
+~~~~~~~~~~~~~~~~~~~
+
+Phase 1 runs as a window runs with the mode clear. Where kao_sched would enter its result state, it enters ``PhaseDeliver`` instead, after any pending ``solve_done`` has arrived. A skipped window passes through ``PhaseWaitDone`` for one cycle first, so that the exchange sees its window index before the delivery starts. On the way into ``PhaseDeliver`` kao_sched decides whether the window must send a token: it must when it was skipped or when its STORE_ERR bit (with ``store_err_i`` of the same cycle) is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Work and exits
+   * - ``PhaseDeliver``
+     - Requests the copy or token from kao_relay and waits for ``xchg_done``. It goes to its result at once when the partner window does not exist. When the partner window has already committed, nothing is delivered and the window goes on as if it had delivered. After a delivery the window goes to ``PhasePartner``, or to its result when it sent a forced token.
+   * - ``PhasePartner``
+     - Waits until the delivery of the partner window for the same window index is in. A copy starts phase 2. A token, a partner window that commits without delivering, or a partner window that turns out not to exist ends the window.
+   * - Phase 2
+     - One leg in ``PhaseInject``, ``PhaseLayers`` and ``PhasePass`` with the context's ``corr`` bit set, as described below. Its end goes to ``PhaseWaitDone`` or straight to the result, never to another leg or a capture pass.
+
+In every cycle of ``PhaseDeliver`` (while a delivery is due) and of ``PhasePartner``, a set ``deadline_hit_i`` or ``watermark_hit_i`` ends the window with D1. The flag of each cut that is set in that cycle is ORed into the flags of phase 1. A window cut before its ``xchg_done`` withdraws its request, so its partner receives nothing. The engine clock enable does not count a window in either wait, so the engine clock can stop while both contexts wait.
+
+Phase 2 starts from ``PhasePartner`` by loading the context as for a new leg: the leg count is incremented, the iteration counts and the cut flags are cleared, and the cap is ``params.corr_cap``. Its injection pass carries ``beat.corr`` with ``restart``, ``set`` and ``fallback`` clear. Because the leg index is not 0, the deadline and the watermark cut it at an iteration boundary as they cut a restart leg, also before its first iteration. A converged phase 2 issues a solution pass with ``beat.corr`` set. kao_relay answers that pass with ``solve_done`` and ``solve_corr``, and the context takes ``solve_corr`` as its CORRELATED bit. A window with that bit set enters its result with converged set and unconverged clear. The phase-2 leg never becomes a fallback.
+
+Exchange bookkeeping
+~~~~~~~~~~~~~~~~~~~~
+
+``kao_sched_corr`` keeps, for each receiving context, one delivery slot (valid, copy or token, window index) and the index of the last window that the context committed. Both are cleared by ``run_i``. The partner state that the context state machines see (partner window exists, has committed, delivered a copy, delivered a token) is registered, so it lags the slots and the commits by one cycle. A delivery of context ``c`` sets the slot of the other context when ``xchg_done`` arrives, unless the receiving window has committed by then. The slot of a context is cleared when that context commits the window named in it. A copy therefore stays in the conditioning store until the window that uses it has committed.
+
+A context requests a delivery only while the receiving slot is free. This also holds for tokens, which carry no data but must not overwrite an unread delivery. The partner window of window ``k`` exists while the last round of the other basis is unknown, or when that basis has rounds and its last window index is ``k`` or later. Window indices are compared modulo ``2^14``.
+
+The shared rounds sent with a request are the rounds that both windows hold, taken from the window's own round count and, for the other basis, from its last round when that is known (8 rounds otherwise). Round 0 of window 0 is never shared. If STOP arrives between the X and Z beats of a round after the delivery has started, the copy can hold one round that the receiving window does not have. That round has no columns in the receiving window, so it changes no posterior, but the copy can count as non-zero where a model finds it zero.
+
+Handshake
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``xchg_req[c]``
+     - sched to relay
+     - Registered level, raised while context ``c`` is in ``PhaseDeliver``, its partner window exists and has not committed, and the receiving slot is free. It drops in the cycle after ``xchg_done`` or when the window leaves the state, which cancels the delivery.
+   * - ``xchg_token[c]``
+     - sched to relay
+     - Forces a token (skipped window or phase-1 STORE_ERR). Stable while ``xchg_req[c]`` is set.
+   * - ``xchg_shared[c]``
+     - sched to relay
+     - One bit per window round that both windows hold. Stable while ``xchg_req[c]`` is set.
+   * - ``xchg_done[c]``
+     - relay to sched
+     - One-cycle pulse, only while ``xchg_req[c]`` is set, when the copy or token has been delivered
+   * - ``xchg_copy[c]``
+     - relay to sched
+     - Valid with ``xchg_done[c]``, set for a copy and clear for a token
+   * - ``cond_held[c]``
+     - sched to relay
+     - The conditioning store of context ``c`` holds a copy that its window may still read
+   * - ``beat.corr``
+     - sched to relay and post
+     - Set on the injection and solution passes of phase 2
+   * - ``solve_corr``
+     - relay to sched
+     - Valid with ``solve_done``, set when the phase-2 decision was selected
+   * - ``corr_leg_o``
+     - sched to csr
+     - One-cycle pulse with the first beat of every phase-2 injection pass, for CNT_CORR_LEGS
+   * - ``corr_win_o``
+     - sched to csr
+     - One-cycle pulse when kao_commit accepts a result with ``correlated`` set, for CNT_CORR_WINS
+
+Copy and token in kao_relay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+kao_relay decides between copy and token without reading a store. For every context and physical solution store it keeps 8 flags, one per window round, that tell whether a paired column has a set bit in that round. A solution, capture or fallback pass collects them from its hard decisions and writes them for the candidate store with its last beat. A request sends a copy when ``xchg_token`` is clear and a flag of the best store is set in a shared round. Otherwise ``xchg_done`` follows one cycle after the request with ``xchg_copy`` clear.
+
+A copy takes one receiver column per cycle, in column order 0 to 11. For a paired receiver column ``j`` it reads column ``p(j)`` of the sender's best store, and it reads nothing for an unpaired column:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Cycle after the read
+     - Step
+   * - 0
+     - Read of the sender's best store, through the same port mux as the commit read
+   * - 1
+     - SECDED check and correction, rounds outside ``xchg_shared`` cleared, an unpaired column set to 0
+   * - 2
+     - SECDED encode and write of word ``j`` of the receiver's conditioning store
+
+``xchg_done`` comes 16 cycles after the request is raised (12 read cycles, the two pipeline stages and the decision and done cycles). An uncorrectable word in any read of the copy sets ``store_err_o`` of the sender and ends the copy as a token, although its 12 writes have been made. The receiver never reads them, because its slot holds a token. A write is made only while the request is still set, so a cut sender stops writing within a cycle.
+
+Phase-2 reads
+~~~~~~~~~~~~~
+
+Every beat of a phase-2 pass reads word ``beat.col`` of the context's own conditioning store in stage 0, and every beat of the phase-2 injection pass also reads the same column of its best store (D1). Both words are corrected in stage 1 and turned into slot order with ``col_bank``, as ``inj_cond_o`` and ``inj_d1_o``. No stage is added between issue and write-back, so W and the 96-cycle iteration are unchanged.
+
+The window commits the phase-2 decision when phase 2 converged and either phase 1 found no solution or ``W2 < W1'``. Both weights are taken under ``Lambda'``, which needs ``Lambda1`` beside ``Lambda`` in the prior word. The prior table of this RTL does not hold ``Lambda1`` yet, so kao_relay selects phase 2 only when phase 1 found no solution, and otherwise keeps D1.
+
+Conditioning store checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The conditioning store of context ``c`` is the instance ``u_relay.u_corr.g_cond[c].u_store``, 12 words of 576 bits with the layout of a solution store (window round ``q``, lane ``c`` in bit ``64q + c``, check bits 575 to 512). Its reads are reported on ``ecc_o`` with store ``StoreCond`` and address ``16 * c + col``. The copy reads and the phase-2 D1 reads are reported as reads of the solution store, with ``StoreBest`` and the address of the commit read. An uncorrectable word in any of these reads pulses ``store_err_o`` of the reading context (the sender for a copy), two cycles after the read.
+
+SRAM accesses
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Accesses per window
+   * - Copy
+     - One read per paired column (at most 12) and 12 writes
+   * - Token
+     - None
+   * - Phase-2 injection pass
+     - 12 conditioning-store reads and 12 best-store reads, beside the prior reads of any pass
+   * - Phase-2 solution pass
+     - 12 conditioning-store reads, beside the accesses of any solution pass
+   * - Phase-2 iterations
+     - As for any iteration (see SRAM access budget)
+
 Stores
 ------
 
@@ -480,6 +611,10 @@ Stores
    * - Solution stores
      - kao_relay
      - 2 contexts x 2 x 12 words x 576 bits (512 data, 64 check)
+     - 1RW SRAM
+   * - Conditioning stores
+     - kao_relay
+     - 2 contexts x 12 words x 576 bits (512 data, 64 check)
      - 1RW SRAM
    * - Observable masks
      - kao_commit
@@ -678,7 +813,7 @@ Both tasks are compiled only outside ``SYNTHESIS`` and ``KAO_ASAP7``, so the pro
 Relay store checks
 ~~~~~~~~~~~~~~~~~~
 
-Every word of the six kao_relay RAMs carries SECDED check bits above its data, 8 check bits per 64 data bits (``kao_secded_enc`` on the write data, ``kao_secded_dec`` on the read data). The check bits of segment ``s`` (data bits ``64s`` to ``64s + 63``) are check bits ``8s`` to ``8s + 7``, the Hamming bits followed by the overall parity bit. A single flip in data or check bits is corrected, and two flips in one segment are uncorrectable. The words below are those of the 64-lane build.
+Every word of the eight kao_relay RAMs carries SECDED check bits above its data, 8 check bits per 64 data bits (``kao_secded_enc`` on the write data, ``kao_secded_dec`` on the read data). The check bits of segment ``s`` (data bits ``64s`` to ``64s + 63``) are check bits ``8s`` to ``8s + 7``, the Hamming bits followed by the overall parity bit. A single flip in data or check bits is corrected, and two flips in one segment are uncorrectable. The words below are those of the 64-lane build.
 
 .. list-table::
    :header-rows: 1

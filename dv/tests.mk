@@ -112,7 +112,7 @@ sched_FLAGS :=
 
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
-                 rtl/kao_secded_dec.sv rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
+                 rtl/kao_secded_dec.sv rtl/kao_relay_corr.sv rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
 relay_FLAGS := $(UNIT_OPT_NONE)
 
 conv_TOP := kao_conv_tb

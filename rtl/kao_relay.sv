@@ -33,6 +33,17 @@ module kao_relay
     output logic [WinRounds-1:0][Lanes-1:0] rd_data_o,
     output logic                            rd_err_o,
 
+    // Correlated exchange and phase-2 injection operands, stage 1
+    input  logic [Contexts-1:0]                xchg_req_i,
+    input  logic [Contexts-1:0]                xchg_token_i,
+    input  logic [Contexts-1:0][WinRounds-1:0] xchg_shared_i,
+    output logic [Contexts-1:0]                xchg_done_o,
+    output logic [Contexts-1:0]                xchg_copy_o,
+    input  logic [Contexts-1:0]                cond_held_i,
+    output logic [Slots-1:0][Lanes-1:0]        inj_cond_o,
+    output logic [Slots-1:0][Lanes-1:0]        inj_d1_o,
+    output logic                               solve_corr_o,
+
     // Store checks
     output ecc_report_t                ecc_o,
     output logic        [Contexts-1:0] store_err_o,
@@ -325,13 +336,22 @@ module kao_relay
       .check_o(hard_check)
   );
 
+  // Read the best store also for the correlated copy and phase-2 injection
+  logic [Contexts-1:0] corr_best_rd;
+  logic [Contexts-1:0][StoreAddrW-1:0] corr_best_col;
+
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < Stores; k++) begin
         logic committed_read;
+        logic corr_read;
         committed_read   = rd_i && rd_ctx_i == c[0] && best_ptr_q[c] == k[0];
-        store_req[c][k]  = write_store_q[c][k] || committed_read;
+        corr_read        = corr_best_rd[c] && best_ptr_q[c] == k[0];
+        store_req[c][k]  = write_store_q[c][k] || committed_read || corr_read;
         store_addr[c][k] = write_store_q[c][k] ? write_col_q : StoreAddrW'(rd_col_i);
+        if (corr_read) begin
+          store_addr[c][k] = corr_best_col[c];
+        end
       end
     end
   end
@@ -352,16 +372,68 @@ module kao_relay
     end
   end
 
+  // Conditioning stores, the copy and the phase-2 reads
+  localparam int unsigned CorrChecks = 1 + Contexts;
+  logic [CorrChecks-1:0] corr_read;
+  logic [CorrChecks-1:0] corr_bad;
+  logic [CorrChecks-1:0] corr_fixed;
+  store_e [CorrChecks-1:0] corr_store;
+  logic [CorrChecks-1:0][EccAddrW-1:0] corr_addr;
+  logic [Contexts-1:0] corr_store_err;
+  logic [1:0] corr_access;
+
+  kao_relay_corr u_corr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .geom_i        (geom_i),
+      .beat_i        (beat_i),
+      .hard_i        (hard_i),
+      .hard_word_i   (hard_word),
+      .best_ptr_i    (best_ptr_q),
+      .xchg_req_i    (xchg_req_i),
+      .xchg_token_i  (xchg_token_i),
+      .xchg_shared_i (xchg_shared_i),
+      .xchg_done_o   (xchg_done_o),
+      .xchg_copy_o   (xchg_copy_o),
+      .cond_held_i   (cond_held_i),
+      .best_rd_o     (corr_best_rd),
+      .best_rd_col_o (corr_best_col),
+      .store_rdata_i (store_rdata),
+      .inj_cond_o    (inj_cond_o),
+      .inj_d1_o      (inj_d1_o),
+      .check_read_o  (corr_read),
+      .check_bad_o   (corr_bad),
+      .check_fixed_o (corr_fixed),
+      .check_store_o (corr_store),
+      .check_addr_o  (corr_addr),
+      .store_err_o   (corr_store_err),
+      .sram_access_o (corr_access)
+  );
+
   // Carry the pass tag along the weight pipeline
   typedef struct packed {
     logic valid;
     logic ctx;
     logic capture;
     logic fallback;
+    logic corr;
     logic last;
   } weight_tag_t;
 
   weight_tag_t tag_s3_q, tag_s4_q, tag_s5_q;
+
+  // Mark the hard decisions of phase-2 passes, which arrive in stage 2
+  logic corr_s1_q, corr_s2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_s1_q <= 1'b0;
+      corr_s2_q <= 1'b0;
+    end else begin
+      corr_s1_q <= pass_beat && beat_i.corr;
+      corr_s2_q <= corr_s1_q;
+    end
+  end
   logic [Lanes-1:0][LaneSumW-1:0] lane_sum_d, lane_sum_q;
   logic [Groups-1:0][GroupSumW-1:0] group_sum_d, group_sum_q;
   logic [BeatWeightW-1:0] beat_weight_d, beat_weight_q;
@@ -436,6 +508,7 @@ module kao_relay
       tag_s3_q.ctx <= hard_i.ctx;
       tag_s3_q.capture <= hard_i.kind == BeatCapture;
       tag_s3_q.fallback <= hard_i.kind == BeatInject;
+      tag_s3_q.corr <= corr_s2_q;
       tag_s3_q.last <= hard_i.last;
       tag_s4_q <= tag_s3_q;
       tag_s5_q <= tag_s4_q;
@@ -480,6 +553,7 @@ module kao_relay
   logic [Contexts-1:0] select_swap;
   logic solve_done_q;
   logic solve_done_ctx_q;
+  logic solve_corr_q;
 
   always_comb begin
     best_ptr_d = best_ptr_q;
@@ -503,6 +577,15 @@ module kao_relay
           best_weight_d[c] = select_weight_q;
         end
       end
+
+      // Commit phase 2 over a phase 1 without a solution, leaving the phase-1 best alone
+      if (select_q.valid && select_q.ctx == c[0] && select_q.corr) begin
+        select_swap[c] = !has_best_q[c];
+        has_best_d[c] = has_best_q[c];
+        committed_d[c] = committed_q[c];
+        best_weight_d[c] = best_weight_q[c];
+      end
+
       if (select_swap[c]) begin
         best_ptr_d[c] = !best_ptr_q[c];
       end
@@ -525,6 +608,7 @@ module kao_relay
       best_weight_q <= '0;
       solve_done_q <= 1'b0;
       solve_done_ctx_q <= 1'b0;
+      solve_corr_q <= 1'b0;
     end else begin
       best_ptr_q <= best_ptr_d;
       has_best_q <= has_best_d;
@@ -533,11 +617,13 @@ module kao_relay
       best_weight_q <= best_weight_d;
       solve_done_q <= select_q.valid;
       solve_done_ctx_q <= select_q.ctx;
+      solve_corr_q <= select_q.valid && select_q.corr && select_swap[select_q.ctx];
     end
   end
 
   assign solve_done_o = solve_done_q;
   assign solve_done_ctx_o = solve_done_ctx_q;
+  assign solve_corr_o = solve_corr_q;
 
   // Serve the committed read port
   logic read_valid_q;
@@ -618,12 +704,13 @@ module kao_relay
     end
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CheckPrior,
     CheckStrength,
     CheckStore
   } check_e;
-  localparam int unsigned Checks = 3;
+  localparam int unsigned BaseChecks = 3;
+  localparam int unsigned Checks = BaseChecks + CorrChecks;
 
   logic [Checks-1:0] word_read;
   logic [Checks-1:0] word_bad;
@@ -647,6 +734,13 @@ module kao_relay
     word_store[CheckPrior] = StorePrior;
     word_store[CheckStrength] = StoreStrength;
     word_store[CheckStore] = StoreBest;
+    for (int unsigned index = 0; index < CorrChecks; index++) begin
+      word_read[BaseChecks+index] = corr_read[index];
+      word_bad[BaseChecks+index] = corr_bad[index];
+      word_fixed[BaseChecks+index] = corr_fixed[index];
+      word_addr[BaseChecks+index] = corr_addr[index];
+      word_store[BaseChecks+index] = corr_store[index];
+    end
     word_bad &= word_read;
     word_fixed &= word_read & ~word_bad;
   end
@@ -677,7 +771,7 @@ module kao_relay
     store_err_d = '0;
     for (int unsigned c = 0; c < Contexts; c++) begin
       store_err_d[c] = (word_bad[CheckPrior] && prior_ctx_q == c[0]) ||
-          (word_bad[CheckStrength] && strength_ctx_q == c[0]);
+          (word_bad[CheckStrength] && strength_ctx_q == c[0]) || corr_store_err[c];
     end
   end
 
@@ -698,7 +792,7 @@ module kao_relay
   logic [3:0] access_d, access_q;
 
   always_comb begin
-    access_d = 4'(prior_req) + 4'(strength_req);
+    access_d = 4'(prior_req) + 4'(strength_req) + 4'(corr_access);
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < Stores; k++) begin
         access_d = access_d + 4'(store_req[c][k]);
@@ -842,6 +936,8 @@ module kao_relay
     // Check that the write of stage 3 lands before a swap or read of the context
     `KAO_ASSERT_NEVER(SwapDuringWrite, select_swap[c] && |write_store_q[c])
     `KAO_ASSERT_NEVER(ReadDuringWrite, rd_i && rd_ctx_i == 1'(c) && |write_store_q[c])
+    `KAO_ASSERT_NEVER(CorrReadDuringWrite, corr_best_rd[c] && |write_store_q[c])
+    `KAO_ASSERT_NEVER(CorrReadMeetsCommit, corr_best_rd[c] && rd_i && rd_ctx_i == 1'(c))
 
     // Check that kao_commit reads a context only once its committed set exists
     `KAO_ASSERT(ReadCommitted, rd_i && rd_ctx_i == 1'(c) |-> committed_q[c])

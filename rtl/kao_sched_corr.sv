@@ -53,8 +53,12 @@ module kao_sched_corr
   mark_t [Contexts-1:0] committed_q, committed_d;
 
   // Find the partner window and the rounds both windows hold
-  logic [Contexts-1:0][  WinRoundW:0] partner_rounds;
-  logic [Contexts-1:0][  WinRoundW:0] shared_rounds;
+  logic [Contexts-1:0] partner_exists;
+  logic [Contexts-1:0] partner_done;
+  logic [Contexts-1:0] partner_copy;
+  logic [Contexts-1:0] partner_token;
+  logic [Contexts-1:0][WinRoundW:0] partner_rounds;
+  logic [Contexts-1:0][WinRoundW:0] shared_rounds;
   logic [Contexts-1:0][WinRounds-1:0] shared;
 
   always_comb begin
@@ -66,12 +70,11 @@ module kao_sched_corr
       last_window = last_round_i[other][RoundW-1:2];
       ahead = last_window - window_i[c].index;
 
-      partner_exists_o[c] = !last_valid_i[other] || (!last_empty_i[other] && ahead < WindowHalf);
-      partner_done_o[c] = committed_q[other].valid &&
+      partner_exists[c] = !last_valid_i[other] || (!last_empty_i[other] && ahead < WindowHalf);
+      partner_done[c] = committed_q[other].valid &&
           committed_q[other].index - window_i[c].index < WindowHalf;
-      partner_copy_o[c] = slot_q[c].valid && slot_q[c].copy && slot_q[c].index == window_i[c].index;
-      partner_token_o[c] = slot_q[c].valid && !slot_q[c].copy &&
-          slot_q[c].index == window_i[c].index;
+      partner_copy[c] = slot_q[c].valid && slot_q[c].copy && slot_q[c].index == window_i[c].index;
+      partner_token[c] = slot_q[c].valid && !slot_q[c].copy && slot_q[c].index == window_i[c].index;
       cond_held_o[c] = slot_q[c].valid && slot_q[c].copy;
 
       // Count the rounds of the partner window while its last round is not yet known as 8
@@ -112,7 +115,7 @@ module kao_sched_corr
       end
 
       // Drop a delivery to a window that commits in the same cycle
-      if (xchg_done_i[other] && !partner_done_o[other] && !gone) begin
+      if (xchg_done_i[other] && !partner_done[other] && !gone) begin
         slot_d[c].valid = 1'b1;
         slot_d[c].copy  = xchg_copy_i[other];
         slot_d[c].index = window_i[other].index;
@@ -134,6 +137,23 @@ module kao_sched_corr
     end
   end
 
+  // Register the partner state for the context state machines
+  // The window index compares stay off the next-state logic of kao_sched,
+  // which already holds the path from the last round to the leg cap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partner_exists_o <= '0;
+      partner_done_o   <= '0;
+      partner_copy_o   <= '0;
+      partner_token_o  <= '0;
+    end else begin
+      partner_exists_o <= partner_exists;
+      partner_done_o   <= partner_done;
+      partner_copy_o   <= partner_copy;
+      partner_token_o  <= partner_token;
+    end
+  end
+
   // Request a delivery once the receiving slot is free
   logic [Contexts-1:0] req_q, req_d;
   logic [Contexts-1:0] token_q;
@@ -141,7 +161,7 @@ module kao_sched_corr
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      req_d[c] = deliver_i[c] && partner_exists_o[c] && !partner_done_o[c] &&
+      req_d[c] = deliver_i[c] && partner_exists[c] && !partner_done[c] &&
           !slot_d[!c[0]].valid && !run_i;
     end
   end

@@ -26,6 +26,7 @@ rtl/kao_cnu.sv
 rtl/kao_msg.sv
 rtl/kao_conv.sv
 rtl/kao_adder_tree.sv
+rtl/kao_relay_corr.sv
 rtl/kao_relay.sv
 rtl/kao_commit.sv
 rtl/kao_csr_parser.sv

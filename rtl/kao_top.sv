@@ -414,13 +414,11 @@ module kao_top
   logic corr_leg;
   logic corr_win;
 
-  // Answer every exchange with a token until the conditioning stores are in
-  assign solve_corr = 1'b0;
-  assign xchg_done = xchg_req;
-  assign xchg_copy = '0;
+  logic [Slots-1:0][Lanes-1:0] inj_cond;
+  logic [Slots-1:0][Lanes-1:0] inj_d1;
 
   logic unused_corr;
-  assign unused_corr = ^{xchg_token, xchg_shared, cond_held, corr_leg, corr_win};
+  assign unused_corr = ^{inj_cond, inj_d1, corr_leg, corr_win};
 
   kao_sched u_sched (
     .clk_i               (clk_i),
@@ -557,6 +555,15 @@ module kao_top
     .rd_col_i       (relay_rd_col),
     .rd_data_o      (relay_rd_data),
     .rd_err_o       (relay_rd_err),
+    .xchg_req_i     (xchg_req),
+    .xchg_token_i   (xchg_token),
+    .xchg_shared_i  (xchg_shared),
+    .xchg_done_o    (xchg_done),
+    .xchg_copy_o    (xchg_copy),
+    .cond_held_i    (cond_held),
+    .inj_cond_o     (inj_cond),
+    .inj_d1_o       (inj_d1),
+    .solve_corr_o   (solve_corr),
     .ecc_o          (ecc_report[EccRelay]),
     .store_err_o    (store_err_relay),
     .sram_access_o  (sram_relay)

@@ -23,6 +23,14 @@ module kao_relay_tb;
   ecc_report_t ecc;
   logic [Contexts-1:0] store_err;
   logic [3:0] sram_access;
+  logic [Contexts-1:0] xchg_req;
+  logic [Contexts-1:0] xchg_token;
+  logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
+  logic [Contexts-1:0] xchg_done;
+  logic [Contexts-1:0] xchg_copy;
+  logic [Slots-1:0][Lanes-1:0] inj_cond;
+  logic [Slots-1:0][Lanes-1:0] inj_d1;
+  logic solve_corr;
 
   kao_relay u_dut (
     .clk_i            (clk),
@@ -42,6 +50,15 @@ module kao_relay_tb;
     .rd_col_i         (rd_col),
     .rd_data_o        (rd_data),
     .rd_err_o         (rd_err),
+    .xchg_req_i       (xchg_req),
+    .xchg_token_i     (xchg_token),
+    .xchg_shared_i    (xchg_shared),
+    .xchg_done_o      (xchg_done),
+    .xchg_copy_o      (xchg_copy),
+    .cond_held_i      (2'b00),
+    .inj_cond_o       (inj_cond),
+    .inj_d1_o         (inj_d1),
+    .solve_corr_o     (solve_corr),
     .ecc_o            (ecc),
     .store_err_o      (store_err),
     .sram_access_o    (sram_access)
@@ -137,7 +154,7 @@ module kao_relay_tb;
   endtask
 
   // Issue a pass: beat j at cycle t, hard decisions at t + 2; check stage-1 operands
-  task automatic run_pass(int ctx, beat_kind_e kind, int set, pass_bits_t bits);
+  task automatic run_pass(int ctx, beat_kind_e kind, int set, pass_bits_t bits, bit corr = 1'b0);
     for (int j = 0; j < Cols + 2; j++) begin
       @(negedge clk);
       beat = '0;
@@ -151,6 +168,7 @@ module kao_relay_tb;
         beat.last = j == Cols - 1;
         beat.restart = kind == BeatInject && set >= 0;
         beat.set = SetW'(set < 0 ? 0 : set);
+        beat.corr = corr;
       end
       if (j >= 2 && kind != BeatInject) begin
         hard.valid = 1'b1;
@@ -225,12 +243,15 @@ module kao_relay_tb;
     end
   endfunction
 
+  bit last_solve_corr;
+
   task automatic wait_done(int ctx);
     int waited = 0;
     while (!(solve_done && int'(solve_done_ctx) == ctx) && waited < 50) begin
       @(negedge clk);
       waited++;
     end
+    last_solve_corr = solve_corr;
     check(waited < 50, "solve_done missing");
     $display("ctx %0d pass done after %0d cycles", ctx, waited);
   endtask
@@ -350,6 +371,65 @@ module kao_relay_tb;
       strength[basis][set][col][c] ^= int'(mask[StrengthW*c+:StrengthW]);
   endtask
 
+  // Request one exchange from a context and return its outcome
+  task automatic exchange(int ctx, bit token, logic [WinRounds-1:0] shared, output bit copy,
+                          output int cycles);
+    @(negedge clk);
+    xchg_req[ctx] = 1'b1;
+    xchg_token[ctx] = token;
+    xchg_shared[ctx] = shared;
+    cycles = 0;
+    while (!xchg_done[ctx] && cycles < 40) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(xchg_done[ctx], $sformatf("exchange of ctx %0d never done", ctx));
+    copy = xchg_copy[ctx];
+    @(negedge clk);
+    xchg_req[ctx] = 1'b0;
+    $display("ctx %0d exchange: copy %b after %0d cycles", ctx, copy, cycles);
+  endtask
+
+  // Conditioning word of a receiver column, from the sender's D1 and the partner table
+  function automatic logic [Slots-1:0][Lanes-1:0] expected_cond(int receiver, pass_bits_t sent,
+                                                                int col,
+                                                                logic [WinRounds-1:0] shared);
+    logic [WinRounds-1:0][Lanes-1:0] word;
+    logic [Slots-1:0][Lanes-1:0] slots;
+    word = '0;
+    if (geom[receiver].partner[col].paired) begin
+      word = round_word(1 - receiver, sent, int'(geom[receiver].partner[col].col));
+      for (int q = 0; q < WinRounds; q++) if (!shared[q]) word[q] = '0;
+    end
+    for (int q = 0; q < WinRounds; q++) slots[(q + int'(geom[receiver].col_bank[col])) % Slots] = word[q];
+    return slots;
+  endfunction
+
+  // Inject phase 2 of a context and compare the conditioning and D1 operands
+  task automatic check_phase2(int ctx, pass_bits_t sent, pass_bits_t own,
+                              logic [WinRounds-1:0] shared);
+    for (int j = 0; j < Cols + 1; j++) begin
+      @(negedge clk);
+      beat = '0;
+      if (j < Cols) begin
+        beat.valid = 1'b1;
+        beat.ctx = ctx[0];
+        beat.kind = BeatInject;
+        beat.col = ColW'(j);
+        beat.first = j == 0;
+        beat.last = j == Cols - 1;
+        beat.corr = 1'b1;
+      end
+      if (j >= 1) begin
+        check(inj_cond == expected_cond(ctx, sent, j - 1, shared),
+              $sformatf("conditioning word ctx %0d col %0d", ctx, j - 1));
+        check(inj_d1 == own[j-1], $sformatf("phase-2 D1 word ctx %0d col %0d", ctx, j - 1));
+      end
+    end
+    @(negedge clk);
+    beat = '0;
+  endtask
+
   function automatic int random_bit(int low, int count);
     return low + int'($urandom % unsigned'(count));
   endfunction
@@ -398,6 +478,9 @@ module kao_relay_tb;
     rd = 1'b0;
     rd_ctx = 1'b0;
     rd_col = '0;
+    xchg_req = '0;
+    xchg_token = '0;
+    xchg_shared = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     clear_seen();
@@ -696,6 +779,92 @@ module kao_relay_tb;
     expected.push_back(report(0, 1, StoreBest, 'h03));
     expect_seen("skipped window", expected);
     flip_store(0, 0, 3, store_mask);
+
+    // Pair columns 0 to 7 of X with columns 3 to 10 of Z
+    $display("correlated copy, token and phase-2 operands");
+    for (int j = 0; j < 8; j++) begin
+      geom[0].partner[j].paired = 1'b1;
+      geom[0].partner[j].col = ColW'(j + 3);
+      geom[1].partner[j+3].paired = 1'b1;
+      geom[1].partner[j+3].col = ColW'(j);
+    end
+    @(negedge clk);
+    win_start = 2'b11;
+    @(negedge clk);
+    win_start = '0;
+    pass_a = random_pass(20);
+    pass_b = random_pass(20);
+    run_pass(0, BeatSolve, -1, pass_a);
+    wait_done(0);
+    run_pass(1, BeatSolve, -1, pass_b);
+    wait_done(1);
+    clear_seen();
+    begin
+      bit copy;
+      int cycles;
+      exchange(0, 1'b0, 8'b0111_1110, copy, cycles);
+      check(copy, "X with paired bits sent a token");
+      check(cycles >= Cols, "copy done before its twelve columns");
+      check_phase2(1, pass_a, pass_b, 8'b0111_1110);
+      exchange(1, 1'b0, 8'hff, copy, cycles);
+      check(copy, "Z with paired bits sent a token");
+      check_phase2(0, pass_b, pass_a, 8'hff);
+      expected.delete();
+      expect_seen("clean copies", expected);
+
+      $display("a forced token and a D1 without paired bits send no copy");
+      exchange(0, 1'b1, 8'hff, copy, cycles);
+      check(!copy && cycles <= 2, "forced token");
+      pass_c = random_pass(20);
+      for (int j = 0; j < 8; j++) pass_c[j] = '0;
+      run_pass(0, BeatSolve, -1, pass_c);
+      wait_done(0);
+      exchange(0, 1'b0, 8'hff, copy, cycles);
+      check(copy == !(pass_weight(0, pass_c) < pass_weight(0, pass_a)),
+            "copy decided from a store that is not the best");
+      // Rounds that are not shared hide the paired bits
+      pass_d = random_pass(20);
+      for (int j = 0; j < 8; j++) pass_d[j] = '0;
+      for (int j = 0; j < 8; j++) pass_d[j][int'(geom[0].col_bank[j])] = '1;
+      @(negedge clk);
+      win_start = 2'b01;
+      @(negedge clk);
+      win_start = '0;
+      run_pass(0, BeatSolve, -1, pass_d);
+      wait_done(0);
+      exchange(0, 1'b0, 8'b1111_1110, copy, cycles);
+      check(!copy, "a copy of round 0 bits outside the shared rounds");
+      exchange(0, 1'b0, 8'b0000_0001, copy, cycles);
+      check(copy, "round 0 bits of a shared round sent a token");
+
+      $display("an uncorrectable word in a copy read turns the copy into a token");
+      clear_seen();
+      store_mask = double_mask(2, HardWordW);
+      flip_store(0, int'(u_dut.best_ptr_q[0]), 4, store_mask);
+      exchange(0, 1'b0, 8'hff, copy, cycles);
+      check(!copy, "copy sent after an uncorrectable read");
+      expected.delete();
+      expected.push_back(report(0, 1, StoreBest, 16 * int'(u_dut.best_ptr_q[0]) + 4));
+      expect_seen("copy read double", expected, 1, 0, 0);
+      flip_store(0, int'(u_dut.best_ptr_q[0]), 4, store_mask);
+
+      $display("phase-2 selection: D1 stays over a phase-1 solution, replaces a capture");
+      pass_e = random_pass(10);
+      run_pass(0, BeatSolve, -1, pass_e, 1'b1);
+      wait_done(0);
+      check(!last_solve_corr, "phase 2 selected over a phase-1 solution");
+      check_committed(0, pass_d, 1'b0);
+      @(negedge clk);
+      win_start = 2'b10;
+      @(negedge clk);
+      win_start = '0;
+      run_pass(1, BeatCapture, -1, pass_a);
+      wait_done(1);
+      run_pass(1, BeatSolve, -1, pass_e, 1'b1);
+      wait_done(1);
+      check(last_solve_corr, "phase 2 not selected over a phase 1 without a solution");
+      check_committed(1, pass_e, 1'b0);
+    end
 
     repeat (5) @(negedge clk);
     $display("checks %0d", checks);
