@@ -351,6 +351,11 @@ module kao_relay_tb;
     u_dut.u_strength.flip(unsigned'(basis * 64 + set * 16 + col), mask);
   endtask
 
+  task automatic flip_cond(int ctx, int col, logic [HardRamW-1:0] mask);
+    if (ctx == 0) u_dut.u_corr.g_cond[0].u_store.flip(unsigned'(col), mask);
+    else u_dut.u_corr.g_cond[1].u_store.flip(unsigned'(col), mask);
+  endtask
+
   task automatic flip_store(int ctx, int store, int col, logic [HardRamW-1:0] mask);
     case ({ctx[0], store[0]})
       2'b00: u_dut.g_context[0].g_store[0].u_store.flip(unsigned'(col), mask);
@@ -407,7 +412,8 @@ module kao_relay_tb;
 
   // Inject phase 2 of a context and compare the conditioning and D1 operands
   task automatic check_phase2(int ctx, pass_bits_t sent, pass_bits_t own,
-                              logic [WinRounds-1:0] shared);
+                              logic [WinRounds-1:0] shared, int bad_col = -1,
+                              logic [HardWordW-1:0] bad_mask = '0);
     for (int j = 0; j < Cols + 1; j++) begin
       @(negedge clk);
       beat = '0;
@@ -421,8 +427,14 @@ module kao_relay_tb;
         beat.corr = 1'b1;
       end
       if (j >= 1) begin
-        check(inj_cond == expected_cond(ctx, sent, j - 1, shared),
-              $sformatf("conditioning word ctx %0d col %0d", ctx, j - 1));
+        logic [Slots-1:0][Lanes-1:0] expected;
+        expected = expected_cond(ctx, sent, j - 1, shared);
+        // An uncorrectable word is used as read
+        if (j - 1 == bad_col) begin
+          for (int q = 0; q < WinRounds; q++)
+            expected[(q + int'(geom[ctx].col_bank[j-1])) % Slots] ^= bad_mask[q*Lanes+:Lanes];
+        end
+        check(inj_cond == expected, $sformatf("conditioning word ctx %0d col %0d", ctx, j - 1));
         check(inj_d1 == own[j-1], $sformatf("phase-2 D1 word ctx %0d col %0d", ctx, j - 1));
       end
     end
@@ -847,6 +859,22 @@ module kao_relay_tb;
       expected.push_back(report(0, 1, StoreBest, 16 * int'(u_dut.best_ptr_q[0]) + 4));
       expect_seen("copy read double", expected, 1, 0, 0);
       flip_store(0, int'(u_dut.best_ptr_q[0]), 4, store_mask);
+
+      $display("conditioning-store checks flag the reading context");
+      exchange(0, 1'b0, 8'hff, copy, cycles);
+      check(copy, "clean copy after the read error");
+      clear_seen();
+      store_mask = '0;
+      store_mask[HardWordW+9] = 1'b1;
+      flip_cond(1, 5, store_mask);
+      store_mask = double_mask(3, HardWordW);
+      flip_cond(1, 8, store_mask);
+      check_phase2(1, pass_d, pass_b, 8'hff, 8, store_mask[HardWordW-1:0]);
+      expected.delete();
+      expected.push_back(report(1, 0, StoreCond, 16 + 5));
+      expected.push_back(report(0, 1, StoreCond, 16 + 8));
+      expect_seen("conditioning store", expected, 0, 1, 0);
+      flip_cond(1, 8, store_mask);
 
       $display("phase-2 selection: D1 stays over a phase-1 solution, replaces a capture");
       pass_e = random_pass(10);

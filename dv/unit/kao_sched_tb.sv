@@ -1701,7 +1701,64 @@ module kao_sched_tb;
     offer(1, make_window(8, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
     wait_result(1, result_z);
     check_corr_result(1, result_z, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 0);
-    check(corr_win_pulses == 2, "correlated window pulses at the end");
+    check(corr_win_pulses == 2, "correlated window pulses");
+
+    $display("test 21: both cuts in one cycle of the partner wait");
+    params.leg_cap[0] = CapW'(6);
+    set_plan(0, 0, -1, -1);
+    set_plan(1, 5, 0, -1);
+    plan_exchange(0, 1'b1, 2, 1'b0, 8'hff, 1'b0, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    fork
+      offer(0, make_window(9, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(9, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        wait (xchg_copies[0] == 5);
+        repeat (2) @(negedge clk);
+        deadline_hit[0] = 1'b1;
+        deadline_from[0] = longint'(cycle);
+        watermark_hit = 1'b1;
+        watermark_from = longint'(cycle);
+        wait (results[0].size() != 0);
+        @(negedge clk);
+        deadline_hit[0] = 1'b0;
+        deadline_from[0] = -1;
+        watermark_hit = 1'b0;
+        watermark_from = -1;
+      end
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 1, 1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 0);
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 7, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    params.leg_cap[0] = CapW'(3);
+
+    $display("test 22: the watermark cuts phase 2 at an iteration boundary");
+    set_plan(0, 0, -1, -1);
+    set_plan(1, 0, -1, -1);
+    plan_exchange(0, 1'b0, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b0, 8'hff, 1'b0, 1'b0);
+    fork
+      offer(0, make_window(10, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(10, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        wait (corr_legs_seen[0] == 1 && iteration_seen[0] == 2);
+        @(negedge clk);
+        watermark_hit = 1'b1;
+        watermark_from = longint'(cycle);
+        wait (results[0].size() != 0);
+        @(negedge clk);
+        watermark_hit = 1'b0;
+        watermark_from = -1;
+      end
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 1 + leg_iterations[0][1], 2, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0,
+                      1);
+    check(leg_iterations[0][1] >= 2 && leg_iterations[0][1] < int'(params.corr_cap),
+          "watermark did not cut phase 2 before its cap");
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
     params.corr_mode = 1'b0;
 
     repeat (40) @(posedge clk);
