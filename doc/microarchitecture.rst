@@ -464,7 +464,7 @@ Phase 1 runs as a window runs with the mode clear. Where kao_sched would enter i
 
 In every cycle of ``PhaseDeliver`` (while a delivery is due) and of ``PhasePartner``, a set ``deadline_hit_i`` or ``watermark_hit_i`` ends the window with D1. The flag of each cut that is set in that cycle is ORed into the flags of phase 1. A window cut before its ``xchg_done`` withdraws its request, so its partner receives nothing. The engine clock enable does not count a window in either wait, so the engine clock can stop while both contexts wait.
 
-Phase 2 starts from ``PhasePartner`` by loading the context as for a new leg: the leg count is incremented, the iteration counts and the cut flags are cleared, and the cap is ``params.corr_cap``. Its injection pass carries ``beat.corr`` with ``restart``, ``set`` and ``fallback`` clear. Because the leg index is not 0, the deadline and the watermark cut it at an iteration boundary as they cut a restart leg, also before its first iteration. A converged phase 2 issues a solution pass with ``beat.corr`` set. kao_relay answers that pass with ``solve_done`` and ``solve_corr``, and the context takes ``solve_corr`` as its CORRELATED bit. A window with that bit set enters its result with converged set and unconverged clear. The phase-2 leg never becomes a fallback.
+Phase 2 starts from ``PhasePartner`` by loading the context as for a new leg: the leg count is incremented, the iteration counts and the cut marks of the leg are cleared (the flags of phase 1 stay), and the cap is ``params.corr_cap``. Its injection pass carries ``beat.corr`` with ``restart``, ``set`` and ``fallback`` clear. Because the leg index is not 0, the deadline and the watermark cut it at an iteration boundary as they cut a restart leg, also before its first iteration. A converged phase 2 issues a solution pass with ``beat.corr`` set. kao_relay answers that pass with ``solve_done`` and ``solve_corr``, and the context takes ``solve_corr`` as its CORRELATED bit. A window with that bit set enters its result with converged set and unconverged clear. The phase-2 leg never becomes a fallback.
 
 Exchange bookkeeping
 ~~~~~~~~~~~~~~~~~~~~
@@ -541,7 +541,7 @@ A copy takes one receiver column per cycle, in column order 0 to 11. For a paire
 Phase-2 reads
 ~~~~~~~~~~~~~
 
-Every beat of a phase-2 pass reads word ``beat.col`` of the context's own conditioning store in stage 0, and every beat of the phase-2 injection pass also reads the same column of its best store (D1). Both words are corrected in stage 1 and turned into slot order with ``col_bank``, as ``inj_cond_o`` and ``inj_d1_o``. No stage is added between issue and write-back, so W and the 96-cycle iteration are unchanged.
+Every beat of a phase-2 pass reads word ``beat.col`` of the context's own conditioning store in stage 0, and every beat of the phase-2 injection pass also reads the same column of its best store (D1). Both words are corrected in stage 1 and turned into slot order with ``col_bank``, as ``inj_cond_o`` for the ``Lambda'`` select of kao_post and ``inj_d1_o`` for the sum of ``W1'``. Both outputs are zero outside phase-2 passes. No stage is added between issue and write-back, so W and the 96-cycle iteration are unchanged. Note that kao_post has no ``inj_cond_i`` input in this RTL, so kao_top leaves both outputs open and phase 2 injects ``Lambda`` everywhere.
 
 The window commits the phase-2 decision when phase 2 converged and either phase 1 found no solution or ``W2 < W1'``. Both weights are taken under ``Lambda'``, which needs ``Lambda1`` beside ``Lambda`` in the prior word. The prior table of this RTL does not hold ``Lambda1`` yet, so kao_relay selects phase 2 only when phase 1 found no solution, and otherwise keeps D1.
 
