@@ -127,7 +127,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``cascade_stream``
      - A generated 2,500-round [[72,12,6]] stream at p = 0.3 % in memory basis X, in the operating mode. Besides the model check, no basis may have more than 3 unconverged windows in a row
    * - ``cfg_settle_late``, ``cfg_settle_reload``
-     - Images whose base tables fill the top positions of every beat, with a 4-beat row 1 in Z, so the last table write is word 550. The host memory holds that word for 400 cycles and then serves one beat per cycle. ``cfg_settle_late`` polls CFG_STATUS back to back after a reset and writes RUN in the next access. ``cfg_settle_reload`` then loads ``late_geometry`` (Z of 5 x 7 in place of 8 x 8) without a reset, with RUN written every third cycle until the block enters RUNNING, and loads ``late_tables`` again. RUNNING must not start before the CRC word is taken, and every frame beat must match the model
+     - Images whose base tables fill the top positions of every beat, with a 4-beat row 1 in Z, so the last table write is word 647. The host memory holds that word for 400 cycles and then serves one beat per cycle. ``cfg_settle_late`` polls CFG_STATUS back to back after a reset and writes RUN in the next access. ``cfg_settle_reload`` then loads ``late_geometry`` (Z of 5 x 7 in place of 8 x 8) without a reset, with RUN written every third cycle until the block enters RUNNING, and loads ``late_tables`` again. RUNNING must not start before the CRC word is taken, and every frame beat must match the model
    * - ``debug_pair``
      - The [[72,12,6]] image of ``all_zero`` with its X section copied over Z, and a stream with the same measurement words in both bases and single faults on the columns of the code's entries from round 8 on. Window 0 is skipped in both bases, so every later window holding 8 rounds decodes alike in both and the two commit within a few cycles. The status beats of the two bases must be equal, the last beats issued for a window in the two contexts at most 16 cycles apart (issue probe), and their TLAST beats at most two debug windows apart. The case runs once in debug mode and once with DEBUG toggled before the last round of each window is sent, every beat compared with the model in the mode of its window
    * - ``debug_last_deadline``
@@ -184,8 +184,12 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, which must read 3,420. The readout beat is taken 613 cycles after the first beat of the last syndrome round, the latest that the interface chapter allows, so both last windows of Z run to their deadlines. The case runs in debug mode and in the operating mode. Every window's TLAST must come within 4,264 cycles of the arrival of its last round at the ports, and CNT_MAX_LATENCY must be at most 4,264 and agree with the largest TLAST latency from the deadline reference (at most 2 cycles above it, and at most 32 cycles below it, 234 in debug mode)
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
+   * - ``corr_bb72``, ``corr_bb72_quiet``, ``corr_bb72_z``, ``corr_hgp``, ``corr_hgp_z``, ``corr_bb72_op``
+     - The correlated cases of ``gen_cases.py`` (Y-correlated noise, a phase-2 cap of 10) in debug mode, and ``corr_bb72`` in the operating mode. For every window that no cut touched, in either basis, the end of correlated mode that the model read from the beats must be the one that the NumPy decoder wrote into the case notes (``phase2_x`` and ``phase2_z``). Between them the cases give a lower weight, a rescue after a phase 1 without a solution, a phase 2 that reaches its cap, one without a lower weight, and tokens from an all-zero partner, from a D1 with no set paired column and from paired bits outside the shared rounds, and a window without a partner
+   * - ``corr_deadline``, ``corr_watermark``
+     - ``corr_bb72`` at a DEADLINE of 600 cycles, and at a FIFO_WMARK of 0. At least one cut of that kind must end a phase 2 or keep one from starting, in the window itself or in its partner
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 82 top-level entries above (81 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 90 top-level entries above (89 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +230,7 @@ The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testb
      - kao_window with kao_window_patch, kao_window_store, kao_ingress and kao_shift, with FIFO flips and the ``store_err`` flag of every window
    * - ``csr``
      - kao_csr_tb
-     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report. The store error counters, ECC_LOG and the interrupts ECC_CORR and STORE_ERR are checked against the rules of the register map, computed in the test, for directed and random reports of all five units in IDLE, LOADING and RUNNING
+     - kao_csr with kao_csr_parser, kao_csr_checker and kao_csr_loader, with a model of the steering's settled report. Random version-2 images, with and without correlated mode, are loaded whole and with one change each, and every verdict, the parameters, the geometry with its partner tables, the base table and the table write stream are compared with a reference check written in the test from the image chapter. Directed images reach every code from 1 to 16, including the phase-2 cap, the iteration sum of 511 and 512, PARTNER in both sections ahead of PAIRING and of a later GEOMETRY fault, four kinds of pairs that are not mutual, and partner and geometry faults that pass with the mode clear. The store error counters, ECC_LOG and the interrupts ECC_CORR and STORE_ERR are checked against the rules of the register map, computed in the test, for directed and random reports of all five units in IDLE, LOADING and RUNNING. CNT_CORR_LEGS and CNT_CORR_WINS are checked against the pulses and results that the test drives
    * - ``csr_settle``
      - kao_csr_settle_tb
      - The settle phase of kao_csr_loader against kao_sched_steer, with the steering and the lane fill held from the testbench
@@ -257,6 +261,49 @@ The store tests flip bits of a RAM word with the ``flip_bit`` backdoor of the RA
 A corrected error must leave every beat equal to the model's run without the flip. For a window flagged STORE_ERR the model takes the committed bits from the correction beats and the iteration and leg counts from the status beat, so detected errors are tested in debug mode. It checks that the flags are those of a flagged window (unconverged and not converged, skipped only with an all-zero syndrome, escalated exactly when the ring is on), that the committed bits lie on existing columns and lanes, and that each frame update follows from the committed bits and the observable masks, either as loaded or with the flip. The window then forwards its residual like any unconverged window that is not final, so the next window's patched syndrome, its decode and its escalation record are compared with a model that has taken the adopted bits. A test declares which windows read the failing word. A flag on any other window, or a missing flag on a window that must carry it, fails the test. A double error made of two check bits of one segment leaves the data as written, so the windows decode the syndrome that the model expects.
 
 Every store test also checks the error log and its clear, IRQ_STATUS.ECC_CORR and STORE_ERR with their enables and the level output, and the count of flagged windows.
+
+Correlated mode
+~~~~~~~~~~~~~~~
+
+Window ``k`` of one basis needs the first decision (D1) of window ``k`` of the other basis for its phase 2. When the partner's status beat has not arrived yet, the model runs the partner's phase 1 ahead from the partner's predicted window ``k - 1``, and checks later that the partner's own beats give the same copy. In correlated mode the scoreboard therefore holds a window whose partner cannot be resolved yet (its rounds are not in, or its window ``k - 1`` is not predicted) and compares it as soon as it can. A window still held at the end of the run fails the test.
+
+The model reads from each status beat whether phase 2 ran, in the order below:
+
+* Legs one above the natural count of phase 1 mean that phase 2 started. A phase 2 is accepted only when the rules of the decoding chapter allow it, and a cut flag then needs an iteration count inside the natural run of phase 2.
+* A cut flag with exactly the natural counts of phase 1 is a cut after phase 1, while the window waits for its partner or is about to commit.
+* Any other cut flag is a cut inside phase 1, checked as with the mode clear. A watermark flag on a deadline cut inside leg 0 is accepted in correlated mode, because the check after phase 1 can add it.
+* A window that received a copy but ran no phase 2 and carries no cut must have a partner with a cut flag and no phase 2 of its own. The check waits for the partner when needed, and one still open at the end of the run fails the test.
+
+Every window gets one reason for no phase 2 or one end of phase 2. You can read them with ``no_phase2_reason`` and ``phase2_outcome`` of the model, and the cover points count them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Meaning
+   * - ``Phase2Lower``
+     - Phase 2 converged below W1' and its decision was committed (CORRELATED)
+   * - ``Phase2NotLower``
+     - Phase 2 converged without a lower weight, and D1 was committed
+   * - ``Phase2Rescue``
+     - Phase 1 found no solution and phase 2 converged (CORRELATED)
+   * - ``Phase2Cap``
+     - Phase 2 ran ``corr_cap`` iterations without converging
+   * - ``Phase2Cut``
+     - A cut ended phase 2
+   * - ``NoPhase2ModeClear``, ``NoPhase2AllZero``, ``NoPhase2StoreErr``
+     - Mode clear, the window was all-zero, or the window was flagged STORE_ERR
+   * - ``NoPhase2TokenAllZero``, ``NoPhase2TokenNoPaired``, ``NoPhase2TokenStoreErr``
+     - A token came from an all-zero partner, from a D1 with no set paired column in a shared round, or from a partner flagged STORE_ERR
+   * - ``NoPhase2NoPartner``
+     - Window ``k`` of the other basis does not exist
+   * - ``NoPhase2Watermark``, ``NoPhase2Deadline``, ``NoPhase2BothCuts``, ``NoPhase2PartnerCut``
+     - A copy came, but a cut of the window itself or of its partner kept phase 2 from starting
+
+CNT_CORR_WINS must equal the count of CORRELATED status beats and the model's count. CNT_CORR_LEGS must lie between the model's count of phase-2 legs and that count plus the number of decoded windows flagged STORE_ERR, because the model cannot tell whether a flagged window started phase 2. The natural counts that ``model_check`` prints include a phase 2 that the rules allow, and a natural phase 2 that converged counts as one more solution, as in the NumPy decoder.
+
+``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
 
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -320,6 +367,7 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
 * FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules and the three rules of the last-round flag, every image error code,
 * an escalation record written, dropped for a full queue and for a full ring, and a write error,
+* every end of phase 2 and every reason for no phase 2 in correlated mode, as the model reads them from the beats (``u_cov_corr``, bound in kao_top and fed from the scoreboard),
 * a corrected read in each SECDED store (detector FIFO, solution stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included. A solution-store report always names the best store, so the candidate store has no cover point of its own.
 
 The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
@@ -1119,7 +1167,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The testbench's check of forwarded residuals takes the patched detectors of a window's first round from the reference model, and the check that a converged window's correction reproduces its syndrome takes the forwarded residual of the window before from the model. Both compare the rest against the correction beats and the code alone. ``model_check`` in ``make test-unit`` compares the model's forwards with those of the second decoder in NumPy, but only on the committed cases of ``dv/tests/cases``, not on the streams generated at test time.
 * Concurrent assertions that use ``$past`` or ``|=>`` in the gated engine clock domain misfired in Verilator across gated-off periods and resets, although the outputs were correct. Those checks are written with shadow flops on the module's own clock and reset instead.
 * The port checks ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, and fire if a test withdraws TVALID on purpose.
-* The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 481 cycles after the last table write (word 550), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. ``cfg_settle_late`` and ``cfg_settle_reload`` see ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after that word, so they would pass with the hold removed. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
+* The settle hold of CFG_DONE is shown only by the kao_csr unit test. At the top level the image format fixes the word of every field and the image arrives in order on one read ID, so the CRC word comes at least 578 cycles after the last table write (word 647), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. With version-1 images, where the gap was 481 words, ``cfg_settle_late`` and ``cfg_settle_reload`` saw ``irq_o`` 488 cycles and RUNNING 489 to 491 cycles after the last table write, so they would pass with the hold removed. These figures have not been measured again with version-2 images. No image can leave a lane fill running in the settle phase, so the unit test reaches that case only by forcing the parser's flag. It also holds ``tables_settled`` low for longer than the steering takes after an update, to stand for a slower derivation. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. ``store_err_msg`` accepts a missing flag on a window whose flipped message was read by an iteration that the model's leg 0 does not run, because such a read may or may not flag the window. ``ecc_prior`` does not show a failed prior correction. With the correction output of kao_secded_dec bypassed in a scratch copy, ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs`` and ``ecc_solution`` failed on a beat that differed from the model, but ``ecc_prior`` passed, because the flipped prior (23 read as 55 in lane 0 of column 2, in the leg-0 injection of X window 2) changes no beat of the run.
@@ -1128,5 +1176,8 @@ This list holds every missed target, every check that was not run or did not fin
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
+* The RTL of correlated mode is not on the branch that holds its tests, so the eight ``corr_`` tests fail and are listed in ``dv/known_issues.txt``. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
+* When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
 * ``store_err_line_post`` and ``store_err_line_msg`` cannot follow the line index, so they check only a lower bound of CNT_ECC_UNCORR and allow, but do not require, a flag on the windows with beats in flight. Their restore takes the write ports of the line-store wrappers to tell which words were rewritten during the flip.

@@ -126,6 +126,7 @@ module kao_top
   basis_e arrive_basis;
   logic [RoundW-1:0] arrive_round;
   logic [Bases-1:0] last_valid;
+  logic corr_leg;
   logic [Bases-1:0] last_empty;
   logic [Bases-1:0][RoundW-1:0] last_round;
   logic readout;
@@ -308,6 +309,7 @@ module kao_top
     .escalation_i    (escalation),
     .esc_drop_i      (esc_drop),
     .sram_access_i   (sram_access),
+    .corr_leg_i      (corr_leg),
     .ecc_i           (ecc_report),
     .irq_o           (irq_o)
   );
@@ -411,14 +413,13 @@ module kao_top
   logic [Contexts-1:0] xchg_done;
   logic [Contexts-1:0] xchg_copy;
   logic [Contexts-1:0] cond_held;
-  logic corr_leg;
   logic corr_win;
 
   logic [Slots-1:0][Lanes-1:0] inj_cond;
   logic [Slots-1:0][Lanes-1:0] inj_d1;
 
   logic unused_corr;
-  assign unused_corr = ^{inj_cond, inj_d1, corr_leg, corr_win};
+  assign unused_corr = ^{inj_cond, inj_d1, corr_win};
 
   kao_sched u_sched (
     .clk_i               (clk_i),
