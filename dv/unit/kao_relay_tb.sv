@@ -124,10 +124,13 @@ module kao_relay_tb;
           cfg_write.col = ColW'(j);
           cfg_write.word = 4'(w);
           cfg_write.last = w == PriorWordsPerCol - 1;
+          // Load Lambda1 in words 8 to 15 too, which the prior table does not keep yet
           for (int k = 0; k < 8; k++) begin
-            prior[b][j][8*w+k] = $urandom % 64;
+            int value;
+            value = $urandom % 64;
+            if (w < 8) prior[b][j][8*w+k] = value;
             // upper two bits of every byte are ignored
-            cfg_write.data[8*k+:8] = 8'(prior[b][j][8*w+k]) | 8'(($urandom % 4) << 6);
+            cfg_write.data[8*k+:8] = 8'(value) | 8'(($urandom % 4) << 6);
           end
         end
         for (int set = 0; set < StrengthSets; set++) begin
