@@ -19,6 +19,7 @@ module kao_relay
 
     // Injection operands, stage 1
     output logic [   PriorWordW-1:0] inj_prior_o,
+    output logic [   PriorWordW-1:0] inj_prior1_o,
     output logic [StrengthWordW-1:0] inj_strength_o,
 
     // Hard decisions of pass beats, stage 2
@@ -41,7 +42,6 @@ module kao_relay
     output logic [Contexts-1:0]                xchg_copy_o,
     input  logic [Contexts-1:0]                cond_held_i,
     output logic [Slots-1:0][Lanes-1:0]        inj_cond_o,
-    output logic [Slots-1:0][Lanes-1:0]        inj_d1_o,
     output logic                               solve_corr_o,
 
     // Store checks
@@ -62,19 +62,20 @@ module kao_relay
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
   localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
+  localparam int unsigned PriorHalfWords = PriorWordsPerCol / 2;
   localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
-  localparam int unsigned PriorCheckW = secded_check_width(PriorWordW, EccSegmentW);
+  localparam int unsigned PriorCheckW = secded_check_width(PriorPairWordW, EccSegmentW);
   localparam int unsigned StrengthCheckW = secded_check_width(StrengthWordW, EccSegmentW);
   localparam int unsigned HardCheckW = secded_check_width(HardWordW, EccSegmentW);
-  localparam int unsigned PriorSegments = (PriorWordW + EccSegmentW - 1) / EccSegmentW;
+  localparam int unsigned PriorSegments = (PriorPairWordW + EccSegmentW - 1) / EccSegmentW;
   localparam int unsigned StrengthSegments = (StrengthWordW + EccSegmentW - 1) / EccSegmentW;
   localparam int unsigned HardSegments = (HardWordW + EccSegmentW - 1) / EccSegmentW;
-  localparam int unsigned PriorRamW = PriorWordW + PriorCheckW;
+  localparam int unsigned PriorRamW = PriorPairWordW + PriorCheckW;
   localparam int unsigned StrengthRamW = StrengthWordW + StrengthCheckW;
   localparam int unsigned HardRamW = HardWordW + HardCheckW;
 
   // Assemble each table line before writing it
-  logic [PriorWordW-1:0] prior_line_q, prior_line_d;
+  logic [PriorPairWordW-1:0] prior_line_q, prior_line_d;
   logic [StrengthWordW-1:0] strength_line_q, strength_line_d;
   logic prior_write_d, prior_write_q;
   logic strength_write_d, strength_write_q;
@@ -91,12 +92,15 @@ module kao_relay
 
     // Keep only the lanes that exist, because a reduced-lane build still loads a 64-lane image
     if (cfg_write_i.valid && cfg_write_i.table_id == TablePrior) begin
-      // Take lane 8w + b from the low six bits of byte b of word w
-      for (int unsigned word = 0; word < PriorWordsPerCol; word++) begin
-        for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
-          if (cfg_write_i.word == 4'(word) && word * LanesPerPriorWord + b < Lanes) begin
-            prior_line_d[(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
-                cfg_write_i.data[b*PriorByteW+:PriorW];
+      // Take lane 8w + b of Lambda from word w and of Lambda1 from word 8 + w
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned word = 0; word < PriorHalfWords; word++) begin
+          for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
+            if (cfg_write_i.word == 4'(half * PriorHalfWords + word) &&
+                word * LanesPerPriorWord + b < Lanes) begin
+              prior_line_d[half*PriorWordW+(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
+                  cfg_write_i.data[b*PriorByteW+:PriorW];
+            end
           end
         end
       end
@@ -143,7 +147,7 @@ module kao_relay
   logic [StrengthCheckW-1:0] strength_check;
 
   kao_secded_enc #(
-      .DataWidth(PriorWordW)
+      .DataWidth(PriorPairWordW)
   ) u_prior_enc (
       .data_i (prior_line_q),
       .check_o(prior_check)
@@ -202,7 +206,7 @@ module kao_relay
   // The decoder sits between the macro output and the injection operand
   // registers of kao_post. Injection takes the words in stage 1, so a stage
   // of its own here would lengthen every beat.
-  logic [PriorWordW-1:0] prior_word;
+  logic [PriorPairWordW-1:0] prior_word;
   logic [StrengthWordW-1:0] strength_word;
   logic [PriorSegments-1:0] prior_corrected;
   logic [PriorSegments-1:0] prior_uncorrectable;
@@ -210,10 +214,10 @@ module kao_relay
   logic [StrengthSegments-1:0] strength_uncorrectable;
 
   kao_secded_dec #(
-      .DataWidth(PriorWordW)
+      .DataWidth(PriorPairWordW)
   ) u_prior_dec (
-      .data_i         (prior_rdata[PriorWordW-1:0]),
-      .check_i        (prior_rdata[PriorRamW-1:PriorWordW]),
+      .data_i         (prior_rdata[PriorPairWordW-1:0]),
+      .check_i        (prior_rdata[PriorRamW-1:PriorPairWordW]),
       .data_o         (prior_word),
       .corrected_o    (prior_corrected),
       .uncorrectable_o(prior_uncorrectable)
@@ -229,7 +233,8 @@ module kao_relay
       .uncorrectable_o(strength_uncorrectable)
   );
 
-  assign inj_prior_o = prior_word;
+  assign inj_prior_o = prior_word[PriorWordW-1:0];
+  assign inj_prior1_o = prior_word[PriorPairWordW-1:PriorWordW];
   assign inj_strength_o = strength_word;
 
   // Keep the priors of solution and capture beats for stage 2
@@ -243,7 +248,7 @@ module kao_relay
     end else begin
       hard_pass_s1_q <= pass_beat && beat_i.kind != BeatInject;
       if (hard_pass_s1_q) begin
-        prior_s2_q <= prior_word;
+        prior_s2_q <= prior_word[PriorWordW-1:0];
       end
     end
   end
@@ -367,6 +372,7 @@ module kao_relay
   end
 
   // Conditioning stores, the copy and the phase-2 reads
+  logic [Slots-1:0][Lanes-1:0] inj_d1;
   localparam int unsigned CorrChecks = 1 + Contexts;
   logic [CorrChecks-1:0] corr_read;
   logic [CorrChecks-1:0] corr_bad;
@@ -394,7 +400,7 @@ module kao_relay
       .best_rd_col_o (corr_best_col),
       .store_rdata_i (store_rdata),
       .inj_cond_o    (inj_cond_o),
-      .inj_d1_o      (inj_d1_o),
+      .inj_d1_o      (inj_d1),
       .check_read_o  (corr_read),
       .check_bad_o   (corr_bad),
       .check_fixed_o (corr_fixed),
@@ -411,6 +417,7 @@ module kao_relay
     logic capture;
     logic fallback;
     logic corr;
+    logic w1;
     logic last;
   } weight_tag_t;
 
@@ -429,7 +436,60 @@ module kao_relay
     end
   end
 
+  // Weigh D1 under Lambda' in the phase-2 injection pass
+  // Its beats send no hard decisions, so D1 from the best store takes their place in
+  // stage 2, and the pass sum is kept as W1' instead of reaching a selection.
+  logic w1_s1_q, w1_s2_q;
+  logic w1_last_s1_q, w1_last_s2_q;
+  logic w1_ctx_s1_q, w1_ctx_s2_q;
+  logic [PriorWordW-1:0] prior_corr_s2_q;
+  logic [PriorWordW-1:0] prior1_s2_q;
+  logic [Slots-1:0][Lanes-1:0] cond_s2_q;
+  logic [Slots-1:0][Lanes-1:0] d1_s2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w1_s1_q <= 1'b0;
+      w1_s2_q <= 1'b0;
+      w1_last_s1_q <= 1'b0;
+      w1_last_s2_q <= 1'b0;
+      w1_ctx_s1_q <= 1'b0;
+      w1_ctx_s2_q <= 1'b0;
+      prior_corr_s2_q <= '0;
+      prior1_s2_q <= '0;
+      cond_s2_q <= '0;
+      d1_s2_q <= '0;
+    end else begin
+      w1_s1_q <= pass_beat && beat_i.corr && beat_i.kind == BeatInject;
+      w1_s2_q <= w1_s1_q;
+      w1_last_s1_q <= beat_i.last;
+      w1_last_s2_q <= w1_last_s1_q;
+      w1_ctx_s1_q <= beat_i.ctx;
+      w1_ctx_s2_q <= w1_ctx_s1_q;
+      cond_s2_q <= corr_s1_q ? inj_cond_o : '0;
+      d1_s2_q <= w1_s1_q ? inj_d1 : '0;
+      if (corr_s1_q) begin
+        prior_corr_s2_q <= prior_word[PriorWordW-1:0];
+        prior1_s2_q <= prior_word[PriorPairWordW-1:PriorWordW];
+      end
+    end
+  end
+
+  // Split the bits of a beat by their conditioning bit, Lambda1 where it is set
+  logic weight_valid;
+  logic [Slots-1:0][Lanes-1:0] weight_bits;
+  logic [Slots-1:0][Lanes-1:0] weight_bits_lambda;
+  logic [Slots-1:0][Lanes-1:0] weight_bits_lambda1;
+  logic [PriorWordW-1:0] weight_prior;
+
+  assign weight_valid = hard_i.valid || w1_s2_q;
+  assign weight_bits = w1_s2_q ? d1_s2_q : hard_i.bits;
+  assign weight_bits_lambda = weight_bits & ~cond_s2_q;
+  assign weight_bits_lambda1 = weight_bits & cond_s2_q;
+  assign weight_prior = w1_s2_q ? prior_corr_s2_q : prior_s2_q;
+
   logic [WeightW-1:0] beat_weight;
+  logic [WeightW-1:0] beat_weight1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,12 +497,13 @@ module kao_relay
       tag_s4_q <= '0;
       tag_s5_q <= '0;
     end else begin
-      tag_s3_q.valid <= hard_i.valid;
-      tag_s3_q.ctx <= hard_i.ctx;
-      tag_s3_q.capture <= hard_i.kind == BeatCapture;
-      tag_s3_q.fallback <= hard_i.kind == BeatInject;
+      tag_s3_q.valid <= weight_valid;
+      tag_s3_q.ctx <= w1_s2_q ? w1_ctx_s2_q : hard_i.ctx;
+      tag_s3_q.capture <= hard_i.valid && hard_i.kind == BeatCapture;
+      tag_s3_q.fallback <= hard_i.valid && hard_i.kind == BeatInject;
       tag_s3_q.corr <= corr_s2_q;
-      tag_s3_q.last <= hard_i.last;
+      tag_s3_q.w1 <= w1_s2_q;
+      tag_s3_q.last <= w1_s2_q ? w1_last_s2_q : hard_i.last;
       tag_s4_q <= tag_s3_q;
       tag_s5_q <= tag_s4_q;
     end
@@ -452,10 +513,19 @@ module kao_relay
   kao_relay_weight u_weight (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (hard_i.valid),
-      .bits_i  (hard_i.bits),
-      .prior_i (prior_s2_q),
+      .valid_i (weight_valid),
+      .bits_i  (weight_bits_lambda),
+      .prior_i (weight_prior),
       .weight_o(beat_weight)
+  );
+
+  kao_relay_weight u_weight1 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (weight_valid),
+      .bits_i  (weight_bits_lambda1),
+      .prior_i (prior1_s2_q),
+      .weight_o(beat_weight1)
   );
 
   // Accumulate over the pass in stage 5
@@ -463,21 +533,26 @@ module kao_relay
   logic [WeightW-1:0] pass_weight;
   weight_tag_t select_q;
   logic [WeightW-1:0] select_weight_q;
+  logic [Contexts-1:0][WeightW-1:0] w1_weight_q;
 
-  assign pass_weight = weight_acc_q + beat_weight;
+  assign pass_weight = weight_acc_q + beat_weight + beat_weight1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weight_acc_q <= '0;
       select_q <= '0;
       select_weight_q <= '0;
+      w1_weight_q <= '0;
     end else begin
       select_q <= '0;
       if (tag_s5_q.valid) begin
         weight_acc_q <= tag_s5_q.last ? '0 : pass_weight;
-        if (tag_s5_q.last) begin
+        if (tag_s5_q.last && !tag_s5_q.w1) begin
           select_q <= tag_s5_q;
           select_weight_q <= pass_weight;
+        end
+        if (tag_s5_q.last && tag_s5_q.w1) begin
+          w1_weight_q[tag_s5_q.ctx] <= pass_weight;
         end
       end
     end
@@ -512,9 +587,9 @@ module kao_relay
         end
       end
 
-      // Commit phase 2 over a phase 1 without a solution, leaving the phase-1 best alone
+      // Commit phase 2 over a phase 1 without a solution or when W2 < W1', keeping the best
       if (select_q.valid && select_q.ctx == c[0] && select_q.corr) begin
-        select_swap[c] = !has_best_q[c];
+        select_swap[c] = !has_best_q[c] || select_weight_q < w1_weight_q[c];
         has_best_d[c] = has_best_q[c];
         committed_d[c] = committed_q[c];
         best_weight_d[c] = best_weight_q[c];
@@ -748,6 +823,7 @@ module kao_relay
   logic unused_inputs;
   assign unused_inputs = ^{
     select_q.last,
+    select_q.w1,
     geom_i[0].z,
     geom_i[0].l,
     geom_i[0].m,

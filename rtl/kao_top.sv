@@ -173,6 +173,8 @@ module kao_top
   logic engine_busy;
   cmsg_word_t msg_rd_data;
   logic [PriorWordW-1:0] inj_prior;
+  logic [PriorWordW-1:0] inj_prior1;
+  logic [Slots-1:0][Lanes-1:0] inj_cond;
   logic [StrengthWordW-1:0] inj_strength;
   cnu_in_t cnu_in;
   cnu_out_t cnu_out;
@@ -415,11 +417,9 @@ module kao_top
   logic [Contexts-1:0] cond_held;
   logic corr_win;
 
-  logic [Slots-1:0][Lanes-1:0] inj_cond;
-  logic [Slots-1:0][Lanes-1:0] inj_d1;
 
   logic unused_corr;
-  assign unused_corr = ^{inj_cond, inj_d1, corr_win};
+  assign unused_corr = corr_win;
 
   kao_sched u_sched (
     .clk_i               (clk_i),
@@ -482,6 +482,8 @@ module kao_top
     .syn_rd_data_i  (syn_rd_data),
     .msg_rd_data_i  (msg_rd_data),
     .inj_prior_i    (inj_prior),
+    .inj_prior1_i   (inj_prior1),
+    .inj_cond_i     (inj_cond),
     .inj_strength_i (inj_strength),
     .cnu_o          (cnu_in),
     .cnu_i          (cnu_out),
@@ -547,6 +549,7 @@ module kao_top
     .win_start_i    (win_start),
     .win_skip_i     (win_skip),
     .inj_prior_o    (inj_prior),
+    .inj_prior1_o   (inj_prior1),
     .inj_strength_o (inj_strength),
     .hard_i         (hard_beat),
     .solve_done_o   (solve_done),
@@ -563,7 +566,6 @@ module kao_top
     .xchg_copy_o    (xchg_copy),
     .cond_held_i    (cond_held),
     .inj_cond_o     (inj_cond),
-    .inj_d1_o       (inj_d1),
     .solve_corr_o   (solve_corr),
     .ecc_o          (ecc_report[EccRelay]),
     .store_err_o    (store_err_relay),
