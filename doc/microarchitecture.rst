@@ -945,7 +945,7 @@ Of the 916 ps to ``inj_prior_o``, the macro access takes 218 ps, the hold multip
 Reports
 ^^^^^^^
 
-Up to three words are checked in one cycle: a prior word, a strength word and the committed word. ``ecc_o`` is registered and appears two cycles after the read request, that is, in stage 2 for a pass beat. A word counts once, as uncorrectable when any segment is uncorrectable and otherwise as corrected when any segment was corrected. The store and address name an uncorrectable word before a corrected one, and otherwise the first in the order prior, strength, solution store. The data used is always the corrected word, or the word as read when it is uncorrectable.
+Up to three words are checked in one cycle: a prior word, a strength word and the committed word. In correlated mode a conditioning word and a best-store word of each context (a copy read or a phase-2 D1 read) are checked as well, after these three in the order of the report. ``ecc_o`` is registered and appears two cycles after the read request, that is, in stage 2 for a pass beat. A word counts once, as uncorrectable when any segment is uncorrectable and otherwise as corrected when any segment was corrected. The store and address name an uncorrectable word before a corrected one, and otherwise the first in the order prior, strength, solution store. The data used is always the corrected word, or the word as read when it is uncorrectable.
 
 .. list-table::
    :header-rows: 1
@@ -956,7 +956,7 @@ Up to three words are checked in one cycle: a prior word, a strength word and th
    * - ``ecc_o``
      - Counts, store and address of the words checked in the cycle before, all zero when no word failed
    * - ``store_err_o[c]``
-     - A one-cycle pulse, together with ``ecc_o``, for an uncorrectable prior or strength word read by a pass beat of context ``c``
+     - A one-cycle pulse, together with ``ecc_o``, for an uncorrectable prior or strength word read by a pass beat of context ``c``, and in correlated mode for an uncorrectable word that context ``c`` reads from a conditioning store or for its copy or phase-2 D1
    * - ``rd_err_o``
      - An uncorrectable committed word, valid with ``rd_data_o``
 
