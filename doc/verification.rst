@@ -1228,7 +1228,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
-* The RTL of correlated mode is not on the branch that holds its tests, so the eight ``corr_`` tests fail and are listed in ``dv/known_issues.txt``. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* The eight ``corr_`` tests pass with the RTL of correlated mode (``make test`` on commit 02f034e), but ``make coverage`` has not been run on it, so whether the cover points of ``u_cov_corr`` are all hit is not known.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.

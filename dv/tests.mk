@@ -107,12 +107,13 @@ post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_p
 post_FLAGS := --unroll-count 4
 
 sched_TOP := kao_sched_tb
-sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_steer.sv rtl/kao_sched_board.sv rtl/kao_sched.sv dv/unit/kao_sched_tb.sv
+sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_steer.sv rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched.sv dv/unit/kao_sched_tb.sv
 sched_FLAGS :=
 
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
-                 rtl/kao_secded_dec.sv rtl/kao_relay_weight.sv rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
+                 rtl/kao_secded_dec.sv rtl/kao_relay_corr.sv rtl/kao_relay_weight.sv rtl/kao_relay.sv \
+                 dv/unit/kao_relay_tb.sv
 relay_FLAGS := $(UNIT_OPT_NONE)
 
 conv_TOP := kao_conv_tb

@@ -126,6 +126,7 @@ module kao_top
   basis_e arrive_basis;
   logic [RoundW-1:0] arrive_round;
   logic [Bases-1:0] last_valid;
+  logic corr_leg;
   logic [Bases-1:0] last_empty;
   logic [Bases-1:0][RoundW-1:0] last_round;
   logic readout;
@@ -311,7 +312,7 @@ module kao_top
     .escalation_i    (escalation),
     .esc_drop_i      (esc_drop),
     .sram_access_i   (sram_access),
-    .corr_leg_i      (1'b0),
+    .corr_leg_i      (corr_leg),
     .ecc_i           (ecc_report),
     .irq_o           (irq_o)
   );
@@ -407,6 +408,20 @@ module kao_top
   assign watermark_hit = (fifo_level[BasisX] > watermark) | (fifo_level[BasisZ] > watermark);
 
   // Layer sequencer
+  // Correlated exchange between kao_sched and kao_relay
+  logic solve_corr;
+  logic [Contexts-1:0] xchg_req;
+  logic [Contexts-1:0] xchg_token;
+  logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
+  logic [Contexts-1:0] xchg_done;
+  logic [Contexts-1:0] xchg_copy;
+  logic [Contexts-1:0] cond_held;
+  logic corr_win;
+
+
+  logic unused_corr;
+  assign unused_corr = corr_win;
+
   kao_sched u_sched (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
@@ -434,6 +449,18 @@ module kao_top
     .verdict_score_i     (verdict_score),
     .solve_done_i        (solve_done),
     .solve_done_ctx_i    (solve_done_ctx),
+    .solve_corr_i        (solve_corr),
+    .last_valid_i        (last_valid),
+    .last_empty_i        (last_empty),
+    .last_round_i        (last_round),
+    .xchg_req_o          (xchg_req),
+    .xchg_token_o        (xchg_token),
+    .xchg_shared_o       (xchg_shared),
+    .xchg_done_i         (xchg_done),
+    .xchg_copy_i         (xchg_copy),
+    .cond_held_o         (cond_held),
+    .corr_leg_o          (corr_leg),
+    .corr_win_o          (corr_win),
     .store_err_i         (store_err_post | store_err_relay),
     .msg_store_err_i     (store_err_msg),
     .msg_store_err_tag_i (store_err_msg_tag),
@@ -445,9 +472,6 @@ module kao_top
     .result_ready_i      (result_ready),
     .engine_busy_o       (engine_busy)
   );
-
-  // Leave the conditioning bits clear, as no unit holds a conditioning word yet
-  assign inj_cond = '0;
 
   // Posterior banks and edge datapath
   kao_post u_post (
@@ -540,6 +564,14 @@ module kao_top
     .rd_col_i       (relay_rd_col),
     .rd_data_o      (relay_rd_data),
     .rd_err_o       (relay_rd_err),
+    .xchg_req_i     (xchg_req),
+    .xchg_token_i   (xchg_token),
+    .xchg_shared_i  (xchg_shared),
+    .xchg_done_o    (xchg_done),
+    .xchg_copy_o    (xchg_copy),
+    .cond_held_i    (cond_held),
+    .inj_cond_o     (inj_cond),
+    .solve_corr_o   (solve_corr),
     .ecc_o          (ecc_report[EccRelay]),
     .store_err_o    (store_err_relay),
     .sram_access_o  (sram_relay)
