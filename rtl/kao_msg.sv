@@ -156,7 +156,7 @@ module kao_msg
   // Only the layer fields and the iteration tag of the beat are used
   logic unused_beat;
   assign unused_beat = ^{beat_i.iter_first, beat_i.iter_last, beat_i.last,
-                         beat_i.beat, beat_i.restart, beat_i.set, beat_i.fallback, beat_i.col,
+                         beat_i.beat, beat_i.restart, beat_i.set, beat_i.fallback, beat_i.corr, beat_i.col,
                          beat_i.slot};
 
   `KAO_ASSERT_INIT(AddressFits, MsgDepth == 2 ** MsgAddrW)
