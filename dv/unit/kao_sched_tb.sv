@@ -1630,9 +1630,6 @@ module kao_sched_tb;
       end
     end
 
-      if (beat.kind == BeatInject) begin
-        drop_flag_clear_at[ctx] = longint'(cycle) + Latency;
-      end
 
     // Correlated mode, from a new experiment so that window indices start at 0
     check(xchg_requests[0] == 0 && xchg_requests[1] == 0 && corr_leg_pulses == 0,
@@ -1882,6 +1879,41 @@ module kao_sched_tb;
     wait_result(1, result_z);
     check_corr_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
     params.corr_mode = 1'b0;
+    // Message-store errors by iteration
+    // X and Z run the same plan side by side, so that an iteration issues ahead of each
+    // verdict, and the read of one planned iteration of one context fails.
+    $display("test 13: message-store errors of kept and abandoned iterations");
+    params.sol_count  = SolW'(1);
+    params.leg_limit  = LegW'(1);
+    params.leg_cap[0] = CapW'(6);
+    for (int ctx = 0; ctx < Contexts; ctx++) begin
+      for (int iteration = 0; iteration < 4; iteration++) begin
+        run_msg_error(ctx, 40 + 4 * ctx + iteration, 0, iteration, 3, 1, 1'b1);
+      end
+    end
+
+    $display("test 13b: message-store errors in a restart leg");
+    params.leg_limit  = LegW'(2);
+    params.leg_cap[0] = CapW'(2);
+    params.leg_cap[1] = CapW'(6);
+    for (int iteration = 1; iteration < 3; iteration++) begin
+      set_plan(0, -1, 1, -1);
+      set_plan(1, -1, 1, -1);
+      run_msg_error(iteration % 2, 50 + iteration, 1, iteration, 4, 2, 1'b1);
+    end
+
+    $display("test 13c: a message-store error in the last iteration of an unconverged leg");
+    params.leg_limit  = LegW'(1);
+    params.leg_cap[0] = CapW'(3);
+    run_msg_error(0, 53, 0, 2, 3, 1, 1'b0);
+
+    $display("message reports: %0d kept, %0d of them ahead of a verdict", msg_reports_kept,
+             msg_reports_ahead);
+    $display("abandoned message reports: %0d before the verdict, %0d after it",
+             msg_abandoned_before, msg_abandoned_after);
+    check(msg_reports_kept > 0 && msg_reports_ahead > 0, "no message report waited for a verdict");
+    check(msg_abandoned_before > 0 && msg_abandoned_after > 0,
+          "abandoned message reads not seen both before and after the converged verdict");
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
