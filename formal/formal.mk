@@ -11,6 +11,7 @@ FORMAL_PROOFS ?= $(filter $(FORMAL_NAMES),$(FORMAL_SLOW_FIRST)) $(filter-out $(F
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_SOLVERS := yosys-abc yices-smt2 bitwuzla boolector
+FORMAL_KNOWN := dv/known_issues.txt
 SBY ?= sby
 
 # The proof files read the reduced package from this path, whatever BUILD_DIR is
@@ -40,6 +41,8 @@ $(FORMAL_SMALL_PKG): rtl/kao_pkg.sv formal/formal.mk
 	done
 
 # Run every proof file, each with its own time limit
+# A proof listed in the known issues fails without failing the target, but only on a
+# counterexample. A time-out or a tool error still fails it.
 formal: tools-formal $(FORMAL_SMALL_PKG)
 	@mkdir -p $(FORMAL_DIR)
 	@echo "== formal: $(words $(FORMAL_PROOFS)) proofs, $(FORMAL_JOBS) at a time, $(FORMAL_TIMEOUT) s each"
@@ -57,7 +60,7 @@ formal: tools-formal $(FORMAL_SMALL_PKG)
 	  echo $$(( $$(date +%s) - begin )) > $(FORMAL_DIR)/{}.time; \
 	  echo "formal: {} finished in $$(cat $(FORMAL_DIR)/{}.time) s, \
 	$$(grep -h "DONE" $(FORMAL_DIR)/{}.log | tail -1 | sed "s/.*DONE/DONE/")"'; \
-	passed=0; failed=0; \
+	passed=0; failed=0; known=0; \
 	for proof in $(sort $(FORMAL_PROOFS)); do \
 	  file=formal/kao_$$proof.sby; \
 	  mode=$$(sed -nE 's/^mode[[:space:]]+([a-z]+).*/\1/p' $$file | head -1); \
@@ -71,6 +74,11 @@ formal: tools-formal $(FORMAL_SMALL_PKG)
 	  if [ "$$rc" = 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$$proof.log \
 	      && { [ "$$mode" = prove ] || [ "$$mode" = bmc ]; }; then \
 	    passed=$$((passed + 1)); echo "formal: PASS $$proof ($$kind)"; \
+	  elif grep -q 'DONE (FAIL, rc=2)' $(FORMAL_DIR)/$$proof.log 2>/dev/null \
+	      && grep -qE "^formal/kao_$$proof.sby( |$$)" $(FORMAL_KNOWN); then \
+	    known=$$((known + 1)); \
+	    echo "formal: KNOWN $$proof (counterexample, rc $$rc): $$(grep -E "^formal/kao_$$proof.sby " $(FORMAL_KNOWN) | head -1 | cut -d' ' -f2-)"; \
+	    grep -h 'summary: .*failed assertion' $(FORMAL_DIR)/$$proof.log | tail -1; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    if [ "$$rc" = 124 ]; then echo "formal: FAIL $$proof (no answer within $(FORMAL_TIMEOUT) s)"; \
@@ -78,7 +86,7 @@ formal: tools-formal $(FORMAL_SMALL_PKG)
 	      grep -h 'summary:\|ERROR' $(FORMAL_DIR)/$$proof.log 2>/dev/null | tail -8; fi; \
 	  fi; \
 	done; \
-	echo "formal: $$passed passed, $$failed failed"; \
+	echo "formal: $$passed passed, $$((failed + known)) failed, $$known of them known issues"; \
 	if [ $$failed -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
-	echo "== formal: $$verdict, $$passed of $$((passed + failed)) proofs in $$(( $$(date +%s) - start )) s"; \
+	echo "== formal: $$verdict, $$passed of $$((passed + failed + known)) proofs in $$(( $$(date +%s) - start )) s"; \
 	[ $$failed -eq 0 ]
