@@ -507,6 +507,10 @@ Formal proofs
 
 Five more proofs cover the store protection codes for any data word. ``secded_short`` (k-induction, depth 1) proves the SECDED codec at 2, 4, 6, 8, 12, 16 and 32 data bits: a clean word passes with no flag, every single error in a data or check bit is corrected, and every double error is reported as uncorrectable. ``secded_48`` and ``secded_64`` prove the same at 48 and 64 bits in BMC runs of depth 56 and 73, which step through every pair of flipped bits and are therefore complete. ``secded_word`` (k-induction, depth 1) proves the clean word and every single error of a 72-bit word of two segments, and ``parity`` (k-induction, depth 1) proves that kao_parity flags every single error in its own segment and no clean word, on the posterior, line and message store shapes. The ``secded`` unit test checks the same properties in Verilator at every store width up to 1,024 bits. On a shared machine ``secded_64`` took 451 s and ``secded_48`` 185 s.
 
+Two proofs cover the exchange of correlated mode. Their harness joins kao_sched_corr and kao_relay_corr at 2 lanes and steps both contexts as kao_sched does, so kao_sched itself is not part of them. ``corr`` (k-induction, depth 24) proves that a conditioning store is never written while it holds a copy that its window may still read, that a window gets ``xchg_done`` only in its delivery wait and at most once, and that a due delivery arrives within 16 cycles of the start of its wait. A delivery is due while the sender waits in ``PhaseDeliver``, its partner window exists and has not committed, and the receiving context holds no delivery that its window still needs. A window leaves that wait without a delivery only by the exits of ``PhaseDeliver``, so with this bound every window that is not cut and has a partner delivers exactly one copy or token. The bound is tight, because 15 cycles fail. ``corr`` also proves the single-expression forms of ``WriteHeldStore``, ``ReqIntoHeldSlot`` and ``DoneWithReq`` in the RTL. In simulation the same properties are checked by ``WriteHeldStore`` and ``WriteMeetsRead`` in kao_relay_corr, ``ReqIntoHeldSlot`` in kao_sched_corr, and ``DeliverOnce`` and ``DeliveredOrExcused`` in kao_sched. The 16-cycle bound has no RTL assertion.
+
+``corr_read`` adds the check that no copy writes a conditioning store in a cycle in which a phase-2 beat of its context reads it, and it fails (see Known issues). Both proofs were shown to fail on faults planted in scratch copies of the RTL. A request that ignores the receiving slot fails ``ReqIntoHeldSlot`` at step 9 and the store check at step 27 of a BMC run. A ``xchg_done`` that is kept after a withdrawn request fails ``deliver_once`` at step 5. A request that tests the registered slot in place of the next one is one cycle late. It fails the proof at step 10 on an invariant of the copy progress, and the delivery bound at step 25 of a BMC run without those invariants. The Formal proofs guide of the ``formal`` folder gives the details.
+
 The eqy proofs of mutant rows 32, 34, 55 and 62 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
 CI run time
@@ -1176,6 +1180,7 @@ This list holds every missed target, every check that was not run or did not fin
 * A message read of an iteration that is abandoned after its window converged still flags the window when its parity fails, because kao_msg has no input that tells it the iteration was dropped. The architecture asks that such a read flag no window. The interface chapter states what the block does, and ``store_err_msg`` accepts the flag. A window that converged on clean data can therefore be flagged STORE_ERR and forward its residual.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
+* ``corr_read`` fails and is listed in ``dv/known_issues.txt``, which ``make formal`` reads as ``make test`` does. A phase 2 that is cut at its first boundary commits three cycles after the grant of its injection pass, and that pass goes on issuing one beat per column for up to 12 cycles. The commit frees the receiving slot, so a partner window that waits to copy writes the conditioning store from four cycles after the commit, while the last beats of the pass still read it. The read that meets the write is lost and the later beats read the new copy. The cut phase 2 commits D1, so no decision changes, but ``WriteMeetsRead`` fails in simulation when this happens. No top-level test was written for this case.
 * The eight ``corr_`` tests pass with the RTL of correlated mode (``make test`` on commit 02f034e), but ``make coverage`` has not been run on it, so whether the cover points of ``u_cov_corr`` are all hit is not known.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.

@@ -443,6 +443,8 @@ module kao_corr_props
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
         store_not_needed : assert (!(write && needed));
+        // Check the reads in a proof of their own, because this check fails on the
+        // RTL and would stop the proof of the rest at its counterexample
 `ifdef KAO_CORR_READS
         store_not_read : assert (!(write && read));
 `endif
@@ -480,7 +482,8 @@ module kao_corr_props
   end
 
   // Check one delivery per window, and none only after a cut or without a partner
-  // DeliverOnce and DeliveredOrExcused in kao_sched check the same in simulation.
+  // DeliverOnce in kao_sched checks the first in simulation. The bound has no
+  // RTL counterpart.
   for (genvar c = 0; c < Contexts; c++) begin : g_deliver
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin

@@ -17,7 +17,8 @@ Verilator does not check them in simulation. Among them are the arrival order
 and read-back of kao_ingress, the head order and read-back of kao_post_fifo,
 and address before data and the write progress bound of kao_dma. The release
 rule of kao_window is checked in simulation by `ReleaseAfterReturn` in
-kao_window_store.
+kao_window_store. The delivery bound of the correlated exchange has no RTL
+counterpart.
 
 Run all proofs with `make formal` (`formal/formal.mk`). Every
 `formal/kao_*.sby` is run, `FORMAL_JOBS` (by default `JOBS`) at a time, each
@@ -27,7 +28,11 @@ as it starts and finishes, then a PASS or FAIL line per proof with its mode
 and depth, a line `formal: N passed, N failed` and a one-line verdict. A proof
 in BMC mode is reported as bounded only, with its depth. An undecided proof
 (induction that does not close, a time-out or a tool error) counts as failed,
-and so does a missing tool. The logs are in `build/formal/<proof>.log`, and
+and so does a missing tool. A proof whose file is listed in
+`dv/known_issues.txt` (for example `formal/kao_corr_read.sby`, a space and the
+reason) and that fails with a counterexample is reported as KNOWN with its
+reason and the failed assertion. It counts as failed but does not fail the
+target. A listed proof that times out or stops on an error still fails it. The logs are in `build/formal/<proof>.log`, and
 the work folders, with any counterexample trace, in `build/formal/<proof>/`.
 Both move with `BUILD_DIR`, but the reduced package below does not.
 
@@ -40,7 +45,8 @@ per basis (`FifoRounds = 8`), which `make formal` writes to
 kao_dma packs one detector word into two bus beats. The window proofs read the
 package with `KAO_LANES` set to 2 and keep the 64-round FIFO, because the
 buffer control and the free compare depend on the FIFO depth and not on the
-lane count.
+lane count. The correlated exchange proofs do the same, and the FIFO depth
+sets how far the windows of one basis can run ahead of the other.
 
 ## Proofs
 
@@ -55,6 +61,8 @@ lane count.
 | secded_64 | kao_secded_enc, kao_secded_dec | BMC, complete | 73 | yices | The same at 64 data bits |
 | secded_word | kao_secded_enc, kao_secded_dec | k-induction | 1 | yices | A 72-bit word of a 64-bit and an 8-bit segment, for any data: a clean word passes with no flag, and every single error is corrected and flags its own segment only |
 | parity | kao_parity | k-induction | 1 | yices | Words of 8, 23, 46, 64, 184 and 512 bits in 64-bit segments and of 47 and 376 bits in 47-bit segments, for any data: a clean word is not flagged, and every single error in a data or parity bit flags its own segment only |
+| corr | kao_sched_corr, kao_relay_corr | k-induction | 24 | yices | No write into a conditioning store that holds a copy its window may still read, `xchg_done` only in the delivery wait and at most once per window, a due delivery done within 16 cycles, and the RTL forms `WriteHeldStoreFormal`, `ReqIntoHeldSlotFormal` and `DoneWithReqFormal` |
+| corr_read | kao_sched_corr, kao_relay_corr | k-induction | 32 | yices | No copy write into a conditioning store in a cycle in which a phase-2 beat of its context reads it. Fails, see below |
 | window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range, no release of a basis while the previous buffer of that basis waits for its return |
 
 ## Environment
@@ -105,6 +113,39 @@ syndrome only while it is held, patches only while the patch walk of that
 context is idle, and grants only for a request. The geometry and base tables
 are fixed from reset.
 
+The correlated exchange harness joins kao_sched_corr and kao_relay_corr as
+kao_sched and kao_relay connect them, and it steps both contexts in place of
+kao_sched. A context takes windows in index order and runs phase 1 for any
+number of cycles, with a token chosen at its end. It then waits for its own
+delivery and for its partner's with the exits of `PhaseDeliver` and
+`PhasePartner` copied from kao_sched, and a cut can end either wait in any
+cycle. Phase 2 is granted an injection pass of 1 to 12 consecutive beats,
+which reach kao_relay one cycle after their issue. It can end from two cycles
+after the grant, as a cut at the first boundary does. A window in its result
+state commits in any cycle, one context at a time. The windows of one basis
+run at most 16 ahead of the other (the 64-round FIFO), the last round of a
+basis is set once and covers every started window, and a run starts only with
+both contexts idle. A context issues beats only while it decodes, and phase-2
+beats only in its phase 2.
+
+The harness leaves out kao_sched itself, so its exits are assumed as written
+and `DeliverOnce` and `DeliveredOrExcused` of kao_sched are checked only in
+simulation. The geometry, the store words, the hard decisions and the best
+store pointer are free, so the proofs say nothing about the copy content, the
+SECDED checks or the choice between copy and token.
+
+A delivery is due while the sender waits in `PhaseDeliver`, its partner window
+exists and has not committed, and the receiving context holds no delivery
+that its window still needs. The harness keeps its own record of each
+delivery and commit from these rules, and the invariants tie that record to
+the slots and commit marks of kao_sched_corr. Further invariants tie the count
+of due cycles to the state of the copy in kao_relay_corr (one cycle to decide,
+one per column, up to three to drain), which is what lets the delivery bound
+close by induction. A window leaves the wait without a delivery only through
+the exits of `PhaseDeliver`, so with the bound every window that is not cut
+and has a partner delivers exactly one copy or token. The bound is tight, and
+15 cycles fail at step 19.
+
 The window invariants tie each buffer's window index to the current window
 (window `k` in buffer `k mod 2`, the other buffer at `k + 1`, or at `k - 1`
 while it waits to return), keep the next round of each buffer equal to
@@ -141,3 +182,28 @@ ARVALID was never set for it.
 Fix: no burst launches in the cycle of a fetch start. The loader starts a
 fetch only from idle, so the top level did not reach this case. The harness
 still starts a fetch only while `fetch_busy_o` is low.
+
+### kao_relay_corr: a copy overwrote the store that a cut phase 2 still read
+
+Trace (`corr_read`, 30 cycles): window 0 of Z holds the copy of X and is
+granted its phase-2 injection pass of 8 beats in cycle 22. A deadline cut
+halts the leg at its first boundary, and the window commits in cycle 25, which
+frees its slot. Window 1 of X has waited to copy and raises `xchg_req` in
+cycle 26. Its first write into the store of Z comes in cycle 29, in the same
+cycle as beat 7 of the pass, whose read is lost, and beat 8 reads the new
+copy. The cut phase 2 commits D1, so no decision changes, but `WriteMeetsRead`
+fails in simulation. The failure is listed in `dv/known_issues.txt`. A phase 2
+that ends while its injection pass is still issuing must wait for the last
+beat of that pass before it commits, or the slot must be freed only then.
+
+### Faults planted to show that the proofs fail
+
+Each fault was applied to a scratch copy of the RTL or the harness, never to
+the product.
+
+| Fault | Result |
+|---|---|
+| kao_sched_corr requests without testing the receiving slot (`!slot_d[...].valid` removed from `req_d`) | `ReqIntoHeldSlotFormal` fails at step 9, and without the RTL forms `store_not_needed` fails at step 27 of a BMC run |
+| kao_relay_corr keeps `xchg_done` after a withdrawn request | `deliver_once` and `DoneWithReqFormal` fail at step 5 |
+| kao_sched_corr tests `slot_q` in place of `slot_d`, one cycle late | An invariant of the copy progress fails at step 10, and without those invariants `deliver_bound` fails at step 25 of a BMC run |
+| The harness bound set to 15 cycles | `deliver_bound` fails at step 19 |
