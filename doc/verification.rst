@@ -507,9 +507,9 @@ Formal proofs
 
 Five more proofs cover the store protection codes for any data word. ``secded_short`` (k-induction, depth 1) proves the SECDED codec at 2, 4, 6, 8, 12, 16 and 32 data bits: a clean word passes with no flag, every single error in a data or check bit is corrected, and every double error is reported as uncorrectable. ``secded_48`` and ``secded_64`` prove the same at 48 and 64 bits in BMC runs of depth 56 and 73, which step through every pair of flipped bits and are therefore complete. ``secded_word`` (k-induction, depth 1) proves the clean word and every single error of a 72-bit word of two segments, and ``parity`` (k-induction, depth 1) proves that kao_parity flags every single error in its own segment and no clean word, on the posterior, line and message store shapes. The ``secded`` unit test checks the same properties in Verilator at every store width up to 1,024 bits. On a shared machine ``secded_64`` took 451 s and ``secded_48`` 185 s.
 
-Two proofs cover the exchange of correlated mode. Their harness joins kao_sched_corr and kao_relay_corr at 2 lanes and steps both contexts as kao_sched does, so kao_sched itself is not part of them. ``corr`` (k-induction, depth 24) proves that a conditioning store is never written while it holds a copy that its window may still read, that a window gets ``xchg_done`` only in its delivery wait and at most once, and that a due delivery arrives within 16 cycles of the start of its wait. A delivery is due while the sender waits in ``PhaseDeliver``, its partner window exists and has not committed, and the receiving context holds no delivery that its window still needs. A window leaves that wait without a delivery only by the exits of ``PhaseDeliver``, so with this bound every window that is not cut and has a partner delivers exactly one copy or token. The bound is tight, because 15 cycles fail. ``corr`` also proves the single-expression forms of ``WriteHeldStore``, ``ReqIntoHeldSlot`` and ``DoneWithReq`` in the RTL. In simulation the same properties are checked by ``WriteHeldStore`` and ``WriteMeetsRead`` in kao_relay_corr, ``ReqIntoHeldSlot`` in kao_sched_corr, and ``DeliverOnce`` and ``DeliveredOrExcused`` in kao_sched. The 16-cycle bound has no RTL assertion.
+Two proofs cover the exchange of correlated mode. Their harness joins kao_sched_corr and kao_relay_corr at 2 lanes and steps both contexts as kao_sched does, so kao_sched itself is not part of them. ``corr`` (k-induction, depth 24) proves that a conditioning store is never written while it holds a copy that its window may still read, that it holds the copy of its own window through phase 2, that a window gets ``xchg_done`` only in its delivery wait and at most once, and that a due delivery arrives within 16 cycles of the start of its wait. A delivery is due while the sender waits in ``PhaseDeliver``, its partner window exists and has not committed, and the receiving context holds no delivery that its window still needs. A window leaves that wait without a delivery only by the exits of ``PhaseDeliver``, so with this bound every window that is not cut and has a partner delivers exactly one copy or token. The bound is tight, because 15 cycles fail. ``corr`` also proves the single-expression forms of ``WriteHeldStore``, ``ReqIntoHeldSlot`` and ``DoneWithReq`` in the RTL. In simulation the same properties are checked by ``WriteHeldStore`` and ``WriteMeetsRead`` in kao_relay_corr, ``ReqIntoHeldSlot`` in kao_sched_corr, and ``DeliverOnce``, ``DeliveredOrExcused`` and ``Phase2OnCopy`` in kao_sched. The 16-cycle bound has no RTL assertion.
 
-``corr_read`` adds the check that no copy writes a conditioning store in a cycle in which a phase-2 beat of its context reads it, and it fails at step 30 (see Known issues). ``corr`` was shown to fail on faults planted in scratch copies of the RTL. A request that ignores the receiving slot fails ``ReqIntoHeldSlot`` at step 9 and the store check at step 27 of a BMC run. A ``xchg_done`` that is kept after a withdrawn request fails ``deliver_once`` at step 5. A request that tests the registered slot in place of the next one is one cycle late. It fails the proof at step 10 on an invariant of the copy progress, and the delivery bound at step 25 of a BMC run without those invariants. On a shared machine ``corr`` took 8 s and ``corr_read`` 22 s. The Formal proofs guide of the ``formal`` folder gives the details.
+``corr_read`` adds the check that no copy writes a conditioning store in a cycle in which a phase-2 beat of its context reads it, and it fails at step 30 (see Known issues). ``corr`` was shown to fail on faults planted in scratch copies of the RTL. A request that ignores the receiving slot fails ``ReqIntoHeldSlot`` at step 9 and the store check at step 27 of a BMC run. A ``xchg_done`` that is kept after a withdrawn request fails ``deliver_once`` at step 5. A copy reported to its context without comparing the window index fails ``own_copy`` at step 27. A request that tests the registered slot in place of the next one is one cycle late. It fails the proof at step 10 on an invariant of the copy progress, and the delivery bound at step 25 of a BMC run without those invariants. On a shared machine ``corr`` took 8 s and ``corr_read`` 22 s. The Formal proofs guide of the ``formal`` folder gives the details.
 
 The eqy proofs of mutant rows 32, 34, 55 and 62 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 

@@ -443,6 +443,10 @@ module kao_corr_props
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
         store_not_needed : assert (!(write && needed));
+        // Phase2OnCopy in kao_sched checks the entry into phase 2
+        own_copy :
+        assert (!(step_q[c] inside {StepInject, StepPhase2}) ||
+                           (needed && held_index_q[c] == window_q[c].index));
         // Check the reads in a proof of their own, because this check fails on the
         // RTL and would stop the proof of the rest at its counterexample
 `ifdef KAO_CORR_READS

@@ -61,7 +61,7 @@ sets how far the windows of one basis can run ahead of the other.
 | secded_64 | kao_secded_enc, kao_secded_dec | BMC, complete | 73 | yices | The same at 64 data bits |
 | secded_word | kao_secded_enc, kao_secded_dec | k-induction | 1 | yices | A 72-bit word of a 64-bit and an 8-bit segment, for any data: a clean word passes with no flag, and every single error is corrected and flags its own segment only |
 | parity | kao_parity | k-induction | 1 | yices | Words of 8, 23, 46, 64, 184 and 512 bits in 64-bit segments and of 47 and 376 bits in 47-bit segments, for any data: a clean word is not flagged, and every single error in a data or parity bit flags its own segment only |
-| corr | kao_sched_corr, kao_relay_corr | k-induction | 24 | yices | No write into a conditioning store that holds a copy its window may still read, `xchg_done` only in the delivery wait and at most once per window, a due delivery done within 16 cycles, and the RTL forms `WriteHeldStoreFormal`, `ReqIntoHeldSlotFormal` and `DoneWithReqFormal` |
+| corr | kao_sched_corr, kao_relay_corr | k-induction | 24 | yices | No write into a conditioning store that holds a copy its window may still read, the store holds the copy of its own window through phase 2, `xchg_done` only in the delivery wait and at most once per window, a due delivery done within 16 cycles, and the RTL forms `WriteHeldStoreFormal`, `ReqIntoHeldSlotFormal` and `DoneWithReqFormal` |
 | corr_read | kao_sched_corr, kao_relay_corr | k-induction | 32 | yices | No copy write into a conditioning store in a cycle in which a phase-2 beat of its context reads it. Fails, see below |
 | window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range, no release of a basis while the previous buffer of that basis waits for its return |
 
@@ -112,6 +112,9 @@ A release comes only for a context that holds a window, reads of the window
 syndrome only while it is held, patches only while the patch walk of that
 context is idle, and grants only for a request. The geometry and base tables
 are fixed from reset.
+
+The phase-2 check (`own_copy`) matches `Phase2OnCopy` of kao_sched, which
+checks the entry into phase 2 in simulation.
 
 The correlated exchange harness joins kao_sched_corr and kao_relay_corr as
 kao_sched and kao_relay connect them, and it steps both contexts in place of
@@ -206,4 +209,5 @@ the product.
 | kao_sched_corr requests without testing the receiving slot (`!slot_d[...].valid` removed from `req_d`) | `ReqIntoHeldSlotFormal` fails at step 9, and without the RTL forms `store_not_needed` fails at step 27 of a BMC run |
 | kao_relay_corr keeps `xchg_done` after a withdrawn request | `deliver_once` and `DoneWithReqFormal` fail at step 5 |
 | kao_sched_corr tests `slot_q` in place of `slot_d`, one cycle late | An invariant of the copy progress fails at step 10, and without those invariants `deliver_bound` fails at step 25 of a BMC run |
+| kao_sched_corr reports a copy to its context without comparing the window index | `own_copy` fails at step 27 of a BMC run |
 | The harness bound set to 15 cycles | `deliver_bound` fails at step 19 |
