@@ -113,9 +113,6 @@ syndrome only while it is held, patches only while the patch walk of that
 context is idle, and grants only for a request. The geometry and base tables
 are fixed from reset.
 
-The phase-2 check (`own_copy`) matches `Phase2OnCopy` of kao_sched, which
-checks the entry into phase 2 in simulation.
-
 The correlated exchange harness joins kao_sched_corr and kao_relay_corr as
 kao_sched and kao_relay connect them, and it steps both contexts in place of
 kao_sched. A context takes windows in index order and runs phase 1 for any
