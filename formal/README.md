@@ -194,7 +194,10 @@ cycle as beat 7 of the pass, whose read is lost, and beat 8 reads the new
 copy. The cut phase 2 commits D1, so no decision changes, but `WriteMeetsRead`
 fails in simulation. The failure is listed in `dv/known_issues.txt`. A phase 2
 that ends while its injection pass is still issuing must wait for the last
-beat of that pass before it commits, or the slot must be freed only then.
+beat of that pass before it commits, or the slot must be freed only then. On a
+scratch copy of the harness in which phase 2 ends no earlier than the cycle in
+which the last beat of its pass reaches kao_relay, the check is proved by
+k-induction at depth 32, so the harness must follow the fix in the same way.
 
 ### Faults planted to show that the proofs fail
 
