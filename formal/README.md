@@ -25,16 +25,17 @@ Run all proofs with `make formal` (`formal/formal.mk`). Every
 with a limit of 900 s (`FORMAL_TIMEOUT`). `FORMAL_PROOFS` selects proofs by
 name, for example `FORMAL_PROOFS="dma window"`. The target prints each proof
 as it starts and finishes, then a PASS or FAIL line per proof with its mode
-and depth, a line `formal: N passed, N failed` and a one-line verdict. A proof
-in BMC mode is reported as bounded only, with its depth. An undecided proof
-(induction that does not close, a time-out or a tool error) counts as failed,
-and so does a missing tool. A proof whose file is listed in
-`dv/known_issues.txt` (for example `formal/kao_corr_read.sby`, a space and the
-reason) and that fails with a counterexample is reported as KNOWN with its
-reason and the failed assertion. It counts as failed but does not fail the
-target. A listed proof that times out or stops on an error still fails it. The logs are in `build/formal/<proof>.log`, and
-the work folders, with any counterexample trace, in `build/formal/<proof>/`.
-Both move with `BUILD_DIR`, but the reduced package below does not.
+and depth, a line `formal: N passed, N failed, N of them known issues` and a
+one-line verdict. A proof in BMC mode is reported as bounded only, with its
+depth. An undecided proof (induction that does not close, a time-out or a tool
+error) counts as failed, and so does a missing tool. A proof whose file is
+listed in `dv/known_issues.txt` (for example `formal/kao_corr_read.sby`, a
+space and the reason) and that fails with a counterexample is reported as
+KNOWN with its reason and the failed assertion. It counts as failed but does
+not fail the target. A listed proof that times out or stops on an error still
+fails it. The logs are in `build/formal/<proof>.log`, and the work folders,
+with any counterexample trace, in `build/formal/<proof>/`. Both move with
+`BUILD_DIR`, but the reduced package below does not.
 
 ## Sizes
 
