@@ -494,7 +494,7 @@ Phase 2 starts from ``PhasePartner`` by loading the context as for a new leg: th
 Exchange bookkeeping
 ~~~~~~~~~~~~~~~~~~~~
 
-``kao_sched_corr`` keeps, for each receiving context, one delivery slot (valid, copy or token, window index) and the index of the last window that the context committed. Both are cleared by ``run_i``. The partner state that the context state machines see (partner window exists, has committed, delivered a copy, delivered a token) is registered, so it lags the slots and the commits by one cycle. A delivery of context ``c`` sets the slot of the other context when ``xchg_done`` arrives, unless the receiving window has committed by then. The slot of a context is cleared when that context commits the window named in it. A copy therefore stays in the conditioning store until the window that uses it has committed. No copy may write a conditioning store while a phase-2 beat of its context still reads it. This includes the beats of an injection pass that are still being issued when a cut ends phase 2 at its first boundary, because such a window can commit before its pass has been issued.
+``kao_sched_corr`` keeps, for each receiving context, one delivery slot (valid, copy or token, window index) and the index of the last window that the context committed. Both are cleared by ``run_i``. The partner state that the context state machines see (partner window exists, has committed, delivered a copy, delivered a token) is registered, so it lags the slots and the commits by one cycle. A delivery of context ``c`` sets the slot of the other context when ``xchg_done`` arrives, unless the receiving window has committed by then. The slot of a context is cleared when that context commits the window named in it. A copy therefore stays in the conditioning store until the window that uses it has committed. No copy may write a conditioning store while a phase-2 beat of its context still reads it. A cut can end phase 2 at its first boundary while its injection pass is still being issued, so kao_sched holds the result of a phase 2 in ``PhaseWaitDone`` while a phase-2 pass of the context is in progress or its last beat is in the beat register. The slot is therefore freed only after the last read of the pass.
 
 A context requests a delivery only while the receiving slot is free. This also holds for tokens, which carry no data but must not overwrite an unread delivery. The partner window of window ``k`` exists while the last round of the other basis is unknown, or when that basis has rounds and its last window index is ``k`` or later. Window indices are compared modulo ``2^14``.
 

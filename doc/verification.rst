@@ -517,7 +517,7 @@ Five more proofs cover the store protection codes for any data word. ``secded_sh
 
 Two proofs cover the exchange of correlated mode. Their harness joins kao_sched_corr and kao_relay_corr at 2 lanes and steps both contexts as kao_sched does, so kao_sched itself is not part of them. ``corr`` (k-induction, depth 24) proves that a conditioning store is never written while it holds a copy that its window may still read, that it holds the copy of its own window through phase 2, that a window gets ``xchg_done`` only in its delivery wait and at most once, and that a due delivery arrives within 16 cycles of the start of its wait. A delivery is due while the sender waits in ``PhaseDeliver``, its partner window exists and has not committed, and the receiving context holds no delivery that its window still needs. A window leaves that wait without a delivery only by the exits of ``PhaseDeliver``, so with this bound every window that is not cut and has a partner delivers exactly one copy or token. The bound is tight, because 15 cycles fail. ``corr`` also proves the single-expression forms of ``WriteHeldStore``, ``ReqIntoHeldSlot`` and ``DoneWithReq`` in the RTL. In simulation the same properties are checked by ``WriteHeldStore`` and ``WriteMeetsRead`` in kao_relay_corr, ``ReqIntoHeldSlot`` in kao_sched_corr, and ``DeliverOnce``, ``DeliveredOrExcused`` and ``Phase2OnCopy`` in kao_sched. The 16-cycle bound has no RTL assertion.
 
-``corr_read`` adds the check that no copy writes a conditioning store in a cycle in which a phase-2 beat of its context reads it, and it fails at step 30 (see Known issues). ``corr`` was shown to fail on faults planted in scratch copies of the RTL. A request that ignores the receiving slot fails ``ReqIntoHeldSlot`` at step 9 and the store check at step 27 of a BMC run. A ``xchg_done`` that is kept after a withdrawn request fails ``deliver_once`` at step 5. A copy reported to its context without comparing the window index fails ``own_copy`` at step 27. A request that tests the registered slot in place of the next one is one cycle late. It fails the proof at step 10 on an invariant of the copy progress, and the delivery bound at step 25 of a BMC run without those invariants. On a shared machine ``corr`` took 8 s and ``corr_read`` 22 s. The Formal proofs guide of the ``formal`` folder gives the details.
+``corr_read`` adds the check that no copy writes a conditioning store in a cycle in which a phase-2 beat of its context reads it, and it failed at step 30 on the first RTL of correlated mode, where a phase 2 cut at its first boundary could commit while its injection pass still issued. kao_sched now holds that result until the pass has reached kao_relay, the harness ends phase 2 under the same rule, and the proof closes by k-induction at depth 32. No top-level test reaches the case. ``corr`` was shown to fail on faults planted in scratch copies of the RTL. A request that ignores the receiving slot fails ``ReqIntoHeldSlot`` at step 9 and the store check at step 27 of a BMC run. A ``xchg_done`` that is kept after a withdrawn request fails ``deliver_once`` at step 5. A copy reported to its context without comparing the window index fails ``own_copy`` at step 27. A request that tests the registered slot in place of the next one is one cycle late. It fails the proof at step 10 on an invariant of the copy progress, and the delivery bound at step 25 of a BMC run without those invariants. On a shared machine ``corr`` took 8 s and ``corr_read`` 22 s. The Formal proofs guide of the ``formal`` folder gives the details.
 
 The eqy proofs of mutant rows 32, 34, 55 and 62 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
@@ -1232,7 +1232,6 @@ This list holds every missed target, every check that was not run or did not fin
 * The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
-* ``corr_read`` fails and is listed in ``dv/known_issues.txt``, which ``make formal`` reads as ``make test`` does. A phase 2 that is cut at its first boundary commits three cycles after the grant of its injection pass, and that pass goes on issuing one beat per column for up to 12 cycles. The commit frees the receiving slot, so a partner window that waits to copy writes the conditioning store from four cycles after the commit, while the last beats of the pass still read it. The read that meets the write is lost and the later beats read the new copy. The cut phase 2 commits D1, so no decision changes, but ``WriteMeetsRead`` fails in simulation when this happens. No top-level test was written for this case.
 * The eight ``corr_`` tests pass with the RTL of correlated mode (``make test`` on commit 02f034e), but ``make coverage`` has not been run on it, so whether the cover points of ``u_cov_corr`` are all hit is not known.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.

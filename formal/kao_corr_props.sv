@@ -205,9 +205,9 @@ module kao_corr_props
           end
         end
 
-        // A cut at the first boundary ends phase 2 two cycles after the grant
+        // End phase 2 at a cut, once the last beat of its injection pass has reached kao_relay
         StepPhase2: begin
-          if (phase2_end_i[c] && since_grant_q[c] >= 2'd1) begin
+          if (phase2_end_i[c] && since_grant_q[c] >= 2'd1 && inject_left_q[c] == '0) begin
             step_d[c] = StepResult;
           end
         end

@@ -311,6 +311,20 @@ module kao_sched
     end
   end
 
+  // Hold the result of a phase 2 while one of its passes still issues
+  // A cut can end phase 2 at its first boundary while the pass is still on its way to
+  // kao_relay, and the result frees the conditioning store, which the next copy may then
+  // overwrite under the last reads of the pass.
+  logic [Contexts-1:0] corr_pass_busy;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      corr_pass_busy[c] = (unit_q.active && unit_q.ctx == c[0] && unit_q.kind != BeatLayer &&
+                             unit_q.corr) ||
+          (beat_q.valid && beat_q.ctx == c[0] && beat_q.kind != BeatLayer && beat_q.corr);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arbiter_q <= 1'b0;
@@ -780,7 +794,7 @@ module kao_sched
         end
 
         PhaseWaitDone: begin
-          if (solves_pending_d[c] == '0) begin
+          if (solves_pending_d[c] == '0 && !corr_pass_busy[c]) begin
             state.phase = state.corr ? PhaseResult : end_phase;
           end
         end
@@ -849,7 +863,8 @@ module kao_sched
       if (leg_end && state.corr) begin
         state.flags.deadline_cut = state.flags.deadline_cut || state.cut_deadline;
         state.flags.watermark_cut = state.flags.watermark_cut || state.cut_watermark;
-        state.phase = solves_pending_d[c] == '0 ? PhaseResult : PhaseWaitDone;
+        state.phase = solves_pending_d[c] == '0 && !corr_pass_busy[c] ? PhaseResult :
+            PhaseWaitDone;
       end else if (leg_end) begin
         natural_end = state.solutions >= params_i.sol_count || state.legs >= params_i.leg_limit;
         leg_cut = state.cut_deadline || state.cut_watermark;

@@ -29,7 +29,7 @@ and depth, a line `formal: N passed, N failed, N of them known issues` and a
 one-line verdict. A proof in BMC mode is reported as bounded only, with its
 depth. An undecided proof (induction that does not close, a time-out or a tool
 error) counts as failed, and so does a missing tool. A proof whose file is
-listed in `dv/known_issues.txt` (for example `formal/kao_corr_read.sby`, a
+listed in `dv/known_issues.txt` (its file name, a
 space and the reason) and that fails with a counterexample is reported as
 KNOWN with its reason and the failed assertion. It counts as failed but does
 not fail the target. A listed proof that times out or stops on an error still
@@ -63,7 +63,7 @@ sets how far the windows of one basis can run ahead of the other.
 | secded_word | kao_secded_enc, kao_secded_dec | k-induction | 1 | yices | A 72-bit word of a 64-bit and an 8-bit segment, for any data: a clean word passes with no flag, and every single error is corrected and flags its own segment only |
 | parity | kao_parity | k-induction | 1 | yices | Words of 8, 23, 46, 64, 184 and 512 bits in 64-bit segments and of 47 and 376 bits in 47-bit segments, for any data: a clean word is not flagged, and every single error in a data or parity bit flags its own segment only |
 | corr | kao_sched_corr, kao_relay_corr | k-induction | 24 | yices | No write into a conditioning store that holds a copy its window may still read, the store holds the copy of its own window through phase 2, `xchg_done` only in the delivery wait and at most once per window, a due delivery done within 16 cycles, and the RTL forms `WriteHeldStoreFormal`, `ReqIntoHeldSlotFormal` and `DoneWithReqFormal` |
-| corr_read | kao_sched_corr, kao_relay_corr | k-induction | 32 | yices | No copy write into a conditioning store in a cycle in which a phase-2 beat of its context reads it. Fails, see below |
+| corr_read | kao_sched_corr, kao_relay_corr | k-induction | 32 | yices | No copy write into a conditioning store in a cycle in which a phase-2 beat of its context reads it |
 | window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range, no release of a basis while the previous buffer of that basis waits for its return |
 
 ## Environment
@@ -193,12 +193,12 @@ frees its slot. Window 1 of X has waited to copy and raises `xchg_req` in
 cycle 26. Its first write into the store of Z comes in cycle 29, in the same
 cycle as beat 7 of the pass, whose read is lost, and beat 8 reads the new
 copy. The cut phase 2 commits D1, so no decision changes, but `WriteMeetsRead`
-fails in simulation. The failure is listed in `dv/known_issues.txt`. A phase 2
-that ends while its injection pass is still issuing must wait for the last
-beat of that pass before it commits, or the slot must be freed only then. On a
-scratch copy of the harness in which phase 2 ends no earlier than the cycle in
-which the last beat of its pass reaches kao_relay, the check is proved by
-k-induction at depth 32, so the harness must follow the fix in the same way.
+fails in simulation.
+
+Fix: kao_sched holds the result of a phase 2 while one of its passes is still
+issuing or its last beat is in the beat register, so the slot is freed only
+after the last read. The harness ends phase 2 under the same rule, and
+`corr_read` is proved by k-induction at depth 32.
 
 ### Faults planted to show that the proofs fail
 
