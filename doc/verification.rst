@@ -1226,7 +1226,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * ``make coverage`` on commit c984b70, the first with the RTL of correlated mode, gave 99.22 % of lines, 99.50 % of branches and 104 of 107 cover points, with 87 of 90 top-level tests passing. The eight ``corr_`` tests pass. The cover points ``u_cov_corr.Phase2EndCut``, ``SkipStoreErr`` and ``SkipTokenStoreErr`` are never hit, because no correlated test cuts a running phase 2 or flags a phase 1 with a store error.
-* ``debug_clear_deadline``, ``readout_late`` and ``round0_before_run`` fail in that coverage build, each on a stimulus event taken one cycle earlier than the test expects, and pass in ``make test`` on the same RTL. The cause was not found, and no coverage run of the tree before correlated mode was made to compare. The three tests are listed in ``dv/known_issues.txt``.
+* ``debug_clear_deadline``, ``readout_late`` and ``round0_before_run`` fail in that coverage build, each on a stimulus event taken one cycle earlier than the test expects, and pass in ``make test`` on the same RTL. They fail in the same way in a coverage run of commit eb10ae0, which holds the version-2 images and the correlated tests but no RTL of correlated mode, so the RTL of correlated mode is not their cause. Their cause was not found. The three tests are listed in ``dv/known_issues.txt``.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
