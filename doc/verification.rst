@@ -190,8 +190,26 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The correlated cases of ``gen_cases.py`` (Y-correlated noise, a phase-2 cap of 10) in debug mode, and ``corr_bb72`` in the operating mode. For every window that no cut touched, in either basis, the end of correlated mode that the model read from the beats must be the one that the NumPy decoder wrote into the case notes (``phase2_x`` and ``phase2_z``). Between them the cases give a lower weight, a rescue after a phase 1 without a solution, a phase 2 that reaches its cap, one without a lower weight, and tokens from an all-zero partner, from a D1 with no set paired column and from paired bits outside the shared rounds, and a window without a partner
    * - ``corr_deadline``, ``corr_watermark``
      - ``corr_bb72`` at a DEADLINE of 600 cycles, and at a FIFO_WMARK of 0. At least one cut of that kind must end a phase 2 or keep one from starting, in the window itself or in its partner
+   * - ``corr_late_readout``
+     - ``corr_late`` (50 syndrome rounds, memory basis X) at the reset DEADLINE without the last-round flag, in the operating mode and in debug mode. The readout beat is taken 613 cycles after the first beat of the last syndrome round. The last window of Z must be all-zero, and its partner, the last window of X, runs to its deadline. Every window of both bases must leave the frame stream, each TLAST must come within 4,264 cycles of the arrival of its window's last round, and CNT_MAX_LATENCY must agree with the ports as in ``readout_late``
+   * - ``corr_copy_cut``
+     - Runs of ``corr_hard_z`` at FIFO_WMARK values from 0 to 7, alternating the two modes, then ``corr_bb72`` and ``corr_hgp`` at 0, until one run holds a window whose cut came while it waited to deliver its copy. Such a window carries a cut flag with the legs and iterations of its natural phase 1, its partner runs no phase 2, and either the model gives the partner the reason ``NoPhase2PartnerCut`` or the window ahead of the partner left the frame stream more than 110 cycles after the window. The test fails when no run holds one
+   * - ``corr_wait_deadline``, ``corr_wait_watermark``
+     - The same kind of sweep for a cut while the window waits for its partner's copy, by the deadline (``corr_bb72`` at DEADLINE 600 to 2,000, then ``corr_hard_z`` and ``corr_hgp``) and by the watermark (``corr_hard_z`` at FIFO_WMARK 0 to 3, then ``corr_bb72``, ``corr_hgp`` and ``corr_late``). The window carries the flag with the counts of its natural phase 1, and its partner ran phase 2 on its copy
+   * - ``corr_phase2_deadline``, ``corr_phase2_watermark``
+     - The same kind of sweep for a phase 2 that the deadline or the watermark cut (the model's ``Phase2Cut`` with that flag), over ``corr_bb72``, ``corr_hgp``, ``corr_hgp_z``, ``corr_hard_z`` and ``corr_late``
+   * - ``corr_deadline_share``
+     - ``corr_late`` and ``corr_hard_z`` at the reset DEADLINE with the last-round flag set, each in the operating mode and in debug mode. At least one phase 2 must start in each run, every window must leave, each TLAST must come within 4,264 cycles of its last round, and CNT_MAX_LATENCY must agree with the ports. A deadline cut must come no earlier than the window's deadline with the shares of the decoding chapter
+   * - ``corr_stop_copy_wait``, ``corr_stop_partner_wait``
+     - ``corr_hard_z`` in the operating mode with CTRL.STOP written while an X window waits, with no beat on the stream. The wait is taken from ``beat_o`` of kao_sched and the frame stream: X has issued nothing for 100 cycles since the phase 1 of window ``k`` started, no phase 2 has started, X window ``k`` has not left, Z has issued within 48 cycles, and Z still decodes window ``k - 1`` (copy wait) or window ``k`` (partner wait). The test fails when no such wait comes before the stream ends. The run then drains and is checked against the model
+   * - ``corr_reset_copy``
+     - ``corr_hard_z`` in debug mode with the escalation ring not consumed, so that no APB access is in flight. Reset is asserted 24 cycles after the last beat of the phase-1 solution pass of an X window from window 2 on, once the Z window ahead of its partner has left. The delivery is requested after the solution pass answers and takes 16 cycles, so the reset is taken to fall inside the copy, which the ports do not show. The next syndrome beat is offered from the first edge after the release, and the checks of ``reset_mid_traffic`` follow (first APB write on the fourth edge, registers at reset, no stream activity for 300 cycles, RUN refused). The whole case then runs again against the model, and a phase 2 must start
+   * - ``corr_load_mode``
+     - ``corr_bb72`` in debug mode three times without a reset in between: with correlated mode set, then after a LOAD of the same image with image word 1 bit 24 clear and the CRC sealed again, then after a LOAD of the original image. Every run is checked against the model. With the mode clear, CNT_CORR_LEGS and CNT_CORR_WINS must be 0 and every window must have the reason ``NoPhase2ModeClear``, and with it set a phase 2 must start
+   * - ``corr_full_rate``
+     - ``corr_full`` (full size, six data columns paired) in the operating mode at 533-cycle pacing. Phase 2 must run in at least one window of each basis, iteration starts must be 96 cycles apart in steady state, and the engine-active cycles per iteration over both windows must be at most 106, as in ``full_size_rate``
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 90 top-level entries above (89 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 106 top-level entries above (105 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1

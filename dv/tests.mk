@@ -147,7 +147,11 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              store_err_line_msg:221 ecc_fifo_twice:207 store_err_fifo_data:222 \
              store_err_msg_abandoned:223 \
              corr_bb72:301 corr_bb72_op:302 corr_bb72_z:303 corr_deadline:304 corr_bb72_quiet:305 \
-             corr_hgp:306 corr_hgp_z:307 corr_watermark:308
+             corr_hgp:306 corr_hgp_z:307 corr_watermark:308 \
+             corr_late_readout:320 corr_copy_cut:321 corr_wait_deadline:322 \
+             corr_wait_watermark:323 corr_phase2_watermark:324 corr_phase2_deadline:325 \
+             corr_deadline_share:326 corr_stop_copy_wait:327 corr_stop_partner_wait:328 \
+             corr_reset_copy:329 corr_load_mode:330 corr_full_rate:331
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 

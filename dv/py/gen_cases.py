@@ -32,12 +32,13 @@ DEADLINE_ITERATIONS = 36
 
 def css_case(code, memory_basis, p, rounds, seed, readout=True, garbage=False, round_p=None,
              prior_p=None, check=None, notes=(), faults=(), correlated=False, expect=(),
-             **params):
+             basis_p=(), quiet=(), **params):
     merged = dict(DEFAULT_PARAMS, **params)
     return dict(kind="css", code=code, memory_basis=memory_basis, p=p, rounds=rounds, seed=seed,
                 readout=readout, garbage=garbage, params=merged, round_p=round_p or {},
                 prior_p=prior_p, check=check, notes=list(notes), faults=list(faults),
-                correlated=correlated, expect=list(expect))
+                correlated=correlated, expect=list(expect), basis_p=list(basis_p),
+                quiet=list(quiet))
 
 
 def phase2_kind(decoder, results, basis, result):
@@ -244,7 +245,53 @@ def build_cases():
                "column, one from a partner whose D1 sets paired columns only in rounds that",
                "are not shared, and the last window of Z has no partner window."] + corr_notes,
         **corr_params)
+
+    # Correlated mode under cuts and late stream ends
+    # The phase-2 cap counts in the iteration limit of 511, so the legs keep 60 each
+    hard_corr = dict(correlated=True, corr_mode=1, corr_cap=10, leg_limit=8, sol_count=1,
+                     caps=[60] * 8)
+    cases["corr_late"] = css_case(
+        "bb72", 0, 0.01, 50, 322, check="corr_late", expect=("kept",),
+        basis_p=[(0, 44, 50, 0.04)], quiet=[(1, 44)],
+        notes=["Readout round 50. Z has no fault from round 44 on, so its last window is",
+               "all-zero and sends a token, while dense X faults in rounds 44 to 50 make the",
+               "last two windows of X run past the DEADLINE reset value."], **hard_corr)
+    cases["corr_hard_z"] = css_case(
+        "bb72", 0, 0.01, 24, 322, check="corr_hard_z", expect=("kept",),
+        basis_p=[(1, 8, 11, 0.06)],
+        notes=["Dense Z faults in rounds 8 to 11 leave Z windows 1 and 2 without a solution,",
+               "so they run to their deadlines, while the X windows after them converge early.",
+               "Such an X window ends its phase 1 while the Z window ahead of its partner still",
+               "decodes, so it waits to deliver its copy."], **hard_corr)
+    cases["corr_full"] = dict(
+        kind="full_size", memory_basis=0, p=0.002, rounds=24, seed=323, readout=True,
+        garbage=False, correlated=True, pairs=6, check="corr_full", expect=("kept",),
+        params=dict(DEFAULT_PARAMS, leg_limit=8, sol_count=3, caps=[8, 4, 4, 4, 4, 4, 4, 4],
+                    corr_mode=1, corr_cap=8),
+        notes=["Full size with six data columns paired between the bases, so phase 2 runs",
+               "in both bases while both contexts decode full layers."])
     return cases
+
+
+def shape_faults(experiment, case):
+    """Add dense flips of one basis in some rounds and clear the faults of a basis from a
+    round on, then form the stream again."""
+    if not case.get("basis_p") and not case.get("quiet"):
+        return
+    rng = np.random.default_rng(case["seed"] + 11)
+    for basis, first, last, p in case.get("basis_p", ()):
+        model = experiment.image.bases[basis]
+        for r in range(first, min(last, experiment.last[basis]) + 1):
+            for j in range(kao_dem.COLS):
+                if model.fault_prob[j] <= 0.0:
+                    continue
+                if not model.column_exists(j, r, experiment.last[basis]):
+                    continue
+                experiment.faults[basis][r, j, :model.z] |= (rng.random(model.z) < p).astype(np.uint8)
+    for basis, first in case.get("quiet", ()):
+        experiment.faults[basis][first:] = 0
+    experiment.detectors = [experiment.syndrome(basis) for basis in (0, 1)]
+    experiment.raw = [experiment.measurements(basis) for basis in (0, 1)]
 
 
 def place_faults(experiment, faults):
@@ -375,7 +422,7 @@ def review_check(name, case, words, experiment):
             need(result["iterations"] >= 100,
                  f"window {result['k']} runs only {result['iterations']} iterations")
         lines += [f"last_round {last}", f"hard_windows {windows[-2]['k']} {windows[-1]['k']}"]
-    elif check == "correlated":
+    elif check in ("correlated", "corr_late", "corr_hard_z", "corr_full"):
         kinds = set()
         for basis, tag in ((0, "x"), (1, "z")):
             words = [phase2_kind(decoder, results, basis, result) for result in results[basis]]
@@ -388,6 +435,26 @@ def review_check(name, case, words, experiment):
             lines.append(f"correlated_{tag} {','.join(committed) if committed else 'none'}")
         for wanted in case["expect"]:
             need(wanted in kinds, f"no window of kind {wanted}")
+        other = 1 - memory
+        if check == "corr_late":
+            last_other = results[other][-1]
+            need(last_other["skipped"], f"the last window of basis {other} is not all-zero")
+            for result in results[memory][-2:]:
+                need(not result["skipped"] and result["iterations"] >= DEADLINE_ITERATIONS,
+                     f"window {result['k']} of basis {memory} runs only "
+                     f"{result['iterations']} iterations")
+            lines.append(f"hard_windows {results[memory][-2]['k']} {results[memory][-1]['k']}")
+        elif check == "corr_hard_z":
+            pairs = [k for k, result in enumerate(results[1][:-1])
+                     if result["iterations"] >= 100
+                     and k + 1 < len(results[0]) and not results[0][k + 1]["skipped"]
+                     and results[0][k + 1]["iterations"] <= 20]
+            need(pairs, "no hard Z window is followed by an early X window")
+            lines.append(f"hard_z_windows {','.join(str(k) for k in pairs)}")
+        elif check == "corr_full":
+            for basis in (0, 1):
+                need(any(result["phase2"] for result in results[basis]),
+                     f"no phase 2 runs in basis {basis}")
     elif check == "min1_eq_min2":
         need(events["ties"] > 0 and events["ties_below_max"] > 0, "no check-node ties")
     elif check == "saturated":
@@ -494,6 +561,13 @@ def make_image(case):
             model.fault_prob[model.fault_prob > 0.0] = case["p"]
             if "strength" in case:
                 model.strength[0, :, :model.z] = case["strength"]
+
+        # Pair the first columns that both bases use, each with the same column
+        if case.get("pairs"):
+            common = sorted(image.bases[0].used_cols & image.bases[1].used_cols)
+            for j in common[:case["pairs"]]:
+                for model in image.bases:
+                    model.partner[j] = j
         return image
     if case["kind"] == "late":
         rng = random.Random(case["seed"])
@@ -545,6 +619,7 @@ def write_case(name, case, out_dir):
                                      correlated=case.get("correlated", False))
     if case.get("faults"):
         place_faults(experiment, case["faults"])
+    shape_faults(experiment, case)
     review = []
     if case.get("check"):
         review = review_check(name, case, words, experiment)

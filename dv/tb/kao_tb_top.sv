@@ -1001,6 +1001,7 @@ module kao_tb_top;
   `include "debug_share.sv"
   `include "store_errors.sv"
   `include "correlated.sv"
+  `include "corr_timing.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1061,6 +1062,18 @@ module kao_tb_top;
       test_correlated(test_name, 1);
       "corr_bb72_op": test_correlated("corr_bb72", 0);
       "corr_deadline", "corr_watermark": test_correlated_cuts(test_name == "corr_watermark");
+      "corr_late_readout": test_corr_late_readout();
+      "corr_copy_cut": test_corr_copy_cut();
+      "corr_wait_deadline", "corr_wait_watermark":
+      test_corr_wait_cut(test_name == "corr_wait_watermark");
+      "corr_phase2_deadline", "corr_phase2_watermark":
+      test_corr_phase2_cut(test_name == "corr_phase2_watermark");
+      "corr_deadline_share": test_corr_deadline_share();
+      "corr_stop_copy_wait", "corr_stop_partner_wait":
+      test_corr_stop_wait(test_name == "corr_stop_partner_wait");
+      "corr_reset_copy": test_corr_reset_copy();
+      "corr_load_mode": test_corr_load_mode();
+      "corr_full_rate": test_corr_full_rate();
 `ifndef KAO_GATE
       "ecc_fifo", "ecc_check_bit", "ecc_fifo_twice", "ecc_prior", "ecc_strength", "ecc_obs",
           "ecc_solution", "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo",
