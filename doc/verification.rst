@@ -193,7 +193,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``corr_late_readout``
      - ``corr_late`` (50 syndrome rounds, memory basis X) at the reset DEADLINE without the last-round flag, in the operating mode and in debug mode. The readout beat is taken 613 cycles after the first beat of the last syndrome round. The last window of Z must be all-zero, and its partner, the last window of X, runs to its deadline. Every window of both bases must leave the frame stream, each TLAST must come within 4,264 cycles of the arrival of its window's last round, and CNT_MAX_LATENCY must agree with the ports as in ``readout_late``
    * - ``corr_copy_cut``
-     - Runs of ``corr_hard_z`` at FIFO_WMARK values from 0 to 7, alternating the two modes, then ``corr_bb72`` and ``corr_hgp`` at 0, until one run holds a window whose cut came while it waited to deliver its copy. Such a window carries a cut flag with the legs and iterations of its natural phase 1, its partner runs no phase 2, and either the model gives the partner the reason ``NoPhase2PartnerCut`` or the window ahead of the partner left the frame stream more than 110 cycles after the window. The test fails when no run holds one
+     - Runs of ``corr_hard_z`` at FIFO_WMARK values from 0 to 7, alternating the two modes, then ``corr_bb72`` and ``corr_hgp`` at 0, until one run holds a window whose cut came while it waited to deliver its copy. Such a window carries a cut flag, its partner runs no phase 2, and either the model gives the partner the reason ``NoPhase2PartnerCut``, or the window has the legs and iterations of its natural phase 1 and the window ahead of the partner left the frame stream more than 110 cycles after it. A window cut inside phase 1 still delivers unless a cut ends its copy wait, so the first rule also counts it. The test fails when no run holds one
    * - ``corr_wait_deadline``, ``corr_wait_watermark``
      - The same kind of sweep for a cut while the window waits for its partner's copy, by the deadline (``corr_bb72`` at DEADLINE 600 to 2,000, then ``corr_hard_z`` and ``corr_hgp``) and by the watermark (``corr_hard_z`` at FIFO_WMARK 0 to 3, then ``corr_bb72``, ``corr_hgp`` and ``corr_late``). The window carries the flag with the counts of its natural phase 1, and its partner ran phase 2 on its copy
    * - ``corr_phase2_deadline``, ``corr_phase2_watermark``
@@ -1244,7 +1244,9 @@ This list holds every missed target, every check that was not run or did not fin
 * The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
-* The RTL of correlated mode is not on the branch that holds its tests, so the eight ``corr_`` tests fail and are listed in ``dv/known_issues.txt``. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* The RTL of correlated mode is not on the branch that holds its tests, so the twenty ``corr_`` tests fail and are listed in ``dv/known_issues.txt``. The twelve tests of ``dv/tests/corr_timing.sv`` passed on the tree of branch ``corr`` at commit 02f034e with this testbench, these tests and the three new cases laid over it. They have not run on a merged tree.
+* ``corr_stop_copy_wait``, ``corr_stop_partner_wait`` and ``corr_reset_copy`` find the waits and the copy from ``beat_o`` of kao_sched and from the frame stream, because the ports do not show the exchange. The reset of ``corr_reset_copy`` is taken to fall inside the copy from the 16-cycle delivery that the microarchitecture chapter gives, and nothing checks that it did. ``corr_copy_cut`` and the four other sweeps need a cut at a place that depends on timing, so a change of the schedule can move the cut to a later setting or out of the sweep, which fails the test.
+* ``corr_full_rate`` measured 105.98 engine-active cycles per iteration over both windows on branch ``corr`` (12,400 cycles for 234 iterations), so three more engine cycles in that run fail it. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.

@@ -259,10 +259,13 @@ def build_cases():
     cases["corr_hard_z"] = css_case(
         "bb72", 0, 0.01, 24, 322, check="corr_hard_z", expect=("kept",),
         basis_p=[(1, 8, 11, 0.06)],
-        notes=["Dense Z faults in rounds 8 to 11 leave Z windows 1 and 2 without a solution,",
-               "so they run to their deadlines, while the X windows after them converge early.",
-               "Such an X window ends its phase 1 while the Z window ahead of its partner still",
-               "decodes, so it waits to deliver its copy."], **hard_corr)
+        notes=["Dense Z faults in rounds 8 to 11 leave Z windows 1 and 2 without a solution.",
+               "Their phase 1 ends after two short legs, and their phase 2 of up to 60",
+               "iterations does not converge, while the X windows after them converge early.",
+               "Such an X window ends its phase 1 while the Z window ahead of its partner is",
+               "still in phase 2, so it waits to deliver its copy."],
+        correlated=True, corr_mode=1, corr_cap=60, leg_limit=2, sol_count=1,
+        caps=[24, 12, 0, 0, 0, 0, 0, 0])
     cases["corr_full"] = dict(
         kind="full_size", memory_basis=0, p=0.002, rounds=24, seed=323, readout=True,
         garbage=False, correlated=True, pairs=6, check="corr_full", expect=("kept",),
@@ -446,10 +449,10 @@ def review_check(name, case, words, experiment):
             lines.append(f"hard_windows {results[memory][-2]['k']} {results[memory][-1]['k']}")
         elif check == "corr_hard_z":
             pairs = [k for k, result in enumerate(results[1][:-1])
-                     if result["iterations"] >= 100
+                     if phase2_kind(decoder, results, 1, result) == "cap"
                      and k + 1 < len(results[0]) and not results[0][k + 1]["skipped"]
                      and results[0][k + 1]["iterations"] <= 20]
-            need(pairs, "no hard Z window is followed by an early X window")
+            need(pairs, "no Z window whose phase 2 reaches its cap is followed by an early X window")
             lines.append(f"hard_z_windows {','.join(str(k) for k in pairs)}")
         elif check == "corr_full":
             for basis in (0, 1):

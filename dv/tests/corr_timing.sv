@@ -86,15 +86,21 @@ function automatic void corr_sort(output int unsigned hits[PlacePhase2+1][FlagDe
       status = sb.windows[basis][k].beats[0];
       if (outcome == Phase2Cut) begin
         place = PlacePhase2;
-      end else if (reason inside {NoPhase2Watermark, NoPhase2Deadline, NoPhase2BothCuts} &&
-                   !model.windows[basis][k].first_cut) begin
+      end else if (reason inside {NoPhase2Watermark, NoPhase2Deadline, NoPhase2BothCuts}) begin
+        bit first_cut = model.windows[basis][k].first_cut;
 
         // The partner ran phase 2 on a copy from this window, got none at all, or still held
-        // the previous copy when this window ended
-        if (model.phase2_outcome(!basis[0], k) != Phase2None) place = PlacePartnerWait;
-        else if (model.no_phase2_reason(!basis[0], k) == NoPhase2PartnerCut) place = PlaceCopyWait;
-        else if (corr_slot_held(basis, k)) place = PlaceCopyWait;
-        else continue;
+        // the previous copy when this window ended. A window cut inside phase 1 still goes on
+        // to deliver, so only a cut in the copy wait leaves its partner without a copy.
+        if (!first_cut && model.phase2_outcome(!basis[0], k) != Phase2None) begin
+          place = PlacePartnerWait;
+        end else if (model.no_phase2_reason(!basis[0], k) == NoPhase2PartnerCut) begin
+          place = PlaceCopyWait;
+        end else if (!first_cut && corr_slot_held(basis, k)) begin
+          place = PlaceCopyWait;
+        end else begin
+          continue;
+        end
       end else begin
         continue;
       end
