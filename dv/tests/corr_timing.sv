@@ -241,7 +241,7 @@ task automatic corr_check_latency(kao_tb_case tcase, bit debug, inout longint wo
   if (port_max > worst) worst = port_max;
 endtask
 
-// C1: readout beat at its latest without the last-round flag, all-zero last Z window
+// Readout beat at its latest without the last-round flag, before an all-zero last Z window
 task automatic corr_late_run(kao_tb_case tcase, bit debug, inout longint worst);
   int last_round[Bases];
   int unsigned other;
