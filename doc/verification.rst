@@ -323,7 +323,7 @@ Every window gets one reason for no phase 2 or one end of phase 2. You can read 
 
 CNT_CORR_WINS must equal the count of CORRELATED status beats and the model's count. CNT_CORR_LEGS must lie between the model's count of phase-2 legs and that count plus the number of decoded windows flagged STORE_ERR, because the model cannot tell whether a flagged window started phase 2. The natural counts that ``model_check`` prints include a phase 2 that the rules allow, and a natural phase 2 that converged counts as one more solution, as in the NumPy decoder.
 
-``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
+``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The correlated cases ``corr_late``, ``corr_hard_z`` and ``corr_full`` came later. ``check_model.py`` passed on each of them alone, and the whole folder of 81 cases has not been compared since. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
 
 Store parity in the unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
