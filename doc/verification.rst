@@ -190,8 +190,26 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The correlated cases of ``gen_cases.py`` (Y-correlated noise, a phase-2 cap of 10) in debug mode, and ``corr_bb72`` in the operating mode. For every window that no cut touched, in either basis, the end of correlated mode that the model read from the beats must be the one that the NumPy decoder wrote into the case notes (``phase2_x`` and ``phase2_z``). Between them the cases give a lower weight, a rescue after a phase 1 without a solution, a phase 2 that reaches its cap, one without a lower weight, and tokens from an all-zero partner, from a D1 with no set paired column and from paired bits outside the shared rounds, and a window without a partner
    * - ``corr_deadline``, ``corr_watermark``
      - ``corr_bb72`` at a DEADLINE of 600 cycles, and at a FIFO_WMARK of 0. At least one cut of that kind must end a phase 2 or keep one from starting, in the window itself or in its partner
+   * - ``corr_late_readout``
+     - ``corr_late`` (50 syndrome rounds, memory basis X) at the reset DEADLINE without the last-round flag, in the operating mode and in debug mode. The readout beat is taken 613 cycles after the first beat of the last syndrome round. The last window of Z must be all-zero, and its partner, the last window of X, runs to its deadline. Every window of both bases must leave the frame stream, each TLAST must come within 4,264 cycles of the arrival of its window's last round, and CNT_MAX_LATENCY must agree with the ports as in ``readout_late``
+   * - ``corr_copy_cut``
+     - Runs of ``corr_hard_z`` at FIFO_WMARK values from 0 to 7, alternating the two modes, then ``corr_bb72`` and ``corr_hgp`` at 0, until one run holds a window whose cut came while it waited to deliver its copy. Such a window carries a cut flag, its partner runs no phase 2, and either the model gives the partner the reason ``NoPhase2PartnerCut``, or the window has the legs and iterations of its natural phase 1 and the window ahead of the partner left the frame stream more than 110 cycles after it. A window cut inside phase 1 still delivers unless a cut ends its copy wait, so the first rule also counts it. The test fails when no run holds one
+   * - ``corr_wait_deadline``, ``corr_wait_watermark``
+     - The same kind of sweep for a cut while the window waits for its partner's copy, by the deadline (``corr_bb72`` at DEADLINE 600 to 2,000, then ``corr_hard_z`` and ``corr_hgp``) and by the watermark (``corr_hard_z`` at FIFO_WMARK 0 to 3, then ``corr_bb72``, ``corr_hgp`` and ``corr_late``). The window carries the flag with the counts of its natural phase 1, and its partner ran phase 2 on its copy
+   * - ``corr_phase2_deadline``, ``corr_phase2_watermark``
+     - The same kind of sweep for a phase 2 that the deadline or the watermark cut (the model's ``Phase2Cut`` with that flag), over ``corr_bb72``, ``corr_hgp``, ``corr_hgp_z``, ``corr_hard_z`` and ``corr_late``
+   * - ``corr_deadline_share``
+     - ``corr_late`` and ``corr_hard_z`` at the reset DEADLINE with the last-round flag set, each in the operating mode and in debug mode. At least one phase 2 must start in each run, every window must leave, each TLAST must come within 4,264 cycles of its last round, and CNT_MAX_LATENCY must agree with the ports. A deadline cut must come no earlier than the window's deadline with the shares of the decoding chapter
+   * - ``corr_stop_copy_wait``, ``corr_stop_partner_wait``
+     - ``corr_hard_z`` in the operating mode with CTRL.STOP written while an X window waits, with no beat on the stream. The wait is taken from ``beat_o`` of kao_sched and the frame stream: X has issued nothing for 100 cycles since the phase 1 of window ``k`` started, no phase 2 has started, X window ``k`` has not left, Z has issued within 48 cycles, and Z still decodes window ``k - 1`` (copy wait) or window ``k`` (partner wait). The test fails when no such wait comes before the stream ends. The run then drains and is checked against the model
+   * - ``corr_reset_copy``
+     - ``corr_hard_z`` in debug mode with the escalation ring not consumed, so that no APB access is in flight. Reset is asserted 24 cycles after the last beat of the phase-1 solution pass of an X window from window 2 on, once the Z window ahead of its partner has left. The delivery is requested after the solution pass answers and takes 16 cycles, so the reset is taken to fall inside the copy, which the ports do not show. The next syndrome beat is offered from the first edge after the release, and the checks of ``reset_mid_traffic`` follow (first APB write on the fourth edge, registers at reset, no stream activity for 300 cycles, RUN refused). The whole case then runs again against the model, and a phase 2 must start
+   * - ``corr_load_mode``
+     - ``corr_bb72`` in debug mode three times without a reset in between: with correlated mode set, then after a LOAD of the same image with image word 1 bit 24 clear and the CRC sealed again, then after a LOAD of the original image. Every run is checked against the model. With the mode clear, CNT_CORR_LEGS and CNT_CORR_WINS must be 0 and every window must have the reason ``NoPhase2ModeClear``, and with it set a phase 2 must start
+   * - ``corr_full_rate``
+     - ``corr_full`` (full size, six data columns paired) in the operating mode at 533-cycle pacing. Phase 2 must run in at least one window of each basis, iteration starts must be 96 cycles apart in steady state, and the engine-active cycles per iteration over both windows must be at most 106, as in ``full_size_rate``
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 90 top-level entries above (89 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 106 top-level entries above (105 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -305,7 +323,7 @@ Every window gets one reason for no phase 2 or one end of phase 2. You can read 
 
 CNT_CORR_WINS must equal the count of CORRELATED status beats and the model's count. CNT_CORR_LEGS must lie between the model's count of phase-2 legs and that count plus the number of decoded windows flagged STORE_ERR, because the model cannot tell whether a flagged window started phase 2. The natural counts that ``model_check`` prints include a phase 2 that the rules allow, and a natural phase 2 that converged counts as one more solution, as in the NumPy decoder.
 
-``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes.
+``model_check`` passes on all 78 cases, the five correlated ones included, and ``model_selftest`` checks the exchange and phase 2 on a one-lane code worked by hand. The correlated cases ``corr_late``, ``corr_hard_z`` and ``corr_full`` came later. ``check_model.py`` passed on each of them alone, and the whole folder of 81 cases has not been compared since. The case runner prints the end of correlated mode of every window, so you can compare a case with the ``phase2_x`` and ``phase2_z`` lines of its notes. Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
 
 With version-2 images and the mode clear, ``make -f dv/tests.mk top JOBS=2`` on commit cf61f8c, which holds the image parser of version 2 but not the RTL of correlated mode, passes all 82 entries that existed before correlated mode, and the eight ``corr_`` tests fail as listed in the Known issues. The coverage build (``make -f dv/coverage/coverage.mk coverage-build``) compiles with ``u_cov_corr``, and ``smoke_bb72_x`` run on it counts ``SkipModeClear`` once for each of its 21 windows. ``make -f dv/tests.mk unit JOBS=2`` on the same commit passed 18 of 19 unit tests. ``relay`` failed there because that commit lacked the relay testbench of image version 2, and it passes with it (all 19 unit tests and ``model_check`` pass on the merge of these branches, commit 55821f8). Two faults were planted in a scratch copy of the model to see what catches them. With ``W2 <= W1'`` in place of ``W2 < W1'``, ``model_check`` fails on all five correlated cases at the first status beat. With round 0 taken as shared, all five cases still pass and only the self-test check ``corr_round0_not_shared`` fails, because no case sets a paired bit in round 0.
 
@@ -1234,6 +1252,8 @@ This list holds every missed target, every check that was not run or did not fin
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * ``make coverage`` on commit c984b70, the first with the RTL of correlated mode, gave 99.22 % of lines, 99.50 % of branches and 104 of 107 cover points, with 87 of 90 top-level tests passing. The eight ``corr_`` tests pass. The cover points ``u_cov_corr.Phase2EndCut``, ``SkipStoreErr`` and ``SkipTokenStoreErr`` are never hit, because no correlated test cuts a running phase 2 or flags a phase 1 with a store error.
 * ``debug_clear_deadline``, ``readout_late`` and ``round0_before_run`` fail in that coverage build, each on a stimulus event taken one cycle earlier than the test expects, and pass in ``make test`` on the same RTL. They fail in the same way in a coverage run of commit eb10ae0, which holds the version-2 images and the correlated tests but no RTL of correlated mode, so the RTL of correlated mode is not their cause. Their cause was not found. The three tests are listed in ``dv/known_issues.txt``.
+* ``corr_stop_copy_wait``, ``corr_stop_partner_wait`` and ``corr_reset_copy`` find the waits and the copy from ``beat_o`` of kao_sched and from the frame stream, because the ports do not show the exchange. The reset of ``corr_reset_copy`` is taken to fall inside the copy from the 16-cycle delivery that the microarchitecture chapter gives, and nothing checks that it did. ``corr_copy_cut`` and the four other sweeps need a cut at a place that depends on timing, so a change of the schedule can move the cut to a later setting or out of the sweep, which fails the test.
+* ``corr_full_rate`` measured 105.98 engine-active cycles per iteration over both windows on branch ``corr`` (12,400 cycles for 234 iterations), so three more engine cycles in that run fail it. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
