@@ -210,7 +210,7 @@ Correlated mode keeps these shares. A window that waits for the other basis chec
 All-zero windows
 ----------------
 
-A window whose syndrome, after the patch and the forward, is zero in every round it holds is not decoded. It commits the zero hard decision with zero iterations and zero legs and is flagged skipped only (neither converged nor unconverged).
+A window whose syndrome, after the patch and the forward, is zero in every round it holds is not decoded. It commits the zero hard decision with zero iterations and zero legs and is flagged skipped only (neither converged nor unconverged). In correlated mode it still delivers a token, and a cut that ends its wait to deliver it adds that cut's flag (see Waits and cuts).
 
 Correlated mode
 ---------------

@@ -1340,8 +1340,9 @@ package kao_model_pkg;
       skipped = !nonzero;
       wait_cut = 0;
       first_phase(w, nonzero, 0);
+      // Accept a cut of the token wait on an all-zero window in correlated mode
       if (skipped) begin
-        if (watermark_cut || deadline_cut) begin
+        if ((watermark_cut || deadline_cut) && !corr_mode) begin
           why = $sformatf("window %0d is all-zero and is never decoded, but a cut is reported", k);
           return 0;
         end
@@ -1427,8 +1428,8 @@ package kao_model_pkg;
       status[24:21] = w.legs[3:0];
       status[25] = converged_flag;
       status[26] = unconverged_flag;
-      status[27] = !skipped && watermark_cut;
-      status[28] = !skipped && deadline_cut;
+      status[27] = (!skipped || corr_mode) && watermark_cut;
+      status[28] = (!skipped || corr_mode) && deadline_cut;
       status[29] = skipped;
       status[30] = w.final_window;
       status[31] = unconverged_flag && esc_enable;
@@ -1568,7 +1569,7 @@ package kao_model_pkg;
       else if (status[29] == nonzero) why = $sformatf("skipped flag %0d", status[29]);
       else if (status[30] != w.final_window) why = $sformatf("final flag %0d", status[30]);
       else if (status[31] != esc_enable) why = $sformatf("escalated flag %0d", status[31]);
-      else if (!nonzero && (w.legs != 0 || w.iterations != 0 || status[27] || status[28]))
+      else if (!nonzero && (w.legs != 0 || w.iterations != 0 || (!corr_mode && (status[27] || status[28]))))
         why = "a skipped window is never decoded";
       else if (nonzero && (w.legs < 1 || w.legs > leg_limit + int'(corr_mode)))
         why = $sformatf("%0d legs", w.legs);
