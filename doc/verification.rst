@@ -190,8 +190,22 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The correlated cases of ``gen_cases.py`` (Y-correlated noise, a phase-2 cap of 10) in debug mode, and ``corr_bb72`` in the operating mode. For every window that no cut touched, in either basis, the end of correlated mode that the model read from the beats must be the one that the NumPy decoder wrote into the case notes (``phase2_x`` and ``phase2_z``). Between them the cases give a lower weight, a rescue after a phase 1 without a solution, a phase 2 that reaches its cap, one without a lower weight, and tokens from an all-zero partner, from a D1 with no set paired column and from paired bits outside the shared rounds, and a window without a partner
    * - ``corr_deadline``, ``corr_watermark``
      - ``corr_bb72`` at a DEADLINE of 600 cycles, and at a FIFO_WMARK of 0. At least one cut of that kind must end a phase 2 or keep one from starting, in the window itself or in its partner
+   * - ``corr_lower``, ``corr_kept``, ``corr_rescue``, ``corr_cap``
+     - One end of phase 2 per test, on the correlated case that holds it: a lower weight (``corr_bb72``, CORRELATED and converged set, ``W2 < W1'``), a weight that is not lower (``corr_hgp_z`` in the operating mode, CORRELATED clear), a phase 2 after a phase 1 without a solution (``corr_hgp``, CORRELATED set) and a phase 2 that runs ``corr_cap`` iterations (``corr_bb72``, CORRELATED clear). At least one window must show the end in the model's run and in its status beat, and its word in the case notes must agree
+   * - ``corr_skip_zero_partner``, ``corr_skip_no_paired``, ``corr_skip_readout``, ``corr_skip_unequal``, ``corr_skip_round0``
+     - One reason for no phase 2 per test, in debug mode: a token from an all-zero partner (``corr_bb72_quiet``), a token from a D1 that sets no paired column in any round (``corr_hgp``), the readout window of the memory basis, which has no partner (``corr_bb72_z``), a token from a final window of another length whose paired bits lie only in the rounds that one window lacks (``corr_bb72_z``), and a token from window 0 whose paired bits lie only in round 0 (``corr_round0``). The model's reason and the partner's D1 must show the case in at least one window
+   * - ``corr_err_phase1``
+     - ``corr_bb72`` in debug mode with two check bits of segment 0 flipped in the X prior word of the first used column over the leg-0 injection pass of the first X window from window 1 on whose partner runs phase 2 in the run without the error, and restored 8 cycles after the pass. CNT_ECC_UNCORR must be 1, that X window must be the only one flagged, and its partner must run no phase 2 and match the model
+   * - ``corr_err_copy``
+     - ``corr_hgp`` in debug mode with two check bits of round 1 flipped in the best word of the sender's first paired column when the copy of that X window is requested, and restored after ``xchg_done``. The copy must end as a token, CNT_ECC_UNCORR must be 1 with BEST in the log, the sender must be the only window flagged, and its partner must run no phase 2 and match the model
+   * - ``corr_ecc_cond``, ``corr_err_cond``
+     - ``corr_hgp`` with one set conditioning bit (operating mode), or that bit and the next lane of its round (debug mode), flipped in the conditioning word of a paired column from the phase-2 injection pass of the last window that runs a converged phase 2 on it, and restored at its commit read. The detected case takes a window whose partner runs no phase 2. The corrected error must be counted once by the injection pass and once by the solution pass, with every beat as the model predicts it. The detected error must be counted once or twice and flag only that window
+   * - ``corr_ecc_prior``, ``corr_err_prior``
+     - The prior tests with the mode set on ``corr_hgp``: one bit, or two bits of one segment, of the Lambda1 of a conditioned lane flipped in the prior word of a paired column over the phase-2 injection pass of the window chosen as in ``corr_ecc_cond``. The pass reads the word once, so the corrected or the uncorrectable count must be 1. The corrected error leaves every beat as the model predicts it, and the detected error flags only that window
+   * - ``corr_long_bb72``, ``corr_long_bb72_debug``, ``corr_long_hgp``, ``corr_long_hgp_debug``
+     - A 160-round stream with the mode set and Y-correlated noise at p = 0.2 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS must be above 0
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 90 top-level entries above (89 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 110 top-level entries above (109 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1

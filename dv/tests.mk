@@ -147,7 +147,12 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              store_err_line_msg:221 ecc_fifo_twice:207 store_err_fifo_data:222 \
              store_err_msg_abandoned:223 \
              corr_bb72:301 corr_bb72_op:302 corr_bb72_z:303 corr_deadline:304 corr_bb72_quiet:305 \
-             corr_hgp:306 corr_hgp_z:307 corr_watermark:308
+             corr_hgp:306 corr_hgp_z:307 corr_watermark:308 \
+             corr_lower:340 corr_kept:341 corr_rescue:342 corr_cap:343 corr_skip_zero_partner:344 \
+             corr_skip_no_paired:345 corr_skip_readout:346 corr_skip_unequal:347 corr_skip_round0:348 \
+             corr_err_phase1:349 corr_err_copy:350 corr_ecc_cond:351 corr_err_cond:352 \
+             corr_ecc_prior:353 corr_err_prior:354 corr_long_bb72:355 corr_long_bb72_debug:356 \
+             corr_long_hgp:357 corr_long_hgp_debug:358
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 
@@ -166,18 +171,27 @@ TB_INCLUDES := $(wildcard dv/tests/*.sv) rtl/kao_assert.svh
 TB_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
             --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs $(JOBS) --top-module kao_tb_top \
             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Compile the store tests of correlated mode only against RTL that has the mode's stores
+TB_FLAGS += $(if $(filter rtl/kao_relay_corr.sv,$(TB_SOURCES)),+define+KAO_TB_CORR_RTL)
 MAX_CYCLES ?= 4000000
 
 # Cases made at test time from the stimulus generator
 GEN_DIR := $(TEST_DIR)/cases
 GEN_CASES := $(GEN_DIR)/long_run/rounds.txt $(GEN_DIR)/bb72_120/rounds.txt \
              $(GEN_DIR)/cascade_stream/rounds.txt $(GEN_DIR)/long_run_debug/rounds.txt \
-             $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.txt
+             $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.txt $(GEN_DIR)/corr_long_bb72/rounds.txt \
+             $(GEN_DIR)/corr_long_bb72_debug/rounds.txt $(GEN_DIR)/corr_long_hgp/rounds.txt \
+             $(GEN_DIR)/corr_long_hgp_debug/rounds.txt
 long_run_GEN := --code bb72 --memory-basis 1 --p 0.001 --rounds 300 --seed 31
 long_run_debug_GEN := $(long_run_GEN)
 bb72_120_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 32
 cascade_stream_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 2500 --seed 150
 bb72_120_1004_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 1004
+corr_long_bb72_GEN := --code bb72 --memory-basis 1 --p 0.002 --rounds 160 --seed 355 --correlated 10
+corr_long_bb72_debug_GEN := $(corr_long_bb72_GEN)
+corr_long_hgp_GEN := --code hgp --memory-basis 0 --p 0.002 --rounds 160 --seed 357 --correlated 10
+corr_long_hgp_debug_GEN := $(corr_long_hgp_GEN)
 
 # Cross-check of the reference model with the NumPy decoder on every committed case
 MODEL_DIR := $(TEST_DIR)/model_check
@@ -325,6 +339,8 @@ $(TEST_DIR)/cascade_stream/result: $(GEN_DIR)/cascade_stream/rounds.txt
 $(TEST_DIR)/nostall_overflow/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure_1004/result: $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.txt
+$(foreach test,corr_long_bb72 corr_long_bb72_debug corr_long_hgp corr_long_hgp_debug,\
+  $(eval $(TEST_DIR)/$(test)/result: $(GEN_DIR)/$(test)/rounds.txt))
 
 # Extra seeds, outside CI
 SOAK_TESTS ?= $(filter-out $(foreach alias,$(TOP_ALIASES),$(word 1,$(subst :, ,$(alias)))),$(TOP_TESTS))

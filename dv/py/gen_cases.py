@@ -244,6 +244,11 @@ def build_cases():
                "column, one from a partner whose D1 sets paired columns only in rounds that",
                "are not shared, and the last window of Z has no partner window."] + corr_notes,
         **corr_params)
+    cases["corr_round0"] = css_case(
+        "bb72", 0, 0.01, 12, 22, faults=[(0, 0, 0, 5), (1, 2, 0, 7)], expect=("unshared_only",),
+        notes=["One X fault in round 0 of a paired column and one Z fault in round 2. D1 of X",
+               "window 0 sets a paired column only in round 0, which is not shared, so Z",
+               "window 0 gets a token."] + corr_notes, **corr_params)
     return cases
 
 

@@ -1001,6 +1001,7 @@ module kao_tb_top;
   `include "debug_share.sv"
   `include "store_errors.sv"
   `include "correlated.sv"
+  `include "corr_stores.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1061,6 +1062,11 @@ module kao_tb_top;
       test_correlated(test_name, 1);
       "corr_bb72_op": test_correlated("corr_bb72", 0);
       "corr_deadline", "corr_watermark": test_correlated_cuts(test_name == "corr_watermark");
+      "corr_lower", "corr_kept", "corr_rescue", "corr_cap", "corr_skip_zero_partner",
+          "corr_skip_no_paired", "corr_skip_readout", "corr_skip_unequal", "corr_skip_round0":
+      test_corr_outcome(test_name);
+      "corr_long_bb72", "corr_long_hgp": test_corr_long(test_name, 0);
+      "corr_long_bb72_debug", "corr_long_hgp_debug": test_corr_long(test_name, 1);
 `ifndef KAO_GATE
       "ecc_fifo", "ecc_check_bit", "ecc_fifo_twice", "ecc_prior", "ecc_strength", "ecc_obs",
           "ecc_solution", "store_err_best", "store_err_post", "store_err_msg", "store_err_fifo",
@@ -1068,6 +1074,9 @@ module kao_tb_top;
           "store_err_prior", "store_err_strength", "store_err_line_post", "store_err_line_msg",
           "store_err_msg_abandoned":
       test_store_error(test_name);
+      "corr_err_phase1", "corr_err_copy", "corr_ecc_cond", "corr_err_cond", "corr_ecc_prior",
+          "corr_err_prior":
+      test_corr_store(test_name);
 `endif
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
