@@ -203,7 +203,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``corr_ecc_prior``, ``corr_err_prior``
      - The prior tests with the mode set on ``corr_hgp``: one bit, or two bits of one segment, of the Lambda1 of a conditioned lane flipped in the prior word of a paired column over the phase-2 injection pass of the window chosen as in ``corr_ecc_cond``. The pass reads the word once, so the corrected or the uncorrectable count must be 1. The corrected error leaves every beat as the model predicts it, and the detected error flags only that window
    * - ``corr_long_bb72``, ``corr_long_bb72_debug``, ``corr_long_hgp``, ``corr_long_hgp_debug``
-     - A 160-round stream with the mode set and Y-correlated noise at p = 0.2 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS must be above 0
+     - A 240-round stream with the mode set and Y-correlated noise at p = 0.6 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS and CNT_CORR_WINS must be above 0. Each run takes about 9 s, against 8 s for ``long_run``
 
 The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 110 top-level entries above (109 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 

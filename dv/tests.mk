@@ -188,9 +188,9 @@ long_run_debug_GEN := $(long_run_GEN)
 bb72_120_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 32
 cascade_stream_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 2500 --seed 150
 bb72_120_1004_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 1004
-corr_long_bb72_GEN := --code bb72 --memory-basis 1 --p 0.002 --rounds 160 --seed 355 --correlated 10
+corr_long_bb72_GEN := --code bb72 --memory-basis 1 --p 0.006 --rounds 240 --seed 355 --correlated 10
 corr_long_bb72_debug_GEN := $(corr_long_bb72_GEN)
-corr_long_hgp_GEN := --code hgp --memory-basis 0 --p 0.002 --rounds 160 --seed 357 --correlated 10
+corr_long_hgp_GEN := --code hgp --memory-basis 0 --p 0.006 --rounds 240 --seed 357 --correlated 10
 corr_long_hgp_debug_GEN := $(corr_long_hgp_GEN)
 
 # Cross-check of the reference model with the NumPy decoder on every committed case

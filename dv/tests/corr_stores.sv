@@ -159,6 +159,7 @@ task automatic test_corr_long(string name, bit debug);
   corr_report(ends, reasons);
   if (!model.corr_mode) tb_error("the model did not take correlated mode from the image");
   if (counters[CntCorrLegs] == 0) tb_error("no phase 2 ran in the whole stream");
+  if (counters[CntCorrWins] == 0) tb_error("no window committed a phase-2 decision");
   if (sb.mismatches != 0) tb_error($sformatf("%0d model mismatches", sb.mismatches));
 endtask
 
@@ -349,16 +350,57 @@ function automatic bit corr_choose_phase2(kao_model preview, int unsigned basis,
   return 0;
 endfunction
 
-// Choose a window whose phase 1 is decoded and whose partner runs phase 2 on its copy
+// Choose a window whose phase 1 is decoded, after another decoded window, and whose partner
+// runs phase 2 on its copy
 function automatic bit corr_choose_sender(kao_model preview, int unsigned basis);
   for (int k = 1; k < int'(preview.windows[basis].size()); k++) begin
     if (preview.windows[basis][k].skipped) continue;
+    if (corr_decoded_before(preview, basis, k, 0) == 0) continue;
     if (k >= int'(preview.windows[!basis].size()) || !preview.windows[!basis][k].phase2) continue;
     corr_store_basis = basis;
     corr_store_window = k;
     return 1;
   end
   return 0;
+endfunction
+
+// Decode a correlated case before the run. A window of one basis can need the phase 1 of its
+// partner, so the bases are predicted in turn rather than one after the other.
+function automatic kao_model corr_preview(kao_tb_case tcase);
+  kao_model preview = new();
+  int unsigned index;
+  bit progress = 1;
+  string why[Bases];
+  if (preview.load_image(tcase.image, index) != 0) begin
+    tb_error($sformatf("preview: the image is rejected at word %0d", index));
+    return null;
+  end
+  preview.start_run();
+  foreach (tcase.lines[n]) begin
+    preview.push_beat(tcase.lines[n].data, 16'(tcase.lines[n].round), tcase.lines[n].basis,
+                      tcase.lines[n].final_flag, tcase.lines[n].last_flag);
+  end
+  preview.stop();
+
+  // Predict the next window of each basis in turn until neither moves on
+  while (progress) begin
+    progress = 0;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      int unsigned k = preview.windows_predicted(basis[0]);
+      logic [31:0] beats[$];
+      why[basis] = "";
+      if (k >= preview.window_count(basis[0])) continue;
+      if (preview.predict_window(basis[0], k, '0, 0, beats, why[basis])) progress = 1;
+    end
+  end
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    if (preview.windows_predicted(basis[0]) != preview.window_count(basis[0])) begin
+      tb_error($sformatf("preview: basis %0d stops at window %0d: %s", basis,
+                         preview.windows_predicted(basis[0]), why[basis]));
+      return null;
+    end
+  end
+  return preview;
 endfunction
 
 function automatic string corr_store_case(string name);
@@ -374,7 +416,7 @@ task automatic test_corr_store(string name);
   bit detected = name.substr(0, 7) == "corr_err";
   kao_window_state clean_partner;
   if (tcase == null) return;
-  preview = preview_case(tcase);
+  preview = corr_preview(tcase);
   if (preview == null) return;
   corr_store_window = -1;
   corr_store_addr = -1;
@@ -418,15 +460,22 @@ task automatic corr_inject(string name, kao_model preview);
   wait_running();
   case (name)
 
-    // Two check bits of segment 0 of a prior word over the leg-0 injection of the window
+    // Two check bits of segment 0 of the prior word of the last used column in injection order,
+    // over the leg-0 injection of the window. Window 0 gives the order.
     "corr_err_phase1": begin
+      int unsigned order[$];
+      int unsigned set;
+      bit found;
+      corr_wait_inject(basis, 0, 0, found);
+      if (!found) return;
+      follow_pass(basis, BeatInject, order, set);
       corr_store_col = -1;
-      for (int j = 0; j < Cols && corr_store_col < 0; j++) begin
-        if (column_used(preview, basis, j)) corr_store_col = j;
+      foreach (order[index]) begin
+        if (column_used(preview, basis, order[index])) corr_store_col = order[index];
       end
       corr_store_addr = table_addr(StorePrior, basis, 0, corr_store_col);
       if (corr_store_addr < 0) return;
-      corr_flip_over_pass(StorePrior, basis, 0, corr_decoded_before(preview, basis, k, 0),
+      corr_flip_over_pass(StorePrior, basis, 0, corr_decoded_before(preview, basis, k, 0) - 1,
                           corr_store_addr, flip_bits(CorrPriorCheckLsb, CorrPriorCheckLsb + 1));
     end
 
