@@ -1241,6 +1241,8 @@ This list holds every missed target, every check that was not run or did not fin
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * The RTL of correlated mode is not on the branch that holds its tests, so the eight ``corr_`` tests fail and are listed in ``dv/known_issues.txt``. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* The RTL of correlated mode is not on this branch either, so the 19 tests from ``corr_lower`` to ``corr_long_hgp_debug`` fail here and are listed in ``dv/known_issues.txt``. They passed on the RTL of the ``corr`` branch (commit 02f034e) with the testbench of this branch. The store tests among them are compiled only when ``rtl/kao_sim.f`` lists ``kao_relay_corr.sv`` (``KAO_TB_CORR_RTL``), because they follow ``xchg_req``, ``xchg_done`` and ``xchg_copy`` of kao_top, ``best_ptr_q`` of kao_relay and the conditioning stores, and without that RTL each of them fails at once.
+* The store tests of correlated mode flip their word at the first beat of the injection pass that reads it, so a read that came a beat ahead of the pass would be missed. The exact read counts of ``corr_ecc_cond`` (2) and ``corr_ecc_prior`` (1) show that no read was missed on the column they took, which is column 0 of Z in ``corr_hgp``. The detected tests take a window whose partner runs no phase 2, to stay clear of the model's limit in the next item.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.

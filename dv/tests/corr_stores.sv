@@ -145,6 +145,12 @@ task automatic test_corr_outcome(string name);
   else tb_note($sformatf("%s: %0d windows with the outcome", name, found));
 endtask
 
+// Pick one of two words for a message
+function automatic string corr_word(bit choice, string chosen, string other);
+  if (choice) return chosen;
+  return other;
+endfunction
+
 // Random Y-correlated stream with the mode set, in either output mode
 task automatic test_corr_long(string name, bit debug);
   kao_tb_case tcase = open_case(name, 1);
@@ -153,7 +159,7 @@ task automatic test_corr_long(string name, bit debug);
   if (tcase == null) return;
   cfg_debug = debug;
   tb_note($sformatf("%s: %0d beats, %s mode", name, tcase.lines.size(),
-                    debug ? "debug" : "operating"));
+                    corr_word(debug, "debug", "operating")));
   run_case(tcase);
   corr_tally(ends, reasons);
   corr_report(ends, reasons);
@@ -201,8 +207,8 @@ task automatic corr_wait_inject(int unsigned ctx, bit phase2, int unsigned nth, 
     end
   end
   if (!found) begin
-    tb_error($sformatf("no %s injection %0d of context %0d", phase2 ? "phase-2" : "leg-0", nth,
-                       ctx));
+    tb_error($sformatf("no %s injection %0d of context %0d",
+                       corr_word(phase2, "phase-2", "leg-0"), nth, ctx));
   end
 endtask
 
@@ -232,7 +238,7 @@ task automatic corr_flip_over_pass(store_e store, int unsigned ctx, bit phase2, 
   join
   corr_flip_done = 1;
   tb_note($sformatf("store %0d word 0x%03h flipped at bits %p over %s injection %0d of context %0d",
-                    store, addr, bits, phase2 ? "phase-2" : "leg-0", nth, ctx));
+                    store, addr, bits, corr_word(phase2, "phase-2", "leg-0"), nth, ctx));
   repeat (8) @(negedge clk_i);
   flip_word(store, 0, addr, bits);
 endtask
@@ -446,7 +452,6 @@ task automatic test_corr_store(string name);
                     corr_store_round, corr_store_lane));
 
   cfg_debug = detected;
-  if (detected) sb.allow_store_err(corr_store_basis, corr_store_window, 1);
   fork
     corr_inject(name, preview);
   join_none
@@ -458,6 +463,9 @@ task automatic corr_inject(string name, kao_model preview);
   int unsigned basis = corr_store_basis;
   int unsigned k = corr_store_window;
   wait_running();
+
+  // Allow the flag once the run has started, because the start clears the scoreboard
+  if (name.substr(0, 7) == "corr_err") sb.allow_store_err(basis, k, 1);
   case (name)
 
     // Two check bits of segment 0 of the prior word of the last used column in injection order,
@@ -547,8 +555,8 @@ task automatic corr_check_store(string name, kao_window_state clean_partner);
     end
     default: ;
   endcase
-  tb_note($sformatf("%s: expecting %0s%0d reads of store %0d word 0x%03h", name,
-                    at_least ? "at least " : "", reads, store, corr_store_addr));
+  tb_note($sformatf("%s: expecting %0d reads%s of store %0d word 0x%03h", name, reads,
+                    corr_word(at_least, " or more", ""), store, corr_store_addr));
   check_store_report(detected ? 0 : reads, detected ? reads : 0, store, corr_store_addr,
                      detected, at_least);
   if (detected) begin
