@@ -68,7 +68,9 @@ function automatic bit corr_outcome_met(string name, int unsigned basis, int uns
     "corr_skip_no_paired": begin
       text = "the partner D1 sets no paired column";
       return w.no_phase2 == NoPhase2TokenNoPaired && partner != null && !partner.skipped &&
-          paired_none(partner, basis);
+          paired_none(
+          partner, basis
+      );
     end
     "corr_skip_readout": begin
       text = "readout window of the memory basis";
@@ -78,15 +80,16 @@ function automatic bit corr_outcome_met(string name, int unsigned basis, int uns
     "corr_skip_unequal": begin
       if (partner == null) return 0;
       text = $sformatf("the window holds %0d rounds, its partner %0d", held, partner.held);
-      return w.no_phase2 == NoPhase2TokenNoPaired && held != partner.held &&
-          paired_only_outside(partner, basis, (k == 0) ? 1 : 0,
-                              ((held < partner.held) ? held : partner.held) - 1);
+      return w.no_phase2 == NoPhase2TokenNoPaired && held != partner.held && paired_only_outside(
+          partner, basis, (k == 0) ? 1 : 0, ((held < partner.held) ? held : partner.held) - 1
+      );
     end
     "corr_skip_round0": begin
       if (partner == null) return 0;
       text = "the partner D1 sets paired columns in round 0 only";
-      return k == 0 && w.no_phase2 == NoPhase2TokenNoPaired &&
-          paired_only_outside(partner, basis, 1, WinRounds - 1);
+      return k == 0 && w.no_phase2 == NoPhase2TokenNoPaired && paired_only_outside(
+          partner, basis, 1, WinRounds - 1
+      );
     end
     default: return 0;
   endcase
@@ -133,11 +136,13 @@ task automatic test_corr_outcome(string name);
       if (k >= sb.windows[basis].size()) continue;
       if (!corr_outcome_met(name, basis, k, text)) continue;
       found++;
-      tb_note($sformatf("basis %0d window %0d: %s, status 0x%08h", basis, k, text,
-                        sb.windows[basis][k].beats[0]));
+      tb_note(
+          $sformatf(
+          "basis %0d window %0d: %s, status 0x%08h", basis, k, text, sb.windows[basis][k].beats[0]
+          ));
       if (k >= kinds[basis].size() || !corr_kind_matches(basis, k, kinds[basis][k], seen)) begin
-        tb_error($sformatf("basis %0d window %0d: %s from the beats, the case notes differ", basis,
-                           k, seen));
+        tb_error($sformatf(
+                 "basis %0d window %0d: %s from the beats, the case notes differ", basis, k, seen));
       end
     end
   end
@@ -158,8 +163,9 @@ task automatic test_corr_long(string name, bit debug);
   int unsigned reasons[NoPhase2BothCuts+1];
   if (tcase == null) return;
   cfg_debug = debug;
-  tb_note($sformatf("%s: %0d beats, %s mode", name, tcase.lines.size(),
-                    corr_word(debug, "debug", "operating")));
+  tb_note($sformatf(
+          "%s: %0d beats, %s mode", name, tcase.lines.size(), corr_word(debug, "debug", "operating")
+          ));
   run_case(tcase);
   corr_tally(ends, reasons);
   corr_report(ends, reasons);
@@ -207,8 +213,9 @@ task automatic corr_wait_inject(int unsigned ctx, bit phase2, int unsigned nth, 
     end
   end
   if (!found) begin
-    tb_error($sformatf("no %s injection %0d of context %0d",
-                       corr_word(phase2, "phase-2", "leg-0"), nth, ctx));
+    tb_error($sformatf(
+             "no %s injection %0d of context %0d", corr_word(phase2, "phase-2", "leg-0"), nth, ctx
+             ));
   end
 endtask
 
@@ -237,16 +244,24 @@ task automatic corr_flip_over_pass(store_e store, int unsigned ctx, bit phase2, 
     flip_word(store, 0, addr, bits);
   join
   corr_flip_done = 1;
-  tb_note($sformatf("store %0d word 0x%03h flipped at bits %p over %s injection %0d of context %0d",
-                    store, addr, bits, corr_word(phase2, "phase-2", "leg-0"), nth, ctx));
+  tb_note($sformatf(
+          "store %0d word 0x%03h flipped at bits %p over %s injection %0d of context %0d",
+          store,
+          addr,
+          bits,
+          corr_word(
+              phase2, "phase-2", "leg-0"
+          ),
+          nth,
+          ctx
+          ));
   repeat (8) @(negedge clk_i);
   flip_word(store, 0, addr, bits);
 endtask
 
 // Flip a conditioning word from the phase-2 injection of a window to its commit read. The word
 // is rewritten only by the next copy into the context, which comes after that commit.
-task automatic corr_flip_cond(int unsigned ctx, int unsigned nth, int unsigned col,
-                              tb_bits_t bits);
+task automatic corr_flip_cond(int unsigned ctx, int unsigned nth, int unsigned col, tb_bits_t bits);
   bit found;
   int unsigned columns[$];
   int unsigned set;
@@ -272,8 +287,13 @@ task automatic corr_flip_cond(int unsigned ctx, int unsigned nth, int unsigned c
   join
   cursor = solution_reads.size();
   corr_flip_done = 1;
-  tb_note($sformatf("conditioning word %0d of context %0d flipped at bits %p over phase-2 injection %0d",
-                    col, ctx, bits, nth));
+  tb_note($sformatf(
+          "conditioning word %0d of context %0d flipped at bits %p over phase-2 injection %0d",
+          col,
+          ctx,
+          bits,
+          nth
+          ));
 
   // Restore at the commit read, the first solution-store read after the injection pass
   start = cycle;
@@ -295,8 +315,7 @@ task automatic corr_flip_cond(int unsigned ctx, int unsigned nth, int unsigned c
 endtask
 
 // Flip a best-store word of the sender when its copy starts and restore it at xchg_done
-task automatic corr_flip_copy(int unsigned ctx, int unsigned nth, int unsigned col,
-                              tb_bits_t bits);
+task automatic corr_flip_copy(int unsigned ctx, int unsigned nth, int unsigned col, tb_bits_t bits);
   longint unsigned start = cycle;
   int unsigned seen = 0;
   bit previous = 0;
@@ -318,8 +337,14 @@ task automatic corr_flip_copy(int unsigned ctx, int unsigned nth, int unsigned c
   corr_store_addr = 32 * ctx + 16 * best + col;
   flip_word(StoreBest, 2 * ctx + best, col, bits);
   corr_flip_done = 1;
-  tb_note($sformatf("best word %0d of context %0d (store %0d) flipped at bits %p at copy request %0d",
-                    col, ctx, best, bits, nth));
+  tb_note($sformatf(
+          "best word %0d of context %0d (store %0d) flipped at bits %p at copy request %0d",
+          col,
+          ctx,
+          best,
+          bits,
+          nth
+          ));
   while (!u_dut.xchg_done[ctx] && cycle < start + InjectWait) @(negedge clk_i);
   if (u_dut.xchg_copy[ctx]) tb_error("the sender delivered a copy after an uncorrectable read");
   @(negedge clk_i);
@@ -363,7 +388,7 @@ function automatic bit corr_choose_sender(kao_model preview, int unsigned basis)
     if (preview.windows[basis][k].skipped) continue;
     if (corr_decoded_before(preview, basis, k, 0) == 0) continue;
     if (k >= int'(preview.windows[!basis].size()) || !preview.windows[!basis][k].phase2) continue;
-    corr_store_basis = basis;
+    corr_store_basis  = basis;
     corr_store_window = k;
     return 1;
   end
@@ -401,8 +426,14 @@ function automatic kao_model corr_preview(kao_tb_case tcase);
   end
   for (int unsigned basis = 0; basis < Bases; basis++) begin
     if (preview.windows_predicted(basis[0]) != preview.window_count(basis[0])) begin
-      tb_error($sformatf("preview: basis %0d stops at window %0d: %s", basis,
-                         preview.windows_predicted(basis[0]), why[basis]));
+      tb_error($sformatf(
+               "preview: basis %0d stops at window %0d: %s",
+               basis,
+               preview.windows_predicted(
+                   basis[0]
+               ),
+               why[basis]
+               ));
       return null;
     end
   end
@@ -437,7 +468,11 @@ task automatic test_corr_store(string name);
       end
     end
     default: begin
-      if (!corr_choose_phase2(preview, 1, detected) && !corr_choose_phase2(preview, 0, detected)) begin
+      if (!corr_choose_phase2(
+              preview, 1, detected
+          ) && !corr_choose_phase2(
+              preview, 0, detected
+          )) begin
         tb_error("no window with a converged phase 2 on a set conditioning bit of a paired column");
         return;
       end
@@ -447,9 +482,18 @@ task automatic test_corr_store(string name);
   if (corr_store_window < int'(preview.windows[!corr_store_basis].size())) begin
     clean_partner = preview.windows[!corr_store_basis][corr_store_window];
   end
-  tb_note($sformatf("%s: %s, basis %0d window %0d, column %0d, round %0d, lane %0d", name,
-                    corr_store_case(name), corr_store_basis, corr_store_window, corr_store_col,
-                    corr_store_round, corr_store_lane));
+  tb_note($sformatf(
+          "%s: %s, basis %0d window %0d, column %0d, round %0d, lane %0d",
+          name,
+          corr_store_case(
+              name
+          ),
+          corr_store_basis,
+          corr_store_window,
+          corr_store_col,
+          corr_store_round,
+          corr_store_lane
+          ));
 
   cfg_debug = detected;
   fork
@@ -499,8 +543,8 @@ task automatic corr_inject(string name, kao_model preview);
       for (int unsigned window = 0; window < k; window++) begin
         if (window < preview.windows[!basis].size()) copies++;
       end
-      corr_flip_copy(basis, copies, corr_store_col,
-                     flip_bits(CorrSolutionCheckLsb + 8, CorrSolutionCheckLsb + 9));
+      corr_flip_copy(basis, copies, corr_store_col, flip_bits(
+                     CorrSolutionCheckLsb + 8, CorrSolutionCheckLsb + 9));
     end
 
     // One or two bits of the Lambda1 of the lane that the phase-2 injection conditions
@@ -509,8 +553,8 @@ task automatic corr_inject(string name, kao_model preview);
       corr_store_addr = table_addr(StorePrior, basis, 0, corr_store_col);
       if (corr_store_addr < 0) return;
       corr_flip_over_pass(StorePrior, basis, 1, corr_decoded_before(preview, basis, k, 1),
-                          corr_store_addr, name == "corr_ecc_prior" ? flip_bits(lsb + 5) :
-                          flip_bits(lsb + 4, lsb + 5));
+                          corr_store_addr, name == "corr_ecc_prior" ? flip_bits(lsb + 5
+                          ) : flip_bits(lsb + 4, lsb + 5));
     end
 
     // The set conditioning bit, alone or with the next lane of its round
@@ -535,8 +579,8 @@ task automatic corr_check_store(string name, kao_window_state clean_partner);
   store_e store = StorePrior;
   kao_window_state w;
   if (!corr_flip_done || k >= model.windows[basis].size() || k >= sb.windows[basis].size()) begin
-    tb_error($sformatf("%s: the flip was not placed or basis %0d window %0d never left", name,
-                       basis, k));
+    tb_error($sformatf(
+             "%s: the flip was not placed or basis %0d window %0d never left", name, basis, k));
     return;
   end
   w = model.windows[basis][k];
@@ -555,10 +599,18 @@ task automatic corr_check_store(string name, kao_window_state clean_partner);
     end
     default: ;
   endcase
-  tb_note($sformatf("%s: expecting %0d reads%s of store %0d word 0x%03h", name, reads,
-                    corr_word(at_least, " or more", ""), store, corr_store_addr));
-  check_store_report(detected ? 0 : reads, detected ? reads : 0, store, corr_store_addr,
-                     detected, at_least);
+  tb_note($sformatf(
+          "%s: expecting %0d reads%s of store %0d word 0x%03h",
+          name,
+          reads,
+          corr_word(
+              at_least, " or more", ""
+          ),
+          store,
+          corr_store_addr
+          ));
+  check_store_report(detected ? 0 : reads, detected ? reads : 0, store, corr_store_addr, detected,
+                     at_least);
   if (detected) begin
     check_flagged(basis, k, 1);
     check_flagged(!basis, 0, 0);
@@ -566,8 +618,8 @@ task automatic corr_check_store(string name, kao_window_state clean_partner);
   if (at_least) begin
     logic [ApbDataW-1:0] count;
     apb_read(RegCntEccUncorr, count);
-    if (count > 2) tb_error($sformatf("CNT_ECC_UNCORR %0d, phase 2 reads the word at most twice",
-                                      count));
+    if (count > 2)
+      tb_error($sformatf("CNT_ECC_UNCORR %0d, phase 2 reads the word at most twice", count));
   end
 
   // A corrected error leaves the window as predicted, phase 2 included
@@ -587,11 +639,15 @@ task automatic corr_check_store(string name, kao_window_state clean_partner);
     end
     partner = model.windows[!basis][k];
     if (partner.phase2 || partner.adopted || sb.windows[!basis][k].beats[0][10]) begin
-      tb_error($sformatf("partner window %0d ran phase 2 after a token (%s)", k,
-                         partner.no_phase2.name()));
+      tb_error($sformatf(
+               "partner window %0d ran phase 2 after a token (%s)", k, partner.no_phase2.name()));
     end else begin
-      tb_note($sformatf("partner window %0d ran no phase 2 (%s), status 0x%08h", k,
-                        partner.no_phase2.name(), sb.windows[!basis][k].beats[0]));
+      tb_note($sformatf(
+              "partner window %0d ran no phase 2 (%s), status 0x%08h",
+              k,
+              partner.no_phase2.name(),
+              sb.windows[!basis][k].beats[0]
+              ));
     end
   end
 endtask
