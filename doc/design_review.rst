@@ -1,7 +1,7 @@
 Design review
 =============
 
-The design was reviewed against its requirements before the RTL was written. Each finding below came with a concrete failing case, and the specification was changed to remove it. A second set of cases was found later by reading the specification against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis, and row D5 covers the settle hold of CFG_DONE. Rows P1 to P6 come from the review of store protection and of the rule for two cuts at one boundary. Each row names the test or assertion that covers it, and the verification chapter gives the status of each test.
+The design was reviewed against its requirements before the RTL was written. Each finding below came with a concrete failing case, and the specification was changed to remove it. A second set of cases was found later by reading the specification against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis, and row D5 covers the settle hold of CFG_DONE. Rows P1 to P6 come from the review of store protection and of the rule for two cuts at one boundary, and rows C1 to C4 from the review of correlated X-Z decoding. Each row names the test or assertion that covers it, and the verification chapter gives the status of each test.
 
 .. list-table::
    :header-rows: 1
@@ -142,3 +142,23 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - None
      - No change to the RTL. The decoding chapter now states that a window ended by both cuts at one boundary carries both flags and counts in both counters, and the model accepts both flags with the cut-point checks of one cut.
      - ``two_cuts`` (both cuts stop the legs after a converged leg 0), ``two_cuts_leg`` (both cuts during the first iteration of leg 1), and mutant row 59, which drops the deadline flag and is killed by the ``sched`` unit test (cases with the deadline met at the end of a leg)
+   * - C1
+     - 50-round experiment in correlated mode, X the memory basis, readout beat 3,800 cycles after the last syndrome round of Z. Z window 11 copies its D1 and is cut while it waits for X window 11. Z window 12 is all-zero and skips decoding, but its copy must wait until X window 11 no longer needs the conditioning store. X window 11 starts only at the readout beat and runs phase 2, so Z window 12 commits about 4,300 cycles after its last round, and nothing checks its deadline in that wait.
+     - High
+     - A D1 with no set paired column, every all-zero window included, is not copied. A one-bit token with the window index tells the partner to skip phase 2. Every wait before commit checks the deadline and the watermark in every cycle, and a window cut there sends nothing, so its partner runs no phase 2. Each window's commit is bounded by its own deadline.
+     - ``corr_late_readout`` (the failing case, in both output modes, every TLAST within 4,264 cycles), ``corr_copy_cut`` (a cut during the copy wait, after which the partner runs no phase 2), ``corr_wait_deadline``, ``corr_wait_watermark`` and ``corr_deadline_share``, and sched unit tests 13 to 22
+   * - C2
+     - Correlated and debug mode, a parity flip in an X posterior word read in phase 1 of X window ``k``. X window ``k`` is flagged STORE_ERR and its D1 differs from the model's. D1 is copied to Z, so Z window ``k``'s phase 2, its committed bits and the patch into Z window ``k + 1`` depend on bits that no beat shows, and the model cannot predict them.
+     - Medium
+     - A window whose phase 1 was flagged sends a token instead of its D1 and runs no phase 2 itself. An uncorrectable error in a read of the copy flags the sender and turns the copy into a token.
+     - ``corr_err_phase1`` (a detected error in phase 1 of one basis, whose partner then runs no phase 2), ``corr_err_copy`` (a double error in a word read by the copy), ``corr_ecc_cond`` and ``corr_err_cond`` (corrected and detected errors in a conditioning-store word), and the relay unit test (copy-read errors)
+   * - C3
+     - With the mode clear, window 1,024's status beat carried 1,024 in bits 10:0. With the index narrowed to 10 bits it reads 0, and bit 10 is CORRELATED, so the layout cannot be bit for bit that of the release before.
+     - Low
+     - The status beat and the escalation header change layout in both modes, with VERSION 0x0001_0003. The promise with the mode clear covers decisions, round beats, counters and timing. The first round beat of a window carries its absolute round.
+     - Every top-level test of the release before, run against expected beats of the new layout, ``commands`` (VERSION) and ``corr_load_mode`` (a LOAD that clears the mode and another that sets it)
+   * - C4
+     - With Lambda1 beside Lambda the prior table holds 9,216 bits per basis. Flops would give about 18,000 unprotected bits, against the rule that the priors are SECDED-protected.
+     - Low
+     - The prior table is a one-port SRAM with SECDED, and Lambda and Lambda1 are read in one word.
+     - ``corr_ecc_prior`` and ``corr_err_prior`` (the corrected and detected prior tests with the mode set, on a word whose Lambda1 half a phase-2 injection uses), and the relay unit test (errors in the Lambda1 half)

@@ -208,8 +208,22 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``corr_bb72`` in debug mode three times without a reset in between: with correlated mode set, then after a LOAD of the same image with image word 1 bit 24 clear and the CRC sealed again, then after a LOAD of the original image. Every run is checked against the model. With the mode clear, CNT_CORR_LEGS and CNT_CORR_WINS must be 0 and every window must have the reason ``NoPhase2ModeClear``, and with it set a phase 2 must start
    * - ``corr_full_rate``
      - ``corr_full`` (full size, six data columns paired) in the operating mode at 533-cycle pacing. Phase 2 must run in at least one window of each basis, iteration starts must be 96 cycles apart in steady state, and the engine-active cycles per iteration over both windows must be at most 106, as in ``full_size_rate``
+   * - ``corr_lower``, ``corr_kept``, ``corr_rescue``, ``corr_cap``
+     - One end of phase 2 per test, on the correlated case that holds it: a lower weight (``corr_bb72``, CORRELATED and converged set, ``W2 < W1'``), a weight that is not lower (``corr_hgp_z`` in the operating mode, CORRELATED clear), a phase 2 after a phase 1 without a solution (``corr_hgp``, CORRELATED set) and a phase 2 that runs ``corr_cap`` iterations (``corr_bb72``, CORRELATED clear). At least one window must show the end in the model's run and in its status beat, and its word in the case notes must agree
+   * - ``corr_skip_zero_partner``, ``corr_skip_no_paired``, ``corr_skip_readout``, ``corr_skip_unequal``, ``corr_skip_round0``
+     - One reason for no phase 2 per test, in debug mode: a token from an all-zero partner (``corr_bb72_quiet``), a token from a D1 that sets no paired column in any round (``corr_hgp``), the readout window of the memory basis, which has no partner (``corr_bb72_z``), a token from a final window of another length whose paired bits lie only in the rounds that one window lacks (``corr_bb72_z``), and a token from window 0 whose paired bits lie only in round 0 (``corr_round0``). The model's reason and the partner's D1 must show the case in at least one window
+   * - ``corr_err_phase1``
+     - ``corr_bb72`` in debug mode with two check bits of segment 0 flipped in the X prior word of the first used column over the leg-0 injection pass of the first X window from window 1 on whose partner runs phase 2 in the run without the error, and restored 8 cycles after the pass. CNT_ECC_UNCORR must be 1, that X window must be the only one flagged, and its partner must run no phase 2 and match the model
+   * - ``corr_err_copy``
+     - ``corr_hgp`` in debug mode with two check bits of round 1 flipped in the best word of the sender's first paired column when the copy of that X window is requested, and restored after ``xchg_done``. The copy must end as a token, CNT_ECC_UNCORR must be 1 with BEST in the log, the sender must be the only window flagged, and its partner must run no phase 2 and match the model
+   * - ``corr_ecc_cond``, ``corr_err_cond``
+     - ``corr_hgp`` with one set conditioning bit (operating mode), or that bit and the next lane of its round (debug mode), flipped in the conditioning word of a paired column from the phase-2 injection pass of the last window that runs a converged phase 2 on it, and restored at its commit read. The detected case takes a window whose partner runs no phase 2. The corrected error must be counted once by the injection pass and once by the solution pass, with every beat as the model predicts it. The detected error must be counted once or twice and flag only that window
+   * - ``corr_ecc_prior``, ``corr_err_prior``
+     - The prior tests with the mode set on ``corr_hgp``: one bit, or two bits of one segment, of the Lambda1 of a conditioned lane flipped in the prior word of a paired column over the phase-2 injection pass of the window chosen as in ``corr_ecc_cond``. The pass reads the word once, so the corrected or the uncorrectable count must be 1. The corrected error leaves every beat as the model predicts it, and the detected error flags only that window
+   * - ``corr_long_bb72``, ``corr_long_bb72_debug``, ``corr_long_hgp``, ``corr_long_hgp_debug``
+     - A 240-round stream with the mode set and Y-correlated noise at p = 0.6 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS and CNT_CORR_WINS must be above 0. Each run takes about 9 s, against 8 s for ``long_run``
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 106 top-level entries above (105 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 122 top-level entries above (121 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -1254,6 +1268,7 @@ This list holds every missed target, every check that was not run or did not fin
 * ``debug_clear_deadline``, ``readout_late`` and ``round0_before_run`` fail in that coverage build, each on a stimulus event taken one cycle earlier than the test expects, and pass in ``make test`` on the same RTL. They fail in the same way in a coverage run of commit eb10ae0, which holds the version-2 images and the correlated tests but no RTL of correlated mode, so the RTL of correlated mode is not their cause. Their cause was not found. The three tests are listed in ``dv/known_issues.txt``.
 * ``corr_stop_copy_wait``, ``corr_stop_partner_wait`` and ``corr_reset_copy`` find the waits and the copy from ``beat_o`` of kao_sched and from the frame stream, because the ports do not show the exchange. The reset of ``corr_reset_copy`` is taken to fall inside the copy from the 16-cycle delivery that the microarchitecture chapter gives, and nothing checks that it did. ``corr_copy_cut`` and the four other sweeps need a cut at a place that depends on timing, so a change of the schedule can move the cut to a later setting or out of the sweep, which fails the test.
 * ``corr_full_rate`` measured 105.98 engine-active cycles per iteration over both windows on branch ``corr`` (12,400 cycles for 234 iterations), so three more engine cycles in that run fail it. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* The store tests of correlated mode flip their word at the first beat of the injection pass that reads it, so a read that came a beat ahead of the pass would be missed. The exact read counts of ``corr_ecc_cond`` (2) and ``corr_ecc_prior`` (1) show that no read was missed on the column they took, which is column 0 of Z in ``corr_hgp``. The detected tests take a window whose partner runs no phase 2, to stay clear of the model's limit in the next item.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
 * The line stores of kao_post are addressed by an engine-cycle counter that is not visible at the ports, so the tests check the store and the context of a line-store error but not its ECC_LOG address.
