@@ -1260,8 +1260,11 @@ This list holds every missed target, every check that was not run or did not fin
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. With the correction output of kao_secded_dec bypassed in a scratch copy of commit e477fcc (the data output taken from the data input, the error flags kept), ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs``, ``ecc_solution`` and ``ecc_prior`` failed on a beat that differed from the model. ``ecc_prior`` took the prior of lane 35 in column 2 (23, read as 55), and X window 2 sent the status 0x8461c002 (unconverged, escalated) where the model expects 0x02406002. ``ecc_check_bit`` passed there, because a flipped check bit leaves the data as written. Before that commit ``ecc_prior`` held its flip over the leg-0 injection pass only, in lane 0, and it passed with the correction bypassed, because that flip changed no beat of the run.
-* The CI run time on 2 cores is shown on commit f8f45cf, not on the final tree. ``bash .ci/run`` there took 2,485 s (41 minutes) on 2 cores given by ``taskset`` while other jobs shared the machine. Commit 70ea210 adds the strengthened store tests and two new entries of a few seconds each, and it passed on 6 cores in 1,118 s (see CI run time).
-* The 1-lane layout of release 1.2 fails hold after global routing. ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of commit cae7f26 gives 15,753 um2 at 43 % utilization with no overflow, both power-grid checks passing, and a worst setup slack of +0.3 ps at WC (``paddr_i[5]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +600.4 ps at BC. The worst hold slack is -31.7 ps at BC and -11.8 ps at WC, on paths from the AXI4 inputs of kao_dma (``m_axi_awready_i``, ``m_axi_rdata_i`` and ``m_axi_rresp_i``) to its flops. The port budget gives these paths a minimum input delay of 93.8 ps, while the clock tree reaches the flops about 390 ps after the clock port, and the hold repair after global routing left part of that gap open. A constraint that charges the external launch with the clock's insertion delay would be the usual fix, but it was not tried. This is the second layout of the store protection RTL. The first, on the RTL of release 1.1 with the new types (commit d63bb5f), gave -13.07 ps of setup at WC on ``paddr_i[5]`` to ``pslverr_o``. The miss is listed with the figures of this second run. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
+* The CI run time on 2 cores is shown on commit f8f45cf of release 1.2, not on the tree of release 1.3, which adds 40 top-level entries, two proofs and eight mutant rows. ``bash .ci/run`` there took 2,485 s (41 minutes) on 2 cores given by ``taskset`` while other jobs shared the machine. Commit 70ea210 adds the strengthened store tests and two new entries of a few seconds each, and it passed on 6 cores in 1,118 s (see CI run time).
+* The 1-lane layout of release 1.2 failed hold after global routing on the AXI4 inputs of kao_dma (-31.7 ps at BC, -11.8 ps at WC). The early input budget now adds the smallest insertion delay of the clock tree, and the flow repairs hold with a 20 ps margin (see Synthesis and layout in the README). With the budget alone (commit d8d91fa, the RTL of release 1.2) no port path failed, but a macro write path of kao_relay ended at -0.1 ps at BC. With the margin as well (commit 55821f8) ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` has no negative slack at either corner after global routing (setup +113.8 ps at WC, hold +20.1 ps at BC). That layout holds the RTL before correlated mode. The layout of the final RTL of release 1.3 has not been run, and detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
+* The closure of release 1.3 has not been run: ``make targets`` in both modes and on Y-correlated noise, the benefit of correlated decoding, ``make synth`` and ``make pnr PNR_LANES=1 PNR_STOP=grt`` of the final RTL and the gate-level runs of their netlists (the debug-mode run from X of the netlist after global routing and the runs of the netlist after synthesis included). The last full-size synthesis (commit 2be7bd6, +549.0 ps at WC) and the last layout (commit 55821f8) hold the registered relay write path but not the Lambda1 prior word or the RTL of correlated mode, so the new paths of kao_relay_corr, kao_sched_corr and the Lambda' select of kao_post_fwd have not been timed at full size.
+* kao_sched holds about 865 lines of logic and kao_relay about 730, beyond the split point of about 600 lines that the project keeps. The correlated logic went into kao_sched_corr and kao_relay_corr, but the phase sequencing added to the context state machine of kao_sched was not split out.
+* In correlated mode an all-zero window can carry a cut flag when a cut ends its wait to deliver its token. The model accepts that, but no test reaches it.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * ``make coverage`` on commit c984b70, the first with the RTL of correlated mode, gave 99.22 % of lines, 99.50 % of branches and 104 of 107 cover points, with 87 of 90 top-level tests passing. The eight ``corr_`` tests pass. The cover points ``u_cov_corr.Phase2EndCut``, ``SkipStoreErr`` and ``SkipTokenStoreErr`` are never hit, because no correlated test cuts a running phase 2 or flags a phase 1 with a store error.

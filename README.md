@@ -19,6 +19,19 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
  32 bit                                                       +----------+   committed    +-----------+
 ```
 
+## Release 1.3
+
+This is release 1.3 of kaolin-bpd (VERSION 0x0001_0003). It adds correlated X-Z decoding for Y faults and fixes three faults that release 1.2 left:
+
+- Correlated mode, set in the image, decodes each window in two phases. Phase 1 is the decoding of release 1.2. At its end kao_relay copies the decision D1 into the other basis's conditioning store, or sends a one-bit token when D1 sets no paired column, the window was all-zero or its phase 1 was flagged STORE_ERR. Phase 2 is one leg with its own iteration cap, whose injection lowers the prior to Lambda1 on the columns whose partner the other basis set. The window commits the phase-2 decision when phase 1 found no solution or when its weight under the lowered priors is strictly lower. The waits for the exchange check the deadline and the watermark in every cycle. With the mode clear, decisions, round beats, counters and timing are those of release 1.2.
+- The configuration image is now version 2 (9,808 bytes). It adds the mode bit, the phase-2 cap, a partner table per basis and Lambda1 beside every prior, and the checker rejects one-sided pairs (PAIRING), partners out of range (PARTNER) and bases with unequal Z, l or m (GEOMETRY) when the mode is set.
+- The status beat's window index narrows to 10 bits and bit 10 carries CORRELATED, which the escalation header carries in bit 56. CNT_CORR_LEGS and CNT_CORR_WINS count phase-2 legs and the windows that committed a phase-2 decision.
+- A message read of an iteration that is abandoned after its window converged no longer flags the window. The error is still counted, logged and raised as an interrupt.
+- The solution-store write of kao_relay is registered, so the bank rotation and the SECDED encoder no longer share a cycle with the geometry lookup. `make synth` of the full-size top with this change, the message-read fix and the image version 2 parser (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) gives +549.0 ps of setup slack at the slow corner before placement, against +76.7 ps for release 1.2.
+- The 1-lane layout no longer fails hold on the AXI4 inputs. The external flops that drive the input ports hang on the same clock tree as the block's flops, so `syn/constraint.sdc` gives the early input budget the smallest insertion delay of that tree (150 ps, below the 316.9 ps measured at the fast corner). This models the launch as the chip will see it and leaves the clock period and every late port budget unchanged, whereas a register on every port would add a cycle of latency to the AXI4 and stream interfaces and hold repair in the flow would pad paths that do not need it. The hold repair of the flow, which sees the slow corner only, now keeps a 20 ps margin (`HOLD_SLACK_MARGIN`), because the first layout with the new budget left -0.1 ps at the fast corner on a macro write path. The second layout (`make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` on commit 55821f8) has no negative setup or hold slack at either corner after global routing.
+
+The closure of this release, the target runs in both modes, the benefit of correlated decoding, the full-size synthesis and the 1-lane layout of the final RTL and the gate-level runs of its netlists, has not been run yet. The figures above come from the commits named beside them. The Known issues section of Verification lists what is missed.
+
 ## Release 1.2
 
 This is release 1.2 of kaolin-bpd (VERSION 0x0001_0002). It protects every store that is built from SRAM or register-file macros, and it closes three gaps that release 1.1 left in the specification:
@@ -59,6 +72,7 @@ The release does not meet every figure that the block was specified for. The Kno
 - Frame updates per committed round on a 32-bit AXI4-Stream, with a full-correction debug mode
 - APB4 registers, interrupts and per-experiment counters, configuration images fetched over AXI4 and checked (sizes, degrees, banks, placement, CRC-32) before use
 - Escalation of unconverged windows to a host ring
+- Correlated X-Z decoding for Y faults: a second phase per window with priors lowered on the columns whose partner the other basis set, a copy or token exchanged between the bases through conditioning stores, lowest-weight selection between the two phases, and CNT_CORR_LEGS and CNT_CORR_WINS
 - Store protection with SECDED on the detector FIFOs, solution stores and the prior, strength and observable-mask tables, parity on the posterior banks, line stores and message store, an error log, two error counters and two interrupts. Stores in flops are not protected: the window buffers and patch words, the base table, geometry and parameters, the frame records and output FIFO, and the escalation queue
 
 ## Documents
@@ -201,6 +215,7 @@ Settings that differ from the flow's defaults:
 * `SYNTH_HIERARCHICAL = 1` for the full-size top only. ABC mapping the flat million-cell top was stopped by the kernel at 13.1 GB with 6.3 GB more for Yosys, while module by module the run on commit 423f058 took 43 minutes at a peak of 8.3 GB.
 * `ABC_AREA = 1` for the full-size top only. The five mapping passes of the speed script took 810 s of processor time on the 8-lane top of 186,000 cells, and the full-size top is about six times larger. The area script maps it in one pass to keep `make synth` within a few hours.
 * `CORNER = WC` for synthesis and repair, and `CORNERS = WC BC` with the macro libraries added to both corners.
+* `HOLD_SLACK_MARGIN = 20` (ps), because repair sees only the slow corner and can leave a macro write path a fraction of a picosecond below zero at the fast corner after global routing.
 * `MACRO_PLACE_HALO = 2 2` and `GDS_ALLOW_EMPTY = fake.*`, because the fakeram and fakeregfile macros have no layout.
 * A power grid of its own in `syn/kao_pdn.tcl`. The macro grids add M5 straps at half the core pitch, because the 4.18 um wide 512x8 macro can sit between two core straps and leave its M4 pins unconnected.
 * Rows and tap cells from `syn/kao_tapcell.tcl`, which drops every row segment narrower than two core M5 strap pitches (10.8 um). A shorter segment beside a macro can miss every strap, and the rails of its cells then reach no supply.
@@ -208,6 +223,7 @@ Settings that differ from the flow's defaults:
 
 Timing exceptions in `syn/constraint.sdc`:
 
+* The early input budget adds 150 ps to the twentieth of the period that every port gets, because the flops that drive the inputs share the block's clock tree and launch no earlier than its smallest insertion delay (316.9 ps at the fast corner in the 1-lane layout of commit 55821f8). Without it, the AXI4 input paths of kao_dma failed hold by -31.7 ps after global routing. The late budgets and the output budgets are unchanged.
 * Paths from `rst_ni` are not timed. Its assertion is asynchronous and its release is synchronized in kao_reset_sync, whose flops start the timed reset paths.
 * Before placement the reset pins of the flops are not timed, because the synchronized reset is one unbuffered net until placement buffers it. `make synth` sets `KAO_DATA_PINS_ONLY` for this, and `make pnr` times the reset pins at every stage.
 
@@ -217,6 +233,9 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
+| Full-size top, registered relay write path (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) | 1,903,624 cells, 272,457 um2, 343 macros. Setup +549.0 ps at WC, from `win_o` of kao_window to `cap_q` of kao_sched, and +935.3 ps at BC. Hold +48.6 ps at WC and -1.5 ps at BC, from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 56 minutes at a peak of 8.8 GB | `make synth` |
+| 1-lane top after global routing, early input budget and hold margin (commit 55821f8, before the RTL of correlated mode) | 80,839 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 15,805 um2 at 43 % utilization with no overflow. Setup +113.8 ps at WC (`win_o` of kao_window to `cap_q` of kao_sched) and +698.9 ps at BC. Hold +54.5 ps at WC and +20.1 ps at BC. 36 minutes, each step under 2.3 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
+| 1-lane top after global routing, early input budget only (commit d8d91fa, the RTL of release 1.2) | No port path among the worst hold paths. Setup +11.0 ps at WC (`read_ptr_q` of kao_commit to `frm_tdata_o`) and +669.1 ps at BC. Hold +32.3 ps at WC and -0.1 ps at BC, from `prior_line_q` of kao_relay to the prior macro. Smallest clock insertion delay 536.6 ps at WC and 316.9 ps at BC (`report_clock_latency` on the netlist after global routing) | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | Full-size top, release 1.2 (RTL of commit cae7f26) | 1,903,939 cells, 272,334 um2, 343 macros. Setup +76.7 ps at the slow corner (WC), from `beat_q` of kao_post_fwd through the SECDED encoder of kao_relay to the solution-store macros, and +960.5 ps at BC. Hold +48.5 ps at WC and -1.6 ps at the fast corner (BC), from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 96 minutes at a peak of 8.7 GB. Store protection and the other changes of release 1.2 add 70,526 cells, 14,084 um2 (5.5 %) and 35 macros to release 1.1. Of that area the SECDED encoders and decoders and the parity generators, which synthesize as modules of their own, take 6,604 um2, and the rest is mostly the wider macros of the protected stores | `make synth` |
 | 1-lane top after global routing, release 1.2 (RTL of commit cae7f26) | Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 15,753 um2 at 43 % utilization with no overflow. Setup +0.3 ps at WC (`paddr_i[5]` to `pslverr_o`) and +600.4 ps at BC. Hold -11.8 ps at WC and -31.7 ps at BC, failing, on paths from the AXI4 inputs of kao_dma (`m_axi_awready_i`, `m_axi_rdata_i`, `m_axi_rresp_i`) to its flops. 79,615 cells after synthesis. Synthesis 4 minutes, floorplan 10, placement 21, clock tree 13, global routing 26, each under 2.4 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | Netlist after global routing of release 1.2 | 91,423 instances without the tap cells. Reset and operating run from X in Icarus pass (62 frame beats equal to the bit-exact model, 1,225 s), and `long_run` passes in Verilator with the sequential cell models (0 model mismatches). 33 minutes at a peak of 2.4 GB | `make gate GATE_STAGES=grt PNR_LANES=1` |
