@@ -25,6 +25,8 @@ Environment
    * - Watchdog
      - Ends every test with a failure after its cycle limit
 
+Every event that a test times (an accepted syndrome beat, a frame beat at the ports or an escalation record) is stamped with the testbench's cycle counter, which changes only at the rising clock edge by a nonblocking assignment. A stamp must never be copied from one clocked process into another, because Verilator is free to run the clocked processes of the testbench in any order, and the coverage build orders them differently from the plain build.
+
 The three invariants of the block are checked as follows:
 
 * Each round enters and leaves exactly once, in order, per basis. The scoreboard checks that the round tags of each basis run from 0 to ``L`` without gap or repeat.

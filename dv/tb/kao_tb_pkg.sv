@@ -424,8 +424,10 @@ package kao_tb_pkg;
     int unsigned next_round[Bases];
     int unsigned mismatches;
 
-    // Arrival cycle of every round taken, per basis, and the cycle its last round became known
-    longint unsigned cycle_now;
+    // Arrival cycle of every round taken, per basis, and the cycle its last round became known.
+    // Stamp events with the package counter and never with a copy made in another clocked
+    // block. The counter changes only by a nonblocking assignment, so every clocked process
+    // reads the same cycle in whatever order the simulator runs them.
     longint unsigned arrival[Bases][$];
     longint unsigned known_cycle[Bases];
     longint unsigned stop_cycle;
@@ -557,7 +559,7 @@ package kao_tb_pkg;
       beat.basis = user[RoundW];
       beat.final_flag = user[RoundW+1];
       beat.last_flag = user[RoundW+2];
-      beat.cycle = cycle_now;
+      beat.cycle = cycle;
       if (defer) deferred.push_back(beat);
       else take(beat);
     endfunction
@@ -613,7 +615,7 @@ package kao_tb_pkg;
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         if (last_round[basis] < 0) begin
           last_round[basis]  = meas[basis].size() - 1;
-          known_cycle[basis] = (stop_cycle != 0) ? stop_cycle : cycle_now;
+          known_cycle[basis] = (stop_cycle != 0) ? stop_cycle : cycle;
         end
       end
     endfunction
@@ -903,7 +905,7 @@ package kao_tb_pkg;
     endfunction
 
     function void esc_write(kao_tb_record record);
-      record.cycle = cycle_now;
+      record.cycle = cycle;
       records.push_back(record);
     endfunction
 

@@ -249,7 +249,6 @@ module kao_tb_top;
 
   // Cycle count and watchdog
   always @(posedge clk_i) begin
-    if (sb != null) sb.cycle_now = cycle;
     cycle <= cycle + 1;
     if (cycle >= max_cycles) begin
       $display("FAIL %s: watchdog, %0d cycles reached", test_name, max_cycles);
