@@ -1271,8 +1271,7 @@ This list holds every missed target, every check that was not run or did not fin
 * In correlated mode an all-zero window can carry a cut flag when a cut ends its wait to deliver its token. The model accepts that, but no test reaches it.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
-* ``make coverage`` on commit c984b70, the first with the RTL of correlated mode, gave 99.22 % of lines, 99.50 % of branches and 104 of 107 cover points, with 87 of 90 top-level tests passing. The eight ``corr_`` tests pass. The cover points ``u_cov_corr.Phase2EndCut``, ``SkipStoreErr`` and ``SkipTokenStoreErr`` are never hit, because no correlated test cuts a running phase 2 or flags a phase 1 with a store error.
-* ``debug_clear_deadline``, ``readout_late`` and ``round0_before_run`` fail in that coverage build, each on a stimulus event taken one cycle earlier than the test expects, and pass in ``make test`` on the same RTL. They fail in the same way in a coverage run of commit eb10ae0, which holds the version-2 images and the correlated tests but no RTL of correlated mode, so the RTL of correlated mode is not their cause. Their cause was not found. The three tests are listed in ``dv/known_issues.txt``.
+* ``make coverage`` on commit c984b70, the first with the RTL of correlated mode, gave 99.22 % of lines, 99.50 % of branches and 104 of 107 cover points, with 87 of 90 top-level tests passing. The three tests that failed there failed on a race of the testbench, which is fixed (see Coverage). The eight ``corr_`` tests pass. The cover points ``u_cov_corr.Phase2EndCut``, ``SkipStoreErr`` and ``SkipTokenStoreErr`` are never hit, because no correlated test cuts a running phase 2 or flags a phase 1 with a store error.
 * ``corr_stop_copy_wait``, ``corr_stop_partner_wait`` and ``corr_reset_copy`` find the waits and the copy from ``beat_o`` of kao_sched and from the frame stream, because the ports do not show the exchange. The reset of ``corr_reset_copy`` is taken to fall inside the copy from the 16-cycle delivery that the microarchitecture chapter gives, and nothing checks that it did. ``corr_copy_cut`` and the four other sweeps need a cut at a place that depends on timing, so a change of the schedule can move the cut to a later setting or out of the sweep, which fails the test.
 * ``corr_full_rate`` measured 105.98 engine-active cycles per iteration over both windows on branch ``corr`` (12,400 cycles for 234 iterations), so three more engine cycles in that run fail it. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
 * The store tests of correlated mode flip their word at the first beat of the injection pass that reads it, so a read that came a beat ahead of the pass would be missed. The exact read counts of ``corr_ecc_cond`` (2) and ``corr_ecc_prior`` (1) show that no read was missed on the column they took, which is column 0 of Z in ``corr_hgp``. The detected tests take a window whose partner runs no phase 2, to stay clear of the model's limit in the next item.
