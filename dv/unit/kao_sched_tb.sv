@@ -380,6 +380,14 @@ module kao_sched_tb;
   logic [WinRounds-1:0] expect_shared[Contexts];
   longint xchg_forbidden_from[Contexts];
   longint xchg_forbidden_to[Contexts];
+  longint corr_pass_end[Contexts];
+  longint corr_result_at[Contexts];
+  bit result_held;
+
+  // The state leaves PhaseWaitDone in the first cycle after the last beat of a phase-2 pass
+  // has left the beat register, and the result register loads in the result phase. The
+  // conditioning store is freed with the result, so it may not rise any earlier.
+  localparam int CorrResultGap = 3;
 
   // Finish a delivery after the set delay, copying only when a paired bit is set
   always_comb begin
@@ -879,6 +887,24 @@ module kao_sched_tb;
           end
         end
       end
+      // Check a new result against the last phase-2 pass of its context
+      if (beat.valid && beat.kind != BeatLayer && beat.corr && beat.last) begin
+        corr_pass_end[beat.ctx] = longint'(cycle);
+      end
+      if (result_valid && !result_held) begin
+        corr_result_at[result.ctx] = longint'(cycle);
+        if (corr_pass_end[result.ctx] >= 0 &&
+            longint'(cycle) < corr_pass_end[result.ctx] + CorrResultGap) begin
+          fail($sformatf(
+               "ctx %0d result %0d cycles after the last phase-2 beat, at least %0d",
+               result.ctx,
+               longint'(cycle) - corr_pass_end[result.ctx],
+               CorrResultGap
+               ));
+        end
+      end
+      result_held = result_valid && !result_ready;
+
       // The engine clock must run until the verdict of the last beat has been taken
       if (!engine_busy && last_any_issue >= 0 &&
           longint'(cycle) <= last_any_issue + Latency + 2) begin
@@ -1238,7 +1264,10 @@ module kao_sched_tb;
       xchg_requests[c] = 0;
       xchg_forbidden_from[c] = -1;
       xchg_forbidden_to[c] = -1;
+      corr_pass_end[c] = -1;
+      corr_result_at[c] = -1;
     end
+    result_held = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -1878,6 +1907,40 @@ module kao_sched_tb;
           "watermark did not cut phase 2 before its cap");
     wait_result(1, result_z);
     check_corr_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+
+    $display("test 23: the deadline cuts X phase 2 halfway through its injection pass");
+    set_plan(0, -1, -1, -1);
+    set_plan(1, 0, -1, -1);
+    plan_exchange(0, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    plan_exchange(1, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    fork
+      offer(0, make_window(11, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(1, make_window(11, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      begin
+        // Raise the deadline on beat 6 of the 12, so that the first boundary cuts the leg
+        // Wait for the take first, because the count still holds the phase 2 of test 22.
+        do begin
+          @(negedge clk);
+        end while (!win_start[0]);
+        @(negedge clk);
+        wait (corr_legs_seen[0] == 1);
+        repeat (5) @(negedge clk);
+        deadline_hit[0]  = 1'b1;
+        deadline_from[0] = longint'(cycle);
+      end
+    join
+    wait_result(0, result_x);
+    check_corr_result(0, result_x, 3, 2, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    check(leg_iterations[0][1] == 0, "phase 2 ran an iteration after the deadline");
+    check(deadline_from[0] < corr_pass_end[0], "deadline raised after the injection pass");
+    $display("ctx 0 deadline %0d, last injection beat %0d, result %0d", deadline_from[0],
+             corr_pass_end[0], corr_result_at[0]);
+    check(corr_result_at[0] >= corr_pass_end[0] + CorrResultGap, $sformatf(
+          "ctx 0 result at %0d, last phase-2 beat at %0d", corr_result_at[0], corr_pass_end[0]));
+    deadline_hit[0]  = 1'b0;
+    deadline_from[0] = -1;
+    wait_result(1, result_z);
+    check_corr_result(1, result_z, 5, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
     params.corr_mode = 1'b0;
     // Message-store errors by iteration
     // X and Z run the same plan side by side, so that an iteration issues ahead of each
