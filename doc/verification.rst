@@ -500,7 +500,7 @@ Coverage
 Mutants
 ~~~~~~~
 
-The mutant table ``dv/mutants/table.tsv`` holds 76 deliberate test bugs, numbered 1 to 82. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 38 in control logic and 38 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
+The mutant table ``dv/mutants/table.tsv`` holds 84 deliberate test bugs, numbered 1 to 90. They are one-line faults on RTL lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, 42 in control logic and 42 in the datapath, each made by one operator from a fixed list. Each row gives the line's old and new text and the test that must catch it. ``make mutants`` first checks that the old text of every row is still in its file, reuses the verdict of each named test from the same ``make ci`` run (or runs it once without a mutant), and then applies each mutant to a copy of the tree and runs its test, ``JOBS`` at a time, with the C++ objects cached by ccache. Only a failing test kills a mutant, the testbench's cycle watchdog included. A build error, old text that is gone or found more than once, and the wall-clock limit of 1,800 s are not kills, and they fail the target like a survivor. A survivor passes only with a waiver and its reason in the table, and at most two rows can be waived. A row can instead name an eqy proof that its mutant is equivalent. After an edit moves drawn lines unchanged, ``dv/mutants/run.py --follow`` updates their file and line numbers.
 
 When the unit splits moved drawn lines unchanged, their rows followed them (rows 4, 14 and 20 into kao_csr_parser, 21 and 29 into kao_csr_checker, 18 and 22 into kao_post_pkg). Rows 7, 10, 17 and 27 left the table because the splits rewrote their lines, and rows 31 to 34 were drawn to replace them (``draw.py --count 4 --seed 20261221``) and committed before they ran. Rows 35 to 42 were drawn later from the lines of the best hard decision, the residual forward and the last-round flag (``draw.py --since 483c7fd --count 8``), 4 in control logic and 4 in the datapath, and committed before they ran. All eight were killed by their unit tests, first alone (``run.py --only 35,...,42``) and then in every ``bash .ci/run`` since. Rows 43 to 48 were drawn from the lines of the early line-store controls of kao_post, the column-set walk of kao_sched_steer and the per-slot table writes of the checker (``draw.py --since d602327 --count 6 --seed 15``) and committed before they ran. All six were killed, rows 43, 44 and 46 to 48 first alone, and all six in ``bash .ci/run`` on commit 423f058, where ``make mutants`` took 807 s with 2 jobs. Row 45 falls in the decode that checks the walked column sets in simulation (``SetsSettled``), not in the design, so its kill shows that the kao_sched unit test runs that check and says nothing about the design.
 
@@ -524,7 +524,15 @@ Row 62 (kao_window_patch, the reset value of ``select_full_q``) is proved equiva
 
 Rows 81 and 82 were drawn from the lines that drop the flag of a message read made by an abandoned iteration (``draw.py --since 109cd85 --count 1 --line rtl/kao_sched.sv:486``) and committed before they ran. The named line is the filter that discards a pulse under the drop flag. ``run.py --only 81,82 --build build/mut --parallel 1 --jobs 2`` killed both in 165 s without ccache. Row 81 (kao_msg, the reset value of ``store_err_tag_o``) failed ``post`` in the first cycle after reset. Row 82 (``&&`` to ``||`` in that filter) failed ``sched`` in its first window, because every cycle without the drop flag then holds an error. The abandoned-iteration cases of test 13 were shown to fail in scratch copies of the tree: with each message-store pulse ORed straight into the STORE_ERR bit, three windows of tests 13 and 13b were flagged although their failing read was abandoned, and with the drop-flag filter removed, ``MsgErrNotHeldAtResult`` fired.
 
-The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53, 55, 62 and 65 have run alone with ``run.py --only``.
+Rows 83 to 90 were drawn from the lines of correlated mode and committed before they ran. ``run.py --only 83,...,90`` killed rows 85 to 88 and 90 with their unit tests, and rows 83, 84 and 89 survived ``sched``.
+
+Row 83 (kao_sched, ``==`` to ``!=`` in the beat register term of ``corr_pass_busy``) lets a phase 2 that a cut has ended present its result while the last beat of its pass is still in the beat register, so the conditioning store could be freed under that read. No case of the unit test ended a phase 2 while its pass was issuing and then timed the result. The test now records the cycle of the last beat of every phase-2 pass on ``beat_o`` and fails when the next result of that context rises less than 3 cycles later (one cycle with the beat in the beat register, one to leave ``PhaseWaitDone`` and one to load the result register). Its test 23 raises the deadline of X on beat 6 of the 12 beats of its phase-2 injection pass, so the first iteration boundary cuts the leg while the pass is still being issued. On the product that result rises exactly 3 cycles after the last beat. ``run.py --only 83 --build build/mut --parallel 1 --jobs 2`` killed the mutant in 34 s, after 37 s for ``sched`` without it. The result then rises 2 cycles after the last beat, in test 19 and in test 23.
+
+Row 84 (kao_sched, the capture bit set instead of cleared when phase 2 starts) is equivalent at the ports and is the second waiver. In phase 2 the bit is read only in ``PhasePass``, which phase 2 enters only with a converged verdict that clears the bit. A phase-2 leg end goes to ``PhaseWaitDone`` or to the result, never to a capture pass, and the take of the next window clears the whole context state. In a scratch copy of the mutant, an assertion that no phase-2 context is in ``PhasePass`` with the bit set held through the whole ``sched`` test, which passed while the bit was set in phase 2 for 1,404 context cycles. An eqy script over kao_sched with the context registers unmatched was also tried in a scratch copy. It was stopped after 5 minutes with about 2,000 partitions proved and the context partition not yet reached, so no proof is committed.
+
+Row 89 (kao_sched_corr, ``<`` to ``<=`` in the minimum of the partner's rounds and the window's own) is equivalent, because both sides of the minimum are the same value when the two are equal. ``dv/mutants/kao_sched_corr.eqy`` proves it at full size. Every flop is matched, so only the combinational cone of the shared rounds is compared. The proof took 6 s with 1 job, and it fails when the compare is changed to ``>``.
+
+The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53, 55, 62, 65 and 81 to 90 have run alone with ``run.py --only``.
 
 Formal proofs
 ~~~~~~~~~~~~~
