@@ -532,6 +532,8 @@ Row 84 (kao_sched, the capture bit set instead of cleared when phase 2 starts) i
 
 Row 89 (kao_sched_corr, ``<`` to ``<=`` in the minimum of the partner's rounds and the window's own) is equivalent, because both sides of the minimum are the same value when the two are equal. ``dv/mutants/kao_sched_corr.eqy`` proves it at full size. Every flop is matched, so only the combinational cone of the shared rounds is compared. The proof took 6 s with 1 job, and it fails when the compare is changed to ``>``.
 
+With these changes ``run.py --only 83,...,90 --build build/mut --parallel 2 --jobs 1`` passed all eight rows in 212 s. Six were killed, row 84 was waived and row 89 was proved equivalent.
+
 The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53, 55, 62, 65 and 81 to 90 have run alone with ``run.py --only``.
 
 Formal proofs
