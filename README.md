@@ -21,7 +21,7 @@ kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum 
 
 ## Release 1.3
 
-This is release 1.3 of kaolin-bpd (VERSION 0x0001_0003). It adds correlated X-Z decoding for Y faults and fixes three faults that release 1.2 left:
+This is release 1.3 of kaolin-bpd (VERSION 0x0001_0003). It adds correlated X-Z decoding for Y faults, which changes the image and the status beat, and it fixes three faults that release 1.2 left:
 
 - Correlated mode, set in the image, decodes each window in two phases. Phase 1 is the decoding of release 1.2. At its end kao_relay copies the decision D1 into the other basis's conditioning store, or sends a one-bit token when D1 sets no paired column, the window was all-zero or its phase 1 was flagged STORE_ERR. Phase 2 is one leg with its own iteration cap, whose injection lowers the prior to Lambda1 on the columns whose partner the other basis set. The window commits the phase-2 decision when phase 1 found no solution or when its weight under the lowered priors is strictly lower. The waits for the exchange check the deadline and the watermark in every cycle. With the mode clear, decisions, round beats, counters and timing are those of release 1.2.
 - The configuration image is now version 2 (9,808 bytes). It adds the mode bit, the phase-2 cap, a partner table per basis and Lambda1 beside every prior, and the checker rejects one-sided pairs (PAIRING), partners out of range (PARTNER) and bases with unequal Z, l or m (GEOMETRY) when the mode is set.
@@ -30,7 +30,7 @@ This is release 1.3 of kaolin-bpd (VERSION 0x0001_0003). It adds correlated X-Z 
 - The solution-store write of kao_relay is registered, so the bank rotation and the SECDED encoder no longer share a cycle with the geometry lookup. `make synth` of the full-size top with this change, the message-read fix and the image version 2 parser (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) gives +549.0 ps of setup slack at the slow corner before placement, against +76.7 ps for release 1.2.
 - The 1-lane layout no longer fails hold on the AXI4 inputs. The external flops that drive the input ports hang on the same clock tree as the block's flops, so `syn/constraint.sdc` gives the early input budget the smallest insertion delay of that tree (150 ps, below the 316.9 ps measured at the fast corner). This models the launch as the chip will see it and leaves the clock period and every late port budget unchanged, whereas a register on every port would add a cycle of latency to the AXI4 and stream interfaces and hold repair in the flow would pad paths that do not need it. The hold repair of the flow, which sees the slow corner only, now keeps a 20 ps margin (`HOLD_SLACK_MARGIN`), because the first layout with the new budget left -0.1 ps at the fast corner on a macro write path. The second layout (`make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` on commit 55821f8) has no negative setup or hold slack at either corner after global routing.
 
-The closure of this release, the target runs in both modes, the benefit of correlated decoding, the full-size synthesis and the 1-lane layout of the final RTL and the gate-level runs of its netlists, has not been run yet. The figures above come from the commits named beside them. The Known issues section of Verification lists what is missed.
+The closure runs of this release have not been made yet. They are the targets in both modes, the benefit of correlated decoding, the full-size synthesis and the 1-lane layout of the final RTL, and the gate-level runs of its netlists. The figures above come from the commits named beside them. The Known issues section of Verification lists what is missed.
 
 ## Release 1.2
 
