@@ -107,18 +107,20 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. They were measured by `make coverage` inside `bash .ci/run` on commit 70ea210, the tree of release 1.2, with all 82 top-level entries passing. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.1 (commit 98fbe62 for the tests, 828c35b for coverage) are given in brackets. The performance targets follow in their own table.
+The figures come from the make target named in each row. They were measured by `make coverage` inside `bash .ci/run` on commit d010848, the tree of release 1.3 before its last test and document changes, with all 122 top-level entries passing. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.2 (commit 70ea210) are given in brackets. With correlated mode clear every engine and latency figure is the same as in release 1.2.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Engine-active cycles per iteration over both windows, operating mode | 105.0 (104.3) | at most 106 | `make coverage` (`full_size_rate`) |
-| Cycles between iteration starts of a context in steady state | 96 on all 30 intervals (96 on all 32) | 96 | `make coverage` (`full_size_rate`) |
-| Engine-active cycles per iteration over both windows, debug mode | 103.2 (103.0) | at most 106 | `make coverage` (`full_size`) |
-| Largest commit latency of the last windows | 3,587 cycles (3,667) | at most 4,264 | `make coverage` (`last_windows_deadline`) |
-| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (1, and 26 and 363 before the residual forward) | at most 3 | `make coverage` (`cascade_stream`) |
-| Line and branch coverage of the RTL | 99.38 % and 99.43 %, 89 of 89 cover points (99.93 % and 99.24 %, 75 of 75). 6 of the 10 lines missed are the RAM models' `flip` task, which only unit tests call | 90 %, every cover point | `make coverage` |
+| Engine-active cycles per iteration over both windows, operating mode | 105.0 (105.0) | at most 106 | `make coverage` (`full_size_rate`) |
+| Cycles between iteration starts of a context in steady state | 96 on all 30 intervals (96 on all 30) | 96 | `make coverage` (`full_size_rate`) |
+| Engine-active cycles per iteration over both windows, debug mode | 103.2 (103.2) | at most 106 | `make coverage` (`full_size`) |
+| Engine-active cycles per iteration over both windows, correlated mode with phase 2 in both bases | 105.98 (12,400 cycles for 234 iterations), 96 cycles between iteration starts on all 36 intervals | at most 106, and 96 | `make coverage` (`corr_full_rate`) |
+| Largest commit latency of the last windows | 3,587 cycles (3,587) | at most 4,264 | `make coverage` (`last_windows_deadline`) |
+| Largest commit latency in correlated mode, late readout with an all-zero last window and a hard partner | 3,562 cycles, and 3,588 at the reset DEADLINE with the last-round flag set | at most 4,264 | `make coverage` (`corr_late_readout`, `corr_deadline_share`) |
+| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (1) | at most 3 | `make coverage` (`cascade_stream`) |
+| Line and branch coverage of the RTL | 99.23 % and 99.50 %, 107 of 107 cover points (99.38 % and 99.43 %, 89 of 89) | 90 %, every cover point | `make coverage` |
 
-The engine figures differ from those of release 1.1, and stay within their budgets. The DEADLINE reset value and the commit timing both changed in between, and which of the two moved the figures was not checked. No stage was added to the engine loop.
+`corr_full_rate` leaves a margin of 0.02 engine cycles per iteration, so three more engine cycles in its run would fail it.
 
 ### Performance targets
 
