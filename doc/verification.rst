@@ -676,6 +676,15 @@ CI run time
      - 224 s
      - 303 s
      - 1,118 s (19 minutes), in two lanes
+   * - 73442f2
+     - 8
+     - 45 s
+     - 64 s
+     - 192 s
+     - 1,095 s
+     - 175 s
+     - 733 s
+     - 1,209 s (20 minutes), in two lanes
 
 The run on commit 828c35b (2 cores, after detailed routing of the 1-lane layout had shared the machine until its coverage step) is not in the table, because it did not finish. lint, elab and test-unit took 1,056 s together, coverage 1,297 s and formal 313 s, and all five steps passed. ``make mutants`` had killed each of the first 6 rows, all of them kao_csr rows at 379 to 459 s each, when the run was stopped after 25 minutes of that step. A kao_csr testbench build alone took 313 s on one core before the settle-hold section was added and longer after it, so the kao_csr rows now set most of the mutant step's time.
 
@@ -717,6 +726,8 @@ The CI run of commit cae7f26, on a machine of 8 cores, failed in ``make mutants`
 ``bash .ci/run`` on commit f8f45cf, with these changes, passed on all 8 cores of a machine that a layout on 4 threads and a testbench build on 4 jobs shared: coverage gave 99.38 % of lines, 99.43 % of branches and 89 of 89 cover points with all 80 entries passing, and ``make mutants`` killed 69 rows, proved 4 equivalent and kept the one waiver. Line coverage is lower than the 99.75 % of commit de27cda because the RAM models' ``flip`` task, which the top-level tests no longer call, counts as RTL lines.
 
 ``bash .ci/run`` on commit 70ea210, which adds the strengthened store tests and the two new entries, passed on 6 cores of the same shared machine, with 82 of 82 entries, the same coverage figures and the same mutant verdicts.
+
+``bash .ci/run`` on commit 73442f2, the tree of release 1.3 with correlated mode, passed on all 8 cores of a machine that no other heavy job shared, with 122 of 122 entries, 99.23 % of lines, 99.50 % of branches, 107 of 107 cover points, 14 proofs and 84 mutant rows (77 killed, 5 proved equivalent, 2 waived). It was not timed on 2 cores. Later commits change only the README and this chapter.
 
 The runs in the table predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 
