@@ -727,7 +727,7 @@ The CI run of commit cae7f26, on a machine of 8 cores, failed in ``make mutants`
 
 ``bash .ci/run`` on commit 70ea210, which adds the strengthened store tests and the two new entries, passed on 6 cores of the same shared machine, with 82 of 82 entries, the same coverage figures and the same mutant verdicts.
 
-``bash .ci/run`` on commit 73442f2, the tree of release 1.3 with correlated mode, passed on all 8 cores of a machine that no other heavy job shared, with 122 of 122 entries, 99.23 % of lines, 99.50 % of branches, 107 of 107 cover points, 14 proofs and 84 mutant rows (77 killed, 5 proved equivalent, 2 waived). It was not timed on 2 cores. Later commits change only the README and this chapter.
+``bash .ci/run`` on commit 73442f2, the tree of release 1.3 with correlated mode, passed on all 8 cores of a machine that no other heavy job shared, with 122 of 122 entries, 99.23 % of lines, 99.50 % of branches, 107 of 107 cover points, 12 proofs and 84 mutant rows (77 killed, 5 proved equivalent, 2 waived). It was not timed on 2 cores. Later commits change only the README and this chapter.
 
 The runs in the table predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 
