@@ -30,7 +30,7 @@ This is release 1.3 of kaolin-bpd (VERSION 0x0001_0003). It adds correlated X-Z 
 - The solution-store write of kao_relay is registered, so the bank rotation and the SECDED encoder no longer share a cycle with the geometry lookup. `make synth` of the full-size top with this change, the message-read fix and the image version 2 parser (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) gives +549.0 ps of setup slack at the slow corner before placement, against +76.7 ps for release 1.2.
 - The 1-lane layout no longer fails hold on the AXI4 inputs. The external flops that drive the input ports hang on the same clock tree as the block's flops, so `syn/constraint.sdc` gives the early input budget the smallest insertion delay of that tree (150 ps, below the 316.9 ps measured at the fast corner). This models the launch as the chip will see it and leaves the clock period and every late port budget unchanged, whereas a register on every port would add a cycle of latency to the AXI4 and stream interfaces and hold repair in the flow would pad paths that do not need it. The hold repair of the flow, which sees the slow corner only, now keeps a 20 ps margin (`HOLD_SLACK_MARGIN`), because the first layout with the new budget left -0.1 ps at the fast corner on a macro write path. The second layout (`make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` on commit 55821f8) has no negative setup or hold slack at either corner after global routing.
 
-The closure runs of this release have not been made yet. They are the targets in both modes, the benefit of correlated decoding, the full-size synthesis and the 1-lane layout of the final RTL, and the gate-level runs of its netlists. The figures above come from the commits named beside them. The Known issues section of Verification lists what is missed.
+`bash .ci/run` passed on commit 73442f2, the tree of this release before its last document changes, in 1,209 s on 8 cores, with all 122 top-level entries, 12 proofs and 84 mutant rows. The closure runs of this release have not been made yet. They are the targets in both modes, the benefit of correlated decoding, the full-size synthesis and the 1-lane layout of the final RTL, and the gate-level runs of its netlists. The figures above come from the commits named beside them. The Known issues section of Verification lists what is missed.
 
 ## Release 1.2
 
