@@ -157,7 +157,7 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              corr_skip_no_paired:345 corr_skip_readout:346 corr_skip_unequal:347 corr_skip_round0:348 \
              corr_err_phase1:349 corr_err_copy:350 corr_ecc_cond:351 corr_err_cond:352 \
              corr_ecc_prior:353 corr_err_prior:354 corr_long_bb72:355 corr_long_bb72_debug:356 \
-             corr_long_hgp:357 corr_long_hgp_debug:358
+             corr_long_hgp:357 corr_long_hgp_debug:358 corr_zero_token_cut:359
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 

@@ -15,6 +15,7 @@ module kao_cov_corr
 
   int unsigned seen_q[Bases];
   logic [Bases-1:0] valid_q;
+  logic [Bases-1:0] zero_cut_q;
   no_phase2_e reason_q[Bases];
   phase2_e outcome_q[Bases];
 
@@ -22,6 +23,7 @@ module kao_cov_corr
   always @(posedge clk_i) begin
     for (int basis = 0; basis < Bases; basis++) begin
       valid_q[basis] <= 1'b0;
+      zero_cut_q[basis] <= 1'b0;
       if (sb != null && sb.model != null) begin
         if (sb.model.windows[basis].size() < seen_q[basis]) begin
           seen_q[basis] <= 0;
@@ -29,6 +31,8 @@ module kao_cov_corr
           valid_q[basis]   <= 1'b1;
           reason_q[basis]  <= sb.model.windows[basis][seen_q[basis]].no_phase2;
           outcome_q[basis] <= sb.model.windows[basis][seen_q[basis]].phase2_outcome;
+          zero_cut_q[basis] <= sb.model.windows[basis][seen_q[basis]].skipped &&
+              sb.model.windows[basis][seen_q[basis]].status[28:27] != 2'b00;
           seen_q[basis]    <= seen_q[basis] + 1;
         end
       end
@@ -68,6 +72,9 @@ module kao_cov_corr
   `KAO_COVER(SkipPartnerCut, reason[NoPhase2PartnerCut])
   `KAO_COVER(SkipWatermark, reason[NoPhase2Watermark] || reason[NoPhase2BothCuts])
   `KAO_COVER(SkipDeadline, reason[NoPhase2Deadline] || reason[NoPhase2BothCuts])
+
+  // Cover an all-zero window cut in its token wait
+  `KAO_COVER(SkipAllZeroCut, |zero_cut_q)
 
 endmodule
 

@@ -1074,6 +1074,7 @@ module kao_tb_top;
       "corr_reset_copy": test_corr_reset_copy();
       "corr_load_mode": test_corr_load_mode();
       "corr_full_rate": test_corr_full_rate();
+      "corr_zero_token_cut": test_corr_zero_token_cut();
       "corr_lower", "corr_kept", "corr_rescue", "corr_cap", "corr_skip_zero_partner",
           "corr_skip_no_paired", "corr_skip_readout", "corr_skip_unequal", "corr_skip_round0":
       test_corr_outcome(test_name);

@@ -535,3 +535,146 @@ task automatic test_corr_full_rate();
                        per_iteration, EngineBudget));
   end
 endtask
+
+// All-zero window cut in its token wait
+
+// Longest time from the start of the stream to the token wait of the target
+localparam int unsigned TokenWaitLimit = 200000;
+
+// True while the target basis has sent every window before k and the other basis still
+// decodes its window k - 1, so the receiving slot still holds the delivery for that window
+function automatic bit corr_token_held(int unsigned basis, int unsigned k);
+  int unsigned other = 1 - basis;
+  return sb.windows[basis].size() == k && sb.windows[other].size() == k - 1 &&
+      corr_phase1_starts[other] == k && cycle - corr_last_issue[other] <= WaitActive;
+endfunction
+
+// Run corr_late with DEADLINE 65,535 and write 0 while the last window of Z waits to
+// deliver its token
+task automatic corr_zero_cut_run(kao_tb_case tcase, bit debug, output bit reached);
+  int unsigned memory_basis = tcase.info_int("memory_basis", 0);
+  int unsigned basis = 1 - memory_basis;
+  int unsigned other = memory_basis;
+  int unsigned k = tcase.info_int(basis ? "last_round_z" : "last_round_x", 0) / CommitRounds;
+  int unsigned partners = tcase.info_int(other ? "last_round_z" : "last_round_x", 0) / CommitRounds + 1;
+  int unsigned ends[Phase2Cut+1];
+  int unsigned reasons[NoPhase2BothCuts+1];
+  int unsigned zero_cuts = 0;
+  longint unsigned since;
+  longint unsigned written = 0;
+  longint unsigned waited = 0;
+  bit found = 0;
+  logic [31:0] status;
+  reached = 0;
+  tb_note($sformatf("corr: %s in the %s mode, basis %0d window %0d as the target", tcase.dir,
+                    mode_name(debug), basis, k));
+
+  // Start with no deadline cut
+  cfg_debug = debug;
+  cfg_deadline = DeadlineLarge;
+  start_without_stream(tcase);
+  corr_watch_start();
+  fork
+    u_source.play(tcase.lines);
+  join_none
+  wait (u_source.busy);
+
+  // Wait until the target has waited for the slot for a while
+  since = cycle;
+  while (waited < TokenWaitLimit && sb.windows[basis].size() <= k) begin
+    @(posedge clk_i);
+    waited++;
+    if (!corr_token_held(basis, k)) begin
+      since = cycle;
+    end else if (cycle - since >= WaitQuiet) begin
+      found = 1;
+      break;
+    end
+  end
+
+  // Cut it through the deadline, then remove the cut once it has left
+  if (found) begin
+    apb_write(RegDeadline, 0);
+    written = cycle;
+    cfg_deadline = 0;
+    tb_note($sformatf("corr: DEADLINE 0 at cycle %0d, %0d cycles into the wait of window %0d", written,
+                      written - since, k));
+    while (sb.windows[basis].size() <= k && cycle < written + CommitWait) @(posedge clk_i);
+    apb_write(RegDeadline, DeadlineLarge);
+    tb_note($sformatf("corr: window %0d left %0d cycles after the write, DEADLINE %0d again", k,
+                      cycle - written, DeadlineLarge));
+  end else begin
+    tb_error($sformatf(
+             "basis %0d window %0d was never seen waiting while basis %0d decoded window %0d (%s)",
+             basis, k, other, k - 1, window_text(basis, k)));
+  end
+
+  // Drain and check every window against the model
+  while (u_source.busy) @(posedge clk_i);
+  wait_cycles(u_source.pace);
+  end_case();
+  corr_watch = 0;
+  corr_tally(ends, reasons);
+  corr_report(ends, reasons);
+  if (!model.corr_mode) tb_error("the model did not take correlated mode from the image");
+
+  // Check the target is all-zero, has a partner and carries the deadline flag
+  if (k >= sb.windows[basis].size()) begin
+    tb_error($sformatf("basis %0d window %0d never left", basis, k));
+    return;
+  end
+  status = sb.windows[basis][k].beats[0];
+  tb_note($sformatf("corr: basis %0d window %0d: %s", basis, k, status_text(status)));
+  if (partners <= k || sb.windows[other].size() <= k) begin
+    tb_error($sformatf("basis %0d window %0d has no partner window", basis, k));
+  end
+  if (!status[29] || status_legs(status) != 0 || status_iterations(status) != 0) begin
+    tb_error($sformatf("basis %0d window %0d is not skipped as all-zero", basis, k));
+  end else if (!status[28]) begin
+    tb_error($sformatf("basis %0d window %0d waited for its token slot past DEADLINE 0 without the deadline flag",
+                       basis, k));
+  end else if (found) begin
+    reached = 1;
+  end
+  if (k < model.windows[basis].size() && model.no_phase2_reason(basis[0], k) != NoPhase2AllZero) begin
+    tb_error($sformatf("the model gives basis %0d window %0d the reason %s", basis, k,
+                       model.no_phase2_reason(basis[0], k).name()));
+  end
+
+  // Check the deadline cut counter takes every all-zero window with the flag
+  for (int unsigned side = 0; side < Bases; side++) begin
+    foreach (sb.windows[side][index]) begin
+      zero_cuts += sb.windows[side][index].beats[0][29] && sb.windows[side][index].beats[0][28];
+    end
+  end
+  tb_note($sformatf("corr: %0d all-zero windows with the deadline flag, CNT_DL_CUTS %0d", zero_cuts,
+                    counters[CntDeadlineCuts]));
+  if (counters[CntDeadlineCuts] < zero_cuts) begin
+    tb_error($sformatf("CNT_DL_CUTS %0d counts fewer than the %0d all-zero windows with the flag",
+                       counters[CntDeadlineCuts], zero_cuts));
+  end
+  cfg_deadline = DeadlineReset;
+endtask
+
+task automatic test_corr_zero_token_cut();
+  kao_tb_case tcase = open_case("corr_late");
+  string kinds[$];
+  int unsigned hits = 0;
+  int unsigned basis;
+  if (tcase == null) return;
+
+  // Check the case notes still give an all-zero last window in the other basis
+  basis = 1 - tcase.info_int("memory_basis", 0);
+  if (!corr_notes(tcase, basis, kinds) || kinds[kinds.size()-1] != "skipped") begin
+    tb_error($sformatf("corr_late: the case notes give no all-zero last window of basis %0d", basis));
+    return;
+  end
+
+  // Run both output modes
+  for (int unsigned debug = 0; debug < 2; debug++) begin
+    bit reached;
+    corr_zero_cut_run(tcase, debug[0], reached);
+    hits += reached;
+  end
+  tb_note($sformatf("corr: %0d of 2 runs cut an all-zero window in its token wait", hits));
+endtask
