@@ -202,6 +202,8 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The same kind of sweep for a phase 2 that the deadline or the watermark cut (the model's ``Phase2Cut`` with that flag), over ``corr_bb72``, ``corr_hgp``, ``corr_hgp_z``, ``corr_hard_z`` and ``corr_late``
    * - ``corr_deadline_share``
      - ``corr_late`` and ``corr_hard_z`` at the reset DEADLINE with the last-round flag set, each in the operating mode and in debug mode. At least one phase 2 must start in each run, every window must leave, each TLAST must come within 4,264 cycles of its last round, and CNT_MAX_LATENCY must agree with the ports. A deadline cut must come no earlier than the window's deadline with the shares of the decoding chapter
+   * - ``corr_zero_token_cut``
+     - ``corr_late`` with DEADLINE at 65,535, in the operating mode and in debug mode. The last window of Z (window 12) is all-zero and waits to deliver its token while the receiving slot of X still holds the token for X window 11, whose natural phase 1 runs 8 legs. The wait is taken from the frame stream and ``beat_o`` of kao_sched: Z window 11 has left, X has started its twelfth phase 1 and issued within 48 cycles, and this has held for 100 cycles. The test then writes DEADLINE 0, and writes 65,535 again once Z window 12 has left. That window must be skipped with zero legs and iterations and carry the deadline flag, its partner window must exist, CNT_DL_CUTS must count it, and every beat must match the model. The cover point ``u_cov_corr.SkipAllZeroCut`` counts the case
    * - ``corr_stop_copy_wait``, ``corr_stop_partner_wait``
      - ``corr_hard_z`` in the operating mode with CTRL.STOP written while an X window waits, with no beat on the stream. The wait is taken from ``beat_o`` of kao_sched and the frame stream: X has issued nothing for 100 cycles since the phase 1 of window ``k`` started, no phase 2 has started, X window ``k`` has not left, Z has issued within 48 cycles, and Z still decodes window ``k - 1`` (copy wait) or window ``k`` (partner wait). The test fails when no such wait comes before the stream ends. The run then drains and is checked against the model
    * - ``corr_reset_copy``
@@ -225,7 +227,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``corr_long_bb72``, ``corr_long_bb72_debug``, ``corr_long_hgp``, ``corr_long_hgp_debug``
      - A 240-round stream with the mode set and Y-correlated noise at p = 0.6 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS and CNT_CORR_WINS must be above 0. Each run takes about 9 s, against 8 s for ``long_run``
 
-The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 122 top-level entries above (121 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below. Each builds its own testbench and runs with ``SEED`` (1 by default). The 123 top-level entries above (122 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
@@ -307,6 +309,7 @@ The model reads from each status beat whether phase 2 ran, in the order below:
 
 * Legs one above the natural count of phase 1 mean that phase 2 started. A phase 2 is accepted only when the rules of the decoding chapter allow it, and a cut flag then needs an iteration count inside the natural run of phase 2.
 * A cut flag with exactly the natural counts of phase 1 is a cut in the wait after phase 1. Only a window whose partner window exists waits, so any other window with such a flag fails.
+* A cut flag on a window skipped as all-zero is a cut in the wait to deliver its token. The model accepts it in correlated mode and fails the test on it with the mode clear.
 * Any other cut flag is a cut inside phase 1, checked as with the mode clear. A watermark flag on a deadline cut inside leg 0 is accepted in a window that waits, because the check in the wait can add it.
 * A window that received a copy but ran no phase 2 and carries no cut must have a partner with a cut flag and no phase 2 of its own. The check waits for the partner when needed, and one still open at the end of the run fails the test.
 
@@ -405,7 +408,7 @@ The following are collected with Verilator's coverage (``make coverage``) and re
 * a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
 * FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules and the three rules of the last-round flag, every image error code,
 * an escalation record written, dropped for a full queue and for a full ring, and a write error,
-* every end of phase 2 and every reason for no phase 2 in correlated mode, as the model reads them from the beats (``u_cov_corr``, bound in kao_top and fed from the scoreboard),
+* every end of phase 2 and every reason for no phase 2 in correlated mode, and an all-zero window cut in its token wait, as the model reads them from the beats (``u_cov_corr``, bound in kao_top and fed from the scoreboard),
 * a corrected read in each SECDED store (detector FIFO, solution stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included. A solution-store report always names the best store, so the candidate store has no cover point of its own.
 
 The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
@@ -501,6 +504,8 @@ Every case was regenerated for image version 2 with correlated mode clear. On al
 * ``debug_share``: every window cut at its deadline issued its last beat 34 to 94 cycles after that deadline. The largest TLAST latency was 4,082 cycles, and CNT_MAX_LATENCY was 3,531.
 
 Each test was also run in a copy of the tree outside the repository with the rule it checks taken out. On a copy of the RTL before these changes (DEADLINE reset 3,500, allowance from the present CTRL.DEBUG), ``readout_late`` fails on the reset value and on a TLAST latency of 4,290 cycles for Z window 3 in debug mode. ``debug_share`` fails on the reset value and on the scoreboard's deadline check, because X window 2, with two later windows, is cut at a deadline that the present DEBUG had moved 406 cycles earlier. Its last beat issued 289 cycles before its deadline, and that of Z window 2 130 cycles before its own. The test in that copy compared these margins as unsigned numbers and so did not flag them itself, which was corrected before the runs above. In that copy ``backpressure_1004`` passes with 0 model mismatches. Its RTL, stream and seeds are those of the run that failed on the status beat of X window 4 with both flags before the model accepted them. The result of the two-cut tests with mutant row 59 is given under Mutants. In a copy whose model rejects both cut flags, both tests fail on the first window with both flags (``two_cuts`` on X window 0, status ``0x1a209000``), and the model then rejects every later window of that basis as out of order.
+
+``corr_zero_token_cut`` passes in ``make test TESTS="corr_zero_token_cut" BUILD_DIR=build JOBS=2`` on commit 3c1e2e5, in 5 s of simulation. In both modes DEADLINE 0 was written 102 cycles into the token wait of Z window 12, and the window left 30 cycles (operating mode) and 78 cycles (debug mode) after the write, skipped with the deadline flag and no legs or iterations (status flags 0x38). X window 11, cut in its first leg by the same write, holds the other count of CNT_DL_CUTS (2), and every window of both runs matched the model.
 
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
@@ -1291,7 +1296,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The 1-lane layout of release 1.2 failed hold after global routing on the AXI4 inputs of kao_dma (-31.7 ps at BC, -11.8 ps at WC). The early input budget now adds the smallest insertion delay of the clock tree, and the flow repairs hold with a 20 ps margin (see Synthesis and layout in the README). With the budget alone (commit d8d91fa, the RTL of release 1.2) no port path failed, but a macro write path of kao_relay ended at -0.1 ps at BC. With the margin as well (commit 55821f8) ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` has no negative slack at either corner after global routing (setup +113.8 ps at WC, hold +20.1 ps at BC). That layout holds the RTL before correlated mode. The layout of the final RTL of release 1.3 has not been run, and detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
 * The closure of release 1.3 has not been run: ``make targets`` in both modes and on Y-correlated noise, the benefit of correlated decoding, ``make synth`` and ``make pnr PNR_LANES=1 PNR_STOP=grt`` of the final RTL and the gate-level runs of their netlists (the debug-mode run from X of the netlist after global routing and the runs of the netlist after synthesis included). The last full-size synthesis (commit 2be7bd6, +549.0 ps at WC) and the last layout (commit 55821f8) hold the registered relay write path but not the Lambda1 prior word or the RTL of correlated mode, so the new paths of kao_relay_corr, kao_sched_corr and the Lambda' select of kao_post_fwd have not been timed at full size.
 * kao_sched holds about 865 lines of logic and kao_relay about 730, beyond the split point of about 600 lines that the project keeps. The correlated logic went into kao_sched_corr and kao_relay_corr, but the phase sequencing added to the context state machine of kao_sched was not split out.
-* In correlated mode an all-zero window can carry a cut flag when a cut ends its wait to deliver its token. The model accepts that, but no test reaches it.
+* The model accepts a cut flag on every all-zero window in correlated mode, also on one whose partner window does not exist and which therefore never waits for its delivery. Only ``corr_zero_token_cut`` checks that the window it cuts has a partner. That test finds the token wait from the frame stream and ``beat_o`` of kao_sched, and it relies on X window 11 of ``corr_late`` decoding for far longer than the 100 cycles that the test watches the wait. A change of the schedule that lets Z window 12 deliver before that fails the test.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * ``corr_stop_copy_wait``, ``corr_stop_partner_wait`` and ``corr_reset_copy`` find the waits and the copy from ``beat_o`` of kao_sched and from the frame stream, because the ports do not show the exchange. The reset of ``corr_reset_copy`` is taken to fall inside the copy from the 16-cycle delivery that the microarchitecture chapter gives, and nothing checks that it did. ``corr_copy_cut`` and the four other sweeps need a cut at a place that depends on timing, so a change of the schedule can move the cut to a later setting or out of the sweep, which fails the test.
