@@ -96,6 +96,9 @@ PLAN = [
         for reason in ("ModeClear", "AllZero", "StoreErr", "TokenAllZero", "TokenNoPaired",
                        "TokenStoreErr", "NoPartner", "PartnerCut", "Watermark", "Deadline")
     ]),
+    ("Correlated mode: an all-zero window cut in its token wait", [
+        "u_cov_corr.SkipAllZeroCut"
+    ]),
     ("Escalation records", [
         "u_dma.u_cov.RecordWritten",
         "u_dma.u_cov.DropQueueFull",
