@@ -505,7 +505,7 @@ Every case was regenerated for image version 2 with correlated mode clear. On al
 
 Each test was also run in a copy of the tree outside the repository with the rule it checks taken out. On a copy of the RTL before these changes (DEADLINE reset 3,500, allowance from the present CTRL.DEBUG), ``readout_late`` fails on the reset value and on a TLAST latency of 4,290 cycles for Z window 3 in debug mode. ``debug_share`` fails on the reset value and on the scoreboard's deadline check, because X window 2, with two later windows, is cut at a deadline that the present DEBUG had moved 406 cycles earlier. Its last beat issued 289 cycles before its deadline, and that of Z window 2 130 cycles before its own. The test in that copy compared these margins as unsigned numbers and so did not flag them itself, which was corrected before the runs above. In that copy ``backpressure_1004`` passes with 0 model mismatches. Its RTL, stream and seeds are those of the run that failed on the status beat of X window 4 with both flags before the model accepted them. The result of the two-cut tests with mutant row 59 is given under Mutants. In a copy whose model rejects both cut flags, both tests fail on the first window with both flags (``two_cuts`` on X window 0, status ``0x1a209000``), and the model then rejects every later window of that basis as out of order.
 
-``corr_zero_token_cut`` passes in ``make test TESTS="corr_zero_token_cut" BUILD_DIR=build JOBS=2`` on commit 3c1e2e5, in 5 s of simulation. In both modes DEADLINE 0 was written 102 cycles into the token wait of Z window 12, and the window left 30 cycles (operating mode) and 78 cycles (debug mode) after the write, skipped with the deadline flag and no legs or iterations (status flags 0x38). The second deadline cut of each run (CNT_DL_CUTS 2) is on a window of X that decoded while DEADLINE was 0, and every window of both runs matched the model. The test also passes in the coverage build (``make -f dv/coverage/coverage.mk coverage-build`` on the same commit, with the test's result target run alone), where ``u_cov_corr.SkipAllZeroCut`` counts 2, one for each run. In a scratch copy of the tree outside the repository the test wrote 65,535 in place of 0, so no cut came, and it failed in both runs on Z window 12, which left with flags 0x30 (skipped and final) once X window 11 had committed. ``corr_late_readout``, ``corr_deadline_share``, ``corr_wait_watermark`` and ``corr_bb72_quiet`` pass in ``make test``, and ``corr_bb72_quiet``, ``corr_late_readout``, ``corr_wait_deadline`` and ``corr_copy_cut`` in the coverage build. A full ``make coverage`` was not run.
+``corr_zero_token_cut`` passes in ``make test TESTS="corr_zero_token_cut" BUILD_DIR=build JOBS=2`` on commit 3c1e2e5, in 5 s of simulation. In both modes DEADLINE 0 was written 102 cycles into the token wait of Z window 12, and the window left 30 cycles (operating mode) and 78 cycles (debug mode) after the write, skipped with the deadline flag and no legs or iterations (status flags 0x38). The second deadline cut of each run (CNT_DL_CUTS 2) is on a window of X that decoded while DEADLINE was 0, and every window of both runs matched the model. The test also passes in the coverage build (``make -f dv/coverage/coverage.mk coverage-build`` on the same commit, with the test's result target run alone), where ``u_cov_corr.SkipAllZeroCut`` counts 2, one for each run. In a scratch copy of the tree outside the repository the test wrote 65,535 in place of 0, so no cut came, and it failed in both runs on Z window 12, which left with flags 0x30 (skipped and final). ``corr_late_readout``, ``corr_deadline_share``, ``corr_wait_watermark`` and ``corr_bb72_quiet`` pass in ``make test``, and ``corr_bb72_quiet``, ``corr_late_readout``, ``corr_wait_deadline`` and ``corr_copy_cut`` in the coverage build. A full ``make coverage`` was not run.
 
 In debug mode kao_commit copies the frames of each window, 96 correction beats more at full size, into the record of its basis and releases the window buffer at once. The budget of 106 cycles is asserted in ``full_size_rate`` in the operating mode and in ``full_size`` in debug mode, and both pass.
 
