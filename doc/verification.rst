@@ -1276,8 +1276,8 @@ Known issues
 
 This list holds every missed target, every check that was not run or did not finish, and every known weakness.
 
-* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout items below). ``make synth`` on the RTL of release 1.2 (commit cae7f26) gives 1,903,939 cells, 272,334 um2 and 343 macros, a worst setup slack of +76.7 ps at the slow corner and +960.5 ps at the fast corner, and a worst hold slack of +48.5 ps at WC and -1.6 ps at BC, in 96 minutes at a peak of 8.7 GB. The worst setup paths run from ``beat_q`` of kao_post_fwd through the SECDED encoder of kao_relay to the data pins of the solution-store macros, a path that store protection lengthened and that has no wire delay in this report, so a placed full-size netlist may fail it. The write path of the solution stores has since been registered, so the encoder and the bank rotation now have a cycle each (see Passes in the microarchitecture chapter). ``make synth`` has not been run on that RTL, so every full-size figure here predates it. The worst hold paths run from ``line_q`` of kao_commit to the observable-mask macros, on an ideal clock and before any hold repair. Release 1.1 (commit 366b91b, whose RTL is that of commit cda9940) gave 1,833,413 cells, 258,250 um2 and 308 macros, a worst setup slack of +527.2 ps at the slow corner (``last_round_o`` of kao_ingress to ``cap_q`` of kao_sched) and +975.7 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. It took 91 minutes at a peak of 8.4 GB, of which Yosys took 61 and the reports and worst paths of both corners the rest. The ten worst setup paths all end in ``cap_q`` of kao_sched, and none runs through the frame records or the settle hold. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout of this release repairs hold to +13.39 ps at BC after global routing. Before the frame records and the settle hold (commit 423f058) the same target gave 1,807,011 cells and +542.4 ps at WC, in 43 minutes at a peak of 8.3 GB. The two reports before that (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` and ``BufferControl`` of kao_ram_1r1w), addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``).
-* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +76.7 ps, and none was made.
+* Timing at 533 MHz in ASAP7 is shown for the full-size top only before placement, and for the 1-lane top only up to global routing (see the layout items below). ``make synth`` on the RTL of release 1.3 (commit d3960bb) gives 2,008,645 cells, 293,755 um2 and 368 macros, a worst setup slack of +334.4 ps at the slow corner and +935.3 ps at the fast corner, and a worst hold slack of +48.5 ps at WC and -1.6 ps at BC before any hold repair, in 72 minutes on a loaded machine with a largest process of 9.2 GB. The ten worst setup paths at WC (+334.4 to +344.2 ps) all start at ``ctx_s1_q`` of kao_relay_corr and run through a conditioning-store read, its SECDED decoder and the uncorrectable flag into ``ecc_o`` of kao_relay, the error log port. That is 34 ps above the 300 ps that every path must keep before placement, with no wire delay counted, so a placed full-size netlist may leave it below. The worst hold paths run from ``line_q`` of kao_commit to the observable-mask macros, as in release 1.2. Correlated mode adds 21,298 um2 and 105,021 cells against commit 2be7bd6 (see Results in the README). ``make synth`` on the RTL of release 1.2 (commit cae7f26) gave 1,903,939 cells, 272,334 um2 and 343 macros, a worst setup slack of +76.7 ps at the slow corner and +960.5 ps at the fast corner, and a worst hold slack of +48.5 ps at WC and -1.6 ps at BC, in 96 minutes at a peak of 8.7 GB. The worst setup paths run from ``beat_q`` of kao_post_fwd through the SECDED encoder of kao_relay to the data pins of the solution-store macros, a path that store protection lengthened and that has no wire delay in this report, so a placed full-size netlist may fail it. The write path of the solution stores has since been registered, so the encoder and the bank rotation now have a cycle each (see Passes in the microarchitecture chapter), and commit 2be7bd6 with that change gave +549.0 ps at WC. The worst hold paths run from ``line_q`` of kao_commit to the observable-mask macros, on an ideal clock and before any hold repair. Release 1.1 (commit 366b91b, whose RTL is that of commit cda9940) gave 1,833,413 cells, 258,250 um2 and 308 macros, a worst setup slack of +527.2 ps at the slow corner (``last_round_o`` of kao_ingress to ``cap_q`` of kao_sched) and +975.7 ps at the fast corner, and a worst hold slack of +47.7 ps at WC and -2.0 ps at BC. It took 91 minutes at a peak of 8.4 GB, of which Yosys took 61 and the reports and worst paths of both corners the rest. The ten worst setup paths all end in ``cap_q`` of kao_sched, and none runs through the frame records or the settle hold. The hold paths run from the write-data registers of kao_post_back straight to the data pins of the posterior bank macros, on an ideal clock and before the hold repair that the layout makes. The 1-lane layout of this release repairs hold to +13.39 ps at BC after global routing. Before the frame records and the settle hold (commit 423f058) the same target gave 1,807,011 cells and +542.4 ps at WC, in 43 minutes at a peak of 8.3 GB. The two reports before that (commits ee45e01 and 0eea9b2) failed by -127.6 ns and -115.5 ns on the port-enable flop, which Yosys had merged onto the synchronized reset, and by -6.31 ns to -0.17 ns on 2,427 endpoints behind nets of 68 or more loads. The RTL now keeps the port enable as a flop that only sets, registers the line-store controls a cycle early in copies of at most 16 loads (``RegisterControl`` and ``BufferControl`` of kao_ram_1r1w), addresses the relay tables by concatenated fields, gives each consumer its own copy of the sequencer's beat register and registers the syndrome read address of kao_window. The flat mapping was stopped by the kernel in ABC at 13.1 GB, so ``make synth`` maps the full-size top module by module (``SYNTH_HIERARCHICAL``).
+* The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +334.4 ps, and none was made.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to bound its run time. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part was about 62,000 cells on the RTL of commit 423f058 (75,102 cells at 1 lane, less about 13,000 per lane, the difference between the flow's 1- and 2-lane tops of commit d602327), and it is about 64,000 on this release (77,186 cells at 1 lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * No clean routed 1-lane layout exists, so ``make pnr PNR_LANES=1`` has no DRC count, no final timing at either corner and no IR drop for a layout with the fixed power grid. The grid is fixed in the flow: ``syn/kao_tapcell.tcl`` drops every row segment narrower than two core M5 strap pitches, the grid is checked on the floorplan and after detailed placement, and the final report runs its IR-drop analysis with the platform's supply voltages and fails on an unconnected instance. Three layouts have run with these settings, and detailed routing finished in none of them. The layout of commit ae0b0a8 (the flow of ``make pnr PNR_LANES=1 FLOW_CORES=4``) passed both grid checks and reached global routing with setup +8.89 ps and hold +0.78 ps (worst of both corners). Its detailed routing with 4 threads reached 8,934 violations at 60 % of the first iteration after 58 minutes, at 21.0 GB resident, and was stopped so that the target runs and CI could use the machine. The RTL of this release (commit cda9940) was then laid out twice with ``make pnr PNR_LANES=1 FLOW_CORES=6``, and both runs gave the same design up to global routing. Both grid checks pass. After global routing the top has 14,361 um2 at 43 % utilization and 87,498 nets routed with no overflow (588,066 um of wire). The worst setup slack is +103.76 ps at WC, on ``paddr_i[6]`` to ``pslverr_o``, an input-to-output path with both port budgets, and +239.66 ps from register to register (``beat_copy_q`` to ``cap_q`` in kao_sched). The worst hold slack is +13.39 ps at BC, within ``beat_q`` of kao_post_fwd. The minimum period is 1,772 ps, and no slew, capacitance or fanout limit is violated. The first of the two (commit 98fbe62) was restarted at detailed routing with 6 threads in place of 2 (``ROUTE_CORES``), and its machine was shut down before the routing ended, which lost its files. Its figures up to global routing, read before that, are those given here. The second (commit da134db, ``ROUTE_CORES=6``) spent 10 minutes on pin access and 49 minutes on the first iteration of detailed routing, which ended with 24,344 violations at a peak of 23.6 GB resident, while up to 11.0 GB of a 20 GB swap file was in use on the machine. The second iteration had reached 60 % with 13,417 violations after another 35 minutes, when the run was stopped so that the CI run of this release could use the machine. The layout of commit d602327 took five iterations to come down to 6 violations. A routed 1-lane top therefore needs more memory than a 24 GB machine has, and it runs only with a swap file. Reducing the lane-independent logic, which sets most of that memory, was not tried, for the reason given in the item above.
 * The gate-level check of release 1.2 is incomplete (see Gate-level runs). No routed netlist exists, because detailed routing was not attempted. Its netlist after global routing (RTL of commit cae7f26, 91,423 instances without the tap cells) passes the reset and the operating run from X in Icarus with all 62 frame beats equal to the model, and ``long_run`` in Verilator with the cell models (0 model mismatches), in ``make gate GATE_STAGES=grt PNR_LANES=1``. Its debug-mode run and the netlist after synthesis were not run. In release 1.1 no routed netlist existed either, because its detailed routing did not finish. The netlist after global routing of release 1.1, which holds every logic cell of a routed netlist, passes the reset and the operating run from X in Icarus with all 62 frame beats equal to the model. It also passes ``long_run`` in Verilator with the cell models (0 model mismatches). Its debug-mode run from X in Icarus passes with all 1,238 frame beats equal to the model. The netlist after synthesis of this release passes the reset, the operating run and the debug-mode run from X in Icarus, and ``long_run`` and ``long_run_debug`` in Verilator with the cell models. The netlist after global routing of commit ae0b0a8 passes all three parts. Both netlists after global routing hold only DFFASRHQNx1, DFFHQx4 and ICGx1 among the sequential cells, the three that the netlist after synthesis holds. The only routed netlist that was run is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X.
@@ -1300,7 +1300,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
 * ``corr_stop_copy_wait``, ``corr_stop_partner_wait`` and ``corr_reset_copy`` find the waits and the copy from ``beat_o`` of kao_sched and from the frame stream, because the ports do not show the exchange. The reset of ``corr_reset_copy`` is taken to fall inside the copy from the 16-cycle delivery that the microarchitecture chapter gives, and nothing checks that it did. ``corr_copy_cut`` and the four other sweeps need a cut at a place that depends on timing, so a change of the schedule can move the cut to a later setting or out of the sweep, which fails the test.
-* ``corr_full_rate`` measured 105.98 engine-active cycles per iteration over both windows on branch ``corr`` (12,400 cycles for 234 iterations), so three more engine cycles in that run fail it. ``corr_deadline`` and ``corr_watermark`` were written without the RTL, so their settings may need a change to reach the cuts they ask for. The cover points of ``u_cov_corr`` other than ``SkipModeClear`` are not hit either, so ``make coverage`` fails on them.
+* ``corr_full_rate`` measures 105.98 engine-active cycles per iteration over both windows against its budget of 106 (12,400 cycles for 234 iterations), so three more engine cycles in that run fail it.
 * The store tests of correlated mode flip their word at the first beat of the injection pass that reads it, so a read that came a beat ahead of the pass would be missed. The exact read counts of ``corr_ecc_cond`` (2) and ``corr_ecc_prior`` (1) show that no read was missed on the column they took, which is column 0 of Z in ``corr_hgp``. The detected tests take a window whose partner runs no phase 2, to stay clear of the model's limit in the next item.
 * The model takes a window flagged STORE_ERR to have sent a token, because its beats do not tell whether the error came before the end of phase 1. A window whose only error was in a later read (its commit read, for example) did send a copy, and a partner that ran phase 2 on it is reported as a mismatch.
 * When a window arrives before its partner, the model runs the partner's phase 1 ahead without cuts. If the partner's phase 1 was cut and it still delivered a copy, the partner's own beats give a different copy and the check fails, although the block may be right. The model cannot predict that order from the beats alone.
