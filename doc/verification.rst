@@ -1056,11 +1056,36 @@ Correlated mode
 
 ``TARGETS_CORRELATED`` sets correlated mode in every image of the protocol with that phase-2 cap (1 to 63) and draws Y-correlated noise. In every round each data qubit suffers X, Y or Z with probability p/2 each, so each data column of each basis flips with probability p and a Y fault flips the data columns of both bases. Each measurement column flips on its own with probability p. The image pairs each data block of X with the same data block of Z, lane for lane, and sets Lambda1 of a paired column to 0, because the column flips with probability one half once its partner is set. The experiments keep their seeds, their names end in ``_corr``, and the floating-point model runs the same two phases. The default of 0 leaves the mode clear and the noise independent.
 
-``make targets-benefit`` measures what the mode gains. It decodes the same Y-correlated samples twice on the testbench, once with the mode set and once with it clear, in 400 experiments of 50 rounds at p = 0.3 % per code and memory basis. The two images of a pair differ only in word 1 and the CRC word, and both hold the partner table and Lambda1. The seeds start at 11001 for bb72 memory X and step by 1,000 for each further memory basis and code, and each pair takes the odd seeds of its range once. The summary gives, per memory basis, the trials with a logical failure in each mode and the trials that fail in one mode only, and per observable the two failure counts with their 95 % Wilson intervals. These figures are not targets. The command fails when a testbench check fails or a pair lacks an outcome in either mode, and ``TARGETS_CORRELATED`` sets its phase-2 cap (10 when it is 0). ``make targets-benefit-score`` scores a finished run again. ``make targets-benefit-model`` decodes the same pairs with ``kao_decode.py`` instead of the block, without the testbench and without cuts.
+``make targets-benefit`` measures what the mode gains. It decodes the same Y-correlated samples twice on the testbench, once with the mode set and once with it clear, in 400 experiments of 50 rounds at p = 1.5 % per code and memory basis. The two images of a pair differ only in word 1 and the CRC word, and both hold the partner table and Lambda1. The seeds start at 11001 for bb72 memory X and step by 1,000 for each further memory basis and code, and each pair takes the odd seeds of its range once. The summary gives, per memory basis, the trials with a logical failure in each mode and the trials that fail in one mode only, and per observable the two failure counts with their 95 % Wilson intervals. These figures are not targets. The command fails when a testbench check fails or a pair lacks an outcome in either mode, and ``TARGETS_CORRELATED`` sets its phase-2 cap (10 when it is 0). ``make targets-benefit-score`` scores a finished run again. ``make targets-benefit-model`` decodes the same pairs with ``kao_decode.py`` instead of the block, without the testbench and without cuts.
 
-Neither ``make targets TARGETS_CORRELATED=10`` nor ``make targets-benefit`` has been run. The protocol was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
+The rate must make decoding with the mode clear fail in 5 to 50 % of the 50-round trials of bb72, because the two modes cannot be told apart in 400 trials otherwise. An earlier protocol at p = 0.3 % gave only 2 and 1 such failures in 400 on the bit-exact model (the last table of this section), so the rate was raised to 1.5 % before any run of the new protocol. ``make targets-benefit-calibrate`` decodes Y-correlated 50-round samples with the mode clear only, on ``kao_decode.py`` without cuts, and counts the trials with a logical failure. It takes 100 trials per memory basis at each rate in ``--rates``, on the odd seeds from 41001 for memory X and from 42001 for memory Z of bb72, the same at every rate. The seed check keeps these seeds apart from the protocol and from the other tests, and no outcome with the mode set was computed. The table below comes from ``kao_targets.py benefit-calibrate --parallel 2`` with the decoders of commit d3960bb, run once with the rates 0.8, 1.0 and 1.2 % and once with 1.5, 1.8 and 2.1 %, which was stopped after 1.5 %. The default rates of the command are these four.
 
-.. list-table:: Benefit on the bit-exact model, 400 trials of 50 rounds per memory basis at p = 0.3 %, phase-2 cap 10
+.. list-table:: Mode-clear failures in the calibration of the rate, bb72, 100 trials of 50 rounds per memory basis on the bit-exact model
+   :header-rows: 1
+
+   * - p
+     - Memory basis X
+     - Memory basis Z
+   * - 0.8 %
+     - 4 (1.6 to 9.8)
+     - 4 (1.6 to 9.8)
+   * - 1.0 %
+     - 6 (2.8 to 12.5)
+     - 7 (3.4 to 13.7)
+   * - 1.2 %
+     - 14 (8.5 to 22.1)
+     - 7 (3.4 to 13.7)
+   * - 1.5 %
+     - 19 (12.5 to 27.8)
+     - 21 (14.2 to 30.0)
+
+The figures in parentheses are the 95 % Wilson intervals in percent. At 1.5 % both bases lie well inside the band, so 400 trials should land inside it too.
+
+The testbench limits were read for this load but not exercised by the calibration. The watchdog of each simulation allows every experiment 1.5 times its paced length plus 500,000 cycles, the drain waits up to 50,000 polls of 16 cycles, and deadline cuts, escalation drops and windows held for their partner are checked against the model at any rate.
+
+Neither ``make targets TARGETS_CORRELATED=10`` nor ``make targets-benefit`` has been run. The earlier protocol at p = 0.3 % was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
+
+.. list-table:: Benefit on the bit-exact model in the earlier protocol, 400 trials of 50 rounds per memory basis at p = 0.3 %, phase-2 cap 10
    :header-rows: 1
 
    * - Code

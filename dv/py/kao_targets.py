@@ -59,8 +59,11 @@ GROUPS = {
 }
 
 # Benefit of correlated mode, each Y-correlated sample decoded with the mode set and clear
-BENEFIT = dict(p=0.003, base=11001, step=1000, title="correlated-mode benefit")
+BENEFIT = dict(p=0.015, base=11001, step=1000, title="correlated-mode benefit")
 BENEFIT_CAP = 10
+
+# Calibration of the benefit rate, mode clear only, on seeds of its own
+CALIBRATION = dict(base=41001, step=1000, trials=100, rates="0.008 0.010 0.012 0.015")
 
 
 def wilson(failures, trials, z=Z95):
@@ -143,6 +146,18 @@ def make_benefit_plan(codes, trials, trial_rounds, corr_cap):
     return plans
 
 
+def make_calibration_plan(codes, p, trials, trial_rounds):
+    """Short Y-correlated experiments with the mode clear. Every rate takes the same seeds."""
+    plans = []
+    for code in codes:
+        for memory in (0, 1):
+            first = CALIBRATION["base"] + CALIBRATION["step"] * (2 * CODES[code]["slot"] + memory)
+            for index in range(trials):
+                plans.append(Plan("c2", code, memory, p, trial_rounds, first + 2 * index, False,
+                                  0, True))
+    return plans
+
+
 @functools.lru_cache(maxsize=None)
 def observable_count(code_name, basis):
     code = kao_dem.kao_codes.CODES[code_name]()
@@ -216,6 +231,7 @@ def seed_clashes(args):
     # Count the seeds of each benefit pair once, because both halves decode the same samples
     plans += [plan for plan in make_benefit_plan(list(CODES), args.trials, args.trial_rounds,
                                                  BENEFIT_CAP) if plan.corr_cap]
+    plans += make_calibration_plan(list(CODES), 0.0, CALIBRATION["step"] // 2, args.trial_rounds)
     owner = {}
     clashes = []
     for plan in plans:
@@ -1087,6 +1103,41 @@ def benefit(args, codes):
     return complete and all(passed.values())
 
 
+def calibrate(args, codes):
+    """Mode-clear failures of the benefit samples at each candidate rate, on the model only."""
+    rates = [float(rate) for rate in args.rates.replace(",", " ").split()]
+    complete = True
+    for p in rates:
+        plans = make_calibration_plan(codes, p, args.trials, args.trial_rounds)
+        print(f"targets: calibration at p = {p * 100:.2f} %, {len(plans)} Y-correlated "
+              f"experiments of {args.trial_rounds} rounds with the mode clear", flush=True)
+        outcomes = {}
+        with concurrent.futures.ProcessPoolExecutor(max(1, args.parallel)) as pool:
+            specs = [plan.spec() for plan in plans]
+            for count, (plan, outcome) in enumerate(zip(plans, pool.map(model_outcome, specs)), 1):
+                outcomes[plan.name] = outcome
+                if count % 50 == 0 or count == len(plans):
+                    print(f"targets: {count} of {len(plans)} decoded", flush=True)
+
+        # Count the trials with a logical failure per code and memory basis
+        for code in codes:
+            for memory in (0, 1):
+                chosen = [plan for plan in plans if plan.code == code and plan.memory == memory]
+                usable = [outcomes[plan.name] for plan in chosen
+                          if outcomes[plan.name][0] is not None]
+                failures = sum(1 for flips, true in usable if flips != true)
+                low, high = wilson(failures, len(usable))
+                seeds = f"seeds {chosen[0].seed} to {chosen[-1].seed}"
+                if len(usable) != len(chosen):
+                    complete = False
+                    seeds += f", {len(chosen) - len(usable)} without an outcome"
+                fraction = failures / max(1, len(usable))
+                print(f"calibration {code} memory {'XZ'[memory]} p {p}: {failures} of "
+                      f"{len(usable)} fail with the mode clear ({fraction:.1%}, interval "
+                      f"{low:.1%} to {high:.1%}), {seeds}", flush=True)
+    return complete
+
+
 def main():
     parser = argparse.ArgumentParser(description="Customer target measurements")
     commands = parser.add_subparsers(dest="command", required=True)
@@ -1123,6 +1174,13 @@ def main():
     benefit_model_parser.add_argument("--parallel", type=int, default=2)
     add_protocol(benefit_model_parser)
 
+    calibrate_parser = commands.add_parser(
+        "benefit-calibrate", help="mode-clear failures of the model at candidate benefit rates")
+    calibrate_parser.add_argument("--rates", default=CALIBRATION["rates"])
+    calibrate_parser.add_argument("--parallel", type=int, default=2)
+    add_protocol(calibrate_parser)
+    calibrate_parser.set_defaults(trials=CALIBRATION["trials"])
+
     prepare_parser = commands.add_parser("prepare", help="stimulus and float decoding")
     prepare_parser.add_argument("--plans", required=True,
                                 help="file of experiments, one per line with its folder")
@@ -1149,6 +1207,13 @@ def main():
     if not 0 <= args.correlated <= 63:
         sys.exit(f"targets: phase-2 cap {args.correlated}, expected 0 to 63")
     plans = make_plan(codes, args.rounds, args.trials, args.trial_rounds, args.correlated)
+    if args.command == "benefit-calibrate":
+        if 2 * args.trials > CALIBRATION["step"]:
+            sys.exit(f"targets: at most {CALIBRATION['step'] // 2} calibration trials per basis")
+
+        # Check the seeds against the protocol as run, not against the calibration trials
+        check_seeds(argparse.Namespace(**{**vars(args), "trials": TRIALS}))
+        sys.exit(0 if calibrate(args, codes) else 1)
     if args.command.startswith("benefit"):
         check_seeds(args)
         sys.exit(0 if benefit(args, codes) else 1)

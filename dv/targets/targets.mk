@@ -12,7 +12,8 @@ TARGETS_TB := $(BUILD_DIR)/test/tb/obj/Vkao_tb_top
 TARGETS_PROTOCOL = --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) --trials $(TARGETS_TRIALS) \
   --trial-rounds $(TARGETS_TRIAL_ROUNDS) --batch $(TARGETS_BATCH) --correlated $(TARGETS_CORRELATED)
 
-.PHONY: targets targets-score targets-seeds targets-benefit targets-benefit-score targets-benefit-model
+.PHONY: targets targets-score targets-seeds targets-benefit targets-benefit-score targets-benefit-model \
+  targets-benefit-calibrate
 
 # Build the top-level testbench, then run and score every experiment
 targets:
@@ -43,3 +44,8 @@ targets-benefit-score:
 # The same protocol on the bit-exact NumPy decoder, without the testbench and without cuts
 targets-benefit-model:
 	$(PYTHON) dv/py/kao_targets.py benefit-model --parallel $(TARGETS_JOBS) $(TARGETS_PROTOCOL)
+
+# Mode-clear failures of the benefit samples at candidate rates, on the bit-exact model
+targets-benefit-calibrate:
+	$(PYTHON) dv/py/kao_targets.py benefit-calibrate --parallel $(TARGETS_JOBS) --codes "$(TARGETS_CODES)" \
+	  --trial-rounds $(TARGETS_TRIAL_ROUNDS)
