@@ -1083,6 +1083,29 @@ The figures in parentheses are the 95 % Wilson intervals in percent. At 1.5 % bo
 
 The testbench limits were read for this load but not exercised by the calibration. The watchdog of each simulation allows every experiment 1.5 times its paced length plus 500,000 cycles, the drain waits up to 50,000 polls of 16 cycles, and deadline cuts, escalation drops and windows held for their partner are checked against the model at any rate.
 
+After the rate was committed, ``make targets-benefit-model TARGETS_JOBS=2`` decoded the protocol at p = 1.5 % on the bit-exact model (commit bd36b77, 35 minutes on a loaded machine). The intervals are 95 % Wilson intervals.
+
+.. list-table:: Benefit on the bit-exact model, bb72, 400 trials of 50 rounds per memory basis at p = 1.5 %, phase-2 cap 10
+   :header-rows: 1
+
+   * - Memory basis
+     - Failures, mode set
+     - Failures, mode clear
+     - Only with the mode set
+     - Only with the mode clear
+   * - X
+     - 29 (5.1 to 10.2 %)
+     - 77 (15.7 to 23.4 %)
+     - 2
+     - 50
+   * - Z
+     - 30 (5.3 to 10.5 %)
+     - 78 (15.9 to 23.7 %)
+     - 0
+     - 48
+
+The mode clear fails within the band of 5 to 50 % in both bases, and the mode set removes about 60 % of its failures. Each of the 12 observables of each basis fails less often with the mode set (10 to 17 times) than with it clear (24 to 44 times).
+
 Neither ``make targets TARGETS_CORRELATED=10`` nor ``make targets-benefit`` has been run. The earlier protocol at p = 0.3 % was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
 
 .. list-table:: Benefit on the bit-exact model in the earlier protocol, 400 trials of 50 rounds per memory basis at p = 0.3 %, phase-2 cap 10
