@@ -1083,6 +1083,107 @@ The figures in parentheses are the 95 % Wilson intervals in percent. At 1.5 % bo
 
 The testbench limits were read for this load but not exercised by the calibration. The watchdog of each simulation allows every experiment 1.5 times its paced length plus 500,000 cycles, the drain waits up to 50,000 polls of 16 cycles, and deadline cuts, escalation drops and windows held for their partner are checked against the model at any rate.
 
+``taskset -c 0-5 make targets-benefit TARGETS_JOBS=2 JOBS=2 BUILD_DIR=build`` ran the protocol on the RTL of commit d3960bb, from commit 3af553a, which changes only the scripts and this chapter. It took 44 minutes after the testbench build on a loaded machine. All 1,600 experiments gave observations and passed every testbench check, and every window matched the reference model. The mode clear failed in 19 % of the trials of each basis, inside the band, and the mode set in about 8 %. Correlated decoding fails less often in both bases and on every observable, and the intervals of the totals do not overlap.
+
+.. list-table:: Benefit on the block, bb72, 400 trials of 50 rounds per memory basis at p = 1.5 %, phase-2 cap 10 (commit 3af553a)
+   :header-rows: 1
+
+   * - Memory basis
+     - Failures, mode set
+     - Failures, mode clear
+     - Only with the mode set
+     - Only with the mode clear
+   * - X
+     - 31 (5.5 to 10.8 %)
+     - 77 (15.7 to 23.4 %)
+     - 2
+     - 48
+   * - Z
+     - 30 (5.3 to 10.5 %)
+     - 78 (15.9 to 23.7 %)
+     - 0
+     - 48
+   * - Both
+     - 61 of 800 (6.0 to 9.7 %)
+     - 155 of 800 (16.8 to 22.3 %)
+     - 2
+     - 96
+
+The table below gives the failures per observable. The intervals are 95 % Wilson intervals in trials of 400.
+
+.. list-table:: Failures per observable on the block at p = 1.5 %
+   :header-rows: 1
+
+   * - Observable
+     - Memory X, mode set
+     - Memory X, mode clear
+     - Memory Z, mode set
+     - Memory Z, mode clear
+   * - 0
+     - 13 (7.6 to 21.9)
+     - 37 (27.1 to 50.0)
+     - 15 (9.1 to 24.4)
+     - 37 (27.1 to 50.0)
+   * - 1
+     - 13 (7.6 to 21.9)
+     - 34 (24.6 to 46.6)
+     - 15 (9.1 to 24.4)
+     - 37 (27.1 to 50.0)
+   * - 2
+     - 12 (6.9 to 20.7)
+     - 29 (20.4 to 40.9)
+     - 13 (7.6 to 21.9)
+     - 36 (26.3 to 48.8)
+   * - 3
+     - 16 (9.9 to 25.6)
+     - 32 (22.9 to 44.3)
+     - 14 (8.4 to 23.1)
+     - 34 (24.6 to 46.6)
+   * - 4
+     - 10 (5.5 to 18.2)
+     - 24 (16.3 to 35.1)
+     - 15 (9.1 to 24.4)
+     - 35 (25.4 to 47.7)
+   * - 5
+     - 11 (6.2 to 19.4)
+     - 31 (22.1 to 43.2)
+     - 16 (9.9 to 25.6)
+     - 40 (29.7 to 53.3)
+   * - 6
+     - 18 (11.5 to 28.0)
+     - 43 (32.3 to 56.7)
+     - 13 (7.6 to 21.9)
+     - 30 (21.2 to 42.0)
+   * - 7
+     - 11 (6.2 to 19.4)
+     - 36 (26.3 to 48.8)
+     - 16 (9.9 to 25.6)
+     - 31 (22.1 to 43.2)
+   * - 8
+     - 16 (9.9 to 25.6)
+     - 44 (33.2 to 57.8)
+     - 13 (7.6 to 21.9)
+     - 36 (26.3 to 48.8)
+   * - 9
+     - 13 (7.6 to 21.9)
+     - 26 (17.9 to 37.4)
+     - 13 (7.6 to 21.9)
+     - 35 (25.4 to 47.7)
+   * - 10
+     - 18 (11.5 to 28.0)
+     - 41 (30.6 to 54.4)
+     - 11 (6.2 to 19.4)
+     - 35 (25.4 to 47.7)
+   * - 11
+     - 18 (11.5 to 28.0)
+     - 43 (32.3 to 56.7)
+     - 17 (10.7 to 26.8)
+     - 42 (31.4 to 55.6)
+
+The summary does not count the windows that ran phase 2. The status beats in the output files of the run show that, with the mode set, 509 of the 10,400 windows of the memory-X experiments (both bases) and 412 of the 10,400 of the memory-Z experiments committed a phase-2 decision (CORRELATED). Deadline cuts ended 125 and 120 windows of the same experiments, against none with the mode clear, and no window was cut by the watermark. These counts were taken from the status beats with a short script that is not part of the repository.
+
+The block and the bit-exact model (the next table) give the same counts with the mode clear and in memory Z. In memory X with the mode set the block fails twice more (31 against 29), on six observables by one each. The model decodes without cuts, so the deadline cuts with the mode set are a likely cause, but the differing trials were not traced.
+
 After the rate was committed, ``make targets-benefit-model TARGETS_JOBS=2`` decoded the protocol at p = 1.5 % on the bit-exact model (commit bd36b77, 35 minutes on a loaded machine). The intervals are 95 % Wilson intervals.
 
 .. list-table:: Benefit on the bit-exact model, bb72, 400 trials of 50 rounds per memory basis at p = 1.5 %, phase-2 cap 10
@@ -1106,7 +1207,7 @@ After the rate was committed, ``make targets-benefit-model TARGETS_JOBS=2`` deco
 
 The mode clear fails within the band of 5 to 50 % in both bases, and the mode set removes about 60 % of its failures. Each of the 12 observables of each basis fails less often with the mode set (10 to 17 times) than with it clear (24 to 44 times).
 
-Neither ``make targets TARGETS_CORRELATED=10`` nor ``make targets-benefit`` has been run. The earlier protocol at p = 0.3 % was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
+``make targets TARGETS_CORRELATED=10`` has not been run. The earlier protocol at p = 0.3 % was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
 
 .. list-table:: Benefit on the bit-exact model in the earlier protocol, 400 trials of 50 rounds per memory basis at p = 0.3 %, phase-2 cap 10
    :header-rows: 1
@@ -1337,7 +1438,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. With the correction output of kao_secded_dec bypassed in a scratch copy of commit e477fcc (the data output taken from the data input, the error flags kept), ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs``, ``ecc_solution`` and ``ecc_prior`` failed on a beat that differed from the model. ``ecc_prior`` took the prior of lane 35 in column 2 (23, read as 55), and X window 2 sent the status 0x8461c002 (unconverged, escalated) where the model expects 0x02406002. ``ecc_check_bit`` passed there, because a flipped check bit leaves the data as written. Before that commit ``ecc_prior`` held its flip over the leg-0 injection pass only, in lane 0, and it passed with the correction bypassed, because that flip changed no beat of the run.
 * The CI run time on 2 cores is shown on commit f8f45cf of release 1.2, not on the tree of release 1.3, which adds 40 top-level entries, two proofs and eight mutant rows. ``bash .ci/run`` there took 2,485 s (41 minutes) on 2 cores given by ``taskset`` while other jobs shared the machine. Commit 70ea210 adds the strengthened store tests and two new entries of a few seconds each, and it passed on 6 cores in 1,118 s (see CI run time).
 * The 1-lane layout of release 1.2 failed hold after global routing on the AXI4 inputs of kao_dma (-31.7 ps at BC, -11.8 ps at WC). The early input budget now adds the smallest insertion delay of the clock tree, and the flow repairs hold with a 20 ps margin (see Synthesis and layout in the README). With the budget alone (commit d8d91fa, the RTL of release 1.2) no port path failed, but a macro write path of kao_relay ended at -0.1 ps at BC. With the margin as well (commit 55821f8) ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` has no negative slack at either corner after global routing (setup +113.8 ps at WC, hold +20.1 ps at BC). That layout holds the RTL before correlated mode. The layout of the final RTL of release 1.3 has not been run, and detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
-* The closure of release 1.3 has not been run: ``make targets`` in both modes and on Y-correlated noise, the benefit of correlated decoding, ``make synth`` and ``make pnr PNR_LANES=1 PNR_STOP=grt`` of the final RTL and the gate-level runs of their netlists (the debug-mode run from X of the netlist after global routing and the runs of the netlist after synthesis included). The last full-size synthesis (commit 2be7bd6, +549.0 ps at WC) and the last layout (commit 55821f8) hold the registered relay write path but not the Lambda1 prior word or the RTL of correlated mode, so the new paths of kao_relay_corr, kao_sched_corr and the Lambda' select of kao_post_fwd have not been timed at full size.
+* The closure of release 1.3 has not been run: ``make targets`` in both modes and on Y-correlated noise, ``make synth`` and ``make pnr PNR_LANES=1 PNR_STOP=grt`` of the final RTL and the gate-level runs of their netlists (the debug-mode run from X of the netlist after global routing and the runs of the netlist after synthesis included). The last full-size synthesis (commit 2be7bd6, +549.0 ps at WC) and the last layout (commit 55821f8) hold the registered relay write path but not the Lambda1 prior word or the RTL of correlated mode, so the new paths of kao_relay_corr, kao_sched_corr and the Lambda' select of kao_post_fwd have not been timed at full size.
 * kao_sched holds about 865 lines of logic and kao_relay about 730, beyond the split point of about 600 lines that the project keeps. The correlated logic went into kao_sched_corr and kao_relay_corr, but the phase sequencing added to the context state machine of kao_sched was not split out.
 * In correlated mode an all-zero window can carry a cut flag when a cut ends its wait to deliver its token. The model accepts that, but no test reaches it.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
