@@ -1054,7 +1054,7 @@ The full run time of the three codes was estimated from that run. Each long expe
 Correlated mode
 ~~~~~~~~~~~~~~~
 
-``TARGETS_CORRELATED`` sets correlated mode in every image of the protocol with that phase-2 cap (1 to 63) and draws Y-correlated noise. In every round each data qubit suffers X, Y or Z with probability p/2 each, so each data column of each basis flips with probability p and a Y fault flips the data columns of both bases. Each measurement column flips on its own with probability p. The image pairs each data block of X with the same data block of Z, lane for lane, and sets Lambda1 of a paired column to 0, because the column flips with probability one half once its partner is set. The experiments keep their seeds, their names end in ``_corr``, and the floating-point model runs the same two phases. The default of 0 leaves the mode clear and the noise independent.
+``TARGETS_CORRELATED`` sets correlated mode in every image of the protocol with that phase-2 cap (1 to 63) and draws Y-correlated noise. In every round each data qubit suffers X, Y or Z with probability p/2 each, so each data column of each basis flips with probability p and a Y fault flips the data columns of both bases. Each measurement column flips on its own with probability p. The image pairs each data block of X with the same data block of Z, lane for lane, and sets Lambda1 of a paired column to 0, because the column flips with probability one half once its partner is set. The experiments keep their seeds, their names end in ``_corr``, and the floating-point model runs the same two phases. The default of 0 leaves the mode clear and the noise independent. With the mode set, every experiment line and each target of the summary also give the windows that ran phase 2 (CNT_CORR_LEGS) and the windows that committed its decision (CNT_CORR_WINS), which the test reads from the counters. These counts are not targets. Target 2 gives the same two counts of the floating-point model beside those of the block. They can differ, because the model has no cuts and decodes in real arithmetic. An experiment whose observations lack either counter fails.
 
 ``make targets-benefit`` measures what the mode gains. It decodes the same Y-correlated samples twice on the testbench, once with the mode set and once with it clear, in 400 experiments of 50 rounds at p = 0.3 % per code and memory basis. The two images of a pair differ only in word 1 and the CRC word, and both hold the partner table and Lambda1. The seeds start at 11001 for bb72 memory X and step by 1,000 for each further memory basis and code, and each pair takes the odd seeds of its range once. The summary gives, per memory basis, the trials with a logical failure in each mode and the trials that fail in one mode only, and per observable the two failure counts with their 95 % Wilson intervals. These figures are not targets. The command fails when a testbench check fails or a pair lacks an outcome in either mode, and ``TARGETS_CORRELATED`` sets its phase-2 cap (10 when it is 0). ``make targets-benefit-score`` scores a finished run again. ``make targets-benefit-model`` decodes the same pairs with ``kao_decode.py`` instead of the block, without the testbench and without cuts.
 

@@ -37,6 +37,9 @@ TRIALS = 400
 TRIAL_ROUNDS = 50
 BATCH = 20
 
+# Counters of correlated mode, which every experiment with the mode set must write
+PHASE2_COUNTERS = ("CNT_CORR_LEGS", "CNT_CORR_WINS")
+
 # Port latency and CNT_MAX_LATENCY may differ by the frame path between commit and TLAST
 COUNTER_TOLERANCE = 32
 
@@ -288,8 +291,11 @@ def prepare(plan, folder):
             model = decoder.bases[basis]
             for result in results:
                 k = result["k"]
+                phase2 = result.get("phase2")
                 handle.write(f"window {basis} {k} {result['iterations']} {result['legs']} "
-                             f"{result['solutions']} {int(result['skipped'])}\n")
+                             f"{result['solutions']} {int(result['skipped'])} "
+                             f"{int(phase2 is not None)} "
+                             f"{int(bool(phase2 and phase2['committed']))}\n")
                 for q in range(min(4, result["held"])):
                     committed = result["hard"][q, :, :model.z].astype(bool)
                     frame = 0
@@ -314,8 +320,10 @@ def read_truth(path):
 
 
 def read_float(path):
-    """Window frames by (basis, k), as {round: flips}."""
+    """Window frames by (basis, k), as {round: flips}, and the windows of each basis that ran
+    phase 2 and that committed its decision."""
     frames = {}
+    phase2 = {0: [0, 0], 1: [0, 0]}
     complete = False
     with open(path) as handle:
         for line in handle:
@@ -323,14 +331,18 @@ def read_float(path):
             if not fields:
                 continue
             if fields[0] == "window":
+                if len(fields) != 9:
+                    raise ValueError(f"{path}: window line without its phase-2 fields")
                 frames[(int(fields[1]), int(fields[2]))] = {}
+                phase2[int(fields[1])][0] += int(fields[7])
+                phase2[int(fields[1])][1] += int(fields[8])
             elif fields[0] == "frame":
                 frames[(int(fields[1]), int(fields[2]))][int(fields[3])] = int(fields[4], 16)
             elif fields[0] == "end":
                 complete = True
     if not complete:
         raise ValueError(f"{path} has no end line")
-    return frames
+    return frames, phase2
 
 
 class HardwareRun:
@@ -576,7 +588,11 @@ def load_runs(args, plans, report):
         runs[plan.name] = run
         passed[plan.name] = ended and run.values.get("errors", 1) == 0 and \
             run.values.get("mismatches", 1) == 0
-        if not passed[plan.name]:
+        missing = [name for name in PHASE2_COUNTERS if name not in run.counters]
+        if plan.corr_cap and missing:
+            broken.append(f"{plan.name}: {' and '.join(missing)} not in hw.txt, see {log}")
+            passed[plan.name] = False
+        elif not passed[plan.name]:
             broken.append(f"{plan.name}: testbench checks failed ({run.values.get('errors')} "
                           f"errors, {run.values.get('mismatches')} model mismatches), see {log}")
     report.say(f"== targets: {len(plans)} experiments, {len(runs)} with observations, "
@@ -595,7 +611,37 @@ def experiment_line(report, plan, run):
                f"{counters.get('CNT_CYCLES', 0)} cycles, SRAM {counters.get('CNT_SRAM', 0)}, "
                f"backpressure {counters.get('CNT_BACKPRESSURE', 0)}, deadline cuts "
                f"{counters.get('CNT_DL_CUTS', 0)}, watermark cuts {counters.get('CNT_WM_CUTS', 0)}, "
-               f"worst port latency {worst}, CNT_MAX_LATENCY {counters.get('CNT_MAX_LATENCY', 0)}")
+               f"worst port latency {worst}, CNT_MAX_LATENCY {counters.get('CNT_MAX_LATENCY', 0)}"
+               + (f", phase 2 in {counters.get('CNT_CORR_LEGS', 'no')} windows, committed in "
+                  f"{counters.get('CNT_CORR_WINS', 'no')}" if plan.corr_cap else ""))
+
+
+def score_phase2(report, code, title, chosen, runs):
+    """Windows that ran phase 2 and that committed its decision, from the counters."""
+    legs = wins = windows = 0
+    details = []
+    for plan in chosen:
+        run = runs.get(plan.name)
+        if run is None or any(name not in run.counters for name in PHASE2_COUNTERS):
+            continue
+        legs += run.counters["CNT_CORR_LEGS"]
+        wins += run.counters["CNT_CORR_WINS"]
+        windows += run.counters.get("CNT_WINDOWS", 0)
+        if plan.group != "t2":
+            details.append(f"{basis_name(plan)}: CNT_CORR_LEGS {run.counters['CNT_CORR_LEGS']}, "
+                           f"CNT_CORR_WINS {run.counters['CNT_CORR_WINS']} of CNT_WINDOWS "
+                           f"{run.counters.get('CNT_WINDOWS', 0)}")
+    if chosen and chosen[0].group == "t2":
+        for memory in (0, 1):
+            own = [runs[plan.name] for plan in chosen if plan.memory == memory and
+                   plan.name in runs and all(name in runs[plan.name].counters
+                                             for name in PHASE2_COUNTERS)]
+            details.append(f"memory {'XZ'[memory]}, {len(own)} experiments: CNT_CORR_LEGS "
+                           f"{sum(run.counters['CNT_CORR_LEGS'] for run in own)}, CNT_CORR_WINS "
+                           f"{sum(run.counters['CNT_CORR_WINS'] for run in own)} of CNT_WINDOWS "
+                           f"{sum(run.counters.get('CNT_WINDOWS', 0) for run in own)}")
+    report.figure(code, f"{title}, phase-2 windows (not a target)",
+                  f"phase 2 ran in {legs} and committed in {wins} of {windows} windows", details)
 
 
 def basis_name(plan):
@@ -627,6 +673,8 @@ def score(args, plans):
                 else:
                     report.say(f"{plan.name}: no observations")
             complete = len(chosen) > 0 and all(plan.name in runs for plan in chosen)
+            if any(plan.corr_cap for plan in chosen):
+                score_phase2(report, code, setting["title"], chosen, runs)
             if group == "t1":
                 score_latency(report, code, chosen, runs, complete)
             elif group == "t2":
@@ -795,6 +843,7 @@ def score_failures(report, args, code, chosen, runs, complete):
     differ = {0: 0, 1: 0}
     trials = {0: 0, 1: 0}
     broken = not complete
+    phase2 = dict(block=[0, 0], model=[0, 0])
     for plan in chosen:
         run = runs.get(plan.name)
         folder = os.path.join(args.out, plan.name)
@@ -802,7 +851,7 @@ def score_failures(report, args, code, chosen, runs, complete):
             continue
         try:
             truth = read_truth(os.path.join(folder, "truth.txt"))
-            model = read_float(os.path.join(folder, "float.txt"))
+            model, model_phase2 = read_float(os.path.join(folder, "float.txt"))
         except (OSError, ValueError) as error:
             report.say(f"{plan.name}: float model output missing ({error})")
             broken = True
@@ -831,6 +880,12 @@ def score_failures(report, args, code, chosen, runs, complete):
                 true ^= truth[basis].get(r, 0)
         trials[basis] += 1
         differ[basis] += int(hardware != model_total)
+        if plan.corr_cap:
+            phase2["block"][0] += run.counters.get("CNT_CORR_LEGS", 0)
+            phase2["block"][1] += run.counters.get("CNT_CORR_WINS", 0)
+            for basis_counts in model_phase2.values():
+                phase2["model"][0] += basis_counts[0]
+                phase2["model"][1] += basis_counts[1]
         for bit in range(observable_count(plan.code, basis)):
             entry = final.setdefault((basis, bit), [0, 0, 0])
             entry[0] += 1
@@ -882,6 +937,12 @@ def score_failures(report, args, code, chosen, runs, complete):
                    "within the float model's 95 % interval", details)
     report.figure(code, "target 2, observable flips that differ from the float model",
                   f"{differ[0] + differ[1]} of {trials[0] + trials[1]} experiments", comparison)
+    if any(plan.corr_cap for plan in chosen):
+        report.figure(code, "target 2, phase-2 windows of the block and the float model "
+                      "(not a target)",
+                      f"phase 2 ran in {phase2['block'][0]} windows of the block and "
+                      f"{phase2['model'][0]} of the model, committed in {phase2['block'][1]} "
+                      f"and {phase2['model'][1]}")
 
 
 def activity_figures(chosen, runs):

@@ -55,6 +55,8 @@ task automatic targets_write(string out_path, int unsigned errors_before);
   $fdisplay(fd, "counter CNT_ESC_DROPS %0d", counters[CntEscDrops]);
   $fdisplay(fd, "counter CNT_MAX_LATENCY %0d", counters[CntMaxLatency]);
   $fdisplay(fd, "counter CNT_FORWARDS %0d", counters[CntForwards]);
+  $fdisplay(fd, "counter CNT_CORR_LEGS %0d", counters[CntCorrLegs]);
+  $fdisplay(fd, "counter CNT_CORR_WINS %0d", counters[CntCorrWins]);
   for (int unsigned basis = 0; basis < Bases; basis++) begin
     $fdisplay(fd, "last %0d %0d", basis, sb.last_round[basis]);
     for (int unsigned k = 0; k < sb.windows[basis].size(); k++) begin
