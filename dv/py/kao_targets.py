@@ -455,6 +455,14 @@ def simulation_passed(log):
     return re.search(r"^(PASS|FAIL) targets", text, re.M) is not None
 
 
+def job_finished(out, job):
+    """True when an earlier run of the job reached its verdict and wrote every experiment."""
+    folder = os.path.join(out, job.name) if len(job.plans) > 1 else \
+        os.path.join(out, job.plans[0].name)
+    return simulation_passed(os.path.join(folder, "run.log")) and all(
+        os.path.isfile(os.path.join(out, plan.name, "hw.txt")) for plan in job.plans)
+
+
 class Runner:
     def __init__(self, args, jobs):
         self.args = args
@@ -1208,6 +1216,9 @@ def main():
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--parallel", type=int, default=4)
     run_parser.add_argument("--progress", type=float, default=60.0, help="seconds between reports")
+    run_parser.add_argument("--resume", action="store_true",
+                            help="keep the output folder and run only the simulations that "
+                            "did not finish")
     add_protocol(run_parser)
 
     score_parser = commands.add_parser("score", help="score the experiments of a finished run")
@@ -1291,10 +1302,16 @@ def main():
     # Start from an empty folder so no earlier experiment is mixed in
     if not os.access(args.tb, os.X_OK):
         sys.exit(f"targets: testbench binary {args.tb} not found")
-    if os.path.isdir(args.out):
-        shutil.rmtree(args.out)
-    os.makedirs(args.out)
     jobs = make_jobs(plans, args.batch)
+    if args.resume and os.path.isdir(args.out):
+        left = [job for job in jobs if not job_finished(args.out, job)]
+        print(f"targets: resuming in {args.out}, {len(jobs) - len(left)} of {len(jobs)} "
+              f"simulations finished before, {len(left)} to run", flush=True)
+        jobs = left
+    else:
+        if os.path.isdir(args.out):
+            shutil.rmtree(args.out)
+        os.makedirs(args.out)
     print(f"targets: {len(plans)} experiments in {len(jobs)} simulations on {args.parallel} "
           f"parallel runs, codes {args.codes}, output in {args.out}", flush=True)
     print_seeds(plans)
