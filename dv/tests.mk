@@ -173,9 +173,10 @@ TB_SOURCES := $(shell grep -E '^rtl/.*\.sv$$' rtl/kao_sim.f) dv/model/kao_model_
               dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv \
               dv/tb/kao_tb_top.sv
 TB_INCLUDES := $(wildcard dv/tests/*.sv) rtl/kao_assert.svh
+TB_BUILD_MK := dv/tb/kao_tb_build.mk
 TB_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
             --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs $(JOBS) --top-module kao_tb_top \
-            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/$(TB_BUILD_MK)"
 
 # Compile the store tests of correlated mode only against RTL that has the mode's stores
 TB_FLAGS += $(if $(filter rtl/kao_relay_corr.sv,$(TB_SOURCES)),+define+KAO_TB_CORR_RTL)
@@ -291,7 +292,7 @@ $(MODEL_DIR)/result: $(MODEL_BIN) FORCE
 	echo "test model_check: $$(cat $@) $$(tail -1 $(MODEL_DIR)/run.log) ($$(( $$(date +%s) - start )) s)"
 
 # One testbench binary for every top-level test
-$(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk
+$(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk $(TB_BUILD_MK)
 	@mkdir -p $(TB_DIR)
 	@echo "tb: building kao_tb_top"
 	@if ! $(VERILATOR) $(TB_FLAGS) --Mdir $(TB_DIR)/obj $(TB_SOURCES) > $(TB_DIR)/build.log 2>&1; then \
