@@ -174,9 +174,13 @@ TB_SOURCES := $(shell grep -E '^rtl/.*\.sv$$' rtl/kao_sim.f) dv/model/kao_model_
               dv/tb/kao_tb_top.sv
 TB_INCLUDES := $(wildcard dv/tests/*.sv) rtl/kao_assert.svh
 TB_BUILD_MK := dv/tb/kao_tb_build.mk
+
+# Compile each generated C++ file on its own. Verilator otherwise groups the files by the
+# number of build jobs, and on few jobs the test program shares a group with the model and
+# the RTL, which then cannot be compiled at -O0 apart from them.
 TB_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-            --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs $(JOBS) --top-module kao_tb_top \
-            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/$(TB_BUILD_MK)"
+            --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs $(JOBS) --output-groups 0 \
+            --top-module kao_tb_top -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/$(TB_BUILD_MK)"
 
 # Compile the store tests of correlated mode only against RTL that has the mode's stores
 TB_FLAGS += $(if $(filter rtl/kao_relay_corr.sv,$(TB_SOURCES)),+define+KAO_TB_CORR_RTL)
