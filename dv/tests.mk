@@ -83,7 +83,9 @@ CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/k
 
 csr_TOP := kao_csr_tb
 csr_SOURCES := $(CSR_SOURCES) dv/unit/kao_csr_tb.sv
-csr_FLAGS := $(UNIT_OPT_NONE)
+# Turn off the gate optimization of Verilator for this bench. It took over four fifths of
+# the conversion time, which every kao_csr mutant pays again, and the C++ it leaves is no larger.
+csr_FLAGS := $(UNIT_OPT_NONE) -fno-gate
 
 # The settle phase against the real steering, in a bench of its own to keep both builds short
 csr_settle_TOP := kao_csr_settle_tb
