@@ -685,6 +685,15 @@ CI run time
      - 175 s
      - 733 s
      - 1,209 s (20 minutes), in two lanes
+   * - d3960bb
+     - 2
+     - 48 s
+     - 107 s
+     - 1,519 s
+     - 1,900 s
+     - 464 s
+     - 1,545 s
+     - 3,683 s (61 minutes), in two lanes
 
 The run on commit 828c35b (2 cores, after detailed routing of the 1-lane layout had shared the machine until its coverage step) is not in the table, because it did not finish. lint, elab and test-unit took 1,056 s together, coverage 1,297 s and formal 313 s, and all five steps passed. ``make mutants`` had killed each of the first 6 rows, all of them kao_csr rows at 379 to 459 s each, when the run was stopped after 25 minutes of that step. A kao_csr testbench build alone took 313 s on one core before the settle-hold section was added and longer after it, so the kao_csr rows now set most of the mutant step's time.
 
@@ -729,7 +738,12 @@ The CI run of commit cae7f26, on a machine of 8 cores, failed in ``make mutants`
 
 ``bash .ci/run`` on commit 73442f2, the tree of release 1.3 with correlated mode, passed on all 8 cores of a machine that no other heavy job shared, with 122 of 122 entries, 99.23 % of lines, 99.50 % of branches, 107 of 107 cover points, 12 proofs and 84 mutant rows (77 killed, 5 proved equivalent, 2 waived). It was not timed on 2 cores. Later commits change only the README and this chapter.
 
-The runs in the table predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
+``bash .ci/run`` on commit d3960bb, whose code is that of commit 73442f2, passed on 2 cores in 3,683 s with the same figures. The other 6 cores of the machine were loaded by other jobs throughout, so the run shared their memory bandwidth. It used 6,717 s of processor time, 91 % of the two cores, and its largest process took 3.6 GB. The second lane set the time. Its test-unit step waited at low priority for the coverage build, which took 1,269 s, and the nine kao_csr rows held the two mutant slots for 1,483 s of 3,086 s. Two changes followed:
+
+* The test program of kao_tb_top is one coroutine of about 155,000 lines, alone in a C++ file of 11.5 MB. GCC took over 12 minutes on that file at -O1 and about 45 s at -O0, so ``dv/tb/kao_tb_build.mk`` compiles every generated file over 4 MB at -O0. The testbench is now compiled one file at a time (``--output-groups 0``), because on 2 build jobs Verilator put that file in one group with half of the model and the RTL. On 12 top-level tests the runs at -O0 took within a few percent of the time of those at -O1. On 2 cores the coverage build took 491 s in place of 1,269 s and the coverage step 1,302 s in place of 1,900 s, with the same figures.
+* The csr bench is converted with ``-fno-gate``. Verilator's gate optimization took 784 s of the 896 s of its conversion on the loaded machine, and the C++ it leaves is the same size (872,870 lines against 873,811). The conversion took 32 s of processor time in place of 202 s. The bench passed with the same 59,902 checks, and ``run.py --only`` killed all nine kao_csr rows with the same first failures as before.
+
+The runs in the table up to commit 635d314 predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
