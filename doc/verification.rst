@@ -694,6 +694,15 @@ CI run time
      - 464 s
      - 1,545 s
      - 3,683 s (61 minutes), in two lanes
+   * - 54bab43
+     - 2
+     - 55 s
+     - 127 s
+     - 1,111 s
+     - 1,343 s
+     - 635 s
+     - 1,069 s
+     - 2,997 s (50 minutes), in two lanes
 
 The run on commit 828c35b (2 cores, after detailed routing of the 1-lane layout had shared the machine until its coverage step) is not in the table, because it did not finish. lint, elab and test-unit took 1,056 s together, coverage 1,297 s and formal 313 s, and all five steps passed. ``make mutants`` had killed each of the first 6 rows, all of them kao_csr rows at 379 to 459 s each, when the run was stopped after 25 minutes of that step. A kao_csr testbench build alone took 313 s on one core before the settle-hold section was added and longer after it, so the kao_csr rows now set most of the mutant step's time.
 
@@ -742,6 +751,8 @@ The CI run of commit cae7f26, on a machine of 8 cores, failed in ``make mutants`
 
 * The test program of kao_tb_top is one coroutine of about 155,000 lines, alone in a C++ file of 11.5 MB. GCC took over 12 minutes on that file at -O1 and about 45 s at -O0, so ``dv/tb/kao_tb_build.mk`` compiles every generated file over 4 MB at -O0. The testbench is now compiled one file at a time (``--output-groups 0``), because on 2 build jobs Verilator put that file in one group with half of the model and the RTL. On 12 top-level tests the runs at -O0 took within a few percent of the time of those at -O1. On 2 cores the coverage build took 491 s in place of 1,269 s and the coverage step 1,302 s in place of 1,900 s, with the same figures.
 * The csr bench is converted with ``-fno-gate``. Verilator's gate optimization took 784 s of the 896 s of its conversion on the loaded machine, and the C++ it leaves is the same size (872,870 lines against 873,811). The conversion took 32 s of processor time in place of 202 s. The bench passed with the same 59,902 checks, and ``run.py --only`` killed all nine kao_csr rows with the same first failures as before.
+
+``bash .ci/run`` on commit 54bab43, with both changes, passed on 2 cores of the same loaded machine in 2,997 s, with the same coverage figures, proofs and mutant verdicts.
 
 The runs in the table up to commit 635d314 predate ``model_check``. On commit 85e4729, held to 2 cores that other jobs shared, ``make model-check JOBS=2`` took 305 s from a clean build folder, 160 s to build the case runner and 144 s to compare the 67 cases, with 282 s of processor time and a peak of 480 MB in the compiler. With the runner already built and the cores nearly free, the comparison took 60 s (111 s of processor time) at a peak of 34 MB. ``make test-unit JOBS=2`` passed with ``model_check`` on the same commit in 3,618 s (1,700 s of processor time), while several other jobs shared the 2 cores and the machine was short of memory, so that figure is not comparable with the table.
 
