@@ -494,7 +494,7 @@ Every case was regenerated for image version 2 with correlated mode clear. On al
 
 ``debug_clear_deadline`` passes on commit 89bcb4a, whose RTL is that of this release, in ``make -f dv/tests.mk test TESTS="debug_clear_deadline debug_share readout_late debug_last_deadline" JOBS=4`` (63 s of simulation), and the other three tests pass in the same run. Over its 10 runs with TREADY high, the largest latency at the ports was 4,179 cycles, 85 below the limit, with DEBUG set throughout and in every run that set DEBUG again, and 4,083 cycles with DEBUG cleared after the window ahead. CNT_MAX_LATENCY was 3,542 in each of these runs. Z window 2 issued its last beat 2,283 cycles after the readout beat in every run, 49 cycles after its deadline, and in the runs with TREADY high it left 127 cycles later. Z window 3 issued its last beat 3,519 cycles after the readout beat, 99 cycles after its deadline. Because the DEBUG writes no longer move a deadline, the 8 runs that set DEBUG again differ only in the time of that write and give the same window timing. With the consumer held, CNT_WINDOWS read 7 of 9 before the release, so both last windows waited at commit, and CNT_MAX_LATENCY was 4,121.
 
-``short_rounds_clear``, ``mixed_beats_overlap`` and ``flip_in_flight`` were added after commit 635d314 and have not been run in the coverage build or in ``bash .ci/run``. They pass in ``make -f dv/tests.mk test`` with ``JOBS=1`` on commit 9ec71cc. In ``short_rounds_clear`` the four windows of 8 rounds that end at ``L`` in the other basis (experiments of 9 and 13 rounds) started 494 to 547 cycles before the readout beat set ``L``, and no shorter window started before it. In ``mixed_beats_overlap`` 170 layers issued in the cycle after a 4-beat layer (169 of 1 beat and one of 2 beats), and 7 restart injection beats issued right after a layer beat of the other context in mid-iteration. In ``flip_in_flight`` the flip window issued 3 of the 8 layers (9 beats) of the iteration after convergence before its solution pass.
+``short_rounds_clear``, ``mixed_beats_overlap`` and ``flip_in_flight`` were added after commit 635d314. They passed in ``make -f dv/tests.mk test`` with ``JOBS=1`` on commit 9ec71cc and in the coverage build of every later ``bash .ci/run`` listed under CI run time. In ``short_rounds_clear`` the four windows of 8 rounds that end at ``L`` in the other basis (experiments of 9 and 13 rounds) started 494 to 547 cycles before the readout beat set ``L``, and no shorter window started before it. In ``mixed_beats_overlap`` 170 layers issued in the cycle after a 4-beat layer (169 of 1 beat and one of 2 beats), and 7 restart injection beats issued right after a layer beat of the other context in mid-iteration. In ``flip_in_flight`` the flip window issued 3 of the 8 layers (9 beats) of the iteration after convergence before its solution pass.
 
 ``two_cuts``, ``two_cuts_leg``, ``readout_late`` and ``debug_share`` were added with the rules for two cuts at one boundary, the latest readout beat and the record allowance of the window ahead. They pass, together with ``backpressure_1004``, ``backpressure`` and ``watermark_leg``, in ``make -f dv/tests.mk test JOBS=2`` on the RTL with the DEADLINE reset of 3,420 and the allowance taken from the DEBUG sample of the window ahead, in 38 s. The coverage build and ``bash .ci/run`` have not run them. The figures are these:
 
@@ -559,7 +559,7 @@ Row 89 (kao_sched_corr, ``<`` to ``<=`` in the minimum of the partner's rounds a
 
 With these changes ``run.py --only 83,...,90 --build build/mut --parallel 2 --jobs 1`` passed all eight rows in 212 s. Six were killed, row 84 was waived and row 89 was proved equivalent.
 
-The table as it stands has not run whole in ``make mutants``. The last complete run, in ``bash .ci/run`` on commit 635d314, still had row 55 waived and failed on row 33 (see CI run time). Since then rows 8, 15, 33, 53, 55, 62, 65 and 81 to 90 have run alone with ``run.py --only``.
+The whole table of 84 rows ran in ``make mutants`` inside ``bash .ci/run`` on commits 73442f2 and d3960bb, and again on commit 54bab43. Each run killed 77 rows, proved 5 equivalent and took the 2 waivers (see CI run time).
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -876,6 +876,22 @@ The Verilator test of a netlist replaces the sequential cells of the library wit
    * - Global routing of this release (commit da134db, RTL of commit cda9940), stage ``grt``
      - Debug-mode run from X in Icarus
      - Pass. All 1,238 frame beats (606 X, 632 Z) equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 14,129, run 1,475 s at 425 MB, 25 minutes in all at a peak of 1.05 GB (``make gate GATE_STAGES=grt PNR_LANES=1 GATE_PARTS=run GATE_DEBUG=1`` on commit 88077f9, run after detailed routing was stopped)
+   * - Synthesis of release 1.3 (commit d3960bb, 85,369 cells), stage ``synth``
+     - Reset from X in Icarus
+     - Pass. Build 26 s at 1.13 GB, run 30 s at 427 MB
+   * - Synthesis of release 1.3, stage ``synth``
+     - Operating run from X in Icarus
+     - Pass. All 62 frame beats (30 X, 32 Z) equal to the model, CNT_WINDOWS 13 and IRQ_STATUS 0x41 at cycle 14,165, run 3,491 s at 427 MB on a heavily loaded machine
+   * - Synthesis of release 1.3, stage ``synth``
+     - Debug-mode run from X in Icarus
+     - Pass. All 1,238 frame beats (606 X, 632 Z) equal to the model, IRQ_STATUS 0x41 at cycle 14,377, run 3,541 s at 427 MB
+   * - Synthesis of release 1.3, stage ``synth``
+     - Correlated operating run from X in Icarus (``GATE_CORR=10``)
+     - Pass. The image of ``lanes1`` with the mode set and a Y-correlated stream (``syn/kao_gate_corr.py``). All 62 frame beats equal to the frames of the model decoding with both phases, CNT_CORR_LEGS 2 and CNT_CORR_WINS 2 as in the model, run 3,440 s at 427 MB
+   * - Synthesis of release 1.3, stage ``synth``
+     - ``long_run`` in Verilator with the cell models
+     - Pass. X 6 windows and Z 7 windows, 0 model mismatches. Verilator 697 s at 1.7 GB, testbench build 2,175 s at 2.4 GB on a heavily loaded machine, run 1 s
+GRT_ROWS
 
 The X of the operating run starts in ``carry_q`` of kao_post_back, the merge carry, which is not reset and is never loaded in a code without repeated columns. At cycle 4,870 it turns the posterior write data X through the saturating add of the netlist. Evaluated with the cell functions of the ASAP7 libraries, that logic gives the same output for all 2,048 values of the 11 carry bits involved, so the X is the pessimism of the simulation and not a dependence of the netlist. The runs marked "loaded by hand" force the D inputs of ``carry_q`` to 0 until the first engine edge. They are debug runs and not part of ``make gate``. ``carry_q`` now has an asynchronous reset, and the netlist of that RTL (the flow's synthesis at 1 lane, then ``make gate GATE_STAGES=synth PNR_LANES=1 GATE_PARTS="reset run"``) passes the operating run from X with nothing loaded by hand. A full run of a gate case takes 5 to 11 minutes, depending on the load of the machine, also on the netlist with the clock tree, so the routed netlist needs no shorter case.
 
@@ -1237,7 +1253,7 @@ After the rate was committed, ``make targets-benefit-model TARGETS_JOBS=2`` deco
 
 The mode clear fails within the band of 5 to 50 % in both bases, and the mode set removes about 60 % of its failures. Each of the 12 observables of each basis fails less often with the mode set (10 to 17 times) than with it clear (24 to 44 times).
 
-``make targets TARGETS_CORRELATED=10`` has not been run. The earlier protocol at p = 0.3 % was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
+``make targets TARGETS_CORRELATED=10`` ran on the RTL of release 1.3 (see Measurements). The earlier protocol at p = 0.3 % was run on the bit-exact model with ``kao_targets.py benefit-model --parallel 2``, the command of ``make targets-benefit-model``, for bb72 on commit a4c00a8 and for hgp on commit b86dab1, whose decoders decode alike. It took 9 minutes for bb72 and 19 minutes for hgp on a loaded machine.
 
 .. list-table:: Benefit on the bit-exact model in the earlier protocol, 400 trials of 50 rounds per memory basis at p = 0.3 %, phase-2 cap 10
    :header-rows: 1
@@ -1277,6 +1293,8 @@ With so few failures, bb72 shows no significant difference between the two modes
 
 Measurements
 ~~~~~~~~~~~~
+
+The protocol of the three codes ran twice on the RTL of release 1.3 (commit d3960bb), once with the mode clear and once with ``TARGETS_CORRELATED=10``, and every figure is met in both. With the mode clear every figure equals that of release 1.2. The Performance targets section of the README gives both tables and the phase-2 counts. Both runs were stopped before their end on a machine shared with the full-size synthesis, the layout, the benefit run and a timed CI run, and ``kao_targets.py run --resume`` ran the simulations left (19 and 45 of 132) into the same folders. The mode-clear run was scored again with ``make targets-score`` and the scripts of commit d3960bb, because its target 2 records lack the phase-2 fields that the scripts of commit 235044b read. In target 2 the block's observable flips differ from those of the floating-point model in 1 of 800 trials of bb72, none of bb108 and 8 of 800 of hgp with the mode clear, and every observable stays inside its interval.
 
 The full protocol of bb72 alone ran three times on the RTL before the frame records, on a machine that other jobs shared. The first run, ``make targets BUILD_DIR=build JOBS=2 TARGETS_JOBS=4`` on commit 1830f0b, took 17 minutes after the testbench build. Its first scoring printed target 2 as missed for 16 observables whose count of 0 lay at the lower end of an interval of 0 to 3.80, because rounding left the computed lower bound a hair above 0. The Wilson bounds are now pinned at 0 and 1 when no trial or every trial fails, and ``make targets-score`` scored the same experiments again with that fix. The second run, with ``TARGETS_JOBS=3`` on commit dd5178d (the reduced-lane fixes and the testbench for gate-level builds, and the same 64-lane logic), took 21 minutes, the four long experiments about 9 minutes each. Both runs passed the testbench checks in every experiment, every window matched the reference model, and their summaries are identical line for line. A third run, with ``TARGETS_JOBS=4`` on commit efa5a2a (the RTL of commit 423f058, after the fan-out and area changes), took 17 minutes and wrote a summary file identical byte for byte to the other two, down to the engine cycles, SRAM accesses and latencies of each of the 804 experiments. The figures below are from all three.
 
@@ -1466,9 +1484,10 @@ This list holds every missed target, every check that was not run or did not fin
 * ``two_cuts`` and ``two_cuts_leg`` raise both cuts 20 cycles into the target iteration and take 8 cycles each for a DEADLINE write and for a round to reach the cut decision. These are figures of the testbench, and the interface chapter gives only the 4 cycles of a DEADLINE write. The margin holds only for iterations of 48 beats, so ``two_cuts`` takes the converging leg 0 in the context with 4-beat and 2-beat layers of ``mixed_beats`` (X) and ``mixed_beats_z`` (Z), and no context with 1-beat layers. Which window is taken depends on the natural run that a second model replays, so a change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case at the reset DEADLINE. ``debug_share`` sets and clears DEBUG at one pair of points. Its check that a deadline cut came no more than 32 cycles before the deadline, which ``debug_clear_deadline`` uses as well, rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * The store tests time their flips from ports of the RAM wrappers and from ``beat_o`` of kao_sched, so they check the read counts that the microarchitecture chapter gives for each store. With the correction output of kao_secded_dec bypassed in a scratch copy of commit e477fcc (the data output taken from the data input, the error flags kept), ``ecc_fifo``, ``ecc_fifo_twice``, ``ecc_strength``, ``ecc_obs``, ``ecc_solution`` and ``ecc_prior`` failed on a beat that differed from the model. ``ecc_prior`` took the prior of lane 35 in column 2 (23, read as 55), and X window 2 sent the status 0x8461c002 (unconverged, escalated) where the model expects 0x02406002. ``ecc_check_bit`` passed there, because a flipped check bit leaves the data as written. Before that commit ``ecc_prior`` held its flip over the leg-0 injection pass only, in lane 0, and it passed with the correction bypassed, because that flip changed no beat of the run.
-* The CI run time on 2 cores is shown on commit f8f45cf of release 1.2, not on the tree of release 1.3, which adds 40 top-level entries, two proofs and eight mutant rows. ``bash .ci/run`` there took 2,485 s (41 minutes) on 2 cores given by ``taskset`` while other jobs shared the machine. Commit 70ea210 adds the strengthened store tests and two new entries of a few seconds each, and it passed on 6 cores in 1,118 s (see CI run time).
-* The 1-lane layout of release 1.2 failed hold after global routing on the AXI4 inputs of kao_dma (-31.7 ps at BC, -11.8 ps at WC). The early input budget now adds the smallest insertion delay of the clock tree, and the flow repairs hold with a 20 ps margin (see Synthesis and layout in the README). With the budget alone (commit d8d91fa, the RTL of release 1.2) no port path failed, but a macro write path of kao_relay ended at -0.1 ps at BC. With the margin as well (commit 55821f8) ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` has no negative slack at either corner after global routing (setup +113.8 ps at WC, hold +20.1 ps at BC). That layout holds the RTL before correlated mode. The layout of the final RTL of release 1.3 has not been run, and detailed routing was not attempted, because it needs more memory than the machine's 24 GB.
-* The closure of release 1.3 has not been run: ``make targets`` in both modes and on Y-correlated noise, ``make synth`` and ``make pnr PNR_LANES=1 PNR_STOP=grt`` of the final RTL and the gate-level runs of their netlists (the debug-mode run from X of the netlist after global routing and the runs of the netlist after synthesis included). The last full-size synthesis (commit 2be7bd6, +549.0 ps at WC) and the last layout (commit 55821f8) hold the registered relay write path but not the Lambda1 prior word or the RTL of correlated mode, so the new paths of kao_relay_corr, kao_sched_corr and the Lambda' select of kao_post_fwd have not been timed at full size.
+* ``bash .ci/run`` on 2 cores given by ``taskset`` misses the half hour that CI aims at. It took 3,683 s (61 minutes) on commit d3960bb and 2,997 s (50 minutes) after the build changes of commit 54bab43, while the other six cores of the machine ran other jobs (see CI run time). The final tree adds ``corr_zero_token_cut`` to the coverage lane, which was not the longer of the two lanes there, and it was not timed on 2 cores.
+* The 1-lane layout of release 1.2 failed hold after global routing on the AXI4 inputs of kao_dma (-31.7 ps at BC, -11.8 ps at WC). The early input budget now adds the smallest insertion delay of the clock tree, and the flow repairs hold with a 20 ps margin (see Synthesis and layout in the README). ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of release 1.3 (commit d3960bb) has no negative slack at either corner after global routing (setup +62.8 ps at WC, hold +20.0 ps at BC), with no overflow and both grid checks passing. Its worst setup path runs from ``read_ptr_q`` of kao_commit to ``frm_tdata_o`` with the output budget, and the worst register-to-register path is +134.7 ps (``win_o`` of kao_window to ``cap_q`` of kao_sched). Detailed routing was not attempted, because it needs more memory than the machine's 24 GB, so no routed netlist of this release exists.
+* The closure of release 1.3 ran on a machine that all its runs shared, with load averages of 13 to 28 on 8 cores. The two runs of ``make targets`` were stopped before their end, after 2 hours 39 minutes (mode clear, 19 of 132 simulations left) and 2 hours 20 minutes (correlated mode, 45 left), and ``kao_targets.py run --resume`` ran the rest into the same folders. Each simulation is fixed by its seeds, but the summaries therefore come from two processes each and their wall times do not measure the protocol. ``make synth`` gives +334.4 ps at WC, 34 ps above the 300 ps that every path must keep before placement, on the conditioning-store read of kao_relay_corr into the error log of kao_relay, with no wire delay.
+* With correlated mode set on Y-correlated noise at p = 0.3 % the largest commit latency is 2,041 cycles in four of the six target 1 experiments (bb108 and hgp), against 1,452 with the mode clear, with no deadline or watermark cut. It is within the 4,264-cycle limit and the 2,132-cycle share, but its repeated value was not traced. At p = 1.5 % in the benefit protocol, deadline cuts ended 125 and 120 of the 10,400 windows of the memory-X and memory-Z experiments with the mode set, and none with the mode clear. These counts were taken from the status beats by a script that is not part of the repository. With the mode set in memory X the block failed 31 trials against 29 of the bit-exact model, which decodes without cuts, and the differing trials were not traced.
 * kao_sched holds about 865 lines of logic and kao_relay about 730, beyond the split point of about 600 lines that the project keeps. The correlated logic went into kao_sched_corr and kao_relay_corr, but the phase sequencing added to the context state machine of kao_sched was not split out.
 * The model accepts a cut flag on every all-zero window in correlated mode, also on one whose partner window does not exist and which therefore never waits for its delivery. Only ``corr_zero_token_cut`` checks that the window it cuts has a partner. That test finds the token wait from the frame stream and ``beat_o`` of kao_sched, and it relies on X window 11 of ``corr_late`` decoding for far longer than the 100 cycles that the test watches the wait. A change of the schedule that lets Z window 12 deliver before that fails the test.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.

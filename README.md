@@ -30,7 +30,7 @@ This is release 1.3 of kaolin-bpd (VERSION 0x0001_0003). It adds correlated X-Z 
 - The solution-store write of kao_relay is registered, so the bank rotation and the SECDED encoder no longer share a cycle with the geometry lookup. `make synth` of the full-size top with this change, the message-read fix and the image version 2 parser (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) gives +549.0 ps of setup slack at the slow corner before placement, against +76.7 ps for release 1.2.
 - The 1-lane layout no longer fails hold on the AXI4 inputs. The external flops that drive the input ports hang on the same clock tree as the block's flops, so `syn/constraint.sdc` gives the early input budget the smallest insertion delay of that tree (150 ps, below the 316.9 ps measured at the fast corner). This models the launch as the chip will see it and leaves the clock period and every late port budget unchanged, whereas a register on every port would add a cycle of latency to the AXI4 and stream interfaces and hold repair in the flow would pad paths that do not need it. The hold repair of the flow, which sees the slow corner only, now keeps a 20 ps margin (`HOLD_SLACK_MARGIN`), because the first layout with the new budget left -0.1 ps at the fast corner on a macro write path. The second layout (`make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` on commit 55821f8) has no negative setup or hold slack at either corner after global routing.
 
-`bash .ci/run` passed on commit 73442f2, the tree of this release before its last document changes, in 1,209 s on 8 cores, with all 122 top-level entries, 12 proofs and 84 mutant rows. The closure runs of this release have not been made yet. They are the targets in both modes, the benefit of correlated decoding, the full-size synthesis and the 1-lane layout of the final RTL, and the gate-level runs of its netlists. The figures above come from the commits named beside them. The Known issues section of Verification lists what is missed.
+The closure runs of this release used the RTL of commit d3960bb, and later commits change only the testbench, the scripts and the documents. `make synth` of the full-size top gives +334.4 ps of setup slack at the slow corner before placement, so every path keeps the 300 ps that this release requires, and correlated mode adds 21,298 um2 (7.8 %). With the mode clear, `make targets` meets every figure for the three codes with the same values as release 1.2. With the mode set on Y-correlated noise it meets every figure too, with commit latencies up to 2,041 cycles. On 50-round trials of bb72 at p = 1.5 %, decoding with the mode set failed in 61 of 800 trials and with the mode clear in 155 of 800 (`make targets-benefit`). `make pnr PNR_LANES=1 PNR_STOP=grt` has no negative setup or hold slack at either corner after global routing (setup +62.8 ps at WC, hold +20.0 ps at BC), with no overflow and both power-grid checks passing. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB. GATE_TEXT `bash .ci/run` took 50 minutes on 2 cores (commit 54bab43, which compiles the test program of the top-level testbench at -O0 and the csr bench without the gate optimization of Verilator), against 61 minutes on commit d3960bb, so it stays under the hour but not under the half hour that CI aims at. The Known issues section of Verification lists every miss with its best figure.
 
 ## Release 1.2
 
@@ -107,7 +107,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. They were measured by `make coverage` inside `bash .ci/run` on commit d010848, the tree of release 1.3 before its last test and document changes, with all 122 top-level entries passing. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.2 (commit 70ea210) are given in brackets. With correlated mode clear every engine and latency figure is the same as in release 1.2.
+The figures come from the make target named in each row. They were measured by `make coverage` inside `bash .ci/run` on commit d010848 and gave the same values in the runs on commits d3960bb and 54bab43, with all 122 top-level entries passing. The later test `corr_zero_token_cut` and its cover point were run in the coverage build on their own, not in a whole `make coverage`. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.2 (commit 70ea210) are given in brackets. With correlated mode clear every engine and latency figure is the same as in release 1.2.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
@@ -126,7 +126,7 @@ The figures come from the make target named in each row. They were measured by `
 
 `make targets` measures the three performance targets with the protocol given in Verification under Targets. Each code gets one continuous 20,000-round experiment per memory basis for targets 1 (p = 0.3 %) and 3 (p = 0.1 %), and 400 experiments of 50 rounds per memory basis at p = 0.3 % for target 2. The [[72,12,6]] code (bb72) gives the target verdict. The [[108,8,10]] code (bb108) and the [[98,18,4]] hypergraph-product code of the top-level tests (hgp) run the same experiments with seeds of their own, and their figures are reported beside it. A miss of any code is reported as a miss and fails the command.
 
-The figures were measured in one run of the three codes on the RTL of commit cae7f26, in 129 minutes with 4 runs at a time on a machine that the full-size synthesis and other builds shared. The figures of release 1.1 (commit cda9940, 121 minutes) are given in brackets where they differ. The latencies are 2 cycles longer, because the detector FIFO check adds a read stage, and every other figure is unchanged. Earlier runs of bb72 alone, on commits efa5a2a, dd5178d and 1830f0b before the frame records, gave the same figures but for latencies a few cycles shorter. The experiments of bb72 and their seeds do not change when the other codes are added, and a cut-down run gave the same bb72 lines with and without them.
+With correlated mode clear, `make targets TARGETS_CODES="bb72 bb108 hgp" TARGETS_JOBS=3` on the RTL of release 1.3 (commit d3960bb) gave every figure of the table below exactly as release 1.2 (commit cae7f26) did, down to the SRAM counter of bb72. That run was stopped after 2 hours 39 minutes on a heavily loaded machine, with the last 19 of its 132 simulations (target 2 of hgp) unfinished. `kao_targets.py run --resume` ran those 19 into the same folder, and `make targets-score` with the scripts of commit d3960bb scored the whole. Each simulation is fixed by its seeds, so the result is that of one uninterrupted run. Release 1.2 measured the table in one run of 129 minutes with 4 runs at a time. The figures of release 1.1 (commit cda9940, 121 minutes) are given in brackets where they differ. The latencies are 2 cycles longer, because the detector FIFO check adds a read stage, and every other figure is unchanged. Earlier runs of bb72 alone, on commits efa5a2a, dd5178d and 1830f0b before the frame records, gave the same figures but for latencies a few cycles shorter. The experiments of bb72 and their seeds do not change when the other codes are added, and a cut-down run gave the same bb72 lines with and without them.
 
 | Figure | Target | bb72 | bb108 | hgp | Measured by |
 | --- | --- | --- | --- | --- | --- |
@@ -138,6 +138,33 @@ The figures were measured in one run of the three codes on the RTL of commit cae
 | SRAM accesses per round at p = 0.1 % | below 2,000 | 423.1 | 522.2 | 499.5 | `make targets TARGETS_CODES="bb72 bb108 hgp"` |
 
 The figures of release 1.0, measured with an earlier protocol of eight 2,500-round experiments per noise rate, are kept in Verification under Targets.
+
+#### Correlated mode
+
+`make targets TARGETS_CORRELATED=10` runs the same protocol with correlated mode set (phase-2 cap 10) on Y-correlated noise, and target 2 compares the block with the floating-point model running the same two phases. It ran on the RTL of commit d3960bb with the scripts of commit 235044b, which add the phase-2 counts read from CNT_CORR_LEGS and CNT_CORR_WINS to the summary. The run was stopped after 2 hours 20 minutes on a heavily loaded machine with 45 of its 132 simulations unfinished, and `kao_targets.py run --resume` ran those into the same folder and scored the whole. Every figure is met for the three codes, and in target 2 the block's observable flips equal those of the model in all 2,400 trials.
+
+| Figure | Target | bb72 | bb108 | hgp | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| Backpressure at p = 0.3 % | 0 | CNT_BACKPRESSURE 0 | CNT_BACKPRESSURE 0 | CNT_BACKPRESSURE 0 | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 % | at least 99.9 % | 100.000 % (20,002 of 20,002) | 100.000 % (20,002 of 20,002) | 100.000 % (20,002 of 20,002) | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| Largest commit latency at p = 0.3 % | at most 4,264 | 1,706 cycles, end windows at most 730 | 2,041 cycles, end windows at most 1,036 | 2,041 cycles, end windows at most 1,083 | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 % | all | 24 of 24 | 16 of 16 | 32 of 32 | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction at p = 0.1 % | at most 25 % | 12.60 % | 15.66 % | 15.03 % | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| SRAM accesses per round at p = 0.1 % | below 2,000 | 559.0 | 704.5 | 672.5 | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| Windows that ran phase 2 and that committed its decision, target 1 (of 20,002) | not a target | 15,645 and 32 | 18,092 and 33 | 17,660 and 372 | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| The same, target 3 (of 20,002) | not a target | 6,810 and 3 | 9,416 and 5 | 8,815 and 36 | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+| The same, target 2, block and floating-point model (of 20,800) | not a target | ran 15,136 and 15,143, committed 38 and 37 | ran 17,842 and 17,841, committed 29 and 29 | ran 17,245 and 17,253, committed 312 and 311 | `make targets TARGETS_CORRELATED=10 TARGETS_CODES="bb72 bb108 hgp"` |
+
+#### Benefit of correlated mode
+
+`make targets-benefit` decodes the same Y-correlated samples of bb72 with the mode set and clear, in 400 trials of 50 rounds per memory basis. Its rate, p = 1.5 %, was fixed in Verification under Targets and committed before the run, from a calibration of the mode-clear failures on the bit-exact model (`make targets-benefit-calibrate`), so that decoding with the mode clear fails in 5 to 50 % of the trials. On the RTL of commit d3960bb (scripts of commit 3af553a) the mode clear failed in 155 of 800 trials and the mode set in 61. Correlated decoding failed less often in both memory bases and on each of the 12 observables of each basis, and Verification gives the counts per observable.
+
+| Memory basis | Failures, mode set (95 % interval) | Failures, mode clear (95 % interval) | Only with the mode set | Only with the mode clear | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| X | 31 of 400 (5.5 to 10.8 %) | 77 of 400 (15.7 to 23.4 %) | 2 | 48 | `make targets-benefit` |
+| Z | 30 of 400 (5.3 to 10.5 %) | 78 of 400 (15.9 to 23.7 %) | 0 | 48 | `make targets-benefit` |
+| Both | 61 of 800 (6.0 to 9.7 %) | 155 of 800 (16.8 to 22.3 %) | 2 | 96 | `make targets-benefit` |
+
 
 ## Synthesis and layout
 
@@ -238,6 +265,7 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 | Full-size top, release 1.3 (commit d3960bb) | 2,008,645 cells, 293,755 um2, 368 macros (76 of 128x64, 5 of 64x256 and 287 register files of 32x46). Setup +334.4 ps at WC, from `ctx_s1_q` of kao_relay_corr through a conditioning-store read and its SECDED decoder to `ecc_o` of kao_relay, and +935.3 ps at BC. Hold +48.5 ps at WC and -1.6 ps at BC, from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 72 minutes on a loaded machine, largest process 9.2 GB | `make synth` |
 | Area of correlated mode (commit d3960bb against commit 2be7bd6) | 105,021 cells and 21,298 um2 (7.8 %), of which 6,950 um2 are the two conditioning stores, 2,696 um2 the Lambda1 half of the prior macros, 3,248 um2 the second weight unit, 4,393 um2 kao_relay_corr with its three decoders and two encoders, 1,532 um2 the relay datapath, 1,294 um2 the Lambda' select of kao_post_fwd and 144 um2 kao_sched_corr | `make synth` (module statistics of Yosys) |
 | Full-size top, registered relay write path (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) | 1,903,624 cells, 272,457 um2, 343 macros. Setup +549.0 ps at WC, from `win_o` of kao_window to `cap_q` of kao_sched, and +935.3 ps at BC. Hold +48.6 ps at WC and -1.5 ps at BC, from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 56 minutes at a peak of 8.8 GB | `make synth` |
+| 1-lane top after global routing, release 1.3 (commit d3960bb) | 85,369 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 17,118 um2 at 43 % utilization with no overflow. Setup +62.8 ps at WC (`read_ptr_q` of kao_commit to `frm_tdata_o`, a path to an output port with its budget) and +687.0 ps at BC. Hold +53.8 ps at WC and +20.0 ps at BC (`beat_q` of kao_post_fwd to the line-store macro of kao_post). 94 minutes on a loaded machine, each step under 2.4 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | 1-lane top after global routing, early input budget and hold margin (commit 55821f8, before the RTL of correlated mode) | 80,839 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 15,805 um2 at 43 % utilization with no overflow. Setup +113.8 ps at WC (`win_o` of kao_window to `cap_q` of kao_sched) and +698.9 ps at BC. Hold +54.5 ps at WC and +20.1 ps at BC. 36 minutes, each step under 2.3 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | 1-lane top after global routing, early input budget only (commit d8d91fa, the RTL of release 1.2) | No port path among the worst hold paths. Setup +11.0 ps at WC (`read_ptr_q` of kao_commit to `frm_tdata_o`) and +669.1 ps at BC. Hold +32.3 ps at WC and -0.1 ps at BC, from `prior_line_q` of kao_relay to the prior macro. Smallest clock insertion delay 536.6 ps at WC and 316.9 ps at BC (`report_clock_latency` on the netlist after global routing) | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | Full-size top, release 1.2 (RTL of commit cae7f26) | 1,903,939 cells, 272,334 um2, 343 macros. Setup +76.7 ps at the slow corner (WC), from `beat_q` of kao_post_fwd through the SECDED encoder of kao_relay to the solution-store macros, and +960.5 ps at BC. Hold +48.5 ps at WC and -1.6 ps at the fast corner (BC), from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 96 minutes at a peak of 8.7 GB. Store protection and the other changes of release 1.2 add 70,526 cells, 14,084 um2 (5.5 %) and 35 macros to release 1.1. Of that area the SECDED encoders and decoders and the parity generators, which synthesize as modules of their own, take 6,604 um2, and the rest is mostly the wider macros of the protected stores | `make synth` |
