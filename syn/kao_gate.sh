@@ -4,7 +4,7 @@
 set -u
 
 for name in GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
-  GATE_RUN_CYCLES GATE_DEBUG GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
+  GATE_RUN_CYCLES GATE_DEBUG GATE_CORR GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
   PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD; do
   [ -n "${!name+set}" ] || { echo "gate: $name is not set, run the script through make gate"; exit 1; }
 done
@@ -19,8 +19,8 @@ models=(dv/unit/asap7/cells/*_ASAP7_75t_R.sv)
 cores=(dv/unit/asap7/cells/kao_cell_cores.sv)
 shopt -u nullglob
 seq_library="${seq_cells[0]:-}"
-seq_delayed="$GATE_DIR/cells/$(basename "${seq_library:-none}")"
-seq_modelled="$GATE_DIR/cells/verilator_$(basename "${seq_library:-none}")"
+seq_name=$(basename "${seq_library:-none}")
+seq_delayed="$GATE_DIR/cells/$seq_name"
 
 testbench=(rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv
   dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv)
@@ -47,10 +47,11 @@ has_part() {
 
 # Give the sequential cells a clock-to-output delay of GATE_SEQ_DELAY ns
 # Without it Icarus lets a flop further down the clock tree than the flop that
-# feeds it take the new data in the same time step.
+# feeds it take the new data in the same time step. The library goes into the
+# folder of the stage, so runs of two stages side by side never share it.
 delay_seq_cells() {
   [ ${#seq_cells[@]} -eq 1 ] || return 1
-  mkdir -p "$GATE_DIR/cells"
+  mkdir -p "$(dirname "$seq_delayed")"
   sed -E "s/^(\s*)buf \((QN?), /\1buf #$GATE_SEQ_DELAY (\2, /" "$seq_library" > "$seq_delayed" &&
     [ "$(grep -c "buf #$GATE_SEQ_DELAY (Q" "$seq_delayed")" -gt 20 ]
 }
@@ -115,7 +116,7 @@ part_test() {
   local built=0 verilator_design=("${design[@]}")
   echo "== gate: $stage: building the testbench on $netlist"
   if [ "$stage" != rtl ]; then
-    mkdir -p "$GATE_DIR/cells"
+    mkdir -p "$dir/cells"
     if ! "$PYTHON" syn/kao_gate_cells.py --library "$seq_library" --netlist "$netlist" \
       --out "$seq_modelled" "${cores[@]/#/--support=}" "${models[@]}" > "$dir/cells.log" 2>&1; then
       sed "s/^cells: /gate: $stage: /" "$dir/cells.log"
@@ -188,31 +189,59 @@ part_reset() {
   fi
 }
 
-# Play the gate case from X in Icarus
+# Play the run case from X in Icarus
+# Every kind of run has files of its own, so that runs of one stage with other
+# settings can go side by side.
 part_run() {
-  local case_dir="dv/tests/cases/$GATE_CASE"
-  echo "== gate: $stage: $run_name of $GATE_CASE from X in Icarus Verilog"
-  if ! timed icarus_build "$IVERILOG" -g2012 -Isyn -o "$dir/icarus_run.vvp" -s kao_gate_run_tb \
-    syn/kao_gate_run_tb.sv "${icarus_design[@]}" > "$dir/icarus_run_build.log" 2>&1; then
-    tail -20 "$dir/icarus_run_build.log"
+  local name="icarus_$run_tag"
+  echo "== gate: $stage: $run_name of $run_case from X in Icarus Verilog"
+  if ! timed "${name}_build" "$IVERILOG" -g2012 -Isyn -o "$dir/$name.vvp" -s kao_gate_run_tb \
+    syn/kao_gate_run_tb.sv "${icarus_design[@]}" > "$dir/${name}_build.log" 2>&1; then
+    tail -20 "$dir/${name}_build.log"
     echo "gate: $stage: FAIL $run_name, Icarus build failed"
     status=1
     return
   fi
-  echo "gate: $stage: Icarus build ($(took icarus_build))"
+  echo "gate: $stage: Icarus build ($(took "${name}_build"))"
 
   # Stream the run log while it goes
-  { timed icarus_run "$VVP" -n "$dir/icarus_run.vvp" "+image=$case_dir/image.hex" \
-    "+rounds=$case_dir/rounds.txt" "+expected=$GATE_DIR/${GATE_CASE}_frames.txt" \
-    "+cycles=$GATE_RUN_CYCLES" "+debug=$GATE_DEBUG" 2>&1 || echo "vvp exited with status $?"; } |
-    tee "$dir/icarus_run.log" | sed -u -n "s/^run: /gate: $stage: /p"
-  if grep -q "^PASS kao_gate_run_tb" "$dir/icarus_run.log"; then
-    echo "gate: $stage: PASS $run_name from X ($(took icarus_run))"
+  { timed "$name" "$VVP" -n "$dir/$name.vvp" "+image=$run_dir/image.hex" \
+    "+rounds=$run_dir/rounds.txt" "+expected=$frames" "+cycles=$GATE_RUN_CYCLES" \
+    "+debug=$GATE_DEBUG" "+corr_legs=$corr_legs" "+corr_wins=$corr_wins" 2>&1 ||
+    echo "vvp exited with status $?"; } |
+    tee "$dir/$name.log" | sed -u -n "s/^run: /gate: $stage: /p"
+  if grep -q "^PASS kao_gate_run_tb" "$dir/$name.log"; then
+    echo "gate: $stage: PASS $run_name from X ($(took "$name"))"
   else
-    grep -E "^ERROR|^FAIL|^vvp exited" "$dir/icarus_run.log" | head -20
-    echo "gate: $stage: FAIL $run_name from X ($(took icarus_run))"
+    grep -E "^ERROR|^FAIL|^vvp exited" "$dir/$name.log" | head -20
+    echo "gate: $stage: FAIL $run_name from X ($(took "$name"))"
     status=1
   fi
+}
+
+# Write the case of the correlated run and read the counts of the model
+# The case is written beside its folder and replaces it only when it differs,
+# so a run of another stage never reads a half-written case.
+make_corr_case() {
+  local fresh="$run_dir.$$"
+  echo "== gate: $run_case, case $GATE_CASE with correlated mode set and Y-correlated noise"
+  rm -rf "$fresh"
+  "$PYTHON" syn/kao_gate_corr.py --case "$GATE_CASE" --cap "$GATE_CORR" --out "$fresh" 2>&1 |
+    sed -u "s/^corr: /gate: /"
+  if [ "${PIPESTATUS[0]}" != 0 ]; then
+    rm -rf "$fresh"
+    echo "gate: FAIL, case with correlated mode not written"
+    return 1
+  fi
+  if diff -rq "$fresh" "$run_dir" > /dev/null 2>&1; then
+    rm -rf "$fresh"
+  else
+    rm -rf "$run_dir" && mv "$fresh" "$run_dir" || return 1
+  fi
+  corr_legs=$(sed -n "s/^corr_legs //p" "$run_dir/case.txt")
+  corr_wins=$(sed -n "s/^corr_wins //p" "$run_dir/case.txt")
+  [ -n "$corr_legs" ] && [ -n "$corr_wins" ] ||
+    { echo "gate: no model counts in $run_dir/case.txt"; return 1; }
 }
 
 # Run every part of GATE_PARTS on every stage, also after a failure
@@ -224,10 +253,12 @@ gate() {
   [ -x "$GATE_TIME" ] || { echo "gate: $GATE_TIME not found"; exit 1; }
   [ -n "${GATE_PARTS// /}" ] || { echo "gate: GATE_PARTS is empty"; exit 1; }
   case $GATE_DEBUG in
-    0) run_name="operating run" ;;
-    1) run_name="debug-mode run" ;;
+    0) run_name="operating run" mode_tag=run ;;
+    1) run_name="debug-mode run" mode_tag=debug ;;
     *) echo "gate: GATE_DEBUG must be 0 or 1"; exit 1 ;;
   esac
+  [[ $GATE_CORR =~ ^[0-9]+$ ]] && [ "$GATE_CORR" -le 63 ] ||
+    { echo "gate: GATE_CORR must be 0 (mode clear) or a phase-2 cap of 1 to 63"; exit 1; }
   for part in $GATE_PARTS; do
     case $part in
       test | reset | run) ;;
@@ -235,16 +266,39 @@ gate() {
     esac
   done
 
-  # Write the expected frames with the bit-exact model
+  # Choose the case of the Icarus run
   mkdir -p "$GATE_DIR"
-  echo "== gate: frames of $GATE_CASE from the bit-exact model"
-  "$PYTHON" dv/py/kao_decode.py "dv/tests/cases/$GATE_CASE" --out "$GATE_DIR/${GATE_CASE}_frames.txt" \
-    --debug "$GATE_DEBUG" --esc 0 > "$GATE_DIR/${GATE_CASE}_model.log" 2>&1 ||
-    { tail -20 "$GATE_DIR/${GATE_CASE}_model.log"; echo "gate: reference model failed"; exit 1; }
+  run_case=$GATE_CASE
+  run_dir="dv/tests/cases/$GATE_CASE"
+  run_tag=$mode_tag
+  corr_legs=0
+  corr_wins=0
+  if [ "$GATE_CORR" != 0 ]; then
+    run_name="correlated $run_name"
+    run_tag="corr${GATE_CORR}_$mode_tag"
+    run_case="${GATE_CASE}_corr$GATE_CORR"
+    run_dir="$GATE_DIR/cases/$run_case"
+    if has_part run; then
+      make_corr_case || exit 1
+    fi
+  fi
+
+  # Write the expected frames with the bit-exact model
+  # The file is renamed into place, so a run of another stage that reads it
+  # never sees it half written.
+  frames="$GATE_DIR/${run_case}_${mode_tag}_frames.txt"
+  if has_part run; then
+    echo "== gate: frames of $run_case from the bit-exact model"
+    "$PYTHON" dv/py/kao_decode.py "$run_dir" --out "$frames.$$" --debug "$GATE_DEBUG" --esc 0 \
+      > "$GATE_DIR/${run_case}_${mode_tag}_model.log" 2>&1 && mv -f "$frames.$$" "$frames" ||
+      { tail -20 "$GATE_DIR/${run_case}_${mode_tag}_model.log"; echo "gate: FAIL, reference model failed"; exit 1; }
+  fi
 
   status=0
   for stage in $GATE_STAGES; do
     dir="$GATE_DIR/$stage"
+    seq_delayed="$dir/cells/$seq_name"
+    seq_modelled="$dir/cells/verilator_$seq_name"
     mkdir -p "$dir/extra"
 
     # Collect the design files of the stage

@@ -21,6 +21,8 @@ module kao_gate_run_tb;
   localparam [11:0] RegCfgStatus = 12'h018;
   localparam [11:0] RegIrqStatus = 12'h038;
   localparam [11:0] RegCounterBase = 12'h080;
+  localparam [11:0] RegCorrLegs = 12'h0cc;
+  localparam [11:0] RegCorrWins = 12'h0d0;
 
   reg clk_i = 1'b0;
   reg rst_ni = 1'b1;
@@ -109,6 +111,8 @@ module kao_gate_run_tb;
   reg [8*512:1] expected_path;
   integer max_cycles;
   integer debug_mode;
+  integer expect_corr_legs;
+  integer expect_corr_wins;
   logic [31:0] mode_bits;
 
   task automatic read_case;
@@ -351,8 +355,13 @@ module kao_gate_run_tb;
             "rounds=%s", rounds_path
         ) || !$value$plusargs(
             "expected=%s", expected_path
+        ) || !$value$plusargs(
+            "corr_legs=%d", expect_corr_legs
+        ) || !$value$plusargs(
+            "corr_wins=%d", expect_corr_wins
         )) begin
-      $display("FAIL kao_gate_run_tb: +image=, +rounds= and +expected= are needed");
+      $display(
+          "FAIL kao_gate_run_tb: +image=, +rounds=, +expected=, +corr_legs= and +corr_wins= are needed");
       $finish;
     end
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 200000;
@@ -362,6 +371,7 @@ module kao_gate_run_tb;
     mode_bits = (debug_mode != 0) ? 32'h10 : 32'h0;
     $display("run: CTRL.DEBUG %0d", mode_bits[4]);
     read_case;
+    $display("run: correlated mode %0d, phase-2 cap %0d", image[1][24], image[1][37:32]);
 
     // Start from X with the clock running, then pulse the reset
     $display("run: control outputs at time 0: %b", control);
@@ -402,6 +412,14 @@ module kao_gate_run_tb;
     if (!value[6]) report_error("not drained within the cycle limit");
     apb_read(RegCounterBase + 12'h004, value);
     $display("run: CNT_WINDOWS %0d", value);
+
+    // Compare the counters of correlated mode with the model
+    apb_read(RegCorrLegs, value);
+    $display("run: CNT_CORR_LEGS %0d, model %0d", value, expect_corr_legs);
+    if (value !== expect_corr_legs) report_error("CNT_CORR_LEGS differs from the model");
+    apb_read(RegCorrWins, value);
+    $display("run: CNT_CORR_WINS %0d, model %0d", value, expect_corr_wins);
+    if (value !== expect_corr_wins) report_error("CNT_CORR_WINS differs from the model");
 
     // Every expected beat must have left
     for (side = 0; side < 2; side = side + 1) begin

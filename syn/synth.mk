@@ -123,7 +123,10 @@ endif
 # The testbench classes do not compile in Icarus, so the run from X there uses
 # kao_gate_run_tb, which plays GATE_CASE with the escalation ring off and checks
 # every frame beat against the frames of kao_decode.py. GATE_DEBUG=1 runs it in
-# debug mode, with CTRL.DEBUG kept in the RUN and STOP writes.
+# debug mode, with CTRL.DEBUG kept in the RUN and STOP writes. GATE_CORR set to a
+# phase-2 cap runs it on a case of its own, written by syn/kao_gate_corr.py into
+# GATE_DIR: the image of GATE_CASE with correlated mode set and a Y-correlated
+# stream on which the model commits at least one phase-2 decision.
 # The parts are the Verilator test (test), the Icarus reset (reset) and the
 # Icarus operating run (run). The RTL stage has the Verilator test only.
 # The stages synth and route run 1_2_yosys.v and 6_final.v. The stage grt is
@@ -140,6 +143,7 @@ GATE_SEED ?= 118
 GATE_CYCLES ?= 40000
 GATE_RUN_CYCLES ?= 40000
 GATE_DEBUG ?= 0
+GATE_CORR ?= 0
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_TIME ?= /usr/bin/time
@@ -149,7 +153,7 @@ GATE_SEQ_DELAY ?= 0.01
 
 # Hand the settings to the script
 GATE_VARS := GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
-  GATE_RUN_CYCLES GATE_DEBUG GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
+  GATE_RUN_CYCLES GATE_DEBUG GATE_CORR GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
   PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD
 GATE_ENV = env $(foreach name,$(GATE_VARS),$(name)='$($(name))')
 
