@@ -66,22 +66,25 @@ with_seq_cells() {
 
 # Write the netlist after global routing from its layout database
 # The netlist goes into the gate folder and not into the results of the flow.
-# An old copy is removed first, so a failed write cannot leave it to be run.
+# It is written under a name of its own and renamed into place, so that a run
+# of the same stage with other parts can go side by side. A failed write stops
+# the stage, so an old copy is never run.
 write_netlist() {
-  local odb="$GATE_RESULTS/5_1_grt.odb"
-  rm -f "$netlist"
+  local odb="$GATE_RESULTS/5_1_grt.odb" fresh="$netlist.$$"
+  rm -f "$fresh"
   if [ ! -f "$odb" ]; then
     echo "gate: $stage: FAIL, nothing run, not found: $odb"
     return 1
   fi
   echo "== gate: $stage: netlist of $odb in OpenROAD"
-  if timed netlist env KAO_GATE_ODB="$odb" KAO_GATE_VERILOG="$netlist" "$OPENROAD" -no_init -no_splash \
+  if timed netlist env KAO_GATE_ODB="$odb" KAO_GATE_VERILOG="$fresh" "$OPENROAD" -no_init -no_splash \
     -exit syn/kao_gate_netlist.tcl > "$dir/netlist.log" 2>&1 &&
     grep -q "^netlist: wrote" "$dir/netlist.log" && ! grep -qE "^\[ERROR|^netlist: FAIL" "$dir/netlist.log" &&
-    [ -s "$netlist" ]; then
+    [ -s "$fresh" ] && mv -f "$fresh" "$netlist"; then
     sed -n "s/^netlist: /gate: $stage: /p" "$dir/netlist.log"
     echo "gate: $stage: netlist written ($(took netlist))"
   else
+    rm -f "$fresh"
     grep -m 20 -E "^\[ERROR|^netlist: FAIL" "$dir/netlist.log" || tail -20 "$dir/netlist.log"
     echo "gate: $stage: FAIL, nothing run, netlist not written from $odb"
     return 1
