@@ -47,13 +47,14 @@ has_part() {
 
 # Give the sequential cells a clock-to-output delay of GATE_SEQ_DELAY ns
 # Without it Icarus lets a flop further down the clock tree than the flop that
-# feeds it take the new data in the same time step. The library goes into the
-# folder of the stage, so runs of two stages side by side never share it.
+# feeds it take the new data in the same time step. The library is renamed into
+# place, so a run beside it never reads it half written.
 delay_seq_cells() {
   [ ${#seq_cells[@]} -eq 1 ] || return 1
   mkdir -p "$(dirname "$seq_delayed")"
-  sed -E "s/^(\s*)buf \((QN?), /\1buf #$GATE_SEQ_DELAY (\2, /" "$seq_library" > "$seq_delayed" &&
-    [ "$(grep -c "buf #$GATE_SEQ_DELAY (Q" "$seq_delayed")" -gt 20 ]
+  sed -E "s/^(\s*)buf \((QN?), /\1buf #$GATE_SEQ_DELAY (\2, /" "$seq_library" > "$seq_delayed.$$" &&
+    [ "$(grep -c "buf #$GATE_SEQ_DELAY (Q" "$seq_delayed.$$")" -gt 20 ] &&
+    mv -f "$seq_delayed.$$" "$seq_delayed"
 }
 
 # List the design with the sequential library replaced by the given files
