@@ -59,7 +59,9 @@ def main():
     words = kao_image.build(image, case.get("layout", "given"))
     found = kao_image.check(words)
     if found != (0, 0):
-        fail(f"image with correlated mode fails the check with code {found[0]} at word {found[1]}")
+        names = {code: name for name, code in kao_image.CODES.items()}
+        fail(f"image with correlated mode fails the check with {names.get(found[0], found[0])} "
+             f"at word {found[1]}")
     print(f"corr: columns {','.join(map(str, common))} paired, phase-2 cap {args.cap}", flush=True)
 
     # Draw the Y-correlated stream

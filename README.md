@@ -205,7 +205,7 @@ Both targets run `syn/kao_gate.sh`, which takes its settings from the make varia
 | `GATE_CYCLES` | 40000 | Cycle limit of the Verilator test |
 | `GATE_RUN_CYCLES` | 40000 | Cycle limit of the operating run |
 | `GATE_DEBUG` | 0 | 1 runs the Icarus run in debug mode, with CTRL.DEBUG set and the frames of the model in debug mode |
-| `GATE_CORR` | 0 | A phase-2 cap (1 to 63) runs the Icarus run in correlated mode. `syn/kao_gate_corr.py` writes the image of the case with the mode set and every column that both bases use paired with the same column, and draws a Y-correlated stream on which the model commits at least one phase-2 decision. Only `lanes1` has a stream seed. In every run CNT_CORR_LEGS and CNT_CORR_WINS must equal the counts of the model |
+| `GATE_CORR` | 0 | A phase-2 cap (1 to 63) runs the Icarus run in correlated mode. `syn/kao_gate_corr.py` writes the image of the case with the mode set and every column that both bases use paired with the same column, and draws a Y-correlated stream on which the model commits at least one phase-2 decision. Only `lanes1` can run, because the bases of `lanes2` and `lanes8` differ in l and m, which correlated mode rejects with GEOMETRY. In every run CNT_CORR_LEGS and CNT_CORR_WINS must equal the counts of the model |
 | `GATE_BUILD_MEM` | 2500 | Address space in MB for the Verilator step, which needs 1.6 GB on the 1-lane netlist |
 | `GATE_SEQ_DELAY` | 0.01 | Clock-to-output delay in ns of the library sequential cells in Icarus |
 | `PNR_LANES` | 1 | Lane count of the netlists |
