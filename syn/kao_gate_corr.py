@@ -95,7 +95,7 @@ def main():
             f"name {args.case}_corr",
             f"base_case {args.case}",
             f"seed {seed}",
-            f"corr_mode 1",
+            "corr_mode 1",
             f"corr_cap {args.cap}",
             f"pairs {','.join(map(str, common))}",
             "noise y_correlated",
