@@ -136,29 +136,28 @@ def make_plan(codes, rounds, trials, trial_rounds, corr_cap=0):
     return plans
 
 
-def make_benefit_plan(codes, trials, trial_rounds, corr_cap):
-    """Short Y-correlated experiments, each once with the mode set and once with it clear."""
+def short_correlated_plans(group, setting, p, codes, trials, trial_rounds, caps):
+    """Short Y-correlated experiments on the odd seeds of a setting, once for each phase-2 cap."""
     plans = []
     for code in codes:
         for memory in (0, 1):
-            first = BENEFIT["base"] + BENEFIT["step"] * (2 * CODES[code]["slot"] + memory)
+            first = setting["base"] + setting["step"] * (2 * CODES[code]["slot"] + memory)
             for index in range(trials):
-                for cap in (corr_cap, 0):
-                    plans.append(Plan("b2", code, memory, BENEFIT["p"], trial_rounds,
-                                      first + 2 * index, False, cap, True))
+                for cap in caps:
+                    plans.append(Plan(group, code, memory, p, trial_rounds, first + 2 * index,
+                                      False, cap, True))
     return plans
+
+
+def make_benefit_plan(codes, trials, trial_rounds, corr_cap):
+    """Short Y-correlated experiments, each once with the mode set and once with it clear."""
+    return short_correlated_plans("b2", BENEFIT, BENEFIT["p"], codes, trials, trial_rounds,
+                                  (corr_cap, 0))
 
 
 def make_calibration_plan(codes, p, trials, trial_rounds):
     """Short Y-correlated experiments with the mode clear. Every rate takes the same seeds."""
-    plans = []
-    for code in codes:
-        for memory in (0, 1):
-            first = CALIBRATION["base"] + CALIBRATION["step"] * (2 * CODES[code]["slot"] + memory)
-            for index in range(trials):
-                plans.append(Plan("c2", code, memory, p, trial_rounds, first + 2 * index, False,
-                                  0, True))
-    return plans
+    return short_correlated_plans("c2", CALIBRATION, p, codes, trials, trial_rounds, (0,))
 
 
 @functools.lru_cache(maxsize=None)
