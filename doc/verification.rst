@@ -1110,7 +1110,7 @@ The full protocol of the three codes ran once, ``make targets TARGETS_CODES="bb7
 
 The full run time of the three codes was estimated from that run. Each long experiment was taken as 20 times its cut-down time, because 20,000 rounds take 20 times the simulation and the stimulus of 1,000 (a 20,000-round stimulus took 66 s of processor time against 3 s). Each batch was counted 20 times, once for each batch of its code and memory basis. Placing the jobs on the runs in the order of the runner gives 87 minutes for bb72 alone and 240 minutes for the three codes at ``TARGETS_JOBS=4``, at the speed of that loaded machine. Scaled to the 17 minutes that bb72 alone took at ``TARGETS_JOBS=4`` (same RTL and testbench, commit efa5a2a), the three codes need about 47 minutes at ``TARGETS_JOBS=4`` and about 31 minutes at ``TARGETS_JOBS=6``. The same scaling gives 23 minutes for bb72 alone at ``TARGETS_JOBS=3``, against 21 measured. Six runs reach that figure only when two cores are free of other jobs. The full run took 121 minutes at ``TARGETS_JOBS=4`` on a machine loaded by other jobs. A simulation took at most 173 MB and a preparation 44 MB in the cut-down run, and the 20,000-round simulations were not measured.
 
-``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
+``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. When a run was stopped, ``kao_targets.py run --resume`` with the arguments of ``make targets`` keeps the output folder, runs only the simulations that have no verdict line or lack an experiment's observations, and scores the whole. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
 
 Correlated mode
 ~~~~~~~~~~~~~~~
