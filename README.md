@@ -141,7 +141,7 @@ The figures of release 1.0, measured with an earlier protocol of eight 2,500-rou
 
 #### Correlated mode
 
-`make targets TARGETS_CORRELATED=10` runs the same protocol with correlated mode set (phase-2 cap 10) on Y-correlated noise, and target 2 compares the block with the floating-point model running the same two phases. It ran on the RTL of commit d3960bb with the scripts of commit 235044b, which add the phase-2 counts read from CNT_CORR_LEGS and CNT_CORR_WINS to the summary. The run was stopped after 2 hours 20 minutes on a heavily loaded machine with 45 of its 132 simulations unfinished, and `kao_targets.py run --resume` ran those into the same folder and scored the whole. Every figure is met for the three codes, and in target 2 the block's observable flips equal those of the model in all 2,400 trials.
+`make targets TARGETS_CORRELATED=10` runs the same protocol with correlated mode set (phase-2 cap 10) on Y-correlated noise, and target 2 compares the block with the floating-point model running the same two phases. It ran on the RTL of commit d3960bb with the scripts of commit 235044b, which add the phase-2 counts read from CNT_CORR_LEGS and CNT_CORR_WINS to the summary. The run was stopped after 2 hours 20 minutes on a heavily loaded machine with 45 of its 132 simulations unfinished, and `kao_targets.py run --resume` of commit 37bb2d0 ran those into the same folder and scored the whole. Every figure is met for the three codes, and in target 2 the block's observable flips equal those of the model in all 2,400 trials.
 
 | Figure | Target | bb72 | bb108 | hgp | Measured by |
 | --- | --- | --- | --- | --- | --- |
@@ -164,7 +164,6 @@ The figures of release 1.0, measured with an earlier protocol of eight 2,500-rou
 | X | 31 of 400 (5.5 to 10.8 %) | 77 of 400 (15.7 to 23.4 %) | 2 | 48 | `make targets-benefit` |
 | Z | 30 of 400 (5.3 to 10.5 %) | 78 of 400 (15.9 to 23.7 %) | 0 | 48 | `make targets-benefit` |
 | Both | 61 of 800 (6.0 to 9.7 %) | 155 of 800 (16.8 to 22.3 %) | 2 | 96 | `make targets-benefit` |
-
 
 ## Synthesis and layout
 
