@@ -1487,7 +1487,7 @@ This list holds every missed target, every check that was not run or did not fin
 * The timing report of ``make synth`` is taken on the netlist of Yosys and ABC before placement, with the area script of ABC, which neither buffers nor sizes, and on data pins only. It shows no wire delay, so a placed full-size netlist would lose some of the +334.4 ps, and none was made.
 * The layout of the 1-lane top (``make pnr PNR_LANES=1`` on commit d602327 with the power grid of commit 2f218c8) routed in the third attempt but is not clean. Its final report gives 94,594 standard cells and 19 macros, 14,804 um2 at 43 % utilization of a 189.5 um square die, a worst setup slack of +19.1 ps at WC (``paddr_i[7]`` to ``pslverr_o``, an input-to-output path with both port budgets) and +611.2 ps at BC, and a worst hold slack of +24.0 ps at WC and +10.1 ps at BC. Six router violations remain (four shorts, a metal spacing and a cut spacing), because detailed routing was held to five iterations (``DETAILED_ROUTE_END_ITERATION=4``) to bound its run time. The power-grid check of the final report fails: 18 instances in one row segment beside the 512x8 macros of kao_relay sit on a VDD rail that reaches no strap, so the report was run again with ``PWR_NETS_VOLTAGES`` and ``GND_NETS_VOLTAGES`` empty, which leaves that check and the IR-drop analysis out. The first detailed routing (5 threads) was stopped by the kernel at 24.4 GB in its first iteration, and the second was stopped after its first iteration to leave the machine to the full-size synthesis. The third (6 threads, 20 GB swap file) went from 30,343 violations after the first iteration to 4,749, 3,588, 202 and 6, in 74 minutes at a peak of 24.1 GB resident, so a routed 1-lane top needs more memory than a 24 GB machine has without swap. The lane-independent part was about 62,000 cells on the RTL of commit 423f058 (75,102 cells at 1 lane, less about 13,000 per lane, the difference between the flow's 1- and 2-lane tops of commit d602327), and it is about 64,000 on this release (77,186 cells at 1 lane). Its largest parts are the slot steering of kao_sched_steer (about 19,000 cells), the image checker's base table, which the steering and patch logic read in parallel (about 9,400), kao_window (about 11,400), and the frame FIFO of kao_commit. None of these is a flop array read one entry at a time, so none moves into a RAM wrapper without changing the SRAM access count that the specification defines.
 * No clean routed 1-lane layout exists, so ``make pnr PNR_LANES=1`` has no DRC count, no final timing at either corner and no IR drop for a layout with the fixed power grid. The grid is fixed in the flow: ``syn/kao_tapcell.tcl`` drops every row segment narrower than two core M5 strap pitches, the grid is checked on the floorplan and after detailed placement, and the final report runs its IR-drop analysis with the platform's supply voltages and fails on an unconnected instance. Three layouts have run with these settings, and detailed routing finished in none of them. The layout of commit ae0b0a8 (the flow of ``make pnr PNR_LANES=1 FLOW_CORES=4``) passed both grid checks and reached global routing with setup +8.89 ps and hold +0.78 ps (worst of both corners). Its detailed routing with 4 threads reached 8,934 violations at 60 % of the first iteration after 58 minutes, at 21.0 GB resident, and was stopped so that the target runs and CI could use the machine. The RTL of this release (commit cda9940) was then laid out twice with ``make pnr PNR_LANES=1 FLOW_CORES=6``, and both runs gave the same design up to global routing. Both grid checks pass. After global routing the top has 14,361 um2 at 43 % utilization and 87,498 nets routed with no overflow (588,066 um of wire). The worst setup slack is +103.76 ps at WC, on ``paddr_i[6]`` to ``pslverr_o``, an input-to-output path with both port budgets, and +239.66 ps from register to register (``beat_copy_q`` to ``cap_q`` in kao_sched). The worst hold slack is +13.39 ps at BC, within ``beat_q`` of kao_post_fwd. The minimum period is 1,772 ps, and no slew, capacitance or fanout limit is violated. The first of the two (commit 98fbe62) was restarted at detailed routing with 6 threads in place of 2 (``ROUTE_CORES``), and its machine was shut down before the routing ended, which lost its files. Its figures up to global routing, read before that, are those given here. The second (commit da134db, ``ROUTE_CORES=6``) spent 10 minutes on pin access and 49 minutes on the first iteration of detailed routing, which ended with 24,344 violations at a peak of 23.6 GB resident, while up to 11.0 GB of a 20 GB swap file was in use on the machine. The second iteration had reached 60 % with 13,417 violations after another 35 minutes, when the run was stopped so that the CI run of this release could use the machine. The layout of commit d602327 took five iterations to come down to 6 violations. A routed 1-lane top therefore needs more memory than a 24 GB machine has, and it runs only with a swap file. Reducing the lane-independent logic, which sets most of that memory, was not tried, for the reason given in the item above.
-* No routed netlist of release 1.3 exists, because detailed routing was not attempted, so the gate-level runs of this release use the netlists after synthesis and after global routing of ``make pnr PNR_LANES=1 PNR_STOP=grt`` (commit d3960bb). Both pass the reset, the operating run, the debug-mode run and the correlated run from X in Icarus and ``long_run`` in Verilator with the cell models (see Gate-level runs). The correlated run covers one case of 13 windows at 1 lane, in which two windows commit a phase-2 decision. In release 1.2 the debug-mode run and the netlist after synthesis were not run, and no routed netlist existed in release 1.1 either. The only routed netlist that was run is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X.
+* No routed netlist of release 1.3 exists, because detailed routing was not attempted, so the gate-level runs of this release use the netlists after synthesis and after global routing of ``make pnr PNR_LANES=1 PNR_STOP=grt`` (commit d3960bb). Both pass the reset, the operating run, the debug-mode run and the correlated run from X in Icarus and ``long_run`` in Verilator with the cell models (see Gate-level runs). The correlated run covers one case of 13 windows at 1 lane, in which two X windows commit a phase-2 decision and Z sends only tokens, so no phase 2 of Z, no rescue of an unsolved window, no cap end and no kept D1 is run at gate level. Because ``lanes1`` does not set data columns apart from measurement columns, its image pairs every column that both bases use with itself, not the data blocks that the image builder pairs in the targets. In release 1.2 the debug-mode run and the netlist after synthesis were not run, and no routed netlist existed in release 1.1 either. The only routed netlist that was run is of commit d602327, whose merge carry is not reset. It passes the reset from X in Icarus and fails the operating run from X at cycle 4,988 on that flop's X.
 * The upper bound of the FIFO level check in ``long_run`` rests on the testbench's own load time of 128 cycles, which the specification does not give. The lower bound is above 0 only while a window decodes across later rounds, which happens on ``lanes2`` but never in the full-size case of ``long_run``, so a lost round shows there only through the model check.
 * Target 2 has little statistical power (see Targets). At p = 0.3 % a 50-round trial rarely fails, so the interval of each observable spans 0 to about 4 failures. Over the 12 observables of memory basis Z the block failed 9 times and the floating-point model twice, which the test cannot tell apart from chance. The floating-point model ignores watermark and deadline cuts, and none occurred in the target runs.
 * Target 2 of hgp scores 16 of its 18 logical operators in each basis, because the image holds 16 observable masks. The target protocol decodes hgp with the default image offset of ``gen_cases.py``, while the hgp tests use offset 0.

@@ -232,7 +232,7 @@ Both targets run `syn/kao_gate.sh`, which takes its settings from the make varia
 | `GATE_RUN_CYCLES` | 40000 | Cycle limit of the operating run |
 | `GATE_DEBUG` | 0 | 1 runs the Icarus run in debug mode, with CTRL.DEBUG set and the frames of the model in debug mode |
 | `GATE_CORR` | 0 | A phase-2 cap (1 to 63) runs the Icarus run in correlated mode. `syn/kao_gate_corr.py` writes the image of the case with the mode set and every column that both bases use paired with the same column, and draws a Y-correlated stream on which the model commits at least one phase-2 decision. Only `lanes1` can run, because the bases of `lanes2` and `lanes8` differ in l and m, which correlated mode rejects with GEOMETRY. In every run CNT_CORR_LEGS and CNT_CORR_WINS must equal the counts of the model |
-| `GATE_BUILD_MEM` | 2500 | Address space in MB for the Verilator step, which needs 1.6 GB on the 1-lane netlist |
+| `GATE_BUILD_MEM` | 2500 | Address space in MB for the Verilator step, which needs up to 1.8 GB on the 1-lane netlist |
 | `GATE_SEQ_DELAY` | 0.01 | Clock-to-output delay in ns of the library sequential cells in Icarus |
 | `PNR_LANES` | 1 | Lane count of the netlists |
 
@@ -265,7 +265,7 @@ The clock target is 1,876 ps (533 MHz) at both corners. The timing of `make synt
 | Full-size top, release 1.3 (commit d3960bb) | 2,008,645 cells, 293,755 um2, 368 macros (76 of 128x64, 5 of 64x256 and 287 register files of 32x46). Setup +334.4 ps at WC, from `ctx_s1_q` of kao_relay_corr through a conditioning-store read and its SECDED decoder to `ecc_o` of kao_relay, and +935.3 ps at BC. Hold +48.5 ps at WC and -1.6 ps at BC, from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 72 minutes on a loaded machine, largest process 9.2 GB | `make synth` |
 | Area of correlated mode (commit d3960bb against commit 2be7bd6) | 105,021 cells and 21,298 um2 (7.8 %), of which 6,950 um2 are the two conditioning stores, 2,696 um2 the Lambda1 half of the prior macros, 3,248 um2 the second weight unit, 4,393 um2 kao_relay_corr with its three decoders and two encoders, 1,532 um2 the relay datapath, 1,294 um2 the Lambda' select of kao_post_fwd and 144 um2 kao_sched_corr | `make synth` (module statistics of Yosys) |
 | Full-size top, registered relay write path (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) | 1,903,624 cells, 272,457 um2, 343 macros. Setup +549.0 ps at WC, from `win_o` of kao_window to `cap_q` of kao_sched, and +935.3 ps at BC. Hold +48.6 ps at WC and -1.5 ps at BC, from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 56 minutes at a peak of 8.8 GB | `make synth` |
-| 1-lane top after global routing, release 1.3 (commit d3960bb) | 85,369 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 17,118 um2 at 43 % utilization with no overflow. Setup +62.8 ps at WC (`read_ptr_q` of kao_commit to `frm_tdata_o`, a path to an output port with its budget) and +687.0 ps at BC. Hold +53.8 ps at WC and +20.0 ps at BC (`beat_q` of kao_post_fwd to the line-store macro of kao_post). 94 minutes on a loaded machine, each step under 2.4 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
+| 1-lane top after global routing, release 1.3 (commit d3960bb) | 85,369 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 17,118 um2 at 43 % utilization with no overflow. Setup +62.8 ps at WC (`read_ptr_q` of kao_commit to `frm_tdata_o`, a path to an output port with its budget) and +687.0 ps at BC. Hold +53.8 ps at WC and +20.0 ps at BC, the latter from `beat_q` of kao_post_fwd to the line-store macro of kao_post. 94 minutes on a loaded machine, each step under 2.4 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | 1-lane top after global routing, early input budget and hold margin (commit 55821f8, before the RTL of correlated mode) | 80,839 cells after synthesis. Grid checks on the floorplan and after detailed placement passed for VDD and VSS. 15,805 um2 at 43 % utilization with no overflow. Setup +113.8 ps at WC (`win_o` of kao_window to `cap_q` of kao_sched) and +698.9 ps at BC. Hold +54.5 ps at WC and +20.1 ps at BC. 36 minutes, each step under 2.3 GB, on 4 threads. Detailed routing was not attempted, because it needs more than the machine's 24 GB | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | 1-lane top after global routing, early input budget only (commit d8d91fa, the RTL of release 1.2) | No port path among the worst hold paths. Setup +11.0 ps at WC (`read_ptr_q` of kao_commit to `frm_tdata_o`) and +669.1 ps at BC. Hold +32.3 ps at WC and -0.1 ps at BC, from `prior_line_q` of kao_relay to the prior macro. Smallest clock insertion delay 536.6 ps at WC and 316.9 ps at BC (`report_clock_latency` on the netlist after global routing) | `make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` |
 | Full-size top, release 1.2 (RTL of commit cae7f26) | 1,903,939 cells, 272,334 um2, 343 macros. Setup +76.7 ps at the slow corner (WC), from `beat_q` of kao_post_fwd through the SECDED encoder of kao_relay to the solution-store macros, and +960.5 ps at BC. Hold +48.5 ps at WC and -1.6 ps at the fast corner (BC), from `line_q` of kao_commit to the observable-mask macros, before any hold repair. 96 minutes at a peak of 8.7 GB. Store protection and the other changes of release 1.2 add 70,526 cells, 14,084 um2 (5.5 %) and 35 macros to release 1.1. Of that area the SECDED encoders and decoders and the parity generators, which synthesize as modules of their own, take 6,604 um2, and the rest is mostly the wider macros of the protected stores | `make synth` |
