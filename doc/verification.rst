@@ -518,7 +518,7 @@ Coverage
 
 ``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed as a known issue is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. It measured 99.93 % of the lines and 99.24 % of the branches, with 75 of the 75 cover points hit, 58 of the 59 top-level entries passing and ``backpressure_1004`` failing as a listed known issue, in 1,297 s on 2 cores (``bash .ci/run`` on commit 828c35b). The run on commit 635d314 gave the same line and branch figures with 54 tests. On commit 423f058, before the frame records and the settle hold, it measured 99.93 % and 99.21 % with 47 tests, and the six branches not reached there were a CTRL write and a FIFO_WMARK write with byte strobe 0 clear, both sides of a CLK_CTRL write (no test writes it), a one-beat escalation record (every record carries 8 rounds) and results of both contexts pending in one cycle. ``restart_cut_fallback`` now reaches the commit of a held fallback whose selection is still on its way. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files.
 
-``make coverage`` inside ``bash .ci/run`` on commit d010848 (release 1.3 with correlated mode) passed all 122 top-level entries and gave 99.23 % of lines, 99.50 % of branches and 107 of 107 cover points. An earlier run on commit c984b70 had missed ``u_cov_corr.Phase2EndCut``, ``SkipStoreErr`` and ``SkipTokenStoreErr``, which the tests of ``corr_timing.sv`` and ``corr_stores.sv`` now reach.
+``make coverage`` inside ``bash .ci/run`` on commit d010848 (release 1.3 with correlated mode) passed all 122 top-level entries and gave 99.23 % of lines, 99.50 % of branches and 107 of 107 cover points. On commit 364682d, which adds ``corr_zero_token_cut`` and its cover point, it passed all 123 entries with the same line and branch figures and 108 of 108 cover points. An earlier run on commit c984b70 had missed ``u_cov_corr.Phase2EndCut``, ``SkipStoreErr`` and ``SkipTokenStoreErr``, which the tests of ``corr_timing.sv`` and ``corr_stores.sv`` now reach.
 
 ``debug_clear_deadline``, ``readout_late`` and ``round0_before_run`` failed in the coverage build of commits 23c879f and 1c91c14, each on an accepted syndrome beat stamped one cycle early (the readout beat 532 and 612 cycles after the last round, where 533 and 613 are expected, and round 0 in the cycle of RUN). The scoreboard then stamped beats with a copy of the cycle counter that the counter's own clocked block wrote, and the coverage build ran the syndrome source's block ahead of it. The generated code of commit 70ea210 has the opposite order, which is why those tests passed there. With the stamp taken from the counter itself, the three tests pass in the coverage build (binary of ``make -f dv/coverage/coverage.mk coverage-build`` run as its recipe does, together with ``smoke_bb72_x``) and in ``make -f dv/tests.mk test`` with ``smoke_bb72_x``, ``long_run``, ``corr_bb72`` and ``full_size_rate``. A full ``make coverage`` was not run on this tree.
 

@@ -107,7 +107,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 
 ## Measured results
 
-The figures come from the make target named in each row. They were measured by `make coverage` inside `bash .ci/run` on commit d010848 and gave the same values in the runs on commits d3960bb and 54bab43, with all 122 top-level entries passing. The later test `corr_zero_token_cut` and its cover point were run in the coverage build on their own, not in a whole `make coverage`. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.2 (commit 70ea210) are given in brackets. With correlated mode clear every engine and latency figure is the same as in release 1.2.
+The figures come from the make target named in each row. They were measured by `make coverage` inside `bash .ci/run` on commit d010848 and gave the same values in the runs on commits d3960bb, 54bab43 and 364682d. The run on commit 364682d, the final test tree of this release, passed all 123 top-level entries with 108 of 108 cover points, `corr_zero_token_cut` and its cover point included. The tests run there with coverage counters and otherwise as in `make test`. The figures of release 1.2 (commit 70ea210) are given in brackets. With correlated mode clear every engine and latency figure is the same as in release 1.2.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
@@ -118,7 +118,7 @@ The figures come from the make target named in each row. They were measured by `
 | Largest commit latency of the last windows | 3,587 cycles (3,587) | at most 4,264 | `make coverage` (`last_windows_deadline`) |
 | Largest commit latency in correlated mode, late readout with an all-zero last window and a hard partner | 3,562 cycles, and 3,588 at the reset DEADLINE with the last-round flag set | at most 4,264 | `make coverage` (`corr_late_readout`, `corr_deadline_share`) |
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | 1 in each basis (1) | at most 3 | `make coverage` (`cascade_stream`) |
-| Line and branch coverage of the RTL | 99.23 % and 99.50 %, 107 of 107 cover points (99.38 % and 99.43 %, 89 of 89) | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 99.23 % and 99.50 %, 108 of 108 cover points (99.38 % and 99.43 %, 89 of 89) | 90 %, every cover point | `make coverage` |
 
 `corr_full_rate` leaves a margin of 0.02 engine cycles per iteration, so three more engine cycles in its run would fail it.
 
