@@ -30,7 +30,7 @@ This is release 1.3 of kaolin-bpd (VERSION 0x0001_0003). It adds correlated X-Z 
 - The solution-store write of kao_relay is registered, so the bank rotation and the SECDED encoder no longer share a cycle with the geometry lookup. `make synth` of the full-size top with this change, the message-read fix and the image version 2 parser (commit 2be7bd6, before the Lambda1 prior word and the RTL of correlated mode) gives +549.0 ps of setup slack at the slow corner before placement, against +76.7 ps for release 1.2.
 - The 1-lane layout no longer fails hold on the AXI4 inputs. The external flops that drive the input ports hang on the same clock tree as the block's flops, so `syn/constraint.sdc` gives the early input budget the smallest insertion delay of that tree (150 ps, below the 316.9 ps measured at the fast corner). This models the launch as the chip will see it and leaves the clock period and every late port budget unchanged, whereas a register on every port would add a cycle of latency to the AXI4 and stream interfaces and hold repair in the flow would pad paths that do not need it. The hold repair of the flow, which sees the slow corner only, now keeps a 20 ps margin (`HOLD_SLACK_MARGIN`), because the first layout with the new budget left -0.1 ps at the fast corner on a macro write path. The second layout (`make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4` on commit 55821f8) has no negative setup or hold slack at either corner after global routing.
 
-The closure runs of this release used the RTL of commit d3960bb, and later commits change only the testbench, the scripts and the documents. `make synth` of the full-size top gives +334.4 ps of setup slack at the slow corner before placement, so every path keeps the 300 ps that this release requires, and correlated mode adds 21,298 um2 (7.8 %). With the mode clear, `make targets` meets every figure for the three codes with the same values as release 1.2. With the mode set on Y-correlated noise it meets every figure too, with commit latencies up to 2,041 cycles. On 50-round trials of bb72 at p = 1.5 %, decoding with the mode set failed in 61 of 800 trials and with the mode clear in 155 of 800 (`make targets-benefit`). `make pnr PNR_LANES=1 PNR_STOP=grt` has no negative setup or hold slack at either corner after global routing (setup +62.8 ps at WC, hold +20.0 ps at BC), with no overflow and both power-grid checks passing. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB. The netlists after synthesis and after global routing pass the reset, the operating run, the debug-mode run and a run with correlated mode set, each from X in Icarus, and `long_run` in Verilator with the cell models (`make gate PNR_LANES=1 GATE_STAGES="grt synth"`, with `GATE_DEBUG=1` and `GATE_CORR=10` for the last two runs). `bash .ci/run` took 50 minutes on 2 cores (commit 54bab43, which compiles the test program of the top-level testbench at -O0 and the csr bench without the gate optimization of Verilator), against 61 minutes on commit d3960bb, so it stays under the hour but not under the half hour that CI aims at. The Known issues section of Verification lists every miss with its best figure.
+The closure runs of this release used the RTL of commit d3960bb, and later commits change only the testbench, the scripts and the documents. `make synth` of the full-size top gives +334.4 ps of setup slack at the slow corner before placement, so every path keeps the 300 ps that this release requires, and correlated mode adds 21,298 um2 (7.8 %). With the mode clear, `make targets` meets every figure for the three codes with the same values as release 1.2. With the mode set on Y-correlated noise it meets every figure too, with commit latencies up to 2,041 cycles. On 50-round trials of bb72 at p = 1.5 %, decoding with the mode set failed in 61 of 800 trials and with the mode clear in 155 of 800 (`make targets-benefit`). `make pnr PNR_LANES=1 PNR_STOP=grt` has no negative setup or hold slack at either corner after global routing (setup +62.8 ps at WC, hold +20.0 ps at BC), with no overflow and both power-grid checks passing. Detailed routing was not attempted, because it needs more memory than the machine's 24 GB. The netlists after synthesis and after global routing pass the reset, the operating run, the debug-mode run and a run with correlated mode set, each from X in Icarus, and `long_run` in Verilator with the cell models (`make gate PNR_LANES=1 GATE_STAGES="grt synth"`, with `GATE_DEBUG=1` and `GATE_CORR=10` for the last two runs). `bash .ci/run` took 50 minutes on 2 cores (commit 54bab43, which compiles the test program of the top-level testbench at -O0 and the csr bench without the gate optimization of Verilator), against 61 minutes on commit d3960bb, so it stays under the hour but not under the half hour that CI aims at. On commit 364682d, the final test tree, `bash .ci/run` from a clean clone with an empty HOME passed every step in 1,364 s on 5 to 8 cores of the shared machine, with 123 top-level entries, 12 proofs and 84 mutant rows. The Known issues section of Verification lists every miss with its best figure.
 
 ## Release 1.2
 
