@@ -420,6 +420,11 @@ class Job:
         self.name = name
         self.plans = plans
 
+    def folder(self, out):
+        """Folder of the simulation: the experiment's own, or the batch's."""
+        name = self.name if len(self.plans) > 1 else self.plans[0].name
+        return os.path.join(out, name)
+
 
 def make_jobs(plans, batch):
     jobs = [Job(plan.name, [plan]) for plan in plans if plan.group not in ("t2", "b2")]
@@ -456,8 +461,7 @@ def simulation_passed(log):
 
 def job_finished(out, job):
     """True when an earlier run of the job reached its verdict and wrote every experiment."""
-    folder = os.path.join(out, job.name) if len(job.plans) > 1 else \
-        os.path.join(out, job.plans[0].name)
+    folder = job.folder(out)
     return simulation_passed(os.path.join(folder, "run.log")) and all(
         os.path.isfile(os.path.join(out, plan.name, "hw.txt")) for plan in job.plans)
 
@@ -476,8 +480,7 @@ class Runner:
         print(f"[{time.strftime('%H:%M:%S')}] {text}", flush=True)
 
     def run_job(self, job):
-        folder = os.path.join(self.args.out, job.name) if len(job.plans) > 1 else \
-            os.path.join(self.args.out, job.plans[0].name)
+        folder = job.folder(self.args.out)
         os.makedirs(folder, exist_ok=True)
         with self.lock:
             self.running[job.name] = folder
