@@ -4,6 +4,10 @@
 `define KAO_LANES 64
 `endif
 
+`ifndef KAO_BLOCKS
+`define KAO_BLOCKS 1
+`endif
+
 package kao_pkg;
 
   // Code geometry
@@ -34,8 +38,17 @@ package kao_pkg;
   localparam int unsigned Layers = Rows * WinRounds;
   localparam int unsigned LayerW = 4;
   localparam int unsigned WinCols = WinRounds * Cols;
-  localparam int unsigned Contexts = 2;
   localparam int unsigned Bases = 2;
+
+  // Code blocks time-sliced on the engine
+  // Blocks is set for the whole build by KAO_BLOCKS (1 to 4). Block b owns context
+  // 2b for X and 2b+1 for Z.
+  localparam int unsigned Blocks = `KAO_BLOCKS;
+  localparam int unsigned BlockW = Blocks > 1 ? $clog2(Blocks) : 1;
+  localparam int unsigned Contexts = Bases * Blocks;
+  localparam int unsigned CtxW = $clog2(Contexts);
+  localparam int unsigned BlockFieldW = 2;
+  localparam int unsigned CtxFieldW = 3;
   localparam int unsigned DetW = Rows * Lanes;
   localparam int unsigned RoundW = 16;
   localparam int unsigned WindowW = RoundW - 2;
@@ -54,6 +67,11 @@ package kao_pkg;
   // window of the other basis can then hold the commit for 18 cycles, and the next
   // window of the basis comes at least 16 cycles after the accept.
   localparam int unsigned RecordAllowance = 203;
+
+  // Further allowance of every window for each running block beyond the first
+  // It covers the last iteration, the final pass and the commit read behind the
+  // units and reads of the other blocks' contexts (see the deadline derivation).
+  localparam int unsigned ShareAllowance = 160;
 
   // Arithmetic
   localparam int unsigned PostW = 8;
@@ -80,11 +98,11 @@ package kao_pkg;
   localparam int unsigned PostWordW = Lanes * PostW;
   localparam int unsigned HardWordW = WinRounds * Lanes;
   localparam int unsigned BankDepth = Contexts * Cols;
-  localparam int unsigned BankAddrW = 5;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned MsgCheckW = 3 * MagW + LayerEdges;
   localparam int unsigned MsgWordW = Lanes * MsgCheckW;
   localparam int unsigned MsgDepth = Contexts * Layers;
-  localparam int unsigned MsgAddrW = 5;
+  localparam int unsigned MsgAddrW = $clog2(MsgDepth);
   localparam int unsigned PriorWordW = Lanes * PriorW;
   localparam int unsigned PriorPairWordW = 2 * PriorWordW;
   localparam int unsigned CondWordW = HardWordW;
@@ -145,7 +163,7 @@ package kao_pkg;
   localparam int unsigned EscRecordWords = 17;
   localparam int unsigned EscSlotBytes = 256;
   localparam int unsigned EscIndexW = 16;
-  localparam int unsigned EscQueueDepth = 2;
+  localparam int unsigned EscQueueDepth = Contexts;
 
   // Register map
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
@@ -169,12 +187,26 @@ package kao_pkg;
   localparam logic [ApbAddrW-1:0] RegLastRound = 12'h04C;
   localparam logic [ApbAddrW-1:0] RegEccLog = 12'h050;
   localparam logic [ApbAddrW-1:0] RegCounterBase = 12'h080;
+
+  // Register bank of block b at RegBlockBase * (b + 1), with the offsets of the
+  // global map for CTRL, STATUS, the interrupt registers, FIFO_LEVEL, LAST_ROUND
+  // and the block counters
+  localparam logic [ApbAddrW-1:0] RegBlockBase = 12'h100;
+  localparam int unsigned RegBlockW = 8;
+
   localparam logic [31:0] BlockId = 32'h4B41_4F42;
-  localparam logic [31:0] BlockVersion = 32'h0001_0003;
+  localparam logic [15:0] VersionMajor = 16'h0001;
+  localparam logic [15:0] VersionMinor = 16'h0004;
+  localparam int unsigned VersionBlocksLsb = 28;
+  localparam logic [31:0] BlockVersion = {4'(Blocks), VersionMajor[11:0], VersionMinor};
   localparam logic [FifoLevelW-1:0] WatermarkReset = 7'd48;
   localparam logic [DeadlineW-1:0] DeadlineReset = 16'd3420;
 
-  // Counters, in register order from RegCounterBase
+  // Counter slots, in register order from RegCounterBase
+  // The global map holds CntEngineActive, CntTotal, CntEccCorr and CntEccUncorr,
+  // and every block bank holds the others, with CntEngineActive counting the
+  // cycles in which a beat of the block issues (CNT_ENGINE_BLOCK) and CntTotal the
+  // block's own running cycles. A slot absent from a map answers with PSLVERR.
   typedef enum logic [4:0] {
     CntRounds,
     CntWindows,
@@ -200,6 +232,10 @@ package kao_pkg;
   } counter_e;
   localparam int unsigned Counters = 21;
   localparam int unsigned CounterW = 32;
+  localparam logic [Counters-1:0] GlobalCounters = Counters'(
+      (1 << CntEngineActive) | (1 << CntTotal) | (1 << CntEccCorr) | (1 << CntEccUncorr));
+  localparam logic [Counters-1:0] BlockCounters = Counters'(
+      ~((1 << CntEccCorr) | (1 << CntEccUncorr)));
 
   // Interrupt sources, bit positions in IRQ_STATUS
   typedef enum logic [3:0] {
@@ -216,6 +252,16 @@ package kao_pkg;
     IrqStoreErr
   } irq_e;
   localparam int unsigned IrqW = 11;
+
+  // Global IRQ_STATUS holds the global causes and, from IrqBlockLsb, one read-only
+  // summary bit per block. A block's IRQ_STATUS holds its own causes.
+  localparam logic [IrqW-1:0] GlobalIrqs = IrqW'(
+      (1 << IrqCfgDone) | (1 << IrqCfgErr) | (1 << IrqDmaErr) | (1 << IrqCmdErr) |
+      (1 << IrqEccCorr) | (1 << IrqStoreErr));
+  localparam logic [IrqW-1:0] BlockIrqs = IrqW'(
+      (1 << IrqBackpressure) | (1 << IrqOverflow) | (1 << IrqSeqErr) | (1 << IrqDrained) |
+      (1 << IrqEscDrop) | (1 << IrqCmdErr));
+  localparam int unsigned IrqBlockLsb = 16;
 
   // Block state
   typedef enum logic [1:0] {
@@ -255,6 +301,27 @@ package kao_pkg;
     BasisX,
     BasisZ
   } basis_e;
+
+  // Context and block indices
+  typedef logic [CtxW-1:0] ctx_t;
+  typedef logic [BlockW-1:0] block_t;
+
+  function automatic basis_e ctx_basis(ctx_t ctx);
+    return basis_e'(ctx[0]);
+  endfunction
+
+  function automatic block_t ctx_block(ctx_t ctx);
+    return BlockW'(ctx >> 1);
+  endfunction
+
+  function automatic ctx_t block_ctx(block_t block, basis_e basis);
+    return CtxW'({block, basis});
+  endfunction
+
+  // Partner context of correlated mode, the other basis of the same block
+  function automatic ctx_t ctx_partner(ctx_t ctx);
+    return ctx ^ CtxW'(1);
+  endfunction
 
   // Static configuration
   typedef struct packed {
@@ -359,7 +426,7 @@ package kao_pkg;
 
   typedef struct packed {
     logic valid;
-    logic ctx;
+    ctx_t ctx;
     beat_kind_e kind;
     logic [LayerW-1:0] layer;
     logic [BeatW-1:0] beat;
@@ -421,7 +488,7 @@ package kao_pkg;
 
   // Window result from kao_sched to kao_commit
   typedef struct packed {
-    logic ctx;
+    ctx_t ctx;
     window_t window;
     logic [IterW-1:0] iterations;
     logic [LegW-1:0] legs;
@@ -440,7 +507,8 @@ package kao_pkg;
 
   // Escalation record header
   typedef struct packed {
-    logic [6:0] reserved;
+    logic [4:0] reserved;
+    logic [BlockFieldW-1:0] block;
     logic correlated;
     logic store_err;
     win_flags_t flags;
@@ -457,7 +525,7 @@ package kao_pkg;
     logic valid;
     logic first;
     logic last;
-    logic ctx;
+    ctx_t ctx;
     logic [LayerW-1:0] layer;
     logic [BeatW-1:0] beat;
     logic [Slots-1:0] slot_valid;
@@ -469,7 +537,7 @@ package kao_pkg;
   // Check-node unit output, one layer
   typedef struct packed {
     logic valid;
-    logic ctx;
+    ctx_t ctx;
     logic [LayerW-1:0] layer;
     cmsg_word_t msg;
   } cnu_out_t;
@@ -477,7 +545,7 @@ package kao_pkg;
   // Read-time parity of one beat, stage StageCnuBeat
   typedef struct packed {
     logic valid;
-    logic ctx;
+    ctx_t ctx;
     logic first;
     logic last;
     logic iter_tag;
@@ -487,7 +555,7 @@ package kao_pkg;
   // Write-back of one beat, stage W
   typedef struct packed {
     logic valid;
-    logic ctx;
+    ctx_t ctx;
     beat_kind_e kind;
     logic iter_tag;
     logic iter_last;
@@ -499,7 +567,7 @@ package kao_pkg;
   // posterior read from the bank, before injection.
   typedef struct packed {
     logic valid;
-    logic ctx;
+    ctx_t ctx;
     beat_kind_e kind;
     logic [ColW-1:0] col;
     logic last;
@@ -524,14 +592,16 @@ package kao_pkg;
   localparam int unsigned EccCountW = 5;
 
   // Units that report read checks, in the order of the kao_csr input
+  // The shared units come first, then the ingress of each block.
   typedef enum logic [2:0] {
-    EccIngress,
     EccPost,
     EccMsg,
     EccRelay,
-    EccCommit
+    EccCommit,
+    EccDma
   } ecc_unit_e;
-  localparam int unsigned EccUnits = 5;
+  localparam int unsigned EccShared = 5;
+  localparam int unsigned EccUnits = EccShared + Blocks;
 
   typedef enum logic [3:0] {
     StoreFifo,
@@ -544,7 +614,8 @@ package kao_pkg;
     StoreLinePost,
     StoreLineMsg,
     StoreMsg,
-    StoreCond
+    StoreCond,
+    StoreEscQueue
   } store_e;
 
   // Read checks of one unit in one cycle, for the counters and the error log
@@ -553,6 +624,7 @@ package kao_pkg;
     logic [EccCountW-1:0] corrected;
     logic [EccCountW-1:0] uncorrectable;
     store_e store;
+    logic [CtxFieldW-1:0] ctx;
     logic [EccAddrW-1:0] addr;
   } ecc_report_t;
 
