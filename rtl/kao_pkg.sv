@@ -311,7 +311,7 @@ package kao_pkg;
   endfunction
 
   function automatic block_t ctx_block(ctx_t ctx);
-    return BlockW'(ctx >> 1);
+    return BlockW'((CtxW + 1)'(ctx) >> 1);
   endfunction
 
   function automatic ctx_t block_ctx(block_t block, basis_e basis);

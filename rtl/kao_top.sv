@@ -225,6 +225,9 @@ module kao_top
 
   // Store read checks
   ecc_report_t [EccUnits-1:0] ecc_report;
+
+  // Escalation queue checks, until the queue is protected
+  assign ecc_report[EccDma] = '0;
   logic [Contexts-1:0] store_err_post;
   logic [Contexts-1:0] store_err_msg;
   logic store_err_msg_tag;
@@ -346,7 +349,7 @@ module kao_top
     .fifo_rd_data_o  (fifo_rd_data),
     .fifo_rd_err_o   (fifo_rd_err),
     .fifo_free_i     (fifo_free),
-    .ecc_o           (ecc_report[EccIngress]),
+    .ecc_o           (ecc_report[EccShared]),
     .fifo_level_o    (fifo_level),
     .backpressure_o  (backpressure),
     .overflow_o      (overflow),
