@@ -306,9 +306,12 @@ package kao_pkg;
   typedef logic [CtxW-1:0] ctx_t;
   typedef logic [BlockW-1:0] block_t;
 
+  // Read the basis from the low bit alone, so the block bits are unused here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic basis_e ctx_basis(ctx_t ctx);
     return basis_e'(ctx[0]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic block_t ctx_block(ctx_t ctx);
     return BlockW'((CtxW + 1)'(ctx) >> 1);

@@ -32,7 +32,7 @@ task automatic test_commands();
 
   // Register map
   apb_expect(RegId, '1, BlockId, "ID");
-  apb_expect(RegVersion, '1, 32'h0001_0003, "VERSION");
+  apb_expect(RegVersion, '1, {4'(Blocks), 28'h001_0004}, "VERSION");
   apb_expect(RegClkCtrl, '1, 32'h1, "CLK_CTRL");
   apb_write(RegId, 32'h0, 1);
   apb_expect(RegId, '1, BlockId, "ID after a write");
