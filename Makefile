@@ -26,8 +26,10 @@ LISTED_FILES := $(shell grep -E '^rtl/.*\.sv$$' $(SIM_LIST))
 LISTED_MODULES := $(notdir $(basename $(filter-out %_pkg.sv,$(LISTED_FILES))))
 
 # Lint and elaborate the top once it exists, every module on its own before
+# Check the top at each block count of LINT_BLOCKS (a run top:blocks sets KAO_BLOCKS)
+LINT_BLOCKS ?= 1
 ifneq ($(wildcard rtl/$(TOP).sv),)
-TOPS ?= $(TOP)
+TOPS ?= $(foreach blocks,$(LINT_BLOCKS),$(TOP):$(blocks))
 else
 TOPS ?= $(LISTED_MODULES)
 endif
@@ -151,12 +153,13 @@ lint-verilator: tools-lint
 	@mkdir -p $(LINT_DIR)
 	@status=0; \
 	for run in $(RUNS); do \
-	  top=$${run%%@*}; params=""; \
-	  [ "$$run" != "$$top" ] && params=$$(echo "$${run#*@}" | sed 's/^/-G/; s/,/ -G/g'); \
-	  name=$$(echo "$$run" | tr '@,=' '___'); \
+	  spec=$${run%%@*}; top=$${spec%%:*}; params=""; defines=""; \
+	  [ "$$run" != "$$spec" ] && params=$$(echo "$${run#*@}" | sed 's/^/-G/; s/,/ -G/g'); \
+	  [ "$$spec" != "$$top" ] && defines="-DKAO_BLOCKS=$${spec#*:}"; \
+	  name=$$(echo "$$run" | tr '@,=:' '____'); \
 	  for build in sim syn; do \
 	    if [ $$build = sim ]; then lists="-f $(SIM_LIST)"; else lists="-f $(SYN_LIST) -f $(MACRO_LIST)"; fi; \
-	    cmd="$(VERILATOR) --lint-only -Wall --top-module $$top $$params $(WAIVERS) $$lists"; \
+	    cmd="$(VERILATOR) --lint-only -Wall --top-module $$top $$defines $$params $(WAIVERS) $$lists"; \
 	    echo "$$cmd"; \
 	    $$cmd > $(LINT_DIR)/verilator_$${build}_$$name.log 2>&1 \
 	      || { cat $(LINT_DIR)/verilator_$${build}_$$name.log; status=1; }; \
@@ -168,12 +171,13 @@ lint-slang: tools-lint
 	@mkdir -p $(LINT_DIR)
 	@status=0; \
 	for run in $(RUNS); do \
-	  top=$${run%%@*}; params=""; \
-	  [ "$$run" != "$$top" ] && params=$$(echo "$${run#*@}" | sed 's/^/-G /; s/,/ -G /g'); \
-	  name=$$(echo "$$run" | tr '@,=' '___'); \
+	  spec=$${run%%@*}; top=$${spec%%:*}; params=""; defines=""; \
+	  [ "$$run" != "$$spec" ] && params=$$(echo "$${run#*@}" | sed 's/^/-G /; s/,/ -G /g'); \
+	  [ "$$spec" != "$$top" ] && defines="-DKAO_BLOCKS=$${spec#*:}"; \
+	  name=$$(echo "$$run" | tr '@,=:' '____'); \
 	  for build in sim syn; do \
 	    if [ $$build = sim ]; then lists="-f $(SIM_LIST)"; else lists="-f $(SYN_LIST) -f $(MACRO_LIST)"; fi; \
-	    cmd="$(SLANG) $(SLANG_FLAGS) --top $$top $$params $$lists"; \
+	    cmd="$(SLANG) $(SLANG_FLAGS) --top $$top $$defines $$params $$lists"; \
 	    echo "$$cmd"; \
 	    $$cmd > $(LINT_DIR)/slang_$${build}_$$name.log 2>&1 \
 	      || { cat $(LINT_DIR)/slang_$${build}_$$name.log; status=1; }; \
@@ -186,12 +190,13 @@ elab: tools-elab
 	@mkdir -p $(ELAB_DIR)
 	@status=0; \
 	for run in $(RUNS); do \
-	  top=$${run%%@*}; params=""; \
-	  [ "$$run" != "$$top" ] && params=$${run#*@}; \
-	  name=$(ELAB_DIR)/$$(echo "$$run" | tr '@,=' '___'); \
+	  spec=$${run%%@*}; top=$${spec%%:*}; params=""; blocks=""; \
+	  [ "$$run" != "$$spec" ] && params=$${run#*@}; \
+	  [ "$$spec" != "$$top" ] && blocks=$${spec#*:}; \
+	  name=$(ELAB_DIR)/$$(echo "$$run" | tr '@,=:' '____'); \
 	  rm -f $$name.log $$name.json; \
-	  echo "KAO_ELAB_TOP=$$top KAO_ELAB_PARAMS=$$params KAO_ELAB_NETLIST=$$name.json $(YOSYS) -q -l $$name.log -c lint/elab.tcl"; \
-	  KAO_ELAB_TOP=$$top KAO_ELAB_PARAMS=$$params KAO_ELAB_NETLIST=$$name.json \
+	  echo "KAO_ELAB_TOP=$$top KAO_ELAB_BLOCKS=$$blocks KAO_ELAB_PARAMS=$$params KAO_ELAB_NETLIST=$$name.json $(YOSYS) -q -l $$name.log -c lint/elab.tcl"; \
+	  KAO_ELAB_TOP=$$top KAO_ELAB_BLOCKS=$$blocks KAO_ELAB_PARAMS=$$params KAO_ELAB_NETLIST=$$name.json \
 	    timeout $(ELAB_TIMEOUT) $(YOSYS) -q -l $$name.log -c lint/elab.tcl >/dev/null 2>&1 || code=$$?; \
 	  if [ "$${code:-0}" -eq 124 ]; then \
 	    echo "elab: yosys did not finish $$run within $(ELAB_TIMEOUT) s"; status=1; \
