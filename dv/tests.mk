@@ -122,6 +122,14 @@ conv_TOP := kao_conv_tb
 conv_SOURCES := rtl/kao_pkg.sv rtl/kao_conv.sv dv/unit/kao_conv_tb.sv
 conv_FLAGS :=
 
+# The engine units again with four blocks time-sliced on them
+UNIT_TESTS += post_blocks4 msg_blocks4 msg_asap7_blocks4 conv_blocks4 cnu_blocks4
+$(foreach unit,post msg msg_asap7 conv cnu,\
+  $(eval $(unit)_blocks4_TOP := $($(unit)_TOP)) \
+  $(eval $(unit)_blocks4_SOURCES := $($(unit)_SOURCES)) \
+  $(eval $(unit)_blocks4_FLAGS := $($(unit)_FLAGS) -DKAO_BLOCKS=4) \
+  $(eval $(unit)_blocks4_ARGS := $($(unit)_ARGS)))
+
 ram_asap7_TOP := kao_ram_tb
 ram_asap7_SOURCES := $(RAM_SOURCES) $(sort $(wildcard dv/unit/asap7/*.sv))
 ram_asap7_FLAGS := -DKAO_ASAP7

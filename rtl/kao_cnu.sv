@@ -97,7 +97,7 @@ module kao_cnu
   logic                  acc_valid_q;
   logic                  acc_first_q;
   logic                  acc_last_q;
-  logic                  acc_ctx_q;
+  ctx_t                  acc_ctx_q;
   logic [    LayerW-1:0] acc_layer_q;
   logic [     BeatW-1:0] acc_beat_q;
   logic [     Lanes-1:0] acc_mask_q;
@@ -105,7 +105,7 @@ module kao_cnu
 
   // Stage 8 control
   logic                  final_valid_q;
-  logic                  final_ctx_q;
+  ctx_t                  final_ctx_q;
   logic [    LayerW-1:0] final_layer_q;
   logic [     Lanes-1:0] final_mask_q;
   logic [LayerEdges-1:0] edge_valid_q;
@@ -113,7 +113,7 @@ module kao_cnu
 
   // Output control
   logic                  out_valid_q;
-  logic                  out_ctx_q;
+  ctx_t                  out_ctx_q;
   logic [    LayerW-1:0] out_layer_q;
   logic [     Lanes-1:0] out_mask_q;
 
@@ -137,16 +137,16 @@ module kao_cnu
   // Carry the layer tags and masks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_ctx_q        <= 1'b0;
+      acc_ctx_q        <= '0;
       acc_layer_q      <= '0;
       acc_beat_q       <= '0;
       acc_mask_q       <= '0;
       acc_slot_valid_q <= '0;
-      final_ctx_q      <= 1'b0;
+      final_ctx_q      <= '0;
       final_layer_q    <= '0;
       final_mask_q     <= '0;
       edge_valid_q     <= '0;
-      out_ctx_q        <= 1'b0;
+      out_ctx_q        <= '0;
       out_layer_q      <= '0;
       out_mask_q       <= '0;
     end else begin
@@ -285,7 +285,7 @@ module kao_cnu
   // Track the layer framing for the checks
   logic              scale_in_range;
   logic              open_q;
-  logic              open_ctx_q;
+  ctx_t              open_ctx_q;
   logic [LayerW-1:0] open_layer_q;
   logic [ BeatW-1:0] open_beat_q;
   logic [ Lanes-1:0] open_mask_q;
@@ -296,7 +296,7 @@ module kao_cnu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q       <= 1'b0;
-      open_ctx_q   <= 1'b0;
+      open_ctx_q   <= '0;
       open_layer_q <= '0;
       open_beat_q  <= '0;
       open_mask_q  <= '0;
@@ -330,7 +330,7 @@ module kao_cnu
   // Shadow the expected output with flops on this clock. The $past form fired under the
   // gated engine clock in Verilator although the outputs were correct.
   logic [CnuLatency-1:0] expect_valid_q;
-  logic [CnuLatency-1:0][LayerW:0] expect_tag_q;
+  logic [CnuLatency-1:0][CtxW+LayerW-1:0] expect_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -14,7 +14,7 @@ module kao_conv
 
     // Verdicts and write drop
     output logic                verdict_valid_o,
-    output logic                verdict_ctx_o,
+    output ctx_t                verdict_ctx_o,
     output logic                verdict_converged_o,
     output logic [  ScoreW-1:0] verdict_score_o,
     output logic [Contexts-1:0] drop_o,
@@ -55,7 +55,7 @@ module kao_conv
   logic                 inject;
 
   logic                 verdict_valid_q;
-  logic                 verdict_ctx_q;
+  ctx_t                 verdict_ctx_q;
   logic                 verdict_converged_q;
   logic [   ScoreW-1:0] verdict_score_q;
   logic [ Contexts-1:0] drop_q;
@@ -190,7 +190,7 @@ module kao_conv
       layer_parity_q      <= '0;
       layer_open_q        <= 1'b0;
       verdict_valid_q     <= 1'b0;
-      verdict_ctx_q       <= 1'b0;
+      verdict_ctx_q       <= '0;
       verdict_converged_q <= 1'b0;
       verdict_score_q     <= '0;
       drop_q              <= '0;
@@ -253,8 +253,8 @@ module kao_conv
   for (genvar ctx = 0; ctx < Contexts; ctx++) begin : g_drop_check
     logic verdict_here;
     logic inject_here;
-    assign verdict_here = verdict_valid_o & (verdict_ctx_o == ctx[0]);
-    assign inject_here  = inject & (write_i.ctx == ctx[0]);
+    assign verdict_here = verdict_valid_o & (verdict_ctx_o == CtxW'(ctx));
+    assign inject_here  = inject & (write_i.ctx == CtxW'(ctx));
 `ifndef SYNTHESIS
     // Hold the previous drop flag in flops with the block's reset. A reset taken
     // while the engine clock is gated off has no edge for $past or |=> to see.

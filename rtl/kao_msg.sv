@@ -20,8 +20,8 @@ module kao_msg
     output logic        [Contexts-1:0] store_err_o,
     output logic                       store_err_tag_o,
 
-    // Activity
-    output logic [1:0] sram_access_o
+    // Activity, by the block of each access's context
+    output logic [Blocks-1:0][1:0] sram_access_o
 );
 
   localparam int unsigned StoreW = MsgWordW + Lanes;
@@ -39,6 +39,8 @@ module kao_msg
   assign first_beat = beat_i.valid && beat_i.kind == BeatLayer && beat_i.first;
 
   // Skip the read in the first iteration of a leg, the word is zero anyway
+  // The words of context c start at c * Layers, and Layers is a power of two,
+  // so both addresses are plain concatenations.
   assign read_en    = first_beat && !beat_i.zero_msg;
   assign read_addr  = {beat_i.ctx, beat_i.layer};
   assign write_addr = {wr_i.ctx, wr_i.layer};
@@ -110,6 +112,10 @@ module kao_msg
   end
 
   // Report the failing word, its address is {ctx, layer}
+  ctx_t fail_ctx;
+
+  assign fail_ctx = fail_addr_q[MsgAddrW-1-:CtxW];
+
   // The iteration tag goes with the flag, so that kao_sched can drop the flag of a
   // read made by the iteration issued ahead of a converged verdict.
   assign failed = |fail_q;
@@ -126,8 +132,9 @@ module kao_msg
       if (failed) begin
         ecc_o.uncorrectable <= EccCountW'(1);
         ecc_o.store <= StoreMsg;
+        ecc_o.ctx <= CtxFieldW'(fail_ctx);
         ecc_o.addr <= EccAddrW'(fail_addr_q);
-        store_err_o[fail_addr_q[MsgAddrW-1]] <= 1'b1;
+        store_err_o[fail_ctx] <= 1'b1;
         store_err_tag_o <= fail_tag_q;
       end
     end
@@ -144,12 +151,15 @@ module kao_msg
 
   assign rd_data_o = zero_q ? '0 : read_word;
 
-  // Register the access count for the activity counter
+  // Register the access counts for the activity counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sram_access_o <= '0;
     end else begin
-      sram_access_o <= 2'(read_en) + 2'(wr_i.valid);
+      for (int unsigned block = 0; block < Blocks; block++) begin
+        sram_access_o[block] <= 2'(read_en && ctx_block(beat_i.ctx) == BlockW'(block)) +
+            2'(wr_i.valid && ctx_block(wr_i.ctx) == BlockW'(block));
+      end
     end
   end
 
@@ -159,13 +169,21 @@ module kao_msg
                          beat_i.beat, beat_i.restart, beat_i.set, beat_i.fallback, beat_i.corr, beat_i.col,
                          beat_i.slot};
 
-  `KAO_ASSERT_INIT(AddressFits, MsgDepth == 2 ** MsgAddrW)
+  `KAO_ASSERT_INIT(AddressFits, MsgAddrW == CtxW + LayerW && Layers == 2 ** LayerW)
 
   `KAO_ASSERT_KNOWN(BeatValidKnown, beat_i.valid)
   `KAO_ASSERT_KNOWN(WriteValidKnown, wr_i.valid)
   `KAO_ASSERT(ReadKnown, first_beat |-> !$isunknown({beat_i.ctx, beat_i.layer, beat_i.zero_msg}))
   `KAO_ASSERT(WriteKnown, wr_i.valid |-> !$isunknown({wr_i.ctx, wr_i.layer}))
   `KAO_ASSERT_NEVER(NoReadWriteCollision, read_en && wr_i.valid && read_addr == write_addr)
+
+  // Keep every access in the region of its context
+  function automatic logic in_region(logic [MsgAddrW-1:0] address, ctx_t ctx);
+    return int'(address) >= int'(ctx) * Layers && int'(address) < (int'(ctx) + 1) * Layers;
+  endfunction
+
+  `KAO_ASSERT(ReadInRegion, read_en |-> in_region(read_addr, beat_i.ctx))
+  `KAO_ASSERT(WriteInRegion, wr_i.valid |-> in_region(write_addr, wr_i.ctx))
 
   // A report must never outlive its read, because the register would then hold
   // it while the engine clock is off.

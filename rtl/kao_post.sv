@@ -18,7 +18,7 @@ module kao_post
 
     // Layer syndrome read port
     output logic              syn_rd_o,
-    output logic              syn_rd_ctx_o,
+    output ctx_t              syn_rd_ctx_o,
     output logic [LayerW-1:0] syn_rd_layer_o,
     input  logic [ Lanes-1:0] syn_rd_data_i,
 
@@ -47,8 +47,8 @@ module kao_post
     output ecc_report_t                ecc_o,
     output logic        [Contexts-1:0] store_err_o,
 
-    // Activity
-    output logic [4:0] sram_access_o
+    // Activity, by the block of each access's beat
+    output logic [Blocks-1:0][4:0] sram_access_o
 );
 
   // Store words with even parity per 64 data bits above the data
@@ -86,8 +86,9 @@ module kao_post
   tail_t tail_q;
 
   // Issue bank and syndrome reads in stage 0
-  // The beat arrives late from kao_sched, so the four candidate addresses are
-  // formed first and the context and kind only select among them.
+  // The beat arrives late from kao_sched, so a candidate address is formed for
+  // every context and kind first, each a constant added to the column, and the
+  // context and kind only select among them.
   logic [Slots-1:0] bank_read;
   logic [Slots-1:0][BankAddrW-1:0] bank_raddr;
   logic [Slots-1:0][PostWordW-1:0] bank_rdata;
@@ -99,8 +100,8 @@ module kao_post
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       logic [1:0][Contexts-1:0][BankAddrW-1:0] address;
       for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
-        address[0][ctx] = bank_address(1'(ctx), beat_i.col);
-        address[1][ctx] = bank_address(1'(ctx), beat_i.slot[slot].col);
+        address[0][ctx] = bank_address(CtxW'(ctx), beat_i.col);
+        address[1][ctx] = bank_address(CtxW'(ctx), beat_i.slot[slot].col);
       end
       bank_read[slot] = beat_i.valid && beat_i.slot[slot].valid &&
           !(beat_i.kind == BeatInject && !beat_i.restart);
@@ -152,7 +153,8 @@ module kao_post
   logic [LineAddrW-1:0] line_p_raddr_ahead;
   logic line_r_read_ahead;
   logic line_p_read_ahead;
-  logic [2:0] line_count_q;
+  logic [Blocks-1:0][2:0] line_count_d;
+  logic [Blocks-1:0][2:0] line_count_q;
   post_beat_t line_p_rdata;
   edge_line_t line_r_rdata;
   logic [LinePostWordW-1:0] line_p_rword;
@@ -233,16 +235,19 @@ module kao_post
       .parity_o(line_r_rparity)
   );
 
-  // Tap the beat in stage W-6, and its valid and kind in stage W-7
+  // Tap the beat in stage W-6, and its valid, kind and context in stage W-7
   logic tap_layer_ahead;
+  ctx_t tap_ctx_ahead;
 
   always_comb begin
     late_tap = '0;
     tap_layer_ahead = 1'b0;
+    tap_ctx_ahead = '0;
     for (int unsigned stage = TapFirst; stage <= LateLast; stage++) begin
       if (tap_select[stage]) begin
         late_tap = late_stage[stage];
         tap_layer_ahead = late_stage[stage-1].valid && is_layer(late_stage[stage-1].kind);
+        tap_ctx_ahead = late_stage[stage-1].ctx;
       end
     end
   end
@@ -254,7 +259,7 @@ module kao_post
   // Queue the new messages for stage W-4
   logic fifo_pop;
   logic head_valid;
-  logic head_ctx;
+  ctx_t head_ctx;
   logic [LayerW-1:0] head_layer;
   cmsg_word_t head_msg;
 
@@ -380,7 +385,7 @@ module kao_post
   // and store_err_o are zero whenever that clock stops.
   logic [Slots-1:0] bank_data_valid_q;
   logic [Slots-1:0][BankAddrW-1:0] bank_data_addr_q;
-  logic bank_data_ctx_q;
+  ctx_t bank_data_ctx_q;
   logic line_p_access_q;
   logic line_p_data_valid_q;
   logic line_r_access_q;
@@ -392,7 +397,7 @@ module kao_post
 
   logic [Slots-1:0][BankParityW-1:0] bank_fail_q;
   logic [Slots-1:0][BankAddrW-1:0] bank_fail_addr_q;
-  logic bank_fail_ctx_q;
+  ctx_t bank_fail_ctx_q;
   logic [LinePostParityW-1:0] line_p_fail_q;
   logic [LineAddrW-1:0] line_p_fail_addr_q;
   logic [LineMsgParityW-1:0] line_r_fail_q;
@@ -439,8 +444,10 @@ module kao_post
   end
 
   // Count the failing words and describe one
-  // The lowest failing bank is described first, then P_old, then R_old. A bank
-  // word address carries the bank number in its top three bits.
+  // The lowest failing bank is described first, then P_old, then R_old, each
+  // with the context of its beat. A bank word address carries the bank number
+  // in its top three bits. The R_old word belongs to the beat in stage W - 4
+  // and the P_old word to the beat in stage W - 1.
   logic [Slots-1:0] bank_failed;
   logic line_p_failed;
   logic line_r_failed;
@@ -472,10 +479,12 @@ module kao_post
 
     if (line_r_failed) begin
       report_d.store = StoreLineMsg;
+      report_d.ctx   = CtxFieldW'(tail_q[4].ctx);
       report_d.addr  = EccAddrW'(line_r_fail_addr_q);
     end
     if (line_p_failed) begin
       report_d.store = StoreLinePost;
+      report_d.ctx   = CtxFieldW'(tail_q[1].ctx);
       report_d.addr  = EccAddrW'(line_p_fail_addr_q);
     end
     if (line_flag) begin
@@ -484,6 +493,7 @@ module kao_post
     for (int slot = Slots - 1; slot >= 0; slot--) begin
       if (bank_failed[slot]) begin
         report_d.store = StorePost;
+        report_d.ctx = CtxFieldW'(bank_fail_ctx_q);
         report_d.addr = EccAddrW'(bank_fail_addr_q[slot]);
         report_d.addr[EccAddrW-1-:SlotW] = SlotW'(slot);
         store_err_d[bank_fail_ctx_q] = 1'b1;
@@ -528,36 +538,55 @@ module kao_post
         tail_q[stage] <= tail_q[stage+1];
       end
       line_index_q <= line_index_next;
-      line_count_q  <= 3'(line_p_read_ahead) + 3'(line_p_write_ahead) + 3'(line_r_read_ahead) +
-          3'(line_r_write_ahead);
+      line_count_q  <= line_count_d;
       write_slot_q <= write_slot_d;
       write_count_q <= write_count_d;
     end
   end
 
-  // Count the RAM enables of this cycle
+  // Count the RAM enables of this cycle by block
   // The line store and bank write counts are registered a cycle early, so
-  // only the bank reads are counted from the incoming beat.
+  // only the bank reads are counted from the incoming beat. The P_old read is
+  // enabled for the beat in stage W - 4, the R_old read for the beat in stage
+  // W - 7, both line store writes for the beat in stage 1 and the bank writes
+  // for the beat in stage W.
   localparam int unsigned AccessPorts = 2 * Slots + 4;
   localparam int unsigned AccessW = $clog2(AccessPorts + 1);
 
-  logic [AccessW-1:0] access_count;
-  logic [AccessW-1:0] access_count_q;
+  logic [Blocks-1:0][AccessW-1:0] access_count;
+  logic [Blocks-1:0][AccessW-1:0] access_count_q;
   logic read_pass;
   logic [3:0] read_slots;
+  logic [Blocks-1:0] read_block;
+  logic [Blocks-1:0] write_block;
+  logic [Blocks-1:0] line_p_read_block;
+  logic [Blocks-1:0] line_r_read_block;
+  logic [Blocks-1:0] line_write_block;
 
   assign read_pass = beat_i.valid && !(beat_i.kind == BeatInject && !beat_i.restart);
+  assign read_block = block_select(beat_i.ctx);
+  assign write_block = block_select(tail_q[0].ctx);
+  assign line_p_read_block = block_select(tail_q[4].ctx);
+  assign line_r_read_block = block_select(tap_ctx_ahead);
+  assign line_write_block = block_select(bank_data_ctx_q);
 
   always_comb begin
     read_slots = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       read_slots = read_slots + 4'(beat_i.slot[slot].valid);
     end
-    access_count = (read_pass ? AccessW'(read_slots) : '0) +
-        (write_drop ? '0 : AccessW'(write_count_q)) + AccessW'(line_count_q);
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      line_count_d[block] = 3'(line_p_read_ahead && line_p_read_block[block]) +
+          3'(line_p_write_ahead && line_write_block[block]) +
+          3'(line_r_read_ahead && line_r_read_block[block]) +
+          3'(line_r_write_ahead && line_write_block[block]);
+      access_count[block] = (read_pass && read_block[block] ? AccessW'(read_slots) : '0) +
+          (write_drop || !write_block[block] ? '0 : AccessW'(write_count_q)) +
+          AccessW'(line_count_q[block]);
+    end
   end
 
-  // Register the count, which feeds an adder and a counter in kao_top
+  // Register the counts, which feed an adder and a counter in kao_top
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_count_q <= '0;
@@ -619,6 +648,7 @@ module kao_post
   logic line_p_read_due;
   logic line_r_read_due;
   logic [AccessW-1:0] enables;
+  logic [AccessW-1:0] access_total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -640,10 +670,17 @@ module kao_post
       {bank_read, bank_write, line_p_read_q, line_p_write_q, line_r_read_q, line_r_write_q}
   ));
 
+  always_comb begin
+    access_total = '0;
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      access_total = access_total + access_count[block];
+    end
+  end
+
   // Check the early line store reads and the enable count
   `KAO_ASSERT(PostReadOnTime, line_p_read_q == line_p_read_due)
   `KAO_ASSERT(MessageReadOnTime, line_r_read_q == line_r_read_due)
-  `KAO_ASSERT(AccessCounted, access_count == enables)
+  `KAO_ASSERT(AccessCounted, access_total == enables)
 
   // Record the bank reads of the last cycles
   logic [WriteLatencyMax-1:1][Slots-1:0] read_seen_q;
@@ -661,6 +698,41 @@ module kao_post
         read_addr_q[age] <= read_addr_q[age-1];
       end
     end
+  end
+
+  // Record the contexts of the beats issued in the last cycles
+  logic [WriteLatencyMax:1] issue_seen_q;
+  ctx_t [WriteLatencyMax:1] issue_ctx_q;
+  logic write_issued;
+  ctx_t write_ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_seen_q <= '0;
+      issue_ctx_q  <= '0;
+    end else begin
+      issue_seen_q <= {issue_seen_q[WriteLatencyMax-1:1], beat_i.valid};
+      issue_ctx_q  <= {issue_ctx_q[WriteLatencyMax-1:1], beat_i.ctx};
+    end
+  end
+
+  always_comb begin
+    write_issued = 1'b0;
+    write_ctx = '0;
+    for (int unsigned age = 1; age <= WriteLatencyMax; age++) begin
+      if (WriteLatencyW'(age) == write_latency_cfg) begin
+        write_issued = issue_seen_q[age];
+        write_ctx = issue_ctx_q[age];
+      end
+    end
+  end
+
+  // Keep every bank access in the region of its beat's context
+  // A write in cycle t + W belongs to the beat issued in cycle t.
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_region
+    `KAO_ASSERT(ReadInRegion, bank_read[slot] |-> in_bank_region(bank_raddr[slot], beat_i.ctx))
+    `KAO_ASSERT(WriteInRegion,
+                bank_write[slot] |-> write_issued && in_bank_region(bank_waddr_q[slot], write_ctx))
   end
 
   // A write in cycle t + W serves a beat issued in cycle t, so every read of

@@ -61,12 +61,12 @@ module kao_post_back
   delta_beat_t delta_y;
   delta_beat_t delta_x;
 
-  assign geom_inv_y.z        = geom_i[tail_i[3].ctx].z;
-  assign geom_inv_y.m        = geom_i[tail_i[3].ctx].m;
-  assign geom_inv_y.lane_col = geom_i[tail_i[3].ctx].lane_col;
-  assign geom_inv_x.z        = geom_i[tail_i[2].ctx].z;
-  assign geom_inv_x.m        = geom_i[tail_i[2].ctx].m;
-  assign geom_inv_x.lane_col = geom_i[tail_i[2].ctx].lane_col;
+  assign geom_inv_y.z        = geom_i[ctx_basis(tail_i[3].ctx)].z;
+  assign geom_inv_y.m        = geom_i[ctx_basis(tail_i[3].ctx)].m;
+  assign geom_inv_y.lane_col = geom_i[ctx_basis(tail_i[3].ctx)].lane_col;
+  assign geom_inv_x.z        = geom_i[ctx_basis(tail_i[2].ctx)].z;
+  assign geom_inv_x.m        = geom_i[ctx_basis(tail_i[2].ctx)].m;
+  assign geom_inv_x.lane_col = geom_i[ctx_basis(tail_i[2].ctx)].lane_col;
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_inverse
     kao_shift #(
@@ -125,7 +125,7 @@ module kao_post_back
   logic flip;
   write_ev_t write_d;
 
-  assign lane_mask_merge = geom_i[tail_i[1].ctx].lane_mask;
+  assign lane_mask_merge = geom_i[ctx_basis(tail_i[1].ctx)].lane_mask;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin

@@ -19,13 +19,13 @@ module kao_post_fifo
     input logic     pop_i,
 
     output logic                    head_valid_o,
-    output logic                    head_ctx_o,
+    output ctx_t                    head_ctx_o,
     output logic       [LayerW-1:0] head_layer_o,
     output cmsg_word_t              head_msg_o
 );
 
   typedef struct packed {
-    logic ctx;
+    ctx_t ctx;
     logic [LayerW-1:0] layer;
     cmsg_word_t msg;
   } entry_t;

@@ -57,7 +57,7 @@ module kao_post_fwd
   logic [Lanes-1:0] syndrome_q;
   hard_beat_t hard_d;
 
-  assign lane_mask_1 = geom_i[beat_q[1].ctx].lane_mask;
+  assign lane_mask_1 = geom_i[ctx_basis(beat_q[1].ctx)].lane_mask;
 
   // Subtract the prior from the posterior for restart injection
   always_comb begin
@@ -113,7 +113,7 @@ module kao_post_fwd
   post_beat_t post_2;
   edge_line_t edge_2;
 
-  assign lane_mask_2 = geom_i[beat_q[2].ctx].lane_mask;
+  assign lane_mask_2 = geom_i[ctx_basis(beat_q[2].ctx)].lane_mask;
 
   // Select the posterior or the injected value
   // The prior enters the product sum as 8 * prior, so one carry chain forms
@@ -163,12 +163,12 @@ module kao_post_fwd
   shift_geom_t geom_3;
   shift_geom_t geom_4;
 
-  assign geom_3.z        = geom_i[beat_q[StageShiftY].ctx].z;
-  assign geom_3.m        = geom_i[beat_q[StageShiftY].ctx].m;
-  assign geom_3.lane_col = geom_i[beat_q[StageShiftY].ctx].lane_col;
-  assign geom_4.z        = geom_i[beat_q[StageShiftX].ctx].z;
-  assign geom_4.m        = geom_i[beat_q[StageShiftX].ctx].m;
-  assign geom_4.lane_col = geom_i[beat_q[StageShiftX].ctx].lane_col;
+  assign geom_3.z        = geom_i[ctx_basis(beat_q[StageShiftY].ctx)].z;
+  assign geom_3.m        = geom_i[ctx_basis(beat_q[StageShiftY].ctx)].m;
+  assign geom_3.lane_col = geom_i[ctx_basis(beat_q[StageShiftY].ctx)].lane_col;
+  assign geom_4.z        = geom_i[ctx_basis(beat_q[StageShiftX].ctx)].z;
+  assign geom_4.m        = geom_i[ctx_basis(beat_q[StageShiftX].ctx)].m;
+  assign geom_4.lane_col = geom_i[ctx_basis(beat_q[StageShiftX].ctx)].lane_col;
 
   // Shift forward, y in stage 3 and x in stage 4
   for (genvar slot = 0; slot < Slots; slot++) begin : g_forward
@@ -223,9 +223,9 @@ module kao_post_fwd
   parity_ev_t parity_d_ev;
   late_t late_d;
 
-  assign lane_mask_5 = geom_i[beat_q[StageQ].ctx].lane_mask;
-  assign z_5 = geom_i[beat_q[StageQ].ctx].z;
-  assign m_5 = geom_i[beat_q[StageQ].ctx].m;
+  assign lane_mask_5 = geom_i[ctx_basis(beat_q[StageQ].ctx)].lane_mask;
+  assign z_5 = geom_i[ctx_basis(beat_q[StageQ].ctx)].z;
+  assign m_5 = geom_i[ctx_basis(beat_q[StageQ].ctx)].m;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin

@@ -42,7 +42,7 @@ package kao_post_pkg;
 
   typedef struct packed {
     logic valid;
-    logic ctx;
+    ctx_t ctx;
     beat_kind_e kind;
     logic [LayerW-1:0] layer;
     logic [BeatW-1:0] beat;
@@ -89,8 +89,21 @@ package kao_post_pkg;
     return row.sign[slot] ? -$signed(magnitude) : $signed(magnitude);
   endfunction
 
-  function automatic logic [BankAddrW-1:0] bank_address(logic ctx, logic [ColW-1:0] col);
-    return BankAddrW'(col) + (ctx ? BankAddrW'(Cols) : BankAddrW'(0));
+  // Place column col of context ctx in the posterior banks
+  function automatic logic [BankAddrW-1:0] bank_address(ctx_t ctx, logic [ColW-1:0] col);
+    return BankAddrW'(ctx) * BankAddrW'(Cols) + BankAddrW'(col);
+  endfunction
+
+  // Check that a bank word lies in the region of a context
+  function automatic logic in_bank_region(logic [BankAddrW-1:0] address, ctx_t ctx);
+    int unsigned base;
+    base = int'(ctx) * Cols;
+    return int'(address) >= base && int'(address) < base + Cols;
+  endfunction
+
+  // One-hot block of a context, for the access counts
+  function automatic logic [Blocks-1:0] block_select(ctx_t ctx);
+    return Blocks'(1) << ctx_block(ctx);
   endfunction
 
   function automatic logic [LaneW-1:0] inverse_amount(logic [LaneW-1:0] amount,

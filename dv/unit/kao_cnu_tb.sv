@@ -57,7 +57,7 @@ module kao_cnu_tb;
     int unsigned due;
     int unsigned id;
     string group;
-    logic ctx;
+    ctx_t ctx;
     logic [LayerW-1:0] layer;
     int beats;
     int edges;
@@ -206,9 +206,12 @@ module kao_cnu_tb;
     if (errors <= ReportLimit) $display("FAIL cycle %0d: %s", cycle, text);
   endfunction
 
+  logic [Contexts-1:0] contexts_seen = '0;
+
   function automatic void compare(expect_t item);
     int lane_errors;
     lane_errors = 0;
+    contexts_seen[item.ctx] = 1'b1;
     checks += 2;
     group_checks += 2;
     if (layer.ctx !== item.ctx || layer.layer !== item.layer) begin
@@ -452,7 +455,7 @@ module kao_cnu_tb;
     value.valid = 1'b0;
     value.first = 1'($urandom);
     value.last = 1'($urandom);
-    value.ctx = 1'($urandom);
+    value.ctx = CtxW'($urandom);
     value.layer = LayerW'($urandom);
     value.beat = BeatW'($urandom);
     value.slot_valid = Slots'($urandom);
@@ -465,7 +468,7 @@ module kao_cnu_tb;
   endfunction
 
   // Append one layer to the plan and its prediction to the pending list
-  function automatic void plan_layer(group_t group, logic ctx);
+  function automatic void plan_layer(group_t group, ctx_t ctx);
     cnu_in_t beats[MaxBeats];
     int count;
     int edges;
@@ -523,7 +526,7 @@ module kao_cnu_tb;
 
   // Plan a whole group, then drive it one beat per cycle
   task automatic run_group(group_t group);
-    logic ctx;
+    ctx_t ctx;
     bit   gap_before;
     group_checks = 0;
     group_errors = 0;
@@ -531,7 +534,7 @@ module kao_cnu_tb;
     plan_item = {};
     pending = {};
 
-    ctx = 1'($urandom_range(1));
+    ctx = CtxW'($urandom_range(Contexts - 1));
     gap_before = 1;
     for (int n = 0; n < group.layers; n++) begin
       if (int'($urandom_range(99)) < group.gap_percent) begin
@@ -542,7 +545,8 @@ module kao_cnu_tb;
         gap_before = 0;
       end
       plan_layer(group, ctx);
-      ctx = group.alternate_ctx ? !ctx : 1'($urandom_range(1));
+      ctx = group.alternate_ctx ? CtxW'((int'(ctx) + 1) % Contexts) :
+          CtxW'($urandom_range(Contexts - 1));
     end
     plan_idle(int'(DrainCycles));
 
@@ -719,6 +723,8 @@ module kao_cnu_tb;
     for (int n = 1; n <= int'(MaxBeats); n++) begin
       if (seen_beats[n] == 0) fail($sformatf("no layer of %0d beats was driven", n));
     end
+    $display("stimulus: layers of contexts %b compared", contexts_seen);
+    if (contexts_seen != '1) fail("a context never had a layer compared");
     if (errors == 0 && checks > 0 && groups_failed == 0) $display("PASS kao_cnu_tb");
     else $display("FAIL kao_cnu_tb");
     $display("%0d passed, %0d failed", checks - errors, errors);

@@ -16,7 +16,7 @@ module kao_conv_tb;
   parity_ev_t parity;
   write_ev_t write;
   logic verdict_valid;
-  logic verdict_ctx;
+  ctx_t verdict_ctx;
   logic verdict_converged;
   logic [ScoreW-1:0] verdict_score;
   logic [Contexts-1:0] drop;
@@ -47,7 +47,7 @@ module kao_conv_tb;
 
   // Expected outputs in the cycle after each event cycle
   logic expect_valid[Horizon];
-  logic expect_ctx[Horizon];
+  ctx_t expect_ctx[Horizon];
   logic expect_converged[Horizon];
   int expect_score[Horizon];
   logic [Contexts-1:0] expect_drop[Horizon];
@@ -67,6 +67,8 @@ module kao_conv_tb;
   int unsigned abandoned;
   int unsigned max_score;
   int unsigned zero_scores;
+  int unsigned context_verdicts[Contexts];
+  int unsigned context_drops[Contexts];
   int unsigned seed;
 
   initial begin
@@ -137,7 +139,7 @@ module kao_conv_tb;
           write_ev_t event_write;
           event_write = '0;
           event_write.valid = 1'b1;
-          event_write.ctx = 1'(ctx);
+          event_write.ctx = CtxW'(ctx);
           event_write.kind = (beat == 0 || $urandom_range(0, 3) != 0) ? BeatInject : BeatSolve;
           event_write.flip = 1'($urandom_range(0, 1));
           write_line[cycle+write_delay] = event_write;
@@ -182,7 +184,7 @@ module kao_conv_tb;
           write_ev_t  event_write;
           event_parity = '0;
           event_parity.valid = 1'b1;
-          event_parity.ctx = 1'(ctx);
+          event_parity.ctx = CtxW'(ctx);
           event_parity.first = beat == 0;
           event_parity.last = beat == beats - 1;
           event_parity.iter_tag = tag[ctx];
@@ -201,7 +203,7 @@ module kao_conv_tb;
 
           event_write = '0;
           event_write.valid = 1'b1;
-          event_write.ctx = 1'(ctx);
+          event_write.ctx = CtxW'(ctx);
           event_write.kind = BeatLayer;
           event_write.iter_tag = tag[ctx];
           event_write.flip = clean ? 1'b0 : 1'($urandom_range(0, 4) == 0);
@@ -249,7 +251,7 @@ module kao_conv_tb;
       event_parity = parity_line[time_index];
       event_write = write_line[time_index];
       expect_valid[time_index] = 1'b0;
-      expect_ctx[time_index] = 1'b0;
+      expect_ctx[time_index] = '0;
       expect_converged[time_index] = 1'b0;
       expect_score[time_index] = 0;
 
@@ -333,6 +335,8 @@ module kao_conv_tb;
     abandoned = 0;
     max_score = 0;
     zero_scores = 0;
+    context_verdicts = '{default: 0};
+    context_drops = '{default: 0};
     write_delay = $urandom_range(MaxBeats + 9 + 1, WriteLatencyMax);
     rst_n = 1'b0;
     parity = '0;
@@ -378,6 +382,8 @@ module kao_conv_tb;
         end
         if (expect_valid[time_index-1]) begin
           verdicts++;
+          context_verdicts[expect_ctx[time_index-1]]++;
+          if (expect_converged[time_index-1]) context_drops[expect_ctx[time_index-1]]++;
           converged_verdicts += expect_converged[time_index-1] ? 1 : 0;
           if (expect_score[time_index-1] > int'(max_score)) begin
             max_score = expect_score[time_index-1];
@@ -408,6 +414,13 @@ module kao_conv_tb;
            max_score,
            zero_scores
            ));
+    end
+    for (int ctx = 0; ctx < Contexts; ctx++) begin
+      $display("kao_conv_tb: context %0d, %0d verdicts, %0d converged", ctx,
+               context_verdicts[ctx], context_drops[ctx]);
+      if (context_verdicts[ctx] < 10 || context_drops[ctx] < 2) begin
+        fail($sformatf("weak stimulus for context %0d", ctx));
+      end
     end
     if (errors != 0) begin
       $display("FAIL kao_conv_tb: %0d errors in %0d checks", errors, checks);

@@ -9,11 +9,12 @@ module kao_msg_tb;
   localparam int unsigned StoreW = MsgWordW + Lanes;
   localparam int unsigned ReportDelay = 2;
 
-  // Expect a control copy for every group of up to 15 of the 67 tiles
+  // Expect a control copy for every group of up to 15 tiles
+  // One block fits 32 x 46 tiles (67 of them), four blocks 128 x 64 tiles (48).
   // Only the flop build has the flip backdoor, so the macro build runs clean.
 `ifdef KAO_ASAP7
-  localparam int unsigned StoreCopies = 5;
-  localparam int unsigned StoreTiles = 67;
+  localparam int unsigned StoreTiles = (Blocks == 1) ? 67 : (Blocks == 4) ? 48 : 0;
+  localparam int unsigned StoreCopies = (StoreTiles + 14) / 15;
   localparam bit Flips = 1'b0;
 `else
   localparam int unsigned StoreCopies = 1;
@@ -29,7 +30,7 @@ module kao_msg_tb;
   ecc_report_t report;
   logic [Contexts-1:0] store_err;
   logic store_err_tag;
-  logic [1:0] sram_access;
+  logic [Blocks-1:0][1:0] sram_access;
 
   kao_msg u_dut (
     .clk_i           (clk),
@@ -66,6 +67,9 @@ module kao_msg_tb;
   int unsigned bad_reads;
   int unsigned reports;
   int unsigned tagged_reports[2];
+  int unsigned region_reads;
+  logic [Contexts-1:0] reported_contexts;
+  logic [Blocks-1:0] counted_blocks;
 
   task automatic check(bit condition, string message);
     checks++;
@@ -83,8 +87,24 @@ module kao_msg_tb;
     return word;
   endfunction
 
-  function automatic logic [MsgAddrW-1:0] address(logic ctx, logic [LayerW-1:0] layer);
-    return {ctx, layer};
+  // Place layer l of context c at c * Layers + l
+  function automatic logic [MsgAddrW-1:0] address(ctx_t ctx, logic [LayerW-1:0] layer);
+    return MsgAddrW'(int'(ctx) * Layers + int'(layer));
+  endfunction
+
+  function automatic ctx_t word_ctx(int unsigned word);
+    return CtxW'(word / Layers);
+  endfunction
+
+  function automatic logic [LayerW-1:0] word_layer(int unsigned word);
+    return LayerW'(word % Layers);
+  endfunction
+
+  // Count the accesses of one block, by the block of each access's context
+  function automatic logic [1:0] block_access(int unsigned block, logic read_en, ctx_t read_ctx,
+                                              cnu_out_t write_value);
+    return 2'(read_en && int'(read_ctx) / 2 == block) +
+        2'(write_value.valid && int'(write_value.ctx) / 2 == block);
   endfunction
 
   // Parity of the check word of every lane against its stored bit
@@ -134,13 +154,13 @@ module kao_msg_tb;
       beat.first = 1'($urandom % 2);
       beat.zero_msg = $urandom % 4 == 0;
       beat.iter_tag = 1'($urandom % 2);
-      beat.ctx = 1'($urandom % 2);
+      beat.ctx = CtxW'($urandom % Contexts);
       beat.layer = LayerW'($urandom);
       beat.col = ColW'($urandom);
     end
     if ($urandom % 3 == 0) begin
       write.valid = 1'b1;
-      write.ctx = 1'($urandom % 2);
+      write.ctx = CtxW'($urandom % Contexts);
       write.layer = LayerW'($urandom);
       write.msg = random_word();
       if (beat.valid && beat.kind == BeatLayer && beat.first && !beat.zero_msg &&
@@ -173,6 +193,7 @@ module kao_msg_tb;
       report_expected = '0;
       report_expected.uncorrectable = EccCountW'(1);
       report_expected.store = StoreMsg;
+      report_expected.ctx = CtxFieldW'(last_beat.ctx);
       report_expected.addr = EccAddrW'(read_addr);
       report_due[check_index+ReportDelay] = report_expected;
       store_err_due[check_index+ReportDelay] = Contexts'(1) << last_beat.ctx;
@@ -189,6 +210,7 @@ module kao_msg_tb;
     if (report != '0) begin
       reports++;
       tagged_reports[store_err_tag]++;
+      reported_contexts[report.ctx] = 1'b1;
     end
     check(report === report_expected, $sformatf("report %p, expected %p", report,
           report_expected));
@@ -199,8 +221,13 @@ module kao_msg_tb;
     check_index++;
     check(read_data === cmsg_word_t'(expected), $sformatf(
           "read data of ctx %0d layer %0d differs", last_beat.ctx, last_beat.layer));
-    check(sram_access === 2'(read_en) + 2'(last_write.valid), $sformatf(
-          "access count %0d, expected %0d", sram_access, 2'(read_en) + 2'(last_write.valid)));
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      logic [1:0] count;
+      count = block_access(block, read_en, last_beat.ctx, last_write);
+      if (count != 0) counted_blocks[block] = 1'b1;
+      check(sram_access[block] === count, $sformatf("access count %0d of block %0d, expected %0d",
+            sram_access[block], block, count));
+    end
     if (last_write.valid) begin
       model[address(last_write.ctx, last_write.layer)] = last_write.msg;
       flipped[address(last_write.ctx, last_write.layer)] = '0;
@@ -224,7 +251,8 @@ module kao_msg_tb;
     beat = '0;
     write = '0;
     write.valid = 1'b1;
-    {write.ctx, write.layer} = MsgAddrW'(word);
+    write.ctx = word_ctx(word);
+    write.layer = word_layer(word);
     write.msg = random_word();
     model[word] = write.msg;
     flipped[word] = '0;
@@ -238,7 +266,8 @@ module kao_msg_tb;
     beat.valid = 1'b1;
     beat.kind = BeatLayer;
     beat.first = 1'b1;
-    {beat.ctx, beat.layer} = MsgAddrW'(word);
+    beat.ctx = word_ctx(word);
+    beat.layer = word_layer(word);
     @(negedge clk);
 
     // Undo the flip in the stored word
@@ -261,6 +290,9 @@ module kao_msg_tb;
     bad_reads = 0;
     reports = 0;
     tagged_reports = '{0, 0};
+    region_reads = 0;
+    reported_contexts = '0;
+    counted_blocks = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     beat = '0;
@@ -290,7 +322,8 @@ module kao_msg_tb;
     for (int unsigned word = 0; word < MsgDepth; word++) begin
       write = '0;
       write.valid = 1'b1;
-      {write.ctx, write.layer} = MsgAddrW'(word);
+      write.ctx = word_ctx(word);
+      write.layer = word_layer(word);
       write.msg = random_word();
       model[word] = write.msg;
       flipped[word] = '0;
@@ -306,6 +339,40 @@ module kao_msg_tb;
     report_due.delete();
     store_err_due.delete();
     store_err_tag_due.delete();
+
+    // Rewrite every layer of one context, then read every other context back
+    $display("checking the regions of %0d contexts", Contexts);
+    for (int unsigned writer = 0; writer < Contexts; writer++) begin
+      for (int unsigned layer = 0; layer < Layers; layer++) begin
+        beat = '0;
+        write = '0;
+        write.valid = 1'b1;
+        write.ctx = CtxW'(writer);
+        write.layer = LayerW'(layer);
+        write.msg = random_word();
+        @(negedge clk);
+        check_cycle(beat, write);
+      end
+      write = '0;
+      for (int unsigned reader = 0; reader < Contexts; reader++) begin
+        for (int unsigned layer = 0; layer < Layers; layer++) begin
+          if (reader == writer) continue;
+          beat = '0;
+          beat.valid = 1'b1;
+          beat.kind = BeatLayer;
+          beat.first = 1'b1;
+          beat.ctx = CtxW'(reader);
+          beat.layer = LayerW'(layer);
+          @(negedge clk);
+          check_cycle(beat, write);
+          region_reads++;
+        end
+      end
+    end
+    beat = '0;
+    @(negedge clk);
+    check_cycle(beat, write);
+    $display("%0d reads of other contexts after each context's writes", region_reads);
 
     $display("random reads and writes for %0d cycles, clean for the first %0d", Cycles,
              CleanCycles);
@@ -363,6 +430,9 @@ module kao_msg_tb;
     end else begin
       check(reports == 0, "report in a run without flips");
     end
+    $display("contexts reported %b, blocks counted %b", reported_contexts, counted_blocks);
+    check(counted_blocks == '1, "a block never had an access counted");
+    if (Flips) check(reported_contexts == '1, "a context never had a failing read reported");
     $display("checks %0d", checks);
     if (errors == 0) $display("PASS kao_msg_tb");
     else $display("FAIL kao_msg_tb: %0d errors", errors);

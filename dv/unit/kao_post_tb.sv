@@ -8,7 +8,7 @@ module kao_post_tb;
   localparam int unsigned LayersPerCtx = 4;
   localparam int unsigned Configs = 7;
   localparam int unsigned DirectedConfig = Configs - 1;
-  localparam int unsigned CycleLimit = 4000;
+  localparam int unsigned CycleLimit = 4000 * Blocks;
   localparam int unsigned Beta = 1;
   localparam int unsigned ReportLimit = 10;
 
@@ -51,7 +51,7 @@ module kao_post_tb;
   logic [BeatCountW-1:0] max_beats;
   beat_t beat;
   logic syn_rd;
-  logic syn_rd_ctx;
+  ctx_t syn_rd_ctx;
   logic [LayerW-1:0] syn_rd_layer;
   logic [Lanes-1:0] syn_rd_data;
   cmsg_word_t msg_rd_data;
@@ -65,8 +65,8 @@ module kao_post_tb;
   write_ev_t write_ev;
   logic [Contexts-1:0] drop;
   hard_beat_t hard_beat;
-  logic [4:0] sram_post;
-  logic [1:0] sram_msg;
+  logic [Blocks-1:0][4:0] sram_post;
+  logic [Blocks-1:0][1:0] sram_msg;
   ecc_report_t post_report;
   ecc_report_t msg_report;
   logic [Contexts-1:0] post_store_err;
@@ -172,6 +172,8 @@ module kao_post_tb;
   write_ev_t exp_write[int];
   hard_beat_t exp_hard[int];
   int exp_access[int];
+  logic [Blocks-1:0] counted_blocks;
+  logic [Contexts-1:0] reported_contexts;
   cnu_out_t cnu_at[int];
   logic [Contexts-1:0] drop_at[int];
 
@@ -296,13 +298,14 @@ module kao_post_tb;
   // Expect a failing read in a report cycle
   // The report counts every failing word and describes the lowest failing
   // bank, else the P_old word, else the R_old word.
-  function automatic void expect_fail(int cycle, store_e store, int bank, int address);
+  function automatic void expect_fail(int cycle, store_e store, int bank, int address, int ctx);
     ecc_report_t report;
     int rank;
     rank = (store == StorePost) ? bank : (store == StoreLinePost) ? Slots : Slots + 1;
     report = exp_report.exists(cycle) ? exp_report[cycle] : '0;
     if (!exp_report.exists(cycle) || rank < exp_rank[cycle]) begin
       report.store = store;
+      report.ctx = CtxFieldW'(ctx);
       report.addr = EccAddrW'(address);
       if (store == StorePost) report.addr[EccAddrW-1-:SlotW] = SlotW'(bank);
       exp_rank[cycle] = rank;
@@ -321,7 +324,7 @@ module kao_post_tb;
   // Expect the report of a bank read when the word holds a visible flip
   function automatic void bank_read(int cycle, int ctx, int slot, int col);
     if (bank_fails(bank_mask[ctx][slot][col])) begin
-      expect_fail(cycle + int'(BankReportStage), StorePost, slot, ctx * Cols + col);
+      expect_fail(cycle + int'(BankReportStage), StorePost, slot, ctx * Cols + col, ctx);
       expect_flag(cycle + int'(BankReportStage), ctx);
     end
   endfunction
@@ -379,7 +382,7 @@ module kao_post_tb;
       mask[LinePostDataW+$urandom_range(0, LinePostParityW-1)] = 1'b1;
     end
     pending_flips.push_back('{start + 3, FlipLinePost, 0, address, mask});
-    expect_fail(start + write_latency_cycles, StoreLinePost, 0, address);
+    expect_fail(start + write_latency_cycles, StoreLinePost, 0, address, ctx);
     if (dropped) dropped_line_flips++;
     else expect_flag(start + write_latency_cycles + 1, ctx);
     line_post_flips++;
@@ -387,14 +390,21 @@ module kao_post_tb;
       mask = '0;
       mask[LineMsgDataW+$urandom_range(0, LineMsgParityW-1)] = 1'b1;
       pending_flips.push_back('{start + 3, FlipLineMsg, 0, address, mask});
-      expect_fail(start + write_latency_cycles - 3, StoreLineMsg, 0, address);
+      expect_fail(start + write_latency_cycles - 3, StoreLineMsg, 0, address, ctx);
       line_msg_flips++;
     end
   endfunction
 
   // Count RAM enables of one stage, seen on sram_access_o a cycle later
-  function automatic void add_access(int cycle, int count);
-    exp_access[cycle+1] = (exp_access.exists(cycle + 1) ? exp_access[cycle+1] : 0) + count;
+  // Every access counts for the block of its beat's context, block c / 2.
+  function automatic int access_key(int cycle, int block);
+    return cycle * int'(Blocks) + block;
+  endfunction
+
+  function automatic void add_access(int ctx, int cycle, int count);
+    int key;
+    key = access_key(cycle + 1, ctx / 2);
+    exp_access[key] = (exp_access.exists(key) ? exp_access[key] : 0) + count;
   endfunction
 
   // Build one geometry and code
@@ -406,7 +416,11 @@ module kao_post_tb;
     if (config_index == DirectedConfig) max_beats = BeatCountW'(2);
     write_latency_cycles = int'(write_latency(max_beats));
     for (int ctx = 0; ctx < Contexts; ctx++) begin
-      if (ctx == 0) begin
+      // Give each basis its geometry, shared by the contexts of every block
+      if (ctx >= Bases) begin
+        size_m[ctx] = size_m[ctx%Bases];
+        size_l[ctx] = size_l[ctx%Bases];
+      end else if (ctx == 0) begin
         size_m[ctx] = (config_index % 2 == 0) ? 8 : 16;
         size_l[ctx] = 64 / size_m[ctx];
       end else if (config_index == DirectedConfig) begin
@@ -417,13 +431,15 @@ module kao_post_tb;
         size_l[ctx] = 1 + int'($urandom_range(0, 64 / size_m[ctx] - 1));
       end
       size_z[ctx] = size_l[ctx] * size_m[ctx];
-      geom[ctx]   = '0;
-      geom[ctx].z = ZW'(size_z[ctx]);
-      geom[ctx].l = ZW'(size_l[ctx]);
-      geom[ctx].m = ZW'(size_m[ctx]);
-      for (int lane = 0; lane < Lanes; lane++) begin
-        geom[ctx].lane_col[lane]  = LaneW'(lane % size_m[ctx]);
-        geom[ctx].lane_mask[lane] = lane < size_z[ctx];
+      if (ctx < Bases) begin
+        geom[ctx]   = '0;
+        geom[ctx].z = ZW'(size_z[ctx]);
+        geom[ctx].l = ZW'(size_l[ctx]);
+        geom[ctx].m = ZW'(size_m[ctx]);
+        for (int lane = 0; lane < Lanes; lane++) begin
+          geom[ctx].lane_col[lane]  = LaneW'(lane % size_m[ctx]);
+          geom[ctx].lane_mask[lane] = lane < size_z[ctx];
+        end
       end
 
       // Columns present in each bank, priors and strengths
@@ -459,7 +475,7 @@ module kao_post_tb;
         end
       end
       for (int layer = 0; layer < Layers; layer++) begin
-        syndrome[ctx][layer]   = {$urandom, $urandom} & geom[ctx].lane_mask;
+        syndrome[ctx][layer]   = {$urandom, $urandom} & geom[ctx%Bases].lane_mask;
         stored_msg[ctx][layer] = '0;
       end
       ctx_done[ctx] = -1;
@@ -504,17 +520,18 @@ module kao_post_tb;
             end
           end
         end
-        // Put one edge on bank 0, column 0 in every layer of both contexts
+        // Put one edge on bank 0, column 0 in every layer of every context
         // Context 0 climbs to the positive limit. Context 1 falls past the
         // negative one and has a zero syndrome on layer 0 in lanes 0 to 31.
+        // The contexts of further blocks use the same word of their own regions.
         if (config_index == DirectedConfig) begin
           def = '0;
           def.beats = BeatCountW'(1);
           def.slot[0][0].valid = 1'b1;
           if (ctx == 0) begin
-            syndrome[ctx][layer_number(index)] = (index == 0) ? geom[ctx].lane_mask : '0;
+            syndrome[ctx][layer_number(index)] = (index == 0) ? geom[ctx%Bases].lane_mask : '0;
           end else begin
-            syndrome[ctx][layer_number(index)] = geom[ctx].lane_mask;
+            syndrome[ctx][layer_number(index)] = geom[ctx%Bases].lane_mask;
             if (index == 0) begin
               syndrome[ctx][layer_number(index)][Lanes/2-1:0] = '0;
             end
@@ -574,7 +591,7 @@ module kao_post_tb;
     for (int b = 0; b < count; b++) begin
       beats[b] = '0;
       beats[b].valid = 1'b1;
-      beats[b].ctx = 1'(ctx);
+      beats[b].ctx = CtxW'(ctx);
       beats[b].kind = BeatLayer;
       beats[b].layer = layer;
       beats[b].beat = BeatW'(b);
@@ -668,14 +685,14 @@ module kao_post_tb;
       cnu.valid = 1'b1;
       cnu.first = b == 0;
       cnu.last = b == count - 1;
-      cnu.ctx = 1'(ctx);
+      cnu.ctx = CtxW'(ctx);
       cnu.layer = layer;
       cnu.beat = BeatW'(b);
-      cnu.lane_mask = geom[ctx].lane_mask;
+      cnu.lane_mask = geom[ctx%Bases].lane_mask;
       cnu.syndrome = syndrome[ctx][layer];
       parity = '0;
       parity.valid = 1'b1;
-      parity.ctx = 1'(ctx);
+      parity.ctx = CtxW'(ctx);
       parity.first = b == 0;
       parity.last = b == count - 1;
       parity.iter_tag = job.iter_tag;
@@ -741,7 +758,7 @@ module kao_post_tb;
     end
     cnu_at[last_cycle+StageQ+1+CnuLatency] = '{
         valid: 1'b1,
-        ctx: 1'(ctx),
+        ctx: CtxW'(ctx),
         layer: layer,
         msg: fresh
     };
@@ -768,7 +785,7 @@ module kao_post_tb;
       write_ev_t event_value;
       event_value = '0;
       event_value.valid = 1'b1;
-      event_value.ctx = 1'(ctx);
+      event_value.ctx = CtxW'(ctx);
       event_value.kind = BeatLayer;
       event_value.iter_tag = job.iter_tag;
       event_value.iter_last = job.iter_last && b == count - 1;
@@ -805,11 +822,11 @@ module kao_post_tb;
         if (def.slot[b][slot].valid) reads++;
         if (def.slot[b][slot].valid && !def.slot[b][slot].merge_next && !job.drop) writes++;
       end
-      add_access(start + b, reads);
-      add_access(start + b + StageInject, 2);
-      add_access(start + b + width - 6, 1);
-      add_access(start + b + width - 3, 1);
-      add_access(start + b + width, writes);
+      add_access(ctx, start + b, reads);
+      add_access(ctx, start + b + StageInject, 2);
+      add_access(ctx, start + b + width - 6, 1);
+      add_access(ctx, start + b + width - 3, 1);
+      add_access(ctx, start + b + width, writes);
     end
     if (job.drop) dropped_layers++;
     ctx_done[ctx] = last_cycle + width;
@@ -823,7 +840,7 @@ module kao_post_tb;
       write_ev_t  event_value;
       beats[col] = '0;
       beats[col].valid = 1'b1;
-      beats[col].ctx = 1'(ctx);
+      beats[col].ctx = CtxW'(ctx);
       beats[col].kind = job.kind;
       beats[col].first = col == 0;
       beats[col].last = col == Cols - 1;
@@ -834,7 +851,7 @@ module kao_post_tb;
       beats[col].col = ColW'(col);
       hard = '0;
       hard.valid = 1'b1;
-      hard.ctx = 1'(ctx);
+      hard.ctx = CtxW'(ctx);
       hard.kind = job.kind;
       hard.col = ColW'(col);
       hard.last = col == Cols - 1;
@@ -887,7 +904,7 @@ module kao_post_tb;
       end
       event_value = '0;
       event_value.valid = 1'b1;
-      event_value.ctx = 1'(ctx);
+      event_value.ctx = CtxW'(ctx);
       event_value.kind = job.kind;
       exp_write[start+col+write_latency_cycles] = event_value;
 
@@ -898,11 +915,11 @@ module kao_post_tb;
         for (int slot = 0; slot < Slots; slot++) begin
           if (exists[ctx][slot][col]) slots++;
         end
-        if (job.kind != BeatInject || job.restart) add_access(start + col, slots);
+        if (job.kind != BeatInject || job.restart) add_access(ctx, start + col, slots);
         if (job.kind == BeatInject) begin
-          add_access(start + col + StageInject, 1);
-          add_access(start + col + write_latency_cycles - 3, 1);
-          add_access(start + col + write_latency_cycles, slots);
+          add_access(ctx, start + col + StageInject, 1);
+          add_access(ctx, start + col + write_latency_cycles - 3, 1);
+          add_access(ctx, start + col + write_latency_cycles, slots);
         end
       end
     end
@@ -959,22 +976,31 @@ module kao_post_tb;
       if (msg_report !== '0 || msg_store_err !== '0 || msg_store_err_tag !== 1'b0) begin
         fail("report of the message store", cycle);
       end
-      if (post_report != '0) report_cycles++;
+      if (post_report != '0) begin
+        report_cycles++;
+        reported_contexts[post_report.ctx] = 1'b1;
+      end
       if (post_report.uncorrectable > 1) multi_reports++;
       flagged_contexts |= post_store_err;
       exp_report.delete(cycle);
       exp_store_err.delete(cycle);
       exp_rank.delete(cycle);
     end
-    begin
+    for (int block = 0; block < int'(Blocks); block++) begin
       int expected;
-      expected = exp_access.exists(cycle) ? exp_access[cycle] : 0;
+      int key;
+      key = access_key(cycle, block);
+      expected = exp_access.exists(key) ? exp_access[key] : 0;
       checks++;
-      if (expected != 0) access_checks++;
-      if (int'(sram_post) != expected) begin
-        fail($sformatf("sram_access_o %0d, expected %0d", sram_post, expected), cycle);
+      if (expected != 0) begin
+        access_checks++;
+        counted_blocks[block] = 1'b1;
       end
-      exp_access.delete(cycle);
+      if (int'(sram_post[block]) != expected) begin
+        fail($sformatf("sram_access_o of block %0d is %0d, expected %0d", block, sram_post[block],
+                       expected), cycle);
+      end
+      exp_access.delete(key);
     end
   endtask
 
@@ -1032,7 +1058,7 @@ module kao_post_tb;
         job.zero_msg = iteration == 0;
         job.iter_last = index == LayersPerCtx - 1;
         job.iter_tag = iteration[0];
-        job.drop = ctx == 1 && iteration == 2;
+        job.drop = ctx % 4 == 1 && iteration == 2;
         job.hand_check = directed && ctx == 0 && iteration == 1 && index == 0;
         jobs.push_back(job);
       end
@@ -1120,6 +1146,7 @@ module kao_post_tb;
     int cycle;
     int prefer;
     int idle_run;
+    int jobs_left;
 
     setup(config_index);
     for (int ctx = 0; ctx < Contexts; ctx++) begin
@@ -1205,7 +1232,9 @@ module kao_post_tb;
       @(posedge clk);
       cycle = next;
 
-      if (jobs[0].size() == 0 && jobs[1].size() == 0 && pending.size() == 0) begin
+      jobs_left = 0;
+      for (int ctx = 0; ctx < Contexts; ctx++) jobs_left += jobs[ctx].size();
+      if (pending.size() == 0 && jobs_left == 0) begin
         idle_run++;
         if (idle_run > write_latency_cycles + 4) break;
       end
@@ -1242,6 +1271,8 @@ module kao_post_tb;
     report_cycles = 0;
     multi_reports = 0;
     flagged_contexts = '0;
+    counted_blocks = '0;
+    reported_contexts = '0;
     now_cycle = 0;
     peek_addr = '0;
     rst_n = 1'b0;
@@ -1277,13 +1308,16 @@ module kao_post_tb;
              StorePost], failing_reads[StoreLinePost], failing_reads[StoreLineMsg]);
     $display("kao_post_tb: %0d report cycles, %0d with several words, contexts flagged %b",
              report_cycles, multi_reports, flagged_contexts);
+    $display("kao_post_tb: contexts in reports %b, blocks with accesses counted %b",
+             reported_contexts, counted_blocks);
     if (checks == 0 || access_checks == 0 || merges == 0 || dropped_layers == 0 ||
         fifo_peak < MaxBeats - 1 ||
         q_clips == 0 || low_clips == 0 || fallback_sign_changes == 0 ||
         prior1_lanes == 0 || ignored_cond_lanes == 0 ||
         failing_reads[StorePost] == 0 || failing_reads[StoreLinePost] == 0 ||
         failing_reads[StoreLineMsg] == 0 || data_flips == 0 || silent_flips == 0 ||
-        multi_reports == 0 || flagged_contexts != '1 || dropped_line_flips == 0) begin
+        multi_reports == 0 || flagged_contexts != '1 || dropped_line_flips == 0 ||
+        reported_contexts != '1 || counted_blocks != '1) begin
       $display("FAIL kao_post_tb: a scenario was not exercised");
       $fatal(1);
     end
@@ -1297,7 +1331,7 @@ module kao_post_tb;
 
   // Watchdog, about twenty times the normal run
   initial begin
-    longint unsigned limit_ns = 600;
+    longint unsigned limit_ns = 600 * Blocks;
     void'($value$plusargs("watchdog_ns=%d", limit_ns));
     repeat (limit_ns) #1ns;
     $display("FAIL kao_post_tb: watchdog after %0d ns", limit_ns);
