@@ -68,6 +68,25 @@ module kao_cov_post
   `KAO_COVER(ColumnMerge, beat_i.valid && beat_i.kind == BeatLayer && |merge_slot)
   `KAO_COVER(QSaturated, saturated)
 
+  // Cover beats of two blocks issued back to back
+  if (Blocks > 1) begin : g_blocks
+    logic previous_valid_q;
+    block_t previous_block_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        previous_valid_q <= 1'b0;
+        previous_block_q <= '0;
+      end else begin
+        previous_valid_q <= beat_i.valid;
+        previous_block_q <= ctx_block(beat_i.ctx);
+      end
+    end
+
+    `KAO_COVER(BlocksInterleaved,
+               beat_i.valid && previous_valid_q && ctx_block(beat_i.ctx) != previous_block_q)
+  end
+
 endmodule
 
 bind kao_post_fwd kao_cov_post u_cov (
