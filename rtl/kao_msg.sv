@@ -39,9 +39,9 @@ module kao_msg
   assign first_beat = beat_i.valid && beat_i.kind == BeatLayer && beat_i.first;
 
   // Skip the read in the first iteration of a leg, the word is zero anyway
-  // The words of context c start at c * Layers, and Layers is a power of two,
-  // so both addresses are plain concatenations.
   assign read_en    = first_beat && !beat_i.zero_msg;
+
+  // Place context c at c * Layers, a concatenation because Layers is a power of two
   assign read_addr  = {beat_i.ctx, beat_i.layer};
   assign write_addr = {wr_i.ctx, wr_i.layer};
 
@@ -112,13 +112,12 @@ module kao_msg
   end
 
   // Report the failing word, its address is {ctx, layer}
-  ctx_t fail_ctx;
-
-  assign fail_ctx = fail_addr_q[MsgAddrW-1-:CtxW];
-
   // The iteration tag goes with the flag, so that kao_sched can drop the flag of a
   // read made by the iteration issued ahead of a converged verdict.
+  ctx_t fail_ctx;
+
   assign failed = |fail_q;
+  assign fail_ctx = fail_addr_q[MsgAddrW-1-:CtxW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -670,6 +670,7 @@ module kao_post
       {bank_read, bank_write, line_p_read_q, line_p_write_q, line_r_read_q, line_r_write_q}
   ));
 
+  // Sum the block counts
   always_comb begin
     access_total = '0;
     for (int unsigned block = 0; block < Blocks; block++) begin
