@@ -109,7 +109,9 @@ post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_p
 post_FLAGS := --unroll-count 4
 
 sched_TOP := kao_sched_tb
-sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_steer.sv rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched.sv dv/unit/kao_sched_tb.sv
+SCHED_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_pkg.sv rtl/kao_sched_arb.sv rtl/kao_sched_steer.sv \
+                 rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched_ctx.sv rtl/kao_sched.sv
+sched_SOURCES := $(SCHED_SOURCES) dv/unit/kao_sched_tb.sv
 sched_FLAGS :=
 
 relay_TOP := kao_relay_tb

@@ -12,7 +12,7 @@ module kao_sched_board
 
     // Granted beat, in stage 0 in the next cycle
     input logic               issue_i,
-    input logic               issue_ctx_i,
+    input ctx_t               issue_ctx_i,
     input logic [WinCols-1:0] issue_cols_i,
 
     // Columns of the next candidate layer per context, checked in the next cycle
@@ -21,7 +21,7 @@ module kao_sched_board
 
     // Verdicts and the issued beat, for the checks
     input logic  verdict_valid_i,
-    input logic  verdict_ctx_i,
+    input ctx_t  verdict_ctx_i,
     input logic  verdict_converged_i,
     input beat_t beat_i
 );
@@ -30,7 +30,7 @@ module kao_sched_board
 
   typedef struct packed {
     logic valid;
-    logic ctx;
+    ctx_t ctx;
     logic [WinCols-1:0] cols;
   } history_t;
 
@@ -65,7 +65,7 @@ module kao_sched_board
       stage0_q <= stage0_d;
       for (int unsigned c = 0; c < Contexts; c++) begin
         for (int unsigned col = 0; col < WinCols; col++) begin
-          if (stage0_q.valid && stage0_q.ctx == c[0] && stage0_q.cols[col]) begin
+          if (stage0_q.valid && stage0_q.ctx == ctx_t'(c) && stage0_q.cols[col]) begin
             remain_q[c][col] <= remain_load;
           end else if (remain_q[c][col] != '0) begin
             remain_q[c][col] <= remain_q[c][col] - 1'b1;
@@ -82,7 +82,7 @@ module kao_sched_board
       for (int unsigned col = 0; col < WinCols; col++) begin
         busy_cols[col] = remain_q[c][col] != '0;
       end
-      if (stage0_q.valid && stage0_q.ctx == c[0]) begin
+      if (stage0_q.valid && stage0_q.ctx == ctx_t'(c)) begin
         busy_cols = busy_cols | stage0_q.cols;
       end
       conflict_o[c] = |(cand_cols_q[c] & busy_cols);
@@ -139,9 +139,9 @@ module kao_sched_board
       end
     end
     for (int unsigned c = 0; c < Contexts; c++) begin
-      converged_now[c] = verdict_valid_i && verdict_ctx_i == c[0] && verdict_converged_i;
+      converged_now[c] = verdict_valid_i && verdict_ctx_i == ctx_t'(c) && verdict_converged_i;
       dropping[c] = (dropping_q[c] || converged_now[c]) &&
-          !(beat_i.valid && beat_i.ctx == c[0] && beat_i.kind == BeatInject);
+          !(beat_i.valid && beat_i.ctx == ctx_t'(c) && beat_i.kind == BeatInject);
       hazard[c] = 1'b0;
       for (int unsigned col = 0; col < WinCols; col++) begin
         // Skip columns written by an earlier beat of the same layer, because the merge covers them

@@ -6,19 +6,19 @@ module kao_sched_corr
   import kao_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,
-    input logic run_i,
+    input logic              rst_ni,
+    input logic [Blocks-1:0] run_i,
 
-    // Windows of both contexts
+    // Windows of every context
     input window_t [Contexts-1:0] window_i,
     input logic    [Contexts-1:0] deliver_i,
     input logic    [Contexts-1:0] token_i,
     input logic    [Contexts-1:0] commit_i,
 
-    // End of stream of both bases
-    input logic [Bases-1:0]             last_valid_i,
-    input logic [Bases-1:0]             last_empty_i,
-    input logic [Bases-1:0][RoundW-1:0] last_round_i,
+    // End of stream of every context
+    input logic [Contexts-1:0]             last_valid_i,
+    input logic [Contexts-1:0]             last_empty_i,
+    input logic [Contexts-1:0][RoundW-1:0] last_round_i,
 
     // Partner state seen by each context
     output logic [Contexts-1:0] partner_exists_o,
@@ -63,10 +63,10 @@ module kao_sched_corr
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      logic other;
+      int unsigned other;
       logic [WindowW-1:0] last_window;
       logic [WindowW-1:0] ahead;
-      other = !c[0];
+      other = c ^ 1;
       last_window = last_round_i[other][RoundW-1:2];
       ahead = last_window - window_i[c].index;
 
@@ -102,9 +102,9 @@ module kao_sched_corr
     slot_d = slot_q;
     committed_d = committed_q;
     for (int unsigned c = 0; c < Contexts; c++) begin
-      logic other;
+      int unsigned other;
       logic gone;
-      other = !c[0];
+      other = c ^ 1;
       gone  = commit_i[c] && window_i[c].index == window_i[other].index;
       if (commit_i[c]) begin
         committed_d[c].valid = 1'b1;
@@ -121,9 +121,12 @@ module kao_sched_corr
         slot_d[c].index = window_i[other].index;
       end
     end
-    if (run_i) begin
-      slot_d = '0;
-      committed_d = '0;
+    // Clear the exchange of a block at its RUN
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      if (run_i[c/Bases]) begin
+        slot_d[c] = '0;
+        committed_d[c] = '0;
+      end
     end
   end
 
@@ -162,7 +165,7 @@ module kao_sched_corr
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       req_d[c] = deliver_i[c] && partner_exists[c] && !partner_done[c] &&
-          !slot_d[!c[0]].valid && !run_i;
+          !slot_d[c^1].valid && !run_i[c/Bases];
     end
   end
 
@@ -194,7 +197,7 @@ module kao_sched_corr
   for (genvar c = 0; c < Contexts; c++) begin : g_checks
     // Check the handshake and that a held store is never written
     `KAO_ASSERT(DoneWithReq, xchg_done_i[c] |-> xchg_req_o[c])
-    `KAO_ASSERT_NEVER(ReqIntoHeldSlot, xchg_req_o[c] && slot_q[!c].valid)
+    `KAO_ASSERT_NEVER(ReqIntoHeldSlot, xchg_req_o[c] && slot_q[c^1].valid)
     `KAO_ASSERT(ReqStable,
                 xchg_req_o[c] && $past(
                     xchg_req_o[c]
@@ -211,7 +214,7 @@ module kao_sched_corr
     DoneWithReqFormal :
     assert property (@(posedge clk_i) !rst_ni || !xchg_done_i[c] || xchg_req_o[c]);
     ReqIntoHeldSlotFormal :
-    assert property (@(posedge clk_i) !rst_ni || !(xchg_req_o[c] && slot_q[!c].valid));
+    assert property (@(posedge clk_i) !rst_ni || !(xchg_req_o[c] && slot_q[c^1].valid));
   end
 `endif
 

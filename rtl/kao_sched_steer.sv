@@ -18,7 +18,7 @@ module kao_sched_steer
     input window_t [Contexts-1:0] window_i,
 
     // Beats to steer
-    input  logic  [Units-1:0]                unit_ctx_i,
+    input  ctx_t  [Units-1:0]                unit_ctx_i,
     input  logic  [Units-1:0]                unit_layer_i,
     input  logic  [Units-1:0]                unit_inject_i,
     input  logic  [Units-1:0][     RowW-1:0] unit_row_i,
@@ -235,7 +235,8 @@ module kao_sched_steer
 
   // Steer each beat
   for (genvar u = 0; u < Units; u++) begin : g_unit
-    logic ctx;
+    ctx_t ctx;
+    basis_e basis;
     logic [BeatW-1:0] beat;
     logic [ColW-1:0] col;
     logic has_last;
@@ -246,12 +247,13 @@ module kao_sched_steer
     slot_t [Slots-1:0] pass_slots;
 
     assign ctx = unit_ctx_i[u];
+    assign basis = ctx_basis(ctx);
     assign beat = BeatW'(unit_beat_i[u]);
     assign col = unit_beat_i[u];
     assign has_last = window_i[ctx].has_last_round;
     assign last_round = window_i[ctx].last_round;
     assign rounds = window_i[ctx].rounds;
-    assign final_mask = geom_i[ctx].final_col_mask;
+    assign final_mask = geom_i[basis].final_col_mask;
 
     // Rotate the base slots by the round and mask entries outside the window
     always_comb begin
@@ -260,7 +262,7 @@ module kao_sched_steer
       entry = '0;
       q = '0;
       for (int unsigned s = 0; s < Slots; s++) begin
-        entry = table_i[ctx][unit_row_i[u]][beat][SlotW'(s)-unit_round_i[u]];
+        entry = table_i[basis][unit_row_i[u]][beat][SlotW'(s)-unit_round_i[u]];
         q = unit_round_i[u] - WinRoundW'(entry.offset);
         layer_slots[s].valid = entry.valid && !(entry.offset && unit_round_i[u] == '0) &&
             !(has_last && q == last_round && !final_mask[entry.col]);
@@ -277,7 +279,7 @@ module kao_sched_steer
       logic [WinRoundW-1:0] q;
       q = '0;
       for (int unsigned s = 0; s < Slots; s++) begin
-        q = SlotW'(s) - geom_i[ctx].col_bank[col];
+        q = SlotW'(s) - geom_i[basis].col_bank[col];
         pass_slots[s] = '0;
         pass_slots[s].valid = {1'b0, q} < rounds &&
             !(has_last && q == last_round && !final_mask[col]);
@@ -291,8 +293,8 @@ module kao_sched_steer
       if (unit_layer_i[u]) begin
         unit_slots_o[u] = layer_slots;
         unit_cols_o[u] = round_cols(
-          beat_same_q[ctx][unit_row_i[u]][beat],
-          beat_prev_q[ctx][unit_row_i[u]][beat],
+          beat_same_q[basis][unit_row_i[u]][beat],
+          beat_prev_q[basis][unit_row_i[u]][beat],
           unit_round_i[u],
           has_last,
           last_round,
@@ -310,14 +312,14 @@ module kao_sched_steer
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < 2; k++) begin
         layer_cols_o[c][k] = round_cols(
-          row_same_q[c][step_i[c][k][LayerW-1]],
-          row_prev_q[c][step_i[c][k][LayerW-1]],
+          row_same_q[c%Bases][step_i[c][k][LayerW-1]],
+          row_prev_q[c%Bases][step_i[c][k][LayerW-1]],
           step_round(
             step_i[c][k][WinRoundW-1:0]
           ),
           window_i[c].has_last_round,
           window_i[c].last_round,
-          geom_i[c].final_col_mask
+          geom_i[c%Bases].final_col_mask
         );
       end
     end
