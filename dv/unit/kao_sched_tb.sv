@@ -12,12 +12,12 @@ module kao_sched_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic run = 1'b0;
+  logic [Blocks-1:0] run = '0;
 
   params_t params;
   geom_t [Bases-1:0] geom;
   base_table_t [Bases-1:0] base_table;
-  logic watermark_hit;
+  logic [Blocks-1:0] watermark_hit;
   logic [Contexts-1:0] deadline_hit;
   logic [Contexts-1:0] win_valid;
   window_t [Contexts-1:0] win;
@@ -29,11 +29,11 @@ module kao_sched_tb;
   logic [Contexts-1:0] win_start;
   logic [Contexts-1:0] win_skip;
   logic verdict_valid;
-  logic verdict_ctx;
+  ctx_t verdict_ctx;
   logic verdict_converged;
   logic [ScoreW-1:0] verdict_score;
   logic solve_done;
-  logic solve_done_ctx;
+  ctx_t solve_done_ctx;
   logic [Contexts-1:0] store_err;
   logic [Contexts-1:0] msg_store_err;
   logic msg_store_err_tag;
@@ -41,23 +41,24 @@ module kao_sched_tb;
   logic result_valid;
   win_result_t result;
   logic result_ready;
-  logic debug;
+  logic [Blocks-1:0] debug;
   logic [Contexts-1:0] record_free;
   logic engine_busy;
   logic table_update;
   logic tables_settled;
   logic solve_corr;
-  logic [Bases-1:0] last_valid;
-  logic [Bases-1:0] last_empty;
-  logic [Bases-1:0][RoundW-1:0] last_round;
+  logic [Contexts-1:0] last_valid;
+  logic [Contexts-1:0] last_empty;
+  logic [Contexts-1:0][RoundW-1:0] last_round;
   logic [Contexts-1:0] xchg_req;
   logic [Contexts-1:0] xchg_token;
   logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
   logic [Contexts-1:0] xchg_done;
   logic [Contexts-1:0] xchg_copy;
   logic [Contexts-1:0] cond_held;
-  logic corr_leg;
-  logic corr_win;
+  logic [Blocks-1:0] corr_leg;
+  logic [Blocks-1:0] corr_win;
+  logic [Blocks-1:0] issue_block;
 
   kao_sched u_dut (
       .clk_i              (clk),
@@ -80,6 +81,7 @@ module kao_sched_tb;
       .beat_msg_o         (beat_msg),
       .win_start_o        (win_start),
       .win_skip_o         (win_skip),
+      .issue_block_o      (issue_block),
       .verdict_valid_i    (verdict_valid),
       .verdict_ctx_i      (verdict_ctx),
       .verdict_converged_i(verdict_converged),
@@ -221,8 +223,9 @@ module kao_sched_tb;
         bit no_detectors;
         round = RoundOrder[k];
         no_detectors = window.first_window && round == 0 &&
-            (ctx != int'(params.mem_basis) || !geom[ctx].first_row_mask[row]);
-        if (round < int'(window.rounds) && geom[ctx].row_beats[row] != 0 && !no_detectors) begin
+            (ctx % Bases != int'(params.mem_basis) || !geom[ctx%Bases].first_row_mask[row]);
+        if (round < int'(window.rounds) && geom[ctx%Bases].row_beats[row] != 0 &&
+            !no_detectors) begin
           expected_layers[ctx].push_back(row * 8 + round);
         end
       end
@@ -238,11 +241,11 @@ module kao_sched_tb;
       entry_t entry;
       int q;
       int s;
-      entry = base_table[ctx][row][beat_index][p];
+      entry = base_table[ctx%Bases][row][beat_index][p];
       q = round - int'(entry.offset);
       s = (p + round) % Slots;
       if (entry.valid && q >= 0 && !(window.has_last_round && q == int'(window.last_round) &&
-                                      !geom[ctx].final_col_mask[entry.col])) begin
+                                      !geom[ctx%Bases].final_col_mask[entry.col])) begin
         slots[s].valid = 1'b1;
         slots[s].round = WinRoundW'(q);
         slots[s].col = entry.col;
@@ -259,9 +262,9 @@ module kao_sched_tb;
     slots = '0;
     for (int s = 0; s < Slots; s++) begin
       int q;
-      q = (s - bank_of(ctx, col) + Slots) % Slots;
+      q = (s - bank_of(ctx % Bases, col) + Slots) % Slots;
       if (q < int'(window.rounds) && !(window.has_last_round && q == int'(window.last_round) &&
-                                       !geom[ctx].final_col_mask[col])) begin
+                                       !geom[ctx%Bases].final_col_mask[col])) begin
         slots[s].valid = 1'b1;
         slots[s].round = WinRoundW'(q);
         slots[s].col   = ColW'(col);
@@ -307,7 +310,7 @@ module kao_sched_tb;
   longint last_write[Contexts][WinRounds][Cols];
   longint last_issue[Contexts];
   longint deadline_from[Contexts];
-  longint watermark_from;
+  longint watermark_from[Blocks];
   int beats_seen;
   int stalls_seen;
   int verdict_leg;
@@ -426,10 +429,10 @@ module kao_sched_tb;
         xchg_ready[c] <= xchg_req[c] && !xchg_done[c] && xchg_delay[c] >= 0 &&
             xchg_age[c] >= xchg_delay[c];
       end
-      if (corr_leg) begin
+      if (|corr_leg) begin
         corr_leg_pulses++;
       end
-      if (corr_win) begin
+      if (|corr_win) begin
         corr_win_pulses++;
       end
     end
@@ -505,8 +508,8 @@ module kao_sched_tb;
         if (iteration_seen[ctx] > 0 && deadline_from[ctx] >= 0 && cycle > deadline_from[ctx]) begin
           fail($sformatf("ctx %0d iteration started after the deadline", ctx));
         end
-        if (iteration_seen[ctx] > 0 && leg_seen[ctx] > 1 && watermark_from >= 0 &&
-            cycle > watermark_from) begin
+        if (iteration_seen[ctx] > 0 && leg_seen[ctx] > 1 && watermark_from[ctx/Bases] >= 0 &&
+            cycle > watermark_from[ctx/Bases]) begin
           fail($sformatf("ctx %0d restart iteration started above the watermark", ctx));
         end
         if (iteration_seen[ctx] >= 2 && iteration_seen[ctx] - verdicts_sent[ctx] == 1 &&
@@ -521,7 +524,7 @@ module kao_sched_tb;
       end
 
       // Every column of every beat of the layer must have landed
-      for (int b = 0; b < int'(geom[ctx].row_beats[row]); b++) begin
+      for (int b = 0; b < int'(geom[ctx%Bases].row_beats[row]); b++) begin
         slot_t [Slots-1:0] slots;
         slots = layer_slots(ctx, window, row, round, b);
         for (int s = 0; s < Slots; s++) begin
@@ -573,7 +576,7 @@ module kao_sched_tb;
       if (!report.abandoned) msg_expect_flag[ctx] = 1'b1;
     end
 
-    check(beat.last == (int'(beat.beat) == int'(geom[ctx].row_beats[row]) - 1), "last flag");
+    check(beat.last == (int'(beat.beat) == int'(geom[ctx%Bases].row_beats[row]) - 1), "last flag");
     check(beat.zero_msg == (iteration_seen[ctx] == 1), "zero_msg flag");
     check(beat.iter_tag == ((iteration_seen[ctx] - 1) % 2 == 1), "iter_tag flag");
     check(slots_match(beat.slot, layer_slots(ctx, window, row, round, int'(beat.beat))), $sformatf(
@@ -607,14 +610,14 @@ module kao_sched_tb;
     bit first_cols[Cols];
     int row;
     int order[$];
-    row = geom[ctx].row_beats[0] != 0 ? 0 : 1;
+    row = geom[ctx%Bases].row_beats[0] != 0 ? 0 : 1;
     for (int j = 0; j < Cols; j++) begin
       first_cols[j] = 1'b0;
     end
-    for (int b = 0; b < int'(geom[ctx].row_beats[row]); b++) begin
+    for (int b = 0; b < int'(geom[ctx%Bases].row_beats[row]); b++) begin
       for (int p = 0; p < Slots; p++) begin
-        if (base_table[ctx][row][b][p].valid && !base_table[ctx][row][b][p].offset) begin
-          first_cols[base_table[ctx][row][b][p].col] = 1'b1;
+        if (base_table[ctx%Bases][row][b][p].valid && !base_table[ctx%Bases][row][b][p].offset) begin
+          first_cols[base_table[ctx%Bases][row][b][p].col] = 1'b1;
         end
       end
     end
@@ -674,7 +677,7 @@ module kao_sched_tb;
         if (deadline_from[ctx] >= 0 && cycle > deadline_from[ctx] + 2) begin
           fail($sformatf("ctx %0d phase 2 started after the deadline", ctx));
         end
-        if (watermark_from >= 0 && cycle > watermark_from + 2) begin
+        if (watermark_from[ctx/Bases] >= 0 && cycle > watermark_from[ctx/Bases] + 2) begin
           fail($sformatf("ctx %0d phase 2 started above the watermark", ctx));
         end
       end else if (beat.kind == BeatInject) begin
@@ -833,7 +836,7 @@ module kao_sched_tb;
         if (!drop[verdict.ctx] && !(verdict_valid && verdict_converged &&
                                     int'(verdict_ctx) == verdict.ctx)) begin
           verdict_valid <= 1'b1;
-          verdict_ctx <= verdict.ctx[0];
+          verdict_ctx <= ctx_t'(verdict.ctx);
           verdict_converged <= verdict.iteration == converge_at[verdict.ctx][verdict.leg];
           if (verdict.iteration == converge_at[verdict.ctx][verdict.leg]) begin
             verdict_score <= '0;
@@ -875,7 +878,7 @@ module kao_sched_tb;
       if (solve_queue.size() > 0 && solve_queue[0] <= longint'(cycle) + 1) begin
         void'(solve_queue.pop_front());
         solve_done <= 1'b1;
-        solve_done_ctx <= solve_ctx_queue.pop_front() != 0;
+        solve_done_ctx <= ctx_t'(solve_ctx_queue.pop_front());
         solve_corr <= solve_corr_queue.pop_front();
       end
 
@@ -1109,8 +1112,8 @@ module kao_sched_tb;
       deadline_from[ctx] = longint'(cycle);
     end
     if (watermark) begin
-      watermark_hit  = 1'b1;
-      watermark_from = longint'(cycle);
+      watermark_hit[0]  = 1'b1;
+      watermark_from[0] = longint'(cycle);
     end
   endtask
 
@@ -1153,8 +1156,8 @@ module kao_sched_tb;
     // Drop the cuts before the next window
     deadline_hit[ctx]  = 1'b0;
     deadline_from[ctx] = -1;
-    watermark_hit      = 1'b0;
-    watermark_from     = -1;
+    watermark_hit      = '0;
+    watermark_from[0] = -1;
     @(negedge clk);
   endtask
 
@@ -1170,12 +1173,14 @@ module kao_sched_tb;
     msg_fail_ctx = ctx;
     msg_fail_leg = leg;
     msg_fail_iteration = iteration;
-    msg_expect_flag = '{1'b0, 1'b0};
+    foreach (msg_expect_flag[c]) begin
+      msg_expect_flag[c] = 1'b0;
+    end
     fork
       offer(0, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
       offer(1, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
     join
-    for (int c = 0; c < Contexts; c++) begin
+    for (int c = 0; c < Bases; c++) begin
       wait_result(c, window_result);
       $display("ctx %0d with a failing read of ctx %0d in leg %0d iteration %0d: flag expected %b",
                c, ctx, leg, iteration, msg_expect_flag[c]);
@@ -1203,7 +1208,7 @@ module kao_sched_tb;
     idle_cycles = 0;
     unit_open = 1'b0;
     build_config();
-    watermark_hit = 1'b0;
+    watermark_hit = '0;
     deadline_hit = '0;
     win_valid = '0;
     win = '0;
@@ -1228,9 +1233,11 @@ module kao_sched_tb;
     msg_abandoned_before = 0;
     msg_abandoned_after = 0;
     result_ready = 1'b1;
-    debug = 1'b0;
+    debug = '0;
     record_free = '1;
-    watermark_from = -1;
+    for (int b = 0; b < Blocks; b++) begin
+      watermark_from[b] = -1;
+    end
     for (int c = 0; c < Contexts; c++) begin
       drop[c] = 1'b0;
       dropping[c] = 1'b0;
@@ -1336,16 +1343,16 @@ module kao_sched_tb;
       begin
         wait (leg_seen[0] == 2 && iteration_seen[0] == 1);
         @(negedge clk);
-        watermark_hit  = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0]  = 1'b1;
+        watermark_from[0] = longint'(cycle);
       end
     join
     wait_result(0, result_x);
     check_result(0, result_x, observed_iterations(0), 2, 1'b0, 1'b0, 1'b1, 1'b0);
     check(leg_iterations[0][1] >= 1 && leg_iterations[0][1] <= 2,
           "watermark cut leaves one or two restart iterations");
-    watermark_hit  = 1'b0;
-    watermark_from = -1;
+    watermark_hit  = '0;
+    watermark_from[0] = -1;
 
     // Watermark during leg 0 lets the leg finish but starts no restart leg
     $display("test 4b: watermark during leg 0");
@@ -1355,14 +1362,14 @@ module kao_sched_tb;
       begin
         wait (leg_seen[0] == 1 && iteration_seen[0] == 1);
         @(negedge clk);
-        watermark_hit  = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0]  = 1'b1;
+        watermark_from[0] = longint'(cycle);
       end
     join
     wait_result(0, result_x);
     check_result(0, result_x, 2, 1, 1'b0, 1'b0, 1'b1, 1'b0);
-    watermark_hit  = 1'b0;
-    watermark_from = -1;
+    watermark_hit  = '0;
+    watermark_from[0] = -1;
 
     // A leg that converges in the iteration issued ahead of its verdict
     $display("test 5: convergence at the cap with a full leg limit");
@@ -1550,7 +1557,7 @@ module kao_sched_tb;
     // Hold back X while its record drains, and sample DEBUG when each window ends
     $display("test 10: record hold-back and the DEBUG sample at the window end");
     record_free[0] = 1'b0;
-    debug = 1'b1;
+    debug[0] = 1'b1;
     fork
       offer(0, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
       offer(1, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
@@ -1559,21 +1566,21 @@ module kao_sched_tb;
     check_result(1, result_z, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
     check(result_z.debug, "Z result without the DEBUG it ended under");
     repeat (30) @(negedge clk);
-    check(results[0].size() == 0 && !(result_valid && !result.ctx),
+    check(results[0].size() == 0 && !(result_valid && result.ctx == '0),
           "X result presented while its record was busy");
-    debug = 1'b0;
+    debug = '0;
     @(negedge clk);
     record_free[0] = 1'b1;
     wait_result(0, result_x);
     check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
     check(result_x.debug, "X result took the DEBUG written while it waited for its record");
     result_ready = 1'b0;
-    debug = 1'b1;
+    debug[0] = 1'b1;
     offer(1, make_window(16, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
     while (!result_valid) begin
       @(negedge clk);
     end
-    debug = 1'b0;
+    debug = '0;
     repeat (10) @(negedge clk);
     result_ready = 1'b1;
     wait_result(1, result_z);
@@ -1664,9 +1671,9 @@ module kao_sched_tb;
     check(xchg_requests[0] == 0 && xchg_requests[1] == 0 && corr_leg_pulses == 0,
           "exchange activity with the mode clear");
     @(negedge clk);
-    run = 1'b1;
+    run[0] = 1'b1;
     @(negedge clk);
-    run = 1'b0;
+    run = '0;
     params.corr_mode = 1'b1;
     params.corr_cap = CapW'(4);
     params.leg_limit = LegW'(1);
@@ -1782,12 +1789,12 @@ module kao_sched_tb;
       begin
         wait (xchg_copies[0] == 2);
         repeat (3) @(negedge clk);
-        watermark_hit  = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0]  = 1'b1;
+        watermark_from[0] = longint'(cycle);
         wait (results[0].size() != 0);
         @(negedge clk);
-        watermark_hit  = 1'b0;
-        watermark_from = -1;
+        watermark_hit  = '0;
+        watermark_from[0] = -1;
       end
     join
     wait_result(0, result_x);
@@ -1865,14 +1872,14 @@ module kao_sched_tb;
         repeat (2) @(negedge clk);
         deadline_hit[0] = 1'b1;
         deadline_from[0] = longint'(cycle);
-        watermark_hit = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0] = 1'b1;
+        watermark_from[0] = longint'(cycle);
         wait (results[0].size() != 0);
         @(negedge clk);
         deadline_hit[0] = 1'b0;
         deadline_from[0] = -1;
-        watermark_hit = 1'b0;
-        watermark_from = -1;
+        watermark_hit = '0;
+        watermark_from[0] = -1;
       end
     join
     wait_result(0, result_x);
@@ -1892,12 +1899,12 @@ module kao_sched_tb;
       begin
         wait (corr_legs_seen[0] == 1 && iteration_seen[0] == 2);
         @(negedge clk);
-        watermark_hit = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0] = 1'b1;
+        watermark_from[0] = longint'(cycle);
         wait (results[0].size() != 0);
         @(negedge clk);
-        watermark_hit = 1'b0;
-        watermark_from = -1;
+        watermark_hit = '0;
+        watermark_from[0] = -1;
       end
     join
     wait_result(0, result_x);
@@ -1949,7 +1956,7 @@ module kao_sched_tb;
     params.sol_count  = SolW'(1);
     params.leg_limit  = LegW'(1);
     params.leg_cap[0] = CapW'(6);
-    for (int ctx = 0; ctx < Contexts; ctx++) begin
+    for (int ctx = 0; ctx < Bases; ctx++) begin
       for (int iteration = 0; iteration < 4; iteration++) begin
         run_msg_error(ctx, 40 + 4 * ctx + iteration, 0, iteration, 3, 1, 1'b1);
       end
