@@ -29,7 +29,7 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
+UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched sched_blocks4 relay
 
 # The reference model's own checks, built with the lint warnings of the model runner off
 model_selftest_TOP := kao_model_selftest
@@ -113,6 +113,10 @@ SCHED_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_pkg.sv rtl/kao_sched_arb.sv rtl/ka
                  rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched_ctx.sv rtl/kao_sched.sv
 sched_SOURCES := $(SCHED_SOURCES) dv/unit/kao_sched_tb.sv
 sched_FLAGS :=
+
+sched_blocks4_TOP := kao_sched_tb
+sched_blocks4_SOURCES := $(sched_SOURCES)
+sched_blocks4_FLAGS := -DKAO_BLOCKS=4
 
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \

@@ -322,6 +322,19 @@ module kao_sched_tb;
   longint last_verdict_cycle[Contexts];
   int verdict_iteration;
 
+  // Unit starts and iteration starts of every context, for the shared-engine cases
+  int unit_ctx_log[$];
+  int last_unit_ctx;
+  bit unit_logging;
+  longint iteration_starts[Contexts][$];
+
+  // Grant priority of a block above the watermark
+  int priority_block;
+  longint priority_from;
+  int priority_cap;
+  int priority_units;
+  int priority_others;
+
   // Failing message reads, planned by context, leg and iteration
   // kao_msg reports a read 3 cycles after its beat. The drop flag of kao_conv rises with a
   // converged verdict and falls after the write-back of the first injection beat.
@@ -519,6 +532,7 @@ module kao_sched_tb;
         if (ctx == 0) begin
           iteration_start.push_back(longint'(cycle));
         end
+        iteration_starts[ctx].push_back(longint'(cycle));
         iteration_seen[ctx]++;
         leg_iterations[ctx][leg_seen[ctx]-1] = iteration_seen[ctx];
       end
@@ -785,7 +799,22 @@ module kao_sched_tb;
           check_pass_beat();
         end
         last_issue[beat.ctx] = longint'(cycle);
+        if (beat.first) begin
+          check_unit_priority(int'(beat.ctx));
+          if (unit_logging) begin
+            unit_ctx_log.push_back(int'(beat.ctx));
+          end
+          last_unit_ctx = int'(beat.ctx);
+        end
       end
+
+      // Attribute the issued beat and the phase-2 leg to the block of the beat's context
+      check(issue_block == (beat.valid ? Blocks'(1) << (int'(beat.ctx) / Bases) : '0), $sformatf(
+            "issue_block %b for a beat of ctx %0d valid %b", issue_block, beat.ctx, beat.valid));
+      check(corr_leg == (beat.valid && beat.first && beat.kind == BeatInject && beat.corr ?
+                         Blocks'(1) << (int'(beat.ctx) / Bases) : '0), "corr_leg block");
+      check(corr_win == (result_valid && result_ready && result.correlated ?
+                         Blocks'(1) << (int'(result.ctx) / Bases) : '0), "corr_win block");
       for (int c = 0; c < Contexts; c++) begin
         if (drop[c] && drop_clear_at[c] >= 0 && int'(cycle) >= drop_clear_at[c]) begin
           drop[c] = 1'b0;
@@ -1191,6 +1220,238 @@ module kao_sched_tb;
     repeat (20) @(negedge clk);
   endtask
 
+  // Tell whether a context still has layers to issue in leg 0 under the cap
+  function automatic bit layers_left(int ctx);
+    return results[ctx].size() == 0 && leg_seen[ctx] == 1 &&
+        (iteration_seen[ctx] < priority_cap || walk_index[ctx] != 0);
+  endfunction
+
+  // Grant a unit of another block only while the block above the watermark has none to issue
+  // Layers of the full-size table never share a column, so a context with layers left is
+  // always eligible there.
+  task automatic check_unit_priority(int ctx);
+    bit waiting;
+    if (priority_block < 0 || longint'(cycle) <= priority_from) begin
+      return;
+    end
+    waiting = 1'b0;
+    for (int basis = 0; basis < Bases; basis++) begin
+      waiting |= layers_left(priority_block * Bases + basis);
+    end
+    if (!waiting) begin
+      return;
+    end
+    if (ctx / Bases == priority_block) begin
+      priority_units++;
+    end else begin
+      priority_others++;
+      fail($sformatf("ctx %0d granted while block %0d is above the watermark", ctx,
+                     priority_block));
+    end
+  endtask
+
+  // Load the full-size table: 3-beat layers whose columns no other layer touches
+  task automatic build_full_size();
+    @(negedge clk);
+    base_table = '0;
+    for (int basis = 0; basis < Bases; basis++) begin
+      for (int row = 0; row < Rows; row++) begin
+        geom[basis].row_beats[row] = 3'd3;
+        for (int b = 0; b < 3; b++) begin
+          place(basis, row, b, make_entry(0, row * 6 + b, b, 0, 1'b0));
+          place(basis, row, b, make_entry(1, row * 6 + 3 + (b + 1 + basis) % 3, 0, b, 1'b0));
+        end
+      end
+      geom[basis].first_row_mask = 2'b11;
+      geom[basis].final_col_mask = '1;
+    end
+    announce_tables();
+    params.max_beats = 3'd3;
+    Latency = 15;
+  endtask
+
+  // Offer one window to each of the first contexts in the same cycle
+  task automatic offer_all(int count, int index);
+    for (int c = 0; c < count; c++) begin
+      fork
+        automatic int ctx = c;
+        offer(ctx, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // Keep the first blocks busy on the full-size table and check the grant order and rate
+  // With every layer eligible at once, round robin starts units in context order, and each
+  // context starts an iteration every 48 beats per busy context.
+  task automatic run_shared_rate(int busy_blocks, int index);
+    int count;
+    int expected_units;
+    int first_ctx;
+    win_result_t window_result;
+    count = busy_blocks * Bases;
+    $display("test 30: %0d busy contexts on the full-size table", count);
+    params.leg_limit  = LegW'(1);
+    params.sol_count  = SolW'(1);
+    params.leg_cap[0] = CapW'(6);
+    for (int c = 0; c < Contexts; c++) begin
+      set_plan(c, -1, -1, -1);
+      iteration_starts[c].delete();
+    end
+    unit_ctx_log.delete();
+    unit_logging = 1'b1;
+    // Start the order after the last granted context, wrapping past the busy ones
+    first_ctx = last_unit_ctx + 1 < count ? last_unit_ctx + 1 : 0;
+    offer_all(count, index);
+    for (int c = 0; c < count; c++) begin
+      wait_result(c, window_result);
+      check_result(c, window_result, 6, 1, 1'b0, 1'b0, 1'b0, 1'b0);
+    end
+    unit_logging = 1'b0;
+
+    // One injection pass, 16 layers in each of 6 iterations and one capture pass per context
+    expected_units = count * (1 + 6 * 16 + 1);
+    check(unit_ctx_log.size() == expected_units, $sformatf(
+          "%0d units started, expected %0d", unit_ctx_log.size(), expected_units));
+    foreach (unit_ctx_log[index_unit]) begin
+      if (unit_ctx_log[index_unit] != (first_ctx + index_unit) % count) begin
+        fail($sformatf("unit %0d granted to ctx %0d, round robin gives ctx %0d", index_unit,
+                       unit_ctx_log[index_unit], (first_ctx + index_unit) % count));
+        break;
+      end
+    end
+
+    // Check the iteration period of every busy context
+    for (int c = 0; c < count; c++) begin
+      check(iteration_starts[c].size() == 6, $sformatf(
+            "ctx %0d started %0d iterations", c, iteration_starts[c].size()));
+      for (int k = 1; k < iteration_starts[c].size(); k++) begin
+        check(iteration_starts[c][k] - iteration_starts[c][k-1] == 48 * count, $sformatf(
+              "ctx %0d iteration %0d started %0d cycles after the one before, expected %0d", c,
+              k, iteration_starts[c][k] - iteration_starts[c][k-1], 48 * count));
+      end
+    end
+    $display("ctx 0 iteration starts %p", iteration_starts[0]);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Raise the watermark of one block while every block iterates
+  // The block above it wins every grant while it has layers to issue, its leg 0 runs to its
+  // cap and ends the window with the watermark flag, and the other blocks keep their
+  // restart legs.
+  task automatic run_shared_watermark(int block, int index);
+    win_result_t window_result;
+    $display("test 31: block %0d above the watermark while every block iterates", block);
+    params.leg_limit  = LegW'(2);
+    params.sol_count  = SolW'(1);
+    params.leg_cap[0] = CapW'(6);
+    params.leg_cap[1] = CapW'(6);
+    priority_cap = 6;
+    priority_units = 0;
+    priority_others = 0;
+    for (int c = 0; c < Contexts; c++) begin
+      set_plan(c, -1, -1, -1);
+    end
+    fork
+      offer_all(Contexts, index);
+      begin
+        do begin
+          @(negedge clk);
+        end while (!win_start[0]);
+        @(negedge clk);
+        for (int c = 0; c < Contexts; c++) begin
+          wait (results[c].size() == 0 && leg_seen[c] == 1 && iteration_seen[c] >= 2);
+        end
+        @(negedge clk);
+        watermark_hit[block] = 1'b1;
+        watermark_from[block] = longint'(cycle);
+        priority_from = longint'(cycle);
+        priority_block = block;
+      end
+    join
+    for (int c = 0; c < Contexts; c++) begin
+      wait_result(c, window_result);
+      if (c / Bases == block) begin
+        check_result(c, window_result, 6, 1, 1'b0, 1'b0, 1'b1, 1'b0);
+      end else begin
+        check_result(c, window_result, 12, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+    end
+    $display("units while block %0d was above the watermark: %0d own, %0d of other blocks",
+             block, priority_units, priority_others);
+    check(priority_units >= 2 * 16, "the block above the watermark started too few units");
+    priority_block = -1;
+    watermark_hit = '0;
+    watermark_from[block] = -1;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Pulse RUN of one block
+  task automatic pulse_run(int block);
+    @(negedge clk);
+    run[block] = 1'b1;
+    @(negedge clk);
+    run[block] = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Hold a delivered copy in one block, then RUN the other blocks and the block itself
+  task automatic run_block_restart(int block, int index);
+    win_result_t window_result;
+    int ctx_x;
+    int ctx_z;
+    int requests_before[Contexts];
+    ctx_x = block * Bases;
+    ctx_z = ctx_x + 1;
+    $display("test 32: RUN of other blocks keeps the held copy of block %0d", block);
+    pulse_run(block);
+    foreach (requests_before[c]) begin
+      requests_before[c] = xchg_requests[c];
+    end
+    params.corr_mode  = 1'b1;
+    params.corr_cap   = CapW'(4);
+    params.leg_limit  = LegW'(1);
+    params.sol_count  = SolW'(1);
+    params.leg_cap[0] = CapW'(3);
+    set_plan(ctx_x, 0, 0, -1);
+    set_plan(ctx_z, 0, 0, -1);
+    plan_exchange(ctx_x, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    plan_exchange(ctx_z, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    record_free[ctx_z] = 1'b0;
+    fork
+      offer(ctx_x, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(ctx_z, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    join
+    wait_result(ctx_x, window_result);
+    check_corr_result(ctx_x, window_result, 2, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    repeat (20) @(negedge clk);
+    check(cond_held == Contexts'(1) << ctx_z, $sformatf("held stores %b before the RUNs", cond_held));
+
+    // A RUN of any other block leaves the store held
+    for (int other = 0; other < Blocks; other++) begin
+      if (other != block) begin
+        pulse_run(other);
+        check(cond_held[ctx_z], $sformatf("RUN of block %0d freed a store of block %0d", other,
+                                          block));
+      end
+    end
+
+    // The block's own RUN frees it
+    pulse_run(block);
+    check(!cond_held[ctx_z], "RUN of the block kept its held store");
+    record_free[ctx_z] = 1'b1;
+    wait_result(ctx_z, window_result);
+    check_corr_result(ctx_z, window_result, 2, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+
+    // Pair the two contexts of the block only
+    for (int c = 0; c < Contexts; c++) begin
+      check((xchg_requests[c] != requests_before[c]) == (c / Bases == block), $sformatf(
+            "ctx %0d made %0d exchange requests", c, xchg_requests[c] - requests_before[c]));
+    end
+    params.corr_mode = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
   initial begin
     win_result_t result_x;
     win_result_t result_z;
@@ -1275,6 +1536,11 @@ module kao_sched_tb;
       corr_result_at[c] = -1;
     end
     result_held = 1'b0;
+    unit_logging = 1'b0;
+    last_unit_ctx = Contexts - 1;
+    priority_block = -1;
+    priority_from = -1;
+    priority_cap = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -1984,6 +2250,17 @@ module kao_sched_tb;
     check(msg_reports_kept > 0 && msg_reports_ahead > 0, "no message report waited for a verdict");
     check(msg_abandoned_before > 0 && msg_abandoned_after > 0,
           "abandoned message reads not seen both before and after the converged verdict");
+
+    // Time-sliced blocks
+    if (Blocks >= 4) begin
+      build_full_size();
+      run_shared_rate(2, 100);
+      run_shared_rate(3, 101);
+      run_shared_rate(4, 102);
+      run_shared_watermark(2, 103);
+      run_shared_watermark(0, 104);
+      run_block_restart(1, 0);
+    end
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
