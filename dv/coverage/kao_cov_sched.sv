@@ -4,18 +4,18 @@
 
 module kao_cov_sched
   import kao_pkg::*;
+  import kao_sched_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
     input beat_t                      beat_i,
     input logic                       grant_i,
-    input logic                       grant_ctx_i,
+    input ctx_t                       grant_ctx_i,
     input logic        [Contexts-1:0] eligible_i,
-    input logic        [Contexts-1:0] layer_ready_i,
-    input logic        [Contexts-1:0] layer_blocked_i,
-    input logic        [Contexts-1:0] restart_leg_i,
-    input logic                       watermark_hit_i,
+    input context_t    [Contexts-1:0] state_i,
+    input logic        [Contexts-1:0] conflict_i,
+    input logic        [  Blocks-1:0] watermark_hit_i,
     input logic        [Contexts-1:0] win_valid_i,
     input logic        [Contexts-1:0] win_ready_i,
     input window_t     [Contexts-1:0] win_i,
@@ -25,40 +25,62 @@ module kao_cov_sched
 );
 
   // Remember the context of the last grant
-  logic last_grant_ctx_q;
+  ctx_t last_grant_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_grant_ctx_q <= 1'b0;
+      last_grant_ctx_q <= '0;
     end else if (grant_i) begin
       last_grant_ctx_q <= grant_ctx_i;
     end
   end
 
-  // Detect the watermark crossing
-  logic watermark_q;
-  logic watermark_rise;
+  // Derive the layer state of each context
+  logic [Contexts-1:0] layer_ready;
+  logic [Contexts-1:0] layer_blocked;
+  logic [Contexts-1:0] restart_leg;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      layer_ready[c] = state_i[c].phase == PhaseLayers;
+      layer_blocked[c] = layer_ready[c] && !state_i[c].converged && !state_i[c].halted &&
+          conflict_i[c];
+      restart_leg[c] = state_i[c].legs > LegW'(1) && state_i[c].phase != PhaseIdle &&
+          state_i[c].phase != PhaseResult;
+    end
+  end
+
+  // Detect the watermark crossing of a block with a context in a restart leg
+  logic [Blocks-1:0] watermark_q;
+  logic [Blocks-1:0] watermark_rise;
+  logic [Blocks-1:0] block_restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watermark_q <= 1'b0;
+      watermark_q <= '0;
     end else begin
       watermark_q <= watermark_hit_i;
     end
   end
 
-  assign watermark_rise = watermark_hit_i && !watermark_q;
+  always_comb begin
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      watermark_rise[b] = watermark_hit_i[b] && !watermark_q[b];
+      block_restart[b] = |restart_leg[b*Bases+:Bases];
+    end
+  end
 
-  // Cover layer lengths and pass kinds per context
+  // Cover layer lengths and pass kinds per basis
   // Write every point out, because the coverage database keeps one counter for all copies
   // of a point in a generate loop.
-  logic [Contexts-1:0] layer_end;
-  logic [Contexts-1:0] pass_start;
+  logic [Bases-1:0] layer_end;
+  logic [Bases-1:0] pass_start;
 
-  for (genvar ctx = 0; ctx < Contexts; ctx++) begin : g_context
-    assign layer_end[ctx] = beat_i.valid && beat_i.ctx == 1'(ctx) && beat_i.kind == BeatLayer &&
-        beat_i.last;
-    assign pass_start[ctx] = beat_i.valid && beat_i.ctx == 1'(ctx) && beat_i.first;
+  for (genvar basis = 0; basis < Bases; basis++) begin : g_basis
+    assign layer_end[basis] = beat_i.valid && ctx_basis(beat_i.ctx) == basis_e'(basis) &&
+        beat_i.kind == BeatLayer && beat_i.last;
+    assign pass_start[basis] = beat_i.valid && ctx_basis(beat_i.ctx) == basis_e'(basis) &&
+        beat_i.first;
   end
 
   `KAO_COVER(LayerX1Beat, layer_end[0] && beat_i.beat == BeatW'(0))
@@ -77,15 +99,46 @@ module kao_cov_sched
   `KAO_COVER(SolvePassZ, pass_start[1] && beat_i.kind == BeatSolve)
   `KAO_COVER(CapturePassZ, pass_start[1] && beat_i.kind == BeatCapture)
 
-  // Cover layer alternation with both contexts eligible
+  // Cover layer alternation with both contexts of the granted block eligible
   logic both_layers;
-  assign both_layers = grant_i && &eligible_i && &layer_ready_i;
+  logic same_block;
+  ctx_t block_base;
+  logic [Bases-1:0] pair;
 
-  `KAO_COVER(AlternateXToZ, both_layers && grant_ctx_i && !last_grant_ctx_q)
-  `KAO_COVER(AlternateZToX, both_layers && !grant_ctx_i && last_grant_ctx_q)
+  assign block_base = grant_ctx_i & ~ctx_t'(1);
+  assign pair = eligible_i[block_base+:Bases] & layer_ready[block_base+:Bases];
+  assign both_layers = grant_i && &pair;
+  assign same_block = ctx_block(grant_ctx_i) == ctx_block(last_grant_ctx_q);
+
+  `KAO_COVER(AlternateXToZ,
+             both_layers && same_block && ctx_basis(grant_ctx_i) == BasisZ &&
+                 ctx_basis(last_grant_ctx_q) == BasisX)
+  `KAO_COVER(AlternateZToX,
+             both_layers && same_block && ctx_basis(grant_ctx_i) == BasisX &&
+                 ctx_basis(last_grant_ctx_q) == BasisZ)
 
   // Cover a layer held back by the column scoreboard
-  `KAO_COVER(ScoreboardStall, |layer_blocked_i)
+  `KAO_COVER(ScoreboardStall, |layer_blocked)
+
+  // Cover grants among several blocks
+  // A grant that passes over eligible contexts of other blocks, one that wraps to a lower
+  // context, and one that the watermark priority decides
+  if (Blocks > 1) begin : g_blocks
+    logic [Contexts-1:0] other_blocks;
+    logic [Contexts-1:0] urgent;
+
+    always_comb begin
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        other_blocks[c] = eligible_i[c] && block_t'(c / Bases) != ctx_block(grant_ctx_i);
+        urgent[c] = watermark_hit_i[c/Bases];
+      end
+    end
+
+    `KAO_COVER(GrantOverOtherBlock, grant_i && |other_blocks)
+    `KAO_COVER(GrantWraps,
+               grant_i && grant_ctx_i < last_grant_ctx_q && $countones(eligible_i) > 2)
+    `KAO_COVER(GrantUrgent, grant_i && urgent[grant_ctx_i] && |(other_blocks & ~urgent))
+  end
 
   // Cover window outcomes
   `KAO_COVER(WindowConverged, result_fire_i && result_i.flags.converged)
@@ -97,7 +150,7 @@ module kao_cov_sched
   // Cover restart legs
   `KAO_COVER(RestartLeg,
              beat_i.valid && beat_i.first && beat_i.kind == BeatInject && beat_i.restart)
-  `KAO_COVER(WatermarkInRestartLeg, watermark_rise && |restart_leg_i)
+  `KAO_COVER(WatermarkInRestartLeg, |(watermark_rise & block_restart))
 
   // Cover windows ending at the last round, of every length
   // The final window holds 1 to 4 rounds. The window before it ends at the last round too and
@@ -158,7 +211,7 @@ module kao_cov_sched
           fallback_held_q[ctx] <= 1'b0;
           capture_seen_q[ctx]  <= 1'b0;
           window_index_q[ctx]  <= win_i[ctx].index;
-        end else if (beat_i.valid && beat_i.first && beat_i.ctx == 1'(ctx)) begin
+        end else if (beat_i.valid && beat_i.first && beat_i.ctx == ctx_t'(ctx)) begin
           if (beat_i.kind == BeatInject && beat_i.fallback) begin
             fallback_held_q[ctx] <= 1'b1;
           end
@@ -211,15 +264,8 @@ bind kao_sched kao_cov_sched u_cov (
     .grant_i(grant),
     .grant_ctx_i(grant_ctx),
     .eligible_i(cand_eligible),
-    .layer_ready_i({ctx_q[1].phase == PhaseLayers, ctx_q[0].phase == PhaseLayers}),
-    .layer_blocked_i({
-      ctx_q[1].phase == PhaseLayers && !ctx_q[1].converged && !ctx_q[1].halted && conflict[1],
-      ctx_q[0].phase == PhaseLayers && !ctx_q[0].converged && !ctx_q[0].halted && conflict[0]
-    }),
-    .restart_leg_i({
-      ctx_q[1].legs > LegW'(1) && ctx_q[1].phase != PhaseIdle && ctx_q[1].phase != PhaseResult,
-      ctx_q[0].legs > LegW'(1) && ctx_q[0].phase != PhaseIdle && ctx_q[0].phase != PhaseResult
-    }),
+    .state_i(ctx_state),
+    .conflict_i(conflict),
     .watermark_hit_i(watermark_hit_i),
     .win_valid_i(win_valid_i),
     .win_ready_i(win_ready_o),
