@@ -114,9 +114,15 @@ sched_FLAGS :=
 
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
-                 rtl/kao_secded_dec.sv rtl/kao_relay_corr.sv rtl/kao_relay_weight.sv rtl/kao_relay.sv \
-                 dv/unit/kao_relay_tb.sv
+                 rtl/kao_secded_dec.sv rtl/kao_relay_table.sv rtl/kao_relay_corr.sv \
+                 rtl/kao_relay_weight.sv rtl/kao_relay_pass.sv rtl/kao_relay_check.sv \
+                 rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
 relay_FLAGS := $(UNIT_OPT_NONE)
+
+UNIT_TESTS += relay_blocks4
+relay_blocks4_TOP := $(relay_TOP)
+relay_blocks4_SOURCES := $(relay_SOURCES)
+relay_blocks4_FLAGS := $(relay_FLAGS) -DKAO_BLOCKS=4
 
 conv_TOP := kao_conv_tb
 conv_SOURCES := rtl/kao_pkg.sv rtl/kao_conv.sv dv/unit/kao_conv_tb.sv

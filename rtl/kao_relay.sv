@@ -25,11 +25,11 @@ module kao_relay
     // Hard decisions of pass beats, stage 2
     input  hard_beat_t hard_i,
     output logic       solve_done_o,
-    output logic       solve_done_ctx_o,
+    output ctx_t       solve_done_ctx_o,
 
     // Committed hard decision read port
     input  logic                            rd_i,
-    input  logic                            rd_ctx_i,
+    input  ctx_t                            rd_ctx_i,
     input  logic [     ColW-1:0]            rd_col_i,
     output logic [WinRounds-1:0][Lanes-1:0] rd_data_o,
     output logic                            rd_err_o,
@@ -48,135 +48,76 @@ module kao_relay
     output ecc_report_t                ecc_o,
     output logic        [Contexts-1:0] store_err_o,
 
-    // Activity
-    output logic [3:0] sram_access_o
+    // Activity per block
+    output logic [Blocks-1:0][3:0] sram_access_o
 );
 
-  // Address the tables by concatenated fields
-  // The beat then reaches the macro address pins without an adder. Columns 12
-  // to 15 of every block are left unused.
   localparam int unsigned PriorAddrW = 1 + ColW;
   localparam int unsigned StrengthAddrW = 1 + SetW + ColW;
   localparam int unsigned PriorDepth = 2 ** PriorAddrW;
   localparam int unsigned StrengthDepth = 2 ** StrengthAddrW;
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
-  localparam int unsigned LanesPerPriorWord = ImageWordW / PriorByteW;
-  localparam int unsigned PriorHalfWords = PriorWordsPerCol / 2;
-  localparam int unsigned LanesPerStrengthWord = ImageWordW / StrengthW;
-  localparam int unsigned PriorCheckW = secded_check_width(PriorPairWordW, EccSegmentW);
-  localparam int unsigned StrengthCheckW = secded_check_width(StrengthWordW, EccSegmentW);
+  localparam int unsigned PriorRamW = PriorPairWordW +
+      secded_check_width(PriorPairWordW, EccSegmentW);
+  localparam int unsigned StrengthRamW = StrengthWordW +
+      secded_check_width(StrengthWordW, EccSegmentW);
   localparam int unsigned HardCheckW = secded_check_width(HardWordW, EccSegmentW);
-  localparam int unsigned PriorSegments = (PriorPairWordW + EccSegmentW - 1) / EccSegmentW;
-  localparam int unsigned StrengthSegments = (StrengthWordW + EccSegmentW - 1) / EccSegmentW;
-  localparam int unsigned HardSegments = (HardWordW + EccSegmentW - 1) / EccSegmentW;
-  localparam int unsigned PriorRamW = PriorPairWordW + PriorCheckW;
-  localparam int unsigned StrengthRamW = StrengthWordW + StrengthCheckW;
   localparam int unsigned HardRamW = HardWordW + HardCheckW;
+  localparam int unsigned CorrChecks = 1 + Contexts;
 
-  // Assemble each table line before writing it
-  logic [PriorPairWordW-1:0] prior_line_q, prior_line_d;
-  logic [StrengthWordW-1:0] strength_line_q, strength_line_d;
-  logic prior_write_d, prior_write_q;
-  logic strength_write_d, strength_write_q;
-  logic [PriorAddrW-1:0] prior_write_addr_d, prior_write_addr_q;
-  logic [StrengthAddrW-1:0] strength_write_addr_d, strength_write_addr_q;
-
-  always_comb begin
-    prior_line_d = prior_line_q;
-    strength_line_d = strength_line_q;
-    prior_write_d = 1'b0;
-    strength_write_d = 1'b0;
-    prior_write_addr_d = {cfg_write_i.basis, cfg_write_i.col};
-    strength_write_addr_d = {cfg_write_i.basis, cfg_write_i.set, cfg_write_i.col};
-
-    // Keep only the lanes that exist, because a reduced-lane build still loads a 64-lane image
-    if (cfg_write_i.valid && cfg_write_i.table_id == TablePrior) begin
-      // Take lane 8w + b of Lambda from word w and of Lambda1 from word 8 + w
-      for (int unsigned half = 0; half < 2; half++) begin
-        for (int unsigned word = 0; word < PriorHalfWords; word++) begin
-          for (int unsigned b = 0; b < LanesPerPriorWord; b++) begin
-            if (cfg_write_i.word == 4'(half * PriorHalfWords + word) &&
-                word * LanesPerPriorWord + b < Lanes) begin
-              prior_line_d[half*PriorWordW+(word*LanesPerPriorWord+b)*PriorW+:PriorW] =
-                  cfg_write_i.data[b*PriorByteW+:PriorW];
-            end
-          end
-        end
-      end
-      prior_write_d = cfg_write_i.last;
-    end
-
-    if (cfg_write_i.valid && cfg_write_i.table_id == TableStrength) begin
-      // Take lane 16w + b from nibble b of word w
-      for (int unsigned word = 0; word < StrengthWordsPerCol; word++) begin
-        for (int unsigned b = 0; b < LanesPerStrengthWord; b++) begin
-          if (cfg_write_i.word == 4'(word) && word * LanesPerStrengthWord + b < Lanes) begin
-            strength_line_d[(word*LanesPerStrengthWord+b)*StrengthW+:StrengthW] =
-                cfg_write_i.data[b*StrengthW+:StrengthW];
-          end
-        end
-      end
-      strength_write_d = cfg_write_i.last;
-    end
-  end
-
-  // Write a completed line in the cycle after its last word
-  // The table address and write enable then come from flops, and the loader
-  // outputs, which fan out across the block, stay off the macro pins.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prior_line_q <= '0;
-      strength_line_q <= '0;
-      prior_write_q <= 1'b0;
-      strength_write_q <= 1'b0;
-      prior_write_addr_q <= '0;
-      strength_write_addr_q <= '0;
-    end else begin
-      prior_line_q <= prior_line_d;
-      strength_line_q <= strength_line_d;
-      prior_write_q <= prior_write_d;
-      strength_write_q <= strength_write_d;
-      prior_write_addr_q <= prior_write_addr_d;
-      strength_write_addr_q <= strength_write_addr_d;
-    end
-  end
-
-  // Encode the table lines
-  logic [PriorCheckW-1:0] prior_check;
-  logic [StrengthCheckW-1:0] strength_check;
-
-  kao_secded_enc #(
-      .DataWidth(PriorPairWordW)
-  ) u_prior_enc (
-      .data_i (prior_line_q),
-      .check_o(prior_check)
-  );
-
-  kao_secded_enc #(
-      .DataWidth(StrengthWordW)
-  ) u_strength_enc (
-      .data_i (strength_line_q),
-      .check_o(strength_check)
-  );
-
-  // Read priors and strengths for pass beats in stage 0
-  logic pass_beat;
+  // Prior and strength tables, one image for every block
   logic prior_req;
-  logic strength_read;
-  logic strength_req;
+  logic prior_we;
   logic [PriorAddrW-1:0] prior_addr;
-  logic [StrengthAddrW-1:0] strength_addr;
+  logic [PriorRamW-1:0] prior_wdata;
   logic [PriorRamW-1:0] prior_rdata;
+  logic strength_req;
+  logic strength_we;
+  logic [StrengthAddrW-1:0] strength_addr;
+  logic [StrengthRamW-1:0] strength_wdata;
   logic [StrengthRamW-1:0] strength_rdata;
+  logic [PriorPairWordW-1:0] prior_word;
+  logic [StrengthWordW-1:0] strength_word;
+  logic prior_read;
+  logic prior_bad;
+  logic prior_fixed;
+  ctx_t prior_ctx;
+  logic [EccAddrW-1:0] prior_check_addr;
+  logic strength_read;
+  logic strength_bad;
+  logic strength_fixed;
+  ctx_t strength_ctx;
+  logic [EccAddrW-1:0] strength_check_addr;
 
-  assign pass_beat = beat_i.valid && beat_i.kind != BeatLayer;
-  assign strength_read = pass_beat && beat_i.kind == BeatInject && beat_i.restart;
-  assign prior_req = prior_write_q || pass_beat;
-  assign strength_req = strength_write_q || strength_read;
-  assign prior_addr = prior_write_q ? prior_write_addr_q : {beat_i.ctx, beat_i.col};
-  assign strength_addr = strength_write_q ? strength_write_addr_q :
-      {beat_i.ctx, beat_i.set, beat_i.col};
+  kao_relay_table u_table (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_write_i          (cfg_write_i),
+      .beat_i               (beat_i),
+      .prior_req_o          (prior_req),
+      .prior_we_o           (prior_we),
+      .prior_addr_o         (prior_addr),
+      .prior_wdata_o        (prior_wdata),
+      .prior_rdata_i        (prior_rdata),
+      .strength_req_o       (strength_req),
+      .strength_we_o        (strength_we),
+      .strength_addr_o      (strength_addr),
+      .strength_wdata_o     (strength_wdata),
+      .strength_rdata_i     (strength_rdata),
+      .prior_word_o         (prior_word),
+      .strength_word_o      (strength_word),
+      .prior_read_o         (prior_read),
+      .prior_bad_o          (prior_bad),
+      .prior_fixed_o        (prior_fixed),
+      .prior_ctx_o          (prior_ctx),
+      .prior_check_addr_o   (prior_check_addr),
+      .strength_read_o      (strength_read),
+      .strength_bad_o       (strength_bad),
+      .strength_fixed_o     (strength_fixed),
+      .strength_ctx_o       (strength_ctx),
+      .strength_check_addr_o(strength_check_addr)
+  );
 
   kao_ram_1rw #(
       .Depth(PriorDepth),
@@ -184,9 +125,9 @@ module kao_relay
   ) u_prior (
       .clk_i  (clk_i),
       .req_i  (prior_req),
-      .we_i   (prior_write_q),
+      .we_i   (prior_we),
       .addr_i (prior_addr),
-      .wdata_i({prior_check, prior_line_q}),
+      .wdata_i(prior_wdata),
       .rdata_o(prior_rdata)
   );
 
@@ -196,64 +137,19 @@ module kao_relay
   ) u_strength (
       .clk_i  (clk_i),
       .req_i  (strength_req),
-      .we_i   (strength_write_q),
+      .we_i   (strength_we),
       .addr_i (strength_addr),
-      .wdata_i({strength_check, strength_line_q}),
+      .wdata_i(strength_wdata),
       .rdata_o(strength_rdata)
-  );
-
-  // Correct the table words in stage 1
-  // The decoder sits between the macro output and the injection operand
-  // registers of kao_post. Injection takes the words in stage 1, so a stage
-  // of its own here would lengthen every beat.
-  logic [PriorPairWordW-1:0] prior_word;
-  logic [StrengthWordW-1:0] strength_word;
-  logic [PriorSegments-1:0] prior_corrected;
-  logic [PriorSegments-1:0] prior_uncorrectable;
-  logic [StrengthSegments-1:0] strength_corrected;
-  logic [StrengthSegments-1:0] strength_uncorrectable;
-
-  kao_secded_dec #(
-      .DataWidth(PriorPairWordW)
-  ) u_prior_dec (
-      .data_i         (prior_rdata[PriorPairWordW-1:0]),
-      .check_i        (prior_rdata[PriorRamW-1:PriorPairWordW]),
-      .data_o         (prior_word),
-      .corrected_o    (prior_corrected),
-      .uncorrectable_o(prior_uncorrectable)
-  );
-
-  kao_secded_dec #(
-      .DataWidth(StrengthWordW)
-  ) u_strength_dec (
-      .data_i         (strength_rdata[StrengthWordW-1:0]),
-      .check_i        (strength_rdata[StrengthRamW-1:StrengthWordW]),
-      .data_o         (strength_word),
-      .corrected_o    (strength_corrected),
-      .uncorrectable_o(strength_uncorrectable)
   );
 
   assign inj_prior_o = prior_word[PriorWordW-1:0];
   assign inj_prior1_o = prior_word[PriorPairWordW-1:PriorWordW];
   assign inj_strength_o = strength_word;
 
-  // Keep the priors of solution and capture beats for stage 2
-  logic hard_pass_s1_q;
-  logic [PriorWordW-1:0] prior_s2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hard_pass_s1_q <= 1'b0;
-      prior_s2_q <= '0;
-    end else begin
-      hard_pass_s1_q <= pass_beat && beat_i.kind != BeatInject;
-      if (hard_pass_s1_q) begin
-        prior_s2_q <= prior_word[PriorWordW-1:0];
-      end
-    end
-  end
-
   // Keep two candidate stores per context, with roles swapped by the best pointer
+  // Each context has its own pair of RAMs, because a pass of one context, the
+  // commit read of a second and the copies of others can all meet in one cycle.
   logic [Contexts-1:0] best_ptr_q, best_ptr_d;
   logic [Contexts-1:0] has_best_q, has_best_d;
   logic [Contexts-1:0] committed_q, committed_d;
@@ -269,12 +165,12 @@ module kao_relay
   // cycles ahead of its hard decisions, so the geometry lookup, the rotation
   // and the encoder each get a cycle of their own.
   logic [ColW-1:0] bank_col_s1_q;
-  logic bank_ctx_s1_q;
+  basis_e bank_basis_s1_q;
   logic [WinRounds-1:0][SlotW-1:0] round_slot_d, round_slot_q;
 
   always_comb begin
     logic [SlotW-1:0] bank;
-    bank = geom_i[bank_ctx_s1_q].col_bank[bank_col_s1_q];
+    bank = geom_i[bank_basis_s1_q].col_bank[bank_col_s1_q];
     for (int unsigned q = 0; q < WinRounds; q++) begin
       round_slot_d[q] = SlotW'(q) + bank;
     end
@@ -283,12 +179,12 @@ module kao_relay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_col_s1_q <= '0;
-      bank_ctx_s1_q <= 1'b0;
-      round_slot_q  <= '0;
+      bank_basis_s1_q <= BasisX;
+      round_slot_q <= '0;
     end else begin
       bank_col_s1_q <= beat_i.col;
-      bank_ctx_s1_q <= beat_i.ctx;
-      round_slot_q  <= round_slot_d;
+      bank_basis_s1_q <= ctx_basis(beat_i.ctx);
+      round_slot_q <= round_slot_d;
     end
   end
 
@@ -303,7 +199,7 @@ module kao_relay
     end
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < Stores; k++) begin
-        write_store[c][k] = hard_i.valid && hard_i.ctx == c[0] && best_ptr_q[c] != k[0];
+        write_store[c][k] = hard_i.valid && hard_i.ctx == ctx_t'(c) && best_ptr_q[c] != k[0];
       end
     end
   end
@@ -344,7 +240,7 @@ module kao_relay
       for (int unsigned k = 0; k < Stores; k++) begin
         logic committed_read;
         logic corr_read;
-        committed_read   = rd_i && rd_ctx_i == c[0] && best_ptr_q[c] == k[0];
+        committed_read   = rd_i && rd_ctx_i == ctx_t'(c) && best_ptr_q[c] == k[0];
         corr_read        = corr_best_rd[c] && best_ptr_q[c] == k[0];
         store_req[c][k]  = write_store_q[c][k] || committed_read || corr_read;
         store_addr[c][k] = write_store_q[c][k] ? write_col_q : StoreAddrW'(rd_col_i);
@@ -373,14 +269,14 @@ module kao_relay
 
   // Conditioning stores, the copy and the phase-2 reads
   logic [Slots-1:0][Lanes-1:0] inj_d1;
-  localparam int unsigned CorrChecks = 1 + Contexts;
   logic [CorrChecks-1:0] corr_read;
   logic [CorrChecks-1:0] corr_bad;
   logic [CorrChecks-1:0] corr_fixed;
   store_e [CorrChecks-1:0] corr_store;
+  ctx_t [CorrChecks-1:0] corr_ctx;
   logic [CorrChecks-1:0][EccAddrW-1:0] corr_addr;
   logic [Contexts-1:0] corr_store_err;
-  logic [1:0] corr_access;
+  logic [Blocks-1:0][1:0] corr_access;
 
   kao_relay_corr u_corr (
       .clk_i         (clk_i),
@@ -405,163 +301,42 @@ module kao_relay
       .check_bad_o   (corr_bad),
       .check_fixed_o (corr_fixed),
       .check_store_o (corr_store),
+      .check_ctx_o   (corr_ctx),
       .check_addr_o  (corr_addr),
       .store_err_o   (corr_store_err),
       .sram_access_o (corr_access)
   );
 
-  // Carry the pass tag along the weight pipeline
-  typedef struct packed {
-    logic valid;
-    logic ctx;
-    logic capture;
-    logic fallback;
-    logic corr;
-    logic w1;
-    logic last;
-  } weight_tag_t;
+  // Weigh the solution passes
+  logic select_valid;
+  ctx_t select_ctx;
+  logic select_capture;
+  logic select_fallback;
+  logic select_corr;
+  logic [WeightW-1:0] select_weight;
+  logic [Contexts-1:0][WeightW-1:0] w1_weight;
 
-  weight_tag_t tag_s3_q, tag_s4_q, tag_s5_q;
-
-  // Mark the hard decisions of phase-2 passes, which arrive in stage 2
-  logic corr_s1_q, corr_s2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      corr_s1_q <= 1'b0;
-      corr_s2_q <= 1'b0;
-    end else begin
-      corr_s1_q <= pass_beat && beat_i.corr;
-      corr_s2_q <= corr_s1_q;
-    end
-  end
-
-  // Weigh D1 under Lambda' in the phase-2 injection pass
-  // Its beats send no hard decisions, so D1 from the best store takes their place in
-  // stage 2, and the pass sum is kept as W1' instead of reaching a selection.
-  logic w1_s1_q, w1_s2_q;
-  logic w1_last_s1_q, w1_last_s2_q;
-  logic w1_ctx_s1_q, w1_ctx_s2_q;
-  logic [PriorWordW-1:0] prior_corr_s2_q;
-  logic [PriorWordW-1:0] prior1_s2_q;
-  logic [Slots-1:0][Lanes-1:0] cond_s2_q;
-  logic [Slots-1:0][Lanes-1:0] d1_s2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w1_s1_q <= 1'b0;
-      w1_s2_q <= 1'b0;
-      w1_last_s1_q <= 1'b0;
-      w1_last_s2_q <= 1'b0;
-      w1_ctx_s1_q <= 1'b0;
-      w1_ctx_s2_q <= 1'b0;
-      prior_corr_s2_q <= '0;
-      prior1_s2_q <= '0;
-      cond_s2_q <= '0;
-      d1_s2_q <= '0;
-    end else begin
-      w1_s1_q <= pass_beat && beat_i.corr && beat_i.kind == BeatInject;
-      w1_s2_q <= w1_s1_q;
-      w1_last_s1_q <= beat_i.last;
-      w1_last_s2_q <= w1_last_s1_q;
-      w1_ctx_s1_q <= beat_i.ctx;
-      w1_ctx_s2_q <= w1_ctx_s1_q;
-      cond_s2_q <= corr_s1_q ? inj_cond_o : '0;
-      d1_s2_q <= w1_s1_q ? inj_d1 : '0;
-      if (corr_s1_q) begin
-        prior_corr_s2_q <= prior_word[PriorWordW-1:0];
-        prior1_s2_q <= prior_word[PriorPairWordW-1:PriorWordW];
-      end
-    end
-  end
-
-  // Split the bits of a beat by their conditioning bit, Lambda1 where it is set
-  logic weight_valid;
-  logic [Slots-1:0][Lanes-1:0] weight_bits;
-  logic [Slots-1:0][Lanes-1:0] weight_bits_lambda;
-  logic [Slots-1:0][Lanes-1:0] weight_bits_lambda1;
-  logic [PriorWordW-1:0] weight_prior;
-
-  assign weight_valid = hard_i.valid || w1_s2_q;
-  assign weight_bits = w1_s2_q ? d1_s2_q : hard_i.bits;
-  assign weight_bits_lambda = weight_bits & ~cond_s2_q;
-  assign weight_bits_lambda1 = weight_bits & cond_s2_q;
-  assign weight_prior = w1_s2_q ? prior_corr_s2_q : prior_s2_q;
-
-  logic [WeightW-1:0] beat_weight;
-  logic [WeightW-1:0] beat_weight1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_s3_q <= '0;
-      tag_s4_q <= '0;
-      tag_s5_q <= '0;
-    end else begin
-      tag_s3_q.valid <= weight_valid;
-      tag_s3_q.ctx <= w1_s2_q ? w1_ctx_s2_q : hard_i.ctx;
-      tag_s3_q.capture <= hard_i.valid && hard_i.kind == BeatCapture;
-      tag_s3_q.fallback <= hard_i.valid && hard_i.kind == BeatInject;
-      tag_s3_q.corr <= corr_s2_q;
-      tag_s3_q.w1 <= w1_s2_q;
-      tag_s3_q.last <= w1_s2_q ? w1_last_s2_q : hard_i.last;
-      tag_s4_q <= tag_s3_q;
-      tag_s5_q <= tag_s4_q;
-    end
-  end
-
-  // Weigh each beat in stages 2 to 4
-  kao_relay_weight u_weight (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (weight_valid),
-      .bits_i  (weight_bits_lambda),
-      .prior_i (weight_prior),
-      .weight_o(beat_weight)
+  kao_relay_pass u_pass (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .beat_i           (beat_i),
+      .prior_word_i     (prior_word),
+      .cond_i           (inj_cond_o),
+      .d1_i             (inj_d1),
+      .hard_i           (hard_i),
+      .select_valid_o   (select_valid),
+      .select_ctx_o     (select_ctx),
+      .select_capture_o (select_capture),
+      .select_fallback_o(select_fallback),
+      .select_corr_o    (select_corr),
+      .select_weight_o  (select_weight),
+      .w1_weight_o      (w1_weight)
   );
-
-  kao_relay_weight u_weight1 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (weight_valid),
-      .bits_i  (weight_bits_lambda1),
-      .prior_i (prior1_s2_q),
-      .weight_o(beat_weight1)
-  );
-
-  // Accumulate over the pass in stage 5
-  logic [WeightW-1:0] weight_acc_q;
-  logic [WeightW-1:0] pass_weight;
-  weight_tag_t select_q;
-  logic [WeightW-1:0] select_weight_q;
-  logic [Contexts-1:0][WeightW-1:0] w1_weight_q;
-
-  assign pass_weight = weight_acc_q + beat_weight + beat_weight1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weight_acc_q <= '0;
-      select_q <= '0;
-      select_weight_q <= '0;
-      w1_weight_q <= '0;
-    end else begin
-      select_q <= '0;
-      if (tag_s5_q.valid) begin
-        weight_acc_q <= tag_s5_q.last ? '0 : pass_weight;
-        if (tag_s5_q.last && !tag_s5_q.w1) begin
-          select_q <= tag_s5_q;
-          select_weight_q <= pass_weight;
-        end
-        if (tag_s5_q.last && tag_s5_q.w1) begin
-          w1_weight_q[tag_s5_q.ctx] <= pass_weight;
-        end
-      end
-    end
-  end
 
   // Select in stage 6, then report the pass done
   logic [Contexts-1:0] select_swap;
   logic solve_done_q;
-  logic solve_done_ctx_q;
+  ctx_t solve_done_ctx_q;
   logic solve_corr_q;
 
   always_comb begin
@@ -573,23 +348,23 @@ module kao_relay
     select_swap = '0;
 
     for (int unsigned c = 0; c < Contexts; c++) begin
-      if (select_q.valid && select_q.ctx == c[0]) begin
+      if (select_valid && select_ctx == ctx_t'(c)) begin
         // Take a fallback without a weight. It never meets a solution, because
         // kao_sched stops capturing fallbacks once the window has one.
-        if (select_q.capture || select_q.fallback) begin
+        if (select_capture || select_fallback) begin
           select_swap[c] = 1'b1;
           committed_d[c] = 1'b1;
-        end else if (!has_best_q[c] || select_weight_q < best_weight_q[c]) begin
+        end else if (!has_best_q[c] || select_weight < best_weight_q[c]) begin
           select_swap[c] = 1'b1;
           has_best_d[c] = 1'b1;
           committed_d[c] = 1'b1;
-          best_weight_d[c] = select_weight_q;
+          best_weight_d[c] = select_weight;
         end
       end
 
       // Commit phase 2 over a phase 1 without a solution or when W2 < W1', keeping the best
-      if (select_q.valid && select_q.ctx == c[0] && select_q.corr) begin
-        select_swap[c] = !has_best_q[c] || select_weight_q < w1_weight_q[c];
+      if (select_valid && select_ctx == ctx_t'(c) && select_corr) begin
+        select_swap[c] = !has_best_q[c] || select_weight < w1_weight[c];
         has_best_d[c] = has_best_q[c];
         committed_d[c] = committed_q[c];
         best_weight_d[c] = best_weight_q[c];
@@ -616,7 +391,7 @@ module kao_relay
       zero_q <= '0;
       best_weight_q <= '0;
       solve_done_q <= 1'b0;
-      solve_done_ctx_q <= 1'b0;
+      solve_done_ctx_q <= '0;
       solve_corr_q <= 1'b0;
     end else begin
       best_ptr_q <= best_ptr_d;
@@ -624,9 +399,9 @@ module kao_relay
       committed_q <= committed_d;
       zero_q <= zero_d;
       best_weight_q <= best_weight_d;
-      solve_done_q <= select_q.valid;
-      solve_done_ctx_q <= select_q.ctx;
-      solve_corr_q <= select_q.valid && select_q.corr && select_swap[select_q.ctx];
+      solve_done_q <= select_valid;
+      solve_done_ctx_q <= select_ctx;
+      solve_corr_q <= select_valid && select_corr && select_swap[select_ctx];
     end
   end
 
@@ -634,177 +409,60 @@ module kao_relay
   assign solve_done_ctx_o = solve_done_ctx_q;
   assign solve_corr_o = solve_corr_q;
 
-  // Serve the committed read port
-  logic read_valid_q;
-  logic read_ctx_q;
-  logic read_ptr_q;
-  logic read_zero_q;
-  logic [StoreAddrW-1:0] read_col_q;
-  logic [HardRamW-1:0] read_rdata;
-  logic [HardWordW-1:0] read_word;
-  logic [HardSegments-1:0] read_corrected;
-  logic [HardSegments-1:0] read_uncorrectable;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      read_ctx_q   <= 1'b0;
-      read_ptr_q   <= 1'b0;
-      read_zero_q  <= 1'b0;
-      read_col_q   <= '0;
-    end else begin
-      read_valid_q <= rd_i;
-      if (rd_i) begin
-        read_ctx_q  <= rd_ctx_i;
-        read_ptr_q  <= best_ptr_q[rd_ctx_i];
-        read_zero_q <= zero_q[rd_ctx_i];
-        read_col_q  <= StoreAddrW'(rd_col_i);
-      end
-    end
-  end
-
-  // Correct the committed word after the store select
-  // The one decoder sits in the existing read cycle, so kao_commit sees the
-  // corrected word with the same one-cycle latency as before.
-  assign read_rdata = store_rdata[read_ctx_q][read_ptr_q];
-
-  kao_secded_dec #(
-      .DataWidth(HardWordW)
-  ) u_store_dec (
-      .data_i         (read_rdata[HardWordW-1:0]),
-      .check_i        (read_rdata[HardRamW-1:HardWordW]),
-      .data_o         (read_word),
-      .corrected_o    (read_corrected),
-      .uncorrectable_o(read_uncorrectable)
+  // Serve the committed read and report the store checks
+  kao_relay_check #(
+      .CorrChecks(CorrChecks)
+  ) u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rd_i            (rd_i),
+      .rd_ctx_i        (rd_ctx_i),
+      .rd_col_i        (rd_col_i),
+      .rd_data_o       (rd_data_o),
+      .rd_err_o        (rd_err_o),
+      .best_ptr_i      (best_ptr_q),
+      .zero_i          (zero_q),
+      .store_rdata_i   (store_rdata),
+      .prior_read_i    (prior_read),
+      .prior_bad_i     (prior_bad),
+      .prior_fixed_i   (prior_fixed),
+      .prior_ctx_i     (prior_ctx),
+      .prior_addr_i    (prior_check_addr),
+      .strength_read_i (strength_read),
+      .strength_bad_i  (strength_bad),
+      .strength_fixed_i(strength_fixed),
+      .strength_ctx_i  (strength_ctx),
+      .strength_addr_i (strength_check_addr),
+      .corr_read_i     (corr_read),
+      .corr_bad_i      (corr_bad),
+      .corr_fixed_i    (corr_fixed),
+      .corr_store_i    (corr_store),
+      .corr_ctx_i      (corr_ctx),
+      .corr_addr_i     (corr_addr),
+      .corr_store_err_i(corr_store_err),
+      .ecc_o           (ecc_o),
+      .store_err_o     (store_err_o)
   );
 
-  assign rd_data_o = read_zero_q ? '0 : read_word;
-  assign rd_err_o  = read_valid_q && !read_zero_q && |read_uncorrectable;
+  // Count RAM enables per block, registered for the counter
+  // A table read counts for the block of the beat that made it. Table writes
+  // from the loader belong to no block and are counted in block 0, as the
+  // 1-block build always counted them.
+  logic [Blocks-1:0][3:0] access_d, access_q;
+  block_t table_block;
 
-  // Classify the words checked in this cycle
-  // A skipped window reads its store but commits zeros, so its read is
-  // counted and never raises rd_err_o.
-  logic prior_check_q;
-  logic strength_check_q;
-  logic prior_ctx_q;
-  logic strength_ctx_q;
-  logic [PriorAddrW-1:0] prior_check_addr_q;
-  logic [StrengthAddrW-1:0] strength_check_addr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prior_check_q <= 1'b0;
-      strength_check_q <= 1'b0;
-      prior_ctx_q <= 1'b0;
-      strength_ctx_q <= 1'b0;
-      prior_check_addr_q <= '0;
-      strength_check_addr_q <= '0;
-    end else begin
-      prior_check_q <= pass_beat;
-      strength_check_q <= strength_read;
-      if (pass_beat) begin
-        prior_ctx_q <= beat_i.ctx;
-        prior_check_addr_q <= prior_addr;
-      end
-      if (strength_read) begin
-        strength_ctx_q <= beat_i.ctx;
-        strength_check_addr_q <= strength_addr;
-      end
-    end
-  end
-
-  typedef enum logic [2:0] {
-    CheckPrior,
-    CheckStrength,
-    CheckStore
-  } check_e;
-  localparam int unsigned BaseChecks = 3;
-  localparam int unsigned Checks = BaseChecks + CorrChecks;
-
-  logic [Checks-1:0] word_read;
-  logic [Checks-1:0] word_bad;
-  logic [Checks-1:0] word_fixed;
-  logic [Checks-1:0][EccAddrW-1:0] word_addr;
-  store_e [Checks-1:0] word_store;
+  assign table_block = beat_i.valid ? ctx_block(beat_i.ctx) : '0;
 
   always_comb begin
-    word_read[CheckPrior] = prior_check_q;
-    word_read[CheckStrength] = strength_check_q;
-    word_read[CheckStore] = read_valid_q;
-    word_bad[CheckPrior] = |prior_uncorrectable;
-    word_bad[CheckStrength] = |strength_uncorrectable;
-    word_bad[CheckStore] = |read_uncorrectable;
-    word_fixed[CheckPrior] = |prior_corrected;
-    word_fixed[CheckStrength] = |strength_corrected;
-    word_fixed[CheckStore] = |read_corrected;
-    word_addr[CheckPrior] = EccAddrW'(prior_check_addr_q);
-    word_addr[CheckStrength] = EccAddrW'(strength_check_addr_q);
-    word_addr[CheckStore] = EccAddrW'({read_ctx_q, read_ptr_q, read_col_q});
-    word_store[CheckPrior] = StorePrior;
-    word_store[CheckStrength] = StoreStrength;
-    word_store[CheckStore] = StoreBest;
-    for (int unsigned index = 0; index < CorrChecks; index++) begin
-      word_read[BaseChecks+index] = corr_read[index];
-      word_bad[BaseChecks+index] = corr_bad[index];
-      word_fixed[BaseChecks+index] = corr_fixed[index];
-      word_addr[BaseChecks+index] = corr_addr[index];
-      word_store[BaseChecks+index] = corr_store[index];
+    access_d = '0;
+    access_d[table_block] = 4'(prior_req && !prior_we) + 4'(strength_req && !strength_we);
+    access_d[0] = access_d[0] + 4'(prior_we) + 4'(strength_we);
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      access_d[b] = access_d[b] + 4'(corr_access[b]);
     end
-    word_bad &= word_read;
-    word_fixed &= word_read & ~word_bad;
-  end
-
-  // Register the report, naming an uncorrectable word before a corrected one
-  ecc_report_t ecc_d, ecc_q;
-  logic [Contexts-1:0] store_err_d, store_err_q;
-
-  always_comb begin
-    ecc_d = '0;
-    for (int unsigned index = 0; index < Checks; index++) begin
-      ecc_d.corrected = ecc_d.corrected + EccCountW'(word_fixed[index]);
-      ecc_d.uncorrectable = ecc_d.uncorrectable + EccCountW'(word_bad[index]);
-    end
-    for (int index = Checks - 1; index >= 0; index--) begin
-      if (word_fixed[index] && word_bad == '0) begin
-        ecc_d.store = word_store[index];
-        ecc_d.addr  = word_addr[index];
-      end
-    end
-    for (int index = Checks - 1; index >= 0; index--) begin
-      if (word_bad[index]) begin
-        ecc_d.store = word_store[index];
-        ecc_d.addr  = word_addr[index];
-      end
-    end
-
-    store_err_d = '0;
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      store_err_d[c] = (word_bad[CheckPrior] && prior_ctx_q == c[0]) ||
-          (word_bad[CheckStrength] && strength_ctx_q == c[0]) || corr_store_err[c];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_q <= '0;
-      store_err_q <= '0;
-    end else begin
-      ecc_q <= ecc_d;
-      store_err_q <= store_err_d;
-    end
-  end
-
-  assign ecc_o = ecc_q;
-  assign store_err_o = store_err_q;
-
-  // Count enables of the six RAM instances, registered for the counter
-  logic [3:0] access_d, access_q;
-
-  always_comb begin
-    access_d = 4'(prior_req) + 4'(strength_req) + 4'(corr_access);
     for (int unsigned c = 0; c < Contexts; c++) begin
       for (int unsigned k = 0; k < Stores; k++) begin
-        access_d = access_d + 4'(store_req[c][k]);
+        access_d[ctx_block(ctx_t'(c))] = access_d[ctx_block(ctx_t'(c))] + 4'(store_req[c][k]);
       end
     end
   end
@@ -822,8 +480,6 @@ module kao_relay
   // Mark the unused geometry and beat fields
   logic unused_inputs;
   assign unused_inputs = ^{
-    select_q.last,
-    select_q.w1,
     geom_i[0].z,
     geom_i[0].l,
     geom_i[0].m,
@@ -848,6 +504,8 @@ module kao_relay
     beat_i.iter_last,
     beat_i.iter_tag,
     beat_i.zero_msg,
+    beat_i.restart,
+    beat_i.set,
     beat_i.fallback,
     beat_i.corr,
     beat_i.slot
@@ -855,36 +513,11 @@ module kao_relay
 
   // Assertions
 
-  `KAO_ASSERT_INIT(TableFieldsFit, Bases == 2 && StrengthSets == 2 ** SetW && Cols <= 2 ** ColW)
-
-  `KAO_ASSERT_INIT(StoreAddrFits, 2 + StoreAddrW <= EccAddrW && StrengthAddrW <= EccAddrW)
+  `KAO_ASSERT_INIT(ContextsPerBlock, Contexts == Bases * Blocks)
 
   `KAO_ASSERT_KNOWN(SolveDoneKnown, solve_done_o)
-  `KAO_ASSERT_KNOWN(EccKnown, ecc_o)
-  `KAO_ASSERT_KNOWN(StoreErrKnown, store_err_o)
-
-  // Check that every error flag comes with its report
-  `KAO_ASSERT(RdErrOnlyWithRead, rd_err_o |-> read_valid_q && !read_zero_q)
-  `KAO_ASSERT(StoreErrReported, |store_err_o |-> ecc_o.uncorrectable != '0)
-  `KAO_ASSERT(RdErrReported, rd_err_o |=> ecc_o.uncorrectable != '0)
-  `KAO_ASSERT(ReportNamesFailure,
-              ecc_o.corrected == '0 && ecc_o.uncorrectable == '0 |-> ecc_o == '0)
   `KAO_ASSERT_KNOWN(HardValidKnown, hard_i.valid)
-
-  // Check that table lines complete in word order and never meet a pass read
-  `KAO_ASSERT_NEVER(PriorWriteMeetsRead, prior_write_q && pass_beat)
-  `KAO_ASSERT_NEVER(StrengthWriteMeetsRead, strength_write_q && strength_read)
-`ifndef KAO_ASSERTIONS_OFF
-  logic prior_last;
-  logic strength_last;
-  assign prior_last = cfg_write_i.valid && cfg_write_i.table_id == TablePrior && cfg_write_i.last;
-  assign strength_last = cfg_write_i.valid && cfg_write_i.table_id == TableStrength &&
-      cfg_write_i.last;
-
-  `KAO_ASSERT(PriorLineComplete, prior_last |-> cfg_write_i.word == 4'(PriorWordsPerCol - 1))
-  `KAO_ASSERT(StrengthLineComplete,
-              strength_last |-> cfg_write_i.word == 4'(StrengthWordsPerCol - 1))
-`endif
+  `KAO_ASSERT_KNOWN(AccessKnown, sram_access_o)
 
   // Check that a pass arrives as twelve hard-decision beats in column order
   logic hard_ordered;
@@ -900,7 +533,7 @@ module kao_relay
 
   // Check that the rotation select belongs to the beat of the hard decisions
   `KAO_ASSERT(RotationAligned,
-              hard_i.valid |-> round_slot_q[0] == geom_i[hard_i.ctx].col_bank[hard_i.col])
+              hard_i.valid |-> round_slot_q[0] == geom_i[ctx_basis(hard_i.ctx)].col_bank[hard_i.col])
 
 `ifndef KAO_ASSERTIONS_OFF
   // Check that a fallback pass covers every column once, in consecutive beats
@@ -933,26 +566,41 @@ module kao_relay
                 best_ptr_q[c] != $past(
                     best_ptr_q[c]
                 ) |-> $past(
-                    select_q.valid
+                    select_valid
                 ) && $past(
-                    select_q.ctx
-                ) == 1'(c))
+                    select_ctx
+                ) == ctx_t'(c))
     `KAO_ASSERT_NEVER(FallbackAfterSolution,
-                      select_q.valid && select_q.fallback && select_q.ctx == 1'(c) && has_best_q[c])
-    `KAO_ASSERT_NEVER(SwapDuringPass, select_swap[c] && hard_i.valid && hard_i.ctx == 1'(c))
+                      select_valid && select_fallback && select_ctx == ctx_t'(c) && has_best_q[c])
+    `KAO_ASSERT_NEVER(SwapDuringPass, select_swap[c] && hard_i.valid && hard_i.ctx == ctx_t'(c))
     `KAO_ASSERT_NEVER(CandidateIsBest, write_store_q[c][best_ptr_q[c]])
 
     // Check that the write of stage 3 lands before a swap or read of the context
     `KAO_ASSERT_NEVER(SwapDuringWrite, select_swap[c] && |write_store_q[c])
-    `KAO_ASSERT_NEVER(ReadDuringWrite, rd_i && rd_ctx_i == 1'(c) && |write_store_q[c])
+    `KAO_ASSERT_NEVER(ReadDuringWrite, rd_i && rd_ctx_i == ctx_t'(c) && |write_store_q[c])
     `KAO_ASSERT_NEVER(CorrReadDuringWrite, corr_best_rd[c] && |write_store_q[c])
-    `KAO_ASSERT_NEVER(CorrReadMeetsCommit, corr_best_rd[c] && rd_i && rd_ctx_i == 1'(c))
+    `KAO_ASSERT_NEVER(CorrReadMeetsCommit, corr_best_rd[c] && rd_i && rd_ctx_i == ctx_t'(c))
 
     // Check that kao_commit reads a context only once its committed set exists
-    `KAO_ASSERT(ReadCommitted, rd_i && rd_ctx_i == 1'(c) |-> committed_q[c])
+    `KAO_ASSERT(ReadCommitted, rd_i && rd_ctx_i == ctx_t'(c) |-> committed_q[c])
     `KAO_ASSERT_NEVER(ReadDuringPass,
-                      rd_i && rd_ctx_i == 1'(c) && hard_i.valid && hard_i.ctx == 1'(c))
+                      rd_i && rd_ctx_i == ctx_t'(c) && hard_i.valid && hard_i.ctx == ctx_t'(c))
     `KAO_ASSERT(SkipWithStart, win_skip_i[c] |-> win_start_i[c])
+
+    // Check that the solution stores of a context serve only that context
+    // A write comes from a pass of the context, a read from its commit read, its
+    // own copy or a phase-2 injection beat of the context.
+    for (genvar k = 0; k < Stores; k++) begin : g_region
+      `KAO_ASSERT(StoreWriteOwnContext,
+                  store_req[c][k] && write_store_q[c][k] |-> $past(
+                      hard_i.valid && hard_i.ctx == ctx_t'(c)
+                  ))
+      `KAO_ASSERT(StoreReadOwnContext,
+                  store_req[c][k] && !write_store_q[c][k] |->
+                  (rd_i && rd_ctx_i == ctx_t'(c)) || xchg_req_i[c] ||
+                  (beat_i.valid && beat_i.corr && beat_i.kind == BeatInject &&
+                   beat_i.ctx == ctx_t'(c)))
+    end
   end
 
 endmodule

@@ -44,11 +44,12 @@ module kao_relay_corr
     output logic   [CorrChecks-1:0]               check_bad_o,
     output logic   [CorrChecks-1:0]               check_fixed_o,
     output store_e [CorrChecks-1:0]               check_store_o,
+    output ctx_t   [CorrChecks-1:0]               check_ctx_o,
     output logic   [CorrChecks-1:0][EccAddrW-1:0] check_addr_o,
     output logic   [  Contexts-1:0]               store_err_o,
 
-    // Activity
-    output logic [1:0] sram_access_o
+    // Activity per block
+    output logic [Blocks-1:0][1:0] sram_access_o
 );
 
   localparam int unsigned CheckCond = 0;
@@ -79,7 +80,7 @@ module kao_relay_corr
 
   always_comb begin
     for (int unsigned q = 0; q < WinRounds; q++) begin
-      hard_paired[q] = geom_i[hard_i.ctx].partner[hard_i.col].paired &&
+      hard_paired[q] = geom_i[ctx_basis(hard_i.ctx)].partner[hard_i.col].paired &&
           |hard_word_i[q*Lanes+:Lanes];
     end
   end
@@ -123,6 +124,7 @@ module kao_relay_corr
   end
 
   // Copy the sender's D1 into the receiver's store, one receiver column per cycle
+  // The receiver is always the other context of the sender's block.
   copy_e [Contexts-1:0] copy_q, copy_d;
   logic [Contexts-1:0][StoreAddrW-1:0] copy_col_q, copy_col_d;
   logic [Contexts-1:0] copy_send_q, copy_send_d;
@@ -140,9 +142,9 @@ module kao_relay_corr
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      logic receiver;
+      basis_e receiver;
       logic has_paired;
-      receiver = !c[0];
+      receiver = ctx_basis(ctx_partner(ctx_t'(c)));
       has_paired = |(paired_q[c][best_ptr_i[c]] & xchg_shared_i[c]);
 
       copy_d[c] = copy_q[c];
@@ -241,7 +243,7 @@ module kao_relay_corr
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      best_rd_o[c] = copy_rd[c] || (d1_read && beat_i.ctx == c[0]);
+      best_rd_o[c] = copy_rd[c] || (d1_read && beat_i.ctx == ctx_t'(c));
       best_rd_col_o[c] = copy_rd[c] ? copy_rd_col[c] : StoreAddrW'(beat_i.col);
     end
   end
@@ -254,21 +256,20 @@ module kao_relay_corr
   logic [Contexts-1:0][HardRamW-1:0] cond_rdata;
 
   for (genvar c = 0; c < Contexts; c++) begin : g_cond
+    localparam ctx_t Sender = ctx_partner(ctx_t'(c));
     logic [HardCheckW-1:0] check;
-    logic sender;
-    assign sender = !c[0];
 
     kao_secded_enc #(
         .DataWidth(HardWordW)
     ) u_enc (
-        .data_i (write_word_q[sender]),
+        .data_i (write_word_q[Sender]),
         .check_o(check)
     );
 
-    assign cond_we[c] = write_valid_q[sender] && xchg_req_i[sender];
-    assign cond_req[c] = cond_we[c] || (corr_pass && beat_i.ctx == c[0]);
-    assign cond_addr[c] = cond_we[c] ? write_col_q[sender] : StoreAddrW'(beat_i.col);
-    assign cond_wdata[c] = {check, write_word_q[sender]};
+    assign cond_we[c] = write_valid_q[Sender] && xchg_req_i[Sender];
+    assign cond_req[c] = cond_we[c] || (corr_pass && beat_i.ctx == ctx_t'(c));
+    assign cond_addr[c] = cond_we[c] ? write_col_q[Sender] : StoreAddrW'(beat_i.col);
+    assign cond_wdata[c] = {check, write_word_q[Sender]};
 
     kao_ram_1rw #(
         .Depth(Cols),
@@ -286,7 +287,7 @@ module kao_relay_corr
   // Decode the conditioning word in stage 1 and turn it into slot order
   logic pass_s1_q;
   logic d1_s1_q;
-  logic ctx_s1_q;
+  ctx_t ctx_s1_q;
   logic [ColW-1:0] col_s1_q;
   logic [SlotW-1:0] bank_s1;
   logic [HardWordW-1:0] cond_word;
@@ -298,7 +299,7 @@ module kao_relay_corr
     if (!rst_ni) begin
       pass_s1_q <= 1'b0;
       d1_s1_q   <= 1'b0;
-      ctx_s1_q  <= 1'b0;
+      ctx_s1_q  <= '0;
       col_s1_q  <= '0;
     end else begin
       pass_s1_q <= corr_pass;
@@ -311,7 +312,7 @@ module kao_relay_corr
   end
 
   assign cond_selected = cond_rdata[ctx_s1_q];
-  assign bank_s1 = geom_i[ctx_s1_q].col_bank[col_s1_q];
+  assign bank_s1 = geom_i[ctx_basis(ctx_s1_q)].col_bank[col_s1_q];
 
   kao_secded_dec #(
       .DataWidth(HardWordW)
@@ -348,6 +349,7 @@ module kao_relay_corr
     check_bad_o[CheckCond] = pass_s1_q && |cond_uncorrectable;
     check_fixed_o[CheckCond] = pass_s1_q && |cond_corrected && !check_bad_o[CheckCond];
     check_store_o[CheckCond] = StoreCond;
+    check_ctx_o[CheckCond] = ctx_s1_q;
     check_addr_o[CheckCond] = EccAddrW'({ctx_s1_q, col_s1_q});
     store_err_o = '0;
     if (check_bad_o[CheckCond]) begin
@@ -359,15 +361,18 @@ module kao_relay_corr
       check_fixed_o[CheckBest+c] = best_read_q[c] && |best_corrected[c] &&
           !check_bad_o[CheckBest+c];
       check_store_o[CheckBest+c] = StoreBest;
-      check_addr_o[CheckBest+c] = EccAddrW'({c[0], best_ptr_q[c], ColW'(best_col_q[c])});
+      check_ctx_o[CheckBest+c] = ctx_t'(c);
+      check_addr_o[CheckBest+c] = EccAddrW'({ctx_t'(c), best_ptr_q[c], ColW'(best_col_q[c])});
       if (check_bad_o[CheckBest+c]) begin
         store_err_o[c] = 1'b1;
       end
     end
   end
 
-  // Count the enables of the two conditioning stores
-  assign sram_access_o = 2'(cond_req[0]) + 2'(cond_req[1]);
+  // Count the enables of the conditioning stores of each block
+  for (genvar b = 0; b < Blocks; b++) begin : g_access
+    assign sram_access_o[b] = 2'(cond_req[2*b]) + 2'(cond_req[2*b+1]);
+  end
 
   // Mark the beat and hard-decision fields used elsewhere
   logic unused_inputs;
@@ -378,14 +383,22 @@ module kao_relay_corr
   // Assertions
 
   `KAO_ASSERT_KNOWN(DoneKnown, xchg_done_o)
-  `KAO_ASSERT_INIT(ContextsTwo, Contexts == 2)
+  `KAO_ASSERT_INIT(ContextsPerBlock, Contexts == Bases * Blocks)
 
   for (genvar c = 0; c < Contexts; c++) begin : g_checks
     // Check that a store is never written while its window still needs it
     `KAO_ASSERT_NEVER(WriteHeldStore, cond_we[c] && cond_held_i[c])
-    `KAO_ASSERT_NEVER(WriteMeetsRead, cond_we[c] && corr_pass && beat_i.ctx == 1'(c))
+    `KAO_ASSERT_NEVER(WriteMeetsRead, cond_we[c] && corr_pass && beat_i.ctx == ctx_t'(c))
     `KAO_ASSERT(DoneWithReq, xchg_done_o[c] |-> xchg_req_i[c])
-    `KAO_ASSERT_NEVER(CopyMeetsPass, copy_rd[c] && beat_i.valid && beat_i.ctx == 1'(c))
+    `KAO_ASSERT_NEVER(CopyMeetsPass, copy_rd[c] && beat_i.valid && beat_i.ctx == ctx_t'(c))
+
+    // Check that a store is written only by the copy of the other context of its
+    // block and read only by a phase-2 pass of its own context
+    `KAO_ASSERT(CondWriteFromPartner, cond_we[c] |-> xchg_req_i[ctx_partner(ctx_t'(c))])
+    `KAO_ASSERT(CondReadOwnContext,
+                cond_req[c] && !cond_we[c] |-> corr_pass && beat_i.ctx == ctx_t'(c))
+    `KAO_ASSERT(BestReadOwnContext,
+                best_rd_o[c] |-> xchg_req_i[c] || (d1_read && beat_i.ctx == ctx_t'(c)))
   end
 
 `ifdef FORMAL

@@ -15,15 +15,15 @@ module kao_relay_tb;
   logic [StrengthWordW-1:0] inj_strength;
   hard_beat_t hard;
   logic solve_done;
-  logic solve_done_ctx;
+  ctx_t solve_done_ctx;
   logic rd;
-  logic rd_ctx;
+  ctx_t rd_ctx;
   logic [ColW-1:0] rd_col;
   logic [WinRounds-1:0][Lanes-1:0] rd_data;
   logic rd_err;
   ecc_report_t ecc;
   logic [Contexts-1:0] store_err;
-  logic [3:0] sram_access;
+  logic [Blocks-1:0][3:0] sram_access;
   logic [Contexts-1:0] xchg_req;
   logic [Contexts-1:0] xchg_token;
   logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
@@ -56,7 +56,7 @@ module kao_relay_tb;
     .xchg_shared_i    (xchg_shared),
     .xchg_done_o      (xchg_done),
     .xchg_copy_o      (xchg_copy),
-    .cond_held_i      (2'b00),
+    .cond_held_i      ('0),
     .inj_cond_o       (inj_cond),
     .solve_corr_o     (solve_corr),
     .ecc_o            (ecc),
@@ -97,13 +97,14 @@ module kao_relay_tb;
     for (int j = 0; j < Cols; j++)
       for (int s = 0; s < Slots; s++)
         for (int c = 0; c < Lanes; c++)
-          if (bits[j][s][c]) total += prior[ctx][j][c];
+          if (bits[j][s][c]) total += prior[ctx % Bases][j][c];
     return total;
   endfunction
 
   function automatic logic [WinRounds-1:0][Lanes-1:0] round_word(int ctx, pass_bits_t bits, int col);
     logic [WinRounds-1:0][Lanes-1:0] word;
-    for (int q = 0; q < WinRounds; q++) word[q] = bits[col][(q + int'(geom[ctx].col_bank[col])) % Slots];
+    for (int q = 0; q < WinRounds; q++)
+      word[q] = bits[col][(q + int'(geom[ctx % Bases].col_bank[col])) % Slots];
     return word;
   endfunction
 
@@ -167,7 +168,7 @@ module kao_relay_tb;
       hard = '0;
       if (j < Cols) begin
         beat.valid = 1'b1;
-        beat.ctx = ctx[0];
+        beat.ctx = ctx_t'(ctx);
         beat.kind = kind;
         beat.col = ColW'(j);
         beat.first = j == 0;
@@ -178,7 +179,7 @@ module kao_relay_tb;
       end
       if (j >= 2 && kind != BeatInject) begin
         hard.valid = 1'b1;
-        hard.ctx = ctx[0];
+        hard.ctx = ctx_t'(ctx);
         hard.kind = kind;
         hard.col = ColW'(j - 2);
         hard.last = j - 2 == Cols - 1;
@@ -186,12 +187,12 @@ module kao_relay_tb;
       end
       if (j >= 1 && j <= Cols) begin
         for (int c = 0; c < Lanes; c++) begin
-          check(int'(inj_prior[6*c+:6]) == prior[ctx][j-1][c],
+          check(int'(inj_prior[6*c+:6]) == prior[ctx % Bases][j-1][c],
                 $sformatf("prior ctx %0d col %0d lane %0d", ctx, j - 1, c));
-          check(int'(inj_prior1[6*c+:6]) == prior1[ctx][j-1][c],
+          check(int'(inj_prior1[6*c+:6]) == prior1[ctx % Bases][j-1][c],
                 $sformatf("prior1 ctx %0d col %0d lane %0d", ctx, j - 1, c));
           if (kind == BeatInject && set >= 0) begin
-            check(int'(inj_strength[4*c+:4]) == strength[ctx][set][j-1][c],
+            check(int'(inj_strength[4*c+:4]) == strength[ctx % Bases][set][j-1][c],
                   $sformatf("strength ctx %0d set %0d col %0d lane %0d", ctx, set, j - 1, c));
           end
         end
@@ -211,7 +212,7 @@ module kao_relay_tb;
       hard = '0;
       if (j < Cols) begin
         beat.valid = 1'b1;
-        beat.ctx = ctx[0];
+        beat.ctx = ctx_t'(ctx);
         beat.kind = BeatInject;
         beat.col = ColW'(order[j]);
         beat.first = j == 0;
@@ -222,7 +223,7 @@ module kao_relay_tb;
       end
       if (j >= 2) begin
         hard.valid = 1'b1;
-        hard.ctx = ctx[0];
+        hard.ctx = ctx_t'(ctx);
         hard.kind = BeatInject;
         hard.col = ColW'(order[j-2]);
         hard.last = j - 2 == Cols - 1;
@@ -230,7 +231,7 @@ module kao_relay_tb;
       end
       if (j >= 1 && j <= Cols) begin
         for (int c = 0; c < Lanes; c++) begin
-          check(int'(inj_strength[4*c+:4]) == strength[ctx][set][order[j-1]][c],
+          check(int'(inj_strength[4*c+:4]) == strength[ctx % Bases][set][order[j-1]][c],
                 $sformatf("fallback strength ctx %0d set %0d col %0d lane %0d", ctx, set,
                           order[j-1], c));
         end
@@ -271,7 +272,7 @@ module kao_relay_tb;
       logic [HardWordW-1:0] expected;
       @(negedge clk);
       rd = 1'b1;
-      rd_ctx = ctx[0];
+      rd_ctx = ctx_t'(ctx);
       rd_col = ColW'(j);
       @(negedge clk);
       rd = 1'b0;
@@ -303,22 +304,25 @@ module kao_relay_tb;
     seen_corrected = 0;
     seen_uncorrectable = 0;
     seen_rd_err = 0;
-    seen_store_err = '{0, 0};
+    foreach (seen_store_err[c]) seen_store_err[c] = 0;
     seen_reports.delete();
   endtask
 
-  function automatic ecc_report_t report(int corrected, int uncorrectable, store_e store, int addr);
+  function automatic ecc_report_t report(int corrected, int uncorrectable, store_e store, int addr,
+                                         int ctx);
     ecc_report_t value;
     value.corrected = EccCountW'(corrected);
     value.uncorrectable = EccCountW'(uncorrectable);
     value.store = store;
+    value.ctx = CtxFieldW'(ctx);
     value.addr = EccAddrW'(addr);
     return value;
   endfunction
 
   // Compare the reports and flags seen since the last clear
-  task automatic expect_seen(string what, ecc_report_t expected[$], int store_err_0 = 0,
-                             int store_err_1 = 0, int rd_errs = 0);
+  // Only context flag_ctx may have raised store_err_o, and exactly flags times.
+  task automatic expect_seen(string what, ecc_report_t expected[$], int flag_ctx = 0,
+                             int flags = 0, int rd_errs = 0);
     int corrected = 0;
     int uncorrectable = 0;
     repeat (4) @(negedge clk);
@@ -334,16 +338,21 @@ module kao_relay_tb;
     foreach (expected[index]) begin
       if (index < seen_reports.size()) begin
         check(seen_reports[index] == expected[index],
-              $sformatf("%s: report %0d is %0d/%0d store %s addr 0x%0h, expected store %s addr 0x%0h",
+              $sformatf({"%s: report %0d is %0d/%0d store %s ctx %0d addr 0x%0h, ",
+                         "expected %0d/%0d store %s ctx %0d addr 0x%0h"},
                         what, index, seen_reports[index].corrected,
                         seen_reports[index].uncorrectable, seen_reports[index].store.name(),
-                        seen_reports[index].addr, expected[index].store.name(),
-                        expected[index].addr));
+                        seen_reports[index].ctx, seen_reports[index].addr,
+                        expected[index].corrected, expected[index].uncorrectable,
+                        expected[index].store.name(), expected[index].ctx, expected[index].addr));
       end
     end
-    check(seen_store_err[0] == store_err_0 && seen_store_err[1] == store_err_1,
-          $sformatf("%s: store_err pulses %0d and %0d, expected %0d and %0d", what,
-                    seen_store_err[0], seen_store_err[1], store_err_0, store_err_1));
+    for (int c = 0; c < Contexts; c++) begin
+      int wanted = c == flag_ctx ? flags : 0;
+      check(seen_store_err[c] == wanted,
+            $sformatf("%s: %0d store_err pulses of ctx %0d, expected %0d", what,
+                      seen_store_err[c], c, wanted));
+    end
     check(seen_rd_err == rd_errs,
           $sformatf("%s: %0d rd_err, expected %0d", what, seen_rd_err, rd_errs));
     $display("%s: %0d reports as expected", what, seen_reports.size());
@@ -359,18 +368,51 @@ module kao_relay_tb;
     u_dut.u_strength.flip(unsigned'(basis * 64 + set * 16 + col), mask);
   endtask
 
+  // Flip a word of a per-context store
+  // The store instances exist only up to the build's context count, so each
+  // context has its own process that takes the request.
+  typedef enum int {
+    FlipCond,
+    FlipStore0,
+    FlipStore1
+  } flip_e;
+
+  event flip_request;
+  flip_e flip_target;
+  int flip_ctx;
+  int flip_col;
+  logic [HardRamW-1:0] flip_mask;
+  int unsigned flips_done;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_flip
+    always @(flip_request) begin
+      if (flip_ctx == c) begin
+        unique case (flip_target)
+          FlipCond: u_dut.u_corr.g_cond[c].u_store.flip(unsigned'(flip_col), flip_mask);
+          FlipStore0: u_dut.g_context[c].g_store[0].u_store.flip(unsigned'(flip_col), flip_mask);
+          default: u_dut.g_context[c].g_store[1].u_store.flip(unsigned'(flip_col), flip_mask);
+        endcase
+        flips_done++;
+      end
+    end
+  end
+
+  task automatic flip_word(flip_e target, int ctx, int col, logic [HardRamW-1:0] mask);
+    int unsigned flips_before = flips_done;
+    flip_target = target;
+    flip_ctx = ctx;
+    flip_col = col;
+    flip_mask = mask;
+    ->flip_request;
+    wait (flips_done != flips_before);
+  endtask
+
   task automatic flip_cond(int ctx, int col, logic [HardRamW-1:0] mask);
-    if (ctx == 0) u_dut.u_corr.g_cond[0].u_store.flip(unsigned'(col), mask);
-    else u_dut.u_corr.g_cond[1].u_store.flip(unsigned'(col), mask);
+    flip_word(FlipCond, ctx, col, mask);
   endtask
 
   task automatic flip_store(int ctx, int store, int col, logic [HardRamW-1:0] mask);
-    case ({ctx[0], store[0]})
-      2'b00: u_dut.g_context[0].g_store[0].u_store.flip(unsigned'(col), mask);
-      2'b01: u_dut.g_context[0].g_store[1].u_store.flip(unsigned'(col), mask);
-      2'b10: u_dut.g_context[1].g_store[0].u_store.flip(unsigned'(col), mask);
-      default: u_dut.g_context[1].g_store[1].u_store.flip(unsigned'(col), mask);
-    endcase
+    flip_word(store == 0 ? FlipStore0 : FlipStore1, ctx, col, mask);
   endtask
 
   // Apply a flip of data bits to the expected priors or strengths, so that
@@ -413,11 +455,12 @@ module kao_relay_tb;
     logic [WinRounds-1:0][Lanes-1:0] word;
     logic [Slots-1:0][Lanes-1:0] slots;
     word = '0;
-    if (geom[receiver].partner[col].paired) begin
-      word = round_word(1 - receiver, sent, int'(geom[receiver].partner[col].col));
+    if (geom[receiver % Bases].partner[col].paired) begin
+      word = round_word(receiver ^ 1, sent, int'(geom[receiver % Bases].partner[col].col));
       for (int q = 0; q < WinRounds; q++) if (!shared[q]) word[q] = '0;
     end
-    for (int q = 0; q < WinRounds; q++) slots[(q + int'(geom[receiver].col_bank[col])) % Slots] = word[q];
+    for (int q = 0; q < WinRounds; q++)
+      slots[(q + int'(geom[receiver % Bases].col_bank[col])) % Slots] = word[q];
     return slots;
   endfunction
 
@@ -430,7 +473,8 @@ module kao_relay_tb;
       cond = expected_cond(ctx, sent, j, shared);
       for (int s = 0; s < Slots; s++)
         for (int c = 0; c < Lanes; c++)
-          if (bits[j][s][c]) total += cond[s][c] ? prior1[ctx][j][c] : prior[ctx][j][c];
+          if (bits[j][s][c])
+            total += cond[s][c] ? prior1[ctx % Bases][j][c] : prior[ctx % Bases][j][c];
     end
     return total;
   endfunction
@@ -444,7 +488,7 @@ module kao_relay_tb;
       beat = '0;
       if (j < Cols) begin
         beat.valid = 1'b1;
-        beat.ctx = ctx[0];
+        beat.ctx = ctx_t'(ctx);
         beat.kind = BeatInject;
         beat.col = ColW'(j);
         beat.first = j == 0;
@@ -457,7 +501,7 @@ module kao_relay_tb;
         // An uncorrectable word is used as read
         if (j - 1 == bad_col) begin
           for (int q = 0; q < WinRounds; q++)
-            expected[(q + int'(geom[ctx].col_bank[j-1])) % Slots] ^= bad_mask[q*Lanes+:Lanes];
+            expected[(q + int'(geom[ctx % Bases].col_bank[j-1])) % Slots] ^= bad_mask[q*Lanes+:Lanes];
         end
         check(inj_cond == expected, $sformatf("conditioning word ctx %0d col %0d", ctx, j - 1));
         check(u_dut.inj_d1 == own[j-1], $sformatf("phase-2 D1 word ctx %0d col %0d", ctx, j - 1));
@@ -671,8 +715,8 @@ module kao_relay_tb;
     run_pass(0, BeatInject, -1, random_pass(0));
     run_pass(0, BeatInject, -1, random_pass(0));
     expected.delete();
-    expected.push_back(report(1, 0, StorePrior, 3));
-    expected.push_back(report(1, 0, StorePrior, 3));
+    expected.push_back(report(1, 0, StorePrior, 3, 0));
+    expected.push_back(report(1, 0, StorePrior, 3, 0));
     expect_seen("prior data bit", expected);
     pass_a = random_pass(20);
     pass_b = random_pass(40);
@@ -683,8 +727,8 @@ module kao_relay_tb;
     wait_done(1);
     check_committed(1, pass_a, 1'b0);
     expected.delete();
-    expected.push_back(report(1, 0, StorePrior, 16 + 11));
-    expected.push_back(report(1, 0, StorePrior, 16 + 11));
+    expected.push_back(report(1, 0, StorePrior, 16 + 11, 1));
+    expected.push_back(report(1, 0, StorePrior, 16 + 11, 1));
     expect_seen("prior check bit", expected);
     flip_prior(0, 3, prior_mask[0]);
     flip_prior(1, 11, prior_mask[1]);
@@ -697,8 +741,8 @@ module kao_relay_tb;
     run_pass(1, BeatInject, 2, random_pass(0));
     run_pass(0, BeatInject, 3, random_pass(0));
     expected.delete();
-    expected.push_back(report(1, 0, StoreStrength, 64 + 2 * 16 + 5));
-    expected.push_back(report(1, 0, StoreStrength, 3 * 16));
+    expected.push_back(report(1, 0, StoreStrength, 64 + 2 * 16 + 5, 1));
+    expected.push_back(report(1, 0, StoreStrength, 3 * 16, 0));
     expect_seen("strength data and check bits", expected);
     flip_strength(1, 2, 5, strength_mask[0]);
     flip_strength(0, 3, 0, strength_mask[1]);
@@ -710,7 +754,7 @@ module kao_relay_tb;
     flip_prior(1, 0, prior_mask[0]);
     run_pass(1, BeatInject, -1, random_pass(0));
     expected.delete();
-    expected.push_back(report(1, 0, StorePrior, 16));
+    expected.push_back(report(1, 0, StorePrior, 16, 1));
     expect_seen("two segments", expected);
     flip_prior(1, 0, prior_mask[0]);
 
@@ -731,9 +775,9 @@ module kao_relay_tb;
     model_strength_flip(0, 0, 2, strength_mask[1][StrengthWordW-1:0]);
     run_pass(0, BeatInject, 0, random_pass(0));
     expected.delete();
-    expected.push_back(report(1, 1, StorePrior, 1));
-    expected.push_back(report(1, 1, StoreStrength, 2));
-    expect_seen("same-cycle words", expected, 2, 0);
+    expected.push_back(report(1, 1, StorePrior, 1, 0));
+    expected.push_back(report(1, 1, StoreStrength, 2, 0));
+    expect_seen("same-cycle words", expected, 0, 2);
     flip_prior(0, 1, prior_mask[0]);
     flip_strength(0, 0, 1, strength_mask[0]);
     flip_prior(0, 2, prior_mask[1]);
@@ -755,8 +799,8 @@ module kao_relay_tb;
     check(u_dut.best_weight_q[1] == WeightW'(pass_weight(1, pass_d)), "weight as read");
     check_committed(1, pass_d, 1'b0);
     expected.delete();
-    expected.push_back(report(0, 1, StorePrior, 16 + 8));
-    expect_seen("prior double", expected, 0, 1);
+    expected.push_back(report(0, 1, StorePrior, 16 + 8, 1));
+    expect_seen("prior double", expected, 1, 1);
     flip_prior(1, 8, prior_mask[2]);
     model_prior_flip(1, 8, prior_mask[2][PriorPairWordW-1:0]);
 
@@ -766,8 +810,8 @@ module kao_relay_tb;
     model_strength_flip(1, 1, 9, strength_mask[2][StrengthWordW-1:0]);
     run_pass(1, BeatInject, 1, random_pass(0));
     expected.delete();
-    expected.push_back(report(0, 1, StoreStrength, 64 + 16 + 9));
-    expect_seen("strength double", expected, 0, 1);
+    expected.push_back(report(0, 1, StoreStrength, 64 + 16 + 9, 1));
+    expect_seen("strength double", expected, 1, 1);
     flip_strength(1, 1, 9, strength_mask[2]);
     model_strength_flip(1, 1, 9, strength_mask[2][StrengthWordW-1:0]);
 
@@ -776,7 +820,7 @@ module kao_relay_tb;
     flip_prior(0, 6, prior_mask[3]);
     run_pass(0, BeatInject, -1, random_pass(0));
     expected.delete();
-    expected.push_back(report(1, 0, StorePrior, 6));
+    expected.push_back(report(1, 0, StorePrior, 6, 0));
     expect_seen("Lambda1 single", expected);
     flip_prior(0, 6, prior_mask[3]);
 
@@ -786,8 +830,8 @@ module kao_relay_tb;
     model_prior_flip(1, 10, prior_mask[3][PriorPairWordW-1:0]);
     run_pass(1, BeatInject, -1, random_pass(0));
     expected.delete();
-    expected.push_back(report(0, 1, StorePrior, 16 + 10));
-    expect_seen("Lambda1 double", expected, 0, 1);
+    expected.push_back(report(0, 1, StorePrior, 16 + 10, 1));
+    expect_seen("Lambda1 double", expected, 1, 1);
     flip_prior(1, 10, prior_mask[3]);
     model_prior_flip(1, 10, prior_mask[3][PriorPairWordW-1:0]);
 
@@ -801,8 +845,8 @@ module kao_relay_tb;
     flip_store(0, 1, 2, HardRamW'(1) << random_bit(HardWordW, HardRamW - HardWordW));
     check_committed(0, pass_a, 1'b0);
     expected.delete();
-    expected.push_back(report(1, 0, StoreBest, 'h12));
-    expected.push_back(report(1, 0, StoreBest, 'h17));
+    expected.push_back(report(1, 0, StoreBest, 'h12, 0));
+    expected.push_back(report(1, 0, StoreBest, 'h17, 0));
     expect_seen("best store", expected);
 
     $display("a flip in the candidate store is overwritten by the next pass");
@@ -818,7 +862,7 @@ module kao_relay_tb;
     flip_store(0, 0, 10, store_mask);
     check_committed(0, pass_c, 1'b0, 10, store_mask[HardWordW-1:0]);
     expected.delete();
-    expected.push_back(report(0, 1, StoreBest, 'h0a));
+    expected.push_back(report(0, 1, StoreBest, 'h0a, 0));
     expect_seen("best store double", expected, 0, 0, 1);
     flip_store(0, 0, 10, store_mask);
 
@@ -833,7 +877,7 @@ module kao_relay_tb;
     win_skip = '0;
     check_committed(0, pass_c, 1'b1);
     expected.delete();
-    expected.push_back(report(0, 1, StoreBest, 'h03));
+    expected.push_back(report(0, 1, StoreBest, 'h03, 0));
     expect_seen("skipped window", expected);
     flip_store(0, 0, 3, store_mask);
 
@@ -901,8 +945,8 @@ module kao_relay_tb;
       exchange(0, 1'b0, 8'hff, copy, cycles);
       check(!copy, "copy sent after an uncorrectable read");
       expected.delete();
-      expected.push_back(report(0, 1, StoreBest, 16 * int'(u_dut.best_ptr_q[0]) + 4));
-      expect_seen("copy read double", expected, 1, 0, 0);
+      expected.push_back(report(0, 1, StoreBest, 16 * int'(u_dut.best_ptr_q[0]) + 4, 0));
+      expect_seen("copy read double", expected, 0, 1, 0);
       flip_store(0, int'(u_dut.best_ptr_q[0]), 4, store_mask);
 
       $display("conditioning-store checks flag the reading context");
@@ -916,9 +960,9 @@ module kao_relay_tb;
       flip_cond(1, 8, store_mask);
       check_phase2(1, pass_d, pass_b, 8'hff, 8, store_mask[HardWordW-1:0]);
       expected.delete();
-      expected.push_back(report(1, 0, StoreCond, 16 + 5));
-      expected.push_back(report(0, 1, StoreCond, 16 + 8));
-      expect_seen("conditioning store", expected, 0, 1, 0);
+      expected.push_back(report(1, 0, StoreCond, 16 + 5, 1));
+      expected.push_back(report(0, 1, StoreCond, 16 + 8, 1));
+      expect_seen("conditioning store", expected, 1, 1, 0);
       flip_cond(1, 8, store_mask);
 
       $display("phase-2 selection: W2 against W1' under Lambda', and over a capture");
@@ -934,8 +978,8 @@ module kao_relay_tb;
         w1 = weight_prime(0, pass_d, pass_b, 8'hff);
         // Let the last injection beat reach the sum in stage 5
         repeat (6) @(negedge clk);
-        check(u_dut.w1_weight_q[0] == WeightW'(w1), $sformatf("W1' %0d, expected %0d",
-                                                             u_dut.w1_weight_q[0], w1));
+        check(u_dut.w1_weight[0] == WeightW'(w1), $sformatf("W1' %0d, expected %0d",
+                                                           u_dut.w1_weight[0], w1));
         best = pass_d;
         lower_seen = 1'b0;
         kept_seen = 1'b0;
