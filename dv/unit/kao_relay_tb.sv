@@ -300,6 +300,41 @@ module kao_relay_tb;
     end
   end
 
+  // Watch the pass order, the conditioning-store writes and the access counts
+  int done_order[$];
+  int unsigned cond_writes[Contexts];
+  int unsigned block_access[Blocks];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (solve_done) done_order.push_back(int'(solve_done_ctx));
+      for (int b = 0; b < Blocks; b++) block_access[b] += sram_access[b];
+    end
+  end
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_cond_watch
+    always @(negedge clk) begin
+      if (rst_n && u_dut.u_corr.g_cond[c].u_store.req_i && u_dut.u_corr.g_cond[c].u_store.we_i)
+        cond_writes[c]++;
+    end
+  end
+
+  task automatic clear_activity();
+    foreach (cond_writes[c]) cond_writes[c] = 0;
+    foreach (block_access[b]) block_access[b] = 0;
+  endtask
+
+  task automatic start_windows(logic [Contexts-1:0] starts);
+    @(negedge clk);
+    win_start = starts;
+    @(negedge clk);
+    win_start = '0;
+  endtask
+
+  function automatic logic [Contexts-1:0] ctx_bit(int ctx);
+    return Contexts'(1) << ctx;
+  endfunction
+
   task automatic clear_seen();
     seen_corrected = 0;
     seen_uncorrectable = 0;
@@ -526,6 +561,142 @@ module kao_relay_tb;
     mask[segment*EccSegmentW+second] = 1'b1;
     return mask;
   endfunction
+
+  // Cases of the 4-block build
+  task automatic run_block_cases();
+    pass_bits_t own6;
+    pass_bits_t passes2[3];
+    pass_bits_t passes7[3];
+    pass_bits_t solution[Contexts];
+    int best2;
+    int best7;
+    int ptr;
+    bit copy;
+    int cycles;
+    ecc_report_t expected[$];
+    logic [PriorRamW-1:0] prior_mask;
+    logic [HardRamW-1:0] store_mask;
+
+    // Drop the corrected reads that the earlier cases leave behind
+    clear_seen();
+
+    $display("blocks: a pass of context 6 is counted for block 3 only");
+    start_windows(ctx_bit(2) | ctx_bit(6) | ctx_bit(7));
+    own6 = random_pass(25);
+    repeat (8) @(negedge clk);
+    clear_activity();
+    run_pass(6, BeatSolve, -1, own6);
+    wait_done(6);
+    repeat (4) @(negedge clk);
+    // One prior read per pass beat and one candidate write per column
+    for (int b = 0; b < Blocks; b++)
+      check(block_access[b] == (b == 3 ? 2 * Cols : 0),
+            $sformatf("block %0d counted %0d accesses of the context 6 pass", b, block_access[b]));
+    check_committed(6, own6, 1'b0);
+    expected.delete();
+    expect_seen("pass of context 6", expected);
+
+    $display("blocks: interleaved passes of contexts 2 and 7 keep their own best solutions");
+    passes2[0] = random_pass(20);
+    passes2[1] = random_pass(40);
+    passes2[2] = random_pass(5);
+    passes7[0] = random_pass(30);
+    passes7[1] = random_pass(10);
+    passes7[2] = random_pass(50);
+    best2 = 0;
+    best7 = 0;
+    for (int i = 1; i < 3; i++) begin
+      if (pass_weight(2, passes2[i]) < pass_weight(2, passes2[best2])) best2 = i;
+      if (pass_weight(7, passes7[i]) < pass_weight(7, passes7[best7])) best7 = i;
+    end
+    $display("context 2 keeps pass %0d, context 7 keeps pass %0d", best2, best7);
+    check(best2 == 2 && best7 == 1, "interleave test weights out of order");
+    done_order.delete();
+    for (int i = 0; i < 3; i++) begin
+      run_pass(2, BeatSolve, -1, passes2[i]);
+      run_pass(7, BeatSolve, -1, passes7[i]);
+    end
+    wait_done(7);
+    @(negedge clk);
+    check(done_order.size() == 6, $sformatf("%0d passes done, expected 6", done_order.size()));
+    foreach (done_order[index])
+      check(done_order[index] == (index % 2 == 0 ? 2 : 7),
+            $sformatf("pass %0d done for ctx %0d", index, done_order[index]));
+    check(u_dut.best_weight_q[2] == WeightW'(pass_weight(2, passes2[best2])), "weight of ctx 2");
+    check(u_dut.best_weight_q[7] == WeightW'(pass_weight(7, passes7[best7])), "weight of ctx 7");
+    check_committed(2, passes2[best2], 1'b0);
+    check_committed(7, passes7[best7], 1'b0);
+    check_committed(6, own6, 1'b0);
+
+    $display("blocks: the copy of block 2 goes from context 4 to context 5 only");
+    start_windows(ctx_bit(2) | ctx_bit(3) | ctx_bit(4) | ctx_bit(5));
+    for (int c = 2; c < 6; c++) begin
+      solution[c] = random_pass(20);
+      run_pass(c, BeatSolve, -1, solution[c]);
+      wait_done(c);
+    end
+    exchange(2, 1'b0, 8'hff, copy, cycles);
+    check(copy, "context 2 sent a token");
+    check_phase2(3, solution[2], solution[3], 8'hff);
+    repeat (4) @(negedge clk);
+    clear_activity();
+    exchange(4, 1'b0, 8'hff, copy, cycles);
+    check(copy, "context 4 sent a token");
+    repeat (4) @(negedge clk);
+    for (int c = 0; c < Contexts; c++)
+      check(cond_writes[c] == (c == 5 ? Cols : 0),
+            $sformatf("conditioning store of ctx %0d written %0d times by the copy of ctx 4", c,
+                      cond_writes[c]));
+    for (int b = 0; b < Blocks; b++)
+      check(b == 2 ? block_access[b] >= Cols : block_access[b] == 0,
+            $sformatf("block %0d counted %0d accesses of the copy of ctx 4", b, block_access[b]));
+    check_phase2(5, solution[4], solution[5], 8'hff);
+    check_phase2(3, solution[2], solution[3], 8'hff);
+    expected.delete();
+    expect_seen("copy of block 2", expected);
+
+    $display("blocks: a prior error in a pass of context 6 flags context 6 only");
+    prior_mask = PriorRamW'(double_mask(1, PriorPairWordW));
+    flip_prior(0, 4, prior_mask);
+    model_prior_flip(0, 4, prior_mask[PriorPairWordW-1:0]);
+    run_pass(6, BeatInject, -1, random_pass(0));
+    expected.delete();
+    expected.push_back(report(0, 1, StorePrior, 4, 6));
+    expect_seen("prior of context 6", expected, 6, 1);
+    flip_prior(0, 4, prior_mask);
+    model_prior_flip(0, 4, prior_mask[PriorPairWordW-1:0]);
+
+    $display("blocks: a conditioning-store error of context 6 flags context 6 only");
+    exchange(7, 1'b0, 8'hff, copy, cycles);
+    check(copy, "context 7 sent a token");
+    clear_seen();
+    store_mask = HardRamW'(double_mask(3, HardWordW));
+    flip_cond(6, 2, store_mask);
+    check_phase2(6, passes7[best7], own6, 8'hff, 2, store_mask[HardWordW-1:0]);
+    expected.delete();
+    expected.push_back(report(0, 1, StoreCond, 6 * 16 + 2, 6));
+    expect_seen("conditioning store of context 6", expected, 6, 1);
+    flip_cond(6, 2, store_mask);
+
+    $display("blocks: an error in the copy read of context 6 flags context 6 only");
+    ptr = int'(u_dut.best_ptr_q[6]);
+    store_mask = HardRamW'(double_mask(2, HardWordW));
+    flip_store(6, ptr, 5, store_mask);
+    exchange(6, 1'b0, 8'hff, copy, cycles);
+    check(!copy, "context 6 sent a copy after an uncorrectable read");
+    expected.delete();
+    expected.push_back(report(0, 1, StoreBest, 6 * 32 + 16 * ptr + 5, 6));
+    expect_seen("copy read of context 6", expected, 6, 1);
+
+    $display("blocks: an error in the commit read of context 6 raises rd_err_o only");
+    check_committed(6, own6, 1'b0, 5, store_mask[HardWordW-1:0]);
+    expected.delete();
+    expected.push_back(report(0, 1, StoreBest, 6 * 32 + 16 * ptr + 5, 6));
+    expect_seen("commit read of context 6", expected, 6, 0, 1);
+    flip_store(6, ptr, 5, store_mask);
+    check_committed(6, own6, 1'b0);
+    check_committed(7, passes7[best7], 1'b0);
+  endtask
 
   initial begin
     pass_bits_t pass_a;
@@ -1013,6 +1184,8 @@ module kao_relay_tb;
       check(last_solve_corr, "phase 2 not selected over a phase 1 without a solution");
       check_committed(1, pass_e, 1'b0);
     end
+
+    if (Blocks == 4) run_block_cases();
 
     repeat (5) @(negedge clk);
     $display("checks %0d", checks);
