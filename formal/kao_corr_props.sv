@@ -17,11 +17,11 @@ module kao_corr_props
     input logic    [Contexts-1:0] token_i,
     input logic    [Contexts-1:0] cut_i,
     input logic                   grant_i,
-    input logic                   grant_ctx_i,
+    input ctx_t                   grant_ctx_i,
     input logic    [    ColW-1:0] inject_beats_i,
     input logic    [Contexts-1:0] phase2_end_i,
     input logic                   commit_i,
-    input logic                   commit_ctx_i,
+    input ctx_t                   commit_ctx_i,
 
     // End of stream of both bases
     input logic [Bases-1:0]             last_set_i,
@@ -141,8 +141,8 @@ module kao_corr_props
     for (int unsigned c = 0; c < Contexts; c++) begin
       next_index[c] = started_q[c] ? window_q[c].index + WindowW'(1) : '0;
       window_start[c] = step_q[c] == StepIdle && start_i[c];
-      commit[c] = commit_i && commit_ctx_i == c[0] && step_q[c] == StepResult;
-      grant[c] = grant_i && grant_ctx_i == c[0] && step_q[c] == StepInject && inject_left_q == '0;
+      commit[c] = commit_i && commit_ctx_i == ctx_t'(c) && step_q[c] == StepResult;
+      grant[c] = grant_i && grant_ctx_i == ctx_t'(c) && step_q[c] == StepInject && inject_left_q == '0;
 
       if (since_grant_q[c] != 2'd3) begin
         since_grant_d[c] = since_grant_q[c] + 2'd1;
@@ -257,7 +257,7 @@ module kao_corr_props
     for (int unsigned c = 0; c < Contexts; c++) begin
       if (inject_left_q[c] != '0) begin
         beat.valid = 1'b1;
-        beat.ctx   = c[0];
+        beat.ctx   = ctx_t'(c);
         beat.kind  = BeatInject;
         beat.corr  = 1'b1;
       end
@@ -299,13 +299,15 @@ module kao_corr_props
   logic [Contexts-1:0][ColW-1:0] best_rd_col;
   logic [Slots-1:0][Lanes-1:0] inj_cond;
   logic [Slots-1:0][Lanes-1:0] inj_d1;
-  logic [2:0] check_read;
-  logic [2:0] check_bad;
-  logic [2:0] check_fixed;
-  store_e [2:0] check_store;
-  logic [2:0][EccAddrW-1:0] check_addr;
+  localparam int unsigned CorrChecks = 1 + Contexts;
+  logic [CorrChecks-1:0] check_read;
+  logic [CorrChecks-1:0] check_bad;
+  logic [CorrChecks-1:0] check_fixed;
+  store_e [CorrChecks-1:0] check_store;
+  ctx_t [CorrChecks-1:0] check_ctx;
+  logic [CorrChecks-1:0][EccAddrW-1:0] check_addr;
   logic [Contexts-1:0] store_err;
-  logic [1:0] sram_access;
+  logic [Blocks-1:0][1:0] sram_access;
 
   kao_relay_corr u_relay (
       .clk_i        (clk_i),
@@ -330,6 +332,7 @@ module kao_corr_props
       .check_bad_o  (check_bad),
       .check_fixed_o(check_fixed),
       .check_store_o(check_store),
+      .check_ctx_o  (check_ctx),
       .check_addr_o (check_addr),
       .store_err_o  (store_err),
       .sram_access_o(sram_access)
@@ -420,11 +423,11 @@ module kao_corr_props
                 (last_empty_i[c] ? !started_q[c] :
                  !started_q[c] || last_round_i[c][RoundW-1:2] - window_q[c].index < WindowHalf));
         // Issue passes only for a decoding context, and phase-2 passes only in phase 2
-        assume (!(beat.valid && beat.ctx == c[0]) ||
+        assume (!(beat.valid && beat.ctx == ctx_t'(c)) ||
                 step_q[c] inside {StepPhase1, StepPhase2} || inject_left_q[c] != '0);
-        assume (!(beat.valid && beat.ctx == c[0] && beat.corr) ||
+        assume (!(beat.valid && beat.ctx == ctx_t'(c) && beat.corr) ||
                 step_q[c] == StepPhase2 || inject_left_q[c] != '0);
-        assume (!(hard_i.valid && hard_i.ctx == c[0]) || step_q[c] inside {StepPhase1, StepPhase2});
+        assume (!(hard_i.valid && hard_i.ctx == ctx_t'(c)) || step_q[c] inside {StepPhase1, StepPhase2});
       end
     end
   end
@@ -437,7 +440,7 @@ module kao_corr_props
     logic needed;
 
     assign write  = u_relay.cond_we[c];
-    assign read   = beat.valid && beat.ctx == c[0] && beat.corr && beat.kind != BeatLayer;
+    assign read   = beat.valid && beat.ctx == ctx_t'(c) && beat.corr && beat.kind != BeatLayer;
     assign needed = held_q[c] && held_copy_q[c];
 
     always_ff @(posedge clk_i) begin
