@@ -33,7 +33,7 @@ module kao_corr_props
     input hard_beat_t                                    hard_i,
     input logic       [HardWordW-1:0]                    hard_word_i,
     input logic       [ Contexts-1:0]                    best_ptr_i,
-    input logic       [ Contexts-1:0][1:0][HardRamW-1:0] store_rdata_i
+    input logic       [ Contexts-1:0][HardRamW-1:0] store_rdata_i
 );
 
   localparam logic [WindowW-1:0] WindowHalf = WindowW'(1) << (WindowW - 1);

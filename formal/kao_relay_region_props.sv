@@ -20,8 +20,6 @@ module kao_relay_region_props
     input logic       [Contexts-1:0]                cond_held_i
 );
 
-  localparam int unsigned Stores = 2;
-
   // Release reset after the first cycle
   logic rst_ni;
   logic reset_done_q = 1'b0;
@@ -112,20 +110,18 @@ module kao_relay_region_props
     assign cond_req = u_relay.u_corr.cond_req[c];
     assign cond_we  = u_relay.u_corr.cond_we[c];
 
-    for (genvar k = 0; k < Stores; k++) begin : g_store
-      logic req;
-      logic we;
+    logic req;
+    logic we;
 
-      assign req = u_relay.store_req[c][k];
-      assign we  = u_relay.write_store_q[c][k];
+    assign req = u_relay.store_req[c];
+    assign we  = u_relay.store_we[c];
 
-      always_ff @(posedge clk_i) begin
-        if (rst_ni) begin
-          solution_write_own : assert (!(req && we) || hard_ctx_q[c]);
-          solution_read_own :
-          assert (!(req && !we) || (rd_i && rd_ctx_i == Ctx) || xchg_req_i[c] ||
-                  (phase2_beat && beat_i.kind == BeatInject && beat_i.ctx == Ctx));
-        end
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        solution_write_own : assert (!(req && we) || hard_ctx_q[c]);
+        solution_read_own :
+        assert (!(req && !we) || (rd_i && rd_ctx_i == Ctx) || xchg_req_i[c] ||
+                (phase2_beat && beat_i.kind == BeatInject && beat_i.ctx == Ctx));
       end
     end
 

@@ -58,6 +58,8 @@ module kao_relay
   localparam int unsigned StrengthDepth = 2 ** StrengthAddrW;
   localparam int unsigned StoreAddrW = $clog2(Cols);
   localparam int unsigned Stores = 2;
+  localparam int unsigned SolutionAddrW = 1 + StoreAddrW;
+  localparam int unsigned SolutionDepth = 2 ** SolutionAddrW;
   localparam int unsigned PriorRamW = PriorPairWordW +
       secded_check_width(PriorPairWordW, EccSegmentW);
   localparam int unsigned StrengthRamW = StrengthWordW +
@@ -148,17 +150,20 @@ module kao_relay
   assign inj_strength_o = strength_word;
 
   // Keep two candidate stores per context, with roles swapped by the best pointer
-  // Each context has its own pair of RAMs, because a pass of one context, the
-  // commit read of a second and the copies of others can all meet in one cycle.
+  // Both stores of a context share one RAM, addressed by store and column. Each
+  // context has a RAM of its own, because a pass of one context, the commit read
+  // of a second and the copies of others can all meet in one cycle. Within one
+  // context the write, the commit read and the copy or D1 read never meet.
   logic [Contexts-1:0] best_ptr_q, best_ptr_d;
   logic [Contexts-1:0] has_best_q, has_best_d;
   logic [Contexts-1:0] committed_q, committed_d;
   logic [Contexts-1:0] zero_q, zero_d;
   logic [Contexts-1:0][WeightW-1:0] best_weight_q, best_weight_d;
-  logic [Contexts-1:0][Stores-1:0] store_req;
-  logic [Contexts-1:0][Stores-1:0][StoreAddrW-1:0] store_addr;
+  logic [Contexts-1:0] store_req;
+  logic [Contexts-1:0] store_we;
+  logic [Contexts-1:0][SolutionAddrW-1:0] store_addr;
   logic [HardCheckW-1:0] hard_check;
-  logic [Contexts-1:0][Stores-1:0][HardRamW-1:0] store_rdata;
+  logic [Contexts-1:0][HardRamW-1:0] store_rdata;
 
   // Look up the column bank in stage 1
   // The rotation select of every round is registered from the beat two
@@ -237,34 +242,32 @@ module kao_relay
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      for (int unsigned k = 0; k < Stores; k++) begin
-        logic committed_read;
-        logic corr_read;
-        committed_read   = rd_i && rd_ctx_i == ctx_t'(c) && best_ptr_q[c] == k[0];
-        corr_read        = corr_best_rd[c] && best_ptr_q[c] == k[0];
-        store_req[c][k]  = write_store_q[c][k] || committed_read || corr_read;
-        store_addr[c][k] = write_store_q[c][k] ? write_col_q : StoreAddrW'(rd_col_i);
-        if (corr_read) begin
-          store_addr[c][k] = corr_best_col[c];
-        end
+      logic committed_read;
+      committed_read = rd_i && rd_ctx_i == ctx_t'(c);
+      store_we[c] = |write_store_q[c];
+      store_req[c] = store_we[c] || committed_read || corr_best_rd[c];
+      store_addr[c] = {best_ptr_q[c], StoreAddrW'(rd_col_i)};
+      if (corr_best_rd[c]) begin
+        store_addr[c] = {best_ptr_q[c], corr_best_col[c]};
+      end
+      if (store_we[c]) begin
+        store_addr[c] = {write_store_q[c][1], write_col_q};
       end
     end
   end
 
   for (genvar c = 0; c < Contexts; c++) begin : g_context
-    for (genvar k = 0; k < Stores; k++) begin : g_store
-      kao_ram_1rw #(
-          .Depth(Cols),
-          .Width(HardRamW)
-      ) u_store (
-          .clk_i  (clk_i),
-          .req_i  (store_req[c][k]),
-          .we_i   (write_store_q[c][k]),
-          .addr_i (store_addr[c][k]),
-          .wdata_i({hard_check, write_word_q}),
-          .rdata_o(store_rdata[c][k])
-      );
-    end
+    kao_ram_1rw #(
+        .Depth(SolutionDepth),
+        .Width(HardRamW)
+    ) u_store (
+        .clk_i  (clk_i),
+        .req_i  (store_req[c]),
+        .we_i   (store_we[c]),
+        .addr_i (store_addr[c]),
+        .wdata_i({hard_check, write_word_q}),
+        .rdata_o(store_rdata[c])
+    );
   end
 
   // Conditioning stores, the copy and the phase-2 reads
@@ -461,9 +464,7 @@ module kao_relay
       access_d[b] = access_d[b] + 4'(corr_access[b]);
     end
     for (int unsigned c = 0; c < Contexts; c++) begin
-      for (int unsigned k = 0; k < Stores; k++) begin
-        access_d[ctx_block(ctx_t'(c))] = access_d[ctx_block(ctx_t'(c))] + 4'(store_req[c][k]);
-      end
+      access_d[ctx_block(ctx_t'(c))] = access_d[ctx_block(ctx_t'(c))] + 4'(store_req[c]);
     end
   end
 
@@ -590,17 +591,13 @@ module kao_relay
     // Check that the solution stores of a context serve only that context
     // A write comes from a pass of the context, a read from its commit read, its
     // own copy or a phase-2 injection beat of the context.
-    for (genvar k = 0; k < Stores; k++) begin : g_region
-      `KAO_ASSERT(StoreWriteOwnContext,
-                  store_req[c][k] && write_store_q[c][k] |-> $past(
-                      hard_i.valid && hard_i.ctx == ctx_t'(c)
-                  ))
-      `KAO_ASSERT(StoreReadOwnContext,
-                  store_req[c][k] && !write_store_q[c][k] |->
-                  (rd_i && rd_ctx_i == ctx_t'(c)) || xchg_req_i[c] ||
-                  (beat_i.valid && beat_i.corr && beat_i.kind == BeatInject &&
-                   beat_i.ctx == ctx_t'(c)))
-    end
+    `KAO_ASSERT(StoreWriteOwnContext,
+                store_req[c] && store_we[c] |-> $past(hard_i.valid && hard_i.ctx == ctx_t'(c)))
+    `KAO_ASSERT(StoreReadOwnContext,
+                store_req[c] && !store_we[c] |->
+                (rd_i && rd_ctx_i == ctx_t'(c)) || xchg_req_i[c] ||
+                (beat_i.valid && beat_i.corr && beat_i.kind == BeatInject &&
+                 beat_i.ctx == ctx_t'(c)))
   end
 
 endmodule

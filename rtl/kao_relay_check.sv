@@ -19,10 +19,10 @@ module kao_relay_check
     output logic [WinRounds-1:0][Lanes-1:0] rd_data_o,
     output logic                            rd_err_o,
 
-    // Selection state and the words of both solution stores of every context
-    input logic [Contexts-1:0]                    best_ptr_i,
-    input logic [Contexts-1:0]                    zero_i,
-    input logic [Contexts-1:0][1:0][HardRamW-1:0] store_rdata_i,
+    // Selection state and the solution store words of every context
+    input logic [Contexts-1:0]               best_ptr_i,
+    input logic [Contexts-1:0]               zero_i,
+    input logic [Contexts-1:0][HardRamW-1:0] store_rdata_i,
 
     // Table read checks
     input logic                prior_read_i,
@@ -81,10 +81,10 @@ module kao_relay_check
     end
   end
 
-  // Correct the committed word after the store select
+  // Correct the committed word after the context select
   // The one decoder sits in the existing read cycle, so kao_commit sees the
   // corrected word with the same one-cycle latency as before.
-  assign read_rdata = store_rdata_i[read_ctx_q][read_ptr_q];
+  assign read_rdata = store_rdata_i[read_ctx_q];
 
   kao_secded_dec #(
       .DataWidth(HardWordW)

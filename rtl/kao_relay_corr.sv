@@ -30,10 +30,10 @@ module kao_relay_corr
     output logic [Contexts-1:0]                xchg_copy_o,
     input  logic [Contexts-1:0]                cond_held_i,
 
-    // Reads of the best solution store, with the words of both stores of each context
-    output logic [Contexts-1:0]                               best_rd_o,
-    output logic [Contexts-1:0][StoreAddrW-1:0]               best_rd_col_o,
-    input  logic [Contexts-1:0][           1:0][HardRamW-1:0] store_rdata_i,
+    // Reads of the best solution store, with the solution RAM word of each context
+    output logic [Contexts-1:0]                 best_rd_o,
+    output logic [Contexts-1:0][StoreAddrW-1:0] best_rd_col_o,
+    input  logic [Contexts-1:0][  HardRamW-1:0] store_rdata_i,
 
     // Phase-2 injection operands, stage 1
     output logic [Slots-1:0][Lanes-1:0] inj_cond_o,
@@ -110,7 +110,7 @@ module kao_relay_corr
   logic [Contexts-1:0][HardSegments-1:0] best_uncorrectable;
 
   for (genvar c = 0; c < Contexts; c++) begin : g_best_dec
-    assign best_rdata[c] = store_rdata_i[c][best_ptr_q[c]];
+    assign best_rdata[c] = store_rdata_i[c];
 
     kao_secded_dec #(
         .DataWidth(HardWordW)

@@ -424,8 +424,9 @@ module kao_relay_tb;
       if (flip_ctx == c) begin
         unique case (flip_target)
           FlipCond: u_dut.u_corr.g_cond[c].u_store.flip(unsigned'(flip_col), flip_mask);
-          FlipStore0: u_dut.g_context[c].g_store[0].u_store.flip(unsigned'(flip_col), flip_mask);
-          default: u_dut.g_context[c].g_store[1].u_store.flip(unsigned'(flip_col), flip_mask);
+          // Store k of a context sits at words 16k to 16k + 11 of its RAM
+          FlipStore0: u_dut.g_context[c].u_store.flip(unsigned'(flip_col), flip_mask);
+          default: u_dut.g_context[c].u_store.flip(unsigned'(16 + flip_col), flip_mask);
         endcase
         flips_done++;
       end
