@@ -98,8 +98,13 @@ dma_FLAGS :=
 
 commit_TOP := kao_commit_tb
 commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
-                  rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
+                  rtl/kao_commit_frames.sv rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
 commit_FLAGS :=
+
+UNIT_TESTS += commit_blocks4
+commit_blocks4_TOP := $(commit_TOP)
+commit_blocks4_SOURCES := $(commit_SOURCES)
+commit_blocks4_FLAGS := $(commit_FLAGS) -DKAO_BLOCKS=4
 
 post_TOP := kao_post_tb
 post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_parity.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \

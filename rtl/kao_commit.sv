@@ -9,7 +9,7 @@ module kao_commit
     input logic rst_ni,
 
     // Control and configuration
-    input logic                   run_i,
+    input logic       [Blocks-1:0] run_i,
     input logic                   esc_enable_i,
     input geom_t      [Bases-1:0] geom_i,
     input cfg_write_t             cfg_write_i,
@@ -22,45 +22,40 @@ module kao_commit
 
     // Committed hard decision read port
     output logic                            rd_o,
-    output logic                            rd_ctx_o,
+    output ctx_t                            rd_ctx_o,
     output logic [     ColW-1:0]            rd_col_o,
     input  logic [WinRounds-1:0][Lanes-1:0] rd_data_i,
     input  logic                            rd_err_i,
 
     // Boundary patch and buffer release
     output logic                    patch_valid_o,
-    output logic                    patch_ctx_o,
+    output ctx_t                    patch_ctx_o,
     output logic        [ ColW-1:0] patch_col_o,
     output patch_word_t             patch_data_o,
     output logic                    release_valid_o,
-    output logic                    release_ctx_o,
+    output ctx_t                    release_ctx_o,
     output logic                    release_escalate_o,
     output esc_header_t             release_header_o,
     output logic                    release_debug_o,
 
-    // Frame stream
-    output logic                frm_tvalid_o,
-    input  logic                frm_tready_i,
-    output logic [FrmDataW-1:0] frm_tdata_o,
-    output logic [FrmUserW-1:0] frm_tuser_o,
-    output logic                frm_tlast_o,
+    // Frame streams, one per block
+    output logic [Blocks-1:0]                frm_tvalid_o,
+    input  logic [Blocks-1:0]                frm_tready_i,
+    output logic [Blocks-1:0][FrmDataW-1:0] frm_tdata_o,
+    output logic [Blocks-1:0][FrmUserW-1:0] frm_tuser_o,
+    output logic [Blocks-1:0]                frm_tlast_o,
 
     // Status
-    output logic              idle_o,
-    output logic        [1:0] sram_access_o,
-    output ecc_report_t       ecc_o
+    output logic        [Blocks-1:0]      idle_o,
+    output logic        [Blocks-1:0][1:0] sram_access_o,
+    output ecc_report_t                   ecc_o
 );
 
-  localparam int unsigned ObsAddrW = $clog2(BankDepth);
+  localparam int unsigned ObsDepth = Bases * Cols;
+  localparam int unsigned ObsAddrW = $clog2(ObsDepth);
   localparam int unsigned ObsWordsW = $clog2(ObsWordsPerCol);
   localparam int unsigned CommitW = $clog2(CommitRounds);
-  localparam int unsigned HalfW = FrmDataW;
-  localparam int unsigned LowLanes = (Lanes < HalfW) ? Lanes : HalfW;
-  localparam int unsigned CorrBeats = 2 * Cols;
   localparam int unsigned StatusIndexW = 10;
-  localparam int unsigned FifoDepth = 16;
-  localparam int unsigned FifoPtrW = $clog2(FifoDepth);
-  localparam int unsigned FifoCountW = FifoPtrW + 1;
   localparam logic [ColW-1:0] LastCol = ColW'(Cols - 1);
   localparam int unsigned ObsSegments = (ObsWordW + EccSegmentW - 1) / EccSegmentW;
   localparam int unsigned ObsCheckW = secded_check_width(ObsWordW, EccSegmentW);
@@ -82,22 +77,6 @@ module kao_commit
     StRead,
     StHold
   } state_e;
-
-  // Frame stream entry
-  typedef struct packed {
-    logic                last;
-    logic [FrmUserW-1:0] user;
-    logic [FrmDataW-1:0] data;
-  } frame_t;
-
-  // Frame record of one window, apart from its fault bits
-  typedef struct packed {
-    logic [FrmDataW-1:0]                 status;
-    logic [RoundW-1:0]                   first_round;
-    logic [CommitW-1:0]                  last_round;
-    logic                                debug;
-    logic [CommitRounds-1:0][ObsW-1:0]   obs;
-  } record_t;
 
   // Window being read
   state_e                                           state_q;
@@ -129,7 +108,7 @@ module kao_commit
   logic                                             relay_valid;
   logic                                             obs_valid;
   logic                                             project_valid;
-  logic        [     WinRounds-1:0][     Lanes-1:0] hard;
+  logic        [  CommitRounds-1:0][     Lanes-1:0] hard;
 
   // Mask word check
   logic        [ObsWordW+ObsCheckW-1:0]             obs_raw;
@@ -156,39 +135,16 @@ module kao_commit
   logic                                             release_busy;
   logic                                             open_q;
 
-  // Record slots, one per basis
-  record_t     [         Bases-1:0]                                    record_q;
-  logic        [         Bases-1:0][CommitRounds-1:0][Cols-1:0][Lanes-1:0] fault_q;
-  logic        [         Bases-1:0]                                    busy_q;
-  logic        [         Bases-1:0]                                    pending_q;
-  logic        [         Bases-1:0]                                    close_q;
-  logic        [         Bases-1:0][Cols-1:0][CommitRounds-1:0]        fault_write_q;
+  // Record slots, one per context
+  logic        [      Contexts-1:0]                 busy;
+  logic        [      Contexts-1:0]                 accept_slot;
+  logic        [      Contexts-1:0]                 close_q;
+  logic        [      Contexts-1:0][Cols-1:0][CommitRounds-1:0] fault_write_q;
+  logic        [        Blocks-1:0]                 frames_idle;
 
-  // Frame sequencer
-  logic                                             seq_valid_q;
-  logic                                             seq_slot_q;
-  frame_kind_e                                      seq_kind_q;
-  logic        [       CommitW-1:0]                 seq_round_q;
-  logic        [     CorrBeats-1:0]                 seq_beat_q;
-  record_t                                          seq_record;
-  logic                                             seq_step;
-  logic                                             seq_last;
-  logic                                             seq_start;
-  logic                                             start_slot;
-  logic        [      FrmDataW-1:0]                 corr_word;
-  frame_t                                           seq_frame;
-  logic                                             out_valid_q;
-  frame_t                                           out_q;
-
-  // Frame FIFO
-  logic                                             push;
-  logic                                             pop;
-  frame_t                                           fifo_q                   [FifoDepth];
-  logic        [      FifoPtrW-1:0]                 write_ptr_q;
-  logic        [      FifoPtrW-1:0]                 read_ptr_q;
-  logic        [    FifoCountW-1:0]                 count_q;
-  logic                                             has_room;
-  frame_t                                           head;
+  // Block of the window being read
+  block_t                                           read_block;
+  logic                                             read_run;
 
   // Observable table
   logic        [ObsWordsPerCol-2:0][ImageWordW-1:0] line_q;
@@ -210,7 +166,8 @@ module kao_commit
   assign cfg_addr = ObsAddrW'(cfg_write_i.basis) * ObsAddrW'(Cols) + ObsAddrW'(cfg_write_i.col);
 
   // Ignore the fields of other tables
-  assign unused_cfg = ^{cfg_write_i.set, cfg_write_i.last, result_q.store_err};
+  assign unused_cfg = ^{cfg_write_i.set, cfg_write_i.last, result_q.store_err,
+                        rd_data_i[WinRounds-1:CommitRounds]};
 
   always_ff @(posedge clk_i) begin
     if (cfg_obs && !cfg_line_done) begin
@@ -220,7 +177,7 @@ module kao_commit
 
   // Share the table port with the loader
   // Loads happen only while no window runs, so the write simply takes the port.
-  assign read_addr = ObsAddrW'(result_q.ctx) * ObsAddrW'(Cols) + ObsAddrW'(col_q);
+  assign read_addr = ObsAddrW'(ctx_basis(result_q.ctx)) * ObsAddrW'(Cols) + ObsAddrW'(col_q);
   assign obs_req = cfg_line_done | obs_read;
   assign obs_we = cfg_line_done;
   assign obs_addr = cfg_line_done ? cfg_addr : read_addr;
@@ -236,7 +193,7 @@ module kao_commit
   );
 
   kao_ram_1rw #(
-      .Depth(BankDepth),
+      .Depth(ObsDepth),
       .Width(ObsWordW + ObsCheckW)
   ) u_obs_table (
       .clk_i  (clk_i),
@@ -248,27 +205,39 @@ module kao_commit
   );
 
   // Register the access count for the counter adder
-  logic obs_access_q;
+  // A table write of the loader is counted for block 0, as the single-block
+  // build counts it.
+  logic [Blocks-1:0] obs_access_q;
+  block_t access_block;
+
+  assign access_block = cfg_line_done ? block_t'(0) : read_block;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      obs_access_q <= 1'b0;
+      obs_access_q <= '0;
     end else begin
-      obs_access_q <= obs_req & ~run_i;
+      for (int unsigned block = 0; block < Blocks; block++) begin
+        obs_access_q[block] <= obs_req & (access_block == block_t'(block)) & ~run_i[block];
+      end
     end
   end
 
-  assign sram_access_o = {1'b0, obs_access_q};
+  for (genvar block = 0; block < Blocks; block++) begin : g_access
+    assign sram_access_o[block] = {1'b0, obs_access_q[block]};
+  end
 
   // Derive the window fields
-  assign lane_mask = geom_i[result_q.ctx].lane_mask;
+  assign read_block = ctx_block(result_q.ctx);
+  assign read_run = run_i[read_block];
+  assign lane_mask = geom_i[ctx_basis(result_q.ctx)].lane_mask;
   assign last_round = (result_q.window.rounds > (WinRoundW + 1)'(CommitRounds))
                     ? CommitW'(CommitRounds - 1) : CommitW'(result_q.window.rounds - 1'b1);
 
-  // Take a window once its own basis has a free slot
+  // Take a window once its own context has a free slot
   assign release_busy = |release_pipe_q;
-  assign result_ready_o = (state_q == StIdle) & ~release_busy & ~run_i & ~busy_q[result_i.ctx];
-  assign record_free_o = ~busy_q;
+  assign result_ready_o = (state_q == StIdle) & ~release_busy & ~run_i[ctx_block(result_i.ctx)] &
+      ~busy[result_i.ctx];
+  assign record_free_o = ~busy;
   assign accept = result_valid_i & result_ready_o;
 
   // Read every column once for the projection, the patch and the record
@@ -320,7 +289,7 @@ module kao_commit
 
   // Drop lanes outside the code
   always_comb begin
-    for (int unsigned round = 0; round < WinRounds; round++) begin
+    for (int unsigned round = 0; round < CommitRounds; round++) begin
       hard[round] = rd_data_i[round] & lane_mask;
     end
   end
@@ -354,7 +323,8 @@ module kao_commit
         ecc_q.corrected     <= EccCountW'(!(|obs_uncorrectable));
         ecc_q.uncorrectable <= EccCountW'(|obs_uncorrectable);
         ecc_q.store         <= StoreObs;
-        ecc_q.addr          <= EccAddrW'(ObsAddrW'(result_q.ctx) * ObsAddrW'(Cols) +
+        ecc_q.ctx           <= CtxFieldW'(result_q.ctx);
+        ecc_q.addr          <= EccAddrW'(ObsAddrW'(ctx_basis(result_q.ctx)) * ObsAddrW'(Cols) +
                                          ObsAddrW'(col_at[1]));
       end
     end
@@ -369,7 +339,7 @@ module kao_commit
   logic [RelayDelay-1:0] err_q;
 
   always_ff @(posedge clk_i) begin
-    hard_q[0] <= hard[CommitRounds-1:0];
+    hard_q[0] <= hard;
     for (int unsigned stage = 1; stage < RelayDelay; stage++) begin
       hard_q[stage] <= hard_q[stage-1];
     end
@@ -454,7 +424,7 @@ module kao_commit
       flags_q        <= '0;
       final_err_q    <= 1'b0;
       cfg_word_q     <= '0;
-    end else if (run_i) begin
+    end else if (read_run) begin
       state_q        <= StIdle;
       col_q          <= '0;
       hold_q         <= '0;
@@ -535,7 +505,8 @@ module kao_commit
     release_header_o.store_err   = final_err_q;
     release_header_o.correlated  = result_q.correlated;
     release_header_o.flags       = flags_q;
-    release_header_o.basis       = result_q.ctx;
+    release_header_o.block       = BlockFieldW'(read_block);
+    release_header_o.basis       = ctx_basis(result_q.ctx);
     release_header_o.iterations  = result_q.iterations;
     release_header_o.legs        = result_q.legs;
     release_header_o.rounds      = result_q.window.rounds;
@@ -550,9 +521,9 @@ module kao_commit
     if (!rst_ni) begin
       close_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < Bases; slot++) begin
+      for (int unsigned slot = 0; slot < Contexts; slot++) begin
         close_q[slot] <= read_at[ProjectLatency-1] && col_at[ProjectLatency-1] == LastCol &&
-            result_q.ctx == slot[0] && !run_i;
+            result_q.ctx == ctx_t'(slot) && !read_run;
       end
     end
   end
@@ -562,227 +533,49 @@ module kao_commit
     if (!rst_ni) begin
       fault_write_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < Bases; slot++) begin
+      for (int unsigned slot = 0; slot < Contexts; slot++) begin
         for (int unsigned col = 0; col < Cols; col++) begin
           for (int unsigned round = 0; round < CommitRounds; round++) begin
             fault_write_q[slot][col][round] <= read_at[RelayLatency-1] && result_q.debug &&
-                result_q.ctx == slot[0] && col_at[RelayLatency-1] == ColW'(col) && !run_i;
+                result_q.ctx == ctx_t'(slot) && col_at[RelayLatency-1] == ColW'(col) && !read_run;
           end
         end
       end
     end
   end
 
-  // Fill the record of the window being read
-  // The header is written at the close, because the flags are final only then.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < Bases; slot++) begin
-      if (close_q[slot]) begin
-        record_q[slot].status      <= status_word;
-        record_q[slot].first_round <= result_q.window.first_round;
-        record_q[slot].last_round  <= last_round;
-        record_q[slot].debug       <= result_q.debug;
-        record_q[slot].obs         <= obs_sum;
-      end
-      for (int unsigned col = 0; col < Cols; col++) begin
-        for (int unsigned round = 0; round < CommitRounds; round++) begin
-          if (fault_write_q[slot][col][round]) begin
-            fault_q[slot][round][col] <= hard[round];
-          end
-        end
-      end
-    end
+  // Hand each block's records to its own sequencer and FIFO
+  for (genvar slot = 0; slot < Contexts; slot++) begin : g_accept
+    assign accept_slot[slot] = accept && result_i.ctx == ctx_t'(slot);
   end
 
-  // Track the slots
-  // A slot is busy from the accept of its window until the sequencer takes the
-  // last beat of its record. Records close in accept order at least 16 cycles
-  // apart, and the sequencer starts each as it closes or as the one before it
-  // ends, so at most one record waits and the accept order holds.
-  assign start_slot = pending_q[1];
-  assign seq_start = |pending_q && (!seq_valid_q || (seq_step && seq_last));
+  for (genvar block = 0; block < Blocks; block++) begin : g_frames
+    kao_commit_frames u_frames (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .run_i        (run_i[block]),
+        .accept_i     (accept_slot[Bases*block+:Bases]),
+        .close_i      (close_q[Bases*block+:Bases]),
+        .status_i     (status_word),
+        .first_round_i(result_q.window.first_round),
+        .last_round_i (last_round),
+        .debug_i      (result_q.debug),
+        .obs_i        (obs_sum),
+        .fault_write_i(fault_write_q[Bases*block+:Bases]),
+        .fault_i      (hard),
+        .busy_o       (busy[Bases*block+:Bases]),
+        .frm_tvalid_o (frm_tvalid_o[block]),
+        .frm_tready_i (frm_tready_i[block]),
+        .frm_tdata_o  (frm_tdata_o[block]),
+        .frm_tuser_o  (frm_tuser_o[block]),
+        .frm_tlast_o  (frm_tlast_o[block]),
+        .idle_o       (frames_idle[block])
+    );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q    <= '0;
-      pending_q <= '0;
-    end else if (run_i) begin
-      busy_q    <= '0;
-      pending_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < Bases; slot++) begin
-        if (accept && result_i.ctx == slot[0]) begin
-          busy_q[slot] <= 1'b1;
-        end else if (seq_step && seq_last && seq_slot_q == slot[0]) begin
-          busy_q[slot] <= 1'b0;
-        end
-        if (close_q[slot]) begin
-          pending_q[slot] <= 1'b1;
-        end else if (seq_start && start_slot == slot[0]) begin
-          pending_q[slot] <= 1'b0;
-        end
-      end
-    end
+    // Report idle once the block's reads are done and its records have left
+    assign idle_o[block] = frames_idle[block] &
+        ~((state_q != StIdle || release_busy) && read_block == block_t'(block));
   end
-
-  // Step through the record under the sequencer
-  assign seq_record = record_q[seq_slot_q];
-  assign seq_step = seq_valid_q && (!out_valid_q || has_room);
-  assign seq_last = seq_round_q == seq_record.last_round &&
-      (seq_kind_q == FrameCorrection ? seq_beat_q[CorrBeats-1] :
-       seq_kind_q == FrameRound && !seq_record.debug);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_valid_q <= 1'b0;
-      seq_slot_q  <= 1'b0;
-      seq_kind_q  <= FrameStatus;
-      seq_round_q <= '0;
-      seq_beat_q  <= '0;
-    end else if (run_i) begin
-      seq_valid_q <= 1'b0;
-      seq_kind_q  <= FrameStatus;
-      seq_round_q <= '0;
-      seq_beat_q  <= '0;
-    end else if (seq_start) begin
-      seq_valid_q <= 1'b1;
-      seq_slot_q  <= start_slot;
-      seq_kind_q  <= FrameStatus;
-      seq_round_q <= '0;
-      seq_beat_q  <= CorrBeats'(1);
-    end else if (seq_step) begin
-      if (seq_last) begin
-        seq_valid_q <= 1'b0;
-      end
-      case (seq_kind_q)
-        FrameStatus: begin
-          seq_kind_q <= FrameRound;
-        end
-        FrameRound: begin
-          if (seq_record.debug) begin
-            seq_kind_q <= FrameCorrection;
-          end else begin
-            seq_round_q <= seq_round_q + 1'b1;
-          end
-        end
-        default: begin
-          seq_beat_q <= {seq_beat_q[CorrBeats-2:0], seq_beat_q[CorrBeats-1]};
-          if (seq_beat_q[CorrBeats-1]) begin
-            seq_kind_q  <= FrameRound;
-            seq_round_q <= seq_round_q + 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Select the correction word with a one-hot AND-OR over the slots
-  always_comb begin
-    corr_word = '0;
-    for (int unsigned slot = 0; slot < Bases; slot++) begin
-      for (int unsigned round = 0; round < CommitRounds; round++) begin
-        for (int unsigned beat = 0; beat < CorrBeats; beat++) begin
-          logic [HalfW-1:0] word;
-          if (beat % 2 == 0) begin
-            word = HalfW'(fault_q[slot][round][beat/2][LowLanes-1:0]);
-          end else begin
-            word = HalfW'((2 * HalfW)'(fault_q[slot][round][beat/2]) >> HalfW);
-          end
-          if (seq_slot_q == slot[0] && seq_round_q == CommitW'(round) && seq_beat_q[beat]) begin
-            corr_word = corr_word | word;
-          end
-        end
-      end
-    end
-  end
-
-  // Form the next beat
-  always_comb begin
-    seq_frame      = '0;
-    seq_frame.last = seq_last;
-    seq_frame.user = {seq_kind_q, seq_slot_q};
-    case (seq_kind_q)
-      FrameStatus: seq_frame.data = seq_record.status;
-      FrameRound: begin
-        seq_frame.data = {
-          seq_record.first_round + RoundW'(seq_round_q), seq_record.obs[seq_round_q]
-        };
-      end
-      default: seq_frame.data = corr_word;
-    endcase
-  end
-
-  // Register the beat ahead of the FIFO
-  // Room is counted without this cycle's pop, which keeps TREADY out of the
-  // sequencer and the push.
-  assign has_room = count_q < FifoCountW'(FifoDepth);
-  assign push = out_valid_q & has_room;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (run_i) begin
-      out_valid_q <= 1'b0;
-    end else if (seq_step) begin
-      out_valid_q <= 1'b1;
-    end else if (push) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (seq_step) begin
-      out_q <= seq_frame;
-    end
-  end
-
-  // Write and read the frame FIFO
-  assign pop  = frm_tvalid_o & frm_tready_i;
-  assign head = fifo_q[read_ptr_q];
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      fifo_q[write_ptr_q] <= out_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      count_q     <= '0;
-    end else if (run_i) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      count_q     <= '0;
-    end else begin
-      if (push) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      count_q <= count_q + FifoCountW'(push) - FifoCountW'(pop);
-    end
-  end
-
-  assign frm_tvalid_o = count_q != '0;
-  assign frm_tdata_o = head.data;
-  assign frm_tuser_o = head.user;
-  assign frm_tlast_o = head.last;
-
-  // Report idle once every record has left the FIFO
-  assign idle_o = (state_q == StIdle) & ~release_busy & ~|busy_q & ~out_valid_q & (count_q == '0);
-
-  // Frame stream rules
-  `KAO_ASSERT_KNOWN(TreadyKnown, frm_tready_i)
-  `KAO_ASSERT_KNOWN(TvalidKnown, frm_tvalid_o)
-  `KAO_ASSERT(FrameKnown, frm_tvalid_o |-> !$isunknown({frm_tdata_o, frm_tuser_o, frm_tlast_o}))
-  `KAO_ASSERT(TvalidHeld, frm_tvalid_o && !frm_tready_i && !run_i |=> frm_tvalid_o)
-  `KAO_ASSERT(FrameStable, frm_tvalid_o && !frm_tready_i && !run_i |=> $stable
-                           ({frm_tdata_o, frm_tuser_o, frm_tlast_o}))
-  `KAO_ASSERT(FifoNoOverflow, push |-> count_q < FifoCountW'(FifoDepth))
-  `KAO_ASSERT(FifoCountRange, count_q <= FifoCountW'(FifoDepth))
 
   // Window hand-over and release
   `KAO_ASSERT_KNOWN(ResultValidKnown, result_valid_i)
@@ -790,8 +583,8 @@ module kao_commit
   `KAO_ASSERT(ResultRounds, result_valid_i |-> result_i.window.rounds inside {[1 : WinRounds]})
   `KAO_ASSERT(ResultFinalFlag,
               result_valid_i |-> result_i.flags.final_window == result_i.window.final_window)
-  `KAO_ASSERT(ResultHeld, result_valid_i && !result_ready_o && !run_i |=> result_valid_i && $stable
-                          (result_i))
+  `KAO_ASSERT(ResultHeld, result_valid_i && !result_ready_o && !run_i[ctx_block(result_i.ctx)] |=>
+                          result_valid_i && $stable(result_i))
   `KAO_ASSERT(OneReleasePerWindow, release_valid_o |-> open_q)
   `KAO_ASSERT(AcceptAfterRelease, accept |-> !open_q || release_valid_o)
   `KAO_ASSERT(PatchInsideWindow, patch_valid_o |-> open_q)
@@ -811,11 +604,9 @@ module kao_commit
   `KAO_ASSERT(EccZeroWhenClean, ecc_o.corrected == '0 && ecc_o.uncorrectable == '0 |-> ecc_o == '0)
 
   // Record slots
-  `KAO_ASSERT(AcceptFreeSlot, accept |-> !busy_q[result_i.ctx])
-  `KAO_ASSERT(PendingSlotBusy, (pending_q & ~busy_q) == '0)
-  `KAO_ASSERT(SequencedSlotBusy, seq_valid_q |-> busy_q[seq_slot_q])
-  `KAO_ASSERT_NEVER(TwoRecordsWaiting, &pending_q)
-  `KAO_ASSERT(CloseOnce, close_q[0] |-> !close_q[1])
+  `KAO_ASSERT(AcceptFreeSlot, accept |-> !busy[result_i.ctx])
+  `KAO_ASSERT(CloseOnce, $onehot0(close_q))
+  `KAO_ASSERT(ResultContextExists, result_valid_i |-> 32'(result_i.ctx) < Contexts)
 
   // Table loading
   `KAO_ASSERT(ObsWordOrder, cfg_obs |-> cfg_write_i.word == cfg_word_q || cfg_write_i.word == '0)

@@ -12,7 +12,7 @@ module kao_commit_tb;
   logic clk;
   logic rst_n;
 
-  logic run;
+  logic [Blocks-1:0] run;
   logic debug;
   logic esc_enable;
   geom_t [Bases-1:0] geom;
@@ -22,26 +22,26 @@ module kao_commit_tb;
   logic result_ready;
   logic [Contexts-1:0] record_free;
   logic rd;
-  logic rd_ctx;
+  ctx_t rd_ctx;
   logic [ColW-1:0] rd_col;
   logic [WinRounds-1:0][Lanes-1:0] rd_data;
   logic rd_err;
   logic patch_valid;
-  logic patch_ctx;
+  ctx_t patch_ctx;
   logic [ColW-1:0] patch_col;
   patch_word_t patch_data;
   logic release_valid;
-  logic release_ctx;
+  ctx_t release_ctx;
   logic release_escalate;
   esc_header_t release_header;
   logic release_debug;
-  logic frm_tvalid;
-  logic frm_tready;
-  logic [FrmDataW-1:0] frm_tdata;
-  logic [FrmUserW-1:0] frm_tuser;
-  logic frm_tlast;
-  logic idle;
-  logic [1:0] sram_access;
+  logic [Blocks-1:0] frm_tvalid;
+  logic [Blocks-1:0] frm_tready;
+  logic [Blocks-1:0][FrmDataW-1:0] frm_tdata;
+  logic [Blocks-1:0][FrmUserW-1:0] frm_tuser;
+  logic [Blocks-1:0] frm_tlast;
+  logic [Blocks-1:0] idle;
+  logic [Blocks-1:0][1:0] sram_access;
   ecc_report_t ecc;
 
   kao_commit u_dut (
@@ -115,19 +115,19 @@ module kao_commit_tb;
   } report_t;
 
   typedef struct packed {
-    logic ctx;
+    ctx_t ctx;
     logic [ColW-1:0] col;
     patch_word_t data;
   } patch_t;
 
   typedef struct packed {
-    logic ctx;
+    ctx_t ctx;
     logic escalate;
     logic debug;
     esc_header_t header;
   } release_t;
 
-  frame_t frame_queue[$];
+  frame_t frame_queue[Blocks][$];
   patch_t patch_queue[$];
   release_t release_queue[$];
   report_t report_queue[$];
@@ -158,7 +158,15 @@ module kao_commit_tb;
   int unsigned accepted;
   int unsigned table_accesses;
   int unsigned expected_accesses;
+  int unsigned block_accesses[Blocks];
+  int unsigned block_expected[Blocks];
+  int unsigned releases_due[Blocks];
   int unsigned ready_percent;
+  bit stall[Blocks];
+  bit gating_watch;
+  ctx_t gated_ctx;
+  int unsigned gated_reads;
+  int unsigned block_windows;
   int unsigned seed;
   longint unsigned cycle;
   longint unsigned accept_cycle[Contexts];
@@ -172,7 +180,7 @@ module kao_commit_tb;
   int unsigned other_waits;
   int unsigned debug_windows;
   longint unsigned first_due;
-  logic first_ctx;
+  ctx_t first_ctx;
   int unsigned first_checked;
 
   initial begin
@@ -214,7 +222,11 @@ module kao_commit_tb;
     patch_t patch;
     release_t release_entry;
     bit forward;
+    int unsigned block;
+    int unsigned basis;
 
+    block = int'(ctx_block(window.ctx));
+    basis = int'(ctx_basis(window.ctx));
     committed = int'(window.window.rounds);
     if (committed > CommitRounds) begin
       committed = CommitRounds;
@@ -237,13 +249,13 @@ module kao_commit_tb;
     escalate = flags.unconverged & esc_mode;
     flags.escalated = escalate;
 
-    frame.user = {FrameStatus, window.ctx};
+    frame.user = {FrameStatus, 1'(basis)};
     frame.data = {flags, window.legs, window.iterations, store_err, window.correlated,
                   window.window.index[9:0]};
     if (window.correlated) correlated_seen++;
     frame.care = '1;
     frame.last = 1'b0;
-    frame_queue.push_back(frame);
+    frame_queue[block].push_back(frame);
     outstanding[window.ctx] += 1 + committed * (debug_mode ? 25 : 1);
     if (debug_mode) debug_windows++;
 
@@ -251,27 +263,27 @@ module kao_commit_tb;
       logic [ObsW-1:0] update;
       update = '0;
       for (int unsigned col = 0; col < Cols; col++) begin
-        for (int unsigned lane = 0; lane < lanes_in_code[window.ctx]; lane++) begin
+        for (int unsigned lane = 0; lane < lanes_in_code[basis]; lane++) begin
           if (relay_store[window.ctx][col][round][lane]) begin
-            update ^= obs_mask[window.ctx][col][lane];
+            update ^= obs_mask[basis][col][lane];
           end
         end
       end
-      frame.user = {FrameRound, window.ctx};
+      frame.user = {FrameRound, 1'(basis)};
       frame.data = {window.window.first_round + 16'(round), update};
       frame.care = masks_unknown ? 32'hFFFF_0000 : '1;
       frame.last = !debug_mode && round == committed - 1;
-      frame_queue.push_back(frame);
+      frame_queue[block].push_back(frame);
       if (debug_mode) begin
         for (int unsigned beat = 0; beat < 24; beat++) begin
-          frame.user = {FrameCorrection, window.ctx};
+          frame.user = {FrameCorrection, 1'(basis)};
           frame.care = '1;
           for (int unsigned position = 0; position < 32; position++) begin
             int unsigned fault = beat * 32 + position;
             frame.data[position] = relay_store[window.ctx][fault/64][round][fault%64];
           end
           frame.last = beat == 23 && round == committed - 1;
-          frame_queue.push_back(frame);
+          frame_queue[block].push_back(frame);
         end
       end
     end
@@ -301,13 +313,16 @@ module kao_commit_tb;
     release_entry.header.store_err = store_err;
     release_entry.header.correlated = window.correlated;
     release_entry.header.flags = flags;
-    release_entry.header.basis = window.ctx;
+    release_entry.header.block = BlockFieldW'(block);
+    release_entry.header.basis = 1'(basis);
     release_entry.header.iterations = window.iterations;
     release_entry.header.legs = window.legs;
     release_entry.header.rounds = window.window.rounds;
     release_entry.header.first_round = window.window.first_round;
     release_entry.header.window = window.window.index;
     release_queue.push_back(release_entry);
+    releases_due[block]++;
+    block_expected[block] += Cols;
   endtask
 
   // Watch every handshake on the rising edge
@@ -317,9 +332,11 @@ module kao_commit_tb;
       cycle++;
       if (rst_n) begin
         // Check idle and the slot flags before this cycle's handshakes are counted
-        if (idle && (frame_queue.size() != 0 || release_queue.size() != 0)) begin
-          fail($sformatf("idle with %0d frame beats and %0d releases outstanding",
-                         frame_queue.size(), release_queue.size()));
+        for (int unsigned block = 0; block < Blocks; block++) begin
+          if (idle[block] && (frame_queue[block].size() != 0 || releases_due[block] != 0)) begin
+            fail($sformatf("block %0d idle with %0d frame beats and %0d releases outstanding",
+                           block, frame_queue[block].size(), releases_due[block]));
+          end
         end
         for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
           // The sequencer may hold one beat and the FIFO 16 once the slot is free
@@ -328,17 +345,25 @@ module kao_commit_tb;
                            outstanding[ctx]));
           end
         end
-        // A window accepted while the commit is idle shows its status beat 18 cycles later
+        // A window accepted while its block is idle shows its status beat 18 cycles later
         if (first_due != 0) begin
-          if (cycle < first_due && frm_tvalid) begin
+          int unsigned block;
+          block = int'(ctx_block(first_ctx));
+          if (cycle < first_due && frm_tvalid[block]) begin
             fail("frame beat before the first beat of a window accepted while idle");
           end else if (cycle == first_due) begin
-            if (!frm_tvalid || frm_tuser !== {FrameStatus, first_ctx}) begin
+            if (!frm_tvalid[block] || frm_tuser[block] !== {FrameStatus, ctx_basis(first_ctx)})
+            begin
               fail("no status beat 18 cycles after an accept while idle");
             end
             first_checked++;
             first_due = 0;
           end
+        end
+
+        // Count reads made for a window whose slot is not free
+        if (gating_watch && rd && rd_ctx == gated_ctx) begin
+          gated_reads++;
         end
 
         // Expect one report for each mask read that meets a flipped word
@@ -349,7 +374,8 @@ module kao_commit_tb;
           entry.report.corrected = EccCountW'(plan[rd_ctx].flip == FlipSingle);
           entry.report.uncorrectable = EccCountW'(plan[rd_ctx].flip == FlipDouble);
           entry.report.store = StoreObs;
-          entry.report.addr = EccAddrW'(rd_ctx * Cols + rd_col);
+          entry.report.ctx = CtxFieldW'(rd_ctx);
+          entry.report.addr = EccAddrW'(int'(ctx_basis(rd_ctx)) * Cols + rd_col);
           report_queue.push_back(entry);
         end
 
@@ -367,7 +393,7 @@ module kao_commit_tb;
           if (!record_free[result.ctx]) begin
             fail($sformatf("ctx %0d accepted while its slot was busy", result.ctx));
           end
-          // A free slot waits only for the read and hold of the other basis's window
+          // A free slot waits only for the read and hold of another context's window
           if (free_at_offer && wait_cycles > 14 + CommitRounds) begin
             fail($sformatf("ctx %0d waited %0d cycles with its slot free", result.ctx,
                            wait_cycles));
@@ -378,7 +404,7 @@ module kao_commit_tb;
             if (!free_at_offer) waits_seen++;
           end
           accept_cycle[result.ctx] = cycle;
-          if (idle) begin
+          if (idle[ctx_block(result.ctx)] && first_due == 0) begin
             first_due = cycle + 18;
             first_ctx = result.ctx;
           end
@@ -414,6 +440,7 @@ module kao_commit_tb;
             fail("release with none expected");
           end else begin
             release_entry = release_queue.pop_front();
+            releases_due[ctx_block(release_entry.ctx)]--;
             if (patch_queue.size() != 0) begin
               fail("release before the last patch beat");
             end
@@ -439,28 +466,36 @@ module kao_commit_tb;
           end
         end
 
-        if (frm_tvalid && frm_tready) begin
-          frame_t frame;
-          frames_seen++;
-          if (frame_queue.size() == 0) begin
-            fail($sformatf("frame beat %h with none expected", frm_tdata));
-          end else begin
-            frame = frame_queue.pop_front();
-            outstanding[frame.user[0]]--;
-            if (frm_tuser[2:1] == FrameStatus) begin
-              last_status[frm_tuser[0]] = frm_tdata;
+        for (int unsigned block = 0; block < Blocks; block++) begin
+          if (frm_tvalid[block] && frm_tready[block]) begin
+            frame_t frame;
+            frames_seen++;
+            if (stall[block]) begin
+              fail($sformatf("block %0d frame beat taken while its consumer stalls", block));
             end
-            if ({frm_tdata & frame.care, frm_tuser, frm_tlast} !==
-                {frame.data & frame.care, frame.user, frame.last}) begin
-              fail($sformatf(
-                   "frame %h user %0d last %0d, expected %h user %0d last %0d",
-                   frm_tdata,
-                   frm_tuser,
-                   frm_tlast,
-                   frame.data,
-                   frame.user,
-                   frame.last
-                   ));
+            if (frame_queue[block].size() == 0) begin
+              fail($sformatf("block %0d frame beat %h with none expected", block,
+                             frm_tdata[block]));
+            end else begin
+              frame = frame_queue[block].pop_front();
+              outstanding[block_ctx(block_t'(block), basis_e'(frame.user[0]))]--;
+              if (frm_tuser[block][2:1] == FrameStatus) begin
+                last_status[block_ctx(block_t'(block), basis_e'(frm_tuser[block][0]))] =
+                    frm_tdata[block];
+              end
+              if ({frm_tdata[block] & frame.care, frm_tuser[block], frm_tlast[block]} !==
+                  {frame.data & frame.care, frame.user, frame.last}) begin
+                fail($sformatf(
+                     "block %0d frame %h user %0d last %0d, expected %h user %0d last %0d",
+                     block,
+                     frm_tdata[block],
+                     frm_tuser[block],
+                     frm_tlast[block],
+                     frame.data,
+                     frame.user,
+                     frame.last
+                     ));
+              end
             end
           end
         end
@@ -478,14 +513,19 @@ module kao_commit_tb;
           fail($sformatf("read check %h with no failing read", ecc));
         end
 
-        table_accesses += int'(sram_access);
+        for (int unsigned block = 0; block < Blocks; block++) begin
+          table_accesses += int'(sram_access[block]);
+          block_accesses[block] += int'(sram_access[block]);
+        end
       end
     end
   end
 
   // Random consumer and mode inputs
   always @(negedge clk) begin
-    frm_tready <= ($urandom % 100) < ready_percent;
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      frm_tready[block] <= ($urandom % 100) < ready_percent && !stall[block];
+    end
     debug      <= 1'($urandom_range(0, 1));
     esc_enable <= esc_force < 0 ? 1'($urandom_range(0, 1)) : 1'(esc_force);
   end
@@ -520,11 +560,20 @@ module kao_commit_tb;
     @(negedge clk);
     cfg_write = '0;
     expected_accesses += Bases * Cols;
+    block_expected[0] += Bases * Cols;
   endtask
+
+  // Tell whether every block is idle with nothing expected
+  function automatic bit all_drained();
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (!idle[block] || frame_queue[block].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // Wait until every expected beat has left
   task automatic wait_drained();
-    for (int unsigned count = 0; count < 20000 && !(idle && frame_queue.size() == 0); count++) begin
+    for (int unsigned count = 0; count < 20000 && !all_drained(); count++) begin
       @(negedge clk);
     end
     repeat (5) @(negedge clk);
@@ -578,24 +627,26 @@ module kao_commit_tb;
   endfunction
 
   // Offer one window result and wait for its acceptance
+  // With wait_free set the offer waits for a free slot, as the scheduler does.
   task automatic offer_window(int unsigned number, int force_ctx = -1, bit stress = 1'b0,
-                              int error_mode = -1, int force_final = -1);
-    automatic logic ctx = force_ctx < 0 ? 1'($urandom_range(0, 1)) : 1'(force_ctx);
+                              int error_mode = -1, int force_final = -1, bit wait_free = 1'b0);
+    automatic ctx_t ctx = force_ctx < 0 ? ctx_t'($urandom_range(0, 1)) : ctx_t'(force_ctx);
+    automatic int unsigned basis = int'(ctx_basis(ctx));
     win_result_t window;
     error_plan_t errors_planned;
 
-    while (busy[ctx]) begin
+    while (busy[ctx] || (wait_free && !record_free[ctx])) begin
       @(negedge clk);
     end
 
-    // Undo the flip of the basis's last window, then place this window's flip
+    // Undo the flip of the context's last window, then place this window's flip
     if (flip_held[ctx]) begin
-      u_dut.u_obs_table.flip(ctx * Cols + plan[ctx].flip_col, plan[ctx].flip_mask);
+      u_dut.u_obs_table.flip(basis * Cols + plan[ctx].flip_col, plan[ctx].flip_mask);
       flip_held[ctx] = 1'b0;
     end
     errors_planned = draw_errors(stress ? 0 : error_mode);
     if (errors_planned.flip != FlipNone) begin
-      u_dut.u_obs_table.flip(ctx * Cols + errors_planned.flip_col, errors_planned.flip_mask);
+      u_dut.u_obs_table.flip(basis * Cols + errors_planned.flip_col, errors_planned.flip_mask);
       flip_held[ctx] = 1'b1;
     end
     next_plan = errors_planned;
@@ -608,7 +659,7 @@ module kao_commit_tb;
         if ($urandom_range(0, 2) == 0) begin
           bits = bits & {$urandom, $urandom} & {$urandom, $urandom};
         end
-        relay_store[ctx][col][round] = bits & geom[ctx].lane_mask;
+        relay_store[ctx][col][round] = bits & geom[basis].lane_mask;
       end
     end
 
@@ -649,6 +700,110 @@ module kao_commit_tb;
     result = win_result_t'({$urandom, $urandom, $urandom});
   endtask
 
+  // Count the frame beats still expected
+  function automatic int unsigned frames_left();
+    int unsigned total = 0;
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      total += frame_queue[block].size();
+    end
+    return total;
+  endfunction
+
+  // Offer a window of one of the given blocks, no mask flips
+  task automatic offer_block_window(logic [Blocks-1:0] blocks, bit allow_debug);
+    int unsigned block;
+    int unsigned ctx;
+    do begin
+      block = $urandom_range(0, Blocks - 1);
+    end while (!blocks[block]);
+    ctx = int'(block_ctx(block_t'(block), basis_e'($urandom_range(0, 1))));
+    offer_window(Windows + StressWindows + Directed + block_windows, int'(ctx),
+                 allow_debug && block == 0, $urandom_range(0, 2), -1, 1'b1);
+    block_windows++;
+  endtask
+
+  // Cases with several blocks
+  task automatic blocks_cases();
+    int unsigned accepted_before;
+    logic [Blocks-1:0] others;
+
+    // Stall block 1 with both slots full, then stream the other blocks
+    // Block 0 runs in debug mode, so its records are the longest.
+    $display("kao_commit_tb: block 1 stalled while the other blocks stream");
+    ready_percent = 100;
+    stall[1] = 1'b1;
+    offer_window(Windows + StressWindows + Directed + block_windows,
+                 int'(block_ctx(block_t'(1), BasisX)), 1'b1, 0, 0, 1'b1);
+    block_windows++;
+    offer_window(Windows + StressWindows + Directed + block_windows,
+                 int'(block_ctx(block_t'(1), BasisZ)), 1'b1, 0, 0, 1'b1);
+    block_windows++;
+    others = '1;
+    others[1] = 1'b0;
+    for (int unsigned number = 0; number < 60; number++) begin
+      offer_block_window(others, 1'b1);
+    end
+    for (int unsigned count = 0; count < 20000; count++) begin
+      bit done = 1'b1;
+      for (int unsigned block = 0; block < Blocks; block++) begin
+        if (block != 1 && (!idle[block] || frame_queue[block].size() != 0)) done = 1'b0;
+      end
+      if (done) break;
+      @(negedge clk);
+    end
+    repeat (5) @(negedge clk);
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (block != 1 && (!idle[block] || frame_queue[block].size() != 0)) begin
+        fail($sformatf("block %0d not drained while block 1 stalls, %0d beats left", block,
+                       frame_queue[block].size()));
+      end
+    end
+    if (idle[1] || frame_queue[1].size() == 0 || record_free[2] || record_free[3]) begin
+      fail("block 1 shows no stalled records");
+    end
+    $display("kao_commit_tb: blocks 0, 2 and 3 drained with block 1 holding %0d beats",
+             frame_queue[1].size());
+
+    // Present a block 1 window while its slot is busy
+    // It must not be accepted nor read until the stall ends and the slot drains.
+    $display("kao_commit_tb: window offered to a busy slot");
+    accepted_before = accepted;
+    gated_ctx = block_ctx(block_t'(1), BasisX);
+    gated_reads = 0;
+    gating_watch = 1'b1;
+    fork
+      begin
+        offer_window(Windows + StressWindows + Directed + block_windows, int'(gated_ctx), 1'b0,
+                     0, 0, 1'b0);
+        block_windows++;
+      end
+      begin
+        repeat (300) @(negedge clk);
+        if (accepted != accepted_before || gated_reads != 0 || result_ready) begin
+          fail($sformatf("busy slot: %0d accepts and %0d reads while the consumer stalls",
+                         accepted - accepted_before, gated_reads));
+        end
+        stall[1] = 1'b0;
+      end
+    join
+    wait_drained();
+    gating_watch = 1'b0;
+    if (gated_reads != Cols) begin
+      fail($sformatf("%0d reads for the gated window, expected %0d", gated_reads, Cols));
+    end
+
+    // Offer windows of every block to consumers of random speed
+    $display("kao_commit_tb: random windows of %0d blocks", Blocks);
+    ready_percent = 40;
+    for (int unsigned number = 0; number < 200; number++) begin
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+      offer_block_window('1, 1'b1);
+    end
+    ready_percent = 100;
+    wait_drained();
+    $display("kao_commit_tb: %0d windows of several blocks, %0d errors", block_windows, errors);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -663,6 +818,14 @@ module kao_commit_tb;
     table_accesses = 0;
     expected_accesses = 0;
     ready_percent = 100;
+    stall = '{default: 1'b0};
+    gating_watch = 1'b0;
+    gated_ctx = '0;
+    gated_reads = 0;
+    block_windows = 0;
+    block_accesses = '{default: 0};
+    block_expected = '{default: 0};
+    releases_due = '{default: 0};
     busy = '0;
     cycle = 0;
     offered = 1'b0;
@@ -691,7 +854,7 @@ module kao_commit_tb;
     outstanding = '{default: 0};
     accept_cycle = '{default: 0};
     rst_n = 1'b0;
-    run = 1'b0;
+    run = '0;
     cfg_write = '0;
     result_valid = 1'b0;
     result = '0;
@@ -710,15 +873,15 @@ module kao_commit_tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
-    if (!idle) begin
+    if (idle != '1) begin
       fail("not idle after reset");
     end
 
     // Load, then start a run
     load_tables();
-    run = 1'b1;
+    run = '1;
     @(negedge clk);
-    run = 1'b0;
+    run = '0;
     $display("kao_commit_tb: tables loaded");
 
     // Offer windows under changing back-pressure
@@ -749,8 +912,8 @@ module kao_commit_tb;
     ready_percent = 100;
     esc_force = 0;
     for (int unsigned trial = 0; trial < 8; trial++) begin
-      logic ctx;
-      ctx = 1'(trial % 2);
+      ctx_t ctx;
+      ctx = ctx_t'(trial % 2);
       offer_window(Windows + StressWindows + 3 * trial, int'(ctx), 1'b0, 5, 0);
       wait_drained();
       if (!last_status[ctx][11] || !last_status[ctx][26] || last_status[ctx][25] ||
@@ -780,7 +943,8 @@ module kao_commit_tb;
     wait_drained();
     for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
       if (flip_held[ctx]) begin
-        u_dut.u_obs_table.flip(ctx * Cols + plan[ctx].flip_col, plan[ctx].flip_mask);
+        u_dut.u_obs_table.flip(int'(ctx_basis(ctx_t'(ctx))) * Cols + plan[ctx].flip_col,
+                               plan[ctx].flip_mask);
         flip_held[ctx] = 1'b0;
       end
     end
@@ -794,7 +958,7 @@ module kao_commit_tb;
     measure_wait = 1'b1;
     for (int unsigned number = 0; number < StressWindows; number++) begin
       if (number % 3 == 0) begin
-        for (int unsigned count = 0; count < 2000 && !idle; count++) begin
+        for (int unsigned count = 0; count < 2000 && !idle[0]; count++) begin
           @(negedge clk);
         end
       end
@@ -814,6 +978,11 @@ module kao_commit_tb;
       fail("no window waited for its slot");
     end
 
+    // Run the cases of several blocks
+    if (Blocks > 1) begin
+      blocks_cases();
+    end
+
     expected_accesses += accepted * Cols;
     if (first_checked == 0) begin
       fail("no window was accepted while the commit was idle");
@@ -825,13 +994,13 @@ module kao_commit_tb;
       fail($sformatf("%0d of %0d windows in debug mode, both kinds are needed", debug_windows,
                      accepted));
     end
-    if (!idle) begin
+    if (idle != '1) begin
       fail("not idle after draining");
     end
-    if (frame_queue.size() != 0 || patch_queue.size() != 0 || release_queue.size() != 0) begin
+    if (frames_left() != 0 || patch_queue.size() != 0 || release_queue.size() != 0) begin
       fail($sformatf(
            "left over: %0d frames, %0d patches, %0d releases",
-           frame_queue.size(),
+           frames_left(),
            patch_queue.size(),
            release_queue.size()
            ));
@@ -839,9 +1008,15 @@ module kao_commit_tb;
     if (table_accesses != expected_accesses) begin
       fail($sformatf("%0d table accesses, expected %0d", table_accesses, expected_accesses));
     end
-    if (accepted != Windows + StressWindows + Directed ||
-        releases_seen != Windows + StressWindows + Directed ||
-        patches_seen != (Windows + StressWindows + Directed) * Cols) begin
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (block_accesses[block] != block_expected[block]) begin
+        fail($sformatf("%0d table accesses for block %0d, expected %0d", block_accesses[block],
+                       block, block_expected[block]));
+      end
+    end
+    if (accepted != Windows + StressWindows + Directed + block_windows ||
+        releases_seen != Windows + StressWindows + Directed + block_windows ||
+        patches_seen != (Windows + StressWindows + Directed + block_windows) * Cols) begin
       fail($sformatf(
            "%0d accepted, %0d released, %0d patch beats", accepted, releases_seen, patches_seen));
     end
