@@ -93,8 +93,14 @@ csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_sett
 csr_settle_FLAGS := $(UNIT_OPT_NONE)
 
 dma_TOP := kao_dma_tb
-dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
+dma_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
+               rtl/kao_dma_queue.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
 dma_FLAGS :=
+
+UNIT_TESTS += dma_blocks4
+dma_blocks4_TOP := $(dma_TOP)
+dma_blocks4_SOURCES := $(dma_SOURCES)
+dma_blocks4_FLAGS := $(dma_FLAGS) -DKAO_BLOCKS=4
 
 commit_TOP := kao_commit_tb
 commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \

@@ -20,16 +20,18 @@ module kao_dma
     output logic                  fetch_busy_o,
 
     // Escalation ring
-    input  logic                      run_i,
-    input  esc_beat_t                 esc_i,
-    input  logic      [ AxiAddrW-1:0] esc_base_i,
-    input  logic      [EscIndexW-1:0] esc_size_i,
-    input  logic      [EscIndexW-1:0] esc_cons_i,
-    output logic      [EscIndexW-1:0] esc_prod_o,
-    output logic                      escalation_o,
-    output logic                      esc_drop_o,
-    output logic                      dma_err_o,
-    output logic                      idle_o,
+    input  logic                                  ring_clear_i,
+    input  esc_beat_t   [   Blocks-1:0]           esc_i,
+    output logic        [   Blocks-1:0]           esc_ready_o,
+    input  logic        [ AxiAddrW-1:0]           esc_base_i,
+    input  logic        [EscIndexW-1:0]           esc_size_i,
+    input  logic        [EscIndexW-1:0]           esc_cons_i,
+    output logic        [EscIndexW-1:0]           esc_prod_o,
+    output logic        [   Blocks-1:0]           escalation_o,
+    output logic        [   Blocks-1:0]           esc_drop_o,
+    output logic                                  dma_err_o,
+    output logic        [   Blocks-1:0]           idle_o,
+    output ecc_report_t                           ecc_o,
 
     // AXI4 write address
     output logic [  AxiIdW-1:0] m_axi_awid_o,
@@ -82,8 +84,6 @@ module kao_dma
   localparam int unsigned BurstW = $clog2(MaxBurst + 1);
   localparam int unsigned MaxReads = 4;
   localparam int unsigned ReadCountW = $clog2(MaxReads + 1);
-  localparam int unsigned RecordRounds = WinRounds;
-  localparam int unsigned WordIndexW = $clog2(EscRecordWords);
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiable = 4'b0011;
   localparam logic [AxiIdW-1:0] ReadId = AxiIdW'(0);
@@ -186,181 +186,35 @@ module kao_dma
     end
   end
 
-  // Escalation queue
-  logic [EscQueueDepth-1:0][AxiDataW-1:0] header_q;
-  logic [EscQueueDepth-1:0][RecordRounds-1:0][DetW-1:0] record_q;
-  logic [EscQueueDepth-1:0] complete_q;
-  logic [1:0] queued_q;
-  logic fill_q;
-  logic fill_active_q;
-  logic [WinRoundW-1:0] fill_round_q;
-  logic send_q;
-  logic sending_q;
-  logic [EscIndexW-1:0] prod_q;
-  logic escalation_q;
-  logic esc_drop_q;
-  logic dma_err_q;
+  // Escalation queue and ring writer
+  logic [Blocks-1:0] esc_busy;
 
-  // Write channel state
-  logic awvalid_q;
-  logic [AxiAddrW-1:0] awaddr_q;
-  logic wvalid_q;
-  logic [AxiDataW-1:0] wdata_q;
-  logic [WordIndexW-1:0] word_q;
-  logic bready_q;
-
-  logic [EscIndexW:0] ring_next;
-  logic [EscIndexW:0] full_slot;
-  logic ring_full;
-  logic record_start;
-  logic record_take;
-  logic record_drop;
-  logic launch_write;
-  logic write_beat;
-  logic write_last;
-  logic response;
-  logic response_okay;
-  logic [WordIndexW-1:0] word_next;
-  logic [AxiDataW-1:0] word_data;
-
-  // Test the ring with every queued record counted
-  // The wrapped slot is compared as ring_next == cons + size, which takes the
-  // subtract off the path into the record-take enables.
-  logic [3:0][EscIndexW:0] slot_ahead;
-  logic [EscIndexW:0] cons_wrapped;
-  for (genvar ahead = 0; ahead < 4; ahead++) begin : g_ahead
-    assign slot_ahead[ahead] = (EscIndexW + 1)'(prod_q) + (EscIndexW + 1)'(ahead + 1);
-  end
-  assign ring_next = slot_ahead[queued_q];
-  assign cons_wrapped = (EscIndexW + 1)'(esc_cons_i) + (EscIndexW + 1)'(esc_size_i);
-  assign full_slot = (ring_next >= (EscIndexW + 1)'(esc_size_i)) ? cons_wrapped
-      : (EscIndexW + 1)'(esc_cons_i);
-  assign ring_full = ring_next == full_slot;
-
-  assign record_start = esc_i.valid && esc_i.first;
-  assign record_take = record_start && esc_size_i != '0 && queued_q < 2'(EscQueueDepth)
-      && !ring_full;
-  assign record_drop = record_start && !record_take;
-
-  assign launch_write = !sending_q && complete_q[send_q];
-  assign write_beat = wvalid_q && m_axi_wready_i;
-  assign write_last = word_q == WordIndexW'(EscRecordWords - 1);
-  assign response = m_axi_bvalid_i && bready_q;
-  assign response_okay = m_axi_bresp_i[1] == 1'b0;
-
-  // Pick the next record word, header first, then two words per round
-  assign word_next = launch_write ? '0 : word_q + 1'b1;
-  always_comb begin
-    logic [WinRoundW:0] data_word;
-    data_word = word_next[WinRoundW:0] - 1'b1;
-    if (word_next == '0) begin
-      word_data = header_q[send_q];
-    end else begin
-      word_data = AxiDataW'(record_q[send_q][data_word[WinRoundW:1]][data_word[0]*Lanes+:Lanes]);
-    end
-  end
-
-  // Fill the queue from the record beats
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      header_q <= '0;
-      record_q <= '0;
-      fill_q <= 1'b0;
-      fill_active_q <= 1'b0;
-      fill_round_q <= '0;
-    end else if (run_i) begin
-      fill_q <= 1'b0;
-      fill_active_q <= 1'b0;
-      fill_round_q <= '0;
-    end else if (record_take) begin
-      header_q[fill_q] <= AxiDataW'(esc_i.header);
-      record_q[fill_q][0] <= esc_i.data;
-      fill_active_q <= !esc_i.last;
-      fill_round_q <= WinRoundW'(1);
-      if (esc_i.last) begin
-        fill_q <= !fill_q;
-      end
-    end else if (esc_i.valid && !esc_i.first && fill_active_q) begin
-      record_q[fill_q][fill_round_q] <= esc_i.data;
-      fill_round_q <= fill_round_q + 1'b1;
-      if (esc_i.last) begin
-        fill_active_q <= 1'b0;
-        fill_q <= !fill_q;
-      end
-    end
-  end
-
-  // Track queued and completed records
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      complete_q <= '0;
-      queued_q <= '0;
-      send_q <= 1'b0;
-      sending_q <= 1'b0;
-      prod_q <= '0;
-      escalation_q <= 1'b0;
-      esc_drop_q <= 1'b0;
-      dma_err_q <= 1'b0;
-    end else begin
-      escalation_q <= response && response_okay;
-      dma_err_q <= response && !response_okay;
-      esc_drop_q <= record_drop && !run_i;
-      if (run_i) begin
-        complete_q <= '0;
-        queued_q <= '0;
-        send_q <= 1'b0;
-        sending_q <= 1'b0;
-        prod_q <= '0;
-      end else begin
-        queued_q <= queued_q + 2'(record_take) - 2'(response);
-        if (esc_i.valid && esc_i.last && (record_take || (fill_active_q && !esc_i.first))) begin
-          complete_q[fill_q] <= 1'b1;
-        end
-        if (launch_write) begin
-          sending_q <= 1'b1;
-        end
-        if (response) begin
-          complete_q[send_q] <= 1'b0;
-          send_q <= !send_q;
-          sending_q <= 1'b0;
-          if (response_okay) begin
-            prod_q <= (prod_q + 1'b1 == esc_size_i) ? '0 : prod_q + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Drive the write address and data channels
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awvalid_q <= 1'b0;
-      awaddr_q <= '0;
-      wvalid_q <= 1'b0;
-      wdata_q <= '0;
-      word_q <= '0;
-      bready_q <= 1'b0;
-    end else begin
-      bready_q <= 1'b1;
-      if (m_axi_awready_i) begin
-        awvalid_q <= 1'b0;
-      end
-      if (launch_write) begin
-        awvalid_q <= 1'b1;
-        awaddr_q <= esc_base_i + AxiAddrW'({prod_q, 8'h00});
-        wvalid_q <= 1'b1;
-        wdata_q <= word_data;
-        word_q <= '0;
-      end else if (write_beat) begin
-        if (write_last) begin
-          wvalid_q <= 1'b0;
-        end else begin
-          wdata_q <= word_data;
-          word_q  <= word_next;
-        end
-      end
-    end
-  end
+  kao_dma_queue u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ring_clear_i(ring_clear_i),
+      .esc_i       (esc_i),
+      .esc_ready_o (esc_ready_o),
+      .esc_base_i  (esc_base_i),
+      .esc_size_i  (esc_size_i),
+      .esc_cons_i  (esc_cons_i),
+      .esc_prod_o  (esc_prod_o),
+      .escalation_o(escalation_o),
+      .esc_drop_o  (esc_drop_o),
+      .dma_err_o   (dma_err_o),
+      .busy_o      (esc_busy),
+      .ecc_o       (ecc_o),
+      .awaddr_o    (m_axi_awaddr_o),
+      .awvalid_o   (m_axi_awvalid_o),
+      .awready_i   (m_axi_awready_i),
+      .wdata_o     (m_axi_wdata_o),
+      .wlast_o     (m_axi_wlast_o),
+      .wvalid_o    (m_axi_wvalid_o),
+      .wready_i    (m_axi_wready_i),
+      .bresp_i     (m_axi_bresp_i),
+      .bvalid_i    (m_axi_bvalid_i),
+      .bready_o    (m_axi_bready_o)
+  );
 
   // Drive the outputs
   assign img_valid_o = img_valid_q;
@@ -368,25 +222,15 @@ module kao_dma
   assign img_err_o = img_err_q;
   assign img_last_o = img_last_q;
   assign fetch_busy_o = read_left_q != '0 || reads_q != '0 || img_valid_q;
-  assign esc_prod_o = prod_q;
-  assign escalation_o = escalation_q;
-  assign esc_drop_o = esc_drop_q;
-  assign dma_err_o = dma_err_q;
-  assign idle_o = queued_q == '0 && !sending_q && !fetch_busy_o;
+  assign idle_o = ~esc_busy & ~{Blocks{fetch_busy_o}};
 
   assign m_axi_awid_o = WriteId;
-  assign m_axi_awaddr_o = awaddr_q;
   assign m_axi_awlen_o = AxiLenW'(EscRecordWords - 1);
   assign m_axi_awsize_o = 3'(BeatBytesW);
   assign m_axi_awburst_o = BurstIncr;
   assign m_axi_awcache_o = CacheModifiable;
   assign m_axi_awprot_o = 3'b000;
-  assign m_axi_awvalid_o = awvalid_q;
-  assign m_axi_wdata_o = wdata_q;
   assign m_axi_wstrb_o = '1;
-  assign m_axi_wlast_o = write_last;
-  assign m_axi_wvalid_o = wvalid_q;
-  assign m_axi_bready_o = bready_q;
   assign m_axi_arid_o = ReadId;
   assign m_axi_araddr_o = araddr_q;
   assign m_axi_arlen_o = arlen_q;
@@ -399,7 +243,7 @@ module kao_dma
 
   logic unused_inputs;
   assign unused_inputs = ^{m_axi_bid_i, m_axi_rid_i, m_axi_rresp_i[0], m_axi_bresp_i[0],
-      fetch_len_i[BeatBytesW-1:0], esc_i.header.reserved};
+      fetch_len_i[BeatBytesW-1:0]};
 
 `ifndef KAO_ASSERTIONS_OFF
   // Follow burst lengths to check RLAST
@@ -432,30 +276,13 @@ module kao_dma
 
   `KAO_ASSERT(ArHeld, arvalid_q && !m_axi_arready_i |=> arvalid_q && $stable(araddr_q) && $stable
                       (arlen_q))
-  `KAO_ASSERT(AwHeld, awvalid_q && !m_axi_awready_i |=> awvalid_q && $stable(awaddr_q))
-  `KAO_ASSERT(WHeld, wvalid_q && !m_axi_wready_i |=> wvalid_q && $stable(wdata_q) && $stable(word_q
-                                                                                                ))
-  `KAO_ASSERT(WriteLastOnFinalBeat,
-              wvalid_q && m_axi_wlast_o |-> word_q == WordIndexW'(EscRecordWords - 1))
   `KAO_ASSERT(ReadWithinPage,
               arvalid_q |-> 13'(araddr_q[11:0]) + 13'({arlen_q, 3'b000}) + 13'd8 <= 13'd4096)
-  `KAO_ASSERT(WriteWithinPage,
-              awvalid_q |-> 13'(awaddr_q[11:0]) + 13'(8 * EscRecordWords) <= 13'd4096)
+  `KAO_ASSERT(WriteWithinPage, m_axi_awvalid_o |->
+              13'(m_axi_awaddr_o[11:0]) + 13'(8 * EscRecordWords) <= 13'd4096)
   `KAO_ASSERT(ReadsBounded, reads_q <= ReadCountW'(MaxReads))
   `KAO_ASSERT(ReadResponseExpected, read_beat |-> reads_q != '0 && m_axi_rid_i == ReadId)
-  `KAO_ASSERT(WriteResponseExpected,
-              response |-> sending_q && !awvalid_q && !wvalid_q && m_axi_bid_i == WriteId)
-  `KAO_ASSERT(QueueBounded, queued_q <= 2'(EscQueueDepth))
-  `KAO_ASSERT(RunWhileWriteIdle, run_i |-> !sending_q)
-  `KAO_ASSERT(RecordBeatsInOrder,
-              esc_i.valid && !esc_i.first && fill_active_q |-> fill_round_q != '0)
-  `KAO_ASSERT_KNOWN(AxiValidKnown, {arvalid_q, awvalid_q, wvalid_q})
-  `KAO_ASSERT(HeaderReservedZero, record_take |-> esc_i.header.reserved == '0)
-
-  // Place STORE_ERR at header bit 55 and CORRELATED at bit 56
-  localparam esc_header_t HeaderBit55 = esc_header_t'(64'h1 << 55);
-  localparam esc_header_t HeaderBit56 = esc_header_t'(64'h1 << 56);
-  `KAO_ASSERT_INIT(HeaderWidth, $bits(esc_header_t) == AxiDataW)
-  `KAO_ASSERT_INIT(HeaderFlagBits, HeaderBit55.store_err && HeaderBit56.correlated)
+  `KAO_ASSERT(WriteResponseId, m_axi_bvalid_i && m_axi_bready_o |-> m_axi_bid_i == WriteId)
+  `KAO_ASSERT_KNOWN(AxiValidKnown, {arvalid_q, m_axi_awvalid_o, m_axi_wvalid_o})
 
 endmodule

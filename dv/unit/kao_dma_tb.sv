@@ -19,16 +19,18 @@ module kao_dma_tb;
   logic img_err;
   logic img_last;
   logic fetch_busy;
-  logic run;
-  esc_beat_t esc;
+  logic ring_clear;
+  esc_beat_t [Blocks-1:0] esc;
+  logic [Blocks-1:0] esc_ready;
   logic [AxiAddrW-1:0] esc_base;
   logic [EscIndexW-1:0] esc_size;
   logic [EscIndexW-1:0] esc_cons;
   logic [EscIndexW-1:0] esc_prod;
-  logic escalation;
-  logic esc_drop;
+  logic [Blocks-1:0] escalation;
+  logic [Blocks-1:0] esc_drop;
   logic dma_err;
-  logic idle;
+  logic [Blocks-1:0] idle;
+  ecc_report_t ecc;
   int unsigned correlated_headers;
 
   logic [AxiIdW-1:0] awid;
@@ -81,8 +83,9 @@ module kao_dma_tb;
       .img_err_o      (img_err),
       .img_last_o     (img_last),
       .fetch_busy_o   (fetch_busy),
-      .run_i          (run),
+      .ring_clear_i   (ring_clear),
       .esc_i          (esc),
+      .esc_ready_o    (esc_ready),
       .esc_base_i     (esc_base),
       .esc_size_i     (esc_size),
       .esc_cons_i     (esc_cons),
@@ -91,6 +94,7 @@ module kao_dma_tb;
       .esc_drop_o     (esc_drop),
       .dma_err_o      (dma_err),
       .idle_o         (idle),
+      .ecc_o          (ecc),
       .m_axi_awid_o   (awid),
       .m_axi_awaddr_o (awaddr),
       .m_axi_awlen_o  (awlen),
@@ -269,12 +273,34 @@ module kao_dma_tb;
   int escalations;
   int drops;
   int dma_errors;
+  int block_escalations[Blocks];
+  int block_drops[Blocks];
+  int b_delay;
+  int w_stall_percent;
+  ecc_report_t ecc_seen[$];
+  longint cycle_count;
+  longint first_beat_cycle;
+  bit first_seen;
+  longint last_beat_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      escalations += int'(escalation);
-      drops += int'(esc_drop);
+      for (int block = 0; block < Blocks; block++) begin
+        escalations += int'(escalation[block]);
+        drops += int'(esc_drop[block]);
+        block_escalations[block] += int'(escalation[block]);
+        block_drops[block] += int'(esc_drop[block]);
+      end
       dma_errors += int'(dma_err);
+      if (ecc !== '0) ecc_seen.push_back(ecc);
+      cycle_count++;
+      for (int block = 0; block < Blocks; block++) begin
+        if (esc[block].valid && esc[block].first && !first_seen) begin
+          first_beat_cycle = cycle_count;
+          first_seen = 1'b1;
+        end
+        if (esc[block].valid && esc[block].last) last_beat_cycle = cycle_count;
+      end
       if (awvalid && awready) begin
         check(
             awid == 2'd1 && awlen == 8'd16 && awsize == 3'd3 && awburst == 2'b01
@@ -299,11 +325,11 @@ module kao_dma_tb;
   end
 
   always @(negedge clk) begin
-    awready <= $urandom_range(2) != 0;
-    wready  <= $urandom_range(3) != 0;
+    awready <= $urandom_range(99) >= w_stall_percent / 2;
+    wready  <= $urandom_range(99) >= w_stall_percent;
     if (bvalid && !bready) begin
       // Hold the response
-    end else if (b_pending > (bvalid ? 1 : 0) && !b_hold && $urandom_range(2) == 0) begin
+    end else if (b_pending > (bvalid ? 1 : 0) && !b_hold && $urandom_range(b_delay) == 0) begin
       bvalid <= 1'b1;
       bid <= 2'd1;
       bresp <= b_error ? 2'b10 : 2'b00;
@@ -312,17 +338,20 @@ module kao_dma_tb;
     end
   end
 
-  // Send one record of eight beats
-  task automatic send_record(int tag, output record_t expected);
+  // Send one record of eight beats once the block holds the grant
+  // A basis of -1 draws one at random.
+  task automatic send_record(int tag, output record_t expected, input int block = 0,
+                             input int basis = -1);
     esc_header_t header;
     logic [63:0] word;
     header = '0;
+    header.block = BlockFieldW'(block);
     header.window = WindowW'($urandom);
     header.first_round = RoundW'($urandom);
     header.rounds = (WinRoundW + 1)'($urandom);
     header.legs = LegW'($urandom);
     header.iterations = IterW'($urandom);
-    header.basis = 1'($urandom);
+    header.basis = basis < 0 ? 1'($urandom) : 1'(basis);
     header.flags = win_flags_t'($urandom);
     header.store_err = 1'($urandom);
     header.correlated = 1'($urandom);
@@ -339,30 +368,33 @@ module kao_dma_tb;
     word[54:48] = header.flags;
     word[55] = header.store_err;
     word[56] = header.correlated;
+    word[58:57] = 2'(block);
     expected.words[0] = word;
+    @(negedge clk);
+    while (!esc_ready[block]) @(negedge clk);
     for (int round = 0; round < WinRounds; round++) begin
       logic [DetW-1:0] data = {$urandom, $urandom, 32'(tag), 32'(round)};
-      @(negedge clk);
-      esc.valid = 1'b1;
-      esc.first = round == 0;
-      esc.last = round == WinRounds - 1;
-      esc.header = round == 0 ? header : esc_header_t'({$urandom, $urandom});
-      esc.data = data;
+      if (round > 0) @(negedge clk);
+      esc[block].valid = 1'b1;
+      esc[block].first = round == 0;
+      esc[block].last = round == WinRounds - 1;
+      esc[block].header = round == 0 ? header : esc_header_t'({$urandom, $urandom});
+      esc[block].data = data;
       expected.words[1+2*round] = data[63:0];
       expected.words[2+2*round] = data[127:64];
     end
     @(negedge clk);
-    esc = '0;
+    esc[block] = '0;
   endtask
 
   task automatic wait_idle();
     int cycles = 0;
     repeat (3) @(posedge clk);
-    while (!idle && cycles < 2000) begin
+    while (idle != '1 && cycles < 4000) begin
       @(posedge clk);
       cycles++;
     end
-    check(idle, "escalation writes drained");
+    check(idle == '1, "escalation writes drained");
     repeat (2) @(posedge clk);
     #1;
   endtask
@@ -394,11 +426,11 @@ module kao_dma_tb;
     check(esc_prod == 1 && escalations == 1, $sformatf(
           "producer advanced once: %0d %0d", esc_prod, escalations));
 
-    // Third record finds the queue full
+    // Third record finds its basis's slot taken
     b_hold = 1;
-    send_record(2, first);
-    send_record(3, second);
-    send_record(4, third);
+    send_record(2, first, 0, 0);
+    send_record(3, second, 0, 1);
+    send_record(4, third, 0, $urandom_range(1));
     check(drops == 1, "third record dropped on a full queue");
     b_hold = 0;
     wait_idle();
@@ -431,8 +463,8 @@ module kao_dma_tb;
     // Ring full counting a queued record
     b_hold   = 1;
     esc_cons = 16'd7;
-    send_record(9, first);
-    send_record(10, second);
+    send_record(9, first, 0, 0);
+    send_record(10, second, 0, 1);
     check(drops == 3, "ring full counting the queued record");
     b_hold = 0;
     wait_idle();
@@ -456,11 +488,183 @@ module kao_dma_tb;
     send_record(13, first);
     wait_idle();
     expect_written(first, 0, "record after re-enable");
+    check(esc_prod == 1, "producer after re-enable");
     @(negedge clk);
-    run = 1'b1;
+    ring_clear = 1'b1;
     @(negedge clk);
-    run = 1'b0;
-    check(esc_prod == 0, "RUN clears the producer");
+    ring_clear = 1'b0;
+    check(esc_prod == 0, "ring clear resets the producer");
+  endtask
+
+  // Pulse the ring clear
+  task automatic clear_ring();
+    @(negedge clk);
+    ring_clear = 1'b1;
+    @(negedge clk);
+    ring_clear = 1'b0;
+  endtask
+
+  // Correct a single flip in a queued record, drop a record with a double flip
+  task automatic test_queue_ecc();
+    localparam int StoreWidth = DetW + secded_check_width(DetW, EccSegmentW);
+    localparam int Block = Blocks - 1;
+    record_t held;
+    record_t queued;
+    int ctx;
+    int round;
+    int first_bit;
+    int second_bit;
+    int drops_before;
+    int escalations_before;
+
+    esc_base = 32'h8000_2000;
+    esc_size = 16'd16;
+    esc_cons = 16'd0;
+    clear_ring();
+    ecc_seen.delete();
+    ctx = int'(block_ctx(block_t'(Block), BasisZ));
+
+    // Flip one bit while the record waits behind a held response
+    b_hold = 1;
+    send_record(30, held, Block, 0);
+    send_record(31, queued, Block, 1);
+    round = $urandom_range(WinRounds - 1);
+    first_bit = $urandom_range(StoreWidth - 1);
+    u_dut.u_queue.u_store.flip_bit(ctx * WinRounds + round, first_bit);
+    b_hold = 0;
+    wait_idle();
+    expect_written(held, 0, "record ahead of the flipped one");
+    expect_written(queued, 1, "record with a corrected bit");
+    check(ecc_seen.size() == 1, $sformatf("%0d reports for one flip", ecc_seen.size()));
+    if (ecc_seen.size() > 0) begin
+      ecc_report_t report = ecc_seen.pop_front();
+      check(report.corrected == 1 && report.uncorrectable == 0 && report.store == StoreEscQueue
+            && report.ctx == CtxFieldW'(ctx)
+            && report.addr == EccAddrW'(ctx * WinRounds + round),
+            $sformatf("report of a corrected bit %h", report));
+    end
+    check(esc_prod == 2 && block_escalations[Block] >= 2, "corrected record published");
+
+    // Flip two data bits of one segment
+    drops_before = block_drops[Block];
+    escalations_before = escalations;
+    b_hold = 1;
+    send_record(32, held, Block, 0);
+    send_record(33, queued, Block, 1);
+    round = $urandom_range(WinRounds - 1);
+    first_bit = $urandom_range(63);
+    do second_bit = $urandom_range(63); while (second_bit == first_bit);
+    u_dut.u_queue.u_store.flip_bit(ctx * WinRounds + round, first_bit);
+    u_dut.u_queue.u_store.flip_bit(ctx * WinRounds + round, second_bit);
+    b_hold = 0;
+    wait_idle();
+    expect_written(held, 2, "record ahead of the broken one");
+    check(written.size() == 1, "broken record still written to the bus");
+    if (written.size() > 0) void'(written.pop_front());
+    check(esc_prod == 3, $sformatf("producer %0d after a broken record", esc_prod));
+    check(block_drops[Block] == drops_before + 1 && escalations == escalations_before + 1,
+          "broken record counted as a drop of its block");
+    check(ecc_seen.size() == 1, $sformatf("%0d reports for one double flip", ecc_seen.size()));
+    if (ecc_seen.size() > 0) begin
+      ecc_report_t report = ecc_seen.pop_front();
+      check(report.corrected == 0 && report.uncorrectable == 1 && report.store == StoreEscQueue
+            && report.ctx == CtxFieldW'(ctx)
+            && report.addr == EccAddrW'(ctx * WinRounds + round),
+            $sformatf("report of a double flip %h", report));
+    end
+
+    // Take the next record into the slot that was not published
+    send_record(34, held, Block, 1);
+    wait_idle();
+    expect_written(held, 3, "record after the broken one");
+    check(esc_prod == 4 && ecc_seen.size() == 0, "clean record after the broken one");
+  endtask
+
+  // Eight records of eight contexts at once, to a slow host
+  task automatic test_blocks();
+    record_t expected[Contexts][$];
+    int last_slot[Contexts];
+    int slot;
+
+    esc_base = 32'h8001_0000;
+    esc_size = 16'd15;
+    esc_cons = 16'd0;
+    clear_ring();
+    b_delay = 12;
+    w_stall_percent = 60;
+    block_escalations = '{default: 0};
+    block_drops = '{default: 0};
+    last_slot = '{default: -1};
+    slot = 0;
+    for (int wave = 0; wave < 2; wave++) begin
+      first_seen = 1'b0;
+      for (int block = 0; block < Blocks; block++) begin
+        fork
+          automatic int b = block;
+          begin
+            for (int basis = 0; basis < Bases; basis++) begin
+              record_t record;
+              send_record(100 + 10 * wave + 2 * b + basis, record, b, basis);
+              expected[2*b+basis].push_back(record);
+            end
+          end
+        join_none
+      end
+      wait fork;
+      $display("kao_dma_tb: wave %0d beats from cycle %0d to %0d", wave, first_beat_cycle, last_beat_cycle);
+      check(last_beat_cycle - first_beat_cycle < 96, $sformatf(
+            "eight records took %0d cycles", last_beat_cycle - first_beat_cycle + 1));
+      wait_idle();
+      check(written.size() == Contexts, $sformatf("%0d of %0d records written", written.size(),
+                                                  Contexts));
+      while (written.size() > 0) begin
+        record_t got = written.pop_front();
+        int ctx = int'(got.words[0][58:57]) * 2 + int'(got.words[0][47]);
+        check(got.addr == esc_base + 32'(256 * (slot % 15)), $sformatf("record in ring slot %0d", slot));
+        check(ctx < Contexts && expected[ctx].size() > 0, $sformatf("record of context %0d", ctx));
+        if (ctx < Contexts && expected[ctx].size() > 0) begin
+          record_t want = expected[ctx].pop_front();
+          for (int word = 0; word < EscRecordWords; word++) begin
+            check(got.words[word] == want.words[word], $sformatf(
+                  "context %0d word %0d", ctx, word));
+          end
+          check(slot > last_slot[ctx], "order within a context");
+          last_slot[ctx] = slot;
+        end
+        slot++;
+      end
+      esc_cons = 16'(slot % 15);
+    end
+    for (int block = 0; block < Blocks; block++) begin
+      check(block_escalations[block] == 4 && block_drops[block] == 0, $sformatf(
+            "block %0d: %0d escalations, %0d drops", block, block_escalations[block],
+            block_drops[block]));
+    end
+    check(esc_prod == 16'(slot % 15), "producer after both waves");
+    b_delay = 2;
+    w_stall_percent = 25;
+
+    // Drop for an occupied slot in block 2 and for a full ring in block 1
+    $display("kao_dma_tb: drops counted per block");
+    block_drops = '{default: 0};
+    b_hold = 1;
+    clear_ring();
+    esc_size = 16'd2;
+    esc_cons = 16'd0;
+    begin
+      record_t kept;
+      record_t lost;
+      send_record(200, kept, 2, 0);
+      send_record(201, lost, 2, 0);
+      send_record(202, lost, 1, 1);
+      repeat (3) @(negedge clk);
+      check(block_drops[0] == 0 && block_drops[1] == 1 && block_drops[2] == 1 &&
+            block_drops[3] == 0, $sformatf("drops per block %p", block_drops));
+      b_hold = 0;
+      wait_idle();
+      expect_written(kept, 0, "record kept before the drops");
+      check(written.size() == 0, "dropped records not written");
+    end
   endtask
 
   initial begin
@@ -473,8 +677,12 @@ module kao_dma_tb;
     fetch_base = '0;
     fetch_len = '0;
     fetch_abort = 0;
-    run = 0;
+    ring_clear = 0;
     esc = '0;
+    b_delay = 2;
+    w_stall_percent = 25;
+    block_escalations = '{default: 0};
+    block_drops = '{default: 0};
     esc_base = '0;
     esc_size = '0;
     esc_cons = '0;
@@ -492,6 +700,10 @@ module kao_dma_tb;
     arready = 0;
     b_hold = 0;
     b_error = 0;
+    cycle_count = 0;
+    first_beat_cycle = 0;
+    first_seen = 1'b1;
+    last_beat_cycle = 0;
     escalations = 0;
     drops = 0;
     dma_errors = 0;
@@ -526,6 +738,14 @@ module kao_dma_tb;
     correlated_headers = 0;
     test_escalation();
     check(correlated_headers > 0, "a header with CORRELATED set was sent");
+
+    $display("kao_dma_tb: queue read checks");
+    test_queue_ecc();
+
+    if (Blocks > 1) begin
+      $display("kao_dma_tb: records of %0d blocks to a slow host", Blocks);
+      test_blocks();
+    end
 
     if (errors == 0) begin
       $display("PASS kao_dma_tb: %0d checks", checks);
