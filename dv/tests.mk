@@ -30,6 +30,7 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
 
 # Unit tests
 UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
+UNIT_TESTS += window_blocks4 ingress_blocks4
 
 # The reference model's own checks, built with the lint warnings of the model runner off
 model_selftest_TOP := kao_model_selftest
@@ -77,6 +78,14 @@ window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/ka
                   rtl/kao_window_patch.sv rtl/kao_window_store.sv rtl/kao_window.sv \
                   dv/unit/kao_window_tb.sv
 window_FLAGS :=
+
+ingress_blocks4_TOP := $(ingress_TOP)
+ingress_blocks4_SOURCES := $(ingress_SOURCES)
+ingress_blocks4_FLAGS := $(ingress_FLAGS) -DKAO_BLOCKS=4
+
+window_blocks4_TOP := $(window_TOP)
+window_blocks4_SOURCES := $(window_SOURCES)
+window_blocks4_FLAGS := $(window_FLAGS) -DKAO_BLOCKS=4
 
 CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
                rtl/kao_csr.sv

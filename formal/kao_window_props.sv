@@ -11,6 +11,8 @@ module kao_window_props
     input base_table_t [    Bases-1:0]             table_i,
     input logic        [DeadlineW-1:0]             deadline_i,
     input logic                                    esc_enable_i,
+    input logic        [   BlockW:0]               running_blocks_i,
+    input logic                                    esc_ready_i,
     input logic                                    arrive_valid_i,
     input basis_e                                  arrive_basis_i,
     input logic        [    Bases-1:0]             last_set_i,
@@ -20,7 +22,7 @@ module kao_window_props
     input logic                                    fifo_rd_gnt_i,
     input logic        [     DetW-1:0]             fifo_rd_data_i,
     input logic                                    fifo_rd_err_i,
-    input logic        [ Contexts-1:0]             win_ready_i,
+    input logic        [    Bases-1:0]             win_ready_i,
     input logic                                    syn_rd_i,
     input logic                                    syn_rd_ctx_i,
     input logic        [   LayerW-1:0]             syn_rd_layer_i,
@@ -98,11 +100,11 @@ module kao_window_props
   end
 
   // Track the window each ctx holds
-  logic [Contexts-1:0] owned_q;
-  logic [Contexts-1:0] owned_buffer_q;
-  logic [Contexts-1:0] win_valid;
-  window_t [Contexts-1:0] win;
-  logic [Contexts-1:0] handover;
+  logic [Bases-1:0] owned_q;
+  logic [Bases-1:0] owned_buffer_q;
+  logic [Bases-1:0] win_valid;
+  window_t [Bases-1:0] win;
+  logic [Bases-1:0] handover;
 
   assign handover = win_valid & win_ready_i;
 
@@ -113,7 +115,7 @@ module kao_window_props
     end else if (run_i) begin
       owned_q <= '0;
     end else begin
-      for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+      for (int unsigned ctx = 0; ctx < Bases; ctx++) begin
         if (handover[ctx]) begin
           owned_q[ctx] <= 1'b1;
           owned_buffer_q[ctx] <= win[ctx].index[0];
@@ -127,8 +129,8 @@ module kao_window_props
   logic fifo_rd_req;
   basis_e fifo_rd_basis;
   logic [RoundW-1:0] fifo_rd_round;
-  logic [Contexts-1:0][WinRounds-1:0] round_nonzero;
-  logic [Contexts-1:0] deadline_hit;
+  logic [Bases-1:0][WinRounds-1:0] round_nonzero;
+  logic [Bases-1:0] deadline_hit;
   logic [Lanes-1:0] syn_rd_data;
   esc_beat_t esc;
   logic latency_valid;
@@ -143,6 +145,7 @@ module kao_window_props
       .geom_i            (geom_q),
       .table_i           (table_q),
       .deadline_i        (deadline_i),
+      .running_blocks_i  (running_blocks_i),
       .esc_enable_i      (esc_enable_i),
       .arrive_valid_i    (arrive_valid_i),
       .arrive_basis_i    (arrive_basis_i),
@@ -177,6 +180,7 @@ module kao_window_props
       .release_header_i  (release_header_i),
       .release_debug_i   (release_debug_i),
       .esc_o             (esc),
+      .esc_ready_i       (esc_ready_i),
       .latency_valid_o   (latency_valid),
       .latency_o         (latency),
       .drained_o         (drained)

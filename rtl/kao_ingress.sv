@@ -4,7 +4,9 @@
 
 module kao_ingress
   import kao_pkg::*;
-(
+#(
+    parameter block_t Block = '0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -275,6 +277,7 @@ module kao_ingress
       end
       if (read_valid_q && (|read_uncorrectable || |read_corrected)) begin
         ecc_q.store <= StoreFifo;
+        ecc_q.ctx   <= CtxFieldW'({Block, read_addr_q[FifoAddrFullW-1]});
         ecc_q.addr  <= EccAddrW'(read_addr_q);
       end
     end

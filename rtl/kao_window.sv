@@ -4,7 +4,9 @@
 
 module kao_window
   import kao_pkg::*;
-(
+#(
+    parameter block_t Block = '0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -14,6 +16,7 @@ module kao_window
     input geom_t       [    Bases-1:0] geom_i,
     input base_table_t [    Bases-1:0] table_i,
     input logic        [DeadlineW-1:0] deadline_i,
+    input logic        [   BlockW:0]   running_blocks_i,
     input logic                        esc_enable_i,
 
     // Round arrivals and end of stream
@@ -34,12 +37,12 @@ module kao_window
     input  logic                fifo_rd_err_i,
     output logic   [ Bases-1:0] fifo_free_o,
 
-    // Window hand-over, one per context
-    output logic    [Contexts-1:0]                win_valid_o,
-    output window_t [Contexts-1:0]                win_o,
-    input  logic    [Contexts-1:0]                win_ready_i,
-    output logic    [Contexts-1:0][WinRounds-1:0] round_nonzero_o,
-    output logic    [Contexts-1:0]                deadline_hit_o,
+    // Window hand-over, one per basis of the block
+    output logic    [Bases-1:0]                win_valid_o,
+    output window_t [Bases-1:0]                win_o,
+    input  logic    [Bases-1:0]                win_ready_i,
+    output logic    [Bases-1:0][WinRounds-1:0] round_nonzero_o,
+    output logic    [Bases-1:0]                deadline_hit_o,
 
     // Layer syndrome read port
     input  logic              syn_rd_i,
@@ -60,6 +63,7 @@ module kao_window
 
     // Escalation records
     output esc_beat_t esc_o,
+    input  logic      esc_ready_i,
 
     // Status
     output logic             latency_valid_o,
@@ -569,11 +573,22 @@ module kao_window
     `KAO_ASSERT(AheadDebugFirst, offer_q[basis] && first_window_q[basis] |-> !ahead_debug_q[basis])
   end
 
+  // Charge each running block beyond the first
+  // The other blocks' units and commit reads queue ahead of this block's last
+  // iteration, final pass and commit read, so the whole budget shrinks with
+  // the number of blocks running.
+  logic [DeadlineW-1:0] block_share;
+  logic [DeadlineW-1:0] budget;
+  assign block_share = running_blocks_i > (BlockW + 1)'(1) ?
+      DeadlineW'(ShareAllowance) * DeadlineW'(running_blocks_i - (BlockW + 1)'(1)) : '0;
+  assign budget = deadline_i > block_share ? deadline_i - block_share : '0;
+
   // Tabulate the allowance for zero, one and two later windows
   // Each later window takes a quarter of the deadline and the forward allowance,
   // and after a debug window ahead the record allowance too. The result is
   // clipped at zero. The table is registered apart, because DEADLINE changes
-  // only by a register write.
+  // only by a register write and the running block count only at a RUN or at
+  // the end of a drain.
   logic [1:0][DeadlineW-1:0] share;
   logic [1:0][  DeadlineW:0] share_two;
   assign share[0] = (deadline_i >> 2) + DeadlineW'(ForwardAllowance);
@@ -586,10 +601,10 @@ module kao_window
       allowance_table_q <= '0;
     end else begin
       for (int debug = 0; debug < 2; debug++) begin
-        allowance_table_q[debug][0] <= deadline_i;
-        allowance_table_q[debug][1] <= deadline_i > share[debug] ? deadline_i - share[debug] : '0;
-        allowance_table_q[debug][2] <= (DeadlineW + 1)'(deadline_i) > share_two[debug] ?
-            deadline_i - share_two[debug][DeadlineW-1:0] : '0;
+        allowance_table_q[debug][0] <= budget;
+        allowance_table_q[debug][1] <= budget > share[debug] ? budget - share[debug] : '0;
+        allowance_table_q[debug][2] <= (DeadlineW + 1)'(budget) > share_two[debug] ?
+            budget - share_two[debug][DeadlineW-1:0] : '0;
       end
     end
   end
@@ -630,12 +645,16 @@ module kao_window
   end
 
   // Push escalation records, one basis at a time
+  // An armed record holds its first beat until kao_dma grants the block, and
+  // the grant then stays up for the whole record.
   logic esc_start;
+  logic esc_beat;
   basis_e esc_next;
   logic [DetW-1:0] esc_word;
   logic esc_buffer;
   assign esc_next   = esc_pending_q[BasisX] ? BasisX : BasisZ;
   assign esc_start  = !esc_active_q && esc_pending_q != '0;
+  assign esc_beat   = esc_active_q && (esc_round_q != '0 || esc_ready_i);
   assign esc_buffer = return_buffer[esc_basis_q];
   assign esc_word   = buffer_word[esc_basis_q][esc_buffer][esc_round_q];
 
@@ -663,7 +682,7 @@ module kao_window
         esc_basis_q <= esc_next;
         esc_round_q <= '0;
         esc_pending_q[esc_next] <= 1'b0;
-      end else if (esc_active_q) begin
+      end else if (esc_beat) begin
         esc_round_q <= esc_round_q + WinRoundW'(1);
         if (esc_round_q == WinRoundW'(WinRounds - 1)) begin
           esc_active_q <= 1'b0;
@@ -675,11 +694,12 @@ module kao_window
   // Send the released window rounds, zero past its last round
   always_comb begin
     esc_o = '0;
-    esc_o.valid = esc_active_q;
-    esc_o.first = esc_active_q && esc_round_q == '0;
-    esc_o.last = esc_active_q && esc_round_q == WinRoundW'(WinRounds - 1);
+    esc_o.valid = esc_beat;
+    esc_o.first = esc_beat && esc_round_q == '0;
+    esc_o.last = esc_beat && esc_round_q == WinRoundW'(WinRounds - 1);
     esc_o.header = esc_header_q[esc_basis_q];
-    if (esc_active_q && (WinRoundW + 1)'(esc_round_q) < esc_rounds_q[esc_basis_q]) begin
+    esc_o.header.block = BlockFieldW'(Block);
+    if (esc_beat && (WinRoundW + 1)'(esc_round_q) < esc_rounds_q[esc_basis_q]) begin
       esc_o.data = esc_word;
     end
   end
@@ -782,6 +802,7 @@ module kao_window
 `endif
   `KAO_ASSERT(EscalationConsecutive, esc_o.valid && !esc_o.last |=> esc_o.valid && !esc_o.first)
   `KAO_ASSERT(EscalationHeader, esc_o.valid |-> esc_o.header.basis == esc_basis_q)
+  `KAO_ASSERT(EscalationGrantHeld, esc_o.valid && !esc_o.last |=> esc_ready_i)
 `ifndef KAO_ASSERTIONS_OFF
   // Count loads per FIFO round
   logic [Bases-1:0][FifoRounds-1:0][1:0] load_count_q;

@@ -46,7 +46,13 @@ module kao_ingress_tb;
   logic round_done;
   logic [3:0] sram_access;
 
-  kao_ingress u_dut (
+  // Place the unit in the last block, so that the block bits of the report are set
+  localparam block_t TestBlock = block_t'(Blocks - 1);
+  localparam int unsigned TestCtxBase = Bases * (Blocks - 1);
+
+  kao_ingress #(
+      .Block(TestBlock)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .syn_tvalid_i   (syn_tvalid),
@@ -268,14 +274,15 @@ module kao_ingress_tb;
             // An uncorrectable word is passed on as read
             check(fifo_rd_data == (detector[basis][round] ^ mask[DetW-1:0]) && fifo_rd_err &&
                   ecc.uncorrectable == 1 && ecc.corrected == 0 && ecc.store == StoreFifo &&
-                  int'(ecc.addr) == address, $sformatf(
+                  int'(ecc.addr) == address && int'(ecc.ctx) == TestCtxBase + basis, $sformatf(
                   "double flip %h in basis %0d round %0d: data %h err %b report %p", mask, basis,
                   round, fifo_rd_data ^ detector[basis][round], fifo_rd_err, ecc));
           end else begin
             check(fifo_rd_data == detector[basis][round] && !fifo_rd_err, $sformatf(
                   "detectors of basis %0d round %0d", basis, round));
             check(kind == 0 ? ecc.corrected == 1 && ecc.uncorrectable == 0 &&
-                  ecc.store == StoreFifo && int'(ecc.addr) == address : ecc == '0, $sformatf(
+                  ecc.store == StoreFifo && int'(ecc.addr) == address &&
+                  int'(ecc.ctx) == TestCtxBase + basis : ecc == '0, $sformatf(
                   "report after %s in basis %0d round %0d: %p", kind == 0 ? "a single flip" :
                   "a clean read", basis, round, ecc));
           end
@@ -514,7 +521,7 @@ module kao_ingress_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("kao_ingress_tb: seed %0d", seed);
+    $display("kao_ingress_tb: seed %0d, block %0d of %0d", seed, TestBlock, Blocks);
     checks = 0;
     errors = 0;
     rst_ni = 1'b0;

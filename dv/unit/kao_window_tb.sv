@@ -25,6 +25,8 @@ module kao_window_tb;
   geom_t [Bases-1:0] geom;
   base_table_t [Bases-1:0] base_table;
   logic [DeadlineW-1:0] deadline;
+  logic [BlockW:0] running_blocks;
+  logic esc_ready;
 
   logic arrive_valid;
   basis_e arrive_basis;
@@ -49,11 +51,11 @@ module kao_window_tb;
   logic round_done;
   logic [3:0] sram_access;
 
-  logic [Contexts-1:0] win_valid;
-  window_t [Contexts-1:0] win;
-  logic [Contexts-1:0] win_ready;
-  logic [Contexts-1:0][WinRounds-1:0] round_nonzero;
-  logic [Contexts-1:0] deadline_hit;
+  logic [Bases-1:0] win_valid;
+  window_t [Bases-1:0] win;
+  logic [Bases-1:0] win_ready;
+  logic [Bases-1:0][WinRounds-1:0] round_nonzero;
+  logic [Bases-1:0] deadline_hit;
   logic syn_rd;
   logic syn_rd_ctx;
   logic [LayerW-1:0] syn_rd_layer;
@@ -72,7 +74,13 @@ module kao_window_tb;
   logic [TimeW-1:0] latency;
   logic drained;
 
-  kao_ingress u_ingress (
+  // Place both units in the last block, so that the block field is nonzero in a
+  // build of several blocks
+  localparam block_t TestBlock = block_t'(Blocks - 1);
+
+  kao_ingress #(
+      .Block(TestBlock)
+  ) u_ingress (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .syn_tvalid_i   (syn_tvalid),
@@ -110,7 +118,9 @@ module kao_window_tb;
       .ecc_o          (ecc)
   );
 
-  kao_window u_dut (
+  kao_window #(
+      .Block(TestBlock)
+  ) u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .run_i             (run),
@@ -118,6 +128,7 @@ module kao_window_tb;
       .geom_i            (geom),
       .table_i           (base_table),
       .deadline_i        (deadline),
+      .running_blocks_i  (running_blocks),
       .esc_enable_i      (1'b1),
       .arrive_valid_i    (arrive_valid),
       .arrive_basis_i    (arrive_basis),
@@ -152,6 +163,7 @@ module kao_window_tb;
       .release_header_i  (release_header),
       .release_debug_i   (release_debug),
       .esc_o             (esc),
+      .esc_ready_i       (esc_ready),
       .latency_valid_o   (latency_valid),
       .latency_o         (latency),
       .drained_o         (drained)
@@ -194,6 +206,9 @@ module kao_window_tb;
     CovDeadlineAheadDebug,
     CovStoreErr,
     CovStoreErrBoth,
+    CovDeadlineShared,
+    CovEscHeld,
+    CovEscBothPending,
     CovCount
   } cov_e;
   int unsigned coverage[CovCount];
@@ -224,6 +239,11 @@ module kao_window_tb;
   // Handed-over windows waiting for the engine model
   int queue_ctx[$];
   int queue_index[$];
+
+  // Released windows whose escalation record is due, per basis
+  int esc_expect[Bases][$];
+  int unsigned esc_mode;
+  int unsigned esc_held_cycles;
 
   always @(posedge clk_i) cycle <= cycle + 1;
 
@@ -389,7 +409,8 @@ module kao_window_tb;
     mem_basis = directed ? basis_e'(experiment % 2) : basis_e'($urandom_range(0, 1));
     case (experiment % 3)
       0: deadline = 16'($urandom_range(60, 170));
-      1: deadline = 16'($urandom_range(700, 1500));
+      // Add the share of the other running blocks to keep later windows uncut
+      1: deadline = 16'($urandom_range(700, 1500) + int'(ShareAllowance) * (int'(running_blocks) - 1));
       default: deadline = 16'($urandom_range(60, 1500));
     endcase
     base_table = '0;
@@ -715,10 +736,7 @@ module kao_window_tb;
       fork
         check_walk(basis, index, forward);
       join_none
-      if (escalate)
-        fork
-          check_escalation(basis, index);
-        join_none
+      if (escalate) esc_expect[basis].push_back(index);
       @(negedge clk_i);
       #2;
       release_valid = 1'b0;
@@ -751,24 +769,79 @@ module kao_window_tb;
           ));
   endtask
 
-  task automatic check_escalation(int basis, int index);
-    for (int position = 0; position < WinRounds; position++) begin
-      int waited = 0;
-      while (!esc.valid && waited < 40) begin
-        @(negedge clk_i);
-        #2;
-        waited++;
-      end
-      check(esc.valid, "escalation beat present");
-      check(esc.first == (position == 0) && esc.last == (position == WinRounds - 1),
-            "escalation framing");
-      check(esc.header.window == WindowW'(index) && esc.header.basis == 1'(basis),
-            "escalation header");
-      if (position == WinRounds - 1) escalations_seen++;
-      check(esc.data == expected_round(basis, index, position), $sformatf(
-            "escalation data b%0d k%0d q%0d", basis, index, position));
+  // Model the kao_dma grant
+  // Between records the grant comes and goes at random, and once a record has
+  // started it stays up through the last beat.
+  task automatic drive_grant();
+    bit in_record = 1'b0;
+    bit fired = 1'b0;
+    bit fired_first = 1'b0;
+    bit fired_last = 1'b0;
+    forever begin
+      @(negedge clk_i);
+      #1;
+      if (fired && fired_first) in_record = 1'b1;
+      if (fired && fired_last) in_record = 1'b0;
+      case (esc_mode)
+        0: esc_ready = 1'b1;
+        1: esc_ready = in_record || $urandom_range(0, 3) == 0;
+        default: esc_ready = in_record || $urandom_range(0, 60) == 0;
+      endcase
+      #1;
+      fired = esc.valid && esc_ready;
+      fired_first = esc.first;
+      fired_last = esc.last;
+    end
+  endtask
+
+  // Check every escalation record against the released window it belongs to
+  // A record has 8 beats back to back, and beats never show without the grant.
+  task automatic watch_escalation();
+    int basis = 0;
+    int index = 0;
+    int position = -1;
+    forever begin
       @(negedge clk_i);
       #2;
+      check(!esc.valid || esc_ready, "escalation beat only under the grant");
+      if (u_dut.esc_active_q && !esc.valid) begin
+        esc_held_cycles++;
+        coverage[CovEscHeld]++;
+      end
+      if (u_dut.esc_active_q && u_dut.esc_pending_q != '0) coverage[CovEscBothPending]++;
+      if (position >= 0) begin
+        check(esc.valid && !esc.first, $sformatf(
+              "escalation beat %0d of b%0d k%0d follows at once", position, basis, index));
+      end else if (esc.valid) begin
+        check(esc.first, "escalation record starts with its first beat");
+        basis = int'(esc.header.basis);
+        position = 0;
+        if (esc_expect[basis].size() == 0) begin
+          check(1'b0, $sformatf("escalation record of b%0d without a release", basis));
+          index = -1;
+        end else begin
+          index = esc_expect[basis].pop_front();
+        end
+      end
+      if (position >= 0 && esc.valid) begin
+        check(esc.header.window == WindowW'(index), $sformatf(
+              "escalation header window b%0d k%0d", basis, index));
+        check(int'(esc.header.block) == int'(TestBlock), $sformatf(
+              "escalation header block %0d, expected %0d", esc.header.block, TestBlock));
+        check(esc.last == (position == WinRounds - 1), "escalation framing");
+        if (index >= 0) begin
+          check(esc.data == expected_round(basis, index, position), $sformatf(
+                "escalation data b%0d k%0d q%0d", basis, index, position));
+        end
+        if (position == WinRounds - 1) begin
+          escalations_seen++;
+          position = -1;
+        end else begin
+          position++;
+        end
+      end else if (position >= 0) begin
+        position = -1;
+      end
     end
   endtask
 
@@ -815,8 +888,11 @@ module kao_window_tb;
           end
           later = !last_valid[basis] ? 0 : last_of[basis] / 4 - index;
           if (later > 2) later = 2;
-          allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) +
-                                               (ahead_debug[basis] ? int'(RecordAllowance) : 0));
+          // Take the share of the other running blocks off the whole budget first
+          allowance = int'(deadline) - int'(ShareAllowance) * (int'(running_blocks) - 1);
+          if (allowance < 0) allowance = 0;
+          allowance -= later * (int'(deadline) / 4 + int'(ForwardAllowance) +
+                                (ahead_debug[basis] ? int'(RecordAllowance) : 0));
           if (allowance < 0) allowance = 0;
           due = reference + allowance;
           if (deadline_hit[basis]) hits_seen++;
@@ -839,6 +915,7 @@ module kao_window_tb;
             else if (later == 1) coverage[CovDeadlineOne]++;
             else coverage[CovDeadlineTwo]++;
             if (allowance != 0 && later > 0 && ahead_debug[basis]) coverage[CovDeadlineAheadDebug]++;
+            if (allowance != 0 && running_blocks > 1) coverage[CovDeadlineShared]++;
           end
           if (release_valid && int'(release_ctx) == basis && cycle > known_cycle[basis] + 2) begin
             check_latency(basis, index, cycle - reference);
@@ -890,11 +967,20 @@ module kao_window_tb;
     quiet = experiment == 1 || (experiment > 2 && $urandom_range(0, 3) == 0);
     // Direct the first window of the first experiments into a forward
     directed = experiment < 3;
+
+    // Pick the running block count and the grant pattern of the escalation queue
+    // The first experiment runs its block alone under a constant grant, the second
+    // shares the engine with every other block under a grant that comes rarely.
+    // Both follow from the seed without a draw, so the stream of every experiment
+    // stays the one of the single-block bench.
+    running_blocks = experiment == 0 ? 1 : experiment == 1 ? (BlockW + 1)'(Blocks) :
+        (BlockW + 1)'(1 + (seed + experiment) % Blocks);
+    esc_mode = experiment < 2 ? experiment * 2 : (seed + experiment) % 3;
     make_config(experiment);
     $display(
-        "kao_window_tb: experiment %0d, %0d rounds, %s, %s, engine delay up to %0d, deadline %0d",
+        "kao_window_tb: experiment %0d, %0d rounds, %s, %s, engine delay up to %0d, deadline %0d, %0d blocks running, grant mode %0d",
         experiment, rounds_total, use_readout ? "readout" : "stop", quiet ? "quiet" : "dense",
-        slow, deadline);
+        slow, deadline, running_blocks, esc_mode);
     make_stream();
 
     // Pulse RUN, then clear the expected state, because the end-of-stream
@@ -932,6 +1018,10 @@ module kao_window_tb;
       check(fifo_level[basis] == '0, $sformatf("FIFO %0d empty at the end", basis));
     end
     check(queue_ctx.size() == 0, "every window released");
+    for (int basis = 0; basis < Bases; basis++) begin
+      check(esc_expect[basis].size() == 0, $sformatf(
+            "%0d escalation records of basis %0d never sent", esc_expect[basis].size(), basis));
+    end
     check(!seq_err && !overflow && !halted, "no stream error");
     running = 1'b0;
   endtask
@@ -974,6 +1064,10 @@ module kao_window_tb;
     release_escalate = 1'b0;
     release_header = '0;
     release_debug = 1'b0;
+    running_blocks = 1;
+    esc_ready = 1'b1;
+    esc_mode = 0;
+    esc_held_cycles = 0;
     reset_expected();
 
     repeat (3) @(negedge clk_i);
@@ -984,6 +1078,8 @@ module kao_window_tb;
       run_engine();
       watch_times();
       inject_flips();
+      drive_grant();
+      watch_escalation();
     join_none
 
     // Run the experiments back to back without a reset
@@ -994,12 +1090,15 @@ module kao_window_tb;
     $display("kao_window_tb: %0d deadline-hit cycles, %0d escalations, %0d patched windows",
              hits_seen, escalations_seen, patched_rounds);
     $display("kao_window_tb: %0d forwards, longest walk %0d cycles", forwards_seen, walk_longest);
+    $display("kao_window_tb: %0d cycles of a record held back by the grant", esc_held_cycles);
     $display("kao_window_tb: %0d single and %0d double flips injected", flips_single,
              flips_double);
 
     // Fail on a case that was never reached
     for (int item = 0; item < CovCount; item++) begin
       $display("kao_window_tb: coverage %s %0d", cov_e'(item), coverage[item]);
+      // A single-block build never runs beside another block
+      if (Blocks == 1 && item == CovDeadlineShared) continue;
       check(coverage[item] != 0, $sformatf("case %s reached", cov_e'(item)));
     end
     $display("kao_window_tb: %0d checks, %0d errors", checks, errors);
