@@ -21,19 +21,19 @@ module kao_top
   output logic                                  pready_o,
   output logic                                  pslverr_o,
 
-  // Syndrome stream
-  input  logic                                  syn_tvalid_i,
-  output logic                                  syn_tready_o,
-  input  logic [SynDataW-1:0]                   syn_tdata_i,
-  input  logic [SynUserW-1:0]                   syn_tuser_i,
-  input  logic                                  syn_tlast_i,
+  // Syndrome streams, one per block
+  input  logic [Blocks-1:0]                     syn_tvalid_i,
+  output logic [Blocks-1:0]                     syn_tready_o,
+  input  logic [Blocks-1:0][SynDataW-1:0]       syn_tdata_i,
+  input  logic [Blocks-1:0][SynUserW-1:0]       syn_tuser_i,
+  input  logic [Blocks-1:0]                     syn_tlast_i,
 
-  // Frame-update stream
-  output logic                                  frm_tvalid_o,
-  input  logic                                  frm_tready_i,
-  output logic [FrmDataW-1:0]                   frm_tdata_o,
-  output logic [FrmUserW-1:0]                   frm_tuser_o,
-  output logic                                  frm_tlast_o,
+  // Frame-update streams, one per block
+  output logic [Blocks-1:0]                     frm_tvalid_o,
+  input  logic [Blocks-1:0]                     frm_tready_i,
+  output logic [Blocks-1:0][FrmDataW-1:0]       frm_tdata_o,
+  output logic [Blocks-1:0][FrmUserW-1:0]       frm_tuser_o,
+  output logic [Blocks-1:0]                     frm_tlast_o,
 
   // AXI4 manager
   output logic [AxiIdW-1:0]                     m_axi_awid_o,
@@ -74,6 +74,8 @@ module kao_top
   output logic                                  irq_o
 );
 
+  localparam int unsigned SramAccessW = 7;
+
   // Clocks and reset
   logic rst_n;
   logic port_en;
@@ -81,11 +83,13 @@ module kao_top
   logic engine_en;
 
   // Block control
-  logic run;
-  logic stop;
-  logic running;
-  logic debug_mode;
-  logic nostall;
+  logic [Blocks-1:0] run;
+  logic [Blocks-1:0] stop;
+  logic [Blocks-1:0] running;
+  logic [Blocks-1:0] active;
+  logic [Blocks-1:0] debug_mode;
+  logic [Blocks-1:0] nostall;
+  logic [BlockW:0] running_blocks;
   logic [FifoLevelW-1:0] watermark;
   logic [DeadlineW-1:0] deadline;
   logic clk_gate_en;
@@ -115,47 +119,44 @@ module kao_top
   logic [EscIndexW-1:0] esc_size;
   logic [EscIndexW-1:0] esc_cons;
   logic [EscIndexW-1:0] esc_prod;
-  logic escalation;
-  logic esc_drop;
+  logic ring_clear;
+  logic [Blocks-1:0] escalation;
+  logic [Blocks-1:0] esc_drop;
   logic dma_err;
-  logic dma_idle;
-  esc_beat_t esc_beat;
+  logic [Blocks-1:0] dma_idle;
+  esc_beat_t [Blocks-1:0] esc_beat;
+  logic [Blocks-1:0] esc_ready;
 
-  // Ingress to window
-  logic arrive_valid;
-  basis_e arrive_basis;
-  logic [RoundW-1:0] arrive_round;
-  logic [Bases-1:0] last_valid;
-  logic corr_leg;
-  logic [Bases-1:0] last_empty;
-  logic [Bases-1:0][RoundW-1:0] last_round;
-  logic readout;
-  logic fifo_rd_req;
-  basis_e fifo_rd_basis;
-  logic [RoundW-1:0] fifo_rd_round;
-  logic fifo_rd_gnt;
-  logic [DetW-1:0] fifo_rd_data;
-  logic fifo_rd_err;
-  logic [Bases-1:0] fifo_free;
-  logic [Bases-1:0][FifoLevelW-1:0] fifo_level;
-  logic backpressure;
-  logic overflow;
-  logic seq_err;
-  logic halted;
-  logic round_done;
+  // Ingress status per block
+  logic [Blocks-1:0][Bases-1:0] last_valid;
+  logic [Blocks-1:0][Bases-1:0] last_empty;
+  logic [Blocks-1:0][Bases-1:0][RoundW-1:0] last_round;
+  logic [Blocks-1:0][Bases-1:0][FifoLevelW-1:0] fifo_level;
+  logic [Blocks-1:0] backpressure;
+  logic [Blocks-1:0] overflow;
+  logic [Blocks-1:0] seq_err;
+  logic [Blocks-1:0] halted;
+  logic [Blocks-1:0] round_done;
+  logic [Blocks-1:0] watermark_hit;
 
-  // Window to engine
+  // Windows, in context order
   logic [Contexts-1:0] win_valid;
   window_t [Contexts-1:0] win;
   logic [Contexts-1:0] win_ready;
   logic [Contexts-1:0][WinRounds-1:0] round_nonzero;
   logic [Contexts-1:0] deadline_hit;
   logic [Contexts-1:0] skip;
+  logic [Blocks-1:0] window_drained;
+  logic [Blocks-1:0] latency_valid;
+  logic [Blocks-1:0][TimeW-1:0] latency;
+
+  // Layer syndrome read
   logic syn_rd;
-  logic syn_rd_ctx;
+  ctx_t syn_rd_ctx;
   logic [LayerW-1:0] syn_rd_layer;
   logic [Lanes-1:0] syn_rd_data;
-  logic watermark_hit;
+  logic [Blocks-1:0][Lanes-1:0] syn_rd_block_data;
+  block_t syn_rd_block_q;
 
   // Engine
   beat_t beat;
@@ -164,13 +165,16 @@ module kao_top
   logic [Contexts-1:0] win_start;
   logic [Contexts-1:0] win_skip;
   logic verdict_valid;
-  logic verdict_ctx;
+  ctx_t verdict_ctx;
   logic verdict_converged;
   logic [ScoreW-1:0] verdict_score;
   logic [Contexts-1:0] drop;
   logic solve_done;
-  logic solve_done_ctx;
+  ctx_t solve_done_ctx;
   logic engine_busy;
+  logic [Blocks-1:0] issue_block;
+  logic [Blocks-1:0] corr_leg;
+  logic [Blocks-1:0] corr_win;
   cmsg_word_t msg_rd_data;
   logic [PriorWordW-1:0] inj_prior;
   logic [PriorWordW-1:0] inj_prior1;
@@ -188,50 +192,54 @@ module kao_top
   logic result_ready;
   logic [Contexts-1:0] record_free;
   logic relay_rd;
-  logic relay_rd_ctx;
+  ctx_t relay_rd_ctx;
   logic [ColW-1:0] relay_rd_col;
   logic [WinRounds-1:0][Lanes-1:0] relay_rd_data;
   logic relay_rd_err;
   logic patch_valid;
-  logic patch_ctx;
+  ctx_t patch_ctx;
   logic [ColW-1:0] patch_col;
   patch_word_t patch_data;
   logic release_valid;
-  logic release_ctx;
+  ctx_t release_ctx;
   logic release_escalate;
   esc_header_t release_header;
   logic release_debug;
-  logic commit_idle;
-  logic window_drained;
-  logic latency_valid;
-  logic [TimeW-1:0] latency;
+  logic [Blocks-1:0] commit_idle;
+  logic [Blocks-1:0] drained;
 
   // Port handshakes before the reset gate
-  logic syn_tready;
-  logic frm_tvalid;
+  logic [Blocks-1:0] syn_tready;
+  logic [Blocks-1:0] frm_tvalid;
   logic awvalid;
   logic wvalid;
   logic bready;
   logic arvalid;
   logic rready;
 
-  // Activity
-  logic [3:0] sram_ingress;
-  logic [4:0] sram_post;
-  logic [1:0] sram_msg;
-  logic [3:0] sram_relay;
-  logic [1:0] sram_commit;
-  logic [5:0] sram_access;
+  // Activity per block
+  logic [Blocks-1:0][3:0] sram_ingress;
+  logic [Blocks-1:0][4:0] sram_post;
+  logic [Blocks-1:0][1:0] sram_msg;
+  logic [Blocks-1:0][3:0] sram_relay;
+  logic [Blocks-1:0][1:0] sram_commit;
+  logic [Blocks-1:0][SramAccessW-1:0] sram_access;
 
   // Store read checks
   ecc_report_t [EccUnits-1:0] ecc_report;
-
-  // Escalation queue checks, until the queue is protected
-  assign ecc_report[EccDma] = '0;
   logic [Contexts-1:0] store_err_post;
   logic [Contexts-1:0] store_err_msg;
   logic store_err_msg_tag;
   logic [Contexts-1:0] store_err_relay;
+
+  // Correlated exchange between kao_sched and kao_relay
+  logic solve_corr;
+  logic [Contexts-1:0] xchg_req;
+  logic [Contexts-1:0] xchg_token;
+  logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
+  logic [Contexts-1:0] xchg_done;
+  logic [Contexts-1:0] xchg_copy;
+  logic [Contexts-1:0] cond_held;
 
   // Reset synchronizer
   kao_reset_sync u_reset_sync (
@@ -254,177 +262,224 @@ module kao_top
 
   // Registers and image checker
   kao_csr u_csr (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .port_en_i       (port_en),
-    .psel_i          (psel_i),
-    .penable_i       (penable_i),
-    .pwrite_i        (pwrite_i),
-    .paddr_i         (paddr_i),
-    .pwdata_i        (pwdata_i),
-    .pstrb_i         (pstrb_i),
-    .pprot_i         (pprot_i),
-    .prdata_o        (prdata_o),
-    .pready_o        (pready_o),
-    .pslverr_o       (pslverr_o),
-    .run_o           (run),
-    .stop_o          (stop),
-    .running_o       (running),
-    .debug_o         (debug_mode),
-    .nostall_o       (nostall),
-    .watermark_o     (watermark),
-    .deadline_o      (deadline),
-    .clk_gate_en_o   (clk_gate_en),
-    .clk_force_o     (clk_force),
-    .esc_base_o      (esc_base),
-    .esc_size_o      (esc_size),
-    .esc_cons_o      (esc_cons),
-    .esc_prod_i      (esc_prod),
-    .params_o        (params),
-    .geom_o          (geom),
-    .table_o         (base_table),
-    .cfg_write_o     (cfg_write),
-    .table_update_o  (table_update),
-    .tables_settled_i(tables_settled),
-    .fetch_start_o   (fetch_start),
-    .fetch_base_o    (fetch_base),
-    .fetch_len_o     (fetch_len),
-    .fetch_abort_o   (fetch_abort),
-    .img_valid_i     (img_valid),
-    .img_data_i      (img_data),
-    .img_err_i       (img_err),
-    .img_last_i      (img_last),
-    .fetch_busy_i    (fetch_busy),
-    .fifo_level_i    (fifo_level),
-    .backpressure_i  (backpressure),
-    .overflow_i      (overflow),
-    .seq_err_i       (seq_err),
-    .halted_i        (halted),
-    .last_valid_i    (last_valid),
-    .last_round_i    (last_round),
-    .drained_i       (window_drained & commit_idle & dma_idle),
-    .dma_err_i       (dma_err),
-    .engine_active_i (engine_en),
-    .round_done_i    (round_done),
-    .result_fire_i   (result_valid & result_ready),
-    .result_i        (result),
-    .release_valid_i (release_valid),
-    .release_header_i(release_header),
-    .latency_valid_i (latency_valid),
-    .latency_i       (latency),
-    .escalation_i    (escalation),
-    .esc_drop_i      (esc_drop),
-    .sram_access_i   (sram_access),
-    .corr_leg_i      (corr_leg),
-    .ecc_i           (ecc_report),
-    .irq_o           (irq_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .port_en_i        (port_en),
+    .psel_i           (psel_i),
+    .penable_i        (penable_i),
+    .pwrite_i         (pwrite_i),
+    .paddr_i          (paddr_i),
+    .pwdata_i         (pwdata_i),
+    .pstrb_i          (pstrb_i),
+    .pprot_i          (pprot_i),
+    .prdata_o         (prdata_o),
+    .pready_o         (pready_o),
+    .pslverr_o        (pslverr_o),
+    .run_o            (run),
+    .stop_o           (stop),
+    .running_o        (running),
+    .active_o         (active),
+    .debug_o          (debug_mode),
+    .nostall_o        (nostall),
+    .running_blocks_o (running_blocks),
+    .watermark_o      (watermark),
+    .deadline_o       (deadline),
+    .clk_gate_en_o    (clk_gate_en),
+    .clk_force_o      (clk_force),
+    .esc_base_o       (esc_base),
+    .esc_size_o       (esc_size),
+    .esc_cons_o       (esc_cons),
+    .esc_prod_i       (esc_prod),
+    .ring_clear_o     (ring_clear),
+    .params_o         (params),
+    .geom_o           (geom),
+    .table_o          (base_table),
+    .cfg_write_o      (cfg_write),
+    .table_update_o   (table_update),
+    .tables_settled_i (tables_settled),
+    .fetch_start_o    (fetch_start),
+    .fetch_base_o     (fetch_base),
+    .fetch_len_o      (fetch_len),
+    .fetch_abort_o    (fetch_abort),
+    .img_valid_i      (img_valid),
+    .img_data_i       (img_data),
+    .img_err_i        (img_err),
+    .img_last_i       (img_last),
+    .fetch_busy_i     (fetch_busy),
+    .fifo_level_i     (fifo_level),
+    .backpressure_i   (backpressure),
+    .overflow_i       (overflow),
+    .seq_err_i        (seq_err),
+    .halted_i         (halted),
+    .last_valid_i     (last_valid),
+    .last_round_i     (last_round),
+    .drained_i        (drained),
+    .dma_err_i        (dma_err),
+    .engine_active_i  (engine_en),
+    .engine_busy_i    (engine_busy),
+    .round_done_i     (round_done),
+    .result_fire_i    (result_valid & result_ready),
+    .result_i         (result),
+    .release_valid_i  (release_valid),
+    .release_header_i (release_header),
+    .latency_valid_i  (latency_valid),
+    .latency_i        (latency),
+    .escalation_i     (escalation),
+    .esc_drop_i       (esc_drop),
+    .sram_access_i    (sram_access),
+    .corr_leg_i       (corr_leg),
+    .corr_win_i       (corr_win),
+    .issue_block_i    (issue_block),
+    .ecc_i            (ecc_report),
+    .irq_o            (irq_o)
   );
 
-  // Syndrome ingress
-  kao_ingress u_ingress (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .syn_tvalid_i    (syn_tvalid_i),
-    .syn_tready_o    (syn_tready),
-    .syn_tdata_i     (syn_tdata_i),
-    .syn_tuser_i     (syn_tuser_i),
-    .syn_tlast_i     (syn_tlast_i),
-    .run_i           (run),
-    .stop_i          (stop),
-    .running_i       (running),
-    .nostall_i       (nostall),
-    .mem_basis_i     (params.mem_basis),
-    .geom_i          (geom),
-    .arrive_valid_o  (arrive_valid),
-    .arrive_basis_o  (arrive_basis),
-    .arrive_round_o  (arrive_round),
-    .last_valid_o    (last_valid),
-    .last_empty_o    (last_empty),
-    .last_round_o    (last_round),
-    .readout_o       (readout),
-    .fifo_rd_req_i   (fifo_rd_req),
-    .fifo_rd_basis_i (fifo_rd_basis),
-    .fifo_rd_round_i (fifo_rd_round),
-    .fifo_rd_gnt_o   (fifo_rd_gnt),
-    .fifo_rd_data_o  (fifo_rd_data),
-    .fifo_rd_err_o   (fifo_rd_err),
-    .fifo_free_i     (fifo_free),
-    .ecc_o           (ecc_report[EccShared]),
-    .fifo_level_o    (fifo_level),
-    .backpressure_o  (backpressure),
-    .overflow_o      (overflow),
-    .seq_err_o       (seq_err),
-    .halted_o        (halted),
-    .round_done_o    (round_done),
-    .sram_access_o   (sram_ingress)
-  );
+  // Ingress and windows of each block
+  for (genvar b = 0; b < Blocks; b++) begin : g_block
+    logic arrive_valid;
+    basis_e arrive_basis;
+    logic [RoundW-1:0] arrive_round;
+    logic readout;
+    logic fifo_rd_req;
+    basis_e fifo_rd_basis;
+    logic [RoundW-1:0] fifo_rd_round;
+    logic fifo_rd_gnt;
+    logic [DetW-1:0] fifo_rd_data;
+    logic fifo_rd_err;
+    logic [Bases-1:0] fifo_free;
+    logic syn_rd_here;
+    logic patch_here;
+    logic release_here;
 
-  // Window buffers
-  kao_window u_window (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .run_i              (run),
-    .mem_basis_i        (params.mem_basis),
-    .geom_i             (geom),
-    .table_i            (base_table),
-    .deadline_i         (deadline),
-    .esc_enable_i       (esc_size != '0),
-    .arrive_valid_i     (arrive_valid),
-    .arrive_basis_i     (arrive_basis),
-    .arrive_round_i     (arrive_round),
-    .last_valid_i       (last_valid),
-    .last_empty_i       (last_empty),
-    .last_round_i       (last_round),
-    .readout_i          (readout),
-    .fifo_rd_req_o      (fifo_rd_req),
-    .fifo_rd_basis_o    (fifo_rd_basis),
-    .fifo_rd_round_o    (fifo_rd_round),
-    .fifo_rd_gnt_i      (fifo_rd_gnt),
-    .fifo_rd_data_i     (fifo_rd_data),
-    .fifo_rd_err_i      (fifo_rd_err),
-    .fifo_free_o        (fifo_free),
-    .win_valid_o        (win_valid),
-    .win_o              (win),
-    .win_ready_i        (win_ready),
-    .round_nonzero_o    (round_nonzero),
-    .deadline_hit_o     (deadline_hit),
-    .syn_rd_i           (syn_rd),
-    .syn_rd_ctx_i       (syn_rd_ctx),
-    .syn_rd_layer_i     (syn_rd_layer),
-    .syn_rd_data_o      (syn_rd_data),
-    .patch_valid_i      (patch_valid),
-    .patch_ctx_i        (patch_ctx),
-    .patch_col_i        (patch_col),
-    .patch_data_i       (patch_data),
-    .release_valid_i    (release_valid),
-    .release_ctx_i      (release_ctx),
-    .release_escalate_i (release_escalate),
-    .release_header_i   (release_header),
-    .release_debug_i    (release_debug),
-    .esc_o              (esc_beat),
-    .latency_valid_o    (latency_valid),
-    .latency_o          (latency),
-    .drained_o          (window_drained)
-  );
+    // Decode the block of each context-tagged request
+    assign syn_rd_here = syn_rd && ctx_block(syn_rd_ctx) == block_t'(b);
+    assign patch_here = patch_valid && ctx_block(patch_ctx) == block_t'(b);
+    assign release_here = release_valid && ctx_block(release_ctx) == block_t'(b);
 
-  // Watermark on the fuller FIFO
-  assign watermark_hit = (fifo_level[BasisX] > watermark) | (fifo_level[BasisZ] > watermark);
+    kao_ingress #(
+      .Block (block_t'(b))
+    ) u_ingress (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .syn_tvalid_i    (syn_tvalid_i[b]),
+      .syn_tready_o    (syn_tready[b]),
+      .syn_tdata_i     (syn_tdata_i[b]),
+      .syn_tuser_i     (syn_tuser_i[b]),
+      .syn_tlast_i     (syn_tlast_i[b]),
+      .run_i           (run[b]),
+      .stop_i          (stop[b]),
+      .running_i       (active[b]),
+      .nostall_i       (nostall[b]),
+      .mem_basis_i     (params.mem_basis),
+      .geom_i          (geom),
+      .arrive_valid_o  (arrive_valid),
+      .arrive_basis_o  (arrive_basis),
+      .arrive_round_o  (arrive_round),
+      .last_valid_o    (last_valid[b]),
+      .last_empty_o    (last_empty[b]),
+      .last_round_o    (last_round[b]),
+      .readout_o       (readout),
+      .fifo_rd_req_i   (fifo_rd_req),
+      .fifo_rd_basis_i (fifo_rd_basis),
+      .fifo_rd_round_i (fifo_rd_round),
+      .fifo_rd_gnt_o   (fifo_rd_gnt),
+      .fifo_rd_data_o  (fifo_rd_data),
+      .fifo_rd_err_o   (fifo_rd_err),
+      .fifo_free_i     (fifo_free),
+      .ecc_o           (ecc_report[EccShared+b]),
+      .fifo_level_o    (fifo_level[b]),
+      .backpressure_o  (backpressure[b]),
+      .overflow_o      (overflow[b]),
+      .seq_err_o       (seq_err[b]),
+      .halted_o        (halted[b]),
+      .round_done_o    (round_done[b]),
+      .sram_access_o   (sram_ingress[b])
+    );
 
-  // Layer sequencer
-  // Correlated exchange between kao_sched and kao_relay
-  logic solve_corr;
-  logic [Contexts-1:0] xchg_req;
-  logic [Contexts-1:0] xchg_token;
-  logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
-  logic [Contexts-1:0] xchg_done;
-  logic [Contexts-1:0] xchg_copy;
-  logic [Contexts-1:0] cond_held;
-  logic corr_win;
+    kao_window #(
+      .Block (block_t'(b))
+    ) u_window (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .run_i              (run[b]),
+      .mem_basis_i        (params.mem_basis),
+      .geom_i             (geom),
+      .table_i            (base_table),
+      .deadline_i         (deadline),
+      .running_blocks_i   (running_blocks),
+      .esc_enable_i       (esc_size != '0),
+      .arrive_valid_i     (arrive_valid),
+      .arrive_basis_i     (arrive_basis),
+      .arrive_round_i     (arrive_round),
+      .last_valid_i       (last_valid[b]),
+      .last_empty_i       (last_empty[b]),
+      .last_round_i       (last_round[b]),
+      .readout_i          (readout),
+      .fifo_rd_req_o      (fifo_rd_req),
+      .fifo_rd_basis_o    (fifo_rd_basis),
+      .fifo_rd_round_o    (fifo_rd_round),
+      .fifo_rd_gnt_i      (fifo_rd_gnt),
+      .fifo_rd_data_i     (fifo_rd_data),
+      .fifo_rd_err_i      (fifo_rd_err),
+      .fifo_free_o        (fifo_free),
+      .win_valid_o        (win_valid[Bases*b+:Bases]),
+      .win_o              (win[Bases*b+:Bases]),
+      .win_ready_i        (win_ready[Bases*b+:Bases]),
+      .round_nonzero_o    (round_nonzero[Bases*b+:Bases]),
+      .deadline_hit_o     (deadline_hit[Bases*b+:Bases]),
+      .syn_rd_i           (syn_rd_here),
+      .syn_rd_ctx_i       (ctx_basis(syn_rd_ctx)),
+      .syn_rd_layer_i     (syn_rd_layer),
+      .syn_rd_data_o      (syn_rd_block_data[b]),
+      .patch_valid_i      (patch_here),
+      .patch_ctx_i        (ctx_basis(patch_ctx)),
+      .patch_col_i        (patch_col),
+      .patch_data_i       (patch_data),
+      .release_valid_i    (release_here),
+      .release_ctx_i      (ctx_basis(release_ctx)),
+      .release_escalate_i (release_escalate),
+      .release_header_i   (release_header),
+      .release_debug_i    (release_debug),
+      .esc_o              (esc_beat[b]),
+      .esc_ready_i        (esc_ready[b]),
+      .latency_valid_o    (latency_valid[b]),
+      .latency_o          (latency[b]),
+      .drained_o          (window_drained[b])
+    );
 
+    // Compare either FIFO of the block with the watermark
+    assign watermark_hit[b] = fifo_level[b][BasisX] > watermark ||
+        fifo_level[b][BasisZ] > watermark;
 
-  logic unused_corr;
-  assign unused_corr = corr_win;
+    // Drain on the block's own window, commit and escalation records
+    assign drained[b] = window_drained[b] & commit_idle[b] & dma_idle[b];
 
+    // Sum the block's store accesses
+    assign sram_access[b] = SramAccessW'(sram_ingress[b]) + SramAccessW'(sram_post[b]) +
+        SramAccessW'(sram_msg[b]) + SramAccessW'(sram_relay[b]) + SramAccessW'(sram_commit[b]);
+  end
+
+  // Return the syndrome word of the block read in the cycle before
+  // The window registers the read and answers a cycle later, so the answer is
+  // picked by the registered block.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      syn_rd_block_q <= '0;
+    end else if (syn_rd) begin
+      syn_rd_block_q <= ctx_block(syn_rd_ctx);
+    end
+  end
+
+  always_comb begin
+    syn_rd_data = '0;
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (syn_rd_block_q == block_t'(block)) begin
+        syn_rd_data = syn_rd_block_data[block];
+      end
+    end
+  end
+
+  // Layer sequencer and arbiter
   kao_sched u_sched (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
@@ -473,6 +528,7 @@ module kao_top
     .result_valid_o      (result_valid),
     .result_o            (result),
     .result_ready_i      (result_ready),
+    .issue_block_o       (issue_block),
     .engine_busy_o       (engine_busy)
   );
 
@@ -549,35 +605,35 @@ module kao_top
 
   // Restart legs and selection
   kao_relay u_relay (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .geom_i         (geom),
-    .cfg_write_i    (cfg_write),
-    .beat_i         (beat),
-    .win_start_i    (win_start),
-    .win_skip_i     (win_skip),
-    .inj_prior_o    (inj_prior),
-    .inj_prior1_o   (inj_prior1),
-    .inj_strength_o (inj_strength),
-    .hard_i         (hard_beat),
-    .solve_done_o   (solve_done),
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .geom_i           (geom),
+    .cfg_write_i      (cfg_write),
+    .beat_i           (beat),
+    .win_start_i      (win_start),
+    .win_skip_i       (win_skip),
+    .inj_prior_o      (inj_prior),
+    .inj_prior1_o     (inj_prior1),
+    .inj_strength_o   (inj_strength),
+    .hard_i           (hard_beat),
+    .solve_done_o     (solve_done),
     .solve_done_ctx_o (solve_done_ctx),
-    .rd_i           (relay_rd),
-    .rd_ctx_i       (relay_rd_ctx),
-    .rd_col_i       (relay_rd_col),
-    .rd_data_o      (relay_rd_data),
-    .rd_err_o       (relay_rd_err),
-    .xchg_req_i     (xchg_req),
-    .xchg_token_i   (xchg_token),
-    .xchg_shared_i  (xchg_shared),
-    .xchg_done_o    (xchg_done),
-    .xchg_copy_o    (xchg_copy),
-    .cond_held_i    (cond_held),
-    .inj_cond_o     (inj_cond),
-    .solve_corr_o   (solve_corr),
-    .ecc_o          (ecc_report[EccRelay]),
-    .store_err_o    (store_err_relay),
-    .sram_access_o  (sram_relay)
+    .rd_i             (relay_rd),
+    .rd_ctx_i         (relay_rd_ctx),
+    .rd_col_i         (relay_rd_col),
+    .rd_data_o        (relay_rd_data),
+    .rd_err_o         (relay_rd_err),
+    .xchg_req_i       (xchg_req),
+    .xchg_token_i     (xchg_token),
+    .xchg_shared_i    (xchg_shared),
+    .xchg_done_o      (xchg_done),
+    .xchg_copy_o      (xchg_copy),
+    .cond_held_i      (cond_held),
+    .inj_cond_o       (inj_cond),
+    .solve_corr_o     (solve_corr),
+    .ecc_o            (ecc_report[EccRelay]),
+    .store_err_o      (store_err_relay),
+    .sram_access_o    (sram_relay)
   );
 
   // Commit and frame output
@@ -629,8 +685,9 @@ module kao_top
     .img_err_o       (img_err),
     .img_last_o      (img_last),
     .fetch_busy_o    (fetch_busy),
-    .run_i           (run),
+    .ring_clear_i    (ring_clear),
     .esc_i           (esc_beat),
+    .esc_ready_o     (esc_ready),
     .esc_base_i      (esc_base),
     .esc_size_i      (esc_size),
     .esc_cons_i      (esc_cons),
@@ -639,6 +696,7 @@ module kao_top
     .esc_drop_o      (esc_drop),
     .dma_err_o       (dma_err),
     .idle_o          (dma_idle),
+    .ecc_o           (ecc_report[EccDma]),
     .m_axi_awid_o    (m_axi_awid_o),
     .m_axi_awaddr_o  (m_axi_awaddr_o),
     .m_axi_awlen_o   (m_axi_awlen_o),
@@ -677,17 +735,13 @@ module kao_top
   // Close the ports in reset
   // The port enable is a flop of its own in the reset synchronizer, so no port
   // handshake is timed through the reset tree.
-  assign syn_tready_o = syn_tready & port_en;
-  assign frm_tvalid_o = frm_tvalid & port_en;
+  assign syn_tready_o = syn_tready & {Blocks{port_en}};
+  assign frm_tvalid_o = frm_tvalid & {Blocks{port_en}};
   assign m_axi_awvalid_o = awvalid & port_en;
   assign m_axi_wvalid_o = wvalid & port_en;
   assign m_axi_bready_o = bready & port_en;
   assign m_axi_arvalid_o = arvalid & port_en;
   assign m_axi_rready_o = rready & port_en;
-
-  // Activity sum
-  assign sram_access = 6'(sram_ingress) + 6'(sram_post) + 6'(sram_msg) + 6'(sram_relay)
-      + 6'(sram_commit);
 
   // Port protocol checks
 `ifndef KAO_ASSERTIONS_OFF
@@ -709,20 +763,40 @@ module kao_top
   logic [2:0] reads_open_q;
 
   // Expect PSLVERR for unlisted addresses and the wrong direction
+  // The global map holds the shared registers and the global counters, and the
+  // bank of block b at RegBlockBase * (b + 1) holds the block registers and the
+  // block counters. A bank beyond the last block is unlisted.
   function automatic logic apb_error(logic [ApbAddrW-1:0] addr, logic write);
     logic read_only;
     logic write_only;
     logic listed;
-    read_only = addr inside {RegId, RegVersion, RegStatus, RegCfgStatus, RegEscProd, RegFifoLevel,
-                             RegLastRound};
-    write_only = addr == RegIrqTest;
-    listed = read_only || write_only || addr inside {RegCtrl, RegCfgBase, RegCfgLen, RegEscBase,
-        RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus, RegIrqEnable, RegClkCtrl,
-        RegEccLog};
-    if (addr >= RegCounterBase && addr < RegCounterBase + ApbAddrW'(4 * Counters)
-        && addr[1:0] == 2'b00) begin
-      listed = 1'b1;
-      read_only = 1'b1;
+    logic [RegBlockW-1:0] offset;
+    int unsigned bank;
+    int unsigned slot;
+    offset = addr[RegBlockW-1:0];
+    bank = int'(addr[ApbAddrW-1:RegBlockW]);
+    read_only = 1'b0;
+    write_only = 1'b0;
+    listed = 1'b0;
+    if (bank == 0) begin
+      read_only = addr inside {RegId, RegVersion, RegStatus, RegCfgStatus, RegEscProd};
+      write_only = addr == RegIrqTest;
+      listed = read_only || write_only || addr inside {RegCtrl, RegCfgBase, RegCfgLen,
+          RegEscBase, RegEscSize, RegEscCons, RegWatermark, RegDeadline, RegIrqStatus,
+          RegIrqEnable, RegClkCtrl, RegEccLog};
+    end else if (bank <= Blocks) begin
+      read_only = ApbAddrW'(offset) inside {RegStatus, RegFifoLevel, RegLastRound};
+      write_only = ApbAddrW'(offset) == RegIrqTest;
+      listed = read_only || write_only || ApbAddrW'(offset) inside {RegCtrl, RegIrqStatus,
+          RegIrqEnable};
+    end
+    if (bank <= Blocks && ApbAddrW'(offset) >= RegCounterBase &&
+        ApbAddrW'(offset) < RegCounterBase + ApbAddrW'(4 * Counters) && offset[1:0] == 2'b00) begin
+      slot = int'((ApbAddrW'(offset) - RegCounterBase) >> 2);
+      if (bank == 0 ? GlobalCounters[slot] : BlockCounters[slot]) begin
+        listed = 1'b1;
+        read_only = 1'b1;
+      end
     end
     return !listed || (write && read_only) || (!write && write_only);
   endfunction
@@ -754,9 +828,9 @@ module kao_top
   end
 
   // Nothing is accepted in reset
-  `KAO_ASSERT_CLK(ClosedInReset, !rst_n |-> !syn_tready_o && !frm_tvalid_o && !m_axi_awvalid_o
-                  && !m_axi_wvalid_o && !m_axi_bready_o && !m_axi_arvalid_o && !m_axi_rready_o
-                  && !pready_o, clk_i, 1'b1)
+  `KAO_ASSERT_CLK(ClosedInReset, !rst_n |-> syn_tready_o == '0 && frm_tvalid_o == '0 &&
+                  !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_bready_o && !m_axi_arvalid_o &&
+                  !m_axi_rready_o && !pready_o, clk_i, 1'b1)
   `KAO_ASSERT_CLK(IrqLowInReset, !rst_n |-> !irq_o, clk_i, 1'b1)
 
   // APB4 response
@@ -766,22 +840,29 @@ module kao_top
                   rst_n)
   `KAO_ASSERT_KNOWN_CLK(ApbResponseKnown, {pready_o, pslverr_o}, clk_i, rst_n)
 
-  // Syndrome stream
-  `KAO_ASSERT_CLK(SynReadyOnlyRunning, syn_tready_o |-> running, clk_i, rst_n)
-  `KAO_ASSERT_CLK(SynReadyNoStall, running && nostall |-> syn_tready_o, clk_i, rst_n)
-  `KAO_ASSERT_CLK(SynReadyHalted, running && halted |-> syn_tready_o, clk_i, rst_n)
-  `KAO_ASSERT_CLK(SynValidHeld, syn_tvalid_i && !syn_tready_o |=> syn_tvalid_i, clk_i, rst_n)
-  `KAO_ASSERT_CLK(SynPayloadHeld, syn_tvalid_i && !syn_tready_o |=> $stable(
-                  {syn_tdata_i, syn_tuser_i, syn_tlast_i}), clk_i, rst_n)
-  `KAO_ASSERT_KNOWN_CLK(SynReadyKnown, syn_tready_o, clk_i, rst_n)
+  // Streams of each block
+  for (genvar b = 0; b < Blocks; b++) begin : g_stream_check
+    `KAO_ASSERT_CLK(SynReadyOnlyRunning, syn_tready_o[b] |-> active[b], clk_i, rst_n)
+    `KAO_ASSERT_CLK(SynReadyNoStall, active[b] && nostall[b] |-> syn_tready_o[b], clk_i, rst_n)
+    `KAO_ASSERT_CLK(SynReadyHalted, active[b] && halted[b] |-> syn_tready_o[b], clk_i, rst_n)
+    `KAO_ASSERT_CLK(SynValidHeld, syn_tvalid_i[b] && !syn_tready_o[b] |=> syn_tvalid_i[b], clk_i,
+                    rst_n)
+    `KAO_ASSERT_CLK(SynPayloadHeld, syn_tvalid_i[b] && !syn_tready_o[b] |=> $stable(
+                    {syn_tdata_i[b], syn_tuser_i[b], syn_tlast_i[b]}), clk_i, rst_n)
+    `KAO_ASSERT_KNOWN_CLK(SynReadyKnown, syn_tready_o[b], clk_i, rst_n)
 
-  // Frame stream
-  `KAO_ASSERT_CLK(FrmValidHeld, frm_tvalid_o && !frm_tready_i |=> frm_tvalid_o, clk_i, rst_n)
-  `KAO_ASSERT_CLK(FrmPayloadHeld, frm_tvalid_o && !frm_tready_i |=> $stable(
-                  {frm_tdata_o, frm_tuser_o, frm_tlast_o}), clk_i, rst_n)
-  `KAO_ASSERT_KNOWN_CLK(FrmValidKnown, frm_tvalid_o, clk_i, rst_n)
-  `KAO_ASSERT_KNOWN_CLK(FrmPayloadKnown, frm_tvalid_o ? {frm_tdata_o, frm_tuser_o, frm_tlast_o} : '0,
-                        clk_i, rst_n)
+    `KAO_ASSERT_CLK(FrmValidHeld, frm_tvalid_o[b] && !frm_tready_i[b] |=> frm_tvalid_o[b], clk_i,
+                    rst_n)
+    `KAO_ASSERT_CLK(FrmPayloadHeld, frm_tvalid_o[b] && !frm_tready_i[b] |=> $stable(
+                    {frm_tdata_o[b], frm_tuser_o[b], frm_tlast_o[b]}), clk_i, rst_n)
+    `KAO_ASSERT_KNOWN_CLK(FrmValidKnown, frm_tvalid_o[b], clk_i, rst_n)
+    `KAO_ASSERT_KNOWN_CLK(FrmPayloadKnown, frm_tvalid_o[b] ?
+                          {frm_tdata_o[b], frm_tuser_o[b], frm_tlast_o[b]} : '0, clk_i, rst_n)
+
+    // Hold the grant of the escalation queue for a whole record
+    `KAO_ASSERT_CLK(EscGrantHeld, esc_beat[b].valid && !esc_beat[b].last |=> esc_ready[b], clk_i,
+                    rst_n)
+  end
 
   // AXI4 write address
   `KAO_ASSERT_CLK(AwHeld, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(
