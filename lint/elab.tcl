@@ -16,6 +16,11 @@ if {[info exists ::env(KAO_ELAB_LANES)] && $::env(KAO_ELAB_LANES) ne ""} {
   lappend defines -DKAO_LANES=$::env(KAO_ELAB_LANES)
 }
 
+# Pick the block count
+if {[info exists ::env(KAO_ELAB_BLOCKS)] && $::env(KAO_ELAB_BLOCKS) ne ""} {
+  lappend defines -DKAO_BLOCKS=$::env(KAO_ELAB_BLOCKS)
+}
+
 # Read the synthesis build
 yosys log "KAO-ELAB section read $top $parameters $defines"
 yosys read_slang --keep-hierarchy -DSYNTHESIS -DYOSYS -DKAO_ASAP7 {*}$defines \

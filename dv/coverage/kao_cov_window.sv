@@ -14,7 +14,11 @@ module kao_cov_window
     input esc_header_t             release_header_i,
     input logic        [Bases-1:0] win_valid_i,
     input logic        [Bases-1:0] win_ready_i,
-    input window_t     [Bases-1:0] win_i
+    input window_t     [Bases-1:0] win_i,
+    input logic        [ BlockW:0] running_blocks_i,
+    input logic        [Bases-1:0] deadline_hit_i,
+    input logic                    esc_active_i,
+    input logic                    esc_valid_i
 );
 
   // Find releases that forward a residual
@@ -66,6 +70,12 @@ module kao_cov_window
   // Cover a forward walk into the final window
   `KAO_COVER(ForwardIntoFinal, into_final)
 
+  // Cover a deadline cut under a budget shared with other blocks
+  `KAO_COVER(DeadlineShared, deadline_hit_i != '0 && running_blocks_i > (BlockW + 1)'(1))
+
+  // Cover a record held back until its grant
+  `KAO_COVER(RecordAwaitsGrant, esc_active_i && !esc_valid_i)
+
 endmodule
 
 bind kao_window kao_cov_window u_cov (
@@ -78,5 +88,9 @@ bind kao_window kao_cov_window u_cov (
     .release_header_i(release_header_i),
     .win_valid_i     (win_valid_o),
     .win_ready_i     (win_ready_i),
-    .win_i           (win_o)
+    .win_i           (win_o),
+    .running_blocks_i(running_blocks_i),
+    .deadline_hit_i  (deadline_hit_o),
+    .esc_active_i    (esc_active_q),
+    .esc_valid_i     (esc_o.valid)
 );
