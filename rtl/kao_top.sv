@@ -772,7 +772,7 @@ module kao_top
     logic listed;
     logic [RegBlockW-1:0] offset;
     int unsigned bank;
-    int unsigned slot;
+    logic [4:0] slot;
     offset = addr[RegBlockW-1:0];
     bank = int'(addr[ApbAddrW-1:RegBlockW]);
     read_only = 1'b0;
@@ -792,7 +792,7 @@ module kao_top
     end
     if (bank <= Blocks && ApbAddrW'(offset) >= RegCounterBase &&
         ApbAddrW'(offset) < RegCounterBase + ApbAddrW'(4 * Counters) && offset[1:0] == 2'b00) begin
-      slot = int'((ApbAddrW'(offset) - RegCounterBase) >> 2);
+      slot = 5'((ApbAddrW'(offset) - RegCounterBase) >> 2);
       if (bank == 0 ? GlobalCounters[slot] : BlockCounters[slot]) begin
         listed = 1'b1;
         read_only = 1'b1;
@@ -842,6 +842,7 @@ module kao_top
 
   // Streams of each block
   for (genvar b = 0; b < Blocks; b++) begin : g_stream_check
+    `KAO_ASSERT_CLK(ActiveOnlyRunning, active[b] |-> running[b], clk_i, rst_n)
     `KAO_ASSERT_CLK(SynReadyOnlyRunning, syn_tready_o[b] |-> active[b], clk_i, rst_n)
     `KAO_ASSERT_CLK(SynReadyNoStall, active[b] && nostall[b] |-> syn_tready_o[b], clk_i, rst_n)
     `KAO_ASSERT_CLK(SynReadyHalted, active[b] && halted[b] |-> syn_tready_o[b], clk_i, rst_n)
