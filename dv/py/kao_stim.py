@@ -2,6 +2,7 @@
 """Fault sampling and the raw measurement stream of one experiment."""
 
 import argparse
+import os
 import random
 
 import numpy as np
@@ -194,16 +195,50 @@ def main():
                         help="set correlated mode with this phase-2 cap and draw "
                         "Y-correlated noise")
     parser.add_argument("--out", default=".")
+    parser.add_argument("--blocks", type=int, default=0,
+                        help="write this many independent streams of the one image, stream b "
+                        "under block<b>/ with a seed drawn from --seed and b")
     args = parser.parse_args()
     image, _ = kao_dem.css_image(args.code, args.memory_basis, args.p, args.seed,
                                  corr_mode=int(args.correlated > 0), corr_cap=args.correlated)
-    experiment = Experiment(image, args.rounds, not args.stop, args.seed + 1,
-                            correlated=args.correlated > 0)
     header = "kao_stim.py " + " ".join(f"--{k.replace('_', '-')} {v}" for k, v in vars(args).items())
-    kao_image.write_hex(f"{args.out}/image.hex", kao_image.build(image), header)
-    experiment.write(f"{args.out}/rounds.txt", f"{args.out}/faults.txt", header)
-    print(f"wrote {args.out}: {args.rounds} rounds, last rounds {experiment.last}")
+    words = kao_image.build(image)
 
+    # Write one experiment in the folder itself
+    if args.blocks == 0:
+        experiment = Experiment(image, args.rounds, not args.stop, args.seed + 1,
+                                correlated=args.correlated > 0)
+        kao_image.write_hex(f"{args.out}/image.hex", words, header)
+        experiment.write(f"{args.out}/rounds.txt", f"{args.out}/faults.txt", header)
+        print(f"wrote {args.out}: {args.rounds} rounds, last rounds {experiment.last}")
+        return
+
+    # Write one experiment per block, each from a seed of its own
+    os.makedirs(args.out, exist_ok=True)
+    kao_image.write_hex(f"{args.out}/image.hex", words, header)
+    seeds = []
+    for block in range(args.blocks):
+        seed = block_seed(args.seed, block)
+        seeds.append(seed)
+        folder = f"{args.out}/block{block}"
+        os.makedirs(folder, exist_ok=True)
+        block_header = f"{header} (block {block}, seed {seed})"
+        experiment = Experiment(image, args.rounds, not args.stop, seed,
+                                correlated=args.correlated > 0)
+        kao_image.write_hex(f"{folder}/image.hex", words, block_header)
+        experiment.write(f"{folder}/rounds.txt", f"{folder}/faults.txt", block_header)
+        with open(f"{folder}/seed.txt", "w") as handle:
+            handle.write(f"{seed}\n")
+        print(f"wrote {folder}: seed {seed}, {args.rounds} rounds, last rounds {experiment.last}")
+    with open(f"{args.out}/seeds.txt", "w") as handle:
+        handle.write(f"// {header}\n// block seed\n")
+        for block, seed in enumerate(seeds):
+            handle.write(f"{block} {seed}\n")
+
+
+def block_seed(seed, block):
+    """Seed of block b's stream, drawn from the run seed and b so that streams never share one."""
+    return int(np.random.SeedSequence([seed, block]).generate_state(1)[0])
 
 if __name__ == "__main__":
     main()
