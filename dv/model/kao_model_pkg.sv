@@ -205,6 +205,9 @@ package kao_model_pkg;
     kao_basis_cfg cfg[Bases];
     bit esc_enable;
 
+    // Code block whose stream this instance predicts, for the escalation header
+    int unsigned block;
+
     // Stream
     logic [SynDataW-1:0] raw[Bases][$];
     bit last_set[Bases];
@@ -1478,6 +1481,7 @@ package kao_model_pkg;
       w.record[0][54:48] = w.status[31:25];
       w.record[0][55] = w.status[11];
       w.record[0][56] = w.status[10];
+      w.record[0][58:57] = block[1:0];
       for (int q = 0; q < WinRounds; q++) begin
         w.record[1+2*q] = w.syndrome[q][0];
         w.record[2+2*q] = w.syndrome[q][1];
