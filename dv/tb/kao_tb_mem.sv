@@ -1,5 +1,7 @@
 // Host memory, an AXI4 subordinate
 
+`timescale 1ps / 1ps
+
 module kao_tb_mem
   import kao_pkg::*;
   import kao_tb_pkg::*;
@@ -169,42 +171,57 @@ module kao_tb_mem
     end
   endfunction
 
+  // Sample the manager in the preponed region and answer 1 ps after the edge
+  clocking cb @(posedge clk_i);
+    default input #1step output #1;
+    input awid_i, awaddr_i, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i, awvalid_i;
+    input wdata_i, wstrb_i, wlast_i, wvalid_i, bready_i;
+    input arid_i, araddr_i, arlen_i, arsize_i, arburst_i, arcache_i, arprot_i, arvalid_i, rready_i;
+    output awready_o, wready_o, arready_o, bid_o, bresp_o, bvalid_o;
+    output rid_o, rdata_o, rresp_o, rlast_o, rvalid_o;
+  endclocking
+
   // Channel rules and handshakes
-  always @(posedge clk_i) begin
+  always @(cb) begin
     if (!rst_ni) begin
       aw_held_q <= 1'b0;
       w_held_q  <= 1'b0;
       ar_held_q <= 1'b0;
+      cb.awready_o <= 1'b0;
+      cb.wready_o <= 1'b0;
+      cb.arready_o <= 1'b0;
+      cb.rvalid_o <= 1'b0;
+      cb.bvalid_o <= 1'b0;
     end else begin
 
       // Check valid payloads stay put until taken
-      if (aw_held_q && !awvalid_i) tb_error("AW: AWVALID withdrawn before AWREADY");
-      if (aw_held_q && awvalid_i && aw_payload_q != {awaddr_i, awlen_i, awid_i}) begin
+      if (aw_held_q && !cb.awvalid_i) tb_error("AW: AWVALID withdrawn before AWREADY");
+      if (aw_held_q && cb.awvalid_i && aw_payload_q != {cb.awaddr_i, cb.awlen_i, cb.awid_i}) begin
         tb_error("AW: payload changed while AWVALID waited");
       end
-      if (w_held_q && !wvalid_i) tb_error("W: WVALID withdrawn before WREADY");
-      if (w_held_q && wvalid_i && w_payload_q != {wdata_i, wstrb_i, wlast_i}) begin
+      if (w_held_q && !cb.wvalid_i) tb_error("W: WVALID withdrawn before WREADY");
+      if (w_held_q && cb.wvalid_i && w_payload_q != {cb.wdata_i, cb.wstrb_i, cb.wlast_i}) begin
         tb_error("W: payload changed while WVALID waited");
       end
-      if (ar_held_q && !arvalid_i) tb_error("AR: ARVALID withdrawn before ARREADY");
-      if (ar_held_q && arvalid_i && ar_payload_q != {araddr_i, arlen_i, arid_i}) begin
+      if (ar_held_q && !cb.arvalid_i) tb_error("AR: ARVALID withdrawn before ARREADY");
+      if (ar_held_q && cb.arvalid_i && ar_payload_q != {cb.araddr_i, cb.arlen_i, cb.arid_i}) begin
         tb_error("AR: payload changed while ARVALID waited");
       end
-      aw_held_q <= awvalid_i && !awready_o;
-      w_held_q <= wvalid_i && !wready_o;
-      ar_held_q <= arvalid_i && !arready_o;
-      aw_payload_q <= {awaddr_i, awlen_i, awid_i};
-      w_payload_q <= {wdata_i, wstrb_i, wlast_i};
-      ar_payload_q <= {araddr_i, arlen_i, arid_i};
+      aw_held_q <= cb.awvalid_i && !awready_o;
+      w_held_q <= cb.wvalid_i && !wready_o;
+      ar_held_q <= cb.arvalid_i && !arready_o;
+      aw_payload_q <= {cb.awaddr_i, cb.awlen_i, cb.awid_i};
+      w_payload_q <= {cb.wdata_i, cb.wstrb_i, cb.wlast_i};
+      ar_payload_q <= {cb.araddr_i, cb.arlen_i, cb.arid_i};
 
       // Read address
-      if (arvalid_i && arready_o) begin
+      if (cb.arvalid_i && arready_o) begin
         burst_t burst;
-        check_burst("AR", araddr_i, arlen_i, arsize_i, arburst_i, arcache_i, arprot_i);
-        if (arid_i != '0) tb_error($sformatf("AR: ARID %0d, image reads use ID 0", arid_i));
-        burst.id   = arid_i;
-        burst.addr = araddr_i;
-        burst.len  = arlen_i;
+        check_burst("AR", cb.araddr_i, cb.arlen_i, cb.arsize_i, cb.arburst_i, cb.arcache_i, cb.arprot_i);
+        if (cb.arid_i != '0) tb_error($sformatf("AR: ARID %0d, image reads use ID 0", cb.arid_i));
+        burst.id   = cb.arid_i;
+        burst.addr = cb.araddr_i;
+        burst.len  = cb.arlen_i;
         burst.due  = due_time();
         read_queue.push_back(burst);
         read_bursts++;
@@ -216,7 +233,7 @@ module kao_tb_mem
       end
 
       // Read data
-      if (rvalid_o && rready_i) begin
+      if (rvalid_o && cb.rready_i) begin
         read_taken[(read_queue[0].addr>>3)+read_beat] = cycle;
         read_beats++;
         read_beat++;
@@ -228,26 +245,26 @@ module kao_tb_mem
       end
 
       // Write address
-      if (awvalid_i && awready_o) begin
+      if (cb.awvalid_i && awready_o) begin
         burst_t burst;
-        check_burst("AW", awaddr_i, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i);
-        if (awid_i != AxiIdW'(1))
-          tb_error($sformatf("AW: AWID %0d, escalation writes use ID 1", awid_i));
-        if (awlen_i != AxiLenW'(EscBurstLen)) begin
-          tb_error($sformatf("AW: AWLEN %0d, a record is %0d beats", awlen_i, EscRecordWords));
+        check_burst("AW", cb.awaddr_i, cb.awlen_i, cb.awsize_i, cb.awburst_i, cb.awcache_i, cb.awprot_i);
+        if (cb.awid_i != AxiIdW'(1))
+          tb_error($sformatf("AW: AWID %0d, escalation writes use ID 1", cb.awid_i));
+        if (cb.awlen_i != AxiLenW'(EscBurstLen)) begin
+          tb_error($sformatf("AW: AWLEN %0d, a record is %0d beats", cb.awlen_i, EscRecordWords));
         end
-        burst.id   = awid_i;
-        burst.addr = awaddr_i;
-        burst.len  = awlen_i;
+        burst.id   = cb.awid_i;
+        burst.addr = cb.awaddr_i;
+        burst.len  = cb.awlen_i;
         burst.due  = 0;
         write_addr_queue.push_back(burst);
       end
 
       // Write data
-      if (wvalid_i && wready_o) begin
-        if (wstrb_i != '1) tb_error($sformatf("W: WSTRB 0x%0h, expected all ones", wstrb_i));
-        write_beats.push_back(wdata_i);
-        if (wlast_i) begin
+      if (cb.wvalid_i && wready_o) begin
+        if (cb.wstrb_i != '1) tb_error($sformatf("W: WSTRB 0x%0h, expected all ones", cb.wstrb_i));
+        write_beats.push_back(cb.wdata_i);
+        if (cb.wlast_i) begin
           write_data_queue.push_back(write_beats);
           write_beats.delete();
         end else if (write_beats.size() > 256) begin
@@ -273,61 +290,55 @@ module kao_tb_mem
         record.id = burst.id;
         record.resp = resp;
         record.words = data;
-        if (sb != null) sb.esc_write(record);
+        esc_route(record);
         burst.due = due_time();
         response_queue.push_back(burst);
         response_resp.push_back(resp);
       end
 
       // Write response
-      if (bvalid_o && bready_i) begin
+      if (bvalid_o && cb.bready_i) begin
         void'(response_queue.pop_front());
         void'(response_resp.pop_front());
       end
 
       // Drive the next cycle's outputs
-      awready_o <= rng.chance(ready_percent);
-      wready_o  <= rng.chance(ready_percent);
-      arready_o <= rng.chance(ready_percent);
+      cb.awready_o <= rng.chance(ready_percent);
+      cb.wready_o  <= rng.chance(ready_percent);
+      cb.arready_o <= rng.chance(ready_percent);
 
       // Read beat, held until taken
-      if (!(rvalid_o && !rready_i)) begin
-        rvalid_o <= 1'b0;
-        if (read_queue.size() != 0 && read_queue[0].due <= cycle &&
-            !read_held((read_queue[0].addr >> 3) + read_beat) && rng.chance(valid_percent)) begin
+      if (!(rvalid_o && !cb.rready_i)) begin
+        automatic bit offer = read_queue.size() != 0 && read_queue[0].due <= cycle &&
+            !read_held((read_queue[0].addr >> 3) + read_beat) && rng.chance(valid_percent);
+        cb.rvalid_o <= offer;
+        if (offer) begin
           automatic burst_t burst = read_queue[0];
           automatic int unsigned word = (burst.addr >> 3) + read_beat;
-          rvalid_o <= 1'b1;
-          rid_o <= burst.id;
-          rdata_o <= read_word(AxiAddrW'(word << 3));
-          rlast_o <= (read_beat == burst.len);
-          rresp_o <= read_error.exists(word) ? read_error[word] : RespOkay;
+          cb.rid_o <= burst.id;
+          cb.rdata_o <= read_word(AxiAddrW'(word << 3));
+          cb.rlast_o <= (read_beat == burst.len);
+          cb.rresp_o <= read_error.exists(word) ? read_error[word] : RespOkay;
           if (read_words.exists(word)) read_words[word]++;
           else read_words[word] = 1;
         end
       end
 
       // Write response, held until taken
-      if (!(bvalid_o && !bready_i)) begin
-        bvalid_o <= 1'b0;
-        if (response_queue.size() != 0 && response_queue[0].due <= cycle && rng.chance(
-                valid_percent
-            )) begin
-          bvalid_o <= 1'b1;
-          bid_o <= response_queue[0].id;
-          bresp_o <= response_resp[0];
+      if (!(bvalid_o && !cb.bready_i)) begin
+        automatic bit offer = response_queue.size() != 0 && response_queue[0].due <= cycle &&
+            rng.chance(valid_percent);
+        cb.bvalid_o <= offer;
+        if (offer) begin
+          cb.bid_o <= response_queue[0].id;
+          cb.bresp_o <= response_resp[0];
         end
       end
     end
   end
 
-  // Abandon every transaction with the block's reset
+  // The ports drop at the next edge, which the block in reset ignores
   always @(negedge rst_ni) begin
-    awready_o <= 1'b0;
-    wready_o  <= 1'b0;
-    arready_o <= 1'b0;
-    rvalid_o  <= 1'b0;
-    bvalid_o  <= 1'b0;
     read_queue.delete();
     write_addr_queue.delete();
     write_data_queue.delete();

@@ -1,243 +1,245 @@
-// Control-system model for the syndrome stream
+// Control-system model for the syndrome stream of one block
 
-module kao_tb_source
+package kao_tb_source_pkg;
   import kao_pkg::*;
   import kao_tb_pkg::*;
-(
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    output logic                syn_tvalid_o,
-    input  logic                syn_tready_i,
-    output logic [SynDataW-1:0] syn_tdata_o,
-    output logic [SynUserW-1:0] syn_tuser_o,
-    output logic                syn_tlast_o
-);
 
-  // Pacing knobs, set by the test
-  int unsigned pace = RoundCycles;
-  int unsigned jitter = 40;
-  int unsigned pause_percent = 0;
-  int unsigned pause_cycles = 3000;
-  int unsigned seed = 1;
+  class kao_tb_source;
+    // Pacing knobs, set by the test
+    int unsigned pace = RoundCycles;
+    int unsigned jitter = 40;
+    int unsigned pause_percent = 0;
+    int unsigned pause_cycles = 3000;
+    int unsigned seed = 1;
 
-  // Last-round flag and error injection, set by the test
-  tb_last_mode_e last_mode = LastAtReadout;
-  tb_inject_e inject_kind = InjectNone;
-  int unsigned inject_round = 0;
+    // Last-round flag and error injection, set by the test
+    tb_last_mode_e last_mode = LastAtReadout;
+    tb_inject_e inject_kind = InjectNone;
+    int unsigned inject_round = 0;
 
-  // Observed stream
-  longint unsigned stall_cycles;
-  longint unsigned count_from;
-  longint unsigned halted_stalls;
-  int unsigned sent_beats;
-  int unsigned sent_rounds;
-  longint unsigned round_done_cycle;
-  bit busy;
-  bit abort;
-  bit injected_now;
-  bit injected_done;
+    // Observed stream
+    longint unsigned stall_cycles;
+    longint unsigned count_from;
+    longint unsigned halted_stalls;
+    int unsigned sent_beats;
+    int unsigned sent_rounds;
+    longint unsigned round_done_cycle;
+    bit busy;
+    bit abort;
+    bit injected_now;
+    bit injected_done;
 
-  kao_tb_rng rng;
+    kao_tb_rng rng;
+    virtual kao_tb_block_if vif;
+    kao_tb_sb sb;
+    int unsigned block;
 
-  initial begin
-    syn_tvalid_o = 1'b0;
-    syn_tdata_o  = '0;
-    syn_tuser_o  = '0;
-    syn_tlast_o  = 1'b0;
-  end
+    // Beat on the port since the last edge
+    bit valid;
+    logic [SynDataW-1:0] data_q;
+    logic [SynUserW-1:0] user_q;
+    bit last_q;
 
-  // Beats waiting for the stream, the head is on the port
-  tb_line_t queue_line[$];
-  bit queue_last[$];
-  bit queue_injected[$];
+    // Beats waiting for the stream, the head is on the port
+    tb_line_t queue_line[$];
+    bit queue_last[$];
+    bit queue_injected[$];
 
-  function automatic void queue_beat(tb_line_t line, bit last, bit injected);
-    queue_line.push_back(line);
-    queue_last.push_back(last);
-    queue_injected.push_back(injected);
-  endfunction
+    function void queue_beat(tb_line_t line, bit last, bit injected);
+      queue_line.push_back(line);
+      queue_last.push_back(last);
+      queue_injected.push_back(injected);
+    endfunction
 
-  function automatic void flush();
-    queue_line.delete();
-    queue_last.delete();
-    queue_injected.delete();
-  endfunction
+    function void flush();
+      queue_line.delete();
+      queue_last.delete();
+      queue_injected.delete();
+    endfunction
 
-  // Position of the X beat of the last syndrome round, or -1 when no round is flagged
-  function automatic int last_round_position(tb_line_t lines[$]);
-    int readout = -1;
-    int z_beat;
-    if (last_mode == LastClear) return -1;
-    foreach (lines[position]) begin
-      if (lines[position].final_flag) begin
-        readout = position;
-        break;
-      end
-    end
-    if (readout < 0 && last_mode != LastAtEnd) return -1;
-    z_beat = (readout < 0) ? lines.size() - 1 : readout - 1;
-    if (z_beat < 1 || !lines[z_beat].basis || lines[z_beat-1].basis ||
-        lines[z_beat-1].final_flag) begin
-      return -1;
-    end
-    return z_beat - 1;
-  endfunction
-
-  // Play a list of stream beats, one round per pacing interval
-  task automatic play(tb_line_t lines[$], int unsigned max_rounds = 32'hFFFF_FFFF);
-    longint unsigned start;
-    longint unsigned offset = 0;
-    int unsigned position = 0;
-    int unsigned round_index = 0;
-    int flagged = last_round_position(lines);
-    bit x_flag = 0;
-    bit after_last = 0;
-    rng = new(seed, 11);
-    busy = 1;
-    abort = 0;
-    sent_beats = 0;
-    sent_rounds = 0;
-    injected_done = 0;
-    @(posedge clk_i);
-    start = cycle;
-    while (position < lines.size() && round_index < max_rounds && !abort) begin
-      tb_line_t round_lines[$];
-      longint signed due;
-      int unsigned round_start = position;
-
-      // Gather the beats of one round
-      do begin
-        round_lines.push_back(lines[position]);
-        position++;
-      end while (!(round_lines[$].basis || round_lines[$].final_flag) && position < lines.size());
-
-      // Wait for the round's slot
-      if (pause_percent != 0 && rng.chance(pause_percent)) offset += pause_cycles;
-      due = longint'(start + offset + longint'(round_index) * pace) +
-          longint'(rng.below(2 * jitter + 1)) - longint'(jitter);
-      while (longint'(cycle) < due && !abort) @(posedge clk_i);
-
-      // Send the round, corrupted where the test asks
-      foreach (round_lines[beat]) begin
-        tb_line_t line = round_lines[beat];
-        bit tlast = line.basis || line.final_flag;
-        bit injected = 0;
-        bit readout_kind = inject_kind inside {InjectReadoutWrongBasis, InjectReadoutNoLast,
-                                               InjectLastOnReadout};
-        line.last_flag = (flagged >= 0) && (round_start + beat == flagged ||
-                                             round_start + beat == flagged + 1);
-        if (!injected_done && (round_index == inject_round || readout_kind)) begin
-          case (inject_kind)
-            InjectWrongRound:
-            if (beat == 0) begin
-              line.round = line.round + RoundW'(3);
-              injected   = 1;
-            end
-            InjectWrongBasis:
-            if (beat == 0 && !line.final_flag) begin
-              line.basis = 1'b1;
-              tlast = 1'b0;
-              injected = 1;
-            end
-            InjectMissingLast:
-            if (line.basis && !line.final_flag) begin
-              tlast = 1'b0;
-              injected = 1;
-            end
-            InjectLastOnX:
-            if (!line.basis && !line.final_flag) begin
-              tlast = 1'b1;
-              injected = 1;
-            end
-            InjectReadoutWrongBasis:
-            if (line.final_flag) begin
-              line.basis = !line.basis;
-              injected   = 1;
-            end
-            InjectReadoutNoLast:
-            if (line.final_flag) begin
-              tlast = 1'b0;
-              injected = 1;
-            end
-            InjectLastOnReadout:
-            if (line.final_flag) begin
-              line.last_flag = 1'b1;
-              injected = 1;
-            end
-            InjectLastMismatch:
-            if (line.basis && !line.final_flag) begin
-              line.last_flag = !x_flag;
-              injected = 1;
-            end
-            InjectAfterLast:
-            if (!line.final_flag) begin
-              line.last_flag = 1'b1;
-              after_last = line.basis;
-            end
-            default: ;
-          endcase
-        end else if (!injected_done && after_last && beat == 0 && !line.final_flag) begin
-
-          // Offer the X beat of the round after the flagged one
-          injected = 1;
+    // Position of the X beat of the last syndrome round, or -1 when no round is flagged
+    function int last_round_position(tb_line_t lines[$]);
+      int readout = -1;
+      int z_beat;
+      if (last_mode == LastClear) return -1;
+      foreach (lines[position]) begin
+        if (lines[position].final_flag) begin
+          readout = position;
+          break;
         end
-        if (!line.basis && !line.final_flag) x_flag = line.last_flag;
-        if (injected) injected_done = 1;
-        queue_beat(line, tlast, injected);
       end
-      while (queue_line.size() != 0 && !abort) @(posedge clk_i);
-      round_done_cycle = cycle;
-      round_index++;
-      sent_rounds = round_index;
-    end
+      if (readout < 0 && last_mode != LastAtEnd) return -1;
+      z_beat = (readout < 0) ? lines.size() - 1 : readout - 1;
+      if (z_beat < 1 || !lines[z_beat].basis || lines[z_beat-1].basis ||
+          lines[z_beat-1].final_flag) begin
+        return -1;
+      end
+      return z_beat - 1;
+    endfunction
 
-    // Beat after the readout round
-    if (inject_kind == InjectAfterReadout && lines.size() != 0 && lines[$].final_flag) begin
-      tb_line_t line = lines[$];
-      line.final_flag = 1'b0;
-      line.basis = 1'b0;
-      line.round = line.round + RoundW'(1);
-      repeat (pace) @(posedge clk_i);
-      injected_done = 1;
-      queue_beat(line, 1'b0, 1'b1);
-      while (queue_line.size() != 0 && !abort) @(posedge clk_i);
-    end
-    if (abort) flush();
-    busy = 0;
-  endtask
+    // Play a list of stream beats, one round per pacing interval
+    task play(tb_line_t lines[$], int unsigned max_rounds = 32'hFFFF_FFFF);
+      longint unsigned start;
+      longint unsigned offset = 0;
+      int unsigned position = 0;
+      int unsigned round_index = 0;
+      int flagged = last_round_position(lines);
+      bit x_flag = 0;
+      bit after_last = 0;
+      rng = new(seed, 11 + 16 * block);
+      busy = 1;
+      abort = 0;
+      sent_beats = 0;
+      sent_rounds = 0;
+      injected_done = 0;
+      @(vif.cb);
+      start = cycle;
+      while (position < lines.size() && round_index < max_rounds && !abort) begin
+        tb_line_t round_lines[$];
+        longint signed due;
+        int unsigned round_start = position;
 
-  // Drive the head beat, hand accepted beats to the scoreboard
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      syn_tvalid_o <= 1'b0;
-    end else begin
-      if (syn_tvalid_o && syn_tready_i) begin
-        if (sb != null) sb.syn_accept(syn_tdata_o, syn_tuser_o, syn_tlast_o, injected_now);
-        sent_beats++;
-        if (queue_line.size() != 0) begin
-          void'(queue_line.pop_front());
-          void'(queue_last.pop_front());
-          void'(queue_injected.pop_front());
+        // Gather the beats of one round
+        do begin
+          round_lines.push_back(lines[position]);
+          position++;
+        end while (!(round_lines[$].basis || round_lines[$].final_flag) && position < lines.size());
+
+        // Wait for the round's slot
+        if (pause_percent != 0 && rng.chance(pause_percent)) offset += pause_cycles;
+        due = longint'(start + offset + longint'(round_index) * pace) +
+            longint'(rng.below(2 * jitter + 1)) - longint'(jitter);
+        while (longint'(cycle) < due && !abort) @(vif.cb);
+
+        // Send the round, corrupted where the test asks
+        foreach (round_lines[beat]) begin
+          tb_line_t line = round_lines[beat];
+          bit tlast = line.basis || line.final_flag;
+          bit injected = 0;
+          bit readout_kind = inject_kind inside {InjectReadoutWrongBasis, InjectReadoutNoLast,
+                                                 InjectLastOnReadout};
+          line.last_flag = (flagged >= 0) && (round_start + beat == flagged ||
+                                               round_start + beat == flagged + 1);
+          if (!injected_done && (round_index == inject_round || readout_kind)) begin
+            case (inject_kind)
+              InjectWrongRound:
+              if (beat == 0) begin
+                line.round = line.round + RoundW'(3);
+                injected   = 1;
+              end
+              InjectWrongBasis:
+              if (beat == 0 && !line.final_flag) begin
+                line.basis = 1'b1;
+                tlast = 1'b0;
+                injected = 1;
+              end
+              InjectMissingLast:
+              if (line.basis && !line.final_flag) begin
+                tlast = 1'b0;
+                injected = 1;
+              end
+              InjectLastOnX:
+              if (!line.basis && !line.final_flag) begin
+                tlast = 1'b1;
+                injected = 1;
+              end
+              InjectReadoutWrongBasis:
+              if (line.final_flag) begin
+                line.basis = !line.basis;
+                injected   = 1;
+              end
+              InjectReadoutNoLast:
+              if (line.final_flag) begin
+                tlast = 1'b0;
+                injected = 1;
+              end
+              InjectLastOnReadout:
+              if (line.final_flag) begin
+                line.last_flag = 1'b1;
+                injected = 1;
+              end
+              InjectLastMismatch:
+              if (line.basis && !line.final_flag) begin
+                line.last_flag = !x_flag;
+                injected = 1;
+              end
+              InjectAfterLast:
+              if (!line.final_flag) begin
+                line.last_flag = 1'b1;
+                after_last = line.basis;
+              end
+              default: ;
+            endcase
+          end else if (!injected_done && after_last && beat == 0 && !line.final_flag) begin
+
+            // Offer the X beat of the round after the flagged one
+            injected = 1;
+          end
+          if (!line.basis && !line.final_flag) x_flag = line.last_flag;
+          if (injected) injected_done = 1;
+          queue_beat(line, tlast, injected);
         end
-      end else if (syn_tvalid_o && cycle > count_from) begin
-        stall_cycles++;
-        if (sb != null && sb.halted) halted_stalls++;
+        while (queue_line.size() != 0 && !abort) @(vif.cb);
+        round_done_cycle = cycle;
+        round_index++;
+        sent_rounds = round_index;
       end
-      if (queue_line.size() != 0) begin
-        syn_tvalid_o <= 1'b1;
-        syn_tdata_o <= queue_line[0].data;
-        syn_tuser_o <= {
-          queue_line[0].last_flag,
-          queue_line[0].final_flag,
-          queue_line[0].basis,
-          queue_line[0].round
-        };
-        syn_tlast_o <= queue_last[0];
-        injected_now <= queue_injected[0];
-      end else begin
-        syn_tvalid_o <= 1'b0;
-      end
-    end
-  end
 
-endmodule
+      // Beat after the readout round
+      if (inject_kind == InjectAfterReadout && lines.size() != 0 && lines[$].final_flag) begin
+        tb_line_t line = lines[$];
+        line.final_flag = 1'b0;
+        line.basis = 1'b0;
+        line.round = line.round + RoundW'(1);
+        repeat (pace) @(vif.cb);
+        injected_done = 1;
+        queue_beat(line, 1'b0, 1'b1);
+        while (queue_line.size() != 0 && !abort) @(vif.cb);
+      end
+      if (abort) flush();
+      busy = 0;
+    endtask
+
+    function new(int unsigned block);
+      this.block = block;
+    endfunction
+
+    // Drive the head beat, hand accepted beats to the scoreboard
+    task drive();
+      forever begin
+        @(vif.cb);
+        if (!vif.rst_ni) begin
+          valid = 0;
+          vif.cb.syn_tvalid <= 1'b0;
+          continue;
+        end
+        if (valid && vif.cb.syn_tready) begin
+          if (sb != null) sb.syn_accept(data_q, user_q, last_q, injected_now);
+          sent_beats++;
+          if (queue_line.size() != 0) begin
+            void'(queue_line.pop_front());
+            void'(queue_last.pop_front());
+            void'(queue_injected.pop_front());
+          end
+        end else if (valid && cycle > count_from) begin
+          stall_cycles++;
+          if (sb != null && sb.halted) halted_stalls++;
+        end
+        valid = queue_line.size() != 0;
+        if (valid) begin
+          data_q = queue_line[0].data;
+          user_q = {
+            queue_line[0].last_flag, queue_line[0].final_flag, queue_line[0].basis, queue_line[0].round
+          };
+          last_q = queue_last[0];
+          injected_now = queue_injected[0];
+          vif.cb.syn_tdata <= data_q;
+          vif.cb.syn_tuser <= user_q;
+          vif.cb.syn_tlast <= last_q;
+        end
+        vif.cb.syn_tvalid <= valid;
+      end
+    endtask
+  endclass
+
+endpackage
