@@ -172,9 +172,9 @@ cases_of = $(GEN_DIR)$(if $(call alias_field,$(1),3),/$(call alias_field,$(1),3)
 TB_DIR := $(TEST_DIR)/tb
 TB_BIN := $(TB_DIR)/obj/Vkao_tb_top
 TB_SOURCES := $(shell grep -E '^rtl/.*\.sv$$' rtl/kao_sim.f) dv/model/kao_model_pkg.sv \
-              dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv \
-              dv/tb/kao_tb_top.sv
-TB_INCLUDES := $(wildcard dv/tests/*.sv) rtl/kao_assert.svh
+              dv/tb/kao_tb_if.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv dv/tb/kao_tb_sink.sv \
+              dv/tb/kao_tb_mem.sv dv/tb/kao_tb_top.sv
+TB_INCLUDES := $(wildcard dv/tests/*.sv) dv/tb/kao_tb_blocks.svh rtl/kao_assert.svh
 TB_BUILD_MK := dv/tb/kao_tb_build.mk
 
 # Compile each generated C++ file on its own. Verilator otherwise groups the files by the
@@ -183,6 +183,11 @@ TB_BUILD_MK := dv/tb/kao_tb_build.mk
 TB_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
             --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs $(JOBS) --output-groups 0 \
             --top-module kao_tb_top -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/$(TB_BUILD_MK)"
+
+# Number of code blocks of the testbench build (1 to 4). The binary is rebuilt when it changes.
+TB_BLOCKS ?= 4
+TB_FLAGS += -DKAO_BLOCKS=$(TB_BLOCKS)
+TB_BLOCKS_STAMP := $(TB_DIR)/blocks.txt
 
 # Compile the store tests of correlated mode only against RTL that has the mode's stores
 TB_FLAGS += $(if $(filter rtl/kao_relay_corr.sv,$(TB_SOURCES)),+define+KAO_TB_CORR_RTL)
@@ -298,9 +303,13 @@ $(MODEL_DIR)/result: $(MODEL_BIN) FORCE
 	echo "test model_check: $$(cat $@) $$(tail -1 $(MODEL_DIR)/run.log) ($$(( $$(date +%s) - start )) s)"
 
 # One testbench binary for every top-level test
-$(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk $(TB_BUILD_MK)
+$(TB_BLOCKS_STAMP): FORCE
+	@mkdir -p $(@D)
+	@[ "$$(cat $@ 2>/dev/null)" = "$(TB_BLOCKS)" ] || echo "$(TB_BLOCKS)" > $@
+
+$(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk $(TB_BUILD_MK) $(TB_BLOCKS_STAMP)
 	@mkdir -p $(TB_DIR)
-	@echo "tb: building kao_tb_top"
+	@echo "tb: building kao_tb_top with $(TB_BLOCKS) blocks"
 	@if ! $(VERILATOR) $(TB_FLAGS) --Mdir $(TB_DIR)/obj $(TB_SOURCES) > $(TB_DIR)/build.log 2>&1; then \
 	  echo "tb: build failed, see $(TB_DIR)/build.log"; grep -m 20 -E "%Error" $(TB_DIR)/build.log || tail -20 $(TB_DIR)/build.log; \
 	  rm -f $@; exit 1; \

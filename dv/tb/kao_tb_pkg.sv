@@ -349,7 +349,7 @@ package kao_tb_pkg;
   // Engine beat seen at the issue point of the engine pipeline
   typedef struct {
     longint unsigned cycle;
-    bit ctx;
+    ctx_t ctx;
     beat_kind_e kind;
     logic [BeatW-1:0] beat;
     bit first;
@@ -403,6 +403,7 @@ package kao_tb_pkg;
   class kao_tb_sb;
     kao_model model;
     kao_tb_code code;
+    int unsigned block;
     bit debug;
 
     // CTRL.DEBUG per window where a test changes it during a run, -1 where the run's value holds
@@ -454,9 +455,11 @@ package kao_tb_pkg;
     logic [DetW-1:0] round_flip[Bases][int];
     int unsigned count_store_err;
 
-    function new(kao_model model, kao_tb_code code);
+    function new(kao_model model, kao_tb_code code, int unsigned block = 0);
       this.model = model;
       this.code  = code;
+      this.block = block;
+      model.block = block;
     endfunction
 
     function void start_run(bit debug, bit esc_enable);
@@ -658,7 +661,8 @@ package kao_tb_pkg;
     // Earliest cycle at which window k may see its deadline pass, with the final count of later
     // windows, which gives the smallest allowance. The record allowance follows the mode in
     // which the window ahead ended.
-    function longint deadline_floor(int unsigned basis, int unsigned k, int unsigned deadline);
+    function longint deadline_floor(int unsigned basis, int unsigned k, int unsigned deadline,
+                                    int unsigned share = 0);
       int later;
       int allowance;
       int record;
@@ -669,7 +673,8 @@ package kao_tb_pkg;
       if (later > 2) later = 2;
       if (later < 0) later = 0;
       record = (k > 0 && window_debug(basis, k - 1)) ? int'(RecordAllowance) : 0;
-      allowance = int'(deadline) - later * (int'(deadline) / 4 + int'(ForwardAllowance) + record);
+      allowance = int'(deadline) - int'(share) -
+          later * (int'(deadline) / 4 + int'(ForwardAllowance) + record);
       if (allowance < 0) allowance = 0;
       return reference + longint'(allowance);
     endfunction
@@ -689,15 +694,16 @@ package kao_tb_pkg;
       return bound + DeadlineSlack;
     endfunction
 
-    // Every deadline cut must come after the deadline of its window
-    function void check_deadline_cuts(int unsigned deadline);
+    // Every deadline cut must come after the deadline of its window. The share is the
+    // allowance taken for the other running blocks, at most the one of the busiest moment.
+    function void check_deadline_cuts(int unsigned deadline, int unsigned share = 0);
       int unsigned cuts = 0;
       for (int unsigned basis = 0; basis < Bases; basis++) begin
         foreach (windows[basis][k]) begin
           longint floor_cycle;
           if (!windows[basis][k].beats[0][28]) continue;
           cuts++;
-          floor_cycle = deadline_floor(basis, k, deadline);
+          floor_cycle = deadline_floor(basis, k, deadline, share);
           if (floor_cycle < 0) begin
             tb_error($sformatf(
                      "basis %0d window %0d: deadline cut with no deadline reference", basis, k));
@@ -1176,10 +1182,9 @@ package kao_tb_pkg;
               ));
     endfunction
 
-    // Escalation records against the model, in slot order
-    function void check_records(logic [AxiAddrW-1:0] ring_base, int unsigned ring_size,
-                                output int unsigned written, output int unsigned failed);
-      int unsigned slot = 0;
+    // Escalation records of the block against the model. The ring slots are checked over
+    // every block by check_ring.
+    function void check_records(output int unsigned written, output int unsigned failed);
       int unsigned cursor = 0;
       written = 0;
       failed  = 0;
@@ -1189,21 +1194,8 @@ package kao_tb_pkg;
         int unsigned basis = record.words[0][47];
         int unsigned index = record.words[0][13:0];
         bit found = 0;
-        if (record.addr != ring_base + AxiAddrW'(EscSlotBytes * slot)) begin
-          tb_error($sformatf(
-                   "record %0d written at 0x%08h, slot %0d is at 0x%08h",
-                   position,
-                   record.addr,
-                   slot,
-                   ring_base + AxiAddrW'(EscSlotBytes * slot)
-                   ));
-        end
-        if (record.resp == 2'b00) begin
-          written++;
-          slot = (slot + 1 == ring_size) ? 0 : slot + 1;
-        end else begin
-          failed++;
-        end
+        if (record.resp == 2'b00) written++;
+        else failed++;
 
         // Records follow the escalated windows in commit order
         while (cursor < order.size()) begin
@@ -1240,11 +1232,56 @@ package kao_tb_pkg;
         end
       end
       tb_note($sformatf(
-              "%0d escalation records checked, %0d with an error response", records.size(), failed
+              "block %0d: %0d escalation records checked, %0d with an error response",
+              block,
+              records.size(),
+              failed
               ));
     endfunction
   endclass
 
+  // Scoreboard of every block, sb being the one of block 0
   kao_tb_sb sb;
+  kao_tb_sb block_sb[Blocks];
+
+  // Escalation writes of every block in ring order
+  kao_tb_record ring_records[$];
+
+  function automatic void esc_route(kao_tb_record record);
+    int unsigned block = record.words[0][58:57];
+    record.cycle = cycle;
+    ring_records.push_back(record);
+    if (block >= Blocks) begin
+      tb_error($sformatf("escalation record at 0x%08h names block %0d", record.addr, block));
+    end else if (block_sb[block] != null) begin
+      block_sb[block].esc_write(record);
+    end
+  endfunction
+
+  // Ring slots in write order over every block
+  function automatic void check_ring(logic [AxiAddrW-1:0] ring_base, int unsigned ring_size,
+                                     output int unsigned written, output int unsigned failed);
+    int unsigned slot = 0;
+    written = 0;
+    failed  = 0;
+    foreach (ring_records[position]) begin
+      kao_tb_record record = ring_records[position];
+      if (record.addr != ring_base + AxiAddrW'(EscSlotBytes * slot)) begin
+        tb_error($sformatf(
+                 "record %0d written at 0x%08h, slot %0d is at 0x%08h",
+                 position,
+                 record.addr,
+                 slot,
+                 ring_base + AxiAddrW'(EscSlotBytes * slot)
+                 ));
+      end
+      if (record.resp == 2'b00) begin
+        written++;
+        slot = (slot + 1 == ring_size) ? 0 : slot + 1;
+      end else begin
+        failed++;
+      end
+    end
+  endfunction
 
 endpackage

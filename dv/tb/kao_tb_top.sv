@@ -7,21 +7,34 @@ module kao_tb_top;
   import kao_pkg::*;
   import kao_model_pkg::*;
   import kao_tb_pkg::*;
+  import kao_tb_source_pkg::*;
+  import kao_tb_sink_pkg::*;
 
   localparam int unsigned HalfPeriodPs = 938;
   localparam int unsigned PollCycles = 16;
   localparam int unsigned ApbTimeout = 64;
-  localparam int unsigned CounterRegBase = 32'h080;
   localparam logic [31:0] CtrlLoad = 32'h1;
   localparam logic [31:0] CtrlRun = 32'h2;
   localparam logic [31:0] CtrlStop = 32'h4;
   localparam logic [31:0] CtrlDebug = 32'h10;
   localparam logic [31:0] CtrlNostall = 32'h20;
   localparam logic [IrqW-1:0] IrqAll = '1;
+  localparam logic [31:0] IrqSummaries = 32'((1 << Blocks) - 1) << IrqBlockLsb;
 
-  // Counter registers sit one word apart from CNT_ROUNDS, in counter_e order
-  function automatic logic [ApbAddrW-1:0] counter_reg(int unsigned index);
-    return ApbAddrW'(CounterRegBase + 4 * index);
+  // Register of block b's bank at the offset it has in the global map
+  function automatic logic [ApbAddrW-1:0] block_reg(int unsigned block,
+                                                    logic [ApbAddrW-1:0] offset);
+    return ApbAddrW'(RegBlockBase * (block + 1)) + offset;
+  endfunction
+
+  // Counter slots sit one word apart from CNT_ROUNDS, in counter_e order, in a block's
+  // bank and in the global map
+  function automatic logic [ApbAddrW-1:0] counter_reg(int unsigned index, int unsigned block = 0);
+    return block_reg(block, ApbAddrW'(RegCounterBase + 4 * index));
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] global_counter_reg(int unsigned index);
+    return ApbAddrW'(RegCounterBase + 4 * index);
   endfunction
 
   // Clock and reset
@@ -43,7 +56,19 @@ module kao_tb_top;
   logic pready_o;
   logic pslverr_o;
 
-  // Streams
+  // Streams of every block
+  logic [Blocks-1:0] syn_tvalid;
+  logic [Blocks-1:0] syn_tready;
+  logic [Blocks-1:0][SynDataW-1:0] syn_tdata;
+  logic [Blocks-1:0][SynUserW-1:0] syn_tuser;
+  logic [Blocks-1:0] syn_tlast;
+  logic [Blocks-1:0] frm_tvalid;
+  logic [Blocks-1:0] frm_tready;
+  logic [Blocks-1:0][FrmDataW-1:0] frm_tdata;
+  logic [Blocks-1:0][FrmUserW-1:0] frm_tuser;
+  logic [Blocks-1:0] frm_tlast;
+
+  // Block 0's streams under the port names of the one-block top
   logic syn_tvalid_i;
   logic syn_tready_o;
   logic [SynDataW-1:0] syn_tdata_i;
@@ -54,6 +79,17 @@ module kao_tb_top;
   logic [FrmDataW-1:0] frm_tdata_o;
   logic [FrmUserW-1:0] frm_tuser_o;
   logic frm_tlast_o;
+
+  assign syn_tvalid_i = syn_tvalid[0];
+  assign syn_tready_o = syn_tready[0];
+  assign syn_tdata_i = syn_tdata[0];
+  assign syn_tuser_i = syn_tuser[0];
+  assign syn_tlast_i = syn_tlast[0];
+  assign frm_tvalid_o = frm_tvalid[0];
+  assign frm_tready_i = frm_tready[0];
+  assign frm_tdata_o = frm_tdata[0];
+  assign frm_tuser_o = frm_tuser[0];
+  assign frm_tlast_o = frm_tlast[0];
 
   // AXI
   logic [AxiIdW-1:0] m_axi_awid_o;
@@ -105,16 +141,16 @@ module kao_tb_top;
       .prdata_o       (prdata_o),
       .pready_o       (pready_o),
       .pslverr_o      (pslverr_o),
-      .syn_tvalid_i   (syn_tvalid_i),
-      .syn_tready_o   (syn_tready_o),
-      .syn_tdata_i    (syn_tdata_i),
-      .syn_tuser_i    (syn_tuser_i),
-      .syn_tlast_i    (syn_tlast_i),
-      .frm_tvalid_o   (frm_tvalid_o),
-      .frm_tready_i   (frm_tready_i),
-      .frm_tdata_o    (frm_tdata_o),
-      .frm_tuser_o    (frm_tuser_o),
-      .frm_tlast_o    (frm_tlast_o),
+      .syn_tvalid_i   (syn_tvalid),
+      .syn_tready_o   (syn_tready),
+      .syn_tdata_i    (syn_tdata),
+      .syn_tuser_i    (syn_tuser),
+      .syn_tlast_i    (syn_tlast),
+      .frm_tvalid_o   (frm_tvalid),
+      .frm_tready_i   (frm_tready),
+      .frm_tdata_o    (frm_tdata),
+      .frm_tuser_o    (frm_tuser),
+      .frm_tlast_o    (frm_tlast),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),
       .m_axi_awlen_o  (m_axi_awlen_o),
@@ -157,26 +193,6 @@ module kao_tb_top;
   always @(negedge rst_ni) reset_seen <= 1'b1;
   assign model_rst_n = rst_ni & reset_seen;
 
-  kao_tb_source u_source (
-      .clk_i       (clk_i),
-      .rst_ni      (model_rst_n),
-      .syn_tvalid_o(syn_tvalid_i),
-      .syn_tready_i(syn_tready_o),
-      .syn_tdata_o (syn_tdata_i),
-      .syn_tuser_o (syn_tuser_i),
-      .syn_tlast_o (syn_tlast_i)
-  );
-
-  kao_tb_sink u_sink (
-      .clk_i       (clk_i),
-      .rst_ni      (model_rst_n),
-      .frm_tvalid_i(frm_tvalid_o),
-      .frm_tready_o(frm_tready_i),
-      .frm_tdata_i (frm_tdata_o),
-      .frm_tuser_i (frm_tuser_o),
-      .frm_tlast_i (frm_tlast_o)
-  );
-
   kao_tb_mem u_mem (
       .clk_i    (clk_i),
       .rst_ni   (model_rst_n),
@@ -216,8 +232,16 @@ module kao_tb_top;
   );
 
   // Environment
+  // Block 0's objects keep the names of the one-block testbench. The stream drivers of
+  // block 0 are made at their declaration, so that a test may wait on them from time 0.
   kao_model model;
   kao_tb_code code;
+  kao_tb_source u_source = new(0);
+  kao_tb_sink u_sink = new(0);
+  kao_model block_model[Blocks];
+  kao_tb_source block_source[Blocks];
+  kao_tb_sink block_sink[Blocks];
+  kao_tb_case block_case[Blocks];
   kao_tb_rng rng;
   int unsigned seed = 1;
   longint unsigned max_cycles = 3_000_000;
@@ -237,15 +261,80 @@ module kao_tb_top;
   int unsigned cfg_max_rounds = 32'hFFFF_FFFF;
 
   // Run observations
+  // The counters array holds block 0's bank with the engine-active and store-error
+  // counts of the global map, as one block's registers read in release 1.3.
   logic [CounterW-1:0] counters[Counters];
+  logic [CounterW-1:0] block_counters[Blocks][Counters];
+  logic [CounterW-1:0] global_counters[Counters];
   longint unsigned run_cycle;
   longint unsigned idle_cycle;
+  longint unsigned block_run_cycle[Blocks];
+  longint unsigned block_idle_cycle[Blocks];
+  bit block_running[Blocks];
+  int unsigned block_share_max[Blocks];
+  longint unsigned engine_block_cycles[Blocks];
+  longint unsigned engine_issue_cycles;
   tb_level_t level_log[$];
   bit ring_consumer_on;
   bit level_checker_on;
   bit apb_busy;
   int unsigned post_reset_edges;
   bit dut_assertions_off;
+
+  // Requests of multi-block tests, served per block so that each body is expanded once
+  typedef enum int unsigned {
+    BlockOpNone,
+    BlockOpStart,
+    BlockOpStop,
+    BlockOpDrain,
+    BlockOpCheck
+  } block_op_e;
+
+  block_op_e block_op[Blocks];
+  bit block_op_debug[Blocks];
+  bit block_op_nostall[Blocks];
+
+  // Ports and drivers of every block
+  for (genvar b = 0; b < Blocks; b++) begin : g_port
+    kao_tb_block_if u_if (
+        .clk_i (clk_i),
+        .rst_ni(model_rst_n)
+    );
+
+    assign syn_tvalid[b] = u_if.syn_tvalid;
+    assign syn_tdata[b] = u_if.syn_tdata;
+    assign syn_tuser[b] = u_if.syn_tuser;
+    assign syn_tlast[b] = u_if.syn_tlast;
+    assign u_if.syn_tready = syn_tready[b];
+    assign u_if.frm_tvalid = frm_tvalid[b];
+    assign u_if.frm_tdata = frm_tdata[b];
+    assign u_if.frm_tuser = frm_tuser[b];
+    assign u_if.frm_tlast = frm_tlast[b];
+    assign frm_tready[b] = u_if.frm_tready;
+
+    initial begin
+      if (b == 0) begin
+        block_source[b] = u_source;
+        block_sink[b]   = u_sink;
+      end else begin
+        block_source[b] = new(b);
+        block_sink[b]   = new(b);
+      end
+      block_source[b].vif = u_if;
+      block_sink[b].vif = u_if;
+      fork
+        block_source[b].drive();
+        block_sink[b].drive();
+      join_none
+
+      // Serve the multi-block requests of this block
+      forever begin
+        wait (block_op[b] != BlockOpNone);
+        block_serve(b);
+        block_op[b] = BlockOpNone;
+      end
+    end
+  end
 
   // Cycle count and watchdog
   always @(posedge clk_i) begin
@@ -262,6 +351,11 @@ module kao_tb_top;
   `define KAO_TB_ISSUED u_dut.u_sched.beat_o
 `endif
 
+  // Per-block units of block 0, as the store and path tests reach them
+  `define KAO_TB_INGRESS u_dut.g_block[0].u_ingress
+  `define KAO_TB_WINDOW u_dut.g_block[0].u_window
+  `define KAO_TB_FIFO u_dut.g_block[0].u_ingress.u_fifo
+
   bit issue_log_on;
   tb_issue_t issued[$];
   int unsigned issue_restarts[Contexts];
@@ -271,6 +365,14 @@ module kao_tb_top;
   bit issue_solved[Contexts];
 
 `ifdef KAO_TB_ISSUED
+  // Count the issue cycles of each block, which CNT_ENGINE_BLOCK must equal
+  always @(posedge clk_i) begin
+    if (rst_ni && `KAO_TB_ISSUED.valid) begin
+      engine_issue_cycles++;
+      engine_block_cycles[ctx_block(`KAO_TB_ISSUED.ctx)]++;
+    end
+  end
+
   always @(posedge clk_i) begin
     if (issue_log_on && rst_ni && `KAO_TB_ISSUED.valid) begin
       tb_issue_t event_now;
@@ -352,13 +454,13 @@ module kao_tb_top;
   // Check only from the first reset on, before which the state is random
   always @(posedge clk_i) begin
     if (reset_seen && (!rst_ni || post_reset_edges < 2)) begin
-      if (syn_tready_o || frm_tvalid_o || m_axi_awvalid_o || m_axi_wvalid_o ||
+      if (|syn_tready || |frm_tvalid || m_axi_awvalid_o || m_axi_wvalid_o ||
           m_axi_bready_o || m_axi_arvalid_o || m_axi_rready_o || pready_o || irq_o) begin
         tb_error($sformatf(
-                 "output active %0s reset release: tready %0b frm_tvalid %0b aw %0b w %0b b %0b ar %0b r %0b pready %0b irq %0b",
+                 "output active %0s reset release: tready 0x%0h frm_tvalid 0x%0h aw %0b w %0b b %0b ar %0b r %0b pready %0b irq %0b",
                  rst_ni ? "right after" : "during",
-                 syn_tready_o,
-                 frm_tvalid_o,
+                 syn_tready,
+                 frm_tvalid,
                  m_axi_awvalid_o,
                  m_axi_wvalid_o,
                  m_axi_bready_o,
@@ -382,6 +484,13 @@ module kao_tb_top;
 
   // Handshakes between processes go through this clocked block, because a
   // process woken by a variable change can see the current clock edge again.
+  // The bus is sampled in the preponed region and driven 1 ps after the edge.
+  clocking apb_cb @(posedge clk_i);
+    default input #1step output #1;
+    output psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i;
+    input prdata_o, pready_o, pslverr_o;
+  endclocking
+
   typedef enum int unsigned {
     ApbIdle,
     ApbSetup,
@@ -391,42 +500,44 @@ module kao_tb_top;
   apb_phase_e  apb_phase = ApbIdle;
   int unsigned apb_waited;
 
-  always @(posedge clk_i) begin
+  always @(apb_cb) begin
     case (apb_phase)
       ApbIdle: begin
         if (apb_request) begin
-          psel_i <= 1'b1;
-          penable_i <= 1'b0;
-          pwrite_i <= apb_request_write;
-          paddr_i <= apb_request_addr;
-          pwdata_i <= apb_request_write ? apb_request_wdata : ApbDataW'(rng.next());
-          pstrb_i <= apb_request_write ? apb_request_strb : '0;
-          pprot_i <= 3'(rng.next());
+          apb_cb.psel_i <= 1'b1;
+          apb_cb.penable_i <= 1'b0;
+          apb_cb.pwrite_i <= apb_request_write;
+          apb_cb.paddr_i <= apb_request_addr;
+          apb_cb.pwdata_i <= apb_request_write ? apb_request_wdata : ApbDataW'(rng.next());
+          apb_cb.pstrb_i <= apb_request_write ? apb_request_strb : '0;
+          apb_cb.pprot_i <= 3'(rng.next());
           apb_phase = ApbSetup;
         end
       end
       ApbSetup: begin
-        penable_i <= 1'b1;
+        apb_cb.penable_i <= 1'b1;
         apb_waited = 0;
         apb_phase  = ApbAccess;
       end
       default: begin
         apb_waited++;
-        if (!pready_o && apb_waited == 1) begin
+        if (!apb_cb.pready_o && apb_waited == 1) begin
           tb_error($sformatf("APB: PREADY low in the access phase of 0x%03h", apb_request_addr));
         end
-        if (pready_o || apb_waited > ApbTimeout) begin
-          if (!pready_o) tb_error($sformatf("APB: no PREADY for 0x%03h", apb_request_addr));
-          apb_response_data  = prdata_o;
-          apb_response_error = pslverr_o;
+        if (apb_cb.pready_o || apb_waited > ApbTimeout) begin
+          if (!apb_cb.pready_o) tb_error($sformatf("APB: no PREADY for 0x%03h", apb_request_addr));
+          apb_response_data  = apb_cb.prdata_o;
+          apb_response_error = apb_cb.pslverr_o;
 
           // Note when STOP takes effect, which sets the last rounds still unknown
-          if (pready_o && apb_request_write && apb_request_addr == RegCtrl &&
-              apb_request_wdata[2] && sb != null) begin
-            sb.stop_cycle = cycle;
+          for (int unsigned block = 0; block < Blocks; block++) begin
+            if (apb_cb.pready_o && apb_request_write && apb_request_addr == block_reg(block, RegCtrl) &&
+                apb_request_wdata[2] && block_sb[block] != null) begin
+              block_sb[block].stop_cycle = cycle;
+            end
           end
-          psel_i <= 1'b0;
-          penable_i <= 1'b0;
+          apb_cb.psel_i <= 1'b0;
+          apb_cb.penable_i <= 1'b0;
           apb_request = 0;
           apb_phase   = ApbIdle;
         end
@@ -493,10 +604,14 @@ module kao_tb_top;
   // Reset of the block and of the host memory
   task automatic reset_dut(int unsigned low_cycles = 0);
     if (low_cycles == 0) low_cycles = rng.between(3, 24);
+
+    // Assert reset on the falling edge, away from the edge the block samples
+    @(negedge clk_i);
     rst_ni <= 1'b0;
     psel_i <= 1'b0;
     penable_i <= 1'b0;
     apb_busy = 0;
+    ring_records.delete();
     wait_cycles(low_cycles);
     #(rng.between(50, 1500));
     rst_ni = 1'b1;
@@ -513,6 +628,7 @@ module kao_tb_top;
     apb_write(RegCfgBase, base);
     apb_write(RegCfgLen, length);
     apb_write(RegIrqStatus, '1);
+    ring_records.delete();
     apb_write(RegCtrl, CtrlLoad);
     do begin
       wait_cycles(PollCycles);
@@ -537,7 +653,13 @@ module kao_tb_top;
     logic [ApbDataW-1:0] status;
     logic [ApbDataW-1:0] irq_status;
     int unsigned expected_index;
+    int unsigned other_index;
     int unsigned expected_code = model.load_image(words, expected_index);
+
+    // Give every block's model the one image
+    for (int unsigned block = 1; block < Blocks; block++) begin
+      void'(block_model[block].load_image(words, other_index));
+    end
     if (length != ImageBytes || base[2:0] != 3'd0) begin
       expected_code  = CfgErrLength;
       expected_index = 0;
@@ -591,59 +713,110 @@ module kao_tb_top;
       tb_error($sformatf("state %0d after the image check", status[1:0]));
   endtask
 
-  // Firmware: start a run
-  task automatic fw_run_body();
-    logic [ApbDataW-1:0] status;
+  // Firmware: global settings of a run, the ring emptied
+  task automatic fw_setup_globals();
+    logic [ApbDataW-1:0] producer;
     apb_write(RegEscBase, cfg_ring_base);
     apb_write(RegEscSize, cfg_ring_size);
-    apb_write(RegEscCons, 0);
+    apb_read(RegEscProd, producer);
+    apb_write(RegEscCons, producer & 32'hFFFF);
     apb_write(RegWatermark, cfg_watermark);
     apb_write(RegDeadline, cfg_deadline);
-    apb_write(RegIrqEnable, 32'(IrqAll));
+    apb_write(RegIrqEnable, 32'(GlobalIrqs) | IrqSummaries);
     apb_write(RegIrqStatus, '1);
-    sb.start_run(cfg_debug, cfg_ring_size != 0);
-    u_source.stall_cycles  = 0;
-    u_source.halted_stalls = 0;
+  endtask
+
+  // Firmware: start one block
+  task automatic block_run_body(int unsigned block, bit debug, bit nostall);
+    logic [ApbDataW-1:0] status;
+    kao_tb_source source = block_source[block];
+    int unsigned running = 0;
+    apb_write(block_reg(block, RegIrqEnable), 32'(BlockIrqs));
+    apb_write(block_reg(block, RegIrqStatus), '1);
+    block_sb[block].start_run(debug, cfg_ring_size != 0);
+    source.stall_cycles  = 0;
+    source.halted_stalls = 0;
 
     // Count stream stalls from the first cycle in RUNNING, as CNT_BACKPRESSURE does
-    u_source.count_from = '1;
-    apb_write(RegCtrl, CtrlRun | (cfg_debug ? CtrlDebug : 0) | (cfg_nostall ? CtrlNostall : 0));
-    u_source.count_from = cycle;
-    run_cycle = cycle;
-    apb_read(RegStatus, status);
-    if (status[1:0] != StateRunning)
-      tb_error($sformatf("RUN: state %0d, expected RUNNING", status[1:0]));
+    source.count_from = '1;
+    apb_write(block_reg(block, RegCtrl), CtrlRun | (debug ? CtrlDebug : 0) | (nostall ? CtrlNostall : 0));
+    source.count_from = cycle;
+    block_run_cycle[block] = cycle;
+    engine_block_cycles[block] = 0;
+    if (block == 0) run_cycle = cycle;
+
+    // Note the most blocks running together for the deadline share of each
+    block_running[block] = 1;
+    block_share_max[block] = 0;
+    foreach (block_running[other]) running += block_running[other];
+    foreach (block_running[other]) begin
+      if (block_running[other] && running - 1 > block_share_max[other]) begin
+        block_share_max[other] = running - 1;
+      end
+    end
+    apb_read(block_reg(block, RegStatus), status);
+    if (status[1:0] != StateRunning) begin
+      tb_error($sformatf("block %0d RUN: state %0d, expected RUNNING", block, status[1:0]));
+    end
+  endtask
+
+  // Firmware: start a run of block 0
+  task automatic fw_run_body();
+    fw_setup_globals();
+    block_run_body(0, cfg_debug, cfg_nostall);
   endtask
 
   // Firmware: stop the run
-  task automatic fw_stop(bit tell_model = 1);
-    apb_write(RegCtrl, CtrlStop | (cfg_debug ? CtrlDebug : 0) | (cfg_nostall ? CtrlNostall : 0));
-    if (tell_model) sb.stop_command();
+  task automatic fw_stop(bit tell_model = 1, int unsigned block = 0);
+    bit debug = (block == 0) ? cfg_debug : block_op_debug[block];
+    bit nostall = (block == 0) ? cfg_nostall : block_op_nostall[block];
+    apb_write(block_reg(block, RegCtrl), CtrlStop | (debug ? CtrlDebug : 0) | (nostall ? CtrlNostall : 0));
+    if (tell_model) block_sb[block].stop_command();
   endtask
 
-  // Firmware: wait for the drain and read the counters
-  task automatic fw_drain_body();
+  // Firmware: wait for a block's drain and read its counters
+  task automatic block_drain_body(int unsigned block);
     logic [ApbDataW-1:0] irq_status;
+    logic [ApbDataW-1:0] summary;
     int unsigned polls = 0;
     do begin
       wait_cycles(PollCycles);
-      apb_read(RegIrqStatus, irq_status);
+      apb_read(block_reg(block, RegIrqStatus), irq_status);
       polls++;
     end while (!irq_status[IrqDrained] && polls < 50000);
-    idle_cycle = cycle;
-    if (!irq_status[IrqDrained]) tb_error("STOP: no DRAINED interrupt");
+    block_idle_cycle[block] = cycle;
+    if (block == 0) idle_cycle = cycle;
+    if (!irq_status[IrqDrained]) tb_error($sformatf("block %0d STOP: no DRAINED interrupt", block));
 
     // Allow the one registered cycle between IRQ_STATUS and irq_o
     wait_cycles(2);
-    if (!irq_o) tb_error("IRQ_STATUS.DRAINED is set and enabled, but irq_o is low");
-    apb_write(RegIrqStatus, 32'(1) << IrqDrained);
+    apb_read(RegIrqStatus, summary);
+    if (irq_status[IrqDrained] && !summary[IrqBlockLsb+block]) begin
+      tb_error($sformatf("block %0d DRAINED is set and enabled, but global IRQ_STATUS 0x%08h lacks its bit",
+                         block, summary));
+    end
+    if (!irq_o) tb_error($sformatf("block %0d DRAINED is set and enabled, but irq_o is low", block));
+    apb_write(block_reg(block, RegIrqStatus), 32'(1) << IrqDrained);
     wait_cycles(4);
-    read_counters();
+    block_running[block] = 0;
+    read_counters(block);
   endtask
 
-  task automatic read_counters();
+  task automatic fw_drain_body();
+    block_drain_body(0);
+  endtask
+
+  // Read a block's bank of counters and the global ones
+  task automatic read_counters(int unsigned block = 0);
     for (int unsigned index = 0; index < Counters; index++) begin
-      apb_read(counter_reg(index), counters[index]);
+      if (BlockCounters[index]) apb_read(counter_reg(index, block), block_counters[block][index]);
+      if (GlobalCounters[index]) apb_read(global_counter_reg(index), global_counters[index]);
+    end
+    if (block == 0) begin
+      counters = block_counters[0];
+      counters[CntEngineActive] = global_counters[CntEngineActive];
+      counters[CntEccCorr] = global_counters[CntEccCorr];
+      counters[CntEccUncorr] = global_counters[CntEccUncorr];
     end
   endtask
 
@@ -672,7 +845,7 @@ module kao_tb_top;
       // Keep the cycles on either side of the read, which may wait for another APB access
       sample.round_index = u_source.sent_rounds - 1;
       sample.first_cycle = cycle;
-      apb_read(RegFifoLevel, sample.level);
+      apb_read(block_reg(0, RegFifoLevel), sample.level);
       sample.last_cycle = cycle;
       sample.ready_cycles = u_sink.ready_cycles;
       level_log.push_back(sample);
@@ -680,151 +853,176 @@ module kao_tb_top;
   endtask
 
   // Counters against the status beats and the stream
-  task automatic check_counters();
+  task automatic check_block_counters(int unsigned block);
     int unsigned written;
     int unsigned failed;
     logic [ApbDataW-1:0] value;
-    sb.check_records(cfg_ring_base, cfg_ring_size, written, failed);
-    if (counters[CntRounds] != sb.accepted_rounds) begin
+    logic [CounterW-1:0] values[Counters] = block_counters[block];
+    kao_tb_sb board = block_sb[block];
+    kao_model predictor = block_model[block];
+    longint unsigned run_length = block_idle_cycle[block] - block_run_cycle[block];
+    board.check_records(written, failed);
+    if (values[CntRounds] != board.accepted_rounds) begin
       tb_error($sformatf(
-               "CNT_ROUNDS %0d, %0d rounds accepted", counters[CntRounds], sb.accepted_rounds));
+               "CNT_ROUNDS %0d, %0d rounds accepted", values[CntRounds], board.accepted_rounds));
     end
-    if (counters[CntWindows] != sb.count_windows) begin
-      tb_error($sformatf("CNT_WINDOWS %0d, %0d windows left", counters[CntWindows], sb.count_windows
+    if (values[CntWindows] != board.count_windows) begin
+      tb_error($sformatf("CNT_WINDOWS %0d, %0d windows left", values[CntWindows], board.count_windows
                ));
     end
-    if (counters[CntConverged] != sb.count_converged) begin
+    if (values[CntConverged] != board.count_converged) begin
       tb_error(
           $sformatf(
-          "CNT_CONVERGED %0d, status beats give %0d", counters[CntConverged], sb.count_converged));
+          "CNT_CONVERGED %0d, status beats give %0d", values[CntConverged], board.count_converged));
     end
-    if (counters[CntUnconverged] != sb.count_unconverged) begin
+    if (values[CntUnconverged] != board.count_unconverged) begin
       tb_error($sformatf(
                "CNT_UNCONVERGED %0d, status beats give %0d",
-               counters[CntUnconverged],
-               sb.count_unconverged
+               values[CntUnconverged],
+               board.count_unconverged
                ));
     end
-    if (counters[CntSkipped] != sb.count_skipped) begin
+    if (values[CntSkipped] != board.count_skipped) begin
       tb_error($sformatf(
-               "CNT_SKIPPED %0d, status beats give %0d", counters[CntSkipped], sb.count_skipped));
+               "CNT_SKIPPED %0d, status beats give %0d", values[CntSkipped], board.count_skipped));
     end
-    if (counters[CntIterations] != sb.count_iterations) begin
+    if (values[CntIterations] != board.count_iterations) begin
       tb_error(
           $sformatf(
-          "CNT_ITERATIONS %0d, status beats give %0d", counters[CntIterations], sb.count_iterations
+          "CNT_ITERATIONS %0d, status beats give %0d", values[CntIterations], board.count_iterations
           ));
     end
-    if (counters[CntLegs] != sb.count_legs) begin
-      tb_error($sformatf("CNT_LEGS %0d, status beats give %0d", counters[CntLegs], sb.count_legs));
+    if (values[CntLegs] != board.count_legs) begin
+      tb_error($sformatf("CNT_LEGS %0d, status beats give %0d", values[CntLegs], board.count_legs));
     end
-    if (counters[CntWatermarkCuts] != sb.count_wm_cuts) begin
+    if (values[CntWatermarkCuts] != board.count_wm_cuts) begin
       tb_error(
           $sformatf(
-          "CNT_WM_CUTS %0d, status beats give %0d", counters[CntWatermarkCuts], sb.count_wm_cuts));
+          "CNT_WM_CUTS %0d, status beats give %0d", values[CntWatermarkCuts], board.count_wm_cuts));
     end
-    if (counters[CntDeadlineCuts] != sb.count_dl_cuts) begin
+    if (values[CntDeadlineCuts] != board.count_dl_cuts) begin
       tb_error($sformatf(
-               "CNT_DL_CUTS %0d, status beats give %0d", counters[CntDeadlineCuts], sb.count_dl_cuts
+               "CNT_DL_CUTS %0d, status beats give %0d", values[CntDeadlineCuts], board.count_dl_cuts
                ));
     end
-    if (counters[CntBackpressure] != u_source.stall_cycles) begin
+    if (values[CntBackpressure] != block_source[block].stall_cycles) begin
       tb_error($sformatf(
                "CNT_BACKPRESSURE %0d, the stream waited %0d cycles",
-               counters[CntBackpressure],
-               u_source.stall_cycles
+               values[CntBackpressure],
+               block_source[block].stall_cycles
                ));
     end
-    if (counters[CntEscalations] != written) begin
+    if (values[CntEscalations] != written) begin
       tb_error(
           $sformatf(
-          "CNT_ESCALATIONS %0d, %0d records written with OKAY", counters[CntEscalations], written));
+          "CNT_ESCALATIONS %0d, %0d records written with OKAY", values[CntEscalations], written));
     end
-    if (sb.count_escalated != counters[CntEscDrops] + written + failed) begin
+    if (board.count_escalated != values[CntEscDrops] + written + failed) begin
       tb_error($sformatf(
                "%0d windows escalated, but %0d written, %0d failed and %0d dropped",
-               sb.count_escalated,
+               board.count_escalated,
                written,
                failed,
-               counters[CntEscDrops]
+               values[CntEscDrops]
                ));
     end
-    if (counters[CntCorrWins] != sb.count_correlated || model.corr_wins != sb.count_correlated) begin
+    if (values[CntCorrWins] != board.count_correlated || predictor.corr_wins != board.count_correlated) begin
       tb_error($sformatf(
                "CNT_CORR_WINS %0d, status beats give %0d, the model %0d",
-               counters[CntCorrWins],
-               sb.count_correlated,
-               model.corr_wins
+               values[CntCorrWins],
+               board.count_correlated,
+               predictor.corr_wins
                ));
     end
 
     // Flagged windows may have started a phase 2 that the model cannot see
-    if (counters[CntCorrLegs] < model.corr_legs ||
-        counters[CntCorrLegs] > model.corr_legs + model.adopted_decoded) begin
+    if (values[CntCorrLegs] < predictor.corr_legs ||
+        values[CntCorrLegs] > predictor.corr_legs + predictor.adopted_decoded) begin
       tb_error($sformatf(
                "CNT_CORR_LEGS %0d, the model starts %0d phase-2 legs and follows %0d flagged windows",
-               counters[CntCorrLegs],
-               model.corr_legs,
-               model.adopted_decoded
+               values[CntCorrLegs],
+               predictor.corr_legs,
+               predictor.adopted_decoded
                ));
     end
-    if (counters[CntForwards] != model.forward_count()) begin
+    if (values[CntForwards] != predictor.forward_count()) begin
       tb_error($sformatf(
                "CNT_FORWARDS %0d, the model forwards %0d residuals",
-               counters[CntForwards],
-               model.forward_count()
+               values[CntForwards],
+               predictor.forward_count()
                ));
     end
-    if (longint'(counters[CntMaxLatency]) > sb.latency_bound()) begin
+    if (longint'(values[CntMaxLatency]) > board.latency_bound()) begin
       tb_error($sformatf(
                "CNT_MAX_LATENCY %0d, but no window took more than %0d cycles to its last frame beat",
-               counters[CntMaxLatency],
-               sb.latency_bound()
+               values[CntMaxLatency],
+               board.latency_bound()
                ));
     end
-    if (counters[CntTotal] == 0 || counters[CntTotal] > idle_cycle - run_cycle + 2) begin
+    if (values[CntTotal] == 0 || values[CntTotal] > run_length + 2) begin
       tb_error(
           $sformatf(
-          "CNT_CYCLES %0d outside the run of %0d cycles", counters[CntTotal], idle_cycle - run_cycle
+          "CNT_CYCLES %0d outside the run of %0d cycles", values[CntTotal], run_length
           ));
     end
-    if (cfg_ring_size != 0) begin
-      apb_expect(RegEscProd, 32'hFFFF, written % cfg_ring_size, "ESC_PROD");
+`ifdef KAO_TB_ISSUED
+    if (values[CntEngineActive] != engine_block_cycles[block]) begin
+      tb_error($sformatf("CNT_ENGINE_BLOCK %0d, %0d cycles issued a beat of the block",
+                         values[CntEngineActive], engine_block_cycles[block]));
     end
+`endif
     for (int unsigned basis = 0; basis < Bases; basis++) begin
-      if (sb.last_round[basis] >= 0) begin
-        apb_read(RegLastRound, value);
-        if (value[16*basis+:16] != sb.last_round[basis][15:0]) begin
+      if (board.last_round[basis] >= 0) begin
+        apb_read(block_reg(block, RegLastRound), value);
+        if (value[16*basis+:16] != board.last_round[basis][15:0]) begin
           tb_error(
               $sformatf(
-              "LAST_ROUND 0x%08h, basis %0d ended at round %0d", value, basis, sb.last_round[basis]
+              "LAST_ROUND 0x%08h, basis %0d ended at round %0d", value, basis, board.last_round[basis]
               ));
         end
       end
     end
     tb_note($sformatf(
-            "counters: rounds %0d windows %0d converged %0d unconverged %0d skipped %0d iterations %0d legs %0d",
-            counters[CntRounds],
-            counters[CntWindows],
-            counters[CntConverged],
-            counters[CntUnconverged],
-            counters[CntSkipped],
-            counters[CntIterations],
-            counters[CntLegs]
+            "block %0d counters: rounds %0d windows %0d converged %0d unconverged %0d skipped %0d iterations %0d legs %0d",
+            block,
+            values[CntRounds],
+            values[CntWindows],
+            values[CntConverged],
+            values[CntUnconverged],
+            values[CntSkipped],
+            values[CntIterations],
+            values[CntLegs]
             ));
     tb_note($sformatf(
-            "counters: wm cuts %0d dl cuts %0d backpressure %0d engine %0d cycles %0d sram %0d escalations %0d drops %0d max latency %0d forwards %0d",
-            counters[CntWatermarkCuts],
-            counters[CntDeadlineCuts],
-            counters[CntBackpressure],
-            counters[CntEngineActive],
-            counters[CntTotal],
-            counters[CntSramAccess],
-            counters[CntEscalations],
-            counters[CntEscDrops],
-            counters[CntMaxLatency],
-            counters[CntForwards]
+            "block %0d counters: wm cuts %0d dl cuts %0d backpressure %0d engine %0d cycles %0d sram %0d escalations %0d drops %0d max latency %0d forwards %0d",
+            block,
+            values[CntWatermarkCuts],
+            values[CntDeadlineCuts],
+            values[CntBackpressure],
+            values[CntEngineActive],
+            values[CntTotal],
+            values[CntSramAccess],
+            values[CntEscalations],
+            values[CntEscDrops],
+            values[CntMaxLatency],
+            values[CntForwards]
             ));
+  endtask
+
+  // Escalation ring over every block: slots in order and ESC_PROD
+  task automatic check_ring_global();
+    int unsigned written;
+    int unsigned failed;
+    check_ring(cfg_ring_base, cfg_ring_size, written, failed);
+    if (cfg_ring_size != 0) begin
+      apb_expect(RegEscProd, 32'hFFFF, written % cfg_ring_size, "ESC_PROD");
+    end
+    tb_note($sformatf("ring: %0d records written, %0d with an error response", written, failed));
+  endtask
+
+  task automatic check_counters();
+    check_block_counters(0);
+    check_ring_global();
   endtask
 
   // Open a case folder
@@ -956,8 +1154,12 @@ module kao_tb_top;
     sb.check_rounds();
     sb.check_corrections();
     sb.check_forwards();
-    sb.check_deadline_cuts(cfg_deadline);
+    sb.check_deadline_cuts(cfg_deadline, ShareAllowance * block_share_max[0]);
     check_counters();
+    apb_read(block_reg(0, RegStatus), status);
+    if (status[1:0] != StateIdle) begin
+      tb_error($sformatf("block 0 STATUS 0x%08h after the drain, expected IDLE", status));
+    end
     apb_read(RegStatus, status);
     if (status[1:0] != StateIdle || status[8]) begin
       tb_error($sformatf(
@@ -970,6 +1172,8 @@ module kao_tb_top;
             sb.mismatches
             ));
   endtask
+
+  `include "kao_tb_blocks.svh"
 
   // Tests
   `include "smoke_bb72_x.sv"
@@ -1006,6 +1210,7 @@ module kao_tb_top;
   task automatic run_test();
     case (test_name)
       "smoke_bb72_x": test_smoke_bb72_x();
+      "tb_blocks": test_tb_blocks();
       "bb72_x_op", "bb72_z_op", "bb108_op", "hgp_op":
       test_decode_case_op(test_name.substr(0, test_name.len() - 4));
       "full_size_op": test_full_size(0);
@@ -1113,9 +1318,23 @@ module kao_tb_top;
     u_source.seed = seed;
     u_mem.reseed(seed);
     u_sink.reseed(seed);
+
+    // Wait for the drivers of the other blocks, made at time 0, and seed them
+    #0;
+    for (int unsigned block = 1; block < Blocks; block++) begin
+      wait (block_source[block] != null && block_sink[block] != null);
+      block_source[block].seed = seed + 7919 * block;
+      block_sink[block].reseed(seed + 7919 * block);
+    end
     model = new();
     code = new();
     sb = new(model, code);
+    block_model[0] = model;
+    block_sb[0] = sb;
+    for (int unsigned block = 1; block < Blocks; block++) begin
+      block_model[block] = new();
+      block_sb[block] = new(block_model[block], code, block);
+    end
     tb_note($sformatf("test %s, seed %0d, watchdog %0d cycles", test_name, seed, max_cycles));
 
     // Diagnostic runs of the testbench past a failing block assertion never pass
