@@ -10,7 +10,8 @@ import sys
 SECTIONS = ("Line coverage", "Branch coverage", "Exclusions", "Cover points", "Not reached",
             "Result")
 
-# Cover points of the test plan, by plan item, as paths below the bound DUT modules
+# Cover points of the test plan, by plan item, as paths below the bound DUT modules. The
+# per-block units count over every block.
 PLAN = [
     ("Layer lengths and pass kinds for both contexts", [
         f"u_sched.u_cov.Layer{basis}{beats}Beat{'s' if beats > 1 else ''}"
@@ -47,14 +48,14 @@ PLAN = [
         "u_sched.u_cov.CaptureAfterLeg0Cut",
     ]),
     ("Residual forward", [
-        "u_window.u_cov.ForwardX",
-        "u_window.u_cov.ForwardZ",
-        "u_window.u_cov.ForwardWithoutRound0",
-        "u_window.u_cov.ForwardIntoFinal",
+        "g_block[*].u_window.u_cov.ForwardX",
+        "g_block[*].u_window.u_cov.ForwardZ",
+        "g_block[*].u_window.u_cov.ForwardWithoutRound0",
+        "g_block[*].u_window.u_cov.ForwardIntoFinal",
     ]),
     ("Last round from the flag, and a stream without it", [
-        "u_ingress.u_cov.LastFromFlag",
-        "u_ingress.u_cov.StreamWithoutFlag",
+        "g_block[*].u_ingress.u_cov.LastFromFlag",
+        "g_block[*].u_ingress.u_cov.StreamWithoutFlag",
     ]),
     ("Watermark crossing during a restart leg", ["u_sched.u_cov.WatermarkInRestartLeg"]),
     ("Window ending at the last round, of each length", [
@@ -62,16 +63,16 @@ PLAN = [
         for rounds in range(1, 9)
     ]),
     ("FIFO full, overflow and sequence errors", [
-        "u_ingress.u_cov.FifoFull",
-        "u_ingress.u_cov.Overflow",
-        "u_ingress.u_cov.SeqErrRound",
-        "u_ingress.u_cov.SeqErrBasis",
-        "u_ingress.u_cov.SeqErrLast",
-        "u_ingress.u_cov.SeqErrFinal",
-        "u_ingress.u_cov.SeqErrAfterReadout",
-        "u_ingress.u_cov.SeqErrFlagOnReadout",
-        "u_ingress.u_cov.SeqErrFlagMismatch",
-        "u_ingress.u_cov.SeqErrAfterFlag",
+        "g_block[*].u_ingress.u_cov.FifoFull",
+        "g_block[*].u_ingress.u_cov.Overflow",
+        "g_block[*].u_ingress.u_cov.SeqErrRound",
+        "g_block[*].u_ingress.u_cov.SeqErrBasis",
+        "g_block[*].u_ingress.u_cov.SeqErrLast",
+        "g_block[*].u_ingress.u_cov.SeqErrFinal",
+        "g_block[*].u_ingress.u_cov.SeqErrAfterReadout",
+        "g_block[*].u_ingress.u_cov.SeqErrFlagOnReadout",
+        "g_block[*].u_ingress.u_cov.SeqErrFlagMismatch",
+        "g_block[*].u_ingress.u_cov.SeqErrAfterFlag",
     ]),
     ("Image error codes", [
         f"u_csr.u_loader.u_cov.ImageErr{code}"
@@ -297,11 +298,12 @@ def main():
     # Report every cover point of the plan
     print("== Cover points")
 
+    # Verilator names the block instances g_block[*] and sums them; fold an indexed name the same way
     def cover_counts(database):
         counts = {}
         for point in database:
             if point.get("t") == "user" and point.get("h", "").startswith(args.dut + "."):
-                path = point["h"][len(args.dut) + 1:]
+                path = re.sub(r"g_block\[\d+\]", "g_block[*]", point["h"][len(args.dut) + 1:])
                 counts[path] = counts.get(path, 0) + point["count"]
         return counts
 
