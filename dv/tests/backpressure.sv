@@ -11,7 +11,7 @@ task automatic test_backpressure();
   start_case(tcase);
 
   // Check back-pressure reached the stream
-  apb_read(RegIrqStatus, irq_status);
+  apb_read(RegBlockBase + RegIrqStatus, irq_status);
   if (u_source.stall_cycles == 0) tb_error("the stream never waited for TREADY");
   if (!irq_status[IrqBackpressure]) tb_error("IRQ_STATUS.BACKPRESSURE is clear");
   end_case();

@@ -3,10 +3,10 @@
 task automatic expect_run_refused(string label);
   logic [ApbDataW-1:0] status;
   logic [ApbDataW-1:0] irq_status;
-  apb_write(RegIrqStatus, '1);
-  apb_write(RegCtrl, CtrlRun);
-  apb_read(RegStatus, status);
-  apb_read(RegIrqStatus, irq_status);
+  apb_write(RegBlockBase + RegIrqStatus, '1);
+  apb_write(RegBlockBase + RegCtrl, CtrlRun);
+  apb_read(RegBlockBase + RegStatus, status);
+  apb_read(RegBlockBase + RegIrqStatus, irq_status);
   if (status[1:0] != StateIdle || !irq_status[IrqCmdErr]) begin
     tb_error($sformatf(
              "%s: RUN gives STATUS 0x%08h IRQ_STATUS 0x%08h, expected IDLE and CMD_ERR",

@@ -11,7 +11,7 @@ bit settle_watch;
 always @(posedge clk_i) begin
   if (settle_watch && rst_ni) begin
     if (irq_o && settle_irq_cycle == 0) settle_irq_cycle = cycle;
-    if (syn_tready_o && settle_running_cycle == 0) settle_running_cycle = cycle;
+    if (syn_tready_o[0] && settle_running_cycle == 0) settle_running_cycle = cycle;
   end
 end
 
@@ -35,7 +35,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
     psel_i <= 1'b1;
     penable_i <= 1'b0;
     pwrite_i <= run_repeat;
-    paddr_i <= run_repeat ? RegCtrl : RegCfgStatus;
+    paddr_i <= run_repeat ? RegBlockBase + RegCtrl : RegCfgStatus;
     pwdata_i <= run_word;
     pstrb_i <= run_repeat ? '1 : '0;
     @(posedge clk_i);
@@ -55,7 +55,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
       psel_i <= 1'b0;
       penable_i <= 1'b0;
       @(negedge clk_i);
-      if (syn_tready_o) done = 1;
+      if (syn_tready_o[0]) done = 1;
       else refused++;
       @(posedge clk_i);
     end else if (cfg_status[1]) begin
@@ -64,7 +64,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
     end else if (cfg_status[0]) begin
       // Write RUN at once
       pwrite_i <= 1'b1;
-      paddr_i <= RegCtrl;
+      paddr_i <= RegBlockBase + RegCtrl;
       pwdata_i <= run_word;
       pstrb_i <= '1;
       penable_i <= 1'b0;
@@ -158,7 +158,9 @@ task automatic settle_load_run(kao_tb_case tcase, bit run_repeat);
   apb_read(RegStatus, status);
   apb_read(RegCfgStatus, cfg_status);
   apb_write(RegIrqStatus, '1);
+  apb_write(RegBlockBase + RegIrqStatus, '1);
   apb_write(RegIrqEnable, 32'(IrqAll));
+  apb_write(RegBlockBase + RegIrqEnable, 32'(IrqAll));
   if (status[1:0] != StateRunning || !status[2] || cfg_status[1:0] != 2'b01) begin
     tb_error($sformatf("after RUN: STATUS 0x%08h CFG_STATUS 0x%08h", status, cfg_status));
   end

@@ -1,18 +1,21 @@
 // Registers and commands that meet another operation
 
+// LOAD goes to the global CTRL and is refused there, RUN and STOP to the bank of block 0
 task automatic expect_cmd_err(input logic [31:0] command, input bit expected, input string label);
   logic [ApbDataW-1:0] irq_status;
-  apb_write(RegIrqStatus, 32'(1) << IrqCmdErr);
-  apb_write(RegCtrl, command);
-  apb_read(RegIrqStatus, irq_status);
+  logic [ApbAddrW-1:0] offset = command[0] ? '0 : RegBlockBase;
+  apb_write(offset + RegIrqStatus, 32'(1) << IrqCmdErr);
+  apb_write(offset + RegCtrl, command);
+  apb_read(offset + RegIrqStatus, irq_status);
   if (irq_status[IrqCmdErr] != expected) begin
     tb_error($sformatf("%s: CMD_ERR %0b, expected %0b", label, irq_status[IrqCmdErr], expected));
   end
 endtask
 
+// LOADING shows in the global STATUS only, the other states in the bank of block 0
 task automatic expect_state(block_state_e state, string label);
   logic [ApbDataW-1:0] status;
-  apb_read(RegStatus, status);
+  apb_read(state == StateLoading ? RegStatus : RegBlockBase + RegStatus, status);
   if (status[1:0] != state) begin
     tb_error($sformatf("%s: state %0d, expected %0d", label, status[1:0], state));
   end
@@ -32,7 +35,7 @@ task automatic test_commands();
 
   // Register map
   apb_expect(RegId, '1, BlockId, "ID");
-  apb_expect(RegVersion, '1, 32'h0001_0003, "VERSION");
+  apb_expect(RegVersion, '1, BlockVersion, "VERSION");
   apb_expect(RegClkCtrl, '1, 32'h1, "CLK_CTRL");
   apb_write(RegId, 32'h0, 1);
   apb_expect(RegId, '1, BlockId, "ID after a write");
@@ -47,15 +50,20 @@ task automatic test_commands();
   apb_expect(RegCfgLen, '1, 32'h0034_0078, "CFG_LEN with strobes 0101");
 
   // Interrupt test bits and the level output
-  apb_write(RegIrqEnable, 32'h0);
-  apb_write(RegIrqTest, 32'h1 << IrqEscDrop);
-  apb_expect(RegIrqStatus, '1, 32'h1 << IrqEscDrop, "IRQ_TEST");
+  // ESC_DROP is a cause of the block bank and reaches irq_o through the summary bit.
+  apb_read(RegBlockBase + RegIrqTest, data, 1);
+  apb_write(RegIrqEnable, 32'h1 << IrqBlockLsb);
+  apb_write(RegBlockBase + RegIrqEnable, 32'h0);
+  apb_write(RegBlockBase + RegIrqTest, 32'h1 << IrqEscDrop);
+  apb_expect(RegBlockBase + RegIrqStatus, '1, 32'h1 << IrqEscDrop, "IRQ_TEST");
+  apb_expect(RegIrqStatus, 32'h1 << IrqBlockLsb, 32'h0, "summary bit with IRQ_ENABLE clear");
   wait_cycles(2);
   if (irq_o) tb_error("irq_o high with IRQ_ENABLE clear");
-  apb_write(RegIrqEnable, 32'h1 << IrqEscDrop);
+  apb_write(RegBlockBase + RegIrqEnable, 32'h1 << IrqEscDrop);
+  apb_expect(RegIrqStatus, 32'h1 << IrqBlockLsb, 32'h1 << IrqBlockLsb, "summary bit");
   wait_cycles(2);
   if (!irq_o) tb_error("irq_o low with an enabled bit set");
-  apb_write(RegIrqStatus, 32'h1 << IrqEscDrop);
+  apb_write(RegBlockBase + RegIrqStatus, 32'h1 << IrqEscDrop);
   wait_cycles(2);
   if (irq_o) tb_error("irq_o high after the bit was cleared");
 
@@ -101,9 +109,10 @@ task automatic test_commands();
   u_mem.latency_min = 2;
   u_mem.latency_max = 20;
 
-  // LOAD and RUN in one write: LOAD wins
+  // LOAD with the reserved RUN bit of the global CTRL: the LOAD is refused and no block starts
   expect_cmd_err(CtrlLoad | CtrlRun, 1, "LOAD and RUN together");
   expect_state(StateLoading, "LOAD and RUN together");
+  expect_state(StateIdle, "RUN bit of the global CTRL");
   polls = 0;
   do begin
     wait_cycles(PollCycles);
@@ -124,10 +133,12 @@ task automatic test_commands();
   while (u_source.busy) @(posedge clk_i);
   wait_cycles(200);
 
-  // STOP and LOAD together: STOP wins, and STOP again while draining
+  // LOAD with the reserved STOP bit of the global CTRL, then STOP, and STOP again while draining
   expect_cmd_err(CtrlStop | CtrlLoad, 1, "STOP and LOAD together");
+  expect_state(StateRunning, "STOP bit of the global CTRL");
+  expect_cmd_err(CtrlStop, 0, "STOP while RUNNING");
   sb.stop_command();
-  apb_read(RegStatus, data);
+  apb_read(RegBlockBase + RegStatus, data);
   if (data[1:0] == StateDraining) begin
     expect_cmd_err(CtrlStop, 0, "STOP while DRAINING");
   end else if (data[1:0] != StateIdle) begin

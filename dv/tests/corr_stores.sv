@@ -1,5 +1,13 @@
 // Correlated mode outcomes, store errors and long runs
 
+// Relay state of block 0 reached by path
+`define KAO_TB_CORR_COND(ctx) u_dut.u_relay.u_corr.g_cond[ctx].u_store
+`define KAO_TB_CORR_BEST_PTR u_dut.u_relay.best_ptr_q
+`define KAO_TB_CORR_XCHG_REQ u_dut.xchg_req
+`define KAO_TB_CORR_XCHG_DONE u_dut.xchg_done
+`define KAO_TB_CORR_XCHG_COPY u_dut.xchg_copy
+`define KAO_TB_CORR_BEAT u_dut.u_sched.beat_o
+
 // Check that a partner D1 sets paired columns of the receiver only in rounds outside the given
 // range, and at least once there
 function automatic bit paired_only_outside(kao_window_state partner, int unsigned receiver_basis,
@@ -195,9 +203,9 @@ bit corr_flip_done;
 
 // Match the first beat of a leg-0 or a phase-2 injection pass of a context
 function automatic bit corr_inject_first(int unsigned ctx, bit phase2);
-  return u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
-      u_dut.u_sched.beat_o.kind == BeatInject && u_dut.u_sched.beat_o.first &&
-      !u_dut.u_sched.beat_o.restart && u_dut.u_sched.beat_o.corr == phase2;
+  return `KAO_TB_CORR_BEAT.valid && `KAO_TB_CORR_BEAT.ctx == ctx[0] &&
+      `KAO_TB_CORR_BEAT.kind == BeatInject && `KAO_TB_CORR_BEAT.first &&
+      !`KAO_TB_CORR_BEAT.restart && `KAO_TB_CORR_BEAT.corr == phase2;
 endfunction
 
 // Wait for the nth injection pass of a kind of a context, counted from 0
@@ -274,13 +282,13 @@ task automatic corr_flip_cond(int unsigned ctx, int unsigned nth, int unsigned c
     follow_pass(ctx, BeatInject, columns, set);
     begin
       case (ctx)
-        0: u_dut.u_relay.u_corr.g_cond[0].u_store.flip_bit(col, bits[0]);
-        default: u_dut.u_relay.u_corr.g_cond[1].u_store.flip_bit(col, bits[0]);
+        0: `KAO_TB_CORR_COND(0).flip_bit(col, bits[0]);
+        default: `KAO_TB_CORR_COND(1).flip_bit(col, bits[0]);
       endcase
       if (bits.size() > 1) begin
         case (ctx)
-          0: u_dut.u_relay.u_corr.g_cond[0].u_store.flip_bit(col, bits[1]);
-          default: u_dut.u_relay.u_corr.g_cond[1].u_store.flip_bit(col, bits[1]);
+          0: `KAO_TB_CORR_COND(0).flip_bit(col, bits[1]);
+          default: `KAO_TB_CORR_COND(1).flip_bit(col, bits[1]);
         endcase
       end
     end
@@ -307,8 +315,8 @@ task automatic corr_flip_cond(int unsigned ctx, int unsigned nth, int unsigned c
   if (!committing) tb_error($sformatf("no commit read of context %0d after phase 2", ctx));
   foreach (bits[position]) begin
     case (ctx)
-      0: u_dut.u_relay.u_corr.g_cond[0].u_store.flip_bit(col, bits[position]);
-      default: u_dut.u_relay.u_corr.g_cond[1].u_store.flip_bit(col, bits[position]);
+      0: `KAO_TB_CORR_COND(0).flip_bit(col, bits[position]);
+      default: `KAO_TB_CORR_COND(1).flip_bit(col, bits[position]);
     endcase
   end
   tb_note("conditioning word restored at the commit read");
@@ -323,17 +331,17 @@ task automatic corr_flip_copy(int unsigned ctx, int unsigned nth, int unsigned c
   int unsigned best;
   while (!found && cycle < start + InjectWait) begin
     @(negedge clk_i);
-    if (u_dut.xchg_req[ctx] && !previous) begin
+    if (`KAO_TB_CORR_XCHG_REQ[ctx] && !previous) begin
       if (seen == nth) found = 1;
       seen++;
     end
-    previous = u_dut.xchg_req[ctx];
+    previous = `KAO_TB_CORR_XCHG_REQ[ctx];
   end
   if (!found) begin
     tb_error($sformatf("no copy request %0d of context %0d", nth, ctx));
     return;
   end
-  best = u_dut.u_relay.best_ptr_q[ctx];
+  best = `KAO_TB_CORR_BEST_PTR[ctx];
   corr_store_addr = 32 * ctx + 16 * best + col;
   flip_word(StoreBest, 2 * ctx + best, col, bits);
   corr_flip_done = 1;
@@ -345,8 +353,8 @@ task automatic corr_flip_copy(int unsigned ctx, int unsigned nth, int unsigned c
           bits,
           nth
           ));
-  while (!u_dut.xchg_done[ctx] && cycle < start + InjectWait) @(negedge clk_i);
-  if (u_dut.xchg_copy[ctx]) tb_error("the sender delivered a copy after an uncorrectable read");
+  while (!`KAO_TB_CORR_XCHG_DONE[ctx] && cycle < start + InjectWait) @(negedge clk_i);
+  if (`KAO_TB_CORR_XCHG_COPY[ctx]) tb_error("the sender delivered a copy after an uncorrectable read");
   @(negedge clk_i);
   flip_word(StoreBest, 2 * ctx + best, col, bits);
   tb_note("best word restored after xchg_done");

@@ -27,7 +27,7 @@ longint unsigned ready_seen_cycle;
 always @(posedge clk_i) begin
   if (run_watch && rst_ni) begin
     if (irq_o && irq_seen_cycle == 0) irq_seen_cycle = cycle;
-    if (syn_tready_o && ready_seen_cycle == 0) ready_seen_cycle = cycle;
+    if (syn_tready_o[0] && ready_seen_cycle == 0) ready_seen_cycle = cycle;
   end
 end
 
@@ -61,7 +61,7 @@ endfunction
 // Change CTRL.DEBUG in RUNNING, and keep the value that STOP writes with it
 task automatic write_debug(bit value);
   cfg_debug = value;
-  apb_write(RegCtrl, (value ? CtrlDebug : 0) | (cfg_nostall ? CtrlNostall : 0));
+  apb_write(RegBlockBase + RegCtrl, (value ? CtrlDebug : 0) | (cfg_nostall ? CtrlNostall : 0));
   tb_note($sformatf("CTRL.DEBUG written to %0d", value));
 endtask
 
@@ -386,8 +386,10 @@ task automatic test_debug_back_to_back();
     end
 
     // Let only DRAINED drive irq_o, so the refused RUN writes do not show
-    apb_write(RegIrqEnable, 32'(1) << IrqDrained);
+    apb_write(RegIrqEnable, 32'(1) << (IrqBlockLsb + 0));
     apb_write(RegIrqStatus, '1);
+    apb_write(RegBlockBase + RegIrqEnable, 32'(1) << IrqDrained);
+    apb_write(RegBlockBase + RegIrqStatus, '1);
     fw_stop();
     wait_cycles(2);
     irq_seen_cycle = 0;
@@ -397,7 +399,7 @@ task automatic test_debug_back_to_back();
     // Write RUN back to back until the block takes one, which TREADY shows
     writes = 0;
     while (ready_seen_cycle == 0 && writes < RunWriteLimit) begin
-      apb_write(RegCtrl, CtrlRun | CtrlDebug);
+      apb_write(RegBlockBase + RegCtrl, CtrlRun | CtrlDebug);
       writes++;
     end
     run_watch = 0;
@@ -454,8 +456,10 @@ task automatic test_debug_back_to_back();
     u_source.count_from = ready_seen_cycle;
     run_cycle = ready_seen_cycle;
     apb_write(RegIrqStatus, '1);
+    apb_write(RegBlockBase + RegIrqStatus, '1);
     apb_write(RegIrqEnable, 32'(IrqAll));
-    apb_read(RegStatus, status);
+    apb_write(RegBlockBase + RegIrqEnable, 32'(IrqAll));
+    apb_read(RegBlockBase + RegStatus, status);
     if (status[1:0] != StateRunning) begin
       tb_error($sformatf("back to back: state %0d after RUN, expected RUNNING", status[1:0]));
     end
@@ -492,7 +496,7 @@ task automatic held_toggle(kao_tb_case tcase, int unsigned first, bit second_val
   tb_note($sformatf("held toggle: window %0d sent and decoded", first + 1));
 
   // Check window first of each basis has committed into its record and window first + 1 waits
-  apb_read(counter_reg(CntWindows), committed);
+  apb_read(RegBlockBase + counter_reg(CntWindows), committed);
   tb_note($sformatf("held toggle: CNT_WINDOWS %0d with %0d windows left", committed, left));
   if (committed != left + Bases) begin
     tb_error($sformatf(
@@ -573,7 +577,7 @@ task automatic test_debug_stall();
       tb_note($sformatf("stall: consumer held for %0d cycles", StallWindows * CommitRounds * RoundCycles));
       while (cycle < stall_start + StallWindows * CommitRounds * RoundCycles) begin
         wait_cycles(256);
-        apb_read(counter_reg(CntWindows), committed);
+        apb_read(RegBlockBase + counter_reg(CntWindows), committed);
         if (committed > sb.count_windows + CommittedAhead) begin
           tb_error($sformatf(
                    "stall: CNT_WINDOWS %0d with %0d windows left, at most %0d may wait in the records and the FIFO",

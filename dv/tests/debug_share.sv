@@ -79,11 +79,11 @@ task automatic share_schedule(int unsigned other);
   known = longint'(sb.known_cycle[other]);
   while (cycle < known + ShareSetAt) @(posedge clk_i);
   cfg_debug = 1;
-  apb_write(RegCtrl, CtrlDebug);
+  apb_write(RegBlockBase + RegCtrl, CtrlDebug);
   tb_note($sformatf("share: DEBUG set at +%0d after the readout beat", cycle - known));
   while (cycle < known + ShareClearAt) @(posedge clk_i);
   cfg_debug = 0;
-  apb_write(RegCtrl, 0);
+  apb_write(RegBlockBase + RegCtrl, 0);
   tb_note($sformatf("share: DEBUG cleared at +%0d, window ahead due at +%0d, last window at +%0d",
                     cycle - known, ShareAhead, ShareLast));
 endtask

@@ -35,7 +35,7 @@ task automatic test_dma_errors();
   cfg_ring_size = 4;
   cfg_ring_consume = 0;
   dma_run("ring full");
-  apb_read(RegIrqStatus, irq_status);
+  apb_read(RegBlockBase + RegIrqStatus, irq_status);
   if (sb.count_escalated > cfg_ring_size - 1) begin
     if (counters[CntEscalations] != cfg_ring_size - 1) begin
       tb_error($sformatf(

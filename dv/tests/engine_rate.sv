@@ -63,7 +63,7 @@ task automatic check_steady_rate(output int unsigned checked);
 
   // Compare consecutive starts of one span while the other context is in full layers
   for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
-    int unsigned other = 1 - ctx;
+    int unsigned other = ctx ^ 1;
     for (int unsigned index = 0; index + 1 < iterations[ctx].size(); index++) begin
       tb_iteration_t now = iterations[ctx][index];
       tb_iteration_t next = iterations[ctx][index+1];
@@ -107,6 +107,7 @@ task automatic test_full_size_rate(bit debug = 0);
   kao_tb_case tcase = open_case("full_size");
   real per_iteration;
   int unsigned checked;
+  logic [ApbDataW-1:0] engine_active;
   if (tcase == null) return;
   cfg_debug = debug;
   u_source.pace = RoundCycles;
@@ -120,14 +121,16 @@ task automatic test_full_size_rate(bit debug = 0);
   check_steady_rate(checked);
 
   // Check engine-active cycles per iteration over both windows
+  // Read the global count, because the slot of the block bank counts only issue cycles.
+  apb_read(counter_reg(CntEngineActive), engine_active);
   if (counters[CntIterations] == 0) begin
     tb_error("full size: no iteration counted");
     return;
   end
-  per_iteration = 2.0 * real'(counters[CntEngineActive]) / real'(counters[CntIterations]);
+  per_iteration = 2.0 * real'(engine_active) / real'(counters[CntIterations]);
   tb_note($sformatf(
           "full size: %0d iterations, %0d engine cycles, %0.1f engine cycles per iteration over both windows (budget %0.0f)",
-          counters[CntIterations], counters[CntEngineActive], per_iteration, EngineBudget));
+          counters[CntIterations], engine_active, per_iteration, EngineBudget));
   if (per_iteration > EngineBudget) begin
     tb_error($sformatf("full size: %0.1f engine cycles per iteration exceed the budget of %0.0f",
                        per_iteration, EngineBudget));

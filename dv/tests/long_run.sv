@@ -123,8 +123,8 @@ task automatic test_long_run();
   check_fifo_levels();
 
   // Check that the FIFOs drained and that no beat overflowed or broke the sequence
-  apb_expect(RegFifoLevel, '1, 32'h0, "FIFO_LEVEL after the drain");
-  apb_expect(RegStatus, 32'h0000_0070, 32'h0, "STATUS after the drain");
+  apb_expect(RegBlockBase + RegFifoLevel, '1, 32'h0, "FIFO_LEVEL after the drain");
+  apb_expect(RegBlockBase + RegStatus, 32'h0000_0070, 32'h0, "STATUS after the drain");
 
   // Check the SRAM access budget
   if (counters[CntRounds] != 0) begin

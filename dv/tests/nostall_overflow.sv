@@ -18,9 +18,9 @@ task automatic test_nostall_overflow();
   start_case(tcase);
 
   // Check the overflow and the halt
-  apb_read(RegStatus, status);
-  apb_read(RegIrqStatus, irq_status);
-  apb_read(RegFifoLevel, level);
+  apb_read(RegBlockBase + RegStatus, status);
+  apb_read(RegBlockBase + RegIrqStatus, irq_status);
+  apb_read(RegBlockBase + RegFifoLevel, level);
   tb_note($sformatf(
           "no-stall: STATUS 0x%08h IRQ_STATUS 0x%08h FIFO_LEVEL 0x%08h", status, irq_status, level
           ));
@@ -33,7 +33,7 @@ task automatic test_nostall_overflow();
 
   // Find the dropped beat from the last rounds that STOP sets
   fw_stop(0);
-  apb_read(RegLastRound, last_rounds);
+  apb_read(RegBlockBase + RegLastRound, last_rounds);
   last_x = last_rounds[15:0];
   last_z = last_rounds[31:16];
   if (last_x == last_z) begin

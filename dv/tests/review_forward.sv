@@ -17,11 +17,11 @@ longint unsigned port_tlast[Bases][$];
 
 always @(posedge clk_i) begin
   if (port_watch && rst_ni) begin
-    if (syn_tvalid_i && syn_tready_o) begin
-      port_arrival[syn_tuser_i[RoundW]].push_back(cycle);
-      port_last_flag[syn_tuser_i[RoundW]].push_back(syn_tuser_i[SynUserW-1]);
+    if (syn_tvalid_i[0] && syn_tready_o[0]) begin
+      port_arrival[syn_tuser_i[0][RoundW]].push_back(cycle);
+      port_last_flag[syn_tuser_i[0][RoundW]].push_back(syn_tuser_i[0][SynUserW-1]);
     end
-    if (frm_tvalid_o && frm_tready_i && frm_tlast_o) port_tlast[frm_tuser_o[0]].push_back(cycle);
+    if (frm_tvalid_o[0] && frm_tready_i[0] && frm_tlast_o[0]) port_tlast[frm_tuser_o[0][0]].push_back(cycle);
   end
 end
 
@@ -499,7 +499,7 @@ task automatic test_wm_negative(bit debug);
     while (cycle < next_due) @(posedge clk_i);
     send_round(tcase, position, accepted);
     next_due += RoundCycles;
-    if (target < Contexts && round_index >= WinRounds - 1 &&
+    if (target < Bases && round_index >= WinRounds - 1 &&
         round_index % CommitRounds == CommitRounds - 1 && position < tcase.lines.size()) begin
       tb_crossing_t crossing;
       int unsigned restarts = issue_restarts[target];
@@ -536,7 +536,7 @@ task automatic test_wm_negative(bit debug);
       @(posedge clk_i);
       first_iteration = cycle;
       wait_cycles(10);
-      apb_read(RegFifoLevel, level);
+      apb_read(RegBlockBase + RegFifoLevel, level);
       if (issue_pass_cycle[target] > first_iteration || level_max(level) != 0) begin
         tb_note($sformatf("leg ended or level not 0 (0x%08h), sending the round", level));
         continue;
@@ -545,7 +545,7 @@ task automatic test_wm_negative(bit debug);
       send_round(tcase, position, accepted);
       crossing.crossed = accepted;
       next_due = cycle + RoundCycles;
-      apb_read(RegFifoLevel, level);
+      apb_read(RegBlockBase + RegFifoLevel, level);
       if (level_max(level) == 0) begin
         tb_note("the held round left the FIFO at once, trying again");
       end else if (issue_pass_cycle[target] > first_iteration &&
@@ -573,9 +573,9 @@ task automatic test_wm_negative(bit debug);
   issue_log_on = 0;
 
   // Check every crossing cut leg 1 after one iteration and left the leg-0 decision committed
-  if (crossings.size() != Contexts) begin
+  if (crossings.size() != Bases) begin
     tb_error($sformatf(
-             "%0d of %0d crossings in the first iteration of leg 1 made", crossings.size(), Contexts
+             "%0d of %0d crossings in the first iteration of leg 1 made", crossings.size(), Bases
              ));
   end
   foreach (crossings[index]) begin
@@ -638,8 +638,8 @@ task automatic test_wm_negative(bit debug);
       end
     end
   end
-  if (effective != Contexts) begin
-    tb_error($sformatf("%0d of %0d crossings cut leg 1 in its first iteration", effective, Contexts
+  if (effective != Bases) begin
+    tb_error($sformatf("%0d of %0d crossings cut leg 1 in its first iteration", effective, Bases
              ));
   end
 endtask

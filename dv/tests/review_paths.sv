@@ -138,7 +138,7 @@ task automatic test_restart_cut_fallback();
       longint unsigned start;
       logic [31:0] status;
       wait (fallback_total != seen[0] + seen[1] || stream_done);
-      for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+      for (int unsigned ctx = 0; ctx < Bases; ctx++) begin
         if (fallback_starts[ctx].size() == seen[ctx]) continue;
         seen[ctx] = fallback_starts[ctx].size();
         if (target < 0 && hits[ctx] == 0 && cycle <= fallback_starts[ctx][$] + 1) target = ctx;
@@ -191,7 +191,7 @@ task automatic test_restart_cut_fallback();
   fallback_watch = 0;
 
   // Check every context reached the cut, committed its fallback and matched the model
-  for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
+  for (int unsigned ctx = 0; ctx < Bases; ctx++) begin
     int committed;
     if (hits[ctx] == 0) begin
       tb_error(
@@ -382,9 +382,9 @@ task automatic stop_after_flag_run(string name);
   wait_cycles(LastFlagPause);
 
   // Read the block before STOP
-  apb_read(counter_reg(CntRounds), rounds_before);
-  apb_read(RegLastRound, last_before);
-  apb_read(RegStatus, status_before);
+  apb_read(RegBlockBase + counter_reg(CntRounds), rounds_before);
+  apb_read(RegBlockBase + RegLastRound, last_before);
+  apb_read(RegBlockBase + RegStatus, status_before);
   tb_note($sformatf(
           "before STOP: CNT_ROUNDS %0d, LAST_ROUND 0x%08h, STATUS 0x%08h, X %0d and Z %0d windows out",
           rounds_before,

@@ -13,8 +13,8 @@ task automatic seq_err_run(tb_inject_e kind, string label);
   start_case(tcase);
 
   // Check the error and the halt
-  apb_read(RegStatus, status);
-  apb_read(RegIrqStatus, irq_status);
+  apb_read(RegBlockBase + RegStatus, status);
+  apb_read(RegBlockBase + RegIrqStatus, irq_status);
   if (!u_source.injected_done) tb_error({label, ": no beat was corrupted"});
   if (!status[5] || !status[6] || !irq_status[IrqSeqErr]) begin
     tb_error($sformatf(
@@ -29,7 +29,7 @@ task automatic seq_err_run(tb_inject_e kind, string label);
              ));
   end
   end_case();
-  apb_expect(RegStatus, 32'h20, 32'h20, {label, ": SEQ_ERR after the drain"});
+  apb_expect(RegBlockBase + RegStatus, 32'h20, 32'h20, {label, ": SEQ_ERR after the drain"});
   u_source.inject_kind = InjectNone;
 endtask
 

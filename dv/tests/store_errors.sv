@@ -2,6 +2,18 @@
 
 `ifndef KAO_GATE
 
+// Stores reached by path, in block 0 and the shared units
+`define KAO_TB_STORE_FIFO u_dut.g_block[0].u_ingress.u_fifo
+`define KAO_TB_STORE_PRIOR u_dut.u_relay.u_prior
+`define KAO_TB_STORE_STRENGTH u_dut.u_relay.u_strength
+`define KAO_TB_STORE_OBS u_dut.u_commit.u_obs_table
+`define KAO_TB_STORE_SOLUTION(ctx, store) u_dut.u_relay.g_context[ctx].g_store[store].u_store
+`define KAO_TB_STORE_POST(bank) u_dut.u_post.g_bank[bank].u_bank
+`define KAO_TB_STORE_MSG u_dut.u_msg.u_store
+`define KAO_TB_STORE_LINE_POST u_dut.u_post.u_line_post
+`define KAO_TB_STORE_LINE_MSG u_dut.u_post.u_line_msg
+`define KAO_TB_STORE_BEAT u_dut.u_sched.beat_o
+
 localparam int unsigned LinePostDataW = Slots * PostWordW;
 localparam int unsigned LineMsgDataW = $bits(kao_post_pkg::edge_line_t);
 
@@ -45,24 +57,24 @@ always @(posedge clk_i) begin
     strength_writes.delete();
     obs_writes.delete();
   end else begin
-    if (syn_tvalid_i && syn_tready_o) begin
+    if (syn_tvalid_i[0] && syn_tready_o[0]) begin
       tb_taken_t taken;
       taken.cycle = cycle;
-      taken.round = syn_tuser_i[RoundW-1:0];
-      taken.basis = syn_tuser_i[RoundW];
+      taken.round = syn_tuser_i[0][RoundW-1:0];
+      taken.basis = syn_tuser_i[0][RoundW];
       taken_log.push_back(taken);
     end
-    if (u_dut.u_ingress.u_fifo.req_i && u_dut.u_ingress.u_fifo.we_i) begin
-      fifo_writes.push_back('{cycle, int'(u_dut.u_ingress.u_fifo.addr_i)});
+    if (`KAO_TB_STORE_FIFO.req_i && `KAO_TB_STORE_FIFO.we_i) begin
+      fifo_writes.push_back('{cycle, int'(`KAO_TB_STORE_FIFO.addr_i)});
     end
-    if (u_dut.u_relay.u_prior.req_i && u_dut.u_relay.u_prior.we_i) begin
-      prior_writes.push_back('{cycle, int'(u_dut.u_relay.u_prior.addr_i)});
+    if (`KAO_TB_STORE_PRIOR.req_i && `KAO_TB_STORE_PRIOR.we_i) begin
+      prior_writes.push_back('{cycle, int'(`KAO_TB_STORE_PRIOR.addr_i)});
     end
-    if (u_dut.u_relay.u_strength.req_i && u_dut.u_relay.u_strength.we_i) begin
-      strength_writes.push_back('{cycle, int'(u_dut.u_relay.u_strength.addr_i)});
+    if (`KAO_TB_STORE_STRENGTH.req_i && `KAO_TB_STORE_STRENGTH.we_i) begin
+      strength_writes.push_back('{cycle, int'(`KAO_TB_STORE_STRENGTH.addr_i)});
     end
-    if (u_dut.u_commit.u_obs_table.req_i && u_dut.u_commit.u_obs_table.we_i) begin
-      obs_writes.push_back('{cycle, int'(u_dut.u_commit.u_obs_table.addr_i)});
+    if (`KAO_TB_STORE_OBS.req_i && `KAO_TB_STORE_OBS.we_i) begin
+      obs_writes.push_back('{cycle, int'(`KAO_TB_STORE_OBS.addr_i)});
     end
   end
 end
@@ -81,21 +93,21 @@ always @(posedge clk_i) begin
   if (!rst_ni) begin
     solution_reads.delete();
   end else begin
-    if (u_dut.u_relay.g_context[0].g_store[0].u_store.req_i &&
-        !u_dut.u_relay.g_context[0].g_store[0].u_store.we_i) begin
-      solution_reads.push_back('{cycle, 0, 0, int'(u_dut.u_relay.g_context[0].g_store[0].u_store.addr_i)});
+    if (`KAO_TB_STORE_SOLUTION(0, 0).req_i &&
+        !`KAO_TB_STORE_SOLUTION(0, 0).we_i) begin
+      solution_reads.push_back('{cycle, 0, 0, int'(`KAO_TB_STORE_SOLUTION(0, 0).addr_i)});
     end
-    if (u_dut.u_relay.g_context[0].g_store[1].u_store.req_i &&
-        !u_dut.u_relay.g_context[0].g_store[1].u_store.we_i) begin
-      solution_reads.push_back('{cycle, 0, 1, int'(u_dut.u_relay.g_context[0].g_store[1].u_store.addr_i)});
+    if (`KAO_TB_STORE_SOLUTION(0, 1).req_i &&
+        !`KAO_TB_STORE_SOLUTION(0, 1).we_i) begin
+      solution_reads.push_back('{cycle, 0, 1, int'(`KAO_TB_STORE_SOLUTION(0, 1).addr_i)});
     end
-    if (u_dut.u_relay.g_context[1].g_store[0].u_store.req_i &&
-        !u_dut.u_relay.g_context[1].g_store[0].u_store.we_i) begin
-      solution_reads.push_back('{cycle, 1, 0, int'(u_dut.u_relay.g_context[1].g_store[0].u_store.addr_i)});
+    if (`KAO_TB_STORE_SOLUTION(1, 0).req_i &&
+        !`KAO_TB_STORE_SOLUTION(1, 0).we_i) begin
+      solution_reads.push_back('{cycle, 1, 0, int'(`KAO_TB_STORE_SOLUTION(1, 0).addr_i)});
     end
-    if (u_dut.u_relay.g_context[1].g_store[1].u_store.req_i &&
-        !u_dut.u_relay.g_context[1].g_store[1].u_store.we_i) begin
-      solution_reads.push_back('{cycle, 1, 1, int'(u_dut.u_relay.g_context[1].g_store[1].u_store.addr_i)});
+    if (`KAO_TB_STORE_SOLUTION(1, 1).req_i &&
+        !`KAO_TB_STORE_SOLUTION(1, 1).we_i) begin
+      solution_reads.push_back('{cycle, 1, 1, int'(`KAO_TB_STORE_SOLUTION(1, 1).addr_i)});
     end
   end
 end
@@ -136,33 +148,33 @@ initial begin
       addr  = flip_request_addr;
       index = flip_request_bits[position];
       case (flip_request_store)
-        StoreFifo: u_dut.u_ingress.u_fifo.flip_bit(addr, index);
-        StorePrior: u_dut.u_relay.u_prior.flip_bit(addr, index);
-        StoreStrength: u_dut.u_relay.u_strength.flip_bit(addr, index);
-        StoreObs: u_dut.u_commit.u_obs_table.flip_bit(addr, index);
+        StoreFifo: `KAO_TB_STORE_FIFO.flip_bit(addr, index);
+        StorePrior: `KAO_TB_STORE_PRIOR.flip_bit(addr, index);
+        StoreStrength: `KAO_TB_STORE_STRENGTH.flip_bit(addr, index);
+        StoreObs: `KAO_TB_STORE_OBS.flip_bit(addr, index);
         StoreBest: begin
           case (flip_request_ram)
-            0: u_dut.u_relay.g_context[0].g_store[0].u_store.flip_bit(addr, index);
-            1: u_dut.u_relay.g_context[0].g_store[1].u_store.flip_bit(addr, index);
-            2: u_dut.u_relay.g_context[1].g_store[0].u_store.flip_bit(addr, index);
-            default: u_dut.u_relay.g_context[1].g_store[1].u_store.flip_bit(addr, index);
+            0: `KAO_TB_STORE_SOLUTION(0, 0).flip_bit(addr, index);
+            1: `KAO_TB_STORE_SOLUTION(0, 1).flip_bit(addr, index);
+            2: `KAO_TB_STORE_SOLUTION(1, 0).flip_bit(addr, index);
+            default: `KAO_TB_STORE_SOLUTION(1, 1).flip_bit(addr, index);
           endcase
         end
         StorePost: begin
           case (flip_request_ram)
-            0: u_dut.u_post.g_bank[0].u_bank.flip_bit(addr, index);
-            1: u_dut.u_post.g_bank[1].u_bank.flip_bit(addr, index);
-            2: u_dut.u_post.g_bank[2].u_bank.flip_bit(addr, index);
-            3: u_dut.u_post.g_bank[3].u_bank.flip_bit(addr, index);
-            4: u_dut.u_post.g_bank[4].u_bank.flip_bit(addr, index);
-            5: u_dut.u_post.g_bank[5].u_bank.flip_bit(addr, index);
-            6: u_dut.u_post.g_bank[6].u_bank.flip_bit(addr, index);
-            default: u_dut.u_post.g_bank[7].u_bank.flip_bit(addr, index);
+            0: `KAO_TB_STORE_POST(0).flip_bit(addr, index);
+            1: `KAO_TB_STORE_POST(1).flip_bit(addr, index);
+            2: `KAO_TB_STORE_POST(2).flip_bit(addr, index);
+            3: `KAO_TB_STORE_POST(3).flip_bit(addr, index);
+            4: `KAO_TB_STORE_POST(4).flip_bit(addr, index);
+            5: `KAO_TB_STORE_POST(5).flip_bit(addr, index);
+            6: `KAO_TB_STORE_POST(6).flip_bit(addr, index);
+            default: `KAO_TB_STORE_POST(7).flip_bit(addr, index);
           endcase
         end
-        StoreMsg: u_dut.u_msg.u_store.flip_bit(addr, index);
-        StoreLinePost: u_dut.u_post.u_line_post.flip_bit(addr, index);
-        StoreLineMsg: u_dut.u_post.u_line_msg.flip_bit(addr, index);
+        StoreMsg: `KAO_TB_STORE_MSG.flip_bit(addr, index);
+        StoreLinePost: `KAO_TB_STORE_LINE_POST.flip_bit(addr, index);
+        StoreLineMsg: `KAO_TB_STORE_LINE_MSG.flip_bit(addr, index);
         default: tb_error($sformatf("no backdoor for store %0d", flip_request_store));
       endcase
     end
@@ -301,9 +313,9 @@ endtask
 
 // Match the first beat of a pass, seen at the falling edge in stage 0
 function automatic bit pass_first(int unsigned ctx, beat_kind_e kind, bit restart);
-  return u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
-      u_dut.u_sched.beat_o.kind == kind && u_dut.u_sched.beat_o.first &&
-      (kind != BeatInject || u_dut.u_sched.beat_o.restart == restart);
+  return `KAO_TB_STORE_BEAT.valid && `KAO_TB_STORE_BEAT.ctx == ctx[0] &&
+      `KAO_TB_STORE_BEAT.kind == kind && `KAO_TB_STORE_BEAT.first &&
+      (kind != BeatInject || `KAO_TB_STORE_BEAT.restart == restart);
 endfunction
 
 task automatic wait_pass(int unsigned ctx, beat_kind_e kind, bit restart, output bit found);
@@ -320,13 +332,13 @@ endtask
 task automatic follow_pass(int unsigned ctx, beat_kind_e kind, output int unsigned columns[$],
                            output int unsigned set);
   columns.delete();
-  set = u_dut.u_sched.beat_o.set;
-  columns.push_back(u_dut.u_sched.beat_o.col);
+  set = `KAO_TB_STORE_BEAT.set;
+  columns.push_back(`KAO_TB_STORE_BEAT.col);
   while (columns.size() < Cols) begin
     @(negedge clk_i);
-    if (u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
-        u_dut.u_sched.beat_o.kind == kind) begin
-      columns.push_back(u_dut.u_sched.beat_o.col);
+    if (`KAO_TB_STORE_BEAT.valid && `KAO_TB_STORE_BEAT.ctx == ctx[0] &&
+        `KAO_TB_STORE_BEAT.kind == kind) begin
+      columns.push_back(`KAO_TB_STORE_BEAT.col);
     end
   end
 endtask
@@ -372,7 +384,7 @@ task automatic flip_over_injection(store_e store, int unsigned ctx, bit restart,
   // Flip the word over the pass
   wait_pass(ctx, BeatInject, restart, found);
   if (!found) return;
-  set = u_dut.u_sched.beat_o.set;
+  set = `KAO_TB_STORE_BEAT.set;
   flipped_addr = table_addr(store, ctx, set, col);
   if (flipped_addr < 0) return;
   if (store != StorePrior && store != StoreStrength) begin
@@ -973,8 +985,8 @@ task automatic flip_prior_over_window(int unsigned k, output int flipped_addr, o
   start = cycle;
   while (!committing && cycle < start + InjectWait) begin
     @(negedge clk_i);
-    if (u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == 1'b0 &&
-        u_dut.u_sched.beat_o.kind != BeatLayer && u_dut.u_sched.beat_o.first) begin
+    if (`KAO_TB_STORE_BEAT.valid && `KAO_TB_STORE_BEAT.ctx == 1'b0 &&
+        `KAO_TB_STORE_BEAT.kind != BeatLayer && `KAO_TB_STORE_BEAT.first) begin
       prior_passes++;
     end
     while (cursor < solution_reads.size()) begin
@@ -1167,7 +1179,7 @@ task automatic inject_store_error(string name);
 
         // A restart injection of the window reads the word once more before it rewrites it
         do @(negedge clk_i); while (!pass_first(0, BeatInject, 0) && !pass_first(0, BeatInject, 1));
-        if (u_dut.u_sched.beat_o.restart) post_reads = 2;
+        if (`KAO_TB_STORE_BEAT.restart) post_reads = 2;
         tb_note($sformatf("the word is read %0d times before it is rewritten", post_reads));
       end
     end
@@ -1188,9 +1200,9 @@ endtask
 
 // Match the first beat of an iteration of a context
 function automatic bit iteration_first(int unsigned ctx);
-  return u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == ctx[0] &&
-      u_dut.u_sched.beat_o.kind == BeatLayer && u_dut.u_sched.beat_o.first &&
-      u_dut.u_sched.beat_o.iter_first;
+  return `KAO_TB_STORE_BEAT.valid && `KAO_TB_STORE_BEAT.ctx == ctx[0] &&
+      `KAO_TB_STORE_BEAT.kind == BeatLayer && `KAO_TB_STORE_BEAT.first &&
+      `KAO_TB_STORE_BEAT.iter_first;
 endfunction
 
 // Flip the first-layer message word as a chosen leg-0 iteration of X reads it. The word is not
@@ -1237,12 +1249,12 @@ task automatic flip_message(bit feeds);
 
     // Flip the word that this first beat reads
     if (iteration == target) begin
-      if (u_dut.u_sched.beat_o.zero_msg) begin
+      if (`KAO_TB_STORE_BEAT.zero_msg) begin
         tb_error($sformatf("X window %0d: iteration %0d of leg 0 reads no message", window,
                            iteration + 1));
         return;
       end
-      msg_layer = u_dut.u_sched.beat_o.layer;
+      msg_layer = `KAO_TB_STORE_BEAT.layer;
       msg_window = window;
       msg_iteration = iteration;
       if (feeds) sb.allow_store_err(0, window, 1);
@@ -1487,30 +1499,30 @@ tb_write_t line_post_reads[$];
 tb_write_t line_msg_writes[$];
 tb_write_t line_msg_reads[$];
 
-always @(posedge u_dut.u_post.u_line_post.clk_i) begin
+always @(posedge `KAO_TB_STORE_LINE_POST.clk_i) begin
   if (!rst_ni) begin
     line_post_writes.delete();
     line_post_reads.delete();
   end else begin
-    if (u_dut.u_post.u_line_post.we_i) begin
-      line_post_writes.push_back('{cycle, int'(u_dut.u_post.u_line_post.waddr_i)});
+    if (`KAO_TB_STORE_LINE_POST.we_i) begin
+      line_post_writes.push_back('{cycle, int'(`KAO_TB_STORE_LINE_POST.waddr_i)});
     end
-    if (u_dut.u_post.u_line_post.re_i) begin
-      line_post_reads.push_back('{cycle, int'(u_dut.u_post.u_line_post.raddr_i)});
+    if (`KAO_TB_STORE_LINE_POST.re_i) begin
+      line_post_reads.push_back('{cycle, int'(`KAO_TB_STORE_LINE_POST.raddr_i)});
     end
   end
 end
 
-always @(posedge u_dut.u_post.u_line_msg.clk_i) begin
+always @(posedge `KAO_TB_STORE_LINE_MSG.clk_i) begin
   if (!rst_ni) begin
     line_msg_writes.delete();
     line_msg_reads.delete();
   end else begin
-    if (u_dut.u_post.u_line_msg.we_i) begin
-      line_msg_writes.push_back('{cycle, int'(u_dut.u_post.u_line_msg.waddr_i)});
+    if (`KAO_TB_STORE_LINE_MSG.we_i) begin
+      line_msg_writes.push_back('{cycle, int'(`KAO_TB_STORE_LINE_MSG.waddr_i)});
     end
-    if (u_dut.u_post.u_line_msg.re_i) begin
-      line_msg_reads.push_back('{cycle, int'(u_dut.u_post.u_line_msg.raddr_i)});
+    if (`KAO_TB_STORE_LINE_MSG.re_i) begin
+      line_msg_reads.push_back('{cycle, int'(`KAO_TB_STORE_LINE_MSG.raddr_i)});
     end
   end
 end
@@ -1545,9 +1557,9 @@ task automatic flip_line_store(store_e store, int unsigned index, output int win
     for (int unsigned ctx = 0; ctx < Bases; ctx++) begin
       if (pass_first(ctx, BeatInject, 0)) starts[ctx]++;
     end
-    found = starts[0] >= 3 && u_dut.u_sched.beat_o.valid && u_dut.u_sched.beat_o.ctx == 1'b0 &&
-        u_dut.u_sched.beat_o.kind == BeatLayer && u_dut.u_sched.beat_o.first &&
-        u_dut.u_sched.beat_o.iter_first;
+    found = starts[0] >= 3 && `KAO_TB_STORE_BEAT.valid && `KAO_TB_STORE_BEAT.ctx == 1'b0 &&
+        `KAO_TB_STORE_BEAT.kind == BeatLayer && `KAO_TB_STORE_BEAT.first &&
+        `KAO_TB_STORE_BEAT.iter_first;
   end
   if (!found) begin
     tb_error("no layer beat of X window 2");

@@ -153,7 +153,7 @@ task automatic two_cut_attempt(kao_tb_case tcase, int unsigned ctx, bit restart_
     return;
   end
   while (cycle < crossing.target_iteration + RaiseDelay) @(posedge clk_i);
-  apb_read(RegFifoLevel, level);
+  apb_read(RegBlockBase + RegFifoLevel, level);
   if (issue_iterations[ctx] != wanted || issue_pass_cycle[ctx] > crossing.target_iteration ||
       level_max(level) != 0) begin
     tb_note($sformatf("the iteration moved on or the level is not 0 (0x%08h), sending the round",
@@ -167,7 +167,7 @@ task automatic two_cut_attempt(kao_tb_case tcase, int unsigned ctx, bit restart_
     send_round(tcase, position, accepted);
   join
   crossing.raised = cycle;
-  apb_read(RegFifoLevel, level);
+  apb_read(RegBlockBase + RegFifoLevel, level);
   tb_note($sformatf("level 0x%08h and DEADLINE 0 by %0d, %0d cycles into iteration %0d of context %0d",
                     level, crossing.raised, crossing.raised - crossing.target_iteration,
                     crossing.iterations, ctx));

@@ -160,8 +160,8 @@ task automatic test_watermark_leg();
   next_due = cycle;
   while (position < tcase.lines.size()) begin
     while (cycle < next_due) @(posedge clk_i);
-    if (target < Contexts) begin
-      apb_read(RegFifoLevel, level);
+    if (target < Bases) begin
+      apb_read(RegBlockBase + RegFifoLevel, level);
       if (level_max(level) == LegWatermark) begin
         tb_crossing_t crossing;
         int unsigned restarts = issue_restarts[target];
@@ -192,14 +192,14 @@ task automatic test_watermark_leg();
             @(posedge clk_i);
           first_iteration = cycle;
           wait_cycles(10);
-          apb_read(RegFifoLevel, level);
+          apb_read(RegBlockBase + RegFifoLevel, level);
           if (issue_pass_cycle[target] > first_iteration || level_max(level) != LegWatermark) begin
             tb_note($sformatf("leg ended or level moved (0x%08h), sending the round", level));
           end else begin
             crossing.window_ordinal = issue_leg0[target];
             send_round(tcase, position, accepted);
             crossing.crossed = accepted;
-            apb_read(RegFifoLevel, level);
+            apb_read(RegBlockBase + RegFifoLevel, level);
             if (level_max(level) <= LegWatermark) begin
               tb_note($sformatf("FIFO level 0x%08h after the held round, a window was freed, trying again",
                                 level));
@@ -228,16 +228,16 @@ task automatic test_watermark_leg();
   issue_log_on = 0;
 
   // Check every crossing
-  if (crossings.size() != Contexts) begin
+  if (crossings.size() != Bases) begin
     tb_error($sformatf("%0d of %0d watermark crossings during a restart leg made",
-                       crossings.size(), Contexts));
+                       crossings.size(), Bases));
   end
   foreach (crossings[index]) begin
     bit counted;
     check_crossing(crossings[index], counted);
     effective += counted;
   end
-  if (effective != Contexts) begin
-    tb_error($sformatf("%0d of %0d crossings cut their window", effective, Contexts));
+  if (effective != Bases) begin
+    tb_error($sformatf("%0d of %0d crossings cut their window", effective, Bases));
   end
 endtask
