@@ -10,9 +10,10 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDSIGNAL -file "*rtl/asap7/*"
 lint_off -rule UNDRIVEN -file "*rtl/asap7/*"
 
-// The package holds constants for every unit, and a build of one unit uses
+// The packages hold constants for every unit, and a build of one unit uses
 // only a few of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/kao_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/kao_sched_pkg.sv"
 
 // A context's basis is its lowest bit, so the basis function reads only that
 // bit of its argument in builds of more than one block.
