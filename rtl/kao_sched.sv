@@ -227,6 +227,10 @@ module kao_sched
   end
 
   // Select the unit in progress or the granted candidate
+  // The grant follows the eligibility of its own cycle, because a verdict, deadline or
+  // watermark arriving in that cycle must move it as in the 1-block build. Only the
+  // selected unit is steered, so the path from the grant through the steering to the beat
+  // register is the longest of the unit.
   logic issue;
   unit_t source;
 

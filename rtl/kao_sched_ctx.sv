@@ -12,11 +12,11 @@ module kao_sched_ctx
     input logic rst_ni,
 
     // Configuration of the context's basis
-    input params_t                          params_i,
-    input basis_e                           mem_basis_i,
+    input params_t                            params_i,
+    input basis_e                             mem_basis_i,
     input logic    [Rows-1:0][BeatCountW-1:0] row_beats_i,
     input logic    [Rows-1:0]                 first_row_mask_i,
-    input logic                             tables_settled_i,
+    input logic                               tables_settled_i,
 
     // Cuts and modes of the context's block
     input logic deadline_hit_i,
@@ -32,12 +32,12 @@ module kao_sched_ctx
     output logic    win_skip_o,
 
     // Candidate unit and grant
-    output unit_t                 cand_o,
-    output logic                  eligible_o,
-    input  logic                  granted_i,
-    input  logic                  conflict_i,
-    output logic [LayerW-1:0]     walk_step_o,
-    input  logic                  pass_busy_i,
+    output unit_t              cand_o,
+    output logic               eligible_o,
+    input  logic               granted_i,
+    input  logic               conflict_i,
+    output logic  [LayerW-1:0] walk_step_o,
+    input  logic               pass_busy_i,
 
     // Verdicts and pass completion of this context
     input logic              verdict_i,

@@ -1321,6 +1321,30 @@ module kao_sched_tb;
       end
     end
 
+    // Check the fairness bound: every other busy context starts exactly one unit between two
+    // units of one context
+    for (int c = 0; c < count; c++) begin
+      int between[Contexts];
+      int previous;
+      previous = -1;
+      foreach (unit_ctx_log[index_unit]) begin
+        if (unit_ctx_log[index_unit] == c) begin
+          if (previous >= 0) begin
+            for (int other = 0; other < count; other++) begin
+              if (other != c && between[other] != 1) begin
+                fail($sformatf("ctx %0d started %0d units between two units of ctx %0d", other,
+                               between[other], c));
+              end
+            end
+          end
+          previous = index_unit;
+          foreach (between[other]) between[other] = 0;
+        end else begin
+          between[unit_ctx_log[index_unit]]++;
+        end
+      end
+    end
+
     // Check the iteration period of every busy context
     for (int c = 0; c < count; c++) begin
       check(iteration_starts[c].size() == 6, $sformatf(
@@ -1331,7 +1355,8 @@ module kao_sched_tb;
               k, iteration_starts[c][k] - iteration_starts[c][k-1], 48 * count));
       end
     end
-    $display("ctx 0 iteration starts %p", iteration_starts[0]);
+    $display("ctx 0 iteration periods: %0d cycles for %0d busy contexts",
+             iteration_starts[0][1] - iteration_starts[0][0], count);
     repeat (20) @(negedge clk);
   endtask
 
