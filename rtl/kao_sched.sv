@@ -75,6 +75,7 @@ module kao_sched
     output logic engine_busy_o
 );
 
+  localparam int unsigned PassBeats = Cols;
   localparam int unsigned BusyMargin = 4;
   localparam int unsigned BusyW = WriteLatencyW + 1;
 

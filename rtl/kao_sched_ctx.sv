@@ -74,6 +74,8 @@ module kao_sched_ctx
 );
 
   localparam basis_e Basis = ctx_basis(Ctx);
+  localparam int unsigned PassBeats = Cols;
+  localparam int unsigned LegIndexW = $clog2(MaxLegs);
 
   function automatic logic [Layers-1:0] active_layers(
       logic [WinRoundW:0] rounds, logic first_window, logic [Rows-1:0][BeatCountW-1:0] row_beats,

@@ -3,10 +3,8 @@
 package kao_sched_pkg;
   import kao_pkg::*;
 
-  localparam int unsigned PassBeats = Cols;
   localparam int unsigned UnitBeatW = ColW;
   localparam int unsigned IterCountW = CapW + 1;
-  localparam int unsigned LegIndexW = $clog2(MaxLegs);
 
   typedef enum logic [2:0] {
     PhaseIdle,
