@@ -1477,6 +1477,29 @@ module kao_sched_tb;
     repeat (20) @(negedge clk);
   endtask
 
+  // Sample DEBUG of each block for its own windows only
+  task automatic run_block_debug(int block, int index);
+    win_result_t window_result;
+    $display("test 33: DEBUG of block %0d with a skipped window in every context", block);
+    debug = '0;
+    debug[block] = 1'b1;
+    for (int c = 0; c < Contexts; c++) begin
+      fork
+        automatic int ctx = c;
+        offer(ctx, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      join_none
+    end
+    wait fork;
+    for (int c = 0; c < Contexts; c++) begin
+      wait_result(c, window_result);
+      check_result(c, window_result, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+      check(window_result.debug == (c / Bases == block), $sformatf(
+            "ctx %0d result debug %b with DEBUG set in block %0d", c, window_result.debug, block));
+    end
+    debug = '0;
+    repeat (10) @(negedge clk);
+  endtask
+
   initial begin
     win_result_t result_x;
     win_result_t result_z;
@@ -2285,6 +2308,7 @@ module kao_sched_tb;
       run_shared_watermark(2, 103);
       run_shared_watermark(0, 104);
       run_block_restart(1, 0);
+      run_block_debug(3, 1);
     end
 
     repeat (40) @(posedge clk);
