@@ -1321,6 +1321,30 @@ module kao_sched_tb;
       end
     end
 
+    // Check the fairness bound: every other busy context starts exactly one unit between two
+    // units of one context
+    for (int c = 0; c < count; c++) begin
+      int between[Contexts];
+      int previous;
+      previous = -1;
+      foreach (unit_ctx_log[index_unit]) begin
+        if (unit_ctx_log[index_unit] == c) begin
+          if (previous >= 0) begin
+            for (int other = 0; other < count; other++) begin
+              if (other != c && between[other] != 1) begin
+                fail($sformatf("ctx %0d started %0d units between two units of ctx %0d", other,
+                               between[other], c));
+              end
+            end
+          end
+          previous = index_unit;
+          foreach (between[other]) between[other] = 0;
+        end else begin
+          between[unit_ctx_log[index_unit]]++;
+        end
+      end
+    end
+
     // Check the iteration period of every busy context
     for (int c = 0; c < count; c++) begin
       check(iteration_starts[c].size() == 6, $sformatf(
@@ -1331,7 +1355,8 @@ module kao_sched_tb;
               k, iteration_starts[c][k] - iteration_starts[c][k-1], 48 * count));
       end
     end
-    $display("ctx 0 iteration starts %p", iteration_starts[0]);
+    $display("ctx 0 iteration periods: %0d cycles for %0d busy contexts",
+             iteration_starts[0][1] - iteration_starts[0][0], count);
     repeat (20) @(negedge clk);
   endtask
 
@@ -1450,6 +1475,29 @@ module kao_sched_tb;
     end
     params.corr_mode = 1'b0;
     repeat (20) @(negedge clk);
+  endtask
+
+  // Sample DEBUG of each block for its own windows only
+  task automatic run_block_debug(int block, int index);
+    win_result_t window_result;
+    $display("test 33: DEBUG of block %0d with a skipped window in every context", block);
+    debug = '0;
+    debug[block] = 1'b1;
+    for (int c = 0; c < Contexts; c++) begin
+      fork
+        automatic int ctx = c;
+        offer(ctx, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      join_none
+    end
+    wait fork;
+    for (int c = 0; c < Contexts; c++) begin
+      wait_result(c, window_result);
+      check_result(c, window_result, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+      check(window_result.debug == (c / Bases == block), $sformatf(
+            "ctx %0d result debug %b with DEBUG set in block %0d", c, window_result.debug, block));
+    end
+    debug = '0;
+    repeat (10) @(negedge clk);
   endtask
 
   initial begin
@@ -2260,6 +2308,7 @@ module kao_sched_tb;
       run_shared_watermark(2, 103);
       run_shared_watermark(0, 104);
       run_block_restart(1, 0);
+      run_block_debug(3, 1);
     end
 
     repeat (40) @(posedge clk);
