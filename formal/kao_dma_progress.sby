@@ -9,11 +9,15 @@ depth 60
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DKAO_PROGRESS kao_pkg.sv kao_dma.sv kao_dma_props.sv --top kao_dma_props
+read_slang -DSYNTHESIS -DKAO_PROGRESS kao_pkg.sv kao_ram_1rw.sv kao_secded_enc.sv kao_secded_dec.sv kao_dma_queue.sv kao_dma.sv kao_dma_props.sv --top kao_dma_props
 prep -top kao_dma_props
 
 [files]
 rtl/kao_pkg.sv
+rtl/kao_ram_1rw.sv
+rtl/kao_secded_enc.sv
+rtl/kao_secded_dec.sv
+rtl/kao_dma_queue.sv
 rtl/kao_dma.sv
 rtl/kao_assert.svh
 formal/kao_dma_props.sv

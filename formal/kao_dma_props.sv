@@ -9,8 +9,9 @@ module kao_dma_props
     input logic        [ AxiAddrW-1:0] fetch_base_i,
     input logic        [ AxiAddrW-1:0] fetch_len_i,
     input logic                        fetch_abort_i,
-    input logic                        run_i,
+    input logic                        ring_clear_i,
     input logic                        esc_valid_i,
+    input logic        [   BlockW-1:0] esc_block_i,
     input esc_header_t                 esc_header_i,
     input logic        [     DetW-1:0] esc_data_i,
     input logic        [ AxiAddrW-1:0] esc_base_i,
@@ -29,7 +30,9 @@ module kao_dma_props
   localparam int unsigned RecordBeats = EscRecordWords;
   localparam int unsigned ResponseDelay = 4;
   // Cycles from a record's last beat to its AWVALID, one earlier record included
-  localparam int unsigned AwBound = 21;
+  // The earlier record may have waited on the store while this one was written,
+  // so all of its 16 data words can still be ahead.
+  localparam int unsigned AwBound = 24;
 
   // Release reset after the first cycle
   logic rst_ni;
@@ -52,24 +55,35 @@ module kao_dma_props
     end
   end
 
-  // Shape records as 8 consecutive beats
+  // Shape records as 8 consecutive beats of one block, started under its grant
   logic [WinRoundW:0] record_beat_q;
-  esc_beat_t esc;
+  block_t record_block_q;
+  block_t beat_block;
+  logic beat_valid;
+  logic [Blocks-1:0] esc_ready;
+  esc_beat_t [Blocks-1:0] esc;
+
+  assign beat_block = record_beat_q != '0 ? record_block_q : block_t'(32'(esc_block_i) % Blocks);
+  assign beat_valid = (esc_valid_i && esc_ready[beat_block]) || record_beat_q != '0;
 
   always_comb begin
     esc = '0;
-    esc.valid = esc_valid_i || record_beat_q != '0;
-    esc.first = esc.valid && record_beat_q == '0;
-    esc.last = esc.valid && record_beat_q == (WinRoundW + 1)'(WinRounds - 1);
-    esc.header = esc_header_i;
-    esc.data = esc_data_i;
+    esc[beat_block].valid = beat_valid;
+    esc[beat_block].first = beat_valid && record_beat_q == '0;
+    esc[beat_block].last = beat_valid && record_beat_q == (WinRoundW + 1)'(WinRounds - 1);
+    esc[beat_block].header = esc_header_i;
+    esc[beat_block].header.block = BlockFieldW'(beat_block);
+    esc[beat_block].header.reserved = '0;
+    esc[beat_block].data = esc_data_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_beat_q <= '0;
-    end else if (esc.valid) begin
-      record_beat_q <= esc.last ? '0 : record_beat_q + 1'b1;
+      record_beat_q  <= '0;
+      record_block_q <= '0;
+    end else if (beat_valid) begin
+      record_beat_q  <= record_beat_q == (WinRoundW + 1)'(WinRounds - 1) ? '0 : record_beat_q + 1'b1;
+      record_block_q <= beat_block;
     end
   end
 
@@ -101,10 +115,11 @@ module kao_dma_props
   logic img_last;
   logic fetch_busy;
   logic [EscIndexW-1:0] esc_prod;
-  logic escalation;
-  logic esc_drop;
+  logic [Blocks-1:0] escalation;
+  logic [Blocks-1:0] esc_drop;
   logic dma_err;
-  logic idle;
+  logic [Blocks-1:0] idle;
+  ecc_report_t ecc;
 
   kao_dma u_dut (
       .clk_i          (clk_i),
@@ -118,8 +133,9 @@ module kao_dma_props
       .img_err_o      (img_err),
       .img_last_o     (img_last),
       .fetch_busy_o   (fetch_busy),
-      .run_i          (run_i),
+      .ring_clear_i   (ring_clear_i),
       .esc_i          (esc),
+      .esc_ready_o    (esc_ready),
       .esc_base_i     (esc_base_q),
       .esc_size_i     (esc_size_q),
       .esc_cons_i     (esc_cons_i),
@@ -128,6 +144,7 @@ module kao_dma_props
       .esc_drop_o     (esc_drop),
       .dma_err_o      (dma_err),
       .idle_o         (idle),
+      .ecc_o          (ecc),
       .m_axi_awid_o   (awid),
       .m_axi_awaddr_o (awaddr),
       .m_axi_awlen_o  (awlen),
@@ -217,19 +234,42 @@ module kao_dma_props
   end
 
   // Age each completed record until its address goes out
-  logic [1:0][5:0] age_q;
+  logic [EscQueueDepth-1:0][6:0] age_q;
+  logic [EscQueueDepth-1:0] launched_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
+      launched_q <= '0;
     end else begin
-      for (int unsigned index = 0; index < 2; index++) begin
-        if (!u_dut.complete_q[index] || (awvalid && u_dut.send_q == index[0])) begin
+      for (int unsigned index = 0; index < EscQueueDepth; index++) begin
+        if (!u_dut.u_queue.complete_q[index]) begin
+          launched_q[index] <= 1'b0;
+        end else if (awvalid && u_dut.u_queue.send_ctx == ctx_t'(index)) begin
+          launched_q[index] <= 1'b1;
+        end
+        if (!u_dut.u_queue.complete_q[index] || launched_q[index] ||
+            (awvalid && u_dut.u_queue.send_ctx == ctx_t'(index))) begin
           age_q[index] <= '0;
         end else if (age_q[index] != '1) begin
-          age_q[index] <= age_q[index] + 6'(1);
+          age_q[index] <= age_q[index] + 7'(1);
         end
       end
+    end
+  end
+
+  // Count the occupied slots and the slots named in the send order
+  logic [EscQueueDepth-1:0] ordered;
+  logic [$clog2(EscQueueDepth + 1)-1:0] occupied_count;
+
+  always_comb begin
+    ordered = '0;
+    occupied_count = '0;
+    for (int unsigned index = 0; index < EscQueueDepth; index++) begin
+      if (index < 32'(u_dut.u_queue.order_count_q)) begin
+        ordered[u_dut.u_queue.order_q[index]] = 1'b1;
+      end
+      occupied_count += $bits(occupied_count)'(u_dut.u_queue.occupied_q[index]);
     end
   end
 
@@ -243,8 +283,8 @@ module kao_dma_props
       // Responses only after the last write beat, within a few cycles
       assume (!bvalid_i || response_owed_q);
       assume (!(response_owed_q && response_wait_q >= 3'(ResponseDelay)) || bvalid_i);
-      // Start a run only while idle
-      assume (!run_i || idle);
+      // Clear the ring only while every block is idle
+      assume (!ring_clear_i || idle == '1);
       // Keep the ring in aligned slots
       assume (esc_base_q[7:0] == '0);
     end
@@ -270,32 +310,60 @@ module kao_dma_props
 
 `ifdef KAO_PROGRESS
   // Check that every completed record is sent in time
+  logic [EscQueueDepth-1:0] late;
+
+  always_comb begin
+    for (int unsigned index = 0; index < EscQueueDepth; index++) begin
+      late[index] = age_q[index] > 7'(AwBound);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      address_in_time : assert (age_q[0] <= 6'(AwBound) && age_q[1] <= 6'(AwBound));
+      address_in_time : assert (late == '0);
     end
   end
 `else
   // Strengthen the induction with the queue and read state
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      data_while_sending : assert (!(wvalid || awvalid || response_owed_q) || u_dut.sending_q);
+      data_while_sending :
+      assert (!(wvalid || awvalid || response_owed_q) || u_dut.u_queue.sending_q);
       response_after_data : assert (!response_owed_q || (!wvalid && !awvalid));
-      open_while_sending : assert ((write_open_q || awvalid) == u_dut.sending_q);
+      open_while_sending : assert ((write_open_q || awvalid) == u_dut.u_queue.sending_q);
       queue_counted :
-      assert (u_dut.queued_q <= 2'(EscQueueDepth) &&
-          3'(u_dut.complete_q[0]) + 3'(u_dut.complete_q[1]) + 3'(u_dut.fill_active_q)
-          == 3'(u_dut.queued_q));
-      fill_in_record : assert (!u_dut.fill_active_q || record_beat_q != '0);
-      fill_not_complete : assert (!u_dut.fill_active_q || !u_dut.complete_q[u_dut.fill_q]);
-      queue_order :
-      assert (u_dut.fill_q == (u_dut.send_q ^ u_dut.complete_q[0] ^ u_dut.complete_q[1])
-          && (u_dut.complete_q == '0 || u_dut.complete_q[u_dut.send_q]));
-      sending_complete : assert (!u_dut.sending_q || u_dut.complete_q[u_dut.send_q]);
+      assert (u_dut.u_queue.queued_q == u_dut.u_queue.order_count_q &&
+          u_dut.u_queue.queued_q == occupied_count);
+      queue_order : assert (ordered == u_dut.u_queue.occupied_q);
+      fill_in_record : assert (!u_dut.u_queue.fill_active_q || record_beat_q != '0);
+      fill_block :
+      assert (!u_dut.u_queue.fill_active_q ||
+          ctx_block(u_dut.u_queue.fill_ctx_q) == record_block_q);
+      fill_not_complete :
+      assert (!u_dut.u_queue.fill_active_q || (!u_dut.u_queue.complete_q[u_dut.u_queue.fill_ctx_q]
+          && u_dut.u_queue.occupied_q[u_dut.u_queue.fill_ctx_q]));
+      waiting_complete :
+      assert ((u_dut.u_queue.occupied_q & ~u_dut.u_queue.complete_q) ==
+          (u_dut.u_queue.fill_active_q ? EscQueueDepth'(1) << u_dut.u_queue.fill_ctx_q : '0));
+      complete_occupied : assert ((u_dut.u_queue.complete_q & ~u_dut.u_queue.occupied_q) == '0);
+      sending_complete :
+      assert (!u_dut.u_queue.sending_q || (u_dut.u_queue.complete_q[u_dut.u_queue.send_ctx] &&
+          u_dut.u_queue.order_count_q != '0));
+      grant_locked :
+      assert (u_dut.u_queue.locked_q == (record_beat_q != '0) &&
+          (record_beat_q == '0 || u_dut.u_queue.grant_q == record_block_q));
+      words_idle :
+      assert (u_dut.u_queue.sending_q || (u_dut.u_queue.next_word_q == '0 && !wvalid));
+      words_loaded :
+      assert (!wvalid || 32'(u_dut.u_queue.word_q) + 1 == 32'(u_dut.u_queue.next_word_q));
+      beats_match :
+      assert (u_dut.u_queue.next_word_q == 6'(RecordBeats) ?
+          write_beat_q == (wvalid ? 5'(RecordBeats - 1) : '0) :
+          32'(write_beat_q) + 32'(wvalid) == 32'(u_dut.u_queue.next_word_q));
+      open_after_last : assert (!response_owed_q || u_dut.u_queue.next_word_q == 6'(RecordBeats));
       read_aligned : assert (u_dut.read_addr_q[2:0] == '0);
       plan_fresh :
       assert (!(u_dut.plan_ready_q && u_dut.read_left_q != '0) || u_dut.plan_q == u_dut.plan);
-      beats_match : assert (wvalid ? write_beat_q == 5'(u_dut.word_q) : write_beat_q == '0);
       reads_match : assert (5'(u_dut.reads_q) == 5'(reads_accepted_q) + 5'(arvalid));
     end
   end

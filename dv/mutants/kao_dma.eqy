@@ -14,13 +14,13 @@
 # carried into the partitions that read it.
 
 [gold]
-read_slang -DSYNTHESIS -DKAO_LANES=2 gold/rtl/kao_pkg.sv gold/rtl/kao_dma.sv dv/mutants/kao_dma_env.sv --top kao_dma_env
+read_slang -DSYNTHESIS -DKAO_LANES=2 gold/rtl/kao_pkg.sv gold/rtl/kao_ram_1rw.sv gold/rtl/kao_secded_enc.sv gold/rtl/kao_secded_dec.sv gold/rtl/kao_dma_queue.sv gold/rtl/kao_dma.sv dv/mutants/kao_dma_env.sv --top kao_dma_env
 prep -flatten -top kao_dma_env
 memory_map
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
 
 [gate]
-read_slang -DSYNTHESIS -DKAO_LANES=2 rtl/kao_pkg.sv rtl/kao_dma.sv dv/mutants/kao_dma_env.sv --top kao_dma_env
+read_slang -DSYNTHESIS -DKAO_LANES=2 rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv rtl/kao_dma_queue.sv rtl/kao_dma.sv dv/mutants/kao_dma_env.sv --top kao_dma_env
 prep -flatten -top kao_dma_env
 memory_map
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
