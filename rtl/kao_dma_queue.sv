@@ -380,7 +380,7 @@ module kao_dma_queue
       dma_err_q    <= 1'b0;
     end else begin
       escalation_q <= send_done;
-      dma_err_q    <= response && !response_okay;
+      dma_err_q <= response && !response_okay;
       for (int unsigned block = 0; block < Blocks; block++) begin
         logic [DropOwedW-1:0] owed;
         owed = drop_owed_q[block] + DropOwedW'(take_drop[block]) + DropOwedW'(send_drop[block]);
