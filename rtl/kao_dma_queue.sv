@@ -117,6 +117,7 @@ module kao_dma_queue
   logic      [   Blocks-1:0]                   escalation_q;
   logic      [   Blocks-1:0]                   esc_drop_q;
   logic      [   Blocks-1:0][DropOwedW-1:0]    drop_owed_q;
+  logic      [   Blocks-1:0][DropOwedW-1:0]    drop_owed;
   logic                                        dma_err_q;
   ecc_report_t                                 ecc_q;
 
@@ -371,6 +372,14 @@ module kao_dma_queue
     end
   end
 
+  // Sum the drops still to be reported
+  always_comb begin
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      drop_owed[block] = drop_owed_q[block] + DropOwedW'(take_drop[block]) +
+          DropOwedW'(send_drop[block]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prod_q       <= '0;
@@ -382,10 +391,8 @@ module kao_dma_queue
       escalation_q <= send_done;
       dma_err_q <= response && !response_okay;
       for (int unsigned block = 0; block < Blocks; block++) begin
-        logic [DropOwedW-1:0] owed;
-        owed = drop_owed_q[block] + DropOwedW'(take_drop[block]) + DropOwedW'(send_drop[block]);
-        esc_drop_q[block]  <= owed != '0;
-        drop_owed_q[block] <= owed - DropOwedW'(owed != '0);
+        esc_drop_q[block]  <= drop_owed[block] != '0;
+        drop_owed_q[block] <= drop_owed[block] - DropOwedW'(drop_owed[block] != '0);
       end
       if (ring_clear_i) begin
         prod_q <= '0;
