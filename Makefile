@@ -27,7 +27,7 @@ LISTED_MODULES := $(notdir $(basename $(filter-out %_pkg.sv,$(LISTED_FILES))))
 
 # Lint and elaborate the top once it exists, every module on its own before
 # Check the top at each block count of LINT_BLOCKS (a run top:blocks sets KAO_BLOCKS)
-LINT_BLOCKS ?= 1
+LINT_BLOCKS ?= 1 4
 ifneq ($(wildcard rtl/$(TOP).sv),)
 TOPS ?= $(foreach blocks,$(LINT_BLOCKS),$(TOP):$(blocks))
 else
@@ -37,8 +37,12 @@ endif
 # RAM wrapper shapes on the macro path, linted and elaborated on their own
 RAM_SHAPES ?= kao_ram_1rw@Depth=2048,Width=128 \
              kao_ram_1rw@Depth=24,Width=512 \
+             kao_ram_1rw@Depth=32,Width=576 \
+             kao_ram_1rw@Depth=64,Width=144 \
              kao_ram_1r1w@Depth=512,Width=200 \
-             kao_ram_1r1w@Depth=32,Width=512
+             kao_ram_1r1w@Depth=32,Width=512 \
+             kao_ram_1r1w@Depth=96,Width=520 \
+             kao_ram_1r1w@Depth=128,Width=3072
 RUNS := $(TOPS) $(RAM_SHAPES)
 
 LINT_DIR := $(BUILD_DIR)/lint
