@@ -29,7 +29,7 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
+UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle csr_blocks4 csr_settle_blocks4 dma commit conv post sched relay
 
 # The reference model's own checks, built with the lint warnings of the model runner off
 model_selftest_TOP := kao_model_selftest
@@ -79,7 +79,7 @@ window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/ka
 window_FLAGS :=
 
 CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
-               rtl/kao_csr.sv
+               rtl/kao_csr_block.sv rtl/kao_csr.sv
 
 csr_TOP := kao_csr_tb
 csr_SOURCES := $(CSR_SOURCES) dv/unit/kao_csr_tb.sv
@@ -91,6 +91,14 @@ csr_FLAGS := $(UNIT_OPT_NONE) -fno-gate
 csr_settle_TOP := kao_csr_settle_tb
 csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_settle_tb.sv
 csr_settle_FLAGS := $(UNIT_OPT_NONE)
+
+csr_blocks4_TOP := $(csr_TOP)
+csr_blocks4_SOURCES := $(csr_SOURCES)
+csr_blocks4_FLAGS := $(csr_FLAGS) -DKAO_BLOCKS=4
+
+csr_settle_blocks4_TOP := $(csr_settle_TOP)
+csr_settle_blocks4_SOURCES := $(csr_settle_SOURCES)
+csr_settle_blocks4_FLAGS := $(csr_settle_FLAGS) -DKAO_BLOCKS=4
 
 dma_TOP := kao_dma_tb
 dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv

@@ -4,8 +4,21 @@
   localparam int CrcWord = ImageWords - 1;
   localparam int Timeout = 20000;
 
-  // Interrupt bits and store error registers as the register map gives them
-  localparam logic [31:0] IrqAll = 32'h7FF;
+  // Interrupt bits, banks and store error registers as the register map gives them
+  localparam logic [31:0] IrqAll = 32'h723;
+  localparam logic [31:0] IrqBlockAll = 32'h1DC;
+  localparam int IrqSummaryLsb = 16;
+  localparam logic [ApbAddrW-1:0] BankStride = 12'h100;
+  localparam logic [ApbAddrW-1:0] BankCtrl = 12'h008;
+  localparam logic [ApbAddrW-1:0] BankStatus = 12'h00C;
+  localparam logic [ApbAddrW-1:0] BankIrqStatus = 12'h038;
+  localparam logic [ApbAddrW-1:0] BankIrqEnable = 12'h03C;
+  localparam logic [ApbAddrW-1:0] BankIrqTest = 12'h040;
+  localparam logic [ApbAddrW-1:0] BankFifoLevel = 12'h048;
+  localparam logic [ApbAddrW-1:0] BankLastRound = 12'h04C;
+  localparam logic [ApbAddrW-1:0] CntEngineOffset = 12'h0A8;
+  localparam logic [ApbAddrW-1:0] CntCyclesOffset = 12'h0AC;
+  localparam logic [ApbAddrW-1:0] CntForwardsOffset = 12'h0C0;
   localparam int IrqEccCorrBit = 9;
   localparam int IrqStoreErrBit = 10;
   localparam logic [ApbAddrW-1:0] EccLogOffset = 12'h050;
@@ -37,12 +50,7 @@
   logic pready;
   logic pslverr;
 
-  // Control outputs
-  logic run;
-  logic stop;
-  logic running;
-  logic debug_mode;
-  logic nostall;
+  // Shared control outputs
   logic [FifoLevelW-1:0] watermark;
   logic [DeadlineW-1:0] deadline;
   logic clk_gate_en;
@@ -67,29 +75,42 @@
   logic img_last;
   logic fetch_busy;
 
+  // Block control
+  logic [Blocks-1:0] run;
+  logic [Blocks-1:0] stop;
+  logic [Blocks-1:0] running;
+  logic [Blocks-1:0] active;
+  logic [Blocks-1:0] debug_mode;
+  logic [Blocks-1:0] nostall;
+  logic [BlockW:0] running_blocks;
+  logic engine_busy;
+  logic ring_clear;
+
   // Status and events
-  logic [Bases-1:0][FifoLevelW-1:0] fifo_level;
-  logic backpressure;
-  logic overflow;
-  logic seq_err;
-  logic halted;
-  logic [Bases-1:0] last_valid;
-  logic [Bases-1:0][RoundW-1:0] last_round;
-  logic drained;
+  logic [Blocks-1:0][Bases-1:0][FifoLevelW-1:0] fifo_level;
+  logic [Blocks-1:0] backpressure;
+  logic [Blocks-1:0] overflow;
+  logic [Blocks-1:0] seq_err;
+  logic [Blocks-1:0] halted;
+  logic [Blocks-1:0][Bases-1:0] last_valid;
+  logic [Blocks-1:0][Bases-1:0][RoundW-1:0] last_round;
+  logic [Blocks-1:0] drained;
   logic dma_err;
   logic engine_active;
-  logic round_done;
+  logic [Blocks-1:0] round_done;
   logic result_fire;
   win_result_t result;
   logic result_flagged;
   logic release_valid;
   esc_header_t release_header;
-  logic latency_valid;
-  logic [TimeW-1:0] latency;
-  logic escalation;
-  logic esc_drop;
-  logic [5:0] sram_access;
-  logic corr_leg;
+  logic [Blocks-1:0] latency_valid;
+  logic [Blocks-1:0][TimeW-1:0] latency;
+  logic [Blocks-1:0] escalation;
+  logic [Blocks-1:0] esc_drop;
+  logic [Blocks-1:0][6:0] sram_access;
+  logic [Blocks-1:0] corr_leg;
+  logic [Blocks-1:0] corr_win;
+  logic [Blocks-1:0] issue_block;
   ecc_report_t [EccUnits-1:0] ecc;
   logic irq;
 
@@ -124,8 +145,12 @@
       .run_o          (run),
       .stop_o         (stop),
       .running_o      (running),
+      .active_o       (active),
       .debug_o        (debug_mode),
       .nostall_o      (nostall),
+      .running_blocks_o(running_blocks),
+      .engine_busy_i  (engine_busy),
+      .ring_clear_o   (ring_clear),
       .watermark_o    (watermark),
       .deadline_o     (deadline),
       .clk_gate_en_o  (clk_gate_en),
@@ -170,6 +195,8 @@
       .esc_drop_i     (esc_drop),
       .sram_access_i  (sram_access),
       .corr_leg_i     (corr_leg),
+      .corr_win_i     (corr_win),
+      .issue_block_i  (issue_block),
       .ecc_i          (ecc),
       .irq_o          (irq)
   );
@@ -195,6 +222,7 @@
     release_header = '0;
     release_header.flags = result.flags;
     release_header.store_err = result_flagged;
+    release_header.block = BlockFieldW'(ctx_block(result.ctx));
     if (result_flagged) begin
       release_header.flags.converged = 1'b0;
       release_header.flags.unconverged = 1'b1;
@@ -208,6 +236,11 @@
       if (errors <= 20) $display("FAIL %s (time %0t)", what, $time);
     end
   endtask
+
+  // Address of a register in the bank of block b
+  function automatic logic [ApbAddrW-1:0] bank(int b, logic [ApbAddrW-1:0] offset);
+    return ApbAddrW'(BankStride * (b + 1)) + offset;
+  endfunction
 
   // Reference CRC-32, one byte at a time
   function automatic logic [31:0] crc_bytes(logic [31:0] crc, logic [63:0] word, int bytes);
@@ -822,6 +855,9 @@
     esc_drop = 0;
     sram_access = '0;
     corr_leg = 0;
+    corr_win = 0;
+    issue_block = 0;
+    engine_busy = 0;
     ecc = '0;
     esc_prod = '0;
     foreach (code_seen[code]) code_seen[code] = 0;

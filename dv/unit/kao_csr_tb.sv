@@ -113,30 +113,38 @@ module kao_csr_tb;
     check(error, "write to ID refused");
     apb_write(12'h01C, 32'h0, 4'hF, error);
     check(error, "write to a hole refused");
-    apb_read(CounterEnd, value, error);
-    check(error, "read past the counters refused");
-    apb_write(CounterEnd, 32'h0, 4'hF, error);
-    check(error, "write past the counters refused");
-    apb_read(12'h0C0, value, error);
-    check(!error && value == 32'h0, "CNT_FORWARDS readable at 0x0C0");
-    apb_write(12'h0C0, 32'h0, 4'hF, error);
-    check(error, "CNT_FORWARDS write refused");
+    apb_read(bank(0, CounterEnd), value, error);
+    check(error, "read past the bank counters refused");
+    apb_write(bank(0, CounterEnd), 32'h0, 4'hF, error);
+    check(error, "write past the bank counters refused");
+    apb_read(bank(0, CntForwardsOffset), value, error);
+    check(!error && value == 32'h0, "bank CNT_FORWARDS readable");
+    apb_write(bank(0, CntForwardsOffset), 32'h0, 4'hF, error);
+    check(error, "bank CNT_FORWARDS write refused");
+    apb_read(CntForwardsOffset, value, error);
+    check(error, "CNT_FORWARDS absent from the global map");
     apb_read(CntEccUncorrOffset, value, error);
     check(!error && value == 32'h0, "CNT_ECC_UNCORR readable at 0x0C8");
     apb_write(CntEccCorrOffset, 32'h0, 4'hF, error);
     check(error, "CNT_ECC_CORR write refused");
-    apb_read(CntCorrLegsOffset, value, error);
-    check(!error && value == 32'h0, "CNT_CORR_LEGS readable at 0x0CC");
-    apb_read(CntCorrWinsOffset, value, error);
-    check(!error && value == 32'h0, "CNT_CORR_WINS readable at 0x0D0");
-    apb_write(CntCorrWinsOffset, 32'h0, 4'hF, error);
-    check(error, "CNT_CORR_WINS write refused");
+    apb_read(bank(0, CntEccCorrOffset), value, error);
+    check(error, "CNT_ECC_CORR absent from the bank");
+    apb_read(bank(0, CntCorrLegsOffset), value, error);
+    check(!error && value == 32'h0, "bank CNT_CORR_LEGS readable");
+    apb_read(bank(0, CntCorrWinsOffset), value, error);
+    check(!error && value == 32'h0, "bank CNT_CORR_WINS readable");
+    apb_write(bank(0, CntCorrWinsOffset), 32'h0, 4'hF, error);
+    check(error, "bank CNT_CORR_WINS write refused");
     apb_read(EccLogOffset, value, error);
     check(!error && value == 32'h0, "ECC_LOG empty after reset");
     apb_read(RegIrqTest, value, error);
     check(error, "IRQ_TEST read refused");
-    apb_write(RegCounterBase + 12'h4, 32'h0, 4'hF, error);
+    apb_read(bank(0, BankIrqTest), value, error);
+    check(error, "bank IRQ_TEST read refused");
+    apb_write(bank(0, RegCounterBase + 12'h4), 32'h0, 4'hF, error);
     check(error, "counter write refused");
+    apb_read(bank(Blocks, BankStatus), value, error);
+    check(error, "bank of a block that does not exist refused");
     read_ok(RegId, value);
     check(value == BlockId, "ID unchanged");
 
@@ -156,25 +164,29 @@ module kao_csr_tb;
     read_ok(RegIrqStatus, value);
     check(value == IrqAll, $sformatf("IRQ_TEST sets every bit, IRQ_STATUS 0x%08h", value));
     check(!irq, "irq low while disabled");
-    write_ok(RegIrqEnable, 32'h080);
+    write_ok(RegIrqEnable, 32'h020);
     repeat (2) @(posedge clk);
     check(irq, "irq high when enabled");
     write_ok(RegIrqStatus, 32'h0FF);
     read_ok(RegIrqStatus, value);
-    check(value == (IrqAll & ~32'h0FF), "IRQ_STATUS write one to clear");
+    check(value == (IrqAll & ~32'h0FF), $sformatf("IRQ_STATUS write one to clear, 0x%08h", value));
     repeat (2) @(posedge clk);
     check(!irq, "irq low after clear");
     write_ok(RegIrqStatus, IrqAll);
     write_ok(RegIrqEnable, 32'h0);
 
     // Status inputs
-    fifo_level = {7'd33, 7'd12};
-    last_valid = 2'b10;
-    last_round = {16'hBEEF, 16'h1234};
-    read_ok(RegFifoLevel, value);
+    fifo_level[0] = {7'd33, 7'd12};
+    last_valid[0] = 2'b10;
+    last_round[0] = {16'hBEEF, 16'h1234};
+    read_ok(bank(0, BankFifoLevel), value);
     check(value == {9'h0, 7'd33, 9'h0, 7'd12}, "FIFO_LEVEL");
-    read_ok(RegLastRound, value);
+    read_ok(bank(0, BankLastRound), value);
     check(value == 32'hBEEF_0000, "LAST_ROUND with X not set");
+    apb_read(RegFifoLevel, value, error);
+    check(error, "FIFO_LEVEL absent from the global map");
+    apb_read(RegLastRound, value, error);
+    check(error, "LAST_ROUND absent from the global map");
   endtask
 
   // Access every offset that the register map leaves out
@@ -187,33 +199,41 @@ module kao_csr_tb;
     int unsigned nonzero;
     bit error;
 
-    // List the registers, then the counters at 0x080 to 0x0C8
+    // List the global registers and counters, then the registers and counters of bank 0
     listed = '{RegId, RegVersion, RegCtrl, RegStatus, RegCfgBase, RegCfgLen, RegCfgStatus,
                RegEscBase, RegEscSize, RegEscProd, RegEscCons, RegWatermark, RegDeadline,
-               RegIrqStatus, RegIrqEnable, RegIrqTest, RegClkCtrl, RegFifoLevel, RegLastRound,
-               EccLogOffset};
+               RegIrqStatus, RegIrqEnable, RegIrqTest, RegClkCtrl, EccLogOffset, CntEngineOffset,
+               CntCyclesOffset, CntEccCorrOffset, CntEccUncorrOffset};
+    listed = {listed, bank(0, BankCtrl), bank(0, BankStatus), bank(0, BankIrqStatus),
+              bank(0, BankIrqEnable), bank(0, BankIrqTest), bank(0, BankFifoLevel),
+              bank(0, BankLastRound)};
     for (int offset = 'h080; offset < CounterEnd; offset += 4) begin
-      listed.push_back(ApbAddrW'(offset));
+      if (offset != CntEccCorrOffset && offset != CntEccUncorrOffset) begin
+        listed.push_back(bank(0, ApbAddrW'(offset)));
+      end
     end
 
-    // Probe the word holes up to 0x0FC, offsets whose counter index field
-    // matches a counter, and byte offsets inside the counters
-    for (int offset = 0; offset < 'h100; offset += 4) begin
+    // Probe the word holes of the global map and bank 0, byte offsets inside the
+    // counters, the first bank past the last block and the top of the space
+    for (int offset = 0; offset < 'h200; offset += 4) begin
       if (!(ApbAddrW'(offset) inside {listed})) probes.push_back(ApbAddrW'(offset));
     end
-    probes = {probes, 12'h100, 12'h104, 12'h140, 12'h17C, 12'h880, 12'hFFC};
-    probes = {probes, 12'h081, 12'h082, 12'h083, 12'h0A6, 12'h0C1, 12'h0C3};
+    probes = {probes, bank(Blocks, BankCtrl), bank(Blocks, 12'h080), 12'h880, 12'hFFC};
+    probes = {probes, 12'h081, 12'h0AA, 12'h0C7, bank(0, 12'h081), bank(0, 12'h0A6),
+              bank(0, 12'h0C3)};
 
     // Record every readable register with the counters of the run
     write_ok(RegIrqStatus, IrqAll);
     foreach (listed[index]) begin
-      if (listed[index] != RegIrqTest) readable.push_back(listed[index]);
+      if (listed[index] != RegIrqTest && listed[index] != bank(0, BankIrqTest)) begin
+        readable.push_back(listed[index]);
+      end
     end
     nonzero = 0;
     foreach (readable[index]) begin
       read_ok(readable[index], value);
       recorded.push_back(value);
-      if (readable[index] >= 12'h080 && value != 0) nonzero++;
+      if (readable[index][7] && value != 0) nonzero++;
     end
     check(nonzero >= 5, $sformatf("%0d counters hold a count before the probes", nonzero));
 
@@ -234,11 +254,19 @@ module kao_csr_tb;
     end
   endtask
 
-  task automatic expect_cmd_err(bit expected, string what);
+  // Check CMD_ERR of the global map (LOAD) or of bank 0 (RUN, STOP) and clear both
+  task automatic expect_cmd_err(bit expected, string what, bit global_cause = 0);
     logic [31:0] value;
+    logic [31:0] block_value;
     read_ok(RegIrqStatus, value);
-    check(value[IrqCmdErr] == expected, what);
+    read_ok(bank(0, BankIrqStatus), block_value);
+    if (global_cause) begin
+      check(value[IrqCmdErr] == expected && !block_value[IrqCmdErr], what);
+    end else begin
+      check(block_value[IrqCmdErr] == expected && !value[IrqCmdErr], what);
+    end
     write_ok(RegIrqStatus, IrqAll);
+    write_ok(bank(0, BankIrqStatus), IrqBlockAll);
   endtask
 
   task automatic test_commands();
@@ -251,11 +279,11 @@ module kao_csr_tb;
 
     // Refuse RUN without an image, ignore STOP in IDLE
     write_ok(RegIrqStatus, IrqAll);
-    write_ok(RegCtrl, 32'h2);
+    write_ok(bank(0, BankCtrl), 32'h2);
     expect_cmd_err(1, "RUN without CFG_VALID refused");
-    write_ok(RegCtrl, 32'h4);
+    write_ok(bank(0, BankCtrl), 32'h4);
     expect_cmd_err(0, "STOP in IDLE ignored quietly");
-    read_ok(RegStatus, value);
+    read_ok(bank(0, BankStatus), value);
     check(value[1:0] == 2'(StateIdle), "still IDLE");
 
     // Load a good image, then refuse LOAD and RUN while LOADING
@@ -270,10 +298,12 @@ module kao_csr_tb;
       begin
         repeat (30) @(posedge clk);
         write_ok(RegCtrl, 32'h1);
-        expect_cmd_err(1, "LOAD while LOADING refused");
-        write_ok(RegCtrl, 32'h2);
+        expect_cmd_err(1, "LOAD while LOADING refused", 1);
+        read_ok(RegStatus, value);
+        check(value[1:0] == 2'(StateLoading), "global STATUS LOADING");
+        write_ok(bank(0, BankCtrl), 32'h2);
         expect_cmd_err(1, "RUN while LOADING refused");
-        write_ok(RegCtrl, 32'h4);
+        write_ok(bank(0, BankCtrl), 32'h4);
         expect_cmd_err(0, "STOP while LOADING ignored");
       end
     join
@@ -283,7 +313,7 @@ module kao_csr_tb;
     // Run, count, and check counters clear at RUN
     fork
       begin
-        write_ok(RegCtrl, 32'h32);
+        write_ok(bank(0, BankCtrl), 32'h32);
       end
       begin
         for (int cycle = 0; cycle < 20; cycle++) begin
@@ -294,9 +324,12 @@ module kao_csr_tb;
       end
     join
     check(run_pulses == 1 && stop_pulses == 0, "one run pulse");
-    check(running && debug_mode && nostall, "running with DEBUG and NOSTALL");
-    write_ok(RegCtrl, 32'h3);
-    expect_cmd_err(1, "LOAD and RUN while RUNNING refused");
+    check(running[0] && active[0] && debug_mode[0] && nostall[0],
+          "running with DEBUG and NOSTALL");
+    write_ok(RegCtrl, 32'h1);
+    expect_cmd_err(1, "LOAD while RUNNING refused", 1);
+    write_ok(bank(0, BankCtrl), 32'h3);
+    expect_cmd_err(1, "RUN while RUNNING refused");
 
     @(negedge clk);
     result = '0;
@@ -306,45 +339,45 @@ module kao_csr_tb;
     result.flags.deadline_cut = 1'b1;
     result_fire = 1'b1;
     round_done = 1'b1;
-    sram_access = 6'd5;
+    sram_access[0] = 7'd5;
     latency_valid = 1'b1;
-    latency = 32'd90;
+    latency[0] = 32'd90;
     @(negedge clk);
     result.flags.converged = 1'b0;
     result.flags.unconverged = 1'b1;
-    latency = 32'd40;
+    latency[0] = 32'd40;
     escalation = 1'b1;
     esc_drop = 1'b1;
     @(negedge clk);
     result_fire = 1'b0;
     round_done = 1'b0;
-    sram_access = 6'd0;
+    sram_access[0] = 7'd0;
     latency_valid = 1'b0;
     escalation = 1'b0;
     esc_drop = 1'b0;
-    read_ok(RegCounterBase + 4 * CntRounds, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntRounds, value);
     check(value == 2, "CNT_ROUNDS");
-    read_ok(RegCounterBase + 4 * CntWindows, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntWindows, value);
     check(value == 2, "CNT_WINDOWS");
-    read_ok(RegCounterBase + 4 * CntConverged, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntConverged, value);
     check(value == 1, "CNT_CONVERGED");
-    read_ok(RegCounterBase + 4 * CntUnconverged, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntUnconverged, value);
     check(value == 1, "CNT_UNCONVERGED");
-    read_ok(RegCounterBase + 4 * CntIterations, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntIterations, value);
     check(value == 14, "CNT_ITERATIONS");
-    read_ok(RegCounterBase + 4 * CntLegs, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntLegs, value);
     check(value == 4, "CNT_LEGS");
-    read_ok(RegCounterBase + 4 * CntDeadlineCuts, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntDeadlineCuts, value);
     check(value == 2, "CNT_DL_CUTS");
-    read_ok(RegCounterBase + 4 * CntSramAccess, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntSramAccess, value);
     check(value == 10, "CNT_SRAM");
-    read_ok(RegCounterBase + 4 * CntEscalations, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntEscalations, value);
     check(value == 1, "CNT_ESCALATIONS");
-    read_ok(RegCounterBase + 4 * CntEscDrops, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntEscDrops, value);
     check(value == 1, "CNT_ESC_DROPS");
-    read_ok(RegCounterBase + 4 * CntMaxLatency, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntMaxLatency, value);
     check(value == 90, "CNT_MAX_LATENCY");
-    read_ok(12'h0C0, value);
+    read_ok(bank(0, CntForwardsOffset), value);
     check(value == 1, "CNT_FORWARDS after one unconverged window");
 
     // Count phase-2 legs from their pulses and correlated windows at the result
@@ -356,23 +389,25 @@ module kao_csr_tb;
       result.correlated = cycle % 5 != 4;
       result.flags.converged = 1'b1;
       result_fire = cycle % 4 == 0;
+      corr_win = result_fire && result.correlated;
       legs_expected += int'(corr_leg);
       wins_expected += int'(result_fire && result.correlated);
       windows_expected += int'(result_fire);
     end
     @(negedge clk);
     corr_leg = 1'b0;
+    corr_win = 1'b0;
     result_fire = 1'b0;
     result = '0;
-    read_ok(CntCorrLegsOffset, value);
+    read_ok(bank(0, CntCorrLegsOffset), value);
     check(value == 32'(legs_expected), $sformatf("CNT_CORR_LEGS %0d, expected %0d", value,
           legs_expected));
-    read_ok(CntCorrWinsOffset, value);
+    read_ok(bank(0, CntCorrWinsOffset), value);
     check(value == 32'(wins_expected) && wins_expected < windows_expected, $sformatf(
           "CNT_CORR_WINS %0d, expected %0d", value, wins_expected));
-    read_ok(RegCounterBase + 4 * CntWindows, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntWindows, value);
     check(value == 32'(2 + windows_expected), "CNT_WINDOWS with the correlated windows");
-    read_ok(RegCounterBase + 4 * CntLegs, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntLegs, value);
     check(value == 4, "CNT_LEGS left to the scheduler's leg count");
 
     // Count forwards only for unconverged windows that are not final
@@ -395,83 +430,95 @@ module kao_csr_tb;
       result = '0;
     end
     repeat (2) @(negedge clk);
-    read_ok(12'h0C0, value);
+    read_ok(bank(0, CntForwardsOffset), value);
     check(value == 4, $sformatf("CNT_FORWARDS %0d, expected 4", value));
-    read_ok(RegCounterBase + 4 * CntWindows, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntWindows, value);
     check(value == 32'(8 + windows_expected), "CNT_WINDOWS with the forward cases");
-    read_ok(RegCounterBase + 4 * CntUnconverged, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntUnconverged, value);
     check(value == 5, "CNT_UNCONVERGED with the forward cases");
-    read_ok(RegCounterBase + 4 * CntConverged, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntConverged, value);
     check(value == 32'(2 + windows_expected), "CNT_CONVERGED leaves out the flagged window");
 
     // Read a counter while it counts
     @(negedge clk);
     round_done = 1'b1;
-    read_ok(RegCounterBase + 4 * CntRounds, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntRounds, value);
     @(negedge clk);
     round_done = 1'b0;
     check(value >= 2, "CNT_ROUNDS counting");
 
     // Rising-edge interrupts and the sticky DMA error
     write_ok(RegIrqStatus, IrqAll);
+    write_ok(bank(0, BankIrqStatus), IrqBlockAll);
     @(negedge clk);
     backpressure = 1'b1;
     dma_err = 1'b1;
     @(negedge clk);
     dma_err = 1'b0;
     read_ok(RegIrqStatus, value);
-    check(value[IrqBackpressure] && value[IrqDmaErr], "backpressure and DMA error interrupts");
+    check(value[IrqDmaErr] && !value[IrqBackpressure], "DMA error interrupt in the global map");
+    read_ok(bank(0, BankIrqStatus), value);
+    check(value[IrqBackpressure] && !value[IrqDmaErr], "backpressure interrupt in the bank");
     write_ok(RegIrqStatus, IrqAll);
-    read_ok(RegIrqStatus, value);
+    write_ok(bank(0, BankIrqStatus), IrqBlockAll);
+    read_ok(bank(0, BankIrqStatus), value);
     check(!value[IrqBackpressure], "backpressure level does not re-raise");
+    read_ok(bank(0, BankStatus), value);
+    check(value[3], "bank STATUS backpressure");
     read_ok(RegStatus, value);
-    check(value[3] && value[7], "STATUS backpressure and DMA_ERR");
+    check(value[7] && value[1:0] == 2'(StateRunning), "global STATUS DMA_ERR and RUNNING");
     backpressure = 1'b0;
 
-    // Stop with LOAD and RUN in the same write
+    // Stop with RUN in the same write
     drained = 1'b1;
     stop_pulses = 0;
     fork
-      write_ok(RegCtrl, 32'h7);
+      write_ok(bank(0, BankCtrl), 32'h7);
       for (int cycle = 0; cycle < 12; cycle++) begin
         @(posedge clk);
         stop_pulses += stop;
       end
     join
     check(stop_pulses == 1, "one stop pulse");
-    read_ok(RegIrqStatus, value);
-    check(value[IrqCmdErr] && value[IrqDrained], "STOP taken, others refused, then DRAINED");
-    read_ok(RegStatus, value);
-    check(value[1:0] == 2'(StateIdle), "back to IDLE after drain");
+    read_ok(bank(0, BankIrqStatus), value);
+    check(value[IrqCmdErr] && value[IrqDrained], "STOP taken, RUN refused, then DRAINED");
+    read_ok(bank(0, BankStatus), value);
+    check(value[1:0] == 2'(StateIdle) && value[9], "back to IDLE after drain, DRAINED");
     drained = 1'b0;
 
     // Refuse the offsets that the register map leaves out
     test_unlisted_offsets();
 
-    // Run again and check counters and DMA_ERR clear
+    // Run again and check the counters clear and DMA_ERR stays until LOAD
     write_ok(RegIrqStatus, IrqAll);
-    write_ok(RegCtrl, 32'h2);
+    write_ok(bank(0, BankCtrl), 32'h2);
+    read_ok(bank(0, BankStatus), value);
+    check(value[1:0] == 2'(StateRunning), "RUNNING again");
     read_ok(RegStatus, value);
-    check(value[1:0] == 2'(StateRunning) && !value[7], "RUN clears DMA_ERR");
-    read_ok(RegCounterBase + 4 * CntWindows, value);
+    check(value[7], "RUN leaves DMA_ERR");
+    read_ok(bank(0, RegCounterBase) + 4 * CntWindows, value);
     check(value == 0, "counters clear at RUN");
-    read_ok(12'h0C0, value);
+    read_ok(bank(0, CntForwardsOffset), value);
     check(value == 0, "CNT_FORWARDS clears at RUN");
-    read_ok(RegCounterBase + 4 * CntTotal, value);
+    read_ok(bank(0, RegCounterBase) + 4 * CntTotal, value);
     check(value > 0 && value < 10, "CNT_CYCLES counts from RUN");
-    read_ok(CntCorrLegsOffset, value);
+    read_ok(bank(0, CntCorrLegsOffset), value);
     check(value == 0, "CNT_CORR_LEGS clears at RUN");
-    read_ok(CntCorrWinsOffset, value);
+    read_ok(bank(0, CntCorrWinsOffset), value);
     check(value == 0, "CNT_CORR_WINS clears at RUN");
-    write_ok(RegCtrl, 32'h4);
+    write_ok(bank(0, BankCtrl), 32'h4);
     repeat (5) @(posedge clk);
-    read_ok(RegStatus, value);
-    check(value[1:0] == 2'(StateDraining), "DRAINING until drained");
+    read_ok(bank(0, BankStatus), value);
+    check(value[1:0] == 2'(StateDraining) && !value[9], "DRAINING until drained");
     drained = 1'b1;
     repeat (3) @(posedge clk);
-    read_ok(RegStatus, value);
+    read_ok(bank(0, BankStatus), value);
     check(value[1:0] == 2'(StateIdle), "IDLE after drained");
     drained = 1'b0;
+    build_image();
+    load_and_check(32'h0001_0000, 32'(ImageBytes), "LOAD clears DMA_ERR");
+    read_ok(RegStatus, value);
+    check(!value[7], "DMA_ERR clear after LOAD");
   endtask
 
   // Store error rules, kept apart from the design
@@ -481,6 +528,7 @@ module kao_csr_tb;
   bit log_uncorr_expected;
   int unsigned log_store_expected;
   int unsigned log_addr_expected;
+  int unsigned log_ctx_expected;
   bit irq_corr_expected;
   bit irq_store_expected;
   int unsigned rule_seen[6];
@@ -500,6 +548,7 @@ module kao_csr_tb;
     report.uncorrectable = EccCountW'(uncorrectable);
     report.store = store_e'(store);
     report.addr = EccAddrW'(addr);
+    report.ctx = CtxFieldW'($urandom_range(Contexts - 1));
     return report;
   endfunction
 
@@ -558,6 +607,7 @@ module kao_csr_tb;
     log_uncorr_expected = uncorrectable_units > 0;
     log_store_expected = int'(reports[pick].store);
     log_addr_expected = int'(reports[pick].addr);
+    log_ctx_expected = int'(reports[pick].ctx);
   endfunction
 
   function automatic void ecc_rule_clear();
@@ -565,6 +615,7 @@ module kao_csr_tb;
     log_uncorr_expected = 1'b0;
     log_store_expected = 0;
     log_addr_expected = 0;
+    log_ctx_expected = 0;
   endfunction
 
   // Present reports for one cycle each, then let the last one reach the registers
@@ -609,6 +660,7 @@ module kao_csr_tb;
       log_expected[1] = log_uncorr_expected;
       log_expected[7:4] = 4'(log_store_expected);
       log_expected[27:16] = 12'(log_addr_expected);
+      log_expected[30:28] = 3'(log_ctx_expected);
     end
     read_ok(EccLogOffset, value);
     check(value == log_expected, $sformatf("%s: ECC_LOG 0x%08h, expected 0x%08h", name, value,
@@ -724,24 +776,22 @@ module kao_csr_tb;
     join
     check_ecc("errors while loading");
 
-    // Clear the counters at RUN and leave the log alone
+    // Keep the counters and the log through RUN
     fork
-      write_ok(RegCtrl, 32'h2);
+      write_ok(bank(0, BankCtrl), 32'h2);
       for (int cycle = 0; cycle < 8; cycle++) begin
         @(posedge clk);
         run_pulses += run;
       end
     join
-    check(run_pulses == 1 && running, "RUN taken for the store error counters");
-    ecc_corr_expected = 0;
-    ecc_uncorr_expected = 0;
-    check_ecc("RUN clears the counters and keeps the log");
+    check(run_pulses == 1 && running[0], "RUN taken for the store error counters");
+    check_ecc("RUN keeps the counters and the log");
     drive_random(25);
     check_ecc("errors while running");
-    write_ok(RegCtrl, 32'h4);
+    write_ok(bank(0, BankCtrl), 32'h4);
     drained = 1'b1;
     repeat (3) @(posedge clk);
-    read_ok(RegStatus, value);
+    read_ok(bank(0, BankStatus), value);
     check(value[1:0] == 2'(StateIdle), "IDLE after the store error run");
     drained = 1'b0;
     drive_random(25);
