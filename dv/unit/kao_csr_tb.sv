@@ -828,6 +828,326 @@ module kao_csr_tb;
     write_ok(RegIrqStatus, IrqAll);
   endtask
 
+  // Block counters kept by the testbench, cleared at each block's RUN pulse
+  longint unsigned block_expected[Blocks][Counters];
+  longint unsigned global_cycles;
+  longint unsigned global_engine;
+  bit global_fresh;
+  int unsigned run_seen[Blocks];
+  int unsigned ring_clears;
+  int unsigned fetch_starts;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (global_fresh && run != '0) begin
+        global_cycles = 0;
+        global_engine = 0;
+        global_fresh  = 0;
+      end else if (running != '0) begin
+        global_cycles++;
+      end
+      for (int b = 0; b < Blocks; b++) begin
+        if (run[b]) begin
+          run_seen[b]++;
+          for (int slot = 0; slot < Counters; slot++) block_expected[b][slot] = 0;
+        end else if (running[b]) begin
+          block_expected[b][CntTotal]++;
+        end
+      end
+      ring_clears += int'(ring_clear);
+      fetch_starts += int'(fetch_start);
+    end
+  end
+
+  // Drive random events for the blocks in a mask, and count them
+  task automatic drive_block_events(logic [Blocks-1:0] mask, int cycles);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      result_fire = 1'b0;
+      result = '0;
+      engine_active = $urandom_range(1);
+      if (engine_active && running != '0) global_engine++;
+      for (int b = 0; b < Blocks; b++) begin
+        if (!mask[b]) continue;
+        round_done[b] = $urandom_range(3) == 0;
+        issue_block[b] = $urandom_range(1);
+        backpressure[b] = $urandom_range(4) == 0;
+        sram_access[b] = 7'($urandom_range(100));
+        escalation[b] = $urandom_range(7) == 0;
+        esc_drop[b] = $urandom_range(9) == 0;
+        corr_leg[b] = $urandom_range(5) == 0;
+        corr_win[b] = $urandom_range(6) == 0;
+        latency_valid[b] = $urandom_range(3) == 0;
+        latency[b] = $urandom_range(5000);
+        block_expected[b][CntRounds] += longint'(round_done[b]);
+        block_expected[b][CntEngineActive] += longint'(issue_block[b]);
+        block_expected[b][CntBackpressure] += longint'(backpressure[b]);
+        block_expected[b][CntSramAccess] += longint'(sram_access[b]);
+        block_expected[b][CntEscalations] += longint'(escalation[b]);
+        block_expected[b][CntEscDrops] += longint'(esc_drop[b]);
+        block_expected[b][CntCorrLegs] += longint'(corr_leg[b]);
+        block_expected[b][CntCorrWins] += longint'(corr_win[b]);
+        if (latency_valid[b] && longint'(latency[b]) > block_expected[b][CntMaxLatency]) begin
+          block_expected[b][CntMaxLatency] = longint'(latency[b]);
+        end
+      end
+
+      // Put one window result of a random block of the mask on the shared bus
+      if ($urandom_range(2) == 0) begin
+        int b;
+        do b = $urandom_range(Blocks - 1); while (!mask[b]);
+        result.ctx = block_ctx(BlockW'(b), basis_e'($urandom_range(1)));
+        result.iterations = IterW'($urandom_range(40));
+        result.legs = LegW'($urandom_range(8));
+        result.flags.converged = $urandom_range(1);
+        result.flags.unconverged = !result.flags.converged;
+        result.flags.skipped = $urandom_range(5) == 0;
+        result.flags.watermark_cut = $urandom_range(3) == 0;
+        result.flags.deadline_cut = $urandom_range(3) == 0;
+        result.flags.final_window = $urandom_range(4) == 0;
+        result_fire = 1'b1;
+        block_expected[b][CntWindows]++;
+        block_expected[b][CntIterations] += longint'(result.iterations);
+        block_expected[b][CntLegs] += longint'(result.legs);
+        block_expected[b][CntConverged] += longint'(result.flags.converged);
+        block_expected[b][CntUnconverged] += longint'(result.flags.unconverged);
+        block_expected[b][CntSkipped] += longint'(result.flags.skipped);
+        block_expected[b][CntWatermarkCuts] += longint'(result.flags.watermark_cut);
+        block_expected[b][CntDeadlineCuts] += longint'(result.flags.deadline_cut);
+        block_expected[b][CntForwards] += longint'(result.flags.unconverged &&
+                                                   !result.flags.final_window);
+      end
+    end
+
+    // Quiet every input and let the last events reach the counters
+    @(negedge clk);
+    result_fire = 1'b0;
+    result = '0;
+    engine_active = 1'b0;
+    round_done = '0;
+    issue_block = '0;
+    backpressure = '0;
+    sram_access = '0;
+    escalation = '0;
+    esc_drop = '0;
+    corr_leg = '0;
+    corr_win = '0;
+    latency_valid = '0;
+    latency = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Compare every counter of a bank with the testbench's count
+  task automatic check_block_counters(int b, string name);
+    logic [31:0] value;
+    for (int slot = 0; slot < Counters; slot++) begin
+      if (slot == CntEccCorr || slot == CntEccUncorr) continue;
+      longint unsigned expected;
+      read_ok(bank(b, RegCounterBase + ApbAddrW'(4 * slot)), value);
+      expected = block_expected[b][slot];
+      // Take the cycle count at the setup phase, two edges before the read returns
+      if (slot == CntTotal && running[b]) expected -= 2;
+      check(value == 32'(expected), $sformatf(
+            "%s: block %0d counter slot %0d reads %0d, expected %0d", name, b, slot, value,
+            expected));
+    end
+  endtask
+
+  task automatic run_block(int b);
+    int pulses = run_seen[b];
+    write_ok(bank(b, BankCtrl), 32'h2);
+    repeat (2) @(negedge clk);
+    check(run_seen[b] == pulses + 1 && running[b] && active[b], $sformatf("block %0d runs", b));
+  endtask
+
+  task automatic stop_block(int b);
+    logic [31:0] value;
+    write_ok(bank(b, BankCtrl), 32'h4);
+    repeat (2) @(negedge clk);
+    check(running[b] && !active[b], $sformatf("block %0d draining", b));
+    drained[b] = 1'b1;
+    repeat (3) @(negedge clk);
+    read_ok(bank(b, BankStatus), value);
+    check(value[1:0] == 2'(StateIdle) && !running[b], $sformatf("block %0d idle after drain", b));
+    drained[b] = 1'b0;
+  endtask
+
+  // Banks, per-block counters, LOAD rules and the interrupt summary
+  task automatic test_blocks();
+    int target = Blocks > 2 ? 2 : Blocks - 1;
+    logic [Blocks-1:0] others = '1;
+    logic [31:0] snapshot[Blocks][Counters];
+    logic [31:0] value;
+    int unsigned seen[Blocks];
+    int clears;
+    int starts;
+    bit error;
+    others[target] = 1'b0;
+
+    // Check VERSION against the build's block count
+    read_ok(RegVersion, value);
+    check(value == {4'(`KAO_BLOCKS), 12'd1, 16'd4}, $sformatf("VERSION 0x%08h", value));
+    check(int'(value[31:28]) == `KAO_BLOCKS, "VERSION Blocks field");
+    apb_write(RegVersion, 32'h0, 4'hF, error);
+    check(error, "VERSION write refused");
+
+    // Refuse every bank past the last block and start nothing
+    seen = run_seen;
+    for (int b = Blocks; b < 15; b++) begin
+      apb_read(bank(b, BankStatus), value, error);
+      check(error && value == 0, $sformatf("STATUS of missing block %0d refused", b));
+      apb_write(bank(b, BankCtrl), 32'h2, 4'hF, error);
+      check(error, $sformatf("CTRL of missing block %0d refused", b));
+      apb_read(bank(b, RegCounterBase), value, error);
+      check(error, $sformatf("counter of missing block %0d refused", b));
+    end
+    check(run_seen == seen, "no RUN from a missing bank");
+
+    // Load, then start every block but the target
+    build_image();
+    load_and_check(32'h3000, 32'(ImageBytes), "image for the block tests");
+    global_fresh = 1;
+    write_ok(RegIrqStatus, IrqAll);
+    for (int b = 0; b < Blocks; b++) write_ok(bank(b, BankIrqStatus), IrqBlockAll);
+    for (int b = 0; b < Blocks; b++) if (others[b]) run_block(b);
+    check(int'(running_blocks) == Blocks - 1, $sformatf("%0d running blocks", running_blocks));
+    if (Blocks > 1) begin
+      read_ok(RegStatus, value);
+      check(value[1:0] == 2'(StateRunning), "global STATUS RUNNING with any block running");
+    end
+
+    // Refuse LOAD while any block runs
+    if (Blocks > 1) begin
+      clears = ring_clears;
+      starts = fetch_starts;
+      write_ok(RegCtrl, 32'h1);
+      repeat (4) @(negedge clk);
+      expect_global_cmd_err(1, "LOAD refused while a block runs");
+      read_ok(RegStatus, value);
+      check(value[2] && value[1:0] == 2'(StateRunning), "CFG_VALID kept after the refused LOAD");
+      check(ring_clears == clears && fetch_starts == starts, "refused LOAD fetches nothing");
+    end
+
+    // Count every block's own events
+    $display("kao_csr_tb: block counters");
+    drive_block_events(others, 300);
+    for (int b = 0; b < Blocks; b++) begin
+      if (!others[b]) continue;
+      check_block_counters(b, "blocks running");
+      stop_block(b);
+    end
+
+    // Start the target alone and leave the other banks as they were
+    for (int b = 0; b < Blocks; b++) begin
+      for (int slot = 0; slot < Counters; slot++) begin
+        if (slot == CntEccCorr || slot == CntEccUncorr) continue;
+        read_ok(bank(b, RegCounterBase + ApbAddrW'(4 * slot)), snapshot[b][slot]);
+      end
+    end
+    seen = run_seen;
+    run_block(target);
+    for (int b = 0; b < Blocks; b++) begin
+      check(run_seen[b] == seen[b] + (b == target ? 1 : 0), $sformatf("RUN pulses of block %0d", b));
+      if (b != target) check(!running[b], $sformatf("block %0d stays idle", b));
+    end
+    drive_block_events(1 << target, 200);
+    check_block_counters(target, "target running");
+    for (int b = 0; b < Blocks; b++) begin
+      if (b == target) continue;
+      for (int slot = 0; slot < Counters; slot++) begin
+        if (slot == CntEccCorr || slot == CntEccUncorr) continue;
+        read_ok(bank(b, RegCounterBase + ApbAddrW'(4 * slot)), value);
+        check(value == snapshot[b][slot], $sformatf(
+              "block %0d slot %0d unchanged by the RUN of block %0d", b, slot, target));
+      end
+    end
+
+    // Restart block 0 while the target runs, as after a long run of the target
+    if (target != 0) begin
+      run_block(0);
+      drive_block_events((1 << target) | 1, 150);
+      check_block_counters(0, "block 0 restarted");
+      check_block_counters(target, "target after the restart of block 0");
+      stop_block(0);
+    end
+    stop_block(target);
+    check_block_counters(target, "target stopped");
+
+    // Check the global counters from the first RUN after LOAD
+    read_ok(CntCyclesOffset, value);
+    check(value == 32'(global_cycles), $sformatf("CNT_TOTAL %0d, expected %0d", value,
+          global_cycles));
+    read_ok(CntEngineOffset, value);
+    check(value == 32'(global_engine) && global_engine > 0, $sformatf(
+          "CNT_ENGINE_ACTIVE %0d, expected %0d", value, global_engine));
+
+    // Refuse LOAD while the engine is busy, then take it
+    clears = ring_clears;
+    starts = fetch_starts;
+    @(negedge clk);
+    engine_busy = 1'b1;
+    write_ok(RegCtrl, 32'h1);
+    repeat (4) @(negedge clk);
+    expect_global_cmd_err(1, "LOAD refused while the engine is busy");
+    check(ring_clears == clears && fetch_starts == starts, "busy LOAD fetches nothing");
+    engine_busy = 1'b0;
+    load_and_check(32'h3000, 32'(ImageBytes), "LOAD with the engine idle");
+    check(ring_clears == clears + 1, "one ring clear at LOAD");
+    expect_global_cmd_err(0, "LOAD taken with every block idle");
+
+    // Raise each block's summary bit alone and follow it to irq_o
+    $display("kao_csr_tb: interrupt summary");
+    write_ok(RegIrqStatus, IrqAll);
+    write_ok(RegIrqEnable, 32'h0);
+    for (int b = 0; b < Blocks; b++) begin
+      logic [31:0] summary = 32'h1 << (IrqSummaryLsb + b);
+      write_ok(bank(b, BankIrqTest), 32'hFFFF_FFFF);
+      read_ok(bank(b, BankIrqStatus), value);
+      check(value == IrqBlockAll, $sformatf("bank %0d IRQ_TEST sets the block causes, 0x%08h", b,
+            value));
+      read_ok(RegIrqStatus, value);
+      check(value == 0, $sformatf("no summary of block %0d while its bank enable is clear", b));
+      write_ok(bank(b, BankIrqEnable), 32'h1 << IrqOverflow);
+      read_ok(RegIrqStatus, value);
+      check(value == summary, $sformatf("summary bit of block %0d alone, 0x%08h", b, value));
+      repeat (2) @(negedge clk);
+      check(!irq, $sformatf("irq low with summary %0d disabled", b));
+      write_ok(RegIrqEnable, summary);
+      repeat (2) @(negedge clk);
+      check(irq, $sformatf("irq high from summary %0d", b));
+      write_ok(RegIrqStatus, summary);
+      write_ok(RegIrqTest, summary);
+      read_ok(RegIrqStatus, value);
+      check(value == summary, $sformatf("summary %0d ignores W1C and IRQ_TEST", b));
+      write_ok(bank(b, BankIrqStatus), 32'h1 << IrqOverflow);
+      repeat (2) @(negedge clk);
+      read_ok(RegIrqStatus, value);
+      check(value == 0 && !irq, $sformatf("summary %0d and irq clear with the cause", b));
+      write_ok(bank(b, BankIrqStatus), IrqBlockAll);
+      write_ok(bank(b, BankIrqEnable), 32'h0);
+      write_ok(RegIrqEnable, 32'h0);
+    end
+
+    // Keep RUN of one block from raising CMD_ERR elsewhere
+    write_ok(bank(target, BankCtrl), 32'h2);
+    write_ok(bank(target, BankCtrl), 32'h2);
+    for (int b = 0; b < Blocks; b++) begin
+      read_ok(bank(b, BankIrqStatus), value);
+      check(value[IrqCmdErr] == (b == target), $sformatf("CMD_ERR of block %0d", b));
+      write_ok(bank(b, BankIrqStatus), IrqBlockAll);
+    end
+    read_ok(RegIrqStatus, value);
+    check(!value[IrqCmdErr], "refused RUN leaves the global CMD_ERR");
+    stop_block(target);
+  endtask
+
+  task automatic expect_global_cmd_err(bit expected, string what);
+    logic [31:0] value;
+    read_ok(RegIrqStatus, value);
+    check(value[IrqCmdErr] == expected, what);
+    write_ok(RegIrqStatus, IrqAll);
+  endtask
+
   // Draw good images until one has the mode asked for
   task automatic build_image_mode(bit corr);
     do build_image(); while (image[1][24] != corr);
@@ -1078,6 +1398,9 @@ module kao_csr_tb;
     put_entry(BasisZ, 0, 0, 5, make_entry(1, 3, 60, 0));
     seal();
     load_and_check(32'h2000, 32'(ImageBytes), "two faults in one word");
+
+    // Block banks
+    test_blocks();
 
     // Correlated mode checks
     $display("kao_csr_tb: correlated mode checks");
