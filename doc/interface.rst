@@ -173,7 +173,12 @@ Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, wi
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. An access to an address not listed here, a write to a read-only register, or a read of a write-only register completes with PSLVERR and has no effect. Reserved bits read as 0. The block selects the read data in the setup phase and holds it for the access phase, so a read returns the register value at the setup phase. A write takes effect at the end of its access phase and is seen by a read whose setup phase follows.
+Registers are 32 bits wide at word addresses. The APB space holds a global map at 0x000 and one register bank for each code block, the bank of block ``b`` at 0x100 × (``b`` + 1), so block 0 is at 0x100 and block 3 at 0x400. The global map holds the configuration, the escalation ring, the shared settings and the store checks, and a bank holds the commands, status, interrupts and counters of its own block. VERSION gives the number of blocks of the build.
+
+An access to an address not listed here, to a bank of a block that the build does not have, a write to a read-only register, or a read of a write-only register completes with PSLVERR and has no effect. Reserved bits read as 0. The read data is selected in the setup phase and held for the access phase, so a read returns the register value at the setup phase. A write takes effect at the end of its access phase and is seen by a read whose setup phase follows.
+
+Global map
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -192,18 +197,18 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
    * - 0x004
      - VERSION
      - RO
-     - 0x00010003
-     - ``[31:16]`` major, ``[15:0]`` minor. Release 1.1 added the last-round flag and CNT_FORWARDS, release 1.2 the store checks (ECC_LOG, CNT_ECC_CORR, CNT_ECC_UNCORR and the interrupts ECC_CORR and STORE_ERR), and release 1.3 correlated mode (image version 2, CORRELATED in the status beat and the escalation header, CNT_CORR_LEGS and CNT_CORR_WINS)
+     - 0xN0010004
+     - ``[31:28]`` Blocks (1 to 4, the N of the reset value), ``[27:16]`` major, ``[15:0]`` minor. Release 1.1 added the last-round flag and CNT_FORWARDS, release 1.2 the store checks (ECC_LOG, CNT_ECC_CORR, CNT_ECC_UNCORR and the interrupts ECC_CORR and STORE_ERR), release 1.3 correlated mode (image version 2, CORRELATED in the status beat and the escalation header, CNT_CORR_LEGS and CNT_CORR_WINS), and release 1.4 the time-sliced blocks (the Blocks field, the block banks, CNT_ENGINE_BLOCK and the context in ECC_LOG)
    * - 0x008
      - CTRL
      - RW
      - 0
-     - ``[0]`` LOAD, ``[1]`` RUN, ``[2]`` STOP (write 1 to request, read 0), ``[4]`` DEBUG, ``[5]`` NOSTALL
+     - ``[0]`` LOAD (write 1 to request, read 0). The other bits are reserved
    * - 0x00C
      - STATUS
      - RO
      - 0
-     - ``[1:0]`` state (0 IDLE, 1 LOADING, 2 RUNNING, 3 DRAINING), ``[2]`` CFG_VALID, ``[3]`` BACKPRESSURE (TREADY held low by a full FIFO now), ``[4]`` OVERFLOW, ``[5]`` SEQ_ERR, ``[6]`` HALTED, ``[7]`` DMA_ERR, ``[8]`` ENGINE_ACTIVE
+     - ``[1:0]`` state (0 IDLE, 1 LOADING, 2 RUNNING while any block is RUNNING or DRAINING), ``[2]`` CFG_VALID, ``[7]`` DMA_ERR, ``[8]`` ENGINE_ACTIVE
    * - 0x010
      - CFG_BASE
      - RW
@@ -233,7 +238,7 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - ESC_PROD
      - RO
      - 0
-     - ``[15:0]`` producer index, advanced by the block
+     - ``[15:0]`` producer index, advanced by the decoder and cleared by LOAD
    * - 0x02C
      - ESC_CONS
      - RW
@@ -243,17 +248,17 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - FIFO_WMARK
      - RW
      - 48
-     - ``[6:0]`` watermark in rounds (0 to 64)
+     - ``[6:0]`` watermark in rounds (0 to 64), compared with the FIFO fill of each block
    * - 0x034
      - DEADLINE
      - RW
      - 3,420
-     - ``[15:0]`` decoding budget of a window in cycles from its deadline reference, less a share for each later window of its basis once the last round is known (see Cuts in the decoding chapter). The reset value leaves 844 cycles of the 4,264-cycle limit. Of these, 613 cycles wait for the readout beat of a stream that leaves ``last`` clear, from which the other basis learns its last round, and 231 cycles take the last iteration, the final pass and the commit of the last window. A stream that sets ``last`` needs no time for the readout beat, but the reset value applies to it as well. Compared with a budget that waits only one round (3,500 cycles), every window decodes up to 80 cycles less, 60 with one later window and 40 with two, which is less than one iteration
+     - ``[15:0]`` decoding budget of a window in cycles from its deadline reference, less a share for each later window of its basis once the last round is known, and less 160 cycles for each running block beyond the first (see Cuts in the decoding chapter). With one block running, the reset value leaves 844 cycles of the 4,264-cycle limit. Of these, 613 cycles wait for the readout beat of a stream that leaves ``last`` clear, from which the other basis learns its last round, and 231 cycles take the last iteration, the final pass and the commit of the last window. A stream that sets ``last`` needs no time for the readout beat, but the reset value applies to it as well. Compared with a budget that waits only one round (3,500 cycles), every window decodes up to 80 cycles less, 60 with one later window and 40 with two, which is less than one iteration
    * - 0x038
      - IRQ_STATUS
      - W1C
      - 0
-     - ``[10:0]``, one bit per interrupt source (see Interrupts)
+     - ``[10:0]`` global causes (see Interrupts), ``[16 + b]`` summary of block ``b`` (read-only)
    * - 0x03C
      - IRQ_ENABLE
      - RW
@@ -263,12 +268,79 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - IRQ_TEST
      - WO
      - 0
-     - Writing 1 to a bit sets that bit of IRQ_STATUS. Reads return PSLVERR
+     - Writing 1 to a global cause sets that bit of IRQ_STATUS. The summary bits cannot be set this way
    * - 0x044
      - CLK_CTRL
      - RW
      - 0x1
      - ``[0]`` GATE_EN (engine clock gated when idle), ``[1]`` FORCE_ON (engine clock always running)
+   * - 0x050
+     - ECC_LOG
+     - RW
+     - 0
+     - ``[0]`` VALID (write 1 to clear the log), ``[1]`` UNCORR (1 for an uncorrectable or parity error, 0 for a corrected error), ``[7:4]`` STORE, ``[27:16]`` ADDR, ``[30:28]`` CTX (see Store errors)
+   * - 0x0A8
+     - CNT_ENGINE_ACTIVE
+     - RO
+     - 0
+     - Cycles with the engine clock enabled while any block is RUNNING or DRAINING
+   * - 0x0AC
+     - CNT_TOTAL
+     - RO
+     - 0
+     - Cycles in which any block is RUNNING or DRAINING
+   * - 0x0C4
+     - CNT_ECC_CORR
+     - RO
+     - 0
+     - Protected RAM words read with a corrected error, summed over the units
+   * - 0x0C8
+     - CNT_ECC_UNCORR
+     - RO
+     - 0
+     - Protected RAM words read with an uncorrectable error or a parity error, summed over the units
+
+CNT_ENGINE_ACTIVE and CNT_TOTAL clear at the first RUN of any block after a LOAD and at no other RUN, so the engine fraction of the whole decoder covers every block started since the image was loaded. CNT_ECC_CORR and CNT_ECC_UNCORR clear only at reset and count in every state. In the global map, the other counter offsets, FIFO_LEVEL (0x048) and LAST_ROUND (0x04C) answer with PSLVERR.
+
+Block bank
+~~~~~~~~~~
+
+The offsets below are relative to the base of the bank. Every block has the same bank, and nothing that you write to one bank changes another block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - ``[1]`` RUN, ``[2]`` STOP (write 1 to request, read 0), ``[4]`` DEBUG, ``[5]`` NOSTALL. Bit 0 is reserved
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - ``[1:0]`` state (0 IDLE, 2 RUNNING, 3 DRAINING), ``[3]`` BACKPRESSURE (TREADY held low by a full FIFO now), ``[4]`` OVERFLOW, ``[5]`` SEQ_ERR, ``[6]`` HALTED, ``[9]`` DRAINED (no window, frame or escalation record of the block in flight)
+   * - 0x038
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - The block causes of the Interrupts table
+   * - 0x03C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS
+   * - 0x040
+     - IRQ_TEST
+     - WO
+     - 0
+     - Writing 1 to a block cause sets that bit of IRQ_STATUS
    * - 0x048
      - FIFO_LEVEL
      - RO
@@ -279,18 +351,13 @@ Registers are 32 bits wide at word addresses. An access to an address not listed
      - RO
      - 0
      - ``[15:0]`` last round of X, ``[31:16]`` last round of Z, valid once the ``last`` flag, the readout round or STOP has set them
-   * - 0x050
-     - ECC_LOG
-     - RW
-     - 0
-     - ``[0]`` VALID (write 1 to clear the log), ``[1]`` UNCORR (1 for an uncorrectable or parity error, 0 for a corrected error), ``[7:4]`` STORE, ``[27:16]`` ADDR (see Store errors)
    * - 0x080 to 0x0D0
      - counters
      - RO
      - 0
-     - See below
+     - See below, except 0x0C4 and 0x0C8, which answer with PSLVERR
 
-Counters are 32 bits, count from RUN (which clears them) and wrap. CNT_ECC_CORR and CNT_ECC_UNCORR count in every block state, LOADING and IDLE included. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later appears in the next read.
+The counters of a bank are 32 bits, count the events of their own block from its RUN (which clears them and no other block's) and wrap. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later appears in the next read. A window result and a released window are given to the block that owns their context (context ``c`` belongs to block ``c`` / 2).
 
 .. list-table::
    :header-rows: 1
@@ -329,32 +396,26 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. CNT_ECC_CORR 
      - CNT_BACKPRESSURE
      - Cycles with TVALID high and TREADY low
    * - 0x0A8
-     - CNT_ENGINE
-     - Cycles with the engine clock enabled
+     - CNT_ENGINE_BLOCK
+     - Cycles in which a beat of one of the block's contexts issues to the engine
    * - 0x0AC
      - CNT_CYCLES
-     - Cycles in RUNNING or DRAINING
+     - Cycles in which the block is RUNNING or DRAINING
    * - 0x0B0
      - CNT_SRAM
-     - RAM read and write enables, one per RAM instance per cycle
+     - RAM read and write enables made for the block (its FIFOs, its contexts' engine, table, solution and conditioning accesses and its commit reads), one per RAM instance per cycle
    * - 0x0B4
      - CNT_ESCALATIONS
-     - Escalation records written (write response OKAY)
+     - Escalation records of the block written (write response OKAY)
    * - 0x0B8
      - CNT_ESC_DROPS
-     - Escalation records dropped (queue or ring full)
+     - Escalation records of the block dropped (context slot of the queue occupied, or ring full)
    * - 0x0BC
      - CNT_MAX_LATENCY
      - Largest cycle count from a window's deadline reference (the arrival of its last round, or the cycle in which that round became known as the last) to its commit
    * - 0x0C0
      - CNT_FORWARDS
      - Windows that forwarded a residual (unconverged windows that are not the last of their basis)
-   * - 0x0C4
-     - CNT_ECC_CORR
-     - Protected RAM words read with a corrected error, summed over the units
-   * - 0x0C8
-     - CNT_ECC_UNCORR
-     - Protected RAM words read with an uncorrectable error or a parity error, summed over the units
    * - 0x0CC
      - CNT_CORR_LEGS
      - Phase-2 legs started in correlated mode (included in CNT_LEGS)
@@ -362,60 +423,76 @@ Counters are 32 bits, count from RUN (which clears them) and wrap. CNT_ECC_CORR 
      - CNT_CORR_WINS
      - Windows that committed a phase-2 solution (status beat bit 10)
 
+CNT_ENGINE_BLOCK divided by CNT_CYCLES gives the engine fraction of one block over its own run, and CNT_ENGINE_ACTIVE divided by CNT_TOTAL that of the whole engine.
+
 Interrupts
 ~~~~~~~~~~
 
-Each source sets its bit of IRQ_STATUS, and so does a write of 1 to that bit of IRQ_TEST. A bit stays set until firmware writes 1 to it in IRQ_STATUS. ``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE, one cycle after the bit is set.
+Each cause sets its bit in the IRQ_STATUS register that holds it, global causes in the global map and block causes in the bank of their block. A write of 1 to a bit of IRQ_TEST in the same map or bank sets it too. A bit stays set until you write 1 to it in that IRQ_STATUS. Bit 16 + ``b`` of the global IRQ_STATUS is the summary of block ``b``. It is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE of that bank, and it clears when those bits are cleared, not by a write to the global IRQ_STATUS. ``irq_o`` is high while any bit, summaries included, is set in both the global IRQ_STATUS and the global IRQ_ENABLE, one cycle after the bit is set. To take a block's interrupt, you enable the cause in its bank and the summary bit of the block in the global IRQ_ENABLE.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 18 74
+   :widths: 8 18 12 62
 
    * - Bit
      - Name
+     - Held in
      - Set by
    * - 0
      - CFG_DONE
+     - Global
      - A load that ends with the image accepted
    * - 1
      - CFG_ERR
+     - Global
      - A load that ends with the image rejected
    * - 2
      - BACKPRESSURE
-     - TREADY going low on a full FIFO (STATUS.BACKPRESSURE rising)
+     - Block
+     - TREADY going low on a full FIFO of the block (STATUS.BACKPRESSURE rising)
    * - 3
      - OVERFLOW
-     - STATUS.OVERFLOW rising
+     - Block
+     - STATUS.OVERFLOW of the block rising
    * - 4
      - SEQ_ERR
-     - STATUS.SEQ_ERR rising
+     - Block
+     - STATUS.SEQ_ERR of the block rising
    * - 5
      - DMA_ERR
+     - Global
      - A write error response
    * - 6
      - DRAINED
-     - DRAINING returning to IDLE
+     - Block
+     - DRAINING of the block returning to IDLE
    * - 7
      - ESC_DROP
-     - An escalation record dropped
+     - Block
+     - An escalation record of the block dropped
    * - 8
      - CMD_ERR
-     - A command refused (see Block states and commands)
+     - Both
+     - In the global map, a refused LOAD. In a bank, a refused RUN or STOP of the block (see Block states and commands)
    * - 9
      - ECC_CORR
+     - Global
      - A cycle in which a unit reports a word read with a corrected error
    * - 10
      - STORE_ERR
+     - Global
      - A cycle in which a unit reports a word read with an uncorrectable error or a parity error
 
 Store errors
 ~~~~~~~~~~~~
 
-Every RAM store of the block checks each word that it reads, with SECDED or with parity. Five units report their checks to the register block in every cycle, in this order of priority: kao_ingress (0), kao_post (1), kao_msg (2), kao_relay (3) and kao_commit (4). Each failing word is counted once, in CNT_ECC_UNCORR when any of its segments is uncorrectable or fails parity, else in CNT_ECC_CORR. Corrected words are not written back, so a word that keeps its error counts again at every read.
+Every RAM store checks each word that it reads, with SECDED or with parity. The units report their checks to the register block in every cycle, in this order of priority: kao_post (0), kao_msg (1), kao_relay (2), kao_commit (3), kao_dma (4), then the kao_ingress of block ``b`` (5 + ``b``). Each failing word is counted once, in CNT_ECC_UNCORR when any of its segments is uncorrectable or fails parity, else in CNT_ECC_CORR. Corrected words are not written back, so a word that keeps its error counts again at every read.
 
-ECC_LOG holds the first uncorrectable error since firmware last cleared it. While it holds none, it keeps the first corrected error instead, and a later uncorrectable error replaces that entry. A held uncorrectable error is never replaced, and a held corrected error is not replaced by another corrected one. When several units report in the same cycle, the uncorrectable error of the lowest-numbered unit is taken, or the corrected error of the lowest-numbered unit when none is uncorrectable. A write of 1 to VALID clears the log, and an error reported in the cycle of that write is logged after the clear. RUN and LOAD leave the log as it is. The counters, the log and IRQ_STATUS show a report two cycles after the unit presents it.
+ECC_LOG holds the first uncorrectable error since you last cleared it. While it holds none, it keeps the first corrected error instead, and a later uncorrectable error replaces that entry. A held uncorrectable error is never replaced, and a held corrected error is not replaced by another corrected one. When several units report in the same cycle, the uncorrectable error of the lowest-numbered unit is taken, or the corrected error of the lowest-numbered unit when none is uncorrectable. A write of 1 to VALID clears the log, and an error reported in the cycle of that write is logged after the clear. RUN and LOAD leave the log as it is. The counters, the log and IRQ_STATUS show a report two cycles after the unit presents it.
 
-Stores kept in flops carry no check bits and are not protected: the window buffers and the patch words of kao_window, the base table, geometry and parameters of kao_csr, the frame records and the output FIFO of kao_commit, and the escalation queue of kao_dma.
+CTX is the context of the window that read the word (context 2``b`` is the X basis of block ``b`` and 2``b`` + 1 its Z basis). A read of a shared table that serves no window, and a store that has no context, give 0.
+
+Stores kept in flops carry no check bits and are not protected: the window buffers and the patch words of kao_window, the base table, geometry and parameters of kao_csr, and the frame records and the output FIFOs of kao_commit.
 
 STORE names the store and ADDR the word address within it. In a store built from several RAM instances (for example the 8 posterior banks) the instance number is placed in the upper bits of ADDR.
 
@@ -467,31 +544,41 @@ STORE names the store and ADDR the word address within it. In a store built from
      - MSG
      - kao_msg
      - Message store
+   * - 10
+     - COND
+     - kao_relay
+     - Conditioning store
+   * - 11
+     - ESC_QUEUE
+     - kao_dma
+     - Escalation queue
 
 Block states and commands
 -------------------------
 
-The block is IDLE after reset. CTRL.LOAD in IDLE clears CFG_VALID, CFG_DONE and CFG_ERR, enters LOADING and fetches the image. The state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CFG_DONE and CFG_VALID rise only once every state that the block derives from the image's tables (for example the slot steering and the lane columns) has settled after the last table write, however short the time from that write to the end of the load (for example with the read data of the CRC word delayed or sped up by the interconnect), so a RUN accepted after CFG_DONE always decodes with the loaded tables. CTRL.RUN in IDLE with CFG_VALID set clears the FIFOs, the window state, the counters, STATUS.OVERFLOW, SEQ_ERR and DMA_ERR, and the escalation producer index, and enters RUNNING. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP in RUNNING sets the last round of each basis that has none yet and enters DRAINING. DRAINING returns to IDLE, with IRQ_STATUS.DRAINED, once every window has committed, every beat of every window's frames has left the frame stream (including its TLAST beat) and no escalation write is outstanding. A RUN written in the first cycle after DRAINED therefore never cuts a window's frames.
+The decoder is IDLE after reset, and so is every block. Global CTRL.LOAD clears CFG_VALID, CFG_DONE and CFG_ERR, clears the escalation producer index and STATUS.DMA_ERR, enters LOADING and fetches the image. LOAD is taken only while every block is IDLE and the engine holds no work of an earlier run. The global state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CFG_DONE and CFG_VALID rise only once every state that the decoder derives from the image's tables (for example the slot steering and the lane columns) has settled after the last table write, however short the time from that write to the end of the load (for example with the read data of the CRC word delayed or sped up by the interconnect), so a RUN accepted after CFG_DONE always decodes with the loaded tables.
+
+Each block then starts and stops on its own. CTRL.RUN in the bank of block ``b``, with the block IDLE and CFG_VALID set, clears the block's FIFOs, windows, previous-round registers, frame record slots, frame FIFO, counters, STATUS.OVERFLOW and SEQ_ERR, and enters RUNNING. It clears nothing of another block. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP of a RUNNING block sets the last round of each of its bases that has none yet and enters DRAINING. DRAINING returns to IDLE, with the block's IRQ_STATUS.DRAINED, once every window of the block has committed, every beat of its frames has left its frame stream (including the TLAST beat) and no escalation record of the block is queued or being written. A RUN written in the first cycle after DRAINED therefore never cuts a window's frames. The global STATUS shows RUNNING while any block is RUNNING or DRAINING.
 
 .. list-table:: Commands that meet another operation
    :header-rows: 1
 
    * - Case
      - Outcome
-   * - LOAD while LOADING, RUNNING or DRAINING
-     - Ignored, IRQ_STATUS.CMD_ERR set
-   * - RUN while LOADING, RUNNING or DRAINING, or without CFG_VALID
-     - Ignored, IRQ_STATUS.CMD_ERR set
-   * - STOP in IDLE, LOADING or DRAINING
+   * - LOAD while LOADING, while any block is RUNNING or DRAINING, or while the engine is busy
+     - Ignored, global IRQ_STATUS.CMD_ERR set
+   * - RUN of a block while LOADING, without CFG_VALID, or with the block RUNNING or DRAINING
+     - Ignored, CMD_ERR set in the block's bank
+   * - STOP of a block in IDLE or DRAINING
      - Ignored, no error
-   * - Two or more of LOAD, RUN and STOP in one write
-     - STOP is taken if it applies, else LOAD, else RUN. The others are ignored with CMD_ERR
+   * - RUN and STOP in one write to a bank
+     - STOP is taken if it applies, else RUN. The other is ignored with CMD_ERR in the bank
    * - Writes to CFG_BASE or CFG_LEN during LOADING
      - Stored, used by the next LOAD. The fetch in progress keeps its values
-   * - Writes to FIFO_WMARK, DEADLINE, CTRL.NOSTALL during RUNNING
+   * - Writes to FIFO_WMARK, DEADLINE or a block's CTRL.NOSTALL during RUNNING
      - Take effect within 4 cycles. A window already decoding uses the new deadline from its next check
-   * - CTRL.DEBUG changed during RUNNING
-     - Applies to windows that end after the write. A window that has ended and waits at commit keeps the value it sampled. Deadlines follow the sample of the window ahead, so the write moves no deadline
+   * - CTRL.DEBUG of a block changed during RUNNING
+     - Applies to windows of the block that end after the write. A window that has ended and waits at commit keeps the value it sampled. Deadlines follow the sample of the window ahead, so the write moves no deadline
    * - ESC_CONS written in the cycle in which ESC_PROD advances
      - Both take effect. The ring-full test in the next cycle sees both values
    * - Counter read in a cycle in which it counts
