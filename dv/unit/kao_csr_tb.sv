@@ -893,7 +893,7 @@ module kao_csr_tb;
       end
 
       // Put one window result of a random block of the mask on the shared bus
-      if ($urandom_range(2) == 0) begin
+      if (mask != '0 && $urandom_range(2) == 0) begin
         int b;
         do b = $urandom_range(Blocks - 1); while (!mask[b]);
         result.ctx = block_ctx(BlockW'(b), basis_e'($urandom_range(1)));
