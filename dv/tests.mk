@@ -31,6 +31,7 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
 # Unit tests
 UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched sched_blocks4 relay
 UNIT_TESTS += window_blocks4 ingress_blocks4
+UNIT_TESTS += csr_blocks4 csr_settle_blocks4
 
 # The reference model's own checks, built with the lint warnings of the model runner off
 model_selftest_TOP := kao_model_selftest
@@ -88,7 +89,7 @@ window_blocks4_SOURCES := $(window_SOURCES)
 window_blocks4_FLAGS := $(window_FLAGS) -DKAO_BLOCKS=4
 
 CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
-               rtl/kao_csr.sv
+               rtl/kao_csr_block.sv rtl/kao_csr.sv
 
 csr_TOP := kao_csr_tb
 csr_SOURCES := $(CSR_SOURCES) dv/unit/kao_csr_tb.sv
@@ -100,6 +101,14 @@ csr_FLAGS := $(UNIT_OPT_NONE) -fno-gate
 csr_settle_TOP := kao_csr_settle_tb
 csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_settle_tb.sv
 csr_settle_FLAGS := $(UNIT_OPT_NONE)
+
+csr_blocks4_TOP := $(csr_TOP)
+csr_blocks4_SOURCES := $(csr_SOURCES)
+csr_blocks4_FLAGS := $(csr_FLAGS) -DKAO_BLOCKS=4
+
+csr_settle_blocks4_TOP := $(csr_settle_TOP)
+csr_settle_blocks4_SOURCES := $(csr_settle_SOURCES)
+csr_settle_blocks4_FLAGS := $(csr_settle_FLAGS) -DKAO_BLOCKS=4
 
 dma_TOP := kao_dma_tb
 dma_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
