@@ -17,3 +17,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/kao_pkg.sv"
 // A context's basis is its lowest bit, so the basis function reads only that
 // bit of its argument in builds of more than one block.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kao_pkg.sv" -match "*'ctx'*"
+
+// A unit package holds the constants of every module of its unit, and a
+// build of a RAM shape alone uses none of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/kao_*_pkg.sv"
