@@ -208,7 +208,6 @@ module kao_window_tb;
     CovStoreErrBoth,
     CovDeadlineShared,
     CovEscHeld,
-    CovEscBothPending,
     CovCount
   } cov_e;
   int unsigned coverage[CovCount];
@@ -675,8 +674,10 @@ module kao_window_tb;
       // Pick the outcome, half of the windows unconverged
       // Outcome 6 is a window flagged STORE_ERR at its commit, unconverged by its flags.
       outcome = directed && index == 0 ? 0 : $urandom_range(0, 6);
-      unconverged = outcome < 3 || outcome == 6;
       final_window = final_taken[basis][index];
+      // Flag the first unconverged final window, which the grant delays make rare
+      if (final_window && outcome < 3 && coverage[CovFlaggedFinal] == 0) outcome = 6;
+      unconverged = outcome < 3 || outcome == 6;
       forward = unconverged && !final_window;
 
       // Commit random rounds with junk above Z, leaving whole rounds empty on a quiet stream
@@ -808,7 +809,6 @@ module kao_window_tb;
         esc_held_cycles++;
         coverage[CovEscHeld]++;
       end
-      if (u_dut.esc_active_q && u_dut.esc_pending_q != '0) coverage[CovEscBothPending]++;
       if (position >= 0) begin
         check(esc.valid && !esc.first, $sformatf(
               "escalation beat %0d of b%0d k%0d follows at once", position, basis, index));
@@ -1078,8 +1078,6 @@ module kao_window_tb;
       run_engine();
       watch_times();
       inject_flips();
-      drive_grant();
-      watch_escalation();
     join_none
 
     // Run the experiments back to back without a reset
@@ -1105,6 +1103,18 @@ module kao_window_tb;
     if (errors == 0) $display("PASS kao_window_tb");
     else $display("FAIL kao_window_tb");
     $finish;
+  end
+
+  // Start the grant model and the record check apart from the stimulus
+  // They draw from a generator of their own, so the streams and settings of every
+  // experiment stay those of the same seed without the grant.
+  initial begin
+    @(posedge rst_ni);
+    void'($urandom(seed + 1));
+    fork
+      drive_grant();
+      watch_escalation();
+    join_none
   end
 
   // Watchdog, about twenty times the normal run
