@@ -23,12 +23,13 @@ interface kao_tb_block_if
   logic [FrmUserW-1:0] frm_tuser;
   logic                frm_tlast;
 
-  // Sample in the preponed region and drive 1 ps after the edge, so that no stimulus
-  // lands in the active region of the edge that the block, or its gated clock, samples.
+  // Sample in the preponed region. The drivers change their outputs on the falling edge,
+  // so that no stimulus lands in the active region of the edge that the block, or its
+  // gated clock, samples. Clocking-block outputs are not used because Verilator 5.052
+  // loses a drive of a clockvar that another statement drove in the cycle before.
   clocking cb @(posedge clk_i);
-    default input #1step output #1;
+    default input #1step;
     input syn_tready, frm_tvalid, frm_tdata, frm_tuser, frm_tlast;
-    output syn_tvalid, syn_tdata, syn_tuser, syn_tlast, frm_tready;
   endclocking
 
 endinterface

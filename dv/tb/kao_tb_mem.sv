@@ -171,15 +171,40 @@ module kao_tb_mem
     end
   endfunction
 
-  // Sample the manager in the preponed region and answer 1 ps after the edge
+  // Sample the manager in the preponed region and answer on the falling edge
   clocking cb @(posedge clk_i);
-    default input #1step output #1;
+    default input #1step;
     input awid_i, awaddr_i, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i, awvalid_i;
     input wdata_i, wstrb_i, wlast_i, wvalid_i, bready_i;
     input arid_i, araddr_i, arlen_i, arsize_i, arburst_i, arcache_i, arprot_i, arvalid_i, rready_i;
-    output awready_o, wready_o, arready_o, bid_o, bresp_o, bvalid_o;
-    output rid_o, rdata_o, rresp_o, rlast_o, rvalid_o;
   endclocking
+
+  // Outputs of the next cycle, decided at the edge
+  logic awready_next = 1'b0;
+  logic wready_next = 1'b0;
+  logic arready_next = 1'b0;
+  logic [AxiIdW-1:0] bid_next = '0;
+  logic [1:0] bresp_next = '0;
+  logic bvalid_next = 1'b0;
+  logic [AxiIdW-1:0] rid_next = '0;
+  logic [AxiDataW-1:0] rdata_next = '0;
+  logic [1:0] rresp_next = '0;
+  logic rlast_next = 1'b0;
+  logic rvalid_next = 1'b0;
+
+  always @(negedge clk_i) begin
+    awready_o <= awready_next;
+    wready_o <= wready_next;
+    arready_o <= arready_next;
+    bid_o <= bid_next;
+    bresp_o <= bresp_next;
+    bvalid_o <= bvalid_next;
+    rid_o <= rid_next;
+    rdata_o <= rdata_next;
+    rresp_o <= rresp_next;
+    rlast_o <= rlast_next;
+    rvalid_o <= rvalid_next;
+  end
 
   // Channel rules and handshakes
   always @(cb) begin
@@ -187,11 +212,11 @@ module kao_tb_mem
       aw_held_q <= 1'b0;
       w_held_q  <= 1'b0;
       ar_held_q <= 1'b0;
-      cb.awready_o <= 1'b0;
-      cb.wready_o <= 1'b0;
-      cb.arready_o <= 1'b0;
-      cb.rvalid_o <= 1'b0;
-      cb.bvalid_o <= 1'b0;
+      awready_next = 1'b0;
+      wready_next = 1'b0;
+      arready_next = 1'b0;
+      rvalid_next = 1'b0;
+      bvalid_next = 1'b0;
     end else begin
 
       // Check valid payloads stay put until taken
@@ -303,22 +328,22 @@ module kao_tb_mem
       end
 
       // Drive the next cycle's outputs
-      cb.awready_o <= rng.chance(ready_percent);
-      cb.wready_o  <= rng.chance(ready_percent);
-      cb.arready_o <= rng.chance(ready_percent);
+      awready_next = rng.chance(ready_percent);
+      wready_next = rng.chance(ready_percent);
+      arready_next = rng.chance(ready_percent);
 
       // Read beat, held until taken
       if (!(rvalid_o && !cb.rready_i)) begin
         automatic bit offer = read_queue.size() != 0 && read_queue[0].due <= cycle &&
             !read_held((read_queue[0].addr >> 3) + read_beat) && rng.chance(valid_percent);
-        cb.rvalid_o <= offer;
+        rvalid_next = offer;
         if (offer) begin
           automatic burst_t burst = read_queue[0];
           automatic int unsigned word = (burst.addr >> 3) + read_beat;
-          cb.rid_o <= burst.id;
-          cb.rdata_o <= read_word(AxiAddrW'(word << 3));
-          cb.rlast_o <= (read_beat == burst.len);
-          cb.rresp_o <= read_error.exists(word) ? read_error[word] : RespOkay;
+          rid_next = burst.id;
+          rdata_next = read_word(AxiAddrW'(word << 3));
+          rlast_next = (read_beat == burst.len);
+          rresp_next = read_error.exists(word) ? read_error[word] : RespOkay;
           if (read_words.exists(word)) read_words[word]++;
           else read_words[word] = 1;
         end
@@ -328,16 +353,16 @@ module kao_tb_mem
       if (!(bvalid_o && !cb.bready_i)) begin
         automatic bit offer = response_queue.size() != 0 && response_queue[0].due <= cycle &&
             rng.chance(valid_percent);
-        cb.bvalid_o <= offer;
+        bvalid_next = offer;
         if (offer) begin
-          cb.bid_o <= response_queue[0].id;
-          cb.bresp_o <= response_resp[0];
+          bid_next = response_queue[0].id;
+          bresp_next = response_resp[0];
         end
       end
     end
   end
 
-  // The ports drop at the next edge, which the block in reset ignores
+  // The ports drop at the next falling edge, which the block in reset ignores
   always @(negedge rst_ni) begin
     read_queue.delete();
     write_addr_queue.delete();

@@ -19,7 +19,6 @@ package kao_tb_sink_pkg;
     kao_tb_window current;
     kao_tb_rng rng;
     virtual kao_tb_block_if vif;
-    kao_tb_sb sb;
     int unsigned block;
 
     // Port state since the last edge
@@ -48,7 +47,8 @@ package kao_tb_sink_pkg;
           held_q = 0;
           ready = 0;
           current = null;
-          vif.cb.frm_tready <= 1'b0;
+          @(negedge vif.clk_i);
+          vif.frm_tready <= 1'b0;
           continue;
         end
         valid = vif.cb.frm_tvalid;
@@ -78,7 +78,7 @@ package kao_tb_sink_pkg;
           if (last) begin
             current.end_cycle = cycle;
             windows++;
-            if (sb != null) sb.frame_window(current);
+            if (block_sb[block] != null) block_sb[block].frame_window(current);
             current = null;
           end else if (current.beats.size() > 1 + CommitRounds * 25) begin
             tb_error($sformatf("block %0d frame: window longer than any window can be, TLAST missing",
@@ -89,7 +89,8 @@ package kao_tb_sink_pkg;
 
         // Ready for the next cycle
         ready = !hold && (ready_percent >= 100 || rng.chance(ready_percent));
-        vif.cb.frm_tready <= ready;
+        @(negedge vif.clk_i);
+        vif.frm_tready <= ready;
       end
     endtask
   endclass

@@ -31,7 +31,6 @@ package kao_tb_source_pkg;
 
     kao_tb_rng rng;
     virtual kao_tb_block_if vif;
-    kao_tb_sb sb;
     int unsigned block;
 
     // Beat on the port since the last edge
@@ -210,34 +209,36 @@ package kao_tb_source_pkg;
         @(vif.cb);
         if (!vif.rst_ni) begin
           valid = 0;
-          vif.cb.syn_tvalid <= 1'b0;
-          continue;
-        end
-        if (valid && vif.cb.syn_tready) begin
-          if (sb != null) sb.syn_accept(data_q, user_q, last_q, injected_now);
-          sent_beats++;
-          if (queue_line.size() != 0) begin
-            void'(queue_line.pop_front());
-            void'(queue_last.pop_front());
-            void'(queue_injected.pop_front());
+        end else begin
+          if (valid && vif.cb.syn_tready) begin
+            if (block_sb[block] != null) block_sb[block].syn_accept(data_q, user_q, last_q, injected_now);
+            sent_beats++;
+            if (queue_line.size() != 0) begin
+              void'(queue_line.pop_front());
+              void'(queue_last.pop_front());
+              void'(queue_injected.pop_front());
+            end
+          end else if (valid && cycle > count_from) begin
+            stall_cycles++;
+            if (block_sb[block] != null && block_sb[block].halted) halted_stalls++;
           end
-        end else if (valid && cycle > count_from) begin
-          stall_cycles++;
-          if (sb != null && sb.halted) halted_stalls++;
+          valid = queue_line.size() != 0;
+          if (valid) begin
+            data_q = queue_line[0].data;
+            user_q = {
+              queue_line[0].last_flag, queue_line[0].final_flag, queue_line[0].basis, queue_line[0].round
+            };
+            last_q = queue_last[0];
+            injected_now = queue_injected[0];
+          end
         end
-        valid = queue_line.size() != 0;
-        if (valid) begin
-          data_q = queue_line[0].data;
-          user_q = {
-            queue_line[0].last_flag, queue_line[0].final_flag, queue_line[0].basis, queue_line[0].round
-          };
-          last_q = queue_last[0];
-          injected_now = queue_injected[0];
-          vif.cb.syn_tdata <= data_q;
-          vif.cb.syn_tuser <= user_q;
-          vif.cb.syn_tlast <= last_q;
-        end
-        vif.cb.syn_tvalid <= valid;
+
+        // Change the port on the falling edge
+        @(negedge vif.clk_i);
+        vif.syn_tvalid <= valid;
+        vif.syn_tdata <= data_q;
+        vif.syn_tuser <= user_q;
+        vif.syn_tlast <= last_q;
       end
     endtask
   endclass

@@ -484,12 +484,34 @@ module kao_tb_top;
 
   // Handshakes between processes go through this clocked block, because a
   // process woken by a variable change can see the current clock edge again.
-  // The bus is sampled in the preponed region and driven 1 ps after the edge.
+  // The bus is sampled in the preponed region and driven on the falling edge, and only
+  // in a cycle that changes it, so that a test may drive it itself while it holds apb_busy.
   clocking apb_cb @(posedge clk_i);
-    default input #1step output #1;
-    output psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i;
+    default input #1step;
     input prdata_o, pready_o, pslverr_o;
   endclocking
+
+  bit apb_drive;
+  logic apb_sel_next;
+  logic apb_enable_next;
+  logic apb_write_next;
+  logic [ApbAddrW-1:0] apb_addr_next;
+  logic [ApbDataW-1:0] apb_wdata_next;
+  logic [ApbDataW/8-1:0] apb_strb_next;
+  logic [2:0] apb_prot_next;
+
+  always @(negedge clk_i) begin
+    if (apb_drive) begin
+      psel_i <= apb_sel_next;
+      penable_i <= apb_enable_next;
+      pwrite_i <= apb_write_next;
+      paddr_i <= apb_addr_next;
+      pwdata_i <= apb_wdata_next;
+      pstrb_i <= apb_strb_next;
+      pprot_i <= apb_prot_next;
+      apb_drive = 0;
+    end
+  end
 
   typedef enum int unsigned {
     ApbIdle,
@@ -504,18 +526,20 @@ module kao_tb_top;
     case (apb_phase)
       ApbIdle: begin
         if (apb_request) begin
-          apb_cb.psel_i <= 1'b1;
-          apb_cb.penable_i <= 1'b0;
-          apb_cb.pwrite_i <= apb_request_write;
-          apb_cb.paddr_i <= apb_request_addr;
-          apb_cb.pwdata_i <= apb_request_write ? apb_request_wdata : ApbDataW'(rng.next());
-          apb_cb.pstrb_i <= apb_request_write ? apb_request_strb : '0;
-          apb_cb.pprot_i <= 3'(rng.next());
+          apb_sel_next = 1'b1;
+          apb_enable_next = 1'b0;
+          apb_write_next = apb_request_write;
+          apb_addr_next = apb_request_addr;
+          apb_wdata_next = apb_request_write ? apb_request_wdata : ApbDataW'(rng.next());
+          apb_strb_next = apb_request_write ? apb_request_strb : '0;
+          apb_prot_next = 3'(rng.next());
+          apb_drive = 1;
           apb_phase = ApbSetup;
         end
       end
       ApbSetup: begin
-        apb_cb.penable_i <= 1'b1;
+        apb_enable_next = 1'b1;
+        apb_drive = 1;
         apb_waited = 0;
         apb_phase  = ApbAccess;
       end
@@ -536,8 +560,9 @@ module kao_tb_top;
               block_sb[block].stop_cycle = cycle;
             end
           end
-          apb_cb.psel_i <= 1'b0;
-          apb_cb.penable_i <= 1'b0;
+          apb_sel_next = 1'b0;
+          apb_enable_next = 1'b0;
+          apb_drive = 1;
           apb_request = 0;
           apb_phase   = ApbIdle;
         end
