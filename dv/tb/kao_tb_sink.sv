@@ -87,9 +87,9 @@ package kao_tb_sink_pkg;
           end
         end
 
-        // Ready for the next cycle
-        ready = !hold && (ready_percent >= 100 || rng.chance(ready_percent));
+        // Decide the next cycle's TREADY on the falling edge, after the test's knobs settle
         @(negedge vif.clk_i);
+        ready = vif.rst_ni && !hold && (ready_percent >= 100 || rng.chance(ready_percent));
         vif.frm_tready <= ready;
       end
     endtask

@@ -203,38 +203,35 @@ package kao_tb_source_pkg;
       this.block = block;
     endfunction
 
-    // Drive the head beat, hand accepted beats to the scoreboard
+    // Hand accepted beats to the scoreboard at the edge and put the head beat on the port
+    // at the falling edge, which also offers a beat queued in the cycle of the edge
     task drive();
       forever begin
         @(vif.cb);
-        if (!vif.rst_ni) begin
-          valid = 0;
-        end else begin
-          if (valid && vif.cb.syn_tready) begin
-            if (block_sb[block] != null) block_sb[block].syn_accept(data_q, user_q, last_q, injected_now);
-            sent_beats++;
-            if (queue_line.size() != 0) begin
-              void'(queue_line.pop_front());
-              void'(queue_last.pop_front());
-              void'(queue_injected.pop_front());
-            end
-          end else if (valid && cycle > count_from) begin
-            stall_cycles++;
-            if (block_sb[block] != null && block_sb[block].halted) halted_stalls++;
+        if (vif.rst_ni && valid && vif.cb.syn_tready) begin
+          if (block_sb[block] != null) block_sb[block].syn_accept(data_q, user_q, last_q, injected_now);
+          sent_beats++;
+          if (queue_line.size() != 0) begin
+            void'(queue_line.pop_front());
+            void'(queue_last.pop_front());
+            void'(queue_injected.pop_front());
           end
-          valid = queue_line.size() != 0;
-          if (valid) begin
-            data_q = queue_line[0].data;
-            user_q = {
-              queue_line[0].last_flag, queue_line[0].final_flag, queue_line[0].basis, queue_line[0].round
-            };
-            last_q = queue_last[0];
-            injected_now = queue_injected[0];
-          end
+        end else if (vif.rst_ni && valid && cycle > count_from) begin
+          stall_cycles++;
+          if (block_sb[block] != null && block_sb[block].halted) halted_stalls++;
         end
 
         // Change the port on the falling edge
         @(negedge vif.clk_i);
+        valid = vif.rst_ni && queue_line.size() != 0;
+        if (valid) begin
+          data_q = queue_line[0].data;
+          user_q = {
+            queue_line[0].last_flag, queue_line[0].final_flag, queue_line[0].basis, queue_line[0].round
+          };
+          last_q = queue_last[0];
+          injected_now = queue_injected[0];
+        end
         vif.syn_tvalid <= valid;
         vif.syn_tdata <= data_q;
         vif.syn_tuser <= user_q;

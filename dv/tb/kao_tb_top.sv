@@ -570,6 +570,15 @@ module kao_tb_top;
     endcase
   end
 
+  // The producer index of the ring clears at an accepted LOAD, which a test may also write
+  // on its own, so follow every LOAD written while no block runs
+  always @(apb_cb) begin
+    if (psel_i && penable_i && apb_cb.pready_o && pwrite_i && paddr_i == RegCtrl && pwdata_i[0] &&
+        !(block_running.or())) begin
+      ring_records.delete();
+    end
+  end
+
   task automatic apb_access(input bit write, input logic [ApbAddrW-1:0] addr,
                             input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb,
                             output logic [ApbDataW-1:0] rdata, output bit slverr);
@@ -637,6 +646,7 @@ module kao_tb_top;
     penable_i <= 1'b0;
     apb_busy = 0;
     ring_records.delete();
+    foreach (block_running[block]) block_running[block] = 0;
     wait_cycles(low_cycles);
     #(rng.between(50, 1500));
     rst_ni = 1'b1;
@@ -653,7 +663,6 @@ module kao_tb_top;
     apb_write(RegCfgBase, base);
     apb_write(RegCfgLen, length);
     apb_write(RegIrqStatus, '1);
-    ring_records.delete();
     apb_write(RegCtrl, CtrlLoad);
     do begin
       wait_cycles(PollCycles);
@@ -829,6 +838,11 @@ module kao_tb_top;
 
   task automatic fw_drain_body();
     block_drain_body(0);
+  endtask
+
+  // Read a block's STATUS, or the global one for block -1
+  task automatic read_status(output logic [ApbDataW-1:0] status, input int block = 0);
+    apb_read(block < 0 ? RegStatus : block_reg(block, RegStatus), status);
   endtask
 
   // Read a block's bank of counters and the global ones
