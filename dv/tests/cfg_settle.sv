@@ -11,7 +11,7 @@ bit settle_watch;
 always @(posedge clk_i) begin
   if (settle_watch && rst_ni) begin
     if (irq_o && settle_irq_cycle == 0) settle_irq_cycle = cycle;
-    if (syn_tready_o[0] && settle_running_cycle == 0) settle_running_cycle = cycle;
+    if (syn_tready_o && settle_running_cycle == 0) settle_running_cycle = cycle;
   end
 end
 
@@ -55,7 +55,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
       psel_i <= 1'b0;
       penable_i <= 1'b0;
       @(negedge clk_i);
-      if (syn_tready_o[0]) done = 1;
+      if (syn_tready_o) done = 1;
       else refused++;
       @(posedge clk_i);
     end else if (cfg_status[1]) begin

@@ -371,7 +371,7 @@ task automatic test_corr_stop_wait(bit partner_wait);
   while (!found && u_source.busy && waited < TriggerLimit) begin
     @(posedge clk_i);
     waited++;
-    found = corr_in_wait(partner_wait, k) && u_source.queue_line.size() == 0 && !syn_tvalid_i[0];
+    found = corr_in_wait(partner_wait, k) && u_source.queue_line.size() == 0 && !syn_tvalid_i;
   end
   if (!found) begin
     tb_error($sformatf("no %s of X seen before the stream ended", label));
@@ -496,7 +496,6 @@ task automatic test_corr_full_rate();
   kao_tb_case tcase = open_case("corr_full");
   real per_iteration;
   int unsigned checked;
-  logic [ApbDataW-1:0] engine_active;
   int unsigned ends[Phase2Cut+1];
   int unsigned reasons[NoPhase2BothCuts+1];
   if (tcase == null) return;
@@ -523,15 +522,14 @@ task automatic test_corr_full_rate();
 
   // Check the steady-state rate and the engine budget
   check_steady_rate(checked);
-  apb_read(counter_reg(CntEngineActive), engine_active);
   if (counters[CntIterations] == 0) begin
     tb_error("no iteration counted");
     return;
   end
-  per_iteration = 2.0 * real'(engine_active) / real'(counters[CntIterations]);
+  per_iteration = 2.0 * real'(counters[CntEngineActive]) / real'(counters[CntIterations]);
   tb_note($sformatf(
           "corr: %0d iterations, %0d engine cycles, %0.1f engine cycles per iteration over both windows (budget %0.0f)",
-          counters[CntIterations], engine_active, per_iteration, EngineBudget));
+          counters[CntIterations], counters[CntEngineActive], per_iteration, EngineBudget));
   if (per_iteration > EngineBudget) begin
     tb_error($sformatf("%0.1f engine cycles per iteration exceed the budget of %0.0f",
                        per_iteration, EngineBudget));

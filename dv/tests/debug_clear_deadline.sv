@@ -110,7 +110,7 @@ task automatic clear_schedule(clear_plan_e plan, int unsigned other, int unsigne
 
       // Check both windows ahead sit in their records and both last windows wait at commit
       wait_until(known + last_deadline() + HoldTail - HoldRead);
-      apb_read(RegBlockBase + counter_reg(CntWindows), committed);
+      apb_read(counter_reg(CntWindows), committed);
       tb_note($sformatf(
               "clear: CNT_WINDOWS %0d of %0d windows before the release, %0d have left",
               committed,

@@ -27,7 +27,7 @@ longint unsigned ready_seen_cycle;
 always @(posedge clk_i) begin
   if (run_watch && rst_ni) begin
     if (irq_o && irq_seen_cycle == 0) irq_seen_cycle = cycle;
-    if (syn_tready_o[0] && ready_seen_cycle == 0) ready_seen_cycle = cycle;
+    if (syn_tready_o && ready_seen_cycle == 0) ready_seen_cycle = cycle;
   end
 end
 
@@ -496,7 +496,7 @@ task automatic held_toggle(kao_tb_case tcase, int unsigned first, bit second_val
   tb_note($sformatf("held toggle: window %0d sent and decoded", first + 1));
 
   // Check window first of each basis has committed into its record and window first + 1 waits
-  apb_read(RegBlockBase + counter_reg(CntWindows), committed);
+  apb_read(counter_reg(CntWindows), committed);
   tb_note($sformatf("held toggle: CNT_WINDOWS %0d with %0d windows left", committed, left));
   if (committed != left + Bases) begin
     tb_error($sformatf(
@@ -577,7 +577,7 @@ task automatic test_debug_stall();
       tb_note($sformatf("stall: consumer held for %0d cycles", StallWindows * CommitRounds * RoundCycles));
       while (cycle < stall_start + StallWindows * CommitRounds * RoundCycles) begin
         wait_cycles(256);
-        apb_read(RegBlockBase + counter_reg(CntWindows), committed);
+        apb_read(counter_reg(CntWindows), committed);
         if (committed > sb.count_windows + CommittedAhead) begin
           tb_error($sformatf(
                    "stall: CNT_WINDOWS %0d with %0d windows left, at most %0d may wait in the records and the FIFO",

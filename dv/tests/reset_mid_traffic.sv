@@ -23,7 +23,7 @@ task automatic reset_in_access(input logic [ApbAddrW-1:0] addr, input logic [Apb
   if (offer) u_source.queue_beat(line, line.basis || line.final_flag, 1'b0);
   @(posedge clk_i);
   #(rng.between(100, 1700));
-  if (offer && !syn_tvalid_i[0]) tb_error("no syndrome beat offered when reset is asserted");
+  if (offer && !syn_tvalid_i) tb_error("no syndrome beat offered when reset is asserted");
   rst_ni = 1'b0;
   tb_note($sformatf("reset asserted in the access phase of a write of 0x%08h to 0x%03h", data,
                     addr));
@@ -97,7 +97,7 @@ task automatic release_and_check(string label);
   // Check nothing abandoned by the reset comes back
   repeat (QuietCycles) begin
     @(posedge clk_i);
-    if (|frm_tvalid_o || |syn_tready_o) begin
+    if (frm_tvalid_o || syn_tready_o) begin
       tb_error($sformatf("%s: stream active after reset (frm_tvalid %0b syn_tready %0b)", label,
                          frm_tvalid_o, syn_tready_o));
       break;
@@ -156,7 +156,7 @@ task automatic test_reset_mid_traffic();
   // Line up a write in flight and a waiting frame beat
   waited = 0;
   while (!((u_mem.write_addr_queue.size() != 0 || u_mem.response_queue.size() != 0) &&
-           frm_tvalid_o[0]) && waited < LineUpLimit) begin
+           frm_tvalid_o) && waited < LineUpLimit) begin
     @(posedge clk_i);
     waited++;
   end
@@ -164,12 +164,12 @@ task automatic test_reset_mid_traffic();
   wait_cycles(2);
   if (u_mem.write_addr_queue.size() == 0 && u_mem.response_queue.size() == 0)
     tb_error("decode: no escalation write in flight at the reset");
-  if (!frm_tvalid_o[0] || frm_tready_i[0]) tb_error("decode: no frame beat waiting at the reset");
+  if (!frm_tvalid_o || frm_tready_i) tb_error("decode: no frame beat waiting at the reset");
   tb_note($sformatf("reset after round %0d, %0d windows out, %0d writes in flight", stop_round,
                     sb.count_windows, u_mem.write_addr_queue.size() + u_mem.response_queue.size()));
 
   // Stop the stream between rounds, then offer the next beat in the cycle the reset arrives
-  while (u_source.queue_line.size() != 0 || syn_tvalid_i[0]) @(posedge clk_i);
+  while (u_source.queue_line.size() != 0 || syn_tvalid_i) @(posedge clk_i);
   u_source.abort = 1;
   while (u_source.busy) @(posedge clk_i);
   early = tcase.lines[2*u_source.sent_rounds];
@@ -204,7 +204,7 @@ task automatic test_round0_before_run();
   rst_ni = 1'b1;
   tb_note("reset released with round 0 offered");
   wait_cycles(QuietCycles);
-  if (!syn_tvalid_i[0]) tb_error("round 0 is not offered");
+  if (!syn_tvalid_i) tb_error("round 0 is not offered");
   axi_quiet = 0;
 
   // Load with the beat still waiting, then RUN

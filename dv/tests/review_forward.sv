@@ -17,11 +17,11 @@ longint unsigned port_tlast[Bases][$];
 
 always @(posedge clk_i) begin
   if (port_watch && rst_ni) begin
-    if (syn_tvalid_i[0] && syn_tready_o[0]) begin
-      port_arrival[syn_tuser_i[0][RoundW]].push_back(cycle);
-      port_last_flag[syn_tuser_i[0][RoundW]].push_back(syn_tuser_i[0][SynUserW-1]);
+    if (syn_tvalid_i && syn_tready_o) begin
+      port_arrival[syn_tuser_i[RoundW]].push_back(cycle);
+      port_last_flag[syn_tuser_i[RoundW]].push_back(syn_tuser_i[SynUserW-1]);
     end
-    if (frm_tvalid_o[0] && frm_tready_i[0] && frm_tlast_o[0]) port_tlast[frm_tuser_o[0][0]].push_back(cycle);
+    if (frm_tvalid_o && frm_tready_i && frm_tlast_o) port_tlast[frm_tuser_o[0]].push_back(cycle);
   end
 end
 

@@ -382,7 +382,7 @@ task automatic stop_after_flag_run(string name);
   wait_cycles(LastFlagPause);
 
   // Read the block before STOP
-  apb_read(RegBlockBase + counter_reg(CntRounds), rounds_before);
+  apb_read(counter_reg(CntRounds), rounds_before);
   apb_read(RegBlockBase + RegLastRound, last_before);
   apb_read(RegBlockBase + RegStatus, status_before);
   tb_note($sformatf(

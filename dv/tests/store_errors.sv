@@ -57,11 +57,11 @@ always @(posedge clk_i) begin
     strength_writes.delete();
     obs_writes.delete();
   end else begin
-    if (syn_tvalid_i[0] && syn_tready_o[0]) begin
+    if (syn_tvalid_i && syn_tready_o) begin
       tb_taken_t taken;
       taken.cycle = cycle;
-      taken.round = syn_tuser_i[0][RoundW-1:0];
-      taken.basis = syn_tuser_i[0][RoundW];
+      taken.round = syn_tuser_i[RoundW-1:0];
+      taken.basis = syn_tuser_i[RoundW];
       taken_log.push_back(taken);
     end
     if (`KAO_TB_STORE_FIFO.req_i && `KAO_TB_STORE_FIFO.we_i) begin
