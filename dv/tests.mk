@@ -159,7 +159,11 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              corr_skip_no_paired:345 corr_skip_readout:346 corr_skip_unequal:347 corr_skip_round0:348 \
              corr_err_phase1:349 corr_err_copy:350 corr_ecc_cond:351 corr_err_cond:352 \
              corr_ecc_prior:353 corr_err_prior:354 corr_long_bb72:355 corr_long_bb72_debug:356 \
-             corr_long_hgp:357 corr_long_hgp_debug:358 corr_zero_token_cut:359
+             corr_long_hgp:357 corr_long_hgp_debug:358 corr_zero_token_cut:359 \
+             blocks_streams:401 blocks_streams_debug:402 blocks_streams_corr:403 \
+             blocks_same_stream:404 blocks_staggered:405 blocks_seq_err:406 blocks_overflow:407 \
+             blocks_consumer_stall:408 blocks_watermark:409 blocks_latency:410 blocks_rate:411 \
+             blocks_escalation:412 blocks_load_refused:413 blocks_reset:414 smoke_bb72_x_block3:415
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 
@@ -204,6 +208,21 @@ corr_long_bb72_GEN := --code bb72 --memory-basis 1 --p 0.006 --rounds 240 --seed
 corr_long_bb72_debug_GEN := $(corr_long_bb72_GEN)
 corr_long_hgp_GEN := --code hgp --memory-basis 0 --p 0.006 --rounds 240 --seed 357 --correlated 10
 corr_long_hgp_debug_GEN := $(corr_long_hgp_GEN)
+
+# Cases with one stream per block, under block<b>/ of the case folder
+BLOCK_CASES := blocks_streams blocks_streams_corr blocks_hard blocks_bb72
+blocks_streams_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 120 --seed 401 --blocks 4
+blocks_streams_corr_GEN := --code bb72 --memory-basis 1 --p 0.006 --rounds 120 --seed 403 --blocks 4 \
+                           --correlated 10
+blocks_hard_GEN := --code bb72 --memory-basis 0 --p 0.008 --rounds 120 --seed 409 --blocks 4
+blocks_bb72_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 60 --seed 400 --blocks 4
+
+$(foreach case,$(BLOCK_CASES),$(GEN_DIR)/$(case)/seeds.txt): $(GEN_DIR)/%/seeds.txt: \
+    dv/py/kao_stim.py dv/py/kao_dem.py dv/py/kao_image.py
+	@mkdir -p $(GEN_DIR)/$*
+	@echo "case $*: generating one stream per block"
+	@$(PYTHON) dv/py/kao_stim.py $($*_GEN) --out $(GEN_DIR)/$* > $(GEN_DIR)/$*/gen.log 2>&1 \
+	  || { echo "case $*: generator failed"; cat $(GEN_DIR)/$*/gen.log; rm -f $@; exit 1; }
 
 # Cross-check of the reference model with the NumPy decoder on every committed case
 MODEL_DIR := $(TEST_DIR)/model_check
@@ -353,6 +372,11 @@ $(TEST_DIR)/backpressure/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure_1004/result: $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.txt
 $(foreach test,corr_long_bb72 corr_long_bb72_debug corr_long_hgp corr_long_hgp_debug,\
   $(eval $(TEST_DIR)/$(test)/result: $(GEN_DIR)/$(test)/rounds.txt))
+$(foreach test,blocks_streams blocks_streams_debug blocks_same_stream blocks_staggered blocks_seq_err \
+  blocks_overflow blocks_consumer_stall blocks_load_refused blocks_reset,\
+  $(eval $(TEST_DIR)/$(test)/result: $(GEN_DIR)/blocks_streams/seeds.txt))
+$(TEST_DIR)/blocks_streams_corr/result: $(GEN_DIR)/blocks_streams_corr/seeds.txt
+$(TEST_DIR)/blocks_watermark/result: $(GEN_DIR)/blocks_hard/seeds.txt
 
 # Extra seeds, outside CI
 SOAK_TESTS ?= $(filter-out $(foreach alias,$(TOP_ALIASES),$(word 1,$(subst :, ,$(alias)))),$(TOP_TESTS))
