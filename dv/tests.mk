@@ -163,7 +163,8 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              blocks_streams:401 blocks_streams_debug:402 blocks_streams_corr:403 \
              blocks_same_stream:404 blocks_staggered:405 blocks_seq_err:406 blocks_overflow:407 \
              blocks_consumer_stall:408 blocks_watermark:409 blocks_latency:410 blocks_rate:411 \
-             blocks_escalation:412 blocks_load_refused:413 blocks_reset:414 smoke_bb72_x_block3:415
+             blocks_escalation:412 blocks_load_refused:413 blocks_reset:414 smoke_bb72_x_block3:415 \
+             blocks_store_err:416
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 
@@ -373,7 +374,7 @@ $(TEST_DIR)/backpressure_1004/result: $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.t
 $(foreach test,corr_long_bb72 corr_long_bb72_debug corr_long_hgp corr_long_hgp_debug,\
   $(eval $(TEST_DIR)/$(test)/result: $(GEN_DIR)/$(test)/rounds.txt))
 $(foreach test,blocks_streams blocks_streams_debug blocks_same_stream blocks_staggered blocks_seq_err \
-  blocks_overflow blocks_consumer_stall blocks_load_refused blocks_reset,\
+  blocks_overflow blocks_consumer_stall blocks_load_refused blocks_reset blocks_store_err,\
   $(eval $(TEST_DIR)/$(test)/result: $(GEN_DIR)/blocks_streams/seeds.txt))
 $(TEST_DIR)/blocks_streams_corr/result: $(GEN_DIR)/blocks_streams_corr/seeds.txt
 $(TEST_DIR)/blocks_watermark/result: $(GEN_DIR)/blocks_hard/seeds.txt

@@ -3,6 +3,7 @@
 localparam int unsigned LatencyLimit = 4264;
 localparam int unsigned BlockIteration = 48;
 localparam int unsigned FullIterationBeats = 48;
+localparam int unsigned CycleSlack = 64;
 localparam int unsigned WindowIterationBudget = 53;
 
 `include "blocks_streams.sv"
@@ -77,6 +78,18 @@ function automatic void check_block_latency(int unsigned block, longint limit, o
   end
 endfunction
 
+// Check a block's cycle counter against its own run, from its RUN write to the DRAINED poll
+// The poll finds DRAINED up to one poll period and two APB reads late, hence the slack.
+function automatic void check_block_cycles(int unsigned block);
+  longint run_length = longint'(block_idle_cycle[block]) - longint'(block_run_cycle[block]);
+  longint counted = longint'(block_counters[block][CntTotal]);
+  tb_note($sformatf("block %0d: CNT_CYCLES %0d over a run of %0d cycles", block, counted, run_length));
+  if (counted + CycleSlack < run_length || counted > run_length + 2) begin
+    tb_error($sformatf("block %0d: CNT_CYCLES %0d, its own run took %0d cycles", block, counted,
+                       run_length));
+  end
+endfunction
+
 // Check that a block's status shows none of the halting errors
 task automatic expect_block_clean(int unsigned block, string label);
   logic [ApbDataW-1:0] status;
@@ -100,6 +113,7 @@ task automatic run_blocks_test(input string name, output bit known);
     "blocks_overflow": test_blocks_overflow();
     "blocks_load_refused": test_blocks_load_refused();
     "blocks_reset": test_blocks_reset();
+    "blocks_store_err": test_blocks_store_err();
     "blocks_consumer_stall": test_blocks_consumer_stall();
     "blocks_watermark": test_blocks_watermark();
     "blocks_latency": test_blocks_latency();

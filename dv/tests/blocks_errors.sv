@@ -176,3 +176,90 @@ task automatic test_blocks_reset();
   for (int unsigned block = 0; block < Blocks; block++) block_start(block);
   blocks_finish();
 endtask
+
+`ifndef KAO_GATE
+
+// Ingress FIFO of the last block, reached by path
+`define KAO_TB_BLOCK_FIFO u_dut.g_block[Blocks-1].u_ingress.u_fifo
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned addr;
+} tb_block_write_t;
+
+tb_block_write_t block_fifo_writes[$];
+
+// Log the FIFO writes of the last block
+always @(posedge clk_i) begin
+  if (!rst_ni) begin
+    block_fifo_writes.delete();
+  end else if (`KAO_TB_BLOCK_FIFO.req_i && `KAO_TB_BLOCK_FIFO.we_i) begin
+    block_fifo_writes.push_back('{cycle, int'(`KAO_TB_BLOCK_FIFO.addr_i)});
+  end
+end
+
+// Flip two check bits of the FIFO word of X round 9 in the last block, so the word reads as
+// written and only the windows that hold it are flagged
+task automatic flip_block_fifo(int unsigned round, output int addr);
+  kao_tb_sb board = block_sb[last_block()];
+  longint unsigned start = cycle;
+  longint unsigned taken;
+  addr = -1;
+  while (board.arrival[0].size() <= round && cycle < start + 400000) @(posedge clk_i);
+  if (board.arrival[0].size() <= round) begin
+    tb_error($sformatf("round %0d of block %0d never arrived", round, last_block()));
+    return;
+  end
+  taken = board.arrival[0][round];
+  while (addr < 0 && cycle < start + 400000) begin
+    foreach (block_fifo_writes[index]) begin
+      if (addr < 0 && block_fifo_writes[index].cycle >= taken) addr = block_fifo_writes[index].addr;
+    end
+    if (addr < 0) @(posedge clk_i);
+  end
+  if (addr < 0) begin
+    tb_error($sformatf("no FIFO write of block %0d after round %0d", last_block(), round));
+    return;
+  end
+  @(negedge clk_i);
+  `KAO_TB_BLOCK_FIFO.flip_bit(addr, SynDataW);
+  `KAO_TB_BLOCK_FIFO.flip_bit(addr, SynDataW + 1);
+  tb_note($sformatf("block %0d: FIFO word 0x%03h of X round %0d flipped at two check bits",
+                    last_block(), addr, round));
+endtask
+
+task automatic test_blocks_store_err();
+  int unsigned target = last_block();
+  int addr;
+  logic [ApbDataW-1:0] log_value;
+  blocks_load("blocks_streams");
+  block_sb[target].allow_store_err(0, 1, 1);
+  block_sb[target].allow_store_err(0, 2, 1);
+  for (int unsigned block = 0; block < Blocks; block++) block_start(block, null, 1);
+  flip_block_fifo(9, addr);
+  blocks_finish();
+
+  // Check the flags stayed in the target and the log names its X context
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    tb_note($sformatf("block %0d: %0d windows flagged STORE_ERR", block,
+                      block_sb[block].count_store_err));
+    if (block != target && block_sb[block].count_store_err != 0) begin
+      tb_error($sformatf("block %0d: %0d windows flagged by an error in block %0d", block,
+                         block_sb[block].count_store_err, target));
+    end
+  end
+  if (block_sb[target].count_store_err == 0) tb_error("no window of the target was flagged");
+  apb_read(RegEccLog, log_value);
+  if (!log_value[0] || log_value[7:4] != StoreFifo || log_value[30:28] != 3'(2 * target)) begin
+    tb_error($sformatf("ECC_LOG 0x%08h, expected an error of store %0d in context %0d", log_value,
+                       StoreFifo, 2 * target));
+  end
+endtask
+
+`else
+
+task automatic test_blocks_store_err();
+  tb_error("the store test needs the block hierarchy, which a netlist does not have");
+endtask
+
+`endif

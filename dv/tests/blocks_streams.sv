@@ -112,6 +112,7 @@ task automatic test_blocks_staggered();
   block_stop(restarted);
   block_wait_drained(restarted);
   block_check(restarted);
+  check_block_cycles(restarted);
   tb_note($sformatf("block %0d drained after %0d cycles of its own run, starting again", restarted,
                     block_idle_cycle[restarted] - block_run_cycle[restarted]));
   block_start(restarted);
@@ -125,6 +126,7 @@ task automatic test_blocks_staggered();
     end
   end
   blocks_finish(started);
+  for (int unsigned block = 0; block < Blocks; block++) check_block_cycles(block);
 endtask
 
 // The smoke test of block 0 on the last block, the other blocks idle
