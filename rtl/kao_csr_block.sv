@@ -371,9 +371,12 @@ module kao_csr_block
   // Hold the bank's read data for the access phase
   // Every bank loads its flop in every setup phase, with zero unless the read is
   // its own, so the access phase only ORs the banks and the page decode stays
-  // out of the setup-phase multiplexer. No reset, as in the global read flop.
-  always_ff @(posedge clk_i) begin
-    if (setup_i) begin
+  // out of the setup-phase multiplexer. The flop is reset so that the OR never
+  // sees an unwritten bank before its first setup phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+    end else if (setup_i) begin
       read_data_q <= (select_i && !pwrite_i && !decode_error) ? read_data : '0;
     end
   end
