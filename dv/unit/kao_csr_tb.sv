@@ -941,8 +941,8 @@ module kao_csr_tb;
   task automatic check_block_counters(int b, string name);
     logic [31:0] value;
     for (int slot = 0; slot < Counters; slot++) begin
-      if (slot == CntEccCorr || slot == CntEccUncorr) continue;
       longint unsigned expected;
+      if (slot == CntEccCorr || slot == CntEccUncorr) continue;
       read_ok(bank(b, RegCounterBase + ApbAddrW'(4 * slot)), value);
       expected = block_expected[b][slot];
       // Take the cycle count at the setup phase, two edges before the read returns
