@@ -13,6 +13,7 @@ rtl/kao_ingress.sv
 rtl/kao_window_patch.sv
 rtl/kao_window_store.sv
 rtl/kao_window.sv
+rtl/kao_sched_pkg.sv
 rtl/kao_sched_steer.sv
 rtl/kao_sched_board.sv
 rtl/kao_sched_corr.sv
@@ -28,6 +29,9 @@ rtl/kao_cnu.sv
 rtl/kao_msg.sv
 rtl/kao_conv.sv
 rtl/kao_adder_tree.sv
+rtl/kao_relay_check.sv
+rtl/kao_relay_table.sv
+rtl/kao_relay_pass.sv
 rtl/kao_relay_corr.sv
 rtl/kao_relay_weight.sv
 rtl/kao_relay_table.sv
