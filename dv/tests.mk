@@ -29,7 +29,8 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
+UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched sched_blocks4 relay
+UNIT_TESTS += window_blocks4 ingress_blocks4
 
 # The reference model's own checks, built with the lint warnings of the model runner off
 model_selftest_TOP := kao_model_selftest
@@ -78,6 +79,14 @@ window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/ka
                   dv/unit/kao_window_tb.sv
 window_FLAGS :=
 
+ingress_blocks4_TOP := $(ingress_TOP)
+ingress_blocks4_SOURCES := $(ingress_SOURCES)
+ingress_blocks4_FLAGS := $(ingress_FLAGS) -DKAO_BLOCKS=4
+
+window_blocks4_TOP := $(window_TOP)
+window_blocks4_SOURCES := $(window_SOURCES)
+window_blocks4_FLAGS := $(window_FLAGS) -DKAO_BLOCKS=4
+
 CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
                rtl/kao_csr.sv
 
@@ -93,13 +102,24 @@ csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_sett
 csr_settle_FLAGS := $(UNIT_OPT_NONE)
 
 dma_TOP := kao_dma_tb
-dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
+dma_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
+               rtl/kao_dma_queue.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
 dma_FLAGS :=
+
+UNIT_TESTS += dma_blocks4
+dma_blocks4_TOP := $(dma_TOP)
+dma_blocks4_SOURCES := $(dma_SOURCES)
+dma_blocks4_FLAGS := $(dma_FLAGS) -DKAO_BLOCKS=4
 
 commit_TOP := kao_commit_tb
 commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
-                  rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
+                  rtl/kao_commit_frames.sv rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
 commit_FLAGS :=
+
+UNIT_TESTS += commit_blocks4
+commit_blocks4_TOP := $(commit_TOP)
+commit_blocks4_SOURCES := $(commit_SOURCES)
+commit_blocks4_FLAGS := $(commit_FLAGS) -DKAO_BLOCKS=4
 
 post_TOP := kao_post_tb
 post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_parity.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
@@ -109,18 +129,38 @@ post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_p
 post_FLAGS := --unroll-count 4
 
 sched_TOP := kao_sched_tb
-sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_steer.sv rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched.sv dv/unit/kao_sched_tb.sv
+SCHED_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_pkg.sv rtl/kao_sched_arb.sv rtl/kao_sched_steer.sv \
+                 rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched_ctx.sv rtl/kao_sched.sv
+sched_SOURCES := $(SCHED_SOURCES) dv/unit/kao_sched_tb.sv
 sched_FLAGS :=
+
+sched_blocks4_TOP := kao_sched_tb
+sched_blocks4_SOURCES := $(sched_SOURCES)
+sched_blocks4_FLAGS := -DKAO_BLOCKS=4
 
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
-                 rtl/kao_secded_dec.sv rtl/kao_relay_corr.sv rtl/kao_relay_weight.sv rtl/kao_relay.sv \
-                 dv/unit/kao_relay_tb.sv
+                 rtl/kao_secded_dec.sv rtl/kao_relay_table.sv rtl/kao_relay_corr.sv \
+                 rtl/kao_relay_weight.sv rtl/kao_relay_pass.sv rtl/kao_relay_check.sv \
+                 rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
 relay_FLAGS := $(UNIT_OPT_NONE)
+
+UNIT_TESTS += relay_blocks4
+relay_blocks4_TOP := $(relay_TOP)
+relay_blocks4_SOURCES := $(relay_SOURCES)
+relay_blocks4_FLAGS := $(relay_FLAGS) -DKAO_BLOCKS=4
 
 conv_TOP := kao_conv_tb
 conv_SOURCES := rtl/kao_pkg.sv rtl/kao_conv.sv dv/unit/kao_conv_tb.sv
 conv_FLAGS :=
+
+# The engine units again with four blocks time-sliced on them
+UNIT_TESTS += post_blocks4 msg_blocks4 msg_asap7_blocks4 conv_blocks4 cnu_blocks4
+$(foreach unit,post msg msg_asap7 conv cnu,\
+  $(eval $(unit)_blocks4_TOP := $($(unit)_TOP)) \
+  $(eval $(unit)_blocks4_SOURCES := $($(unit)_SOURCES)) \
+  $(eval $(unit)_blocks4_FLAGS := $($(unit)_FLAGS) -DKAO_BLOCKS=4) \
+  $(eval $(unit)_blocks4_ARGS := $($(unit)_ARGS)))
 
 ram_asap7_TOP := kao_ram_tb
 ram_asap7_SOURCES := $(RAM_SOURCES) $(sort $(wildcard dv/unit/asap7/*.sv))

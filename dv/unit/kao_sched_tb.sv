@@ -12,12 +12,12 @@ module kao_sched_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic run = 1'b0;
+  logic [Blocks-1:0] run = '0;
 
   params_t params;
   geom_t [Bases-1:0] geom;
   base_table_t [Bases-1:0] base_table;
-  logic watermark_hit;
+  logic [Blocks-1:0] watermark_hit;
   logic [Contexts-1:0] deadline_hit;
   logic [Contexts-1:0] win_valid;
   window_t [Contexts-1:0] win;
@@ -29,11 +29,11 @@ module kao_sched_tb;
   logic [Contexts-1:0] win_start;
   logic [Contexts-1:0] win_skip;
   logic verdict_valid;
-  logic verdict_ctx;
+  ctx_t verdict_ctx;
   logic verdict_converged;
   logic [ScoreW-1:0] verdict_score;
   logic solve_done;
-  logic solve_done_ctx;
+  ctx_t solve_done_ctx;
   logic [Contexts-1:0] store_err;
   logic [Contexts-1:0] msg_store_err;
   logic msg_store_err_tag;
@@ -41,23 +41,24 @@ module kao_sched_tb;
   logic result_valid;
   win_result_t result;
   logic result_ready;
-  logic debug;
+  logic [Blocks-1:0] debug;
   logic [Contexts-1:0] record_free;
   logic engine_busy;
   logic table_update;
   logic tables_settled;
   logic solve_corr;
-  logic [Bases-1:0] last_valid;
-  logic [Bases-1:0] last_empty;
-  logic [Bases-1:0][RoundW-1:0] last_round;
+  logic [Contexts-1:0] last_valid;
+  logic [Contexts-1:0] last_empty;
+  logic [Contexts-1:0][RoundW-1:0] last_round;
   logic [Contexts-1:0] xchg_req;
   logic [Contexts-1:0] xchg_token;
   logic [Contexts-1:0][WinRounds-1:0] xchg_shared;
   logic [Contexts-1:0] xchg_done;
   logic [Contexts-1:0] xchg_copy;
   logic [Contexts-1:0] cond_held;
-  logic corr_leg;
-  logic corr_win;
+  logic [Blocks-1:0] corr_leg;
+  logic [Blocks-1:0] corr_win;
+  logic [Blocks-1:0] issue_block;
 
   kao_sched u_dut (
       .clk_i              (clk),
@@ -80,6 +81,7 @@ module kao_sched_tb;
       .beat_msg_o         (beat_msg),
       .win_start_o        (win_start),
       .win_skip_o         (win_skip),
+      .issue_block_o      (issue_block),
       .verdict_valid_i    (verdict_valid),
       .verdict_ctx_i      (verdict_ctx),
       .verdict_converged_i(verdict_converged),
@@ -221,8 +223,9 @@ module kao_sched_tb;
         bit no_detectors;
         round = RoundOrder[k];
         no_detectors = window.first_window && round == 0 &&
-            (ctx != int'(params.mem_basis) || !geom[ctx].first_row_mask[row]);
-        if (round < int'(window.rounds) && geom[ctx].row_beats[row] != 0 && !no_detectors) begin
+            (ctx % Bases != int'(params.mem_basis) || !geom[ctx%Bases].first_row_mask[row]);
+        if (round < int'(window.rounds) && geom[ctx%Bases].row_beats[row] != 0 &&
+            !no_detectors) begin
           expected_layers[ctx].push_back(row * 8 + round);
         end
       end
@@ -238,11 +241,11 @@ module kao_sched_tb;
       entry_t entry;
       int q;
       int s;
-      entry = base_table[ctx][row][beat_index][p];
+      entry = base_table[ctx%Bases][row][beat_index][p];
       q = round - int'(entry.offset);
       s = (p + round) % Slots;
       if (entry.valid && q >= 0 && !(window.has_last_round && q == int'(window.last_round) &&
-                                      !geom[ctx].final_col_mask[entry.col])) begin
+                                      !geom[ctx%Bases].final_col_mask[entry.col])) begin
         slots[s].valid = 1'b1;
         slots[s].round = WinRoundW'(q);
         slots[s].col = entry.col;
@@ -259,9 +262,9 @@ module kao_sched_tb;
     slots = '0;
     for (int s = 0; s < Slots; s++) begin
       int q;
-      q = (s - bank_of(ctx, col) + Slots) % Slots;
+      q = (s - bank_of(ctx % Bases, col) + Slots) % Slots;
       if (q < int'(window.rounds) && !(window.has_last_round && q == int'(window.last_round) &&
-                                       !geom[ctx].final_col_mask[col])) begin
+                                       !geom[ctx%Bases].final_col_mask[col])) begin
         slots[s].valid = 1'b1;
         slots[s].round = WinRoundW'(q);
         slots[s].col   = ColW'(col);
@@ -307,7 +310,7 @@ module kao_sched_tb;
   longint last_write[Contexts][WinRounds][Cols];
   longint last_issue[Contexts];
   longint deadline_from[Contexts];
-  longint watermark_from;
+  longint watermark_from[Blocks];
   int beats_seen;
   int stalls_seen;
   int verdict_leg;
@@ -318,6 +321,19 @@ module kao_sched_tb;
   int run_ahead_waits;
   longint last_verdict_cycle[Contexts];
   int verdict_iteration;
+
+  // Unit starts and iteration starts of every context, for the shared-engine cases
+  int unit_ctx_log[$];
+  int last_unit_ctx;
+  bit unit_logging;
+  longint iteration_starts[Contexts][$];
+
+  // Grant priority of a block above the watermark
+  int priority_block;
+  longint priority_from;
+  int priority_cap;
+  int priority_units;
+  int priority_others;
 
   // Failing message reads, planned by context, leg and iteration
   // kao_msg reports a read 3 cycles after its beat. The drop flag of kao_conv rises with a
@@ -426,10 +442,10 @@ module kao_sched_tb;
         xchg_ready[c] <= xchg_req[c] && !xchg_done[c] && xchg_delay[c] >= 0 &&
             xchg_age[c] >= xchg_delay[c];
       end
-      if (corr_leg) begin
+      if (|corr_leg) begin
         corr_leg_pulses++;
       end
-      if (corr_win) begin
+      if (|corr_win) begin
         corr_win_pulses++;
       end
     end
@@ -505,8 +521,8 @@ module kao_sched_tb;
         if (iteration_seen[ctx] > 0 && deadline_from[ctx] >= 0 && cycle > deadline_from[ctx]) begin
           fail($sformatf("ctx %0d iteration started after the deadline", ctx));
         end
-        if (iteration_seen[ctx] > 0 && leg_seen[ctx] > 1 && watermark_from >= 0 &&
-            cycle > watermark_from) begin
+        if (iteration_seen[ctx] > 0 && leg_seen[ctx] > 1 && watermark_from[ctx/Bases] >= 0 &&
+            cycle > watermark_from[ctx/Bases]) begin
           fail($sformatf("ctx %0d restart iteration started above the watermark", ctx));
         end
         if (iteration_seen[ctx] >= 2 && iteration_seen[ctx] - verdicts_sent[ctx] == 1 &&
@@ -516,12 +532,13 @@ module kao_sched_tb;
         if (ctx == 0) begin
           iteration_start.push_back(longint'(cycle));
         end
+        iteration_starts[ctx].push_back(longint'(cycle));
         iteration_seen[ctx]++;
         leg_iterations[ctx][leg_seen[ctx]-1] = iteration_seen[ctx];
       end
 
       // Every column of every beat of the layer must have landed
-      for (int b = 0; b < int'(geom[ctx].row_beats[row]); b++) begin
+      for (int b = 0; b < int'(geom[ctx%Bases].row_beats[row]); b++) begin
         slot_t [Slots-1:0] slots;
         slots = layer_slots(ctx, window, row, round, b);
         for (int s = 0; s < Slots; s++) begin
@@ -573,7 +590,7 @@ module kao_sched_tb;
       if (!report.abandoned) msg_expect_flag[ctx] = 1'b1;
     end
 
-    check(beat.last == (int'(beat.beat) == int'(geom[ctx].row_beats[row]) - 1), "last flag");
+    check(beat.last == (int'(beat.beat) == int'(geom[ctx%Bases].row_beats[row]) - 1), "last flag");
     check(beat.zero_msg == (iteration_seen[ctx] == 1), "zero_msg flag");
     check(beat.iter_tag == ((iteration_seen[ctx] - 1) % 2 == 1), "iter_tag flag");
     check(slots_match(beat.slot, layer_slots(ctx, window, row, round, int'(beat.beat))), $sformatf(
@@ -607,14 +624,14 @@ module kao_sched_tb;
     bit first_cols[Cols];
     int row;
     int order[$];
-    row = geom[ctx].row_beats[0] != 0 ? 0 : 1;
+    row = geom[ctx%Bases].row_beats[0] != 0 ? 0 : 1;
     for (int j = 0; j < Cols; j++) begin
       first_cols[j] = 1'b0;
     end
-    for (int b = 0; b < int'(geom[ctx].row_beats[row]); b++) begin
+    for (int b = 0; b < int'(geom[ctx%Bases].row_beats[row]); b++) begin
       for (int p = 0; p < Slots; p++) begin
-        if (base_table[ctx][row][b][p].valid && !base_table[ctx][row][b][p].offset) begin
-          first_cols[base_table[ctx][row][b][p].col] = 1'b1;
+        if (base_table[ctx%Bases][row][b][p].valid && !base_table[ctx%Bases][row][b][p].offset) begin
+          first_cols[base_table[ctx%Bases][row][b][p].col] = 1'b1;
         end
       end
     end
@@ -674,7 +691,7 @@ module kao_sched_tb;
         if (deadline_from[ctx] >= 0 && cycle > deadline_from[ctx] + 2) begin
           fail($sformatf("ctx %0d phase 2 started after the deadline", ctx));
         end
-        if (watermark_from >= 0 && cycle > watermark_from + 2) begin
+        if (watermark_from[ctx/Bases] >= 0 && cycle > watermark_from[ctx/Bases] + 2) begin
           fail($sformatf("ctx %0d phase 2 started above the watermark", ctx));
         end
       end else if (beat.kind == BeatInject) begin
@@ -782,7 +799,22 @@ module kao_sched_tb;
           check_pass_beat();
         end
         last_issue[beat.ctx] = longint'(cycle);
+        if (beat.first) begin
+          check_unit_priority(int'(beat.ctx));
+          if (unit_logging) begin
+            unit_ctx_log.push_back(int'(beat.ctx));
+          end
+          last_unit_ctx = int'(beat.ctx);
+        end
       end
+
+      // Attribute the issued beat and the phase-2 leg to the block of the beat's context
+      check(issue_block == (beat.valid ? Blocks'(1) << (int'(beat.ctx) / Bases) : '0), $sformatf(
+            "issue_block %b for a beat of ctx %0d valid %b", issue_block, beat.ctx, beat.valid));
+      check(corr_leg == (beat.valid && beat.first && beat.kind == BeatInject && beat.corr ?
+                         Blocks'(1) << (int'(beat.ctx) / Bases) : '0), "corr_leg block");
+      check(corr_win == (result_valid && result_ready && result.correlated ?
+                         Blocks'(1) << (int'(result.ctx) / Bases) : '0), "corr_win block");
       for (int c = 0; c < Contexts; c++) begin
         if (drop[c] && drop_clear_at[c] >= 0 && int'(cycle) >= drop_clear_at[c]) begin
           drop[c] = 1'b0;
@@ -833,7 +865,7 @@ module kao_sched_tb;
         if (!drop[verdict.ctx] && !(verdict_valid && verdict_converged &&
                                     int'(verdict_ctx) == verdict.ctx)) begin
           verdict_valid <= 1'b1;
-          verdict_ctx <= verdict.ctx[0];
+          verdict_ctx <= ctx_t'(verdict.ctx);
           verdict_converged <= verdict.iteration == converge_at[verdict.ctx][verdict.leg];
           if (verdict.iteration == converge_at[verdict.ctx][verdict.leg]) begin
             verdict_score <= '0;
@@ -875,7 +907,7 @@ module kao_sched_tb;
       if (solve_queue.size() > 0 && solve_queue[0] <= longint'(cycle) + 1) begin
         void'(solve_queue.pop_front());
         solve_done <= 1'b1;
-        solve_done_ctx <= solve_ctx_queue.pop_front() != 0;
+        solve_done_ctx <= ctx_t'(solve_ctx_queue.pop_front());
         solve_corr <= solve_corr_queue.pop_front();
       end
 
@@ -1109,8 +1141,8 @@ module kao_sched_tb;
       deadline_from[ctx] = longint'(cycle);
     end
     if (watermark) begin
-      watermark_hit  = 1'b1;
-      watermark_from = longint'(cycle);
+      watermark_hit[0]  = 1'b1;
+      watermark_from[0] = longint'(cycle);
     end
   endtask
 
@@ -1153,8 +1185,8 @@ module kao_sched_tb;
     // Drop the cuts before the next window
     deadline_hit[ctx]  = 1'b0;
     deadline_from[ctx] = -1;
-    watermark_hit      = 1'b0;
-    watermark_from     = -1;
+    watermark_hit      = '0;
+    watermark_from[0] = -1;
     @(negedge clk);
   endtask
 
@@ -1170,12 +1202,14 @@ module kao_sched_tb;
     msg_fail_ctx = ctx;
     msg_fail_leg = leg;
     msg_fail_iteration = iteration;
-    msg_expect_flag = '{1'b0, 1'b0};
+    foreach (msg_expect_flag[c]) begin
+      msg_expect_flag[c] = 1'b0;
+    end
     fork
       offer(0, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
       offer(1, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
     join
-    for (int c = 0; c < Contexts; c++) begin
+    for (int c = 0; c < Bases; c++) begin
       wait_result(c, window_result);
       $display("ctx %0d with a failing read of ctx %0d in leg %0d iteration %0d: flag expected %b",
                c, ctx, leg, iteration, msg_expect_flag[c]);
@@ -1184,6 +1218,286 @@ module kao_sched_tb;
     end
     msg_fail_ctx = -1;
     repeat (20) @(negedge clk);
+  endtask
+
+  // Tell whether a context still has layers to issue in leg 0 under the cap
+  function automatic bit layers_left(int ctx);
+    return results[ctx].size() == 0 && leg_seen[ctx] == 1 &&
+        (iteration_seen[ctx] < priority_cap || walk_index[ctx] != 0);
+  endfunction
+
+  // Grant a unit of another block only while the block above the watermark has none to issue
+  // Layers of the full-size table never share a column, so a context with layers left is
+  // always eligible there.
+  task automatic check_unit_priority(int ctx);
+    bit waiting;
+    if (priority_block < 0 || longint'(cycle) <= priority_from) begin
+      return;
+    end
+    waiting = 1'b0;
+    for (int basis = 0; basis < Bases; basis++) begin
+      waiting |= layers_left(priority_block * Bases + basis);
+    end
+    if (!waiting) begin
+      return;
+    end
+    if (ctx / Bases == priority_block) begin
+      priority_units++;
+    end else begin
+      priority_others++;
+      fail($sformatf("ctx %0d granted while block %0d is above the watermark", ctx,
+                     priority_block));
+    end
+  endtask
+
+  // Load the full-size table: 3-beat layers whose columns no other layer touches
+  task automatic build_full_size();
+    @(negedge clk);
+    base_table = '0;
+    for (int basis = 0; basis < Bases; basis++) begin
+      for (int row = 0; row < Rows; row++) begin
+        geom[basis].row_beats[row] = 3'd3;
+        for (int b = 0; b < 3; b++) begin
+          place(basis, row, b, make_entry(0, row * 6 + b, b, 0, 1'b0));
+          place(basis, row, b, make_entry(1, row * 6 + 3 + (b + 1 + basis) % 3, 0, b, 1'b0));
+        end
+      end
+      geom[basis].first_row_mask = 2'b11;
+      geom[basis].final_col_mask = '1;
+    end
+    announce_tables();
+    params.max_beats = 3'd3;
+    Latency = 15;
+  endtask
+
+  // Offer one window to each of the first contexts in the same cycle
+  task automatic offer_all(int count, int index);
+    for (int c = 0; c < count; c++) begin
+      fork
+        automatic int ctx = c;
+        offer(ctx, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // Keep the first blocks busy on the full-size table and check the grant order and rate
+  // With every layer eligible at once, round robin starts units in context order, and each
+  // context starts an iteration every 48 beats per busy context.
+  task automatic run_shared_rate(int busy_blocks, int index);
+    int count;
+    int expected_units;
+    int first_ctx;
+    win_result_t window_result;
+    count = busy_blocks * Bases;
+    $display("test 30: %0d busy contexts on the full-size table", count);
+    params.leg_limit  = LegW'(1);
+    params.sol_count  = SolW'(1);
+    params.leg_cap[0] = CapW'(6);
+    for (int c = 0; c < Contexts; c++) begin
+      set_plan(c, -1, -1, -1);
+      iteration_starts[c].delete();
+    end
+    unit_ctx_log.delete();
+    unit_logging = 1'b1;
+    // Start the order after the last granted context, wrapping past the busy ones
+    first_ctx = last_unit_ctx + 1 < count ? last_unit_ctx + 1 : 0;
+    offer_all(count, index);
+    for (int c = 0; c < count; c++) begin
+      wait_result(c, window_result);
+      check_result(c, window_result, 6, 1, 1'b0, 1'b0, 1'b0, 1'b0);
+    end
+    unit_logging = 1'b0;
+
+    // One injection pass, 16 layers in each of 6 iterations and one capture pass per context
+    expected_units = count * (1 + 6 * 16 + 1);
+    check(unit_ctx_log.size() == expected_units, $sformatf(
+          "%0d units started, expected %0d", unit_ctx_log.size(), expected_units));
+    foreach (unit_ctx_log[index_unit]) begin
+      if (unit_ctx_log[index_unit] != (first_ctx + index_unit) % count) begin
+        fail($sformatf("unit %0d granted to ctx %0d, round robin gives ctx %0d", index_unit,
+                       unit_ctx_log[index_unit], (first_ctx + index_unit) % count));
+        break;
+      end
+    end
+
+    // Check the fairness bound: every other busy context starts exactly one unit between two
+    // units of one context
+    for (int c = 0; c < count; c++) begin
+      int between[Contexts];
+      int previous;
+      previous = -1;
+      foreach (unit_ctx_log[index_unit]) begin
+        if (unit_ctx_log[index_unit] == c) begin
+          if (previous >= 0) begin
+            for (int other = 0; other < count; other++) begin
+              if (other != c && between[other] != 1) begin
+                fail($sformatf("ctx %0d started %0d units between two units of ctx %0d", other,
+                               between[other], c));
+              end
+            end
+          end
+          previous = index_unit;
+          foreach (between[other]) between[other] = 0;
+        end else begin
+          between[unit_ctx_log[index_unit]]++;
+        end
+      end
+    end
+
+    // Check the iteration period of every busy context
+    for (int c = 0; c < count; c++) begin
+      check(iteration_starts[c].size() == 6, $sformatf(
+            "ctx %0d started %0d iterations", c, iteration_starts[c].size()));
+      for (int k = 1; k < iteration_starts[c].size(); k++) begin
+        check(iteration_starts[c][k] - iteration_starts[c][k-1] == 48 * count, $sformatf(
+              "ctx %0d iteration %0d started %0d cycles after the one before, expected %0d", c,
+              k, iteration_starts[c][k] - iteration_starts[c][k-1], 48 * count));
+      end
+    end
+    $display("ctx 0 iteration periods: %0d cycles for %0d busy contexts",
+             iteration_starts[0][1] - iteration_starts[0][0], count);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Raise the watermark of one block while every block iterates
+  // The block above it wins every grant while it has layers to issue, its leg 0 runs to its
+  // cap and ends the window with the watermark flag, and the other blocks keep their
+  // restart legs.
+  task automatic run_shared_watermark(int block, int index);
+    win_result_t window_result;
+    $display("test 31: block %0d above the watermark while every block iterates", block);
+    params.leg_limit  = LegW'(2);
+    params.sol_count  = SolW'(1);
+    params.leg_cap[0] = CapW'(6);
+    params.leg_cap[1] = CapW'(6);
+    priority_cap = 6;
+    priority_units = 0;
+    priority_others = 0;
+    for (int c = 0; c < Contexts; c++) begin
+      set_plan(c, -1, -1, -1);
+    end
+    fork
+      offer_all(Contexts, index);
+      begin
+        do begin
+          @(negedge clk);
+        end while (!win_start[0]);
+        @(negedge clk);
+        for (int c = 0; c < Contexts; c++) begin
+          wait (results[c].size() == 0 && leg_seen[c] == 1 && iteration_seen[c] >= 2);
+        end
+        @(negedge clk);
+        watermark_hit[block] = 1'b1;
+        watermark_from[block] = longint'(cycle);
+        priority_from = longint'(cycle);
+        priority_block = block;
+      end
+    join
+    for (int c = 0; c < Contexts; c++) begin
+      wait_result(c, window_result);
+      if (c / Bases == block) begin
+        check_result(c, window_result, 6, 1, 1'b0, 1'b0, 1'b1, 1'b0);
+      end else begin
+        check_result(c, window_result, 12, 2, 1'b0, 1'b0, 1'b0, 1'b0);
+      end
+    end
+    $display("units while block %0d was above the watermark: %0d own, %0d of other blocks",
+             block, priority_units, priority_others);
+    check(priority_units >= 2 * 16, "the block above the watermark started too few units");
+    priority_block = -1;
+    watermark_hit = '0;
+    watermark_from[block] = -1;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Pulse RUN of one block
+  task automatic pulse_run(int block);
+    @(negedge clk);
+    run[block] = 1'b1;
+    @(negedge clk);
+    run[block] = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Hold a delivered copy in one block, then RUN the other blocks and the block itself
+  task automatic run_block_restart(int block, int index);
+    win_result_t window_result;
+    int ctx_x;
+    int ctx_z;
+    int requests_before[Contexts];
+    ctx_x = block * Bases;
+    ctx_z = ctx_x + 1;
+    $display("test 32: RUN of other blocks keeps the held copy of block %0d", block);
+    pulse_run(block);
+    foreach (requests_before[c]) begin
+      requests_before[c] = xchg_requests[c];
+    end
+    params.corr_mode  = 1'b1;
+    params.corr_cap   = CapW'(4);
+    params.leg_limit  = LegW'(1);
+    params.sol_count  = SolW'(1);
+    params.leg_cap[0] = CapW'(3);
+    set_plan(ctx_x, 0, 0, -1);
+    set_plan(ctx_z, 0, 0, -1);
+    plan_exchange(ctx_x, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    plan_exchange(ctx_z, 1'b1, 2, 1'b0, 8'hff, 1'b1, 1'b0);
+    record_free[ctx_z] = 1'b0;
+    fork
+      offer(ctx_x, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+      offer(ctx_z, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
+    join
+    wait_result(ctx_x, window_result);
+    check_corr_result(ctx_x, window_result, 2, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+    repeat (20) @(negedge clk);
+    check(cond_held == Contexts'(1) << ctx_z, $sformatf("held stores %b before the RUNs", cond_held));
+
+    // A RUN of any other block leaves the store held
+    for (int other = 0; other < Blocks; other++) begin
+      if (other != block) begin
+        pulse_run(other);
+        check(cond_held[ctx_z], $sformatf("RUN of block %0d freed a store of block %0d", other,
+                                          block));
+      end
+    end
+
+    // The block's own RUN frees it
+    pulse_run(block);
+    check(!cond_held[ctx_z], "RUN of the block kept its held store");
+    record_free[ctx_z] = 1'b1;
+    wait_result(ctx_z, window_result);
+    check_corr_result(ctx_z, window_result, 2, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1);
+
+    // Pair the two contexts of the block only
+    for (int c = 0; c < Contexts; c++) begin
+      check((xchg_requests[c] != requests_before[c]) == (c / Bases == block), $sformatf(
+            "ctx %0d made %0d exchange requests", c, xchg_requests[c] - requests_before[c]));
+    end
+    params.corr_mode = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Sample DEBUG of each block for its own windows only
+  task automatic run_block_debug(int block, int index);
+    win_result_t window_result;
+    $display("test 33: DEBUG of block %0d with a skipped window in every context", block);
+    debug = '0;
+    debug[block] = 1'b1;
+    for (int c = 0; c < Contexts; c++) begin
+      fork
+        automatic int ctx = c;
+        offer(ctx, make_window(index, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
+      join_none
+    end
+    wait fork;
+    for (int c = 0; c < Contexts; c++) begin
+      wait_result(c, window_result);
+      check_result(c, window_result, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+      check(window_result.debug == (c / Bases == block), $sformatf(
+            "ctx %0d result debug %b with DEBUG set in block %0d", c, window_result.debug, block));
+    end
+    debug = '0;
+    repeat (10) @(negedge clk);
   endtask
 
   initial begin
@@ -1203,7 +1517,7 @@ module kao_sched_tb;
     idle_cycles = 0;
     unit_open = 1'b0;
     build_config();
-    watermark_hit = 1'b0;
+    watermark_hit = '0;
     deadline_hit = '0;
     win_valid = '0;
     win = '0;
@@ -1228,9 +1542,11 @@ module kao_sched_tb;
     msg_abandoned_before = 0;
     msg_abandoned_after = 0;
     result_ready = 1'b1;
-    debug = 1'b0;
+    debug = '0;
     record_free = '1;
-    watermark_from = -1;
+    for (int b = 0; b < Blocks; b++) begin
+      watermark_from[b] = -1;
+    end
     for (int c = 0; c < Contexts; c++) begin
       drop[c] = 1'b0;
       dropping[c] = 1'b0;
@@ -1268,6 +1584,11 @@ module kao_sched_tb;
       corr_result_at[c] = -1;
     end
     result_held = 1'b0;
+    unit_logging = 1'b0;
+    last_unit_ctx = Contexts - 1;
+    priority_block = -1;
+    priority_from = -1;
+    priority_cap = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -1336,16 +1657,16 @@ module kao_sched_tb;
       begin
         wait (leg_seen[0] == 2 && iteration_seen[0] == 1);
         @(negedge clk);
-        watermark_hit  = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0]  = 1'b1;
+        watermark_from[0] = longint'(cycle);
       end
     join
     wait_result(0, result_x);
     check_result(0, result_x, observed_iterations(0), 2, 1'b0, 1'b0, 1'b1, 1'b0);
     check(leg_iterations[0][1] >= 1 && leg_iterations[0][1] <= 2,
           "watermark cut leaves one or two restart iterations");
-    watermark_hit  = 1'b0;
-    watermark_from = -1;
+    watermark_hit  = '0;
+    watermark_from[0] = -1;
 
     // Watermark during leg 0 lets the leg finish but starts no restart leg
     $display("test 4b: watermark during leg 0");
@@ -1355,14 +1676,14 @@ module kao_sched_tb;
       begin
         wait (leg_seen[0] == 1 && iteration_seen[0] == 1);
         @(negedge clk);
-        watermark_hit  = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0]  = 1'b1;
+        watermark_from[0] = longint'(cycle);
       end
     join
     wait_result(0, result_x);
     check_result(0, result_x, 2, 1, 1'b0, 1'b0, 1'b1, 1'b0);
-    watermark_hit  = 1'b0;
-    watermark_from = -1;
+    watermark_hit  = '0;
+    watermark_from[0] = -1;
 
     // A leg that converges in the iteration issued ahead of its verdict
     $display("test 5: convergence at the cap with a full leg limit");
@@ -1550,7 +1871,7 @@ module kao_sched_tb;
     // Hold back X while its record drains, and sample DEBUG when each window ends
     $display("test 10: record hold-back and the DEBUG sample at the window end");
     record_free[0] = 1'b0;
-    debug = 1'b1;
+    debug[0] = 1'b1;
     fork
       offer(0, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
       offer(1, make_window(15, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
@@ -1559,21 +1880,21 @@ module kao_sched_tb;
     check_result(1, result_z, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
     check(result_z.debug, "Z result without the DEBUG it ended under");
     repeat (30) @(negedge clk);
-    check(results[0].size() == 0 && !(result_valid && !result.ctx),
+    check(results[0].size() == 0 && !(result_valid && result.ctx == '0),
           "X result presented while its record was busy");
-    debug = 1'b0;
+    debug = '0;
     @(negedge clk);
     record_free[0] = 1'b1;
     wait_result(0, result_x);
     check_result(0, result_x, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
     check(result_x.debug, "X result took the DEBUG written while it waited for its record");
     result_ready = 1'b0;
-    debug = 1'b1;
+    debug[0] = 1'b1;
     offer(1, make_window(16, 8, 1'b0, 1'b0, 1'b0, 0), 1'b1);
     while (!result_valid) begin
       @(negedge clk);
     end
-    debug = 1'b0;
+    debug = '0;
     repeat (10) @(negedge clk);
     result_ready = 1'b1;
     wait_result(1, result_z);
@@ -1664,9 +1985,9 @@ module kao_sched_tb;
     check(xchg_requests[0] == 0 && xchg_requests[1] == 0 && corr_leg_pulses == 0,
           "exchange activity with the mode clear");
     @(negedge clk);
-    run = 1'b1;
+    run[0] = 1'b1;
     @(negedge clk);
-    run = 1'b0;
+    run = '0;
     params.corr_mode = 1'b1;
     params.corr_cap = CapW'(4);
     params.leg_limit = LegW'(1);
@@ -1782,12 +2103,12 @@ module kao_sched_tb;
       begin
         wait (xchg_copies[0] == 2);
         repeat (3) @(negedge clk);
-        watermark_hit  = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0]  = 1'b1;
+        watermark_from[0] = longint'(cycle);
         wait (results[0].size() != 0);
         @(negedge clk);
-        watermark_hit  = 1'b0;
-        watermark_from = -1;
+        watermark_hit  = '0;
+        watermark_from[0] = -1;
       end
     join
     wait_result(0, result_x);
@@ -1865,14 +2186,14 @@ module kao_sched_tb;
         repeat (2) @(negedge clk);
         deadline_hit[0] = 1'b1;
         deadline_from[0] = longint'(cycle);
-        watermark_hit = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0] = 1'b1;
+        watermark_from[0] = longint'(cycle);
         wait (results[0].size() != 0);
         @(negedge clk);
         deadline_hit[0] = 1'b0;
         deadline_from[0] = -1;
-        watermark_hit = 1'b0;
-        watermark_from = -1;
+        watermark_hit = '0;
+        watermark_from[0] = -1;
       end
     join
     wait_result(0, result_x);
@@ -1892,12 +2213,12 @@ module kao_sched_tb;
       begin
         wait (corr_legs_seen[0] == 1 && iteration_seen[0] == 2);
         @(negedge clk);
-        watermark_hit = 1'b1;
-        watermark_from = longint'(cycle);
+        watermark_hit[0] = 1'b1;
+        watermark_from[0] = longint'(cycle);
         wait (results[0].size() != 0);
         @(negedge clk);
-        watermark_hit = 1'b0;
-        watermark_from = -1;
+        watermark_hit = '0;
+        watermark_from[0] = -1;
       end
     join
     wait_result(0, result_x);
@@ -1949,7 +2270,7 @@ module kao_sched_tb;
     params.sol_count  = SolW'(1);
     params.leg_limit  = LegW'(1);
     params.leg_cap[0] = CapW'(6);
-    for (int ctx = 0; ctx < Contexts; ctx++) begin
+    for (int ctx = 0; ctx < Bases; ctx++) begin
       for (int iteration = 0; iteration < 4; iteration++) begin
         run_msg_error(ctx, 40 + 4 * ctx + iteration, 0, iteration, 3, 1, 1'b1);
       end
@@ -1977,6 +2298,18 @@ module kao_sched_tb;
     check(msg_reports_kept > 0 && msg_reports_ahead > 0, "no message report waited for a verdict");
     check(msg_abandoned_before > 0 && msg_abandoned_after > 0,
           "abandoned message reads not seen both before and after the converged verdict");
+
+    // Time-sliced blocks
+    if (Blocks >= 4) begin
+      build_full_size();
+      run_shared_rate(2, 100);
+      run_shared_rate(3, 101);
+      run_shared_rate(4, 102);
+      run_shared_watermark(2, 103);
+      run_shared_watermark(0, 104);
+      run_block_restart(1, 0);
+      run_block_debug(3, 1);
+    end
 
     repeat (40) @(posedge clk);
     check(!engine_busy, "engine clock still enabled when idle");
