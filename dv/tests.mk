@@ -29,7 +29,8 @@ VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-fatal --x-assign unique
                    $(if $(UNIT_OPT),-MAKEFLAGS "$(UNIT_OPT)")
 
 # Unit tests
-UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched relay
+UNIT_TESTS := model_selftest shift ram ram_asap7 secded cnu msg msg_asap7 ingress window csr csr_settle dma commit conv post sched sched_blocks4 relay
+UNIT_TESTS += window_blocks4 ingress_blocks4
 
 # The reference model's own checks, built with the lint warnings of the model runner off
 model_selftest_TOP := kao_model_selftest
@@ -78,6 +79,14 @@ window_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/ka
                   dv/unit/kao_window_tb.sv
 window_FLAGS :=
 
+ingress_blocks4_TOP := $(ingress_TOP)
+ingress_blocks4_SOURCES := $(ingress_SOURCES)
+ingress_blocks4_FLAGS := $(ingress_FLAGS) -DKAO_BLOCKS=4
+
+window_blocks4_TOP := $(window_TOP)
+window_blocks4_SOURCES := $(window_SOURCES)
+window_blocks4_FLAGS := $(window_FLAGS) -DKAO_BLOCKS=4
+
 CSR_SOURCES := rtl/kao_pkg.sv rtl/kao_csr_parser.sv rtl/kao_csr_checker.sv rtl/kao_csr_loader.sv \
                rtl/kao_csr.sv
 
@@ -93,13 +102,24 @@ csr_settle_SOURCES := $(CSR_SOURCES) rtl/kao_sched_steer.sv dv/unit/kao_csr_sett
 csr_settle_FLAGS := $(UNIT_OPT_NONE)
 
 dma_TOP := kao_dma_tb
-dma_SOURCES := rtl/kao_pkg.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
+dma_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
+               rtl/kao_dma_queue.sv rtl/kao_dma.sv dv/unit/kao_dma_tb.sv
 dma_FLAGS :=
+
+UNIT_TESTS += dma_blocks4
+dma_blocks4_TOP := $(dma_TOP)
+dma_blocks4_SOURCES := $(dma_SOURCES)
+dma_blocks4_FLAGS := $(dma_FLAGS) -DKAO_BLOCKS=4
 
 commit_TOP := kao_commit_tb
 commit_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_secded_enc.sv rtl/kao_secded_dec.sv \
-                  rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
+                  rtl/kao_commit_frames.sv rtl/kao_commit.sv dv/unit/kao_commit_tb.sv
 commit_FLAGS :=
+
+UNIT_TESTS += commit_blocks4
+commit_blocks4_TOP := $(commit_TOP)
+commit_blocks4_SOURCES := $(commit_SOURCES)
+commit_blocks4_FLAGS := $(commit_FLAGS) -DKAO_BLOCKS=4
 
 post_TOP := kao_post_tb
 post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_parity.sv rtl/kao_shift.sv rtl/kao_post_fifo.sv \
@@ -109,18 +129,38 @@ post_SOURCES := rtl/kao_pkg.sv rtl/kao_post_pkg.sv rtl/kao_ram_1r1w.sv rtl/kao_p
 post_FLAGS := --unroll-count 4
 
 sched_TOP := kao_sched_tb
-sched_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_steer.sv rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched.sv dv/unit/kao_sched_tb.sv
+SCHED_SOURCES := rtl/kao_pkg.sv rtl/kao_sched_pkg.sv rtl/kao_sched_arb.sv rtl/kao_sched_steer.sv \
+                 rtl/kao_sched_board.sv rtl/kao_sched_corr.sv rtl/kao_sched_ctx.sv rtl/kao_sched.sv
+sched_SOURCES := $(SCHED_SOURCES) dv/unit/kao_sched_tb.sv
 sched_FLAGS :=
+
+sched_blocks4_TOP := kao_sched_tb
+sched_blocks4_SOURCES := $(sched_SOURCES)
+sched_blocks4_FLAGS := -DKAO_BLOCKS=4
 
 relay_TOP := kao_relay_tb
 relay_SOURCES := rtl/kao_pkg.sv rtl/kao_ram_1rw.sv rtl/kao_adder_tree.sv rtl/kao_secded_enc.sv \
-                 rtl/kao_secded_dec.sv rtl/kao_relay_corr.sv rtl/kao_relay_weight.sv rtl/kao_relay.sv \
-                 dv/unit/kao_relay_tb.sv
+                 rtl/kao_secded_dec.sv rtl/kao_relay_table.sv rtl/kao_relay_corr.sv \
+                 rtl/kao_relay_weight.sv rtl/kao_relay_pass.sv rtl/kao_relay_check.sv \
+                 rtl/kao_relay.sv dv/unit/kao_relay_tb.sv
 relay_FLAGS := $(UNIT_OPT_NONE)
+
+UNIT_TESTS += relay_blocks4
+relay_blocks4_TOP := $(relay_TOP)
+relay_blocks4_SOURCES := $(relay_SOURCES)
+relay_blocks4_FLAGS := $(relay_FLAGS) -DKAO_BLOCKS=4
 
 conv_TOP := kao_conv_tb
 conv_SOURCES := rtl/kao_pkg.sv rtl/kao_conv.sv dv/unit/kao_conv_tb.sv
 conv_FLAGS :=
+
+# The engine units again with four blocks time-sliced on them
+UNIT_TESTS += post_blocks4 msg_blocks4 msg_asap7_blocks4 conv_blocks4 cnu_blocks4
+$(foreach unit,post msg msg_asap7 conv cnu,\
+  $(eval $(unit)_blocks4_TOP := $($(unit)_TOP)) \
+  $(eval $(unit)_blocks4_SOURCES := $($(unit)_SOURCES)) \
+  $(eval $(unit)_blocks4_FLAGS := $($(unit)_FLAGS) -DKAO_BLOCKS=4) \
+  $(eval $(unit)_blocks4_ARGS := $($(unit)_ARGS)))
 
 ram_asap7_TOP := kao_ram_tb
 ram_asap7_SOURCES := $(RAM_SOURCES) $(sort $(wildcard dv/unit/asap7/*.sv))
@@ -177,9 +217,9 @@ cases_of = $(GEN_DIR)$(if $(call alias_field,$(1),3),/$(call alias_field,$(1),3)
 TB_DIR := $(TEST_DIR)/tb
 TB_BIN := $(TB_DIR)/obj/Vkao_tb_top
 TB_SOURCES := $(shell grep -E '^rtl/.*\.sv$$' rtl/kao_sim.f) dv/model/kao_model_pkg.sv \
-              dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv \
-              dv/tb/kao_tb_top.sv
-TB_INCLUDES := $(wildcard dv/tests/*.sv) rtl/kao_assert.svh
+              dv/tb/kao_tb_if.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv dv/tb/kao_tb_sink.sv \
+              dv/tb/kao_tb_mem.sv dv/tb/kao_tb_top.sv
+TB_INCLUDES := $(wildcard dv/tests/*.sv) dv/tb/kao_tb_blocks.svh rtl/kao_assert.svh
 TB_BUILD_MK := dv/tb/kao_tb_build.mk
 
 # Compile each generated C++ file on its own. Verilator otherwise groups the files by the
@@ -188,6 +228,11 @@ TB_BUILD_MK := dv/tb/kao_tb_build.mk
 TB_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
             --x-initial unique -Irtl -Idv/tb -Idv/tests --build-jobs $(JOBS) --output-groups 0 \
             --top-module kao_tb_top -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -f $(CURDIR)/$(TB_BUILD_MK)"
+
+# Number of code blocks of the testbench build (1 to 4). The binary is rebuilt when it changes.
+TB_BLOCKS ?= 4
+TB_FLAGS += -DKAO_BLOCKS=$(TB_BLOCKS)
+TB_BLOCKS_STAMP := $(TB_DIR)/blocks.txt
 
 # Compile the store tests of correlated mode only against RTL that has the mode's stores
 TB_FLAGS += $(if $(filter rtl/kao_relay_corr.sv,$(TB_SOURCES)),+define+KAO_TB_CORR_RTL)
@@ -318,9 +363,13 @@ $(MODEL_DIR)/result: $(MODEL_BIN) FORCE
 	echo "test model_check: $$(cat $@) $$(tail -1 $(MODEL_DIR)/run.log) ($$(( $$(date +%s) - start )) s)"
 
 # One testbench binary for every top-level test
-$(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk $(TB_BUILD_MK)
+$(TB_BLOCKS_STAMP): FORCE
+	@mkdir -p $(@D)
+	@[ "$$(cat $@ 2>/dev/null)" = "$(TB_BLOCKS)" ] || echo "$(TB_BLOCKS)" > $@
+
+$(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) rtl/kao_sim.f dv/tests.mk $(TB_BUILD_MK) $(TB_BLOCKS_STAMP)
 	@mkdir -p $(TB_DIR)
-	@echo "tb: building kao_tb_top"
+	@echo "tb: building kao_tb_top with $(TB_BLOCKS) blocks"
 	@if ! $(VERILATOR) $(TB_FLAGS) --Mdir $(TB_DIR)/obj $(TB_SOURCES) > $(TB_DIR)/build.log 2>&1; then \
 	  echo "tb: build failed, see $(TB_DIR)/build.log"; grep -m 20 -E "%Error" $(TB_DIR)/build.log || tail -20 $(TB_DIR)/build.log; \
 	  rm -f $@; exit 1; \
