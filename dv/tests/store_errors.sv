@@ -7,7 +7,9 @@
 `define KAO_TB_STORE_PRIOR u_dut.u_relay.u_prior
 `define KAO_TB_STORE_STRENGTH u_dut.u_relay.u_strength
 `define KAO_TB_STORE_OBS u_dut.u_commit.u_obs_table
-`define KAO_TB_STORE_SOLUTION(ctx, store) u_dut.u_relay.g_context[ctx].g_store[store].u_store
+// Both solution stores of a context share one RAM, store 1 in the upper 16 words.
+`define KAO_TB_STORE_SOLUTION(ctx) u_dut.u_relay.g_context[ctx].u_store
+`define KAO_TB_STORE_SOLUTION_WORD(store, col) (16 * (store) + (col))
 `define KAO_TB_STORE_POST(bank) u_dut.u_post.g_bank[bank].u_bank
 `define KAO_TB_STORE_MSG u_dut.u_msg.u_store
 `define KAO_TB_STORE_LINE_POST u_dut.u_post.u_line_post
@@ -93,21 +95,13 @@ always @(posedge clk_i) begin
   if (!rst_ni) begin
     solution_reads.delete();
   end else begin
-    if (`KAO_TB_STORE_SOLUTION(0, 0).req_i &&
-        !`KAO_TB_STORE_SOLUTION(0, 0).we_i) begin
-      solution_reads.push_back('{cycle, 0, 0, int'(`KAO_TB_STORE_SOLUTION(0, 0).addr_i)});
+    if (`KAO_TB_STORE_SOLUTION(0).req_i && !`KAO_TB_STORE_SOLUTION(0).we_i) begin
+      int unsigned word = `KAO_TB_STORE_SOLUTION(0).addr_i;
+      solution_reads.push_back('{cycle, 0, word / 16, word % 16});
     end
-    if (`KAO_TB_STORE_SOLUTION(0, 1).req_i &&
-        !`KAO_TB_STORE_SOLUTION(0, 1).we_i) begin
-      solution_reads.push_back('{cycle, 0, 1, int'(`KAO_TB_STORE_SOLUTION(0, 1).addr_i)});
-    end
-    if (`KAO_TB_STORE_SOLUTION(1, 0).req_i &&
-        !`KAO_TB_STORE_SOLUTION(1, 0).we_i) begin
-      solution_reads.push_back('{cycle, 1, 0, int'(`KAO_TB_STORE_SOLUTION(1, 0).addr_i)});
-    end
-    if (`KAO_TB_STORE_SOLUTION(1, 1).req_i &&
-        !`KAO_TB_STORE_SOLUTION(1, 1).we_i) begin
-      solution_reads.push_back('{cycle, 1, 1, int'(`KAO_TB_STORE_SOLUTION(1, 1).addr_i)});
+    if (`KAO_TB_STORE_SOLUTION(1).req_i && !`KAO_TB_STORE_SOLUTION(1).we_i) begin
+      int unsigned word = `KAO_TB_STORE_SOLUTION(1).addr_i;
+      solution_reads.push_back('{cycle, 1, word / 16, word % 16});
     end
   end
 end
@@ -154,10 +148,10 @@ initial begin
         StoreObs: `KAO_TB_STORE_OBS.flip_bit(addr, index);
         StoreBest: begin
           case (flip_request_ram)
-            0: `KAO_TB_STORE_SOLUTION(0, 0).flip_bit(addr, index);
-            1: `KAO_TB_STORE_SOLUTION(0, 1).flip_bit(addr, index);
-            2: `KAO_TB_STORE_SOLUTION(1, 0).flip_bit(addr, index);
-            default: `KAO_TB_STORE_SOLUTION(1, 1).flip_bit(addr, index);
+            0: `KAO_TB_STORE_SOLUTION(0).flip_bit(`KAO_TB_STORE_SOLUTION_WORD(0, addr), index);
+            1: `KAO_TB_STORE_SOLUTION(0).flip_bit(`KAO_TB_STORE_SOLUTION_WORD(1, addr), index);
+            2: `KAO_TB_STORE_SOLUTION(1).flip_bit(`KAO_TB_STORE_SOLUTION_WORD(0, addr), index);
+            default: `KAO_TB_STORE_SOLUTION(1).flip_bit(`KAO_TB_STORE_SOLUTION_WORD(1, addr), index);
           endcase
         end
         StorePost: begin
