@@ -1,7 +1,7 @@
 Design review
 =============
 
-The design was reviewed against its requirements before the RTL was written. Each finding below came with a concrete failing case, and the specification was changed to remove it. A second set of cases was found later by reading the specification against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis, and row D5 covers the settle hold of CFG_DONE. Rows P1 to P6 come from the review of store protection and of the rule for two cuts at one boundary, and rows C1 to C4 from the review of correlated X-Z decoding. Each row names the test or assertion that covers it, and the verification chapter gives the status of each test.
+The design was reviewed against its requirements before the RTL was written. Each finding below came with a concrete failing case, and the specification was changed to remove it. A second set of cases was found later by reading the specification against the requirements. Rows 13 to 15 came from a later review of the best hard decision, the residual forward and the end of a stream. Rows D1 to D4 cover debug mode, in which the commit stage now copies a window's frames into a record of its basis, and row D5 covers the settle hold of CFG_DONE. Rows P1 to P6 come from the review of store protection and of the rule for two cuts at one boundary, rows C1 to C4 from the review of correlated X-Z decoding, and rows T1 to T5 from the review of time-sliced code blocks. Each row names the test or assertion that covers it, and the verification chapter gives the status of each test.
 
 .. list-table::
    :header-rows: 1
@@ -162,3 +162,28 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - Low
      - The prior table is a one-port SRAM with SECDED, and Lambda and Lambda1 are read in one word.
      - ``corr_ecc_prior`` and ``corr_err_prior`` (the corrected and detected prior tests with the mode set, on a word whose Lambda1 half a phase-2 injection uses), and the relay unit test (errors in the Lambda1 half)
+   * - T1
+     - Four blocks on the full-size image, eight windows ready at once every 2,132 cycles. Round robin gives each context an iteration every 384 cycles, and each pass and commit read waits up to 96 cycles behind the others, so only windows that converge within about 4 iterations commit inside 2,132 cycles. The engine sustains about 5 iterations per window, against about 20 for one block.
+     - High
+     - Blocks stays 4 and the targets stay at the customer's rates for all three codes of the targets, whose iterations are far shorter. No stage goes between issue and write-back for the arbiter or the deeper stores. The decoding chapter states the iteration share per window under full sharing, and the deadline allowance grows with the number of running blocks.
+     - ``blocks_latency`` (every block busy on the full-size image with no window converging, every window within 4,264 cycles of its last round), ``blocks_rate`` (48 cycles per busy context between iteration starts, at most 53 engine-active cycles per window iteration) and ``full_size_rate`` (the one-block figures 96 and 106)
+   * - T2
+     - Block 1's frame consumer holds TREADY low. With one shared frame sequencer its record heads the queue, so block 0's record cannot leave, block 0's windows wait at accept, its FIFO fills and back-pressures, and its DRAINED never rises.
+     - High
+     - A frame record slot per context, and a frame sequencer and output FIFO per block on its own port. Only the commit read and the mask table are shared. A window takes the commit read only when its own slot is free, and the allowance charges the wait behind the other contexts' reads.
+     - ``blocks_consumer_stall`` (block 1's consumer stalled for 20 rounds with debug mode in block 0, the other blocks' frames equal the model and raise DRAINED at STOP) and the kao_commit unit test at four blocks
+   * - T3
+     - Block 2 overflows in no-stall mode and halts with a full FIFO. A watermark that any block raises for all would stop every other block's restart legs until block 2 is stopped, and the per-block model could not check such a cut.
+     - Medium
+     - Each block compares its own fill with the watermark, which cuts only its own legs. A block above the watermark wins the grant over blocks that are not. A halted block or one waiting on its consumer has no eligible context.
+     - ``blocks_overflow`` (block 3 halted above the watermark while the others run restart legs that the model predicts in full), ``blocks_watermark`` (a burst of hard windows in one block) and the kao_sched unit test (watermark priority)
+   * - T4
+     - Every window ends unconverged at once, so eight records reach a two-record escalation queue within about 96 cycles. A record takes 17 write beats, so records are dropped even with a fast host.
+     - Medium
+     - The queue holds one record per context, in an SRAM with SECDED. A record is dropped only when the ring is full. The header carries the block index.
+     - ``blocks_escalation`` (eight unconverged windows with a slow host, every record in the ring in order per context with its block index) and the kao_dma unit test at four blocks
+   * - T5
+     - Block 3 is restarted at round 15,000 while block 0 runs. If the cycle counter cleared at any RUN, block 0's engine fraction would be four times too high, and if it never cleared, idle time before block 0's RUN would dilute it.
+     - Low
+     - Each block has its own cycle counter, which counts while the block runs and clears at its RUN. The interface chapter states when the global counters clear.
+     - ``blocks_staggered`` (each block's counters equal the testbench's counts over its own run) and the kao_csr unit test at four blocks

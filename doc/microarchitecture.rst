@@ -595,6 +595,68 @@ SRAM accesses
    * - Phase-2 iterations
      - As for any iteration (see SRAM access budget)
 
+
+Time-sliced code blocks
+-----------------------
+
+The build parameter ``KAO_BLOCKS`` (``Blocks`` in ``kao_pkg``, 1 to 4) sets the number of code blocks that share the engine. The full-size build has 4 and the simulation default is 4. Block ``b`` owns context ``2b`` for X and context ``2b + 1`` for Z, so ``Contexts`` is ``2 x Blocks`` and a packed array over blocks and bases has the bits of an array over contexts in context order. The top uses this at every boundary between a per-block unit and a shared one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Instance
+     - Shared or per block
+   * - ``g_block[b].u_ingress``, ``g_block[b].u_window``
+     - One per block, with the block's FIFOs, window buffers, patch, forward, deadlines and escalation records
+   * - ``u_sched``, ``u_post``, ``u_cnu``, ``u_msg``, ``u_conv``
+     - Shared. The stores deepen by the context index and keep their width
+   * - ``u_relay``
+     - Shared tables and selection, with a solution and a conditioning store region per context
+   * - ``u_commit``
+     - Shared commit read and mask table, a frame record slot per context and a frame sequencer and output FIFO per block
+   * - ``u_dma``, ``u_csr``
+     - Shared, with an escalation queue slot per context and a register bank per block
+
+Arbitration
+~~~~~~~~~~~
+
+kao_sched grants the engine one unit at a time, a layer of a window or a pass. A context requests when its next unit is ready and none of that unit's block columns has a write pending in the context's scoreboard. ``kao_sched_arb`` picks among the requests in round-robin order, starting after the context granted last. The contexts of a block whose FIFO fill is above the watermark form a priority group that wins over the others, with round robin inside each group. The round-robin mask is a register, so the pick in each cycle is one find-first over that cycle's requests, and only the granted unit reaches the slot steering, which exists once. Nothing is added between a beat's issue and its write-back, so the write-back distance ``W`` and the 96-cycle iteration of one block are unchanged. With one block running, the two requesters alternate as the X/Z order of a single block did, and the beats, counters and timing are those of the 1-block build. A second instance of the arbiter picks the context whose result is loaded into the result register, by the same rule as before.
+
+The grant is not registered a cycle ahead of the steering. A registered grant would delay every unit freed by a verdict, a deadline or the watermark in the cycle it arrives, which changes the timing of a single block. The path from the requests through the find-first and the steering into the beat register is therefore the longest in kao_sched, and it is checked by the full-size synthesis.
+
+An eligible context is granted before any other context in its priority group is granted twice. The arbiter holds this as the assertion ``GrantedWithinOthers``, and ``formal/kao_arb_2.sby``, ``kao_arb_4.sby`` and ``kao_arb_8.sby`` prove it by k-induction at 2, 4 and 8 requesters. A grant to a context of a higher priority group restarts the count.
+
+kao_sched is split into ``kao_sched`` (the unit top, the arbiters, the beat register and the result register), one ``kao_sched_ctx`` per context (the window state machine, legs, cuts, phases), ``kao_sched_steer`` (slot steering), ``kao_sched_board`` (scoreboard) and ``kao_sched_corr`` (exchange bookkeeping). RUN of a block clears only its own contexts' exchange state.
+
+Store regions
+~~~~~~~~~~~~~
+
+The posterior word of context ``c`` and block column ``j`` sits at address ``c x 12 + j`` of each bank (96 words at four blocks), and the compressed messages of layer ``l`` at address ``c x 16 + l`` (128 words). Each context has its own solution store, one 32 x 576 RAM that holds both the candidate and the best store at words ``16 x s + j``, and its own 12 x 576 conditioning store. A pass of one context, the commit read of another and a copy of a third can meet in one cycle, so contexts never share a one-port RAM. Inside a context the write, the commit read and the copy read never meet, which the assertions ReadDuringWrite, CorrReadDuringWrite and CorrReadMeetsCommit check. The prior, strength and observable-mask tables are shared and addressed by the basis of the context.
+
+Assertions check every access against the context of its beat (``ReadInRegion`` and ``WriteInRegion`` in kao_post and kao_msg, ``StoreWriteOwnContext`` and ``StoreReadOwnContext`` in kao_relay, ``CondWriteFromPartner``, ``CondReadOwnContext`` and ``BestReadOwnContext`` in kao_relay_corr). ``formal/kao_region.sby`` proves the engine's property for kao_post, kao_cnu and kao_msg with free beats at two blocks and 2 lanes, by k-induction at depth 20. ``formal/kao_relay_region.sby`` proves the solution and conditioning store property of kao_relay at the same size, by k-induction at depth 4.
+
+An access is counted for the block of the context it serves, and a table write of the loader for block 0. kao_post charges bank reads to the beat of stage 0, line-store writes to stage 1, the ``R_old`` read to stage ``W - 7``, the ``P_old`` read to stage ``W - 4`` and bank writes to stage ``W``. The assertion ``AccessCounted`` checks that the per-block counts add up to the unit's total.
+
+Deadlines under sharing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each window keeps its deadline from the arrival of its own last round. kao_window subtracts ``ShareAllowance`` (160 cycles) from its budget for each running block beyond the first, so a window that hits its deadline under full sharing still has time for its last iteration, its final pass and its commit read behind the other contexts' units and reads (see Cuts in the decoding chapter). With one block running nothing changes.
+
+Commit and escalation under sharing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+kao_commit keeps one commit read of the best store and one observable-mask table (24 words, addressed by basis and column) for every block. Each context has its own frame record slot. A window is accepted for commit only when its own slot is free, so a window that waits for its slot never holds the commit read. ``kao_commit_frames`` holds one frame sequencer and output FIFO per block, in order per basis within the block, on the block's own frame port, so a stalled consumer delays only its own block.
+
+kao_dma grants its queue input to one block at a time, round robin, and holds the grant for a whole 8-beat record. While no record streams, the grant moves on by one block per cycle, so a window waits at most ``Blocks - 1`` cycles for it when the queue is idle. ``kao_dma_queue`` holds one record slot per context. The syndrome rounds sit in a ``kao_ram_1rw`` with SECDED (64 x 144 at four blocks, 16 x 144 in flops at one block) and the headers in flops. Records leave in the order they arrived. A record is dropped and counted for its block when the ring is full or when its context's slot still holds that context's previous record, which happens only when the host has not taken a record for about one window. While an incoming record is written into the queue, reads wait, so W beats can pause for up to 8 cycles. An uncorrectable error in a queued round drops the record after its header has gone out. The burst is written, but the producer index does not advance, so the next record overwrites it, and the drop is counted for the record's block.
+
+kao_csr holds the global map and one ``kao_csr_block`` per block. Every bank, and the global map, loads its own read flop in the setup phase of every access, with zero unless the access is its own, so the access phase only ORs the flops and the bank decode stays out of the setup-phase multiplexer.
+
+Per-block control
+~~~~~~~~~~~~~~~~~
+
+Each block has its own CTRL, status, interrupt causes and counters in a register bank of kao_csr. RUN of block ``b`` clears only ``b``'s FIFOs, windows, contexts, record slots, frame FIFO, escalation slots and counters. The start, stop, error or halt of one block changes another block's timing only. A sequence error or no-stall overflow halts its own block until STOP, and a halted block has no eligible context, so it does not hold the engine.
+
 Stores
 ------
 
