@@ -7,7 +7,7 @@
 // block_stall_consumer(b, rounds)         hold block b's frame TREADY low for that many rounds
 // block_check(b)                          block b's frames, records, counters and flags
 // blocks_check_global()                   ring, global counters, status and interrupt summary
-// blocks_run(name)                        every block through its own stream, then every check
+// blocks_run(name, extra, b, rounds)      every block through its own stream, then every check
 
   bit block_play[Blocks];
   int unsigned block_stall_rounds[Blocks];
@@ -202,10 +202,16 @@
                       global_counters[CntEngineActive], global_counters[CntTotal], issued_sum));
   endtask
 
-  // Every block through its own stream of case <name>, started together
-  task automatic blocks_run(string name, bit extra = 1);
+  // Every block through its own stream of case <name>, started together, with one
+  // block's consumer stalled for some rounds from the eighth round on if asked
+  task automatic blocks_run(string name, bit extra = 1, int stall_block = -1,
+                            int unsigned stall_rounds = 0);
     blocks_load(name, extra);
     for (int unsigned block = 0; block < Blocks; block++) block_start(block);
+    if (stall_block >= 0) begin
+      wait_cycles(8 * u_source.pace);
+      block_stall_consumer(stall_block, stall_rounds);
+    end
     for (int unsigned block = 0; block < Blocks; block++) block_wait_stream(block);
     wait_cycles(u_source.pace);
     for (int unsigned block = 0; block < Blocks; block++) block_stop(block);
@@ -216,18 +222,7 @@
     blocks_check_global();
   endtask
 
-  // Testbench check of the tasks above: every block streams, the last one's consumer stalls
+  // Testbench check of the tasks above, with the last block's consumer stalled
   task automatic test_tb_blocks();
-    blocks_load("blocks_bb72");
-    for (int unsigned block = 0; block < Blocks; block++) block_start(block);
-    wait_cycles(8 * u_source.pace);
-    block_stall_consumer(Blocks - 1, 10);
-    for (int unsigned block = 0; block < Blocks; block++) block_wait_stream(block);
-    wait_cycles(u_source.pace);
-    for (int unsigned block = 0; block < Blocks; block++) block_stop(block);
-    for (int unsigned block = 0; block < Blocks; block++) block_wait_drained(block);
-    ring_consumer_on = 0;
-    wait_cycles(500);
-    for (int unsigned block = 0; block < Blocks; block++) block_check(block);
-    blocks_check_global();
+    blocks_run("blocks_bb72", 1, Blocks - 1, 10);
   endtask
