@@ -199,13 +199,18 @@ The deadline of a window is a cycle count from a reference time:
 
 .. code-block:: text
 
-   deadline = reference + max(0, DEADLINE - n * (DEADLINE / 4 + 128 + R))
+   budget   = max(0, DEADLINE - 160 * (k - 1))
+   deadline = reference + max(0, budget - n * (DEADLINE / 4 + 128 + R))
 
 The 128 cycles for each later window are the allowance for the boundary patch and the residual forward of the window before it, so that the last window of a basis still has its share of the budget after a hard window ahead of it. ``R`` covers the longest wait of the decoding window at commit for the frame record of the window ahead, the previous window of its basis, with a consumer that holds TREADY high (see Frame records in the microarchitecture chapter). That wait delays the start of every later window. ``R`` is therefore 203 cycles when the window ahead ended in debug mode (its DEBUG sample, see Frame stream in the interface chapter) and 0 when it ended in the operating mode or when the decoding window is the first of its basis after RUN. The present value of CTRL.DEBUG does not enter the deadline, so a write to it never moves the deadline of a window that is decoding. The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
+
+``k`` is the number of blocks that are RUNNING or DRAINING when the deadline is computed, at least 1 (see Time-sliced code blocks in the microarchitecture chapter). With one block running the budget is DEADLINE and the rule is that of a single block.
 
 At the reset value of DEADLINE the share of a later window is 983 cycles, or 1,186 cycles with ``R``. A window with one later window then has 2,437 cycles (2,234 after a debug window), and a window with two later windows has 1,454 cycles (1,048 after a debug window).
 
 Correlated mode keeps these shares. A window that waits for the other basis checks its deadline in every cycle of the wait and ends there at once, and phase 2 is cut at an iteration boundary as a restart leg is. The time from a window's deadline to its commit is therefore no longer than with the mode clear, and every window still commits within 4,264 cycles of its last round.
+
+Under sharing, each further running block lengthens what follows a deadline. The worst case has every context of every block busy on the full-size image, no window converging and every block committing at once. Each further block adds two busy contexts, so the iteration in progress at the deadline takes up to 96 more cycles (a context starts an iteration every 48 cycles per busy context), the final pass waits behind at most one unit of each added context (2 x 18 = 36 cycles), and the commit read behind at most two more reads of 12 cycles (24 cycles). That is 156 cycles, within the 160 that each further running block takes from the budget, so every window of every block still commits within 4,264 cycles of its last round, and DEADLINE keeps its reset value of 3,420. With four blocks on the full-size image a window starts an iteration every 384 cycles instead of 96 and gets about a quarter of the iterations of a single block, about 5 against 20 in the 2,132-cycle share. The codes of the targets have iterations of 8 to 16 beats and lose far less.
 
 All-zero windows
 ----------------
