@@ -3,7 +3,7 @@
 localparam int unsigned LatencyLimit = 4264;
 localparam int unsigned BlockIteration = 48;
 localparam int unsigned FullIterationBeats = 48;
-localparam int unsigned CycleSlack = 64;
+localparam int unsigned CycleSlack = 512;
 localparam int unsigned WindowIterationBudget = 53;
 
 `include "blocks_streams.sv"
@@ -79,7 +79,8 @@ function automatic void check_block_latency(int unsigned block, longint limit, o
 endfunction
 
 // Check a block's cycle counter against its own run, from its RUN write to the DRAINED poll
-// The poll finds DRAINED up to one poll period and two APB reads late, hence the slack.
+// The poll finds DRAINED late by a poll period and by APB reads queued behind the other
+// blocks' pollers, hence the slack.
 function automatic void check_block_cycles(int unsigned block);
   longint run_length = longint'(block_idle_cycle[block]) - longint'(block_run_cycle[block]);
   longint counted = longint'(block_counters[block][CntTotal]);

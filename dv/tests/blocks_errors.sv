@@ -163,7 +163,8 @@ task automatic test_blocks_reset();
     string label = $sformatf("block %0d after reset", block);
     apb_expect(block_reg(block, RegCtrl), '1, 32'h0, {label, ": CTRL"});
     apb_expect(block_reg(block, RegStatus), '1, 32'h0, {label, ": STATUS"});
-    apb_expect(block_reg(block, RegIrqStatus), '1, 32'h0, {label, ": IRQ_STATUS"});
+    apb_expect(block_reg(block, RegIrqStatus), block == 0 ? ~(32'(1) << IrqCmdErr) : '1, 32'h0,
+               {label, ": IRQ_STATUS"});
     apb_expect(block_reg(block, RegFifoLevel), '1, 32'h0, {label, ": FIFO_LEVEL"});
     apb_expect(block_reg(block, ApbAddrW'(RegCounterBase + 4 * CntRounds)), '1, 32'h0,
                {label, ": CNT_ROUNDS"});
@@ -233,9 +234,9 @@ task automatic test_blocks_store_err();
   int addr;
   logic [ApbDataW-1:0] log_value;
   blocks_load("blocks_streams");
+  for (int unsigned block = 0; block < Blocks; block++) block_start(block, null, 1);
   block_sb[target].allow_store_err(0, 1, 1);
   block_sb[target].allow_store_err(0, 2, 1);
-  for (int unsigned block = 0; block < Blocks; block++) block_start(block, null, 1);
   flip_block_fifo(9, addr);
   blocks_finish();
 

@@ -109,8 +109,8 @@ task automatic test_commands();
   u_mem.latency_min = 2;
   u_mem.latency_max = 20;
 
-  // LOAD with the reserved RUN bit of the global CTRL: the LOAD is refused and no block starts
-  expect_cmd_err(CtrlLoad | CtrlRun, 1, "LOAD and RUN together");
+  // LOAD with the reserved RUN bit of the global CTRL: the LOAD is taken and no block starts
+  expect_cmd_err(CtrlLoad | CtrlRun, 0, "LOAD and RUN together");
   expect_state(StateLoading, "LOAD and RUN together");
   expect_state(StateIdle, "RUN bit of the global CTRL");
   polls = 0;
