@@ -168,8 +168,10 @@
     end
 
     // Issue cycles of the blocks fit in the engine's active cycles, which fit in the total
+    // Read each bank again, because a block that never ran was never read
     for (int unsigned block = 0; block < Blocks; block++) begin
-      issued_sum += block_counters[block][CntEngineActive];
+      apb_read(counter_reg(CntEngineActive, block), value);
+      issued_sum += value;
     end
     if (issued_sum > global_counters[CntEngineActive] ||
         global_counters[CntEngineActive] > global_counters[CntTotal]) begin

@@ -812,6 +812,8 @@ module kao_tb_top;
   task automatic block_drain_body(int unsigned block);
     logic [ApbDataW-1:0] irq_status;
     logic [ApbDataW-1:0] summary;
+    logic [ApbDataW-1:0] block_enable;
+    logic [ApbDataW-1:0] global_enable;
     int unsigned polls = 0;
     do begin
       wait_cycles(PollCycles);
@@ -824,12 +826,17 @@ module kao_tb_top;
 
     // Allow the one registered cycle between IRQ_STATUS and irq_o
     wait_cycles(2);
+    // Expect the summary bit and irq_o only where the test left the enables set
+    apb_read(block_reg(block, RegIrqEnable), block_enable);
+    apb_read(RegIrqEnable, global_enable);
     apb_read(RegIrqStatus, summary);
-    if (irq_status[IrqDrained] && !summary[IrqBlockLsb+block]) begin
+    if (irq_status[IrqDrained] && block_enable[IrqDrained] && !summary[IrqBlockLsb+block]) begin
       tb_error($sformatf("block %0d DRAINED is set and enabled, but global IRQ_STATUS 0x%08h lacks its bit",
                          block, summary));
     end
-    if (!irq_o) tb_error($sformatf("block %0d DRAINED is set and enabled, but irq_o is low", block));
+    if (block_enable[IrqDrained] && global_enable[IrqBlockLsb+block] && !irq_o) begin
+      tb_error($sformatf("block %0d DRAINED is set and enabled, but irq_o is low", block));
+    end
     apb_write(block_reg(block, RegIrqStatus), 32'(1) << IrqDrained);
     wait_cycles(4);
     block_running[block] = 0;
@@ -1245,6 +1252,7 @@ module kao_tb_top;
   `include "correlated.sv"
   `include "corr_timing.sv"
   `include "corr_stores.sv"
+  `include "blocks.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1335,7 +1343,11 @@ module kao_tb_top;
           "corr_err_prior":
       test_corr_store(test_name);
 `endif
-      default: tb_error($sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_blocks_test(test_name, known);
+        if (!known) tb_error($sformatf("unknown test %s", test_name));
+      end
     endcase
   endtask
 
