@@ -26,9 +26,9 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
   run_word = CtrlRun | (cfg_debug ? CtrlDebug : 0) | (cfg_nostall ? CtrlNostall : 0);
   polls_before = 0;
   refused = 0;
-  while (apb_busy) @(posedge clk_i);
+  while (apb_busy) @(posedge clk_i) #(HalfPeriodPs / 2);
   apb_busy = 1;
-  @(posedge clk_i);
+  @(posedge clk_i) #(HalfPeriodPs / 2);
 
   while (!done && transfers < SettleTransferLimit) begin
     // Start a poll or a RUN write
@@ -38,7 +38,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
     paddr_i <= run_repeat ? RegBlockBase + RegCtrl : RegCfgStatus;
     pwdata_i <= run_word;
     pstrb_i <= run_repeat ? '1 : '0;
-    @(posedge clk_i);
+    @(posedge clk_i) #(HalfPeriodPs / 2);
     penable_i <= 1'b1;
 
     // Sample the response in the middle of the access phase
@@ -47,7 +47,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
       tb_error($sformatf("fast APB: PREADY %0b PSLVERR %0b", pready_o, pslverr_o));
     end
     cfg_status = prdata_o;
-    @(posedge clk_i);
+    @(posedge clk_i) #(HalfPeriodPs / 2);
     transfers++;
 
     if (run_repeat) begin
@@ -57,7 +57,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
       @(negedge clk_i);
       if (syn_tready_o) done = 1;
       else refused++;
-      @(posedge clk_i);
+      @(posedge clk_i) #(HalfPeriodPs / 2);
     end else if (cfg_status[1]) begin
       tb_error($sformatf("late image rejected: CFG_STATUS 0x%08h", cfg_status));
       break;
@@ -68,11 +68,11 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
       pwdata_i <= run_word;
       pstrb_i <= '1;
       penable_i <= 1'b0;
-      @(posedge clk_i);
+      @(posedge clk_i) #(HalfPeriodPs / 2);
       penable_i <= 1'b1;
       @(negedge clk_i);
       if (!pready_o || pslverr_o) tb_error("fast APB: RUN write not taken");
-      @(posedge clk_i);
+      @(posedge clk_i) #(HalfPeriodPs / 2);
       done = 1;
     end else begin
       polls_before++;

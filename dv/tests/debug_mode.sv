@@ -403,6 +403,7 @@ task automatic test_debug_back_to_back();
       writes++;
     end
     run_watch = 0;
+    engine_block_cycles[0] = 0;
     tb_note($sformatf(
             "back to back: irq_o at %0d, TREADY at %0d after %0d RUN writes, last frame beat at %0d",
             irq_seen_cycle,

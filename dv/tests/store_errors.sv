@@ -96,12 +96,12 @@ always @(posedge clk_i) begin
     solution_reads.delete();
   end else begin
     if (`KAO_TB_STORE_SOLUTION(0).req_i && !`KAO_TB_STORE_SOLUTION(0).we_i) begin
-      int unsigned word = `KAO_TB_STORE_SOLUTION(0).addr_i;
-      solution_reads.push_back('{cycle, 0, word / 16, word % 16});
+      solution_reads.push_back('{cycle, 0, int'(`KAO_TB_STORE_SOLUTION(0).addr_i) / 16,
+                               int'(`KAO_TB_STORE_SOLUTION(0).addr_i) % 16});
     end
     if (`KAO_TB_STORE_SOLUTION(1).req_i && !`KAO_TB_STORE_SOLUTION(1).we_i) begin
-      int unsigned word = `KAO_TB_STORE_SOLUTION(1).addr_i;
-      solution_reads.push_back('{cycle, 1, word / 16, word % 16});
+      solution_reads.push_back('{cycle, 1, int'(`KAO_TB_STORE_SOLUTION(1).addr_i) / 16,
+                               int'(`KAO_TB_STORE_SOLUTION(1).addr_i) % 16});
     end
   end
 end
