@@ -1,6 +1,6 @@
 # kaolin-bpd
 
-kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum LDPC memories, written in SystemVerilog. It decodes the X and Z detector streams of one code block in real time over 8-round windows that commit 4 rounds at a time. One layered min-sum engine of 64 check lanes by 8 edges per cycle serves both bases at 533 MHz, with restart legs, best-solution selection and Pauli-frame updates out.
+kaolin-bpd is a streaming sliding-window belief-propagation decoder for quantum LDPC memories, written in SystemVerilog. It decodes the X and Z detector streams of up to four code blocks in real time over 8-round windows that commit 4 rounds at a time. One layered min-sum engine of 64 check lanes by 8 edges per cycle serves every basis of every block at 533 MHz, time-sliced one layer or pass at a time, with restart legs, best-solution selection and Pauli-frame updates out.
 
 ```
             APB4                                   AXI4 manager (image fetch, escalation ring)
@@ -71,9 +71,10 @@ The release does not meet every figure that the block was specified for. The Kno
 - Watermark and deadline cuts with a patch and forward allowance for the last windows, all-zero window skip, engine clock gating, compressed messages, operand isolation of idle lanes
 - Frame updates per committed round on a 32-bit AXI4-Stream, with a full-correction debug mode
 - APB4 registers, interrupts and per-experiment counters, configuration images fetched over AXI4 and checked (sizes, degrees, banks, placement, CRC-32) before use
-- Escalation of unconverged windows to a host ring
+- Escalation of unconverged windows to a host ring, with one queued record per context
+- Several code blocks of one code time-sliced on the engine (build parameter `KAO_BLOCKS`, 1 to 4, 4 in the full-size build and the default simulation build), each with its own syndrome and frame streams, FIFOs, windows, RUN, STOP, DEBUG, NOSTALL, status, interrupt causes and counters in a register bank of its own, and a round-robin grant of the engine with priority for a block above the watermark
 - Correlated X-Z decoding for Y faults: a second phase per window with priors lowered on the columns whose partner the other basis set, a copy or token exchanged between the bases through conditioning stores, lowest-weight selection between the two phases, and CNT_CORR_LEGS and CNT_CORR_WINS
-- Store protection with SECDED on the detector FIFOs, solution stores and the prior, strength and observable-mask tables, parity on the posterior banks, line stores and message store, an error log, two error counters and two interrupts. Stores in flops are not protected: the window buffers and patch words, the base table, geometry and parameters, the frame records and output FIFO, and the escalation queue
+- Store protection with SECDED on the detector FIFOs, solution stores and the prior, strength and observable-mask tables, parity on the posterior banks, line stores and message store, an error log, two error counters and two interrupts. Stores in flops are not protected: the window buffers and patch words, the base table, geometry and parameters, the frame records and output FIFOs, and the escalation headers
 
 ## Documents
 
@@ -103,7 +104,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), formal and mutants, in two lanes that run side by side (coverage alone, and the other steps in that order), with each step's output in `build/ci` |
 | `make targets` | The three performance targets of the specification on the top-level testbench, with one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS=` runs at a time (outside CI, about 20 minutes with 4 runs at a time). `TARGETS_CODES=` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three, 121 minutes with 4 runs on a shared machine) |
 
-`BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. `make test TESTS="commit long_run"` runs chosen unit and top-level tests by their names in `dv/tests.mk`. The reduced package of the formal proofs is always written to `build/formal/small`, whatever `BUILD_DIR` is. The CI entry point is `bash .ci/run`. It installs the missing tools that Debian or PyPI packages provide, and stops with a message when a tool is still missing, when Verilator is not version 5 or when Yosys has no `read_slang`. It then runs `make ci`.
+`BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. `make lint` and `make elab` check the top at each block count of `LINT_BLOCKS` (1 and 4 by default), and `TB_BLOCKS=` sets the block count of the top-level testbench (4 by default). `make test TESTS="commit long_run"` runs chosen unit and top-level tests by their names in `dv/tests.mk`. The reduced package of the formal proofs is always written to `build/formal/small`, whatever `BUILD_DIR` is. The CI entry point is `bash .ci/run`. It installs the missing tools that Debian or PyPI packages provide, and stops with a message when a tool is still missing, when Verilator is not version 5 or when Yosys has no `read_slang`. It then runs `make ci`.
 
 ## Measured results
 
