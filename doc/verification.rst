@@ -389,6 +389,46 @@ On commit 2b89cfb ``long_run`` passes at full size (300 samples, every level 0),
      - full size
      - Fails with 426 errors. The Z FIFO must hold 69 rounds after round 96 by the lower bound, and the model mismatches from window 22
 
+Time-sliced code blocks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed to the RTL as ``KAO_BLOCKS``). Each block has its own stream source, frame consumer, scoreboard, reference model and control-system model, and the existing tests run on block 0 alone with the other blocks idle. ``block_check`` compares every beat of a block with its own model and its counters with the testbench's counts over that block's run, and ``blocks_check_global`` checks the shared ring, the global counters, VERSION, the absent banks and the interrupt summary bits. ``dv/py/kao_stim.py --blocks N --seed S`` draws one stream per block from the seed sequence ``(S, b)`` and writes every block's seed beside its case. Every stimulus, including the host memory's responses and the frame TREADY, changes on the falling edge of the clock. Clocking-block outputs are not used, because Verilator 5.052 drops the second of two drives of one signal made through them in consecutive cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Purpose
+   * - ``blocks_streams``, ``blocks_streams_debug``, ``blocks_streams_corr``
+     - Four blocks streaming independent samples of bb72 at once, in the operating mode, in debug mode, and with correlated mode set on Y-correlated noise
+   * - ``blocks_same_stream``
+     - Block 0's stream in every block, started together. Every window that no cut ended gives the same beats in every block
+   * - ``blocks_staggered``
+     - Block 2 starts while blocks 0 and 1 run, and block 1 stops in mid-traffic, drains and starts again. Every block's counters, its cycle count included, equal the testbench's counts over its own run
+   * - ``blocks_seq_err``, ``blocks_overflow``
+     - A sequence error and a no-stall overflow above the watermark in block 3. Only block 3 halts, and the other blocks show no watermark cut and match their models
+   * - ``blocks_consumer_stall``
+     - Block 1's frame consumer stalled for 20 rounds with debug mode in block 0. The other blocks never back-pressure, match their models, commit every window within 4,264 cycles and raise DRAINED at STOP
+   * - ``blocks_watermark``
+     - A burst of hard windows meant to drive block 2 above a watermark of 24, after which its fill must fall back while the other blocks keep their restart legs
+   * - ``blocks_latency``
+     - Every block busy on the full-size image with random syndromes. Every window of every block commits within 4,264 cycles of its last round, measured to its last frame beat
+   * - ``blocks_rate``
+     - Every context busy on the full-size image. Iteration starts of a context are 48 cycles per busy context apart, and the engine takes at most 53 engine-active cycles per window iteration
+   * - ``blocks_escalation``
+     - Windows of every context that do not converge, with a host that answers writes after 200 to 900 cycles and a ring of 256 slots. No record may be dropped, and every record reaches the ring in order per context with its block index
+   * - ``blocks_load_refused``
+     - LOAD while block 3 runs sets the global CMD_ERR, leaves CFG_STATUS unchanged and reads nothing, and the registers that moved to the banks answer PSLVERR in the global map
+   * - ``blocks_store_err``
+     - A double error in block 3's FIFO flags only block 3's window, and ECC_LOG gives store FIFO and context 6
+   * - ``blocks_reset``
+     - A reset in the middle of an APB write with every block decoding, every bank at its reset value afterwards, and a full run after it
+   * - ``smoke_bb72_x_block3``
+     - ``smoke_bb72_x`` on block 3 alone
+
+The unit tests ``sched_blocks4``, ``post_blocks4``, ``msg_blocks4``, ``msg_asap7_blocks4``, ``conv_blocks4``, ``cnu_blocks4``, ``relay_blocks4``, ``commit_blocks4``, ``dma_blocks4``, ``csr_blocks4``, ``csr_settle_blocks4``, ``window_blocks4`` and ``ingress_blocks4`` build their benches at four blocks. Beyond the cases of one block, they check the grant order over 4, 6 and 8 busy contexts, the fairness bound, iteration starts 192, 288 and 384 cycles apart on the full-size table, the watermark priority, a RUN or DEBUG of one block leaving the others unchanged, the store regions of interleaved contexts, the SRAM access count of each block, ``ecc_o.ctx``, a stalled frame consumer of one block, the slot-free gate of the commit read, eight escalation records from eight contexts with a slow host, drops counted per block, a corrected queue error, the register banks, LOAD refused while a block runs or the engine is busy, the summary bits and the deadline budget of 160 cycles less per further running block.
+
 Cover points
 ------------
 
@@ -531,6 +571,8 @@ When the unit splits moved drawn lines unchanged, their rows followed them (rows
 
 In ``bash .ci/run`` on commit dd5178d, ``make mutants`` took 486 s with 4 jobs, reusing the unit test verdicts of the same run, and 728 s with 2 jobs on commit 9da4105. Both runs gave the same verdicts: 35 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
 
+For time-slicing, the rows whose lines moved unchanged into the split modules followed them, rows 59, 78, 79, 82, 83 and 86 were moved by hand to the rewritten lines of kao_sched_ctx and kao_sched with the same operator, and rows 8, 15, 28, 42, 44 and 49 left the table because their lines are gone. Rows 91 to 114 were drawn from the lines changed for time-slicing (``draw.py --since b191217 --count 24 --seed 34``), 12 in control logic and 12 in the datapath, committed before they ran, and they run against the four-block unit tests of their units.
+
 Rows 49 to 58 were drawn from the lines added for the per-basis frame records, the DEBUG sample and the CFG_DONE settle hold (``draw.py --since ae0b0a8 --count 8 --line rtl/kao_sched_steer.sv:226 --line rtl/kao_csr_loader.sv:121``), 5 in control logic and 5 in the datapath, and committed before they ran. The two named lines are the settle hold itself. Eight were killed by their unit tests: rows 49 and 57 by the kao_sched test, rows 50 to 52, 54 and 56 by the kao_commit test, and row 58 by the kao_csr test. Rows 53 and 55 survived their tests and are proved equivalent by eqy at 2 lanes instead of being waived.
 
 Row 53 (kao_csr, ``^`` to ``|`` in ``unused_inputs``) changes a net that only gathers the unused inputs for lint and drives nothing. ``dv/mutants/kao_csr.eqy`` keeps kao_csr_loader as the same black box in both designs, because the image checker inside it splits into a few thousand partitions that would not be proved within the time limit. The loader's inputs are still compared as outputs of kao_csr, so only a mutant in kao_csr itself can be proved with this script. Because sim cannot step a black box, the flops start from any state rather than from their reset values. The proof took 126 s with 2 jobs at a peak of 146 MB, and it fails when ``==`` is changed to ``!=`` in ``running_o``.
@@ -571,6 +613,8 @@ Five more proofs cover the store protection codes for any data word. ``secded_sh
 Two proofs cover the exchange of correlated mode. Their harness joins kao_sched_corr and kao_relay_corr at 2 lanes and steps both contexts as kao_sched does, so kao_sched itself is not part of them. ``corr`` (k-induction, depth 24) proves that a conditioning store is never written while it holds a copy that its window may still read, that it holds the copy of its own window through phase 2, that a window gets ``xchg_done`` only in its delivery wait and at most once, and that a due delivery arrives within 16 cycles of the start of its wait. A delivery is due while the sender waits in ``PhaseDeliver``, its partner window exists and has not committed, and the receiving context holds no delivery that its window still needs. A window leaves that wait without a delivery only by the exits of ``PhaseDeliver``, so with this bound every window that is not cut and has a partner delivers exactly one copy or token. The bound is tight, because 15 cycles fail. ``corr`` also proves the single-expression forms of ``WriteHeldStore``, ``ReqIntoHeldSlot`` and ``DoneWithReq`` in the RTL. In simulation the same properties are checked by ``WriteHeldStore`` and ``WriteMeetsRead`` in kao_relay_corr, ``ReqIntoHeldSlot`` in kao_sched_corr, and ``DeliverOnce``, ``DeliveredOrExcused`` and ``Phase2OnCopy`` in kao_sched. The 16-cycle bound has no RTL assertion.
 
 ``corr_read`` adds the check that no copy writes a conditioning store in a cycle in which a phase-2 beat of its context reads it, and it failed at step 30 on the first RTL of correlated mode, where a phase 2 cut at its first boundary could commit while its injection pass still issued. kao_sched now holds that result until the pass has reached kao_relay, the harness ends phase 2 under the same rule, and the proof closes by k-induction at depth 32. No top-level test reaches the case. ``corr`` was shown to fail on faults planted in scratch copies of the RTL. A request that ignores the receiving slot fails ``ReqIntoHeldSlot`` at step 9 and the store check at step 27 of a BMC run. A ``xchg_done`` that is kept after a withdrawn request fails ``deliver_once`` at step 5. A copy reported to its context without comparing the window index fails ``own_copy`` at step 27. A request that tests the registered slot in place of the next one is one cycle late. It fails the proof at step 10 on an invariant of the copy progress, and the delivery bound at step 25 of a BMC run without those invariants. On a shared machine ``corr`` took 8 s and ``corr_read`` 22 s. The Formal proofs guide of the ``formal`` folder gives the details.
+
+Five proofs cover time-slicing. ``arb_2``, ``arb_4`` and ``arb_8`` (k-induction at depths 6, 8 and 12) prove of ``kao_sched_arb`` that the grant is one-hot, within the requests and within the winning priority group, and that a requester held in the winning group is granted within ``Requesters - 1`` grants to others. ``region`` (k-induction, depth 20) joins kao_post, kao_cnu and kao_msg at two blocks and 2 lanes with free beats and proves that every bank read and message read lies in the region of its beat's context, and every bank write and message write in the region of the context issued ``W`` and 9 cycles earlier. ``relay_region`` (k-induction, depth 4) proves the same of the solution and conditioning stores of kao_relay at two blocks. It leaves out the column-address check, which needs the scheduler's rule that a write never meets a read.
 
 The eqy proofs of mutant rows 32, 34, 55 and 62 (``dv/mutants/*.eqy``) run at 2 lanes in ``make mutants``, not in ``make formal``.
 
@@ -1503,7 +1547,13 @@ This list holds every missed target, every check that was not run or did not fin
 * The 1-lane layout of release 1.2 failed hold after global routing on the AXI4 inputs of kao_dma (-31.7 ps at BC, -11.8 ps at WC). The early input budget now adds the smallest insertion delay of the clock tree, and the flow repairs hold with a 20 ps margin (see Synthesis and layout in the README). ``make pnr PNR_LANES=1 PNR_STOP=grt FLOW_CORES=4`` on the RTL of release 1.3 (commit d3960bb) has no negative slack at either corner after global routing (setup +62.8 ps at WC, hold +20.0 ps at BC), with no overflow and both grid checks passing. Its worst setup path runs from ``read_ptr_q`` of kao_commit to ``frm_tdata_o`` with the output budget, and the worst register-to-register path is +134.7 ps (``win_o`` of kao_window to ``cap_q`` of kao_sched). Detailed routing was not attempted, because it needs more memory than the machine's 24 GB, so no routed netlist of this release exists.
 * The closure of release 1.3 ran on a machine that all its runs shared, with load averages of 13 to 28 on 8 cores. The two runs of ``make targets`` were stopped before their end, after 2 hours 39 minutes (mode clear, 19 of 132 simulations left) and 2 hours 20 minutes (correlated mode, 45 left), and ``kao_targets.py run --resume`` ran the rest into the same folders. Each simulation is fixed by its seeds, but the summaries therefore come from two processes each and their wall times do not measure the protocol. ``make synth`` gives +334.4 ps at WC, 34 ps above the 300 ps that every path must keep before placement, on the conditioning-store read of kao_relay_corr into the error log of kao_relay, with no wire delay.
 * With correlated mode set on Y-correlated noise at p = 0.3 % the largest commit latency is 2,041 cycles in four of the six target 1 experiments (bb108 and hgp), against 1,452 with the mode clear, with no deadline or watermark cut. It is within the 4,264-cycle limit and the 2,132-cycle share, but its repeated value was not traced. At p = 1.5 % in the benefit protocol, deadline cuts ended 125 and 120 of the 10,400 windows of the memory-X and memory-Z experiments with the mode set, and none with the mode clear. These counts were taken from the status beats by a script that is not part of the repository. With the mode set in memory X the block failed 31 trials against 29 of the bit-exact model, which decodes without cuts, and the differing trials were not traced.
-* kao_sched holds about 865 lines of logic and kao_relay about 730, beyond the split point of about 600 lines that the project keeps. The correlated logic went into kao_sched_corr and kao_relay_corr, but the phase sequencing added to the context state machine of kao_sched was not split out.
+* ``blocks_escalation`` fails. With every window unconverged and host write latencies of 200 to 900 cycles, kao_dma writes one record at a time, so a context's next record meets its own queue slot still occupied and 5 to 7 records per block are dropped with room in the ring. The queue holds one record per context as planned, but a record is dropped when its slot is busy as well as when the ring is full, so the plan's rule that a record is dropped only when the ring is full holds only while the host takes each block's records faster than its windows commit.
+* ``blocks_watermark`` fails on its own stimulus. Its burst at a 60-cycle round pace over 40 rounds never lifts block 2's fill above the watermark of 24, so the watermark priority between blocks is shown by the ``sched_blocks4`` unit test only.
+* ``blocks_store_err`` fails. After a double error in a FIFO word of block 3, ECC_LOG holds an uncorrectable error of the best store of context 1 at word 32, which no window of block 0 reads as flagged. Its cause was not found.
+* The grant of kao_sched is a find-first over the requests of its own cycle, with only the round-robin mask registered, and it drives the slot steering in the same cycle. Its timing at four blocks has not been measured by ``make synth``.
+* The 4-block targets, the full-size synthesis at four blocks, the 2-block layout and the gate-level runs of this release have not been run yet. The figures of release 1.3 in these sections stand for the 1-block build only.
+* With one block, kao_dma drops a second record of a basis while the first is still queued, where release 1.3 queued it in a shared two-record queue. The kao_dma unit case that fills the queue now draws its bases in a fixed order.
+* The mutant rows of time-slicing run against the unit tests at four blocks, not the top-level tests, and no row was drawn in kao_top, whose routing of the shared units to the blocks is checked by the top-level tests only. The window proof runs at one block.
 * The model accepts a cut flag on every all-zero window in correlated mode, also on one whose partner window does not exist and which therefore never waits for its delivery. Only ``corr_zero_token_cut`` checks that the window it cuts has a partner. That test finds the token wait from the frame stream and ``beat_o`` of kao_sched, and it relies on X window 11 of ``corr_late`` decoding for far longer than the 100 cycles that the test watches the wait. A change of the schedule that lets Z window 12 deliver before that fails the test.
 * The SECDED proofs cover single and double errors in one segment at every segment width in use, and every single error in a word of two segments (72 bits). A double error spread over two segments of a wider word (the 144-bit FIFO word, for example) is checked only by the ``secded`` unit test, because the 128-bit proof did not finish within 900 s.
 * The macro models of ``dv/unit/asap7`` have no ``flip`` task, so ``ram_asap7`` and ``msg_asap7`` run the protected stores without errors, and injection is tested in the behavioral build only.
