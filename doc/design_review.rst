@@ -176,12 +176,12 @@ The design was reviewed against its requirements before the RTL was written. Eac
      - Block 2 overflows in no-stall mode and halts with a full FIFO. A watermark that any block raises for all would stop every other block's restart legs until block 2 is stopped, and the per-block model could not check such a cut.
      - Medium
      - Each block compares its own fill with the watermark, which cuts only its own legs. A block above the watermark wins the grant over blocks that are not. A halted block or one waiting on its consumer has no eligible context.
-     - ``blocks_overflow`` (block 3 halted above the watermark while the others run restart legs that the model predicts in full), ``blocks_watermark`` (a burst of hard windows in one block) and the kao_sched unit test (watermark priority)
+     - ``blocks_overflow`` (block 3 halted above the watermark while the others run restart legs that the model predicts in full) and the kao_sched unit test at four blocks (watermark priority, the prioritised block's window cut at leg 0 while the other blocks finish their restart legs). ``blocks_watermark`` (a burst of hard windows in one block) fails on its own stimulus and is listed in the known issues
    * - T4
      - Every window ends unconverged at once, so eight records reach a two-record escalation queue within about 96 cycles. A record takes 17 write beats, so records are dropped even with a fast host.
      - Medium
      - The queue holds one record per context, in an SRAM with SECDED. A record is dropped only when the ring is full. The header carries the block index.
-     - ``blocks_escalation`` (eight unconverged windows with a slow host, every record in the ring in order per context with its block index) and the kao_dma unit test at four blocks
+     - The kao_dma unit test at four blocks (eight records from eight contexts within 64 cycles with a slow host, every record in the ring in order per context with its block index). ``blocks_escalation``, which keeps every window of every context unconverged with a slow host, fails and is listed in the known issues
    * - T5
      - Block 3 is restarted at round 15,000 while block 0 runs. If the cycle counter cleared at any RUN, block 0's engine fraction would be four times too high, and if it never cleared, idle time before block 0's RUN would dilute it.
      - Low
