@@ -81,6 +81,7 @@ task automatic settle_fast_run(input bit run_repeat, output int unsigned polls_b
   psel_i <= 1'b0;
   penable_i <= 1'b0;
   apb_busy = 0;
+  engine_block_cycles[0] = 0;
   if (!done) tb_error($sformatf("no RUN taken after %0d transfers", transfers));
 endtask
 

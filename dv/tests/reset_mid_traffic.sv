@@ -9,7 +9,7 @@ localparam int unsigned LineUpLimit = 200000;
 task automatic reset_in_access(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
                                input int unsigned low_cycles, input bit offer = 0,
                                input tb_line_t line = '{default: '0});
-  while (apb_busy) @(posedge clk_i) #(HalfPeriodPs / 2);
+  while (apb_busy) @(posedge clk_i);
   apb_busy = 1;
   psel_i <= 1'b1;
   penable_i <= 1'b0;
@@ -17,11 +17,11 @@ task automatic reset_in_access(input logic [ApbAddrW-1:0] addr, input logic [Apb
   paddr_i <= addr;
   pwdata_i <= data;
   pstrb_i <= '1;
-  @(posedge clk_i) #(HalfPeriodPs / 2);
+  @(posedge clk_i);
   penable_i <= 1'b1;
   #1;
   if (offer) u_source.queue_beat(line, line.basis || line.final_flag, 1'b0);
-  @(posedge clk_i) #(HalfPeriodPs / 2);
+  @(posedge clk_i);
   #(rng.between(100, 1700));
   if (offer && !syn_tvalid_i) tb_error("no syndrome beat offered when reset is asserted");
   rst_ni = 1'b0;
@@ -41,24 +41,24 @@ task automatic release_and_check(string label);
   #(rng.between(100, 1700));
   rst_ni = 1'b1;
   axi_quiet = 1;
-  @(posedge clk_i) #(HalfPeriodPs / 2);
-  @(posedge clk_i) #(HalfPeriodPs / 2);
+  @(posedge clk_i);
+  @(posedge clk_i);
   psel_i <= 1'b1;
   penable_i <= 1'b0;
   pwrite_i <= 1'b1;
   paddr_i <= RegWatermark;
   pwdata_i <= FirstWatermark;
   pstrb_i <= '1;
-  @(posedge clk_i) #(HalfPeriodPs / 2);
+  @(posedge clk_i);
   penable_i <= 1'b1;
-  @(posedge clk_i) #(HalfPeriodPs / 2);
+  @(posedge clk_i);
   if (!pready_o || pslverr_o) begin
     tb_error($sformatf("%s: first write after reset: PREADY %0b PSLVERR %0b", label, pready_o,
                        pslverr_o));
   end
   waited = 0;
   while (!pready_o && waited < ApbTimeout) begin
-    @(posedge clk_i) #(HalfPeriodPs / 2);
+    @(posedge clk_i);
     waited++;
   end
 
@@ -67,9 +67,9 @@ task automatic release_and_check(string label);
   penable_i <= 1'b0;
   pwrite_i <= 1'b0;
   paddr_i <= RegId;
-  @(posedge clk_i) #(HalfPeriodPs / 2);
+  @(posedge clk_i);
   penable_i <= 1'b1;
-  @(posedge clk_i) #(HalfPeriodPs / 2);
+  @(posedge clk_i);
   if (!pready_o || pslverr_o || prdata_o != BlockId) begin
     tb_error($sformatf("%s: ID read after reset: PREADY %0b PSLVERR %0b PRDATA 0x%08h", label,
                        pready_o, pslverr_o, prdata_o));
@@ -96,7 +96,7 @@ task automatic release_and_check(string label);
 
   // Check nothing abandoned by the reset comes back
   repeat (QuietCycles) begin
-    @(posedge clk_i) #(HalfPeriodPs / 2);
+    @(posedge clk_i);
     if (frm_tvalid_o || syn_tready_o) begin
       tb_error($sformatf("%s: stream active after reset (frm_tvalid %0b syn_tready %0b)", label,
                          frm_tvalid_o, syn_tready_o));
@@ -127,7 +127,7 @@ task automatic test_reset_mid_traffic();
   apb_write(RegCtrl, CtrlLoad);
   waited = 0;
   while ((u_mem.reads_outstanding < 2 || u_mem.read_beats < 100) && waited < LineUpLimit) begin
-    @(posedge clk_i) #(HalfPeriodPs / 2);
+    @(posedge clk_i);
     waited++;
   end
   if (u_mem.reads_outstanding == 0) tb_error("fetch: no read burst in flight at the reset");
@@ -151,13 +151,13 @@ task automatic test_reset_mid_traffic();
   fork
     u_source.play(tcase.lines);
   join_none
-  while (u_source.sent_rounds < stop_round) @(posedge clk_i) #(HalfPeriodPs / 2);
+  while (u_source.sent_rounds < stop_round) @(posedge clk_i);
 
   // Line up a write in flight and a waiting frame beat
   waited = 0;
   while (!((u_mem.write_addr_queue.size() != 0 || u_mem.response_queue.size() != 0) &&
            frm_tvalid_o) && waited < LineUpLimit) begin
-    @(posedge clk_i) #(HalfPeriodPs / 2);
+    @(posedge clk_i);
     waited++;
   end
   u_sink.hold = 1;
@@ -169,9 +169,9 @@ task automatic test_reset_mid_traffic();
                     sb.count_windows, u_mem.write_addr_queue.size() + u_mem.response_queue.size()));
 
   // Stop the stream between rounds, then offer the next beat in the cycle the reset arrives
-  while (u_source.queue_line.size() != 0 || syn_tvalid_i) @(posedge clk_i) #(HalfPeriodPs / 2);
+  while (u_source.queue_line.size() != 0 || syn_tvalid_i) @(posedge clk_i);
   u_source.abort = 1;
-  while (u_source.busy) @(posedge clk_i) #(HalfPeriodPs / 2);
+  while (u_source.busy) @(posedge clk_i);
   early = tcase.lines[2*u_source.sent_rounds];
   reset_in_access(RegDeadline, CutDeadline, rng.between(2, 12), 1, early);
   u_source.flush();
