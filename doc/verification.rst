@@ -1550,6 +1550,8 @@ This list holds every missed target, every check that was not run or did not fin
 * ``blocks_escalation`` fails. With every window unconverged and host write latencies of 200 to 900 cycles, kao_dma writes one record at a time, so a context's next record meets its own queue slot still occupied and 5 to 7 records per block are dropped with room in the ring. The queue holds one record per context as planned, but a record is dropped when its slot is busy as well as when the ring is full, so the plan's rule that a record is dropped only when the ring is full holds only while the host takes each block's records faster than its windows commit.
 * ``blocks_watermark`` fails on its own stimulus. Its burst at a 60-cycle round pace over 40 rounds never lifts block 2's fill above the watermark of 24, so the watermark priority between blocks is shown by the ``sched_blocks4`` unit test only.
 * ``blocks_store_err`` fails. After a double error in a FIFO word of block 3, ECC_LOG holds an uncorrectable error of the best store of context 1 at word 32, which no window of block 0 reads as flagged. Its cause was not found.
+* ``reset_mid_traffic`` still drives APB and its reset right after a rising edge of the clock with nonblocking assignments, because its reset inside an access needs that timing. Every other stimulus changes away from the active edge.
+* The global ECC counters are not checked in the multi-block tests, so a spurious store error in a test without injection, such as the one ``blocks_store_err`` shows, would pass there.
 * The grant of kao_sched is a find-first over the requests of its own cycle, with only the round-robin mask registered, and it drives the slot steering in the same cycle. Its timing at four blocks has not been measured by ``make synth``.
 * The 4-block targets, the full-size synthesis at four blocks, the 2-block layout and the gate-level runs of this release have not been run yet. The figures of release 1.3 in these sections stand for the 1-block build only.
 * With one block, kao_dma drops a second record of a basis while the first is still queued, where release 1.3 queued it in a shared two-record queue. The kao_dma unit case that fills the queue now draws its bases in a fixed order.
