@@ -1,7 +1,7 @@
 Interface
 =========
 
-kaolin-bpd decodes the X and Z detector streams of one quantum LDPC code block. You feed it syndrome rounds on a 128-bit AXI4-Stream, configure it over APB4 from an image in host memory, and read Pauli-frame updates from a 32-bit AXI4-Stream. Windows that do not converge are copied to an escalation ring in host memory. Every port is synchronous to ``clk_i``.
+kaolin-bpd decodes the X and Z detector streams of up to four quantum LDPC code blocks of one code, time-sliced on one engine. The build parameter ``KAO_BLOCKS`` (``Blocks``, 1 to 4) sets their number. Each block has its own syndrome and frame streams, which are port arrays indexed by the block (``syn_tdata_i[b]``, for example), and its own register bank. You feed it syndrome rounds on a 128-bit AXI4-Stream, configure it over APB4 from an image in host memory, and read Pauli-frame updates from a 32-bit AXI4-Stream. Windows that do not converge are copied to an escalation ring in host memory. Every port is synchronous to ``clk_i``.
 
 Ports
 -----
@@ -52,27 +52,27 @@ Ports
      - APB4 response. ``pready_o`` is high in every access phase, so every access takes two cycles
    * - ``syn_tvalid_i``, ``syn_tready_o``, ``syn_tlast_i``
      - in, out, in
-     - 1
-     - Syndrome stream handshake. TLAST marks the last beat of a round
+     - Blocks
+     - Syndrome stream handshake of each block. TLAST marks the last beat of a round
    * - ``syn_tdata_i``
      - in
-     - 128
+     - Blocks x 128
      - Measurement word of one basis. Bit ``i * 64 + c`` is block row ``i``, lane ``c``
    * - ``syn_tuser_i``
      - in
-     - 19
+     - Blocks x 19
      - ``[15:0]`` round number, ``[16]`` basis (0 X, 1 Z), ``[17]`` final (readout round), ``[18]`` last (last syndrome round)
    * - ``frm_tvalid_o``, ``frm_tready_i``, ``frm_tlast_o``
      - out, in, out
-     - 1
-     - Frame stream handshake. TLAST marks the last beat of a window
+     - Blocks
+     - Frame stream handshake of each block. TLAST marks the last beat of a window
    * - ``frm_tdata_o``
      - out
-     - 32
+     - Blocks x 32
      - Frame beat, see below
    * - ``frm_tuser_o``
      - out
-     - 3
+     - Blocks x 3
      - ``[0]`` basis, ``[2:1]`` beat kind (0 status, 1 round, 2 correction)
    * - ``m_axi_*``
      - 
@@ -754,16 +754,16 @@ When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queue
 Firmware sequence
 -----------------
 
-1. Write CFG_BASE and CFG_LEN, set CTRL.LOAD, and wait for CFG_STATUS.CFG_DONE or CFG_ERR (or the interrupt).
+1. With every block IDLE, write CFG_BASE and CFG_LEN, set the global CTRL.LOAD, and wait for CFG_STATUS.CFG_DONE or CFG_ERR (or the interrupt).
 2. Program ESC_RING_BASE, ESC_RING_SIZE, FIFO_WMARK and DEADLINE.
-3. Set CTRL.RUN, then start the syndrome stream with round 0.
-4. Set CTRL.STOP when the experiment ends (after the readout round, or instead of it), wait for IRQ_STATUS.DRAINED, and read the counters.
+3. Set CTRL.RUN in the bank of a block, then start that block's syndrome stream with round 0. Other blocks can start and stop at any time.
+4. Set CTRL.STOP in the block's bank when its experiment ends (after the readout round, or instead of it), wait for the block's IRQ_STATUS.DRAINED, and read the block's counters.
 
 To read the store errors, at any time and in any state:
 
 1. Write 1 to IRQ_STATUS.ECC_CORR and STORE_ERR.
 2. Read ECC_LOG. If VALID is set, record UNCORR, STORE and ADDR, then write 1 to VALID to clear the log.
-3. Read CNT_ECC_CORR and CNT_ECC_UNCORR. They are cleared only by RUN, so read them before the next RUN.
+3. Read CNT_ECC_CORR and CNT_ECC_UNCORR. They are cleared only by reset.
 
 An error that arrives between steps 2 and 3 is counted and sets its interrupt bit again. An uncorrectable error that replaces a held corrected entry after the read is cleared with it, but it still appears in CNT_ECC_UNCORR and in IRQ_STATUS.STORE_ERR.
 
@@ -783,12 +783,12 @@ Errors
      - Beat dropped, STATUS.SEQ_ERR, interrupt, ingress halted until STOP
    * - Faulty image or read error response
      - CFG_ERR with its code and word index, image rejected whole
-   * - RUN without a valid image, LOAD while running
-     - Command ignored, IRQ_STATUS.CMD_ERR
-   * - Escalation queue or ring full
-     - Record dropped, CNT_ESC_DROPS, IRQ_STATUS.ESC_DROP
+   * - RUN without a valid image, LOAD while a block runs or the engine is busy
+     - Command ignored, CMD_ERR in the block's IRQ_STATUS for RUN and in the global IRQ_STATUS for LOAD
+   * - Ring full, or the queue slot of the record's context still occupied
+     - Record dropped, CNT_ESC_DROPS and IRQ_STATUS.ESC_DROP of the record's block
    * - Write error response
-     - STATUS.DMA_ERR (sticky until RUN), IRQ_STATUS.DMA_ERR
+     - STATUS.DMA_ERR (sticky until LOAD), IRQ_STATUS.DMA_ERR
    * - Single-bit error in a protected store
      - Corrected on read, CNT_ECC_CORR, error log while no uncorrectable error is held, IRQ_STATUS.ECC_CORR. Frames are unchanged
    * - Uncorrectable or parity error in a read that feeds a window
