@@ -739,7 +739,7 @@ The checker marks each entry that is followed in the next beat of its row by the
 Escalation ring
 ---------------
 
-When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queued in a two-record queue. A record that finds the queue full, or the ring full counting the queued records, is dropped, counted in CNT_ESC_DROPS and raises IRQ_STATUS.ESC_DROP. The ring is full when advancing ESC_PROD would make it equal to ESC_CONS, so it holds at most ESC_RING_SIZE - 1 records. A record is written to ESC_RING_BASE + 256 * ESC_PROD, and ESC_PROD advances (wrapping at ESC_RING_SIZE) after its OKAY write response.
+When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queued in the queue slot of its context, one slot per context. A record that finds its slot still holding the previous record of its context, or the ring full counting the queued records, is dropped, counted in CNT_ESC_DROPS of its block and raises that block's IRQ_STATUS.ESC_DROP. The records of every block share the ring. The ring is full when advancing ESC_PROD would make it equal to ESC_CONS, so it holds at most ESC_RING_SIZE - 1 records. A record is written to ESC_RING_BASE + 256 * ESC_PROD, and ESC_PROD advances (wrapping at ESC_RING_SIZE) after its OKAY write response.
 
 .. list-table:: Record (17 words of 64 bits)
    :header-rows: 1
@@ -747,7 +747,7 @@ When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queue
    * - Word
      - Content
    * - 0
-     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, with both cut flags of a window that both cuts ended, ``[55]`` STORE_ERR as in status beat bit 11, ``[56]`` CORRELATED as in status beat bit 10
+     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, with both cut flags of a window that both cuts ended, ``[55]`` STORE_ERR as in status beat bit 11, ``[56]`` CORRELATED as in status beat bit 10, ``[58:57]`` block index
    * - 1 + 2q, 2 + 2q
      - Detectors of window round ``q`` (0 to 7) as the window decoded them, after the boundary patch and the residual forward, row 0 then row 1. Rounds beyond the last round are 0
 
