@@ -571,7 +571,7 @@ When the unit splits moved drawn lines unchanged, their rows followed them (rows
 
 In ``bash .ci/run`` on commit dd5178d, ``make mutants`` took 486 s with 4 jobs, reusing the unit test verdicts of the same run, and 728 s with 2 jobs on commit 9da4105. Both runs gave the same verdicts: 35 rows were killed by their tests, rows 32 (kao_cnu, the reset value of ``acc_valid_q``) and 34 (kao_dma, the reset value of ``abort_q``) were proved equivalent by eqy, and row 5 is waived. Both eqy proofs (``dv/mutants/kao_cnu.eqy`` and ``dv/mutants/kao_dma.eqy``) run at 2 lanes, start both designs from their reset values, and were shown to fail on nearby faults that are not equivalent (for example the reset value of ``out_valid_q`` in kao_cnu). The kao_dma proof assumes, as every AXI4 subordinate must, that no read beat arrives before the first read address handshake. Row 5 (kao_window, ``<`` to ``<=`` in a wrap-safe round compare) is the one waiver. The two operators differ only when the compared difference equals half the round range, and the k-induction proof of kao_window shows that it never does (``free_compare``), but that proof is not an eqy proof and runs at 2 lanes.
 
-For time-slicing, the rows whose lines moved unchanged into the split modules followed them, rows 59, 78, 79, 82, 83 and 86 were moved by hand to the rewritten lines of kao_sched_ctx and kao_sched with the same operator, and rows 8, 15, 28, 42, 44 and 49 left the table because their lines are gone. Rows 91 to 114 were drawn from the lines changed for time-slicing (``draw.py --since b191217 --count 24 --seed 34``), 12 in control logic and 12 in the datapath, committed before they ran, and they run against the four-block unit tests of their units.
+For time-slicing, the rows whose lines moved unchanged into the split modules followed them, rows 59, 78, 79, 82, 83 and 86 were moved by hand to the rewritten lines of kao_sched_ctx and kao_sched with the same operator, and rows 8, 15, 28, 42, 44 and 49 left the table because their lines are gone. Rows 91 to 114 were drawn from the lines changed for time-slicing (``draw.py --since b191217 --count 24 --seed 34``), 12 in control logic and 12 in the datapath, committed before they ran, and they run against the four-block unit tests of their units. On their first run six of them survived. Row 99 changes a property inside the FORMAL block of kao_sched_corr, which simulation does not build, and row 108 changes ``>`` to ``>=`` where equal operands give the same clipped value, so both are proved equivalent by eqy (``kao_sched_corr.eqy`` and the new ``kao_window.eqy``). Rows 103, 104, 110 and 112 change reset values. Row 112 made CNT_ENGINE_ACTIVE read 1 after reset, which the kao_csr unit test now catches by reading every counter at reset. Rows 103, 104 and 110 change flops that no reachable state reads before they are loaded, and they are now caught by the assertions ``ClearArmedByLoad`` (the counter clear is armed only by a LOAD), ``PassStageAfterBeat`` (stage 1 of a weighed pass follows its beat) and ``ReadFlagsClearInReset`` (the commit read flags are clear in reset), which state those invariants.
 
 Rows 49 to 58 were drawn from the lines added for the per-basis frame records, the DEBUG sample and the CFG_DONE settle hold (``draw.py --since ae0b0a8 --count 8 --line rtl/kao_sched_steer.sv:226 --line rtl/kao_csr_loader.sv:121``), 5 in control logic and 5 in the datapath, and committed before they ran. The two named lines are the settle hold itself. Eight were killed by their unit tests: rows 49 and 57 by the kao_sched test, rows 50 to 52, 54 and 56 by the kao_commit test, and row 58 by the kao_csr test. Rows 53 and 55 survived their tests and are proved equivalent by eqy at 2 lanes instead of being waived.
 

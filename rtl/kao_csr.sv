@@ -646,6 +646,7 @@ module kao_csr
   `KAO_ASSERT(LoaderOnlyWhenLoading, loader_finish |-> loading_q)
   `KAO_ASSERT_NEVER(RunWhileLoading, take_run && loading_q)
   `KAO_ASSERT_NEVER(LoadWhileRunning, loading_q && any_running)
+  `KAO_ASSERT(ClearArmedByLoad, counter_clear_q |-> loading_q || cfg_done_q || cfg_err_q)
   `KAO_ASSERT(ReadDecodeHeld, access |-> decode_error == $past(decode_error))
   `KAO_ASSERT(OneBankRead, $onehot0(block_read_any))
   `KAO_ASSERT_INIT(CounterIndexFits, RegCounterBase[CounterIndexW+1:0] == '0)

@@ -202,6 +202,7 @@ module kao_relay_check
   `KAO_ASSERT_KNOWN(StoreErrKnown, store_err_o)
 
   // Check that every error flag comes with its report
+  `KAO_ASSERT_CLK(ReadFlagsClearInReset, !rst_ni |-> !read_valid_q && !read_zero_q, clk_i, 1'b1)
   `KAO_ASSERT(RdErrOnlyWithRead, rd_err_o |-> read_valid_q && !read_zero_q)
   `KAO_ASSERT(StoreErrReported, |store_err_o |-> ecc_o.uncorrectable != '0)
   `KAO_ASSERT(RdErrReported, rd_err_o |=> ecc_o.uncorrectable != '0)

@@ -217,6 +217,9 @@ module kao_relay_pass
 
   // Assertions
 
+  // Check that stage 1 of a weighed pass follows its beat
+  `KAO_ASSERT(PassStageAfterBeat, hard_pass_s1_q |-> $past(pass_beat && beat_i.kind != BeatInject))
+
   // Check that a pass sum never mixes two contexts
   `KAO_ASSERT(PassOneContext,
               tag_s5_q.valid && !tag_s5_q.last |=> tag_s5_q.valid && tag_s5_q.ctx == $past

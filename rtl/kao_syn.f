@@ -14,7 +14,6 @@ rtl/kao_ingress.sv
 rtl/kao_window_patch.sv
 rtl/kao_window_store.sv
 rtl/kao_window.sv
-rtl/kao_sched_pkg.sv
 rtl/kao_sched_steer.sv
 rtl/kao_sched_board.sv
 rtl/kao_sched_corr.sv
@@ -35,9 +34,6 @@ rtl/kao_relay_table.sv
 rtl/kao_relay_pass.sv
 rtl/kao_relay_corr.sv
 rtl/kao_relay_weight.sv
-rtl/kao_relay_table.sv
-rtl/kao_relay_pass.sv
-rtl/kao_relay_check.sv
 rtl/kao_relay.sv
 rtl/kao_commit_frames.sv
 rtl/kao_commit.sv

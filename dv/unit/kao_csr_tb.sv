@@ -108,6 +108,20 @@ module kao_csr_tb;
     read_ok(RegClkCtrl, value);
     check(value == 32'h1 && clk_gate_en && !clk_force, "CLK_CTRL reset");
 
+    // Read every counter at its reset value of zero
+    for (int index = 0; index < Counters; index++) begin
+      if (GlobalCounters[index]) begin
+        read_ok(RegCounterBase + 12'(4 * index), value);
+        check(value == 0, $sformatf("global counter %0d reset", index));
+      end
+      if (BlockCounters[index]) begin
+        for (int block = 0; block < Blocks; block++) begin
+          read_ok(bank(block, RegCounterBase) + 12'(4 * index), value);
+          check(value == 0, $sformatf("block %0d counter %0d reset", block, index));
+        end
+      end
+    end
+
     // Refuse unmapped addresses, read-only writes and IRQ_TEST reads
     apb_write(RegId, 32'h0, 4'hF, error);
     check(error, "write to ID refused");
