@@ -272,7 +272,9 @@ blocks_streams_corr_GEN := --code bb72 --memory-basis 1 --p 0.006 --rounds 120 -
 blocks_hard_GEN := --code bb72 --memory-basis 0 --p 0.008 --rounds 120 --seed 409 --blocks 4
 blocks_bb72_GEN := --code bb72 --memory-basis 0 --p 0.003 --rounds 60 --seed 400 --blocks 4
 
-$(foreach case,$(BLOCK_CASES),$(GEN_DIR)/$(case)/seeds.txt): $(GEN_DIR)/%/seeds.txt: \
+BLOCK_CASE_FILES := $(foreach case,$(BLOCK_CASES),$(GEN_DIR)/$(case)/seeds.txt)
+
+$(BLOCK_CASE_FILES): $(GEN_DIR)/%/seeds.txt: \
     dv/py/kao_stim.py dv/py/kao_dem.py dv/py/kao_image.py
 	@mkdir -p $(GEN_DIR)/$*
 	@echo "case $*: generating one stream per block"

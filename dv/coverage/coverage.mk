@@ -36,7 +36,7 @@ cov_setting = $(shell $(MAKE) -s -f dv/tests.mk -pnq TEST_DIR=$(COV_DIR)/test JO
 COV_TB_SOURCES = $(call cov_setting,TB_SOURCES)
 COV_TB_FLAGS = $(shell echo '$(call cov_setting,TB_FLAGS)' | sed -E 's/--build-jobs [0-9]+//')
 COV_SEEDS = $(call cov_setting,TOP_SEEDS)
-COV_CASES = $(call cov_setting,GEN_CASES)
+COV_CASES = $(call cov_setting,GEN_CASES) $(call cov_setting,BLOCK_CASE_FILES)
 COV_MAX_CYCLES = $(call cov_setting,MAX_CYCLES)
 COV_ALIASES = $(call cov_setting,TOP_ALIASES)
 COV_TESTS = $(foreach entry,$(COV_SEEDS),$(word 1,$(subst :, ,$(entry))))
