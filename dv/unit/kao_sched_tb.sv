@@ -1732,22 +1732,7 @@ module kao_sched_tb;
 
     // Full-size layers with disjoint columns: both contexts alternate without a gap
     $display("test 7: throughput with three-beat layers");
-    @(negedge clk);
-    base_table = '0;
-    for (int basis = 0; basis < Bases; basis++) begin
-      for (int row = 0; row < Rows; row++) begin
-        geom[basis].row_beats[row] = 3'd3;
-        for (int b = 0; b < 3; b++) begin
-          place(basis, row, b, make_entry(0, row * 6 + b, b, 0, 1'b0));
-          place(basis, row, b, make_entry(1, row * 6 + 3 + (b + 1 + basis) % 3, 0, b, 1'b0));
-        end
-      end
-      geom[basis].first_row_mask = 2'b11;
-      geom[basis].final_col_mask = '1;
-    end
-    announce_tables();
-    params.max_beats = 3'd3;
-    Latency = 15;
+    build_full_size();
     params.leg_limit = LegW'(1);
     params.leg_cap[0] = CapW'(6);
     set_plan(0, 3, -1, -1);
