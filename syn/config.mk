@@ -3,11 +3,12 @@
 KAO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
 # Design
-# KAO_LANES selects the reduced-lane build, which gets its own nickname so
-# that both builds can share one work folder.
+# KAO_LANES selects the reduced-lane build and KAO_BLOCKS the number of code
+# blocks. Each build gets its own nickname, so that they share one work folder.
 export KAO_LANES ?=
+export KAO_BLOCKS ?=
 export DESIGN_NAME = kao_top
-export DESIGN_NICKNAME = kao_top$(if $(KAO_LANES),_l$(KAO_LANES))
+export DESIGN_NICKNAME = kao_top$(if $(KAO_LANES),_l$(KAO_LANES))$(if $(KAO_BLOCKS),_b$(KAO_BLOCKS))
 export PLATFORM = asap7
 
 # Sources, include folders and defines from the synthesis list
@@ -15,7 +16,7 @@ KAO_SYN_LIST := $(shell cat $(KAO_ROOT)/rtl/kao_syn.f)
 export VERILOG_FILES = $(addprefix $(KAO_ROOT)/,$(filter %.sv,$(KAO_SYN_LIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(KAO_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(KAO_SYN_LIST))))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(KAO_SYN_LIST))) \
-  $(if $(KAO_LANES),-DKAO_LANES=$(KAO_LANES))
+  $(if $(KAO_LANES),-DKAO_LANES=$(KAO_LANES)) $(if $(KAO_BLOCKS),-DKAO_BLOCKS=$(KAO_BLOCKS))
 export SDC_FILE = $(KAO_ROOT)/syn/constraint.sdc
 
 # Memory macros named by the ASAP7 wrapper list

@@ -6,6 +6,9 @@ FLOW_CORNERS := WC BC
 FLOW_CORES ?= 3
 ROUTE_CORES ?= $(FLOW_CORES)
 PNR_LANES ?= 1
+# Code blocks of the full-size synthesis and of the layout
+SYNTH_BLOCKS ?= 4
+PNR_BLOCKS ?= 1
 PNR_STOP ?=
 ifneq ($(filter-out grt,$(PNR_STOP)),)
 $(error PNR_STOP must be empty or grt)
@@ -14,11 +17,11 @@ SYNTH_TIMEOUT ?= 14400
 PNR_TIMEOUT ?= 21600
 OPENROAD ?= openroad
 
-# Folders of one build, full size or reduced lanes
-flow_nickname = kao_top$(if $(1),_l$(1))
-flow_results = $(FLOW_DIR)/results/asap7/$(call flow_nickname,$(1))/base
-flow_reports = $(FLOW_DIR)/reports/asap7/$(call flow_nickname,$(1))/base
-flow_logs = $(FLOW_DIR)/logs/asap7/$(call flow_nickname,$(1))/base
+# Folders of one build, full size or reduced lanes, at a block count
+flow_nickname = kao_top$(if $(1),_l$(1))$(if $(2),_b$(2))
+flow_results = $(FLOW_DIR)/results/asap7/$(call flow_nickname,$(1),$(2))/base
+flow_reports = $(FLOW_DIR)/reports/asap7/$(call flow_nickname,$(1),$(2))/base
+flow_logs = $(FLOW_DIR)/logs/asap7/$(call flow_nickname,$(1),$(2))/base
 
 # Run the flow with a clean make environment, a short TMPDIR and a real TERM
 # yosys-abc hangs on a long TMPDIR with TERM unset or dumb.
@@ -39,30 +42,30 @@ tools-flow:
 # Report the timing of one stage at each corner on its own
 # The flow's report script times every corner in one run and prints only the
 # worst of them, so it is run once per corner with CORNERS set to that corner.
-# $(1) lanes, $(2) report target, $(3) report file, $(4) extra variables
+# $(1) lanes, $(2) report target, $(3) report file, $(4) extra variables, $(5) blocks
 define flow_corner_reports
 	@for corner in $(FLOW_CORNERS); do \
 	  echo "== flow: $(2) at corner $$corner"; \
 	  code=0; $(FLOW) KAO_LANES=$(1) CORNERS=$$corner $(4) $(2) \
-	    > $(call flow_logs,$(1))/report_$$corner.log 2>&1 || code=$$?; \
+	    > $(call flow_logs,$(1),$(5))/report_$$corner.log 2>&1 || code=$$?; \
 	  if [ $$code -ne 0 ]; then \
-	    tail -20 $(call flow_logs,$(1))/report_$$corner.log; echo "flow: $(2) failed at $$corner"; exit 1; \
+	    tail -20 $(call flow_logs,$(1),$(5))/report_$$corner.log; echo "flow: $(2) failed at $$corner"; exit 1; \
 	  fi; \
-	  cp $(call flow_reports,$(1))/$(3) $(call flow_reports,$(1))/$(basename $(3))_$$corner.rpt; \
+	  cp $(call flow_reports,$(1),$(5))/$(3) $(call flow_reports,$(1),$(5))/$(basename $(3))_$$corner.rpt; \
 	done
 endef
 
 # Write the ten worst setup and hold paths of one stage at each corner
-# $(1) lanes, $(2) design file, $(3) constraints file, $(4) extra variables
+# $(1) lanes, $(2) design file, $(3) constraints file, $(4) extra variables, $(5) blocks
 define flow_corner_paths
 	@for corner in $(FLOW_CORNERS); do \
 	  echo "== flow: worst paths of $(2) at corner $$corner"; \
-	  rm -f $(call flow_reports,$(1))/paths_max_$$corner.rpt $(call flow_reports,$(1))/paths_min_$$corner.rpt; \
+	  rm -f $(call flow_reports,$(1),$(5))/paths_max_$$corner.rpt $(call flow_reports,$(1),$(5))/paths_min_$$corner.rpt; \
 	  code=0; $(FLOW) KAO_LANES=$(1) CORNERS=$$corner $(4) RUN_SCRIPT=$(abspath syn/kao_paths.tcl) \
 	    RUN_LOG_NAME_STEM=paths_run_$$corner KAO_PATHS_DESIGN=$(2) KAO_PATHS_SDC=$(3) run \
-	    > $(call flow_logs,$(1))/paths_$$corner.log 2>&1 || code=$$?; \
+	    > $(call flow_logs,$(1),$(5))/paths_$$corner.log 2>&1 || code=$$?; \
 	  if [ $$code -ne 0 ]; then \
-	    tail -20 $(call flow_logs,$(1))/paths_$$corner.log; echo "flow: worst paths failed at $$corner"; exit 1; \
+	    tail -20 $(call flow_logs,$(1),$(5))/paths_$$corner.log; echo "flow: worst paths failed at $$corner"; exit 1; \
 	  fi; \
 	done
 endef
@@ -73,17 +76,17 @@ endef
 # makes sure that the reports leave the reset pins untimed, also when the
 # netlist was made without the setting.
 synth: tools-flow
-	@mkdir -p $(call flow_logs,)
-	@echo "== synth: stock flow synthesis of kao_top, log in $(call flow_logs,)/synth.log"
-	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) KAO_DATA_PINS_ONLY=1 synth > $(call flow_logs,)/synth.log 2>&1 || code=$$?; \
+	@mkdir -p $(call flow_logs,,$(SYNTH_BLOCKS))
+	@echo "== synth: stock flow synthesis of kao_top, log in $(call flow_logs,,$(SYNTH_BLOCKS))/synth.log"
+	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1 synth > $(call flow_logs,,$(SYNTH_BLOCKS))/synth.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "synth: not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
-	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,)/synth.log; echo "synth: flow synthesis failed"; exit 1; fi
-	@echo "== synth: constraints with the reset pins untimed, log in $(call flow_logs,)/synth_sdc.log"
-	@$(FLOW) KAO_DATA_PINS_ONLY=1 do-1_synth > $(call flow_logs,)/synth_sdc.log 2>&1 || \
-	  { tail -20 $(call flow_logs,)/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
-	$(call flow_corner_reports,,do-synth-report,1_Post_synthesis.rpt,KAO_DATA_PINS_ONLY=1)
-	$(call flow_corner_paths,,1_2_yosys.v,1_synth.sdc,KAO_DATA_PINS_ONLY=1)
-	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,) --corners $(FLOW_CORNERS)
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,,$(SYNTH_BLOCKS))/synth.log; echo "synth: flow synthesis failed"; exit 1; fi
+	@echo "== synth: constraints with the reset pins untimed, log in $(call flow_logs,,$(SYNTH_BLOCKS))/synth_sdc.log"
+	@$(FLOW) KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1 do-1_synth > $(call flow_logs,,$(SYNTH_BLOCKS))/synth_sdc.log 2>&1 || \
+	  { tail -20 $(call flow_logs,,$(SYNTH_BLOCKS))/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
+	$(call flow_corner_reports,,do-synth-report,1_Post_synthesis.rpt,KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1,$(SYNTH_BLOCKS))
+	$(call flow_corner_paths,,1_2_yosys.v,1_synth.sdc,KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1,$(SYNTH_BLOCKS))
+	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,,$(SYNTH_BLOCKS)) --corners $(FLOW_CORNERS)
 
 # Reduced-lane layout through detailed routing, or through global routing alone
 # The stages from detailed routing on run with ROUTE_CORES threads and the
@@ -91,27 +94,27 @@ synth: tools-flow
 # not its thread count, so fewer threads only make it slower.
 ifeq ($(PNR_STOP),grt)
 pnr: tools-flow
-	@mkdir -p $(call flow_logs,$(PNR_LANES))
-	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes through global routing, log in $(call flow_logs,$(PNR_LANES))/flow.log"
-	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) KAO_LANES=$(PNR_LANES) grt \
-	  > $(call flow_logs,$(PNR_LANES))/flow.log 2>&1 || code=$$?; \
+	@mkdir -p $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))
+	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes through global routing, log in $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log"
+	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) grt \
+	  > $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
-	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
-	@$(PYTHON) syn/flow_report.py grt --reports $(call flow_reports,$(PNR_LANES)) \
-	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	@$(PYTHON) syn/flow_report.py grt --reports $(call flow_reports,$(PNR_LANES),$(PNR_BLOCKS)) \
+	  --logs $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS)) --corners $(FLOW_CORNERS)
 else
 pnr: tools-flow
-	@mkdir -p $(call flow_logs,$(PNR_LANES))
-	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_LANES))/flow.log"
-	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) KAO_LANES=$(PNR_LANES) grt && \
-	  $(FLOW) KAO_LANES=$(PNR_LANES) NUM_CORES=$(ROUTE_CORES) finish' \
-	  > $(call flow_logs,$(PNR_LANES))/flow.log 2>&1 || code=$$?; \
+	@mkdir -p $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))
+	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log"
+	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) grt && \
+	  $(FLOW) KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) NUM_CORES=$(ROUTE_CORES) finish' \
+	  > $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
-	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES))/flow.log; echo "pnr: flow failed"; exit 1; fi
-	$(call flow_corner_reports,$(PNR_LANES),do-6_report,6_finish.rpt,)
-	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,KAO_PATHS_SPEF=$(call flow_results,$(PNR_LANES))/6_final.spef)
-	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES)) \
-	  --logs $(call flow_logs,$(PNR_LANES)) --corners $(FLOW_CORNERS)
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	$(call flow_corner_reports,$(PNR_LANES),do-6_report,6_finish.rpt,KAO_BLOCKS=$(PNR_BLOCKS),$(PNR_BLOCKS))
+	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,KAO_BLOCKS=$(PNR_BLOCKS) KAO_PATHS_SPEF=$(call flow_results,$(PNR_LANES),$(PNR_BLOCKS))/6_final.spef,$(PNR_BLOCKS))
+	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES),$(PNR_BLOCKS)) \
+	  --logs $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS)) --corners $(FLOW_CORNERS)
 endif
 
 # Gate-level runs of the reduced-lane netlists
@@ -135,7 +138,7 @@ endif
 # route. Both cycle limits are about three times the length of a gate case, and
 # a netlist runs at some 40 cycles per second in Icarus and 15,000 in Verilator.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
-GATE_RESULTS = $(call flow_results,$(PNR_LANES))
+GATE_RESULTS = $(call flow_results,$(PNR_LANES),$(PNR_BLOCKS))
 GATE_STAGES ?= synth route
 GATE_TEST ?= long_run
 GATE_CASE ?= lanes$(PNR_LANES)
