@@ -101,10 +101,24 @@ PLAN = [
         "u_cov_corr.SkipAllZeroCut"
     ]),
     ("Escalation records", [
-        "u_dma.u_cov.RecordWritten",
-        "u_dma.u_cov.DropQueueFull",
-        "u_dma.u_cov.DropRingFull",
-        "u_dma.u_cov.WriteError",
+        "u_dma.u_queue.u_cov.RecordWritten",
+        "u_dma.u_queue.u_cov.DropSlotTaken",
+        "u_dma.u_queue.u_cov.DropRingFull",
+        "u_dma.u_queue.u_cov.WriteError",
+        "u_dma.u_queue.u_cov.DropUncorrectable",
+        "u_dma.u_queue.u_cov.QueueCorrected",
+        "u_dma.u_queue.u_cov.QueueFull",
+    ]),
+    ("Several blocks sharing the engine", [
+        "u_sched.u_cov.g_blocks.GrantOverOtherBlock",
+        "u_sched.u_cov.g_blocks.GrantWraps",
+        "u_sched.u_cov.g_blocks.GrantUrgent",
+        "u_post.u_fwd.u_cov.g_blocks.BlocksInterleaved",
+        "u_relay.u_cov.g_block[*].SelectionInBlock",
+        "u_relay.u_cov.g_block[*].CopyInBlock",
+        "g_block[*].u_window.u_cov.DeadlineShared",
+        "g_block[*].u_window.u_cov.RecordAwaitsGrant",
+        "u_dma.u_queue.u_cov.g_block[*].BlockStarts",
     ]),
 ]
 
@@ -298,12 +312,13 @@ def main():
     # Report every cover point of the plan
     print("== Cover points")
 
-    # Verilator names the block instances g_block[*] and sums them; fold an indexed name the same way
+    # Verilator names the block instances g_block[*] and sums them; fold an indexed or escaped name the same way
     def cover_counts(database):
         counts = {}
         for point in database:
             if point.get("t") == "user" and point.get("h", "").startswith(args.dut + "."):
                 path = re.sub(r"g_block\[\d+\]", "g_block[*]", point["h"][len(args.dut) + 1:])
+                path = path.replace("__BRA__*__KET__", "[*]").replace("__DOT__", ".")
                 counts[path] = counts.get(path, 0) + point["count"]
         return counts
 
