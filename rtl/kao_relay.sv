@@ -154,10 +154,13 @@ module kao_relay
   // context has a RAM of its own, because a pass of one context, the commit read
   // of a second and the copies of others can all meet in one cycle. Within one
   // context the write, the commit read and the copy or D1 read never meet.
+  // Store 0 is the best after reset, but no pass writes it before the first
+  // selection of the context, so written_q marks a best store that holds a pass.
   logic [Contexts-1:0] best_ptr_q, best_ptr_d;
   logic [Contexts-1:0] has_best_q, has_best_d;
   logic [Contexts-1:0] committed_q, committed_d;
   logic [Contexts-1:0] zero_q, zero_d;
+  logic [Contexts-1:0] written_q, written_d;
   logic [Contexts-1:0][WeightW-1:0] best_weight_q, best_weight_d;
   logic [Contexts-1:0] store_req;
   logic [Contexts-1:0] store_we;
@@ -347,6 +350,7 @@ module kao_relay
     has_best_d = has_best_q;
     committed_d = committed_q;
     zero_d = zero_q;
+    written_d = written_q;
     best_weight_d = best_weight_q;
     select_swap = '0;
 
@@ -375,6 +379,7 @@ module kao_relay
 
       if (select_swap[c]) begin
         best_ptr_d[c] = !best_ptr_q[c];
+        written_d[c] = 1'b1;
       end
 
       // Forget the best at a new window, and commit zeros for a skipped one
@@ -392,6 +397,7 @@ module kao_relay
       has_best_q <= '0;
       committed_q <= '0;
       zero_q <= '0;
+      written_q <= '0;
       best_weight_q <= '0;
       solve_done_q <= 1'b0;
       solve_done_ctx_q <= '0;
@@ -401,6 +407,7 @@ module kao_relay
       has_best_q <= has_best_d;
       committed_q <= committed_d;
       zero_q <= zero_d;
+      written_q <= written_d;
       best_weight_q <= best_weight_d;
       solve_done_q <= select_valid;
       solve_done_ctx_q <= select_ctx;
@@ -425,6 +432,7 @@ module kao_relay
       .rd_err_o        (rd_err_o),
       .best_ptr_i      (best_ptr_q),
       .zero_i          (zero_q),
+      .written_i       (written_q),
       .store_rdata_i   (store_rdata),
       .prior_read_i    (prior_read),
       .prior_bad_i     (prior_bad),
@@ -587,6 +595,10 @@ module kao_relay
     `KAO_ASSERT_NEVER(ReadDuringPass,
                       rd_i && rd_ctx_i == ctx_t'(c) && hard_i.valid && hard_i.ctx == ctx_t'(c))
     `KAO_ASSERT(SkipWithStart, win_skip_i[c] |-> win_start_i[c])
+
+    // Check that only a skipped window reads a best store that no pass has written
+    `KAO_ASSERT(ReadWritten, rd_i && rd_ctx_i == ctx_t'(c) && !zero_q[c] |-> written_q[c])
+    `KAO_ASSERT(CorrReadWritten, corr_best_rd[c] |-> written_q[c])
 
     // Check that the solution stores of a context serve only that context
     // A write comes from a pass of the context, a read from its commit read, its

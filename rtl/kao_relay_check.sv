@@ -22,6 +22,7 @@ module kao_relay_check
     // Selection state and the solution store words of every context
     input logic [Contexts-1:0]               best_ptr_i,
     input logic [Contexts-1:0]               zero_i,
+    input logic [Contexts-1:0]               written_i,
     input logic [Contexts-1:0][HardRamW-1:0] store_rdata_i,
 
     // Table read checks
@@ -57,6 +58,7 @@ module kao_relay_check
   ctx_t read_ctx_q;
   logic read_ptr_q;
   logic read_zero_q;
+  logic read_blank_q;
   logic [StoreAddrW-1:0] read_col_q;
   logic [HardRamW-1:0] read_rdata;
   logic [HardWordW-1:0] read_word;
@@ -69,14 +71,16 @@ module kao_relay_check
       read_ctx_q   <= '0;
       read_ptr_q   <= 1'b0;
       read_zero_q  <= 1'b0;
+      read_blank_q <= 1'b0;
       read_col_q   <= '0;
     end else begin
       read_valid_q <= rd_i;
       if (rd_i) begin
-        read_ctx_q  <= rd_ctx_i;
-        read_ptr_q  <= best_ptr_i[rd_ctx_i];
-        read_zero_q <= zero_i[rd_ctx_i];
-        read_col_q  <= StoreAddrW'(rd_col_i);
+        read_ctx_q   <= rd_ctx_i;
+        read_ptr_q   <= best_ptr_i[rd_ctx_i];
+        read_zero_q  <= zero_i[rd_ctx_i];
+        read_blank_q <= zero_i[rd_ctx_i] && !written_i[rd_ctx_i];
+        read_col_q   <= StoreAddrW'(rd_col_i);
       end
     end
   end
@@ -101,7 +105,9 @@ module kao_relay_check
 
   // Classify the words checked in this cycle
   // A skipped window reads its store but commits zeros, so its read is
-  // counted and never raises rd_err_o.
+  // counted and never raises rd_err_o. Its read is not checked while no pass
+  // has been written to the store since reset, because the RAM then holds its
+  // power-up content.
   localparam int unsigned CheckPrior = 0;
   localparam int unsigned CheckStrength = 1;
   localparam int unsigned CheckStore = 2;
@@ -118,7 +124,7 @@ module kao_relay_check
   always_comb begin
     word_read[CheckPrior] = prior_read_i;
     word_read[CheckStrength] = strength_read_i;
-    word_read[CheckStore] = read_valid_q;
+    word_read[CheckStore] = read_valid_q && !read_blank_q;
     word_bad[CheckPrior] = prior_bad_i;
     word_bad[CheckStrength] = strength_bad_i;
     word_bad[CheckStore] = |read_uncorrectable;
@@ -202,7 +208,8 @@ module kao_relay_check
   `KAO_ASSERT_KNOWN(StoreErrKnown, store_err_o)
 
   // Check that every error flag comes with its report
-  `KAO_ASSERT_CLK(ReadFlagsClearInReset, !rst_ni |-> !read_valid_q && !read_zero_q, clk_i, 1'b1)
+  `KAO_ASSERT_CLK(ReadFlagsClearInReset, !rst_ni |-> !read_valid_q && !read_zero_q && !read_blank_q,
+                 clk_i, 1'b1)
   `KAO_ASSERT(RdErrOnlyWithRead, rd_err_o |-> read_valid_q && !read_zero_q)
   `KAO_ASSERT(StoreErrReported, |store_err_o |-> ecc_o.uncorrectable != '0)
   `KAO_ASSERT(RdErrReported, rd_err_o |=> ecc_o.uncorrectable != '0)

@@ -331,6 +331,15 @@ module kao_relay_tb;
     win_start = '0;
   endtask
 
+  task automatic start_skipped(int ctx);
+    @(negedge clk);
+    win_start = Contexts'(1) << ctx;
+    win_skip = Contexts'(1) << ctx;
+    @(negedge clk);
+    win_start = '0;
+    win_skip = '0;
+  endtask
+
   function automatic logic [Contexts-1:0] ctx_bit(int ctx);
     return Contexts'(1) << ctx;
   endfunction
@@ -565,6 +574,7 @@ module kao_relay_tb;
 
   // Cases of the 4-block build
   task automatic run_block_cases();
+    pass_bits_t own3;
     pass_bits_t own6;
     pass_bits_t passes2[3];
     pass_bits_t passes7[3];
@@ -580,6 +590,29 @@ module kao_relay_tb;
 
     // Drop the corrected reads that the earlier cases leave behind
     clear_seen();
+
+    // Check a skipped window of context 3 before and after its first selection
+    $display("blocks: a skipped window of context 3 checks its store only after a selection");
+    store_mask = HardRamW'(double_mask(0, HardWordW));
+    flip_store(3, 0, 9, store_mask);
+    start_skipped(3);
+    check_committed(3, own3, 1'b1);
+    expected.delete();
+    expect_seen("skipped window of context 3 without a selection", expected);
+    flip_store(3, 0, 9, store_mask);
+    start_windows(ctx_bit(3));
+    own3 = random_pass(15);
+    run_pass(3, BeatSolve, -1, own3);
+    wait_done(3);
+    ptr = int'(u_dut.best_ptr_q[3]);
+    check(ptr == 1, "the first selection of context 3 left store 0 the best");
+    flip_store(3, ptr, 9, store_mask);
+    start_skipped(3);
+    check_committed(3, own3, 1'b1);
+    expected.delete();
+    expected.push_back(report(0, 1, StoreBest, 3 * 32 + 16 * ptr + 9, 3));
+    expect_seen("skipped window of context 3 after a selection", expected);
+    flip_store(3, ptr, 9, store_mask);
 
     $display("blocks: a pass of context 6 is counted for block 3 only");
     start_windows(ctx_bit(2) | ctx_bit(6) | ctx_bit(7));
@@ -874,6 +907,23 @@ module kao_relay_tb;
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+
+    // Flip a double error into store 0 of context 0, the best store after reset
+    // that no pass has written since, as the power-up content of the RAM
+    $display("a skipped window before the first selection checks no word");
+    store_mask = HardRamW'(double_mask(1, HardWordW));
+    flip_store(0, 0, 6, store_mask);
+    @(negedge clk);
+    win_start = 2'b01;
+    win_skip = 2'b01;
+    @(negedge clk);
+    win_start = '0;
+    win_skip = '0;
+    check_committed(0, pass_a, 1'b1);
+    expected.delete();
+    expect_seen("skipped window without a selection", expected);
+    flip_store(0, 0, 6, store_mask);
+
     @(negedge clk);
     win_start = 2'b11;
     @(negedge clk);
