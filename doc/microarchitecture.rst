@@ -904,7 +904,7 @@ Both tasks are compiled only outside ``SYNTHESIS`` and ``KAO_ASAP7``, so the pro
 Relay store checks
 ~~~~~~~~~~~~~~~~~~
 
-Every word of the eight kao_relay RAMs carries SECDED check bits above its data, 8 check bits per 64 data bits (``kao_secded_enc`` on the write data, ``kao_secded_dec`` on the read data). The check bits of segment ``s`` (data bits ``64s`` to ``64s + 63``) are check bits ``8s`` to ``8s + 7``, the Hamming bits followed by the overall parity bit. A single flip in data or check bits is corrected, and two flips in one segment are uncorrectable. The words below are those of the 64-lane build.
+Every word of the kao_relay RAMs carries SECDED check bits above its data, 8 check bits per 64 data bits (``kao_secded_enc`` on the write data, ``kao_secded_dec`` on the read data). The check bits of segment ``s`` (data bits ``64s`` to ``64s + 63``) are check bits ``8s`` to ``8s + 7``, the Hamming bits followed by the overall parity bit. A single flip in data or check bits is corrected, and two flips in one segment are uncorrectable. The words below are those of the 64-lane build.
 
 .. list-table::
    :header-rows: 1
@@ -922,9 +922,9 @@ Every word of the eight kao_relay RAMs carries SECDED check bits above its data,
      - ``u_relay.u_strength``
      - 128
      - Strength of lane ``c`` in bits ``4c + 3`` to ``4c`` (4 segments), check bits 287 to 256
-   * - Solution store ``k`` of context ``c``
-     - ``u_relay.g_context[c].g_store[k].u_store``
-     - 12
+   * - Solution stores of context ``c``
+     - ``u_relay.g_context[c].u_store``
+     - 32
      - Hard decision of window round ``q``, lane ``c`` in bit ``64q + c``, so segment ``q`` is round ``q``. Check bits 575 to 512
 
 The RAM word address and the address reported in ``ecc_o.addr`` are:
@@ -943,7 +943,7 @@ The RAM word address and the address reported in ``ecc_o.addr`` are:
      - ``64 * basis + 16 * set + col``
      - the RAM word address
    * - Solution stores
-     - ``col``
+     - ``16 * k + col``
      - ``32 * c + 16 * k + col``
 
 ``col`` is the block column (0 to 11, words 12 to 15 of each block are never used), ``basis`` is the context, ``set`` is the strength set, and ``k`` is the physical store. The two stores of a context swap roles whenever a pass is taken, and ``best_ptr_q[c]`` names the store that holds the best word. Only the best store is ever read, so a report of a solution store always names ``StoreBest``, and bit 4 of its address tells you which physical store was read.
@@ -1047,7 +1047,7 @@ Up to three words are checked in one cycle: a prior word, a strength word and th
    * - ``rd_err_o``
      - An uncorrectable committed word, valid with ``rd_data_o``
 
-Every table read is made by a pass beat, so every uncorrectable table word raises ``store_err_o`` for the context of the beat. The commit read raises only ``rd_err_o``, and kao_commit decides the window flag from it. A skipped window reads its store but commits zeros, so an uncorrectable word read for it is counted in ``ecc_o`` and raises no ``rd_err_o``.
+Every table read is made by a pass beat, so every uncorrectable table word raises ``store_err_o`` for the context of the beat. The commit read raises only ``rd_err_o``, and kao_commit decides the window flag from it. A skipped window reads its store but commits zeros, so an uncorrectable word read for it is counted in ``ecc_o`` and raises no ``rd_err_o``. From reset until the first selection of a context, its best store is store 0, which no pass has written yet, so the RAM still holds its power-up content. The commit read of a skipped window in that time is therefore not checked and never reported.
 
 Control fan-out
 ---------------
