@@ -111,6 +111,13 @@ def build_cases():
                                   "this case. The seed was found by a search with the bit-exact",
                                   "model for a case in which every window converges within 5",
                                   "iterations and at least two windows of each basis are decoded."])
+    cases["lanes1_b2"] = dict(cases["lanes1"], blocks=2, stream_seed=346, check="gate_blocks",
+                              notes=["The image of lanes1 with one stream per block for the 2-block",
+                                     "1-lane build, stream b under block<b>/ from the seed that",
+                                     "kao_stim.py draws from stream_seed and b, and block 0 again",
+                                     "in this folder. The stream seed was found by a search with",
+                                     "the bit-exact model for streams that meet the rule of lanes1",
+                                     "in every block."])
     cases["stop_after_4k3"] = css_case("bb72", 1, 0.01, 12, 108, readout=False)
     for fault in ("magic", "version", "param", "cap", "size", "beats", "column", "shift", "degree",
                   "conflict", "duplicate", "placement", "crc", "reserved_crc",
@@ -614,6 +621,9 @@ def write_case(name, case, out_dir):
             handle.write("\n".join(info) + "\n")
         return f"image code {expect[0]} at word {expect[1]}"
 
+    if case.get("blocks"):
+        return write_block_case(name, case, path, header, info)
+
     # Good image and one experiment
     image = make_image(case)
     words = kao_image.build(image, case.get("layout", "given"))
@@ -679,6 +689,89 @@ def write_case(name, case, out_dir):
     with open(os.path.join(path, "case.txt"), "w") as handle:
         handle.write("\n".join(info) + "\n")
     return f"{case['rounds']} syndrome rounds, last rounds {experiment.last}"
+
+
+def gate_stream_check(name, block, words, experiment):
+    """Require that every window converges within 5 iterations and that each basis decodes two."""
+    decoder = kao_decode.Decoder(words)
+    decoded = [0, 0]
+    worst = 0
+    for basis in (0, 1):
+        raw = [tuple(word) for word in experiment.raw[basis]]
+        for result in decoder.decode(basis, raw, experiment.last[basis]):
+            if result["skipped"]:
+                continue
+            if result["solutions"] == 0:
+                raise SystemExit(f"{name}: block {block} window {result['k']} of basis {basis} "
+                                 "does not converge")
+            decoded[basis] += 1
+            worst = max(worst, result["iterations"])
+    if worst > 5 or min(decoded) < 2:
+        raise SystemExit(f"{name}: block {block} decodes {decoded} windows, up to {worst} "
+                         "iterations")
+    return decoded, worst
+
+
+def write_block_case(name, case, path, header, info):
+    image = make_image(case)
+    words = kao_image.build(image, case.get("layout", "given"))
+    if kao_image.check(words) != (0, 0):
+        raise SystemExit(f"{name}: generated image fails the check {kao_image.check(words)}")
+    kao_image.write_hex(os.path.join(path, "image.hex"), words, header)
+
+    # Write one stream per block, each from a seed of its own
+    seeds = []
+    streams = []
+    for block in range(case["blocks"]):
+        seed = kao_stim.block_seed(case["stream_seed"], block)
+        folder = os.path.join(path, f"block{block}")
+        os.makedirs(folder, exist_ok=True)
+        block_header = f"{header} (block {block}, seed {seed})"
+        experiment = kao_stim.Experiment(image, case["rounds"], case["readout"], seed)
+        if case.get("check") == "gate_blocks":
+            decoded, worst = gate_stream_check(name, block, words, experiment)
+            print(f"case {name}: block {block} decodes {decoded[0]} X and {decoded[1]} Z windows, "
+                  f"up to {worst} iterations", flush=True)
+        stream = [list(map(tuple, experiment.raw[basis])) for basis in (0, 1)]
+        if stream in streams:
+            raise SystemExit(f"{name}: block {block} repeats the stream of another block")
+        streams.append(stream)
+        kao_image.write_hex(os.path.join(folder, "image.hex"), words, block_header)
+        experiment.write(os.path.join(folder, "rounds.txt"), os.path.join(folder, "faults.txt"),
+                         block_header)
+        with open(os.path.join(folder, "seed.txt"), "w") as handle:
+            handle.write(f"{seed}\n")
+        seeds.append(seed)
+
+        # Repeat block 0 in the case folder, which keeps it an ordinary case for one block
+        if block == 0:
+            experiment.write(os.path.join(path, "rounds.txt"), os.path.join(path, "faults.txt"),
+                             block_header)
+            last = experiment.last
+
+    params = case["params"]
+    info += [
+        f"seed {case['seed']}",
+        f"code {case.get('code', case['kind'])}",
+        f"p {case['p']}",
+        f"memory_basis {case['memory_basis']}",
+        f"syndrome_rounds {case['rounds']}",
+        f"ending {'readout' if case['readout'] else 'stop'}",
+        f"last_round_x {last[0]}",
+        f"last_round_z {last[1]}",
+        f"blocks {case['blocks']}",
+        f"stream_seed {case['stream_seed']}",
+        "block_seeds " + ",".join(map(str, seeds)),
+        f"leg_limit {params['leg_limit']}",
+        f"sol_count {params['sol_count']}",
+        f"scale_mode {params['scale_mode']}",
+        f"scale_param {params['scale_param']}",
+        f"prior_scale {kao_dem.PRIOR_SCALE}",
+    ]
+    info += [f"// {line}" for line in case.get("notes", [])]
+    with open(os.path.join(path, "case.txt"), "w") as handle:
+        handle.write("\n".join(info) + "\n")
+    return f"{case['blocks']} streams of {case['rounds']} syndrome rounds, seeds {seeds}"
 
 
 def main():
