@@ -5,7 +5,7 @@ set -u
 
 for name in GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
   GATE_RUN_CYCLES GATE_DEBUG GATE_CORR GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
-  PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD; do
+  YOSYS PYTHON PNR_LANES PNR_BLOCKS SIM_LIST FLOW_HOME OPENROAD; do
   [ -n "${!name+set}" ] || { echo "gate: $name is not set, run the script through make gate"; exit 1; }
 done
 
@@ -26,7 +26,8 @@ testbench=(rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/ka
   dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv)
 verilator_flags=(--main --exe --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique
   --x-initial unique -Irtl -Idv/tb -Idv/tests --top-module kao_tb_top
-  "+define+KAO_LANES=$PNR_LANES" +define+KAO_GATE)
+  "+define+KAO_LANES=$PNR_LANES" "+define+KAO_BLOCKS=$PNR_BLOCKS" +define+KAO_GATE)
+icarus_flags=(-g2012 -Isyn "-DKAO_BLOCKS=$PNR_BLOCKS")
 compile_flags=(-j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
 # Time one part into $dir/<part>.time
@@ -177,7 +178,7 @@ part_test() {
 # Check the reset from X in Icarus
 part_reset() {
   echo "== gate: $stage: reset from X in Icarus Verilog"
-  if ! timed reset_build "$IVERILOG" -g2012 -Isyn -o "$dir/reset.vvp" -s kao_gate_reset_tb \
+  if ! timed reset_build "$IVERILOG" "${icarus_flags[@]}" -o "$dir/reset.vvp" -s kao_gate_reset_tb \
     syn/kao_gate_reset_tb.sv "${icarus_design[@]}" > "$dir/reset_build.log" 2>&1; then
     tail -20 "$dir/reset_build.log"
     echo "gate: $stage: FAIL reset from X, Icarus build failed"
@@ -199,7 +200,7 @@ part_reset() {
 part_run() {
   local name="icarus_$run_tag"
   echo "== gate: $stage: $run_name of $run_case from X in Icarus Verilog"
-  if ! timed "${name}_build" "$IVERILOG" -g2012 -Isyn -o "$dir/$name.vvp" -s kao_gate_run_tb \
+  if ! timed "${name}_build" "$IVERILOG" "${icarus_flags[@]}" -o "$dir/$name.vvp" -s kao_gate_run_tb \
     syn/kao_gate_run_tb.sv "${icarus_design[@]}" > "$dir/${name}_build.log" 2>&1; then
     tail -20 "$dir/${name}_build.log"
     echo "gate: $stage: FAIL $run_name, Icarus build failed"
@@ -209,9 +210,8 @@ part_run() {
   echo "gate: $stage: Icarus build ($(took "${name}_build"))"
 
   # Stream the run log while it goes
-  { timed "$name" "$VVP" -n "$dir/$name.vvp" "+image=$run_dir/image.hex" \
-    "+rounds=$run_dir/rounds.txt" "+expected=$frames" "+cycles=$GATE_RUN_CYCLES" \
-    "+debug=$GATE_DEBUG" "+corr_legs=$corr_legs" "+corr_wins=$corr_wins" 2>&1 ||
+  { timed "$name" "$VVP" -n "$dir/$name.vvp" "+run=$run_folder" "+cycles=$GATE_RUN_CYCLES" \
+    "+debug=$GATE_DEBUG" 2>&1 ||
     echo "vvp exited with status $?"; } |
     tee "$dir/$name.log" | sed -u -n "s/^run: /gate: $stage: /p"
   if grep -q "^PASS kao_gate_run_tb" "$dir/$name.log"; then
@@ -223,7 +223,7 @@ part_run() {
   fi
 }
 
-# Write the case of the correlated run and read the counts of the model
+# Write the case of the correlated run with the counts of the model
 # The case is written beside its folder and replaces it only when it differs,
 # so a run of another stage never reads a half-written case.
 make_corr_case() {
@@ -242,10 +242,104 @@ make_corr_case() {
   else
     rm -rf "$run_dir" && mv "$fresh" "$run_dir" || return 1
   fi
-  corr_legs=$(sed -n "s/^corr_legs //p" "$run_dir/case.txt")
-  corr_wins=$(sed -n "s/^corr_wins //p" "$run_dir/case.txt")
-  [ -n "$corr_legs" ] && [ -n "$corr_wins" ] ||
-    { echo "gate: no model counts in $run_dir/case.txt"; return 1; }
+}
+
+# Print the stream folder of a block in a case
+# A case for several blocks holds block<b>/ for each, and a case for one block
+# is itself the stream of block 0.
+block_folder() {
+  local case_dir=$1 block=$2
+  if [ -d "$case_dir/block$block" ]; then
+    echo "$case_dir/block$block"
+  elif [ "$block" = 0 ] && [ ! -d "$case_dir/block1" ]; then
+    echo "$case_dir"
+  else
+    return 1
+  fi
+}
+
+# Image words of a hex file without its comments
+image_words() {
+  grep -v '^//' "$1"
+}
+
+# Write the folder of the Icarus run, with the stream, frames and counts of every block
+# The frames come from the bit-exact model. The folder is written beside its
+# place and renamed into it, so a run of another stage never reads it half
+# written.
+make_run_folder() {
+  local fresh="$run_folder.$$" block source log
+  rm -rf "$fresh"
+  mkdir -p "$fresh"
+  cp "$run_dir/image.hex" "$fresh/image.hex"
+  for ((block = 0; block < PNR_BLOCKS; block++)); do
+    if ! source=$(block_folder "$run_dir" "$block"); then
+      echo "gate: FAIL, $run_case has no stream for block $block"
+      rm -rf "$fresh"
+      return 1
+    fi
+    if ! cmp -s <(image_words "$source/image.hex") <(image_words "$run_dir/image.hex"); then
+      echo "gate: FAIL, the image of $source differs from that of $run_dir"
+      rm -rf "$fresh"
+      return 1
+    fi
+
+    # Decode the block's stream with the model
+    echo "== gate: block $block, frames of $source from the bit-exact model"
+    mkdir -p "$fresh/block$block"
+    cp "$source/rounds.txt" "$fresh/block$block/rounds.txt"
+    log="$fresh/block$block/model.log"
+    if ! "$PYTHON" dv/py/kao_decode.py "$source" --out "$fresh/block$block/frames.txt" \
+      --debug "$GATE_DEBUG" --esc 0 > "$log" 2>&1; then
+      tail -20 "$log"
+      echo "gate: FAIL, reference model failed on block $block"
+      rm -rf "$fresh"
+      return 1
+    fi
+    grep -E "^basis [01]: " "$log" | sed "s/^/gate: block $block: /"
+
+    # Take the correlated-mode counts, which are 0 with the mode clear
+    if [ -f "$source/counts.txt" ]; then
+      cp "$source/counts.txt" "$fresh/block$block/counts.txt"
+    else
+      printf 'corr_legs 0\ncorr_wins 0\n' > "$fresh/block$block/counts.txt"
+    fi
+  done
+  rm -rf "$run_folder"
+  mv "$fresh" "$run_folder"
+}
+
+# Write the RTL as plain Verilog for Icarus
+# Icarus cannot read the RTL, so Yosys elaborates it and writes it with
+# processes only, with no mapping to cells. Assertions are left out, as in
+# synthesis.
+elaborate_rtl() {
+  local flags=() line fresh="$elaborated.$$"
+  while read -r line; do
+    case $line in
+      +incdir+*) flags+=("-I${line#+incdir+}") ;;
+      +define+*) flags+=("-D${line#+define+}") ;;
+    esac
+  done < "$SIM_LIST"
+  flags+=(-DSYNTHESIS "-DKAO_LANES=$PNR_LANES" "-DKAO_BLOCKS=$PNR_BLOCKS")
+  echo "== gate: $stage: RTL elaborated for Icarus in Yosys"
+  mkdir -p "$dir"
+  {
+    echo "read_slang ${flags[*]} --top kao_top" $(grep -E '^rtl/.*\.sv$' "$SIM_LIST")
+    printf '%s\n' "hierarchy -top kao_top" proc bmuxmap bwmuxmap demuxmap opt_clean \
+      "write_verilog -noattr $fresh"
+  } > "$dir/elaborate.ys"
+  if (ulimit -v $((GATE_BUILD_MEM * 1024)) &&
+    timed elaborate "$YOSYS" -q -l "$dir/elaborate.log" -s "$dir/elaborate.ys") > "$dir/elaborate.out" 2>&1 &&
+    [ -s "$fresh" ]; then
+    mv -f "$fresh" "$elaborated"
+    echo "gate: $stage: RTL elaborated ($(took elaborate))"
+  else
+    rm -f "$fresh"
+    tail -20 "$dir/elaborate.out"
+    echo "gate: $stage: FAIL, RTL not elaborated for Icarus"
+    return 1
+  fi
 }
 
 # Run every part of GATE_PARTS on every stage, also after a failure
@@ -254,6 +348,7 @@ gate() {
   local -a design icarus_design
   [ -f "dv/tests/cases/$GATE_CASE/image.hex" ] ||
     { echo "gate: no case $GATE_CASE for $PNR_LANES lanes in dv/tests/cases"; exit 1; }
+  [[ $PNR_BLOCKS =~ ^[1-4]$ ]] || { echo "gate: PNR_BLOCKS must be 1 to 4"; exit 1; }
   [ -x "$GATE_TIME" ] || { echo "gate: $GATE_TIME not found"; exit 1; }
   [ -n "${GATE_PARTS// /}" ] || { echo "gate: GATE_PARTS is empty"; exit 1; }
   case $GATE_DEBUG in
@@ -275,8 +370,6 @@ gate() {
   run_case=$GATE_CASE
   run_dir="dv/tests/cases/$GATE_CASE"
   run_tag=$mode_tag
-  corr_legs=0
-  corr_wins=0
   if [ "$GATE_CORR" != 0 ]; then
     run_name="correlated $run_name"
     run_tag="corr${GATE_CORR}_$mode_tag"
@@ -287,20 +380,20 @@ gate() {
     fi
   fi
 
-  # Write the expected frames with the bit-exact model
-  # The file is renamed into place, so a run of another stage that reads it
-  # never sees it half written.
-  frames="$GATE_DIR/${run_case}_${mode_tag}_frames.txt"
+  # Keep the stages of each build apart
+  build_dir="$GATE_DIR/$(basename "$(dirname "$GATE_RESULTS")")"
+  echo "== gate: $PNR_LANES lanes, $PNR_BLOCKS blocks, case $GATE_CASE, stages in $build_dir"
+
+  # Give every block its stream and expected frames
+  run_folder="$build_dir/runs/${run_case}_$mode_tag"
   if has_part run; then
-    echo "== gate: frames of $run_case from the bit-exact model"
-    "$PYTHON" dv/py/kao_decode.py "$run_dir" --out "$frames.$$" --debug "$GATE_DEBUG" --esc 0 \
-      > "$GATE_DIR/${run_case}_${mode_tag}_model.log" 2>&1 && mv -f "$frames.$$" "$frames" ||
-      { tail -20 "$GATE_DIR/${run_case}_${mode_tag}_model.log"; echo "gate: FAIL, reference model failed"; exit 1; }
+    mkdir -p "$build_dir/runs"
+    make_run_folder || exit 1
   fi
 
   status=0
   for stage in $GATE_STAGES; do
-    dir="$GATE_DIR/$stage"
+    dir="$build_dir/$stage"
     seq_delayed="$dir/cells/$seq_name"
     seq_modelled="$dir/cells/verilator_$seq_name"
     mkdir -p "$dir/extra"
@@ -340,15 +433,23 @@ gate() {
     else
       echo "gate: $stage: $GATE_TEST not run, test is not in GATE_PARTS"
     fi
-    [ "$stage" = rtl ] && continue
 
-    # Run Icarus on the library with delayed sequential cells
-    if ! delay_seq_cells; then
+    # Run Icarus on the elaborated RTL, or on the library with delayed sequential cells
+    if [ "$stage" = rtl ]; then
+      has_part reset || has_part run || continue
+      elaborated="$dir/kao_top_rtl.v"
+      if ! elaborate_rtl; then
+        status=1
+        continue
+      fi
+      icarus_design=("$elaborated")
+    elif ! delay_seq_cells; then
       echo "gate: $stage: FAIL, sequential cells with a delay not made from ${seq_cells[*]}"
       status=1
       continue
+    else
+      mapfile -t icarus_design < <(with_seq_cells "$seq_delayed")
     fi
-    mapfile -t icarus_design < <(with_seq_cells "$seq_delayed")
     if has_part reset; then
       part_reset
     else

@@ -14,8 +14,10 @@ import kao_image  # noqa: E402
 import kao_stim  # noqa: E402
 
 # Seeds of Y-correlated streams on which at least one window of a case commits its phase-2
-# decision at a phase-2 cap of 10, found by a search with the bit-exact model
-STREAM_SEEDS = {"lanes1": 362}
+# decision at a phase-2 cap of 10, found by a search with the bit-exact model. A case with
+# several blocks gives block b the stream of the seed that kao_stim.py draws from this seed
+# and b, and every block must commit one.
+STREAM_SEEDS = {"lanes1": 362, "lanes1_b2": 57}
 
 
 def fail(text):
@@ -64,30 +66,42 @@ def main():
              f"at word {found[1]}")
     print(f"corr: columns {','.join(map(str, common))} paired, phase-2 cap {args.cap}", flush=True)
 
-    # Draw the Y-correlated stream
+    # Draw a Y-correlated stream for every block
     os.makedirs(args.out, exist_ok=True)
     header = f"kao_gate_corr.py --case {args.case} --cap {args.cap} --seed {seed}, generated"
-    experiment = kao_stim.Experiment(image, case["rounds"], case["readout"], seed,
-                                     correlated=True)
     kao_image.write_hex(os.path.join(args.out, "image.hex"), words, header)
-    experiment.write(os.path.join(args.out, "rounds.txt"), os.path.join(args.out, "faults.txt"),
-                     header)
+    blocks = case.get("blocks", 1)
+    seeds = [kao_stim.block_seed(seed, block) for block in range(blocks)] if "blocks" in case \
+        else [seed]
+    counts = []
+    for block, block_seed in enumerate(seeds):
+        folder = os.path.join(args.out, f"block{block}")
+        os.makedirs(folder, exist_ok=True)
+        block_header = f"{header} (block {block}, seed {block_seed})"
+        experiment = kao_stim.Experiment(image, case["rounds"], case["readout"], block_seed,
+                                         correlated=True)
+        kao_image.write_hex(os.path.join(folder, "image.hex"), words, block_header)
+        experiment.write(os.path.join(folder, "rounds.txt"), os.path.join(folder, "faults.txt"),
+                         block_header)
 
-    # Decode it with the model and require a committed phase 2
-    decoder = kao_decode.Decoder(words)
-    raw, last, stopped = kao_decode.read_rounds(os.path.join(args.out, "rounds.txt"))
-    decoder.readout = not stopped
-    results = decoder.decode_pair(raw, last)
-    legs = wins = unconverged = 0
-    for basis in (0, 1):
-        for result in results[basis]:
-            print(f"corr: basis {basis} window {result['k']}: iterations {result['iterations']}, "
-                  f"{kao_decode.phase2_summary(result)}", flush=True)
-            legs += result["phase2"] is not None
-            wins += bool(result.get("correlated"))
-            unconverged += not result["skipped"] and result["solutions"] == 0
-    print(f"corr: {legs} phase-2 legs, {wins} windows CORRELATED, {unconverged} unconverged",
-          flush=True)
+        # Decode it with the model and require a committed phase 2
+        decoder = kao_decode.Decoder(words)
+        raw, last, stopped = kao_decode.read_rounds(os.path.join(folder, "rounds.txt"))
+        decoder.readout = not stopped
+        results = decoder.decode_pair(raw, last)
+        legs = wins = unconverged = 0
+        for basis in (0, 1):
+            for result in results[basis]:
+                print(f"corr: block {block} basis {basis} window {result['k']}: iterations "
+                      f"{result['iterations']}, {kao_decode.phase2_summary(result)}", flush=True)
+                legs += result["phase2"] is not None
+                wins += bool(result.get("correlated"))
+                unconverged += not result["skipped"] and result["solutions"] == 0
+        print(f"corr: block {block}: {legs} phase-2 legs, {wins} windows CORRELATED, "
+              f"{unconverged} unconverged", flush=True)
+        with open(os.path.join(folder, "counts.txt"), "w") as handle:
+            handle.write(f"// {block_header}\ncorr_legs {legs}\ncorr_wins {wins}\n")
+        counts.append((block_seed, legs, wins))
 
     with open(os.path.join(args.out, "case.txt"), "w") as handle:
         handle.write("\n".join([
@@ -95,17 +109,18 @@ def main():
             f"name {args.case}_corr",
             f"base_case {args.case}",
             f"seed {seed}",
+            f"blocks {blocks}",
             "corr_mode 1",
             f"corr_cap {args.cap}",
             f"pairs {','.join(map(str, common))}",
             "noise y_correlated",
-            f"corr_legs {legs}",
-            f"corr_wins {wins}",
-        ]) + "\n")
-    if wins == 0:
-        fail(f"no window commits a phase-2 decision at cap {args.cap} with seed {seed}")
+        ] + [f"block {block} seed {block_seed} corr_legs {legs} corr_wins {wins}"
+             for block, (block_seed, legs, wins) in enumerate(counts)]) + "\n")
+    lacking = [block for block, (_, _, wins) in enumerate(counts) if wins == 0]
+    if lacking:
+        fail(f"block {','.join(map(str, lacking))}: no window commits a phase-2 decision at cap "
+             f"{args.cap} with seed {seed}")
     print("corr: case written", flush=True)
-
 
 if __name__ == "__main__":
     main()

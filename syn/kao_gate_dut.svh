@@ -5,12 +5,12 @@ wire [31:0] prdata_o;
 wire pready_o;
 wire pslverr_o;
 
-// Stream outputs
-wire syn_tready_o;
-wire frm_tvalid_o;
-wire [31:0] frm_tdata_o;
-wire [2:0] frm_tuser_o;
-wire frm_tlast_o;
+// Stream outputs, one slice per block
+wire [Blocks-1:0] syn_tready_o;
+wire [Blocks-1:0] frm_tvalid_o;
+wire [32*Blocks-1:0] frm_tdata_o;
+wire [3*Blocks-1:0] frm_tuser_o;
+wire [Blocks-1:0] frm_tlast_o;
 
 // AXI4 manager outputs
 wire [1:0] m_axi_awid_o;
@@ -38,7 +38,7 @@ wire m_axi_rready_o;
 wire irq_o;
 
 // Handshake outputs and the interrupt
-wire [9:0] control = {
+wire [7+2*Blocks:0] control = {
   pready_o,
   pslverr_o,
   syn_tready_o,

@@ -2,8 +2,13 @@
 
 `timescale 1ps / 1ps
 
+`ifndef KAO_BLOCKS
+`define KAO_BLOCKS 1
+`endif
+
 module kao_gate_reset_tb;
 
+  localparam integer Blocks = `KAO_BLOCKS;
   localparam integer HalfPeriod = 938;
   localparam integer ResetCycles = 8;
   localparam integer SettleCycles = 16;
@@ -20,11 +25,11 @@ module kao_gate_reset_tb;
   wire [31:0] pwdata_i = 32'h0;
   wire [3:0] pstrb_i = 4'h0;
   wire [2:0] pprot_i = 3'h0;
-  wire syn_tvalid_i = 1'b0;
-  wire [127:0] syn_tdata_i = 128'h0;
-  wire [18:0] syn_tuser_i = 19'h0;
-  wire syn_tlast_i = 1'b0;
-  wire frm_tready_i = 1'b1;
+  wire [Blocks-1:0] syn_tvalid_i = {Blocks{1'b0}};
+  wire [128*Blocks-1:0] syn_tdata_i = {128 * Blocks{1'b0}};
+  wire [19*Blocks-1:0] syn_tuser_i = {19 * Blocks{1'b0}};
+  wire [Blocks-1:0] syn_tlast_i = {Blocks{1'b0}};
+  wire [Blocks-1:0] frm_tready_i = {Blocks{1'b1}};
   wire m_axi_awready_i = 1'b0;
   wire m_axi_wready_i = 1'b0;
   wire [1:0] m_axi_bid_i = 2'h0;
@@ -46,7 +51,7 @@ module kao_gate_reset_tb;
 
   initial begin
     // Start from X with the clock running, then pulse the reset
-    $display("reset: control outputs at time 0: %b", control);
+    $display("reset: %0d blocks, control outputs at time 0: %b", Blocks, control);
     repeat (2) @(posedge clk_i);
     #(HalfPeriod / 2) rst_ni = 1'b0;
     repeat (ResetCycles) @(posedge clk_i);
@@ -63,7 +68,7 @@ module kao_gate_reset_tb;
     end
 
     // Nothing is requested, so every valid and the interrupt stay low
-    if ({frm_tvalid_o, m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o, irq_o} !== 5'b0) begin
+    if ({frm_tvalid_o, m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o, irq_o} !== 0) begin
       $display("reset: a valid or the interrupt is set while idle");
       errors = errors + 1;
     end

@@ -2,8 +2,13 @@
 
 `timescale 1ps / 1ps
 
+`ifndef KAO_BLOCKS
+`define KAO_BLOCKS 1
+`endif
+
 module kao_gate_run_tb;
 
+  localparam integer Blocks = `KAO_BLOCKS;
   localparam integer HalfPeriod = 938;
   localparam integer RoundCycles = 533;
   localparam integer ImageWords = 1226;
@@ -14,15 +19,19 @@ module kao_gate_run_tb;
   localparam integer MaxErrors = 20;
   localparam integer StopErrors = 1000;
 
-  // Registers
+  // Global registers
+  localparam [11:0] RegVersion = 12'h004;
   localparam [11:0] RegCtrl = 12'h008;
   localparam [11:0] RegCfgBase = 12'h010;
   localparam [11:0] RegCfgLen = 12'h014;
   localparam [11:0] RegCfgStatus = 12'h018;
-  localparam [11:0] RegIrqStatus = 12'h038;
-  localparam [11:0] RegCounterBase = 12'h080;
-  localparam [11:0] RegCorrLegs = 12'h0cc;
-  localparam [11:0] RegCorrWins = 12'h0d0;
+
+  // Block bank registers, from the bank base 0x100 * (b + 1)
+  localparam [11:0] BankCtrl = 12'h008;
+  localparam [11:0] BankIrqStatus = 12'h038;
+  localparam [11:0] BankWindows = 12'h084;
+  localparam [11:0] BankCorrLegs = 12'h0cc;
+  localparam [11:0] BankCorrWins = 12'h0d0;
 
   reg clk_i = 1'b0;
   reg rst_ni = 1'b1;
@@ -35,11 +44,11 @@ module kao_gate_run_tb;
   reg [31:0] pwdata_i = 32'h0;
   reg [3:0] pstrb_i = 4'h0;
 
-  // Syndrome stream
-  reg syn_tvalid_i = 1'b0;
-  reg [127:0] syn_tdata_i = 128'h0;
-  reg [18:0] syn_tuser_i = 19'h0;
-  reg syn_tlast_i = 1'b0;
+  // Syndrome streams
+  reg [Blocks-1:0] syn_tvalid_i = {Blocks{1'b0}};
+  reg [128*Blocks-1:0] syn_tdata_i = {128 * Blocks{1'b0}};
+  reg [19*Blocks-1:0] syn_tuser_i = {19 * Blocks{1'b0}};
+  reg [Blocks-1:0] syn_tlast_i = {Blocks{1'b0}};
 
   // Image reads
   reg [1:0] m_axi_rid_i = 2'h0;
@@ -52,7 +61,7 @@ module kao_gate_run_tb;
   // The escalation ring stays disabled, so no write channel is ever ready.
   wire test_en_i = 1'b0;
   wire [2:0] pprot_i = 3'h0;
-  wire frm_tready_i = 1'b1;
+  wire [Blocks-1:0] frm_tready_i = {Blocks{1'b1}};
   wire m_axi_awready_i = 1'b0;
   wire m_axi_wready_i = 1'b0;
   wire [1:0] m_axi_bid_i = 2'h0;
@@ -85,54 +94,63 @@ module kao_gate_run_tb;
 
   always @(negedge clk_i) cycle <= cycle + 1;
 
-  // Case files
+  // Case of every block
   reg [63:0] image[0:ImageWords-1];
-  reg [15:0] line_round[0:MaxLines-1];
-  reg line_basis[0:MaxLines-1];
-  reg line_final[0:MaxLines-1];
-  reg [127:0] line_data[0:MaxLines-1];
-  integer lines = 0;
-  reg [1:0] expect_kind[0:1][0:MaxBeats-1];
-  reg [31:0] expect_value[0:1][0:MaxBeats-1];
-  integer expect_count[0:1];
-  integer seen_count[0:1];
+  reg [15:0] line_round[0:Blocks-1][0:MaxLines-1];
+  reg line_basis[0:Blocks-1][0:MaxLines-1];
+  reg line_final[0:Blocks-1][0:MaxLines-1];
+  reg [127:0] line_data[0:Blocks-1][0:MaxLines-1];
+  integer lines[0:Blocks-1];
+  reg [1:0] expect_kind[0:Blocks-1][0:1][0:MaxBeats-1];
+  reg [31:0] expect_value[0:Blocks-1][0:1][0:MaxBeats-1];
+  integer expect_count[0:Blocks-1][0:1];
+  integer seen_count[0:Blocks-1][0:1];
+  integer expect_corr_legs[0:Blocks-1];
+  integer expect_corr_wins[0:Blocks-1];
+
+  string run_path;
+  integer max_cycles;
+  integer debug_mode;
+  logic [31:0] mode_bits;
 
   // Report progress every 2,000 cycles
+  integer shown;
+  reg [8*160:1] progress;
+
   always @(negedge clk_i) begin
     if (cycle % 2000 == 0 && cycle != 0) begin
-      $display("run: cycle %0d, %0d X and %0d Z frame beats, %0d errors", cycle, seen_count[0],
-               seen_count[1], errors);
+      progress = "";
+      for (shown = 0; shown < Blocks; shown = shown + 1)
+        $sformat(progress, "%0s, block %0d %0d X %0d Z", progress, shown, seen_count[shown][0],
+                 seen_count[shown][1]);
+      $display("run: cycle %0d%0s frame beats, %0d errors", cycle, progress, errors);
       $fflush;
     end
   end
 
-  reg [8*512:1] image_path;
-  reg [8*512:1] rounds_path;
-  reg [8*512:1] expected_path;
-  integer max_cycles;
-  integer debug_mode;
-  integer expect_corr_legs;
-  integer expect_corr_wins;
-  logic [31:0] mode_bits;
+  function [11:0] bank(input integer block, input [11:0] offset);
+    bank = 12'h100 * (block + 1) + offset;
+  endfunction
 
-  task automatic read_case;
+  // Read one block's stream, its model frames and its model counts
+  task automatic read_block(input integer block);
     integer fd;
     integer found;
     integer round_value;
     integer basis_value;
     integer final_value;
     integer kind_value;
+    integer count_value;
     reg [127:0] data;
     reg [8*256:1] text;
     reg [8*16:1] word;
+    string folder;
     begin
-      $readmemh(image_path, image);
-      if (^image[ImageWords-1] === 1'bx) report_error("image file is short");
-
-      // Read the stream, one beat per line
-      fd = $fopen(rounds_path, "r");
+      folder = $sformatf("%0s/block%0d", run_path, block);
+      lines[block] = 0;
+      fd = $fopen({folder, "/rounds.txt"}, "r");
       if (fd == 0) begin
-        report_error("cannot open the rounds file");
+        report_error("cannot open a rounds file");
       end else begin
         while (!$feof(
             fd
@@ -142,20 +160,20 @@ module kao_gate_run_tb;
           if ($sscanf(text, "%s", word) == 1 && word == "stop")
             report_error("cases ending with STOP are not run");
           if ($sscanf(text, "%d %d %d %h", round_value, basis_value, final_value, data) == 4) begin
-            line_round[lines] = round_value[15:0];
-            line_basis[lines] = basis_value[0];
-            line_final[lines] = final_value[0];
-            line_data[lines] = data;
-            lines = lines + 1;
+            line_round[block][lines[block]] = round_value[15:0];
+            line_basis[block][lines[block]] = basis_value[0];
+            line_final[block][lines[block]] = final_value[0];
+            line_data[block][lines[block]] = data;
+            lines[block] = lines[block] + 1;
           end
         end
         $fclose(fd);
       end
 
-      // Read the frame beats of the reference model
-      expect_count[0] = 0;
-      expect_count[1] = 0;
-      fd = $fopen(expected_path, "r");
+      // Take the frame beats of the reference model
+      expect_count[block][0] = 0;
+      expect_count[block][1] = 0;
+      fd = $fopen({folder, "/frames.txt"}, "r");
       if (fd == 0) begin
         report_error("cannot open the expected frames");
       end else begin
@@ -167,17 +185,41 @@ module kao_gate_run_tb;
           if ($sscanf(
                   text, "%s %d %d %h", word, basis_value, kind_value, data
               ) == 4 && word == "beat") begin
-            expect_kind[basis_value][expect_count[basis_value]] = kind_value[1:0];
-            expect_value[basis_value][expect_count[basis_value]] = data[31:0];
-            expect_count[basis_value] = expect_count[basis_value] + 1;
+            expect_kind[block][basis_value][expect_count[block][basis_value]] = kind_value[1:0];
+            expect_value[block][basis_value][expect_count[block][basis_value]] = data[31:0];
+            expect_count[block][basis_value] = expect_count[block][basis_value] + 1;
           end
         end
         $fclose(fd);
       end
-      $display("run: %0d stream beats, %0d X and %0d Z frame beats expected", lines,
-               expect_count[0], expect_count[1]);
+
+      // Take the correlated-mode counts of the model
+      expect_corr_legs[block] = -1;
+      expect_corr_wins[block] = -1;
+      fd = $fopen({folder, "/counts.txt"}, "r");
+      if (fd == 0) begin
+        report_error("cannot open the model counts");
+      end else begin
+        while (!$feof(
+            fd
+        )) begin
+          text  = "";
+          found = $fgets(text, fd);
+          if ($sscanf(text, "%s %d", word, count_value) == 2) begin
+            if (word == "corr_legs") expect_corr_legs[block] = count_value;
+            if (word == "corr_wins") expect_corr_wins[block] = count_value;
+          end
+        end
+        $fclose(fd);
+      end
+      if (expect_corr_legs[block] < 0 || expect_corr_wins[block] < 0)
+        report_error("model counts incomplete");
+
+      $display("run: block %0d: %0d stream beats, %0d X and %0d Z frame beats expected", block,
+               lines[block], expect_count[block][0], expect_count[block][1]);
       $fflush;
-      if (lines == 0 || expect_count[0] + expect_count[1] == 0) report_error("empty case");
+      if (lines[block] == 0 || expect_count[block][0] + expect_count[block][1] == 0)
+        report_error("empty case");
     end
   endtask
 
@@ -273,60 +315,76 @@ module kao_gate_run_tb;
     if (ar_fire && burst_count >= 4'd8) report_error("more than 8 read bursts outstanding");
   end
 
-  // Syndrome stream, one round every RoundCycles cycles from RUN
-  reg streaming = 1'b0;
-  integer run_cycle = 0;
-  integer next_line = 0;
-  reg syn_fire = 1'b0;
+  // Stream state of every block, one round every RoundCycles cycles from its RUN
+  reg streaming[0:Blocks-1];
+  integer run_cycle[0:Blocks-1];
+  integer next_line[0:Blocks-1];
 
-  always @(negedge clk_i) begin
-    if (syn_fire) next_line = next_line + 1;
-    syn_tvalid_i = 1'b0;
-    if (streaming && next_line < lines &&
-        cycle >= run_cycle + line_round[next_line] * RoundCycles) begin
-      syn_tvalid_i = 1'b1;
-      syn_tdata_i  = line_data[next_line];
-      syn_tuser_i  = {1'b0, line_final[next_line], line_basis[next_line], line_round[next_line]};
-      syn_tlast_i  = line_final[next_line] || line_basis[next_line];
-    end
-    #1;
-    syn_fire = syn_tvalid_i && syn_tready_o === 1'b1;
-  end
+  genvar g;
+  generate
+    for (g = 0; g < Blocks; g = g + 1) begin : g_block
+      reg syn_fire = 1'b0;
+      integer line;
 
-  // Frame stream against the reference model
-  reg frm_fire = 1'b0;
-  reg [31:0] frm_data;
-  reg [2:0] frm_user;
-  reg [8*160:1] text;
-  integer basis;
-
-  always @(negedge clk_i) begin
-    if (frm_fire) begin
-      basis = frm_user[0];
-      if (seen_count[basis] >= expect_count[basis]) begin
-        $sformat(text, "basis %0d: frame beat %08h beyond the %0d expected", basis, frm_data,
-                 expect_count[basis]);
-        report_error(text);
-      end else if (frm_user[2:1] !== expect_kind[basis][seen_count[basis]] ||
-                   frm_data !== expect_value[basis][seen_count[basis]]) begin
-        $sformat(text, "basis %0d beat %0d: kind %0d data %08h, expected kind %0d data %08h",
-                 basis, seen_count[basis], frm_user[2:1], frm_data,
-                 expect_kind[basis][seen_count[basis]], expect_value[basis][seen_count[basis]]);
-        report_error(text);
+      // Drive the syndrome stream of the block
+      always @(negedge clk_i) begin
+        if (syn_fire) next_line[g] = next_line[g] + 1;
+        line = next_line[g];
+        syn_tvalid_i[g] = 1'b0;
+        if (streaming[g] && line < lines[g] &&
+            cycle >= run_cycle[g] + line_round[g][line] * RoundCycles) begin
+          syn_tvalid_i[g] = 1'b1;
+          syn_tdata_i[128*g+:128] = line_data[g][line];
+          syn_tuser_i[19*g+:19] = {1'b0, line_final[g][line], line_basis[g][line],
+                                   line_round[g][line]};
+          syn_tlast_i[g] = line_final[g][line] || line_basis[g][line];
+        end
+        #1;
+        syn_fire = syn_tvalid_i[g] && syn_tready_o[g] === 1'b1;
       end
-      if (frm_user[2:1] == 2'd0 && frm_data[28:27] != 2'b00)
-        report_error(
-            "window cut by the watermark or the deadline, which the model does not predict");
-      seen_count[basis] = seen_count[basis] + 1;
+
+      // Check the frame stream of the block against the reference model
+      reg frm_fire = 1'b0;
+      reg [31:0] frm_data;
+      reg [2:0] frm_user;
+      reg [8*160:1] text;
+      integer basis;
+      integer seen;
+
+      always @(negedge clk_i) begin
+        if (frm_fire) begin
+          basis = frm_user[0];
+          seen  = seen_count[g][basis];
+          if (seen >= expect_count[g][basis]) begin
+            $sformat(text, "block %0d basis %0d: frame beat %08h beyond the %0d expected", g,
+                     basis, frm_data, expect_count[g][basis]);
+            report_error(text);
+          end else if (frm_user[2:1] !== expect_kind[g][basis][seen] ||
+                       frm_data !== expect_value[g][basis][seen]) begin
+            $sformat(text,
+                     "block %0d basis %0d beat %0d: kind %0d data %08h, expected kind %0d data %08h",
+                     g, basis, seen, frm_user[2:1], frm_data, expect_kind[g][basis][seen],
+                     expect_value[g][basis][seen]);
+            report_error(text);
+          end
+          if (frm_user[2:1] == 2'd0 && frm_data[28:27] != 2'b00)
+            report_error(
+                "window cut by the watermark or the deadline, which the model does not predict");
+          seen_count[g][basis] = seen + 1;
+        end
+        #1;
+        frm_fire = frm_tvalid_o[g] === 1'b1;
+        frm_data = frm_tdata_o[32*g+:32];
+        frm_user = frm_tuser_o[3*g+:3];
+        if (frm_fire && (^frm_data === 1'bx || ^frm_user === 1'bx))
+          report_error("frame beat unknown");
+      end
     end
-    #1;
-    frm_fire = frm_tvalid_o === 1'b1;
-    frm_data = frm_tdata_o;
-    frm_user = frm_tuser_o;
-    if (frm_fire && (^frm_data === 1'bx || ^frm_user === 1'bx)) report_error("frame beat unknown");
-  end
+  endgenerate
 
   // Control outputs known in every cycle after the release, no escalation write
+  reg [8*160:1] text;
+
   always @(negedge clk_i) begin
     #1;
     if (checking) begin
@@ -344,24 +402,19 @@ module kao_gate_run_tb;
   // Firmware
   reg [31:0] value;
   integer waited;
+  integer block;
   integer side;
 
   initial begin
-    seen_count[0] = 0;
-    seen_count[1] = 0;
-    if (!$value$plusargs(
-            "image=%s", image_path
-        ) || !$value$plusargs(
-            "rounds=%s", rounds_path
-        ) || !$value$plusargs(
-            "expected=%s", expected_path
-        ) || !$value$plusargs(
-            "corr_legs=%d", expect_corr_legs
-        ) || !$value$plusargs(
-            "corr_wins=%d", expect_corr_wins
-        )) begin
-      $display(
-          "FAIL kao_gate_run_tb: +image=, +rounds=, +expected=, +corr_legs= and +corr_wins= are needed");
+    for (block = 0; block < Blocks; block = block + 1) begin
+      streaming[block] = 1'b0;
+      run_cycle[block] = 0;
+      next_line[block] = 0;
+      seen_count[block][0] = 0;
+      seen_count[block][1] = 0;
+    end
+    if (!$value$plusargs("run=%s", run_path)) begin
+      $display("FAIL kao_gate_run_tb: +run= is needed, the folder of the image and the blocks");
       $finish;
     end
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 200000;
@@ -369,8 +422,12 @@ module kao_gate_run_tb;
     // Keep CTRL.DEBUG in every RUN and STOP write, because a write without it ends debug mode
     if (!$value$plusargs("debug=%d", debug_mode)) debug_mode = 0;
     mode_bits = (debug_mode != 0) ? 32'h10 : 32'h0;
-    $display("run: CTRL.DEBUG %0d", mode_bits[4]);
-    read_case;
+    $display("run: %0d blocks, CTRL.DEBUG %0d", Blocks, mode_bits[4]);
+
+    // Read the image and every block's case
+    $readmemh({run_path, "/image.hex"}, image);
+    if (^image[ImageWords-1] === 1'bx) report_error("image file is short");
+    for (block = 0; block < Blocks; block = block + 1) read_block(block);
     $display("run: correlated mode %0d, phase-2 cap %0d", image[1][24], image[1][37:32]);
 
     // Start from X with the clock running, then pulse the reset
@@ -382,6 +439,11 @@ module kao_gate_run_tb;
     repeat (3) @(negedge clk_i);
     checking = 1'b1;
     $display("run: reset released at cycle %0d", cycle);
+
+    // Check the block count of the build
+    apb_read(RegVersion, value);
+    $display("run: VERSION %08h", value);
+    if (value[31:28] != Blocks) report_error("VERSION gives another block count");
 
     // Load the image
     apb_write(RegCfgBase, ImageBase);
@@ -396,36 +458,56 @@ module kao_gate_run_tb;
     $display("run: CFG_STATUS %08h at cycle %0d", value, cycle);
     if (value[1:0] != 2'b01) report_error("image not accepted");
 
-    // Run the stream, then stop after the last beat and wait for the drain
-    apb_write(RegCtrl, 32'h2 | mode_bits);
-    run_cycle = cycle;
-    streaming = 1'b1;
-    while (next_line < lines && cycle < run_cycle + max_cycles) @(negedge clk_i);
-    $display("run: %0d of %0d stream beats sent by cycle %0d", next_line, lines, cycle);
-    apb_write(RegCtrl, 32'h4 | mode_bits);
-    value = 32'h0;
-    while (!value[6] && cycle < run_cycle + max_cycles) begin
-      repeat (50) @(negedge clk_i);
-      apb_read(RegIrqStatus, value);
+    // Start every block with its own stream
+    for (block = 0; block < Blocks; block = block + 1) begin
+      apb_write(bank(block, BankCtrl), 32'h2 | mode_bits);
+      run_cycle[block] = cycle;
+      streaming[block] = 1'b1;
+      $display("run: block %0d running from cycle %0d", block, cycle);
     end
-    $display("run: IRQ_STATUS %08h at cycle %0d", value, cycle);
-    if (!value[6]) report_error("not drained within the cycle limit");
-    apb_read(RegCounterBase + 12'h004, value);
-    $display("run: CNT_WINDOWS %0d", value);
 
-    // Compare the counters of correlated mode with the model
-    apb_read(RegCorrLegs, value);
-    $display("run: CNT_CORR_LEGS %0d, model %0d", value, expect_corr_legs);
-    if (value !== expect_corr_legs) report_error("CNT_CORR_LEGS differs from the model");
-    apb_read(RegCorrWins, value);
-    $display("run: CNT_CORR_WINS %0d, model %0d", value, expect_corr_wins);
-    if (value !== expect_corr_wins) report_error("CNT_CORR_WINS differs from the model");
+    // Stop each block after its last beat
+    for (block = 0; block < Blocks; block = block + 1) begin
+      while (next_line[block] < lines[block] && cycle < run_cycle[block] + max_cycles)
+        @(negedge clk_i);
+      $display("run: block %0d: %0d of %0d stream beats sent by cycle %0d", block,
+               next_line[block], lines[block], cycle);
+      apb_write(bank(block, BankCtrl), 32'h4 | mode_bits);
+    end
+
+    // Wait for every block to drain
+    for (block = 0; block < Blocks; block = block + 1) begin
+      value = 32'h0;
+      while (!value[6] && cycle < run_cycle[block] + max_cycles) begin
+        repeat (50) @(negedge clk_i);
+        apb_read(bank(block, BankIrqStatus), value);
+      end
+      $display("run: block %0d: IRQ_STATUS %08h at cycle %0d", block, value, cycle);
+      if (!value[6]) report_error("not drained within the cycle limit");
+    end
+
+    // Compare the counters of each block with its model
+    for (block = 0; block < Blocks; block = block + 1) begin
+      apb_read(bank(block, BankWindows), value);
+      $display("run: block %0d: CNT_WINDOWS %0d", block, value);
+      apb_read(bank(block, BankCorrLegs), value);
+      $display("run: block %0d: CNT_CORR_LEGS %0d, model %0d", block, value,
+               expect_corr_legs[block]);
+      if (value !== expect_corr_legs[block]) report_error("CNT_CORR_LEGS differs from the model");
+      apb_read(bank(block, BankCorrWins), value);
+      $display("run: block %0d: CNT_CORR_WINS %0d, model %0d", block, value,
+               expect_corr_wins[block]);
+      if (value !== expect_corr_wins[block]) report_error("CNT_CORR_WINS differs from the model");
+    end
 
     // Every expected beat must have left
-    for (side = 0; side < 2; side = side + 1) begin
-      $display("run: basis %0d: %0d of %0d frame beats", side, seen_count[side],
-               expect_count[side]);
-      if (seen_count[side] != expect_count[side]) report_error("frame beats missing");
+    for (block = 0; block < Blocks; block = block + 1) begin
+      for (side = 0; side < 2; side = side + 1) begin
+        $display("run: block %0d basis %0d: %0d of %0d frame beats", block, side,
+                 seen_count[block][side], expect_count[block][side]);
+        if (seen_count[block][side] != expect_count[block][side])
+          report_error("frame beats missing");
+      end
     end
     if (errors == 0) $display("PASS kao_gate_run_tb");
     else $display("FAIL kao_gate_run_tb: %0d errors", errors);

@@ -121,27 +121,35 @@ endif
 # Every top-level test of the testbench opens a code of more than 8 lanes, so
 # GATE_TEST runs with its generated case replaced by GATE_CASE, a case whose
 # Z fits PNR_LANES. Use long_run for the operating mode and long_run_debug for
-# debug mode. KAO_GATE leaves out the probe of the issued engine beats, which a
-# flat netlist does not have, and a test that needs the probe fails at its start.
+# debug mode. The test drives block 0 and leaves the other blocks idle.
+# KAO_GATE leaves out the probe of the issued engine beats, which a flat
+# netlist does not have, and a test that needs the probe fails at its start.
 # The testbench classes do not compile in Icarus, so the run from X there uses
-# kao_gate_run_tb, which plays GATE_CASE with the escalation ring off and checks
-# every frame beat against the frames of kao_decode.py. GATE_DEBUG=1 runs it in
-# debug mode, with CTRL.DEBUG kept in the RUN and STOP writes. GATE_CORR set to a
-# phase-2 cap runs it on a case of its own, written by syn/kao_gate_corr.py into
-# GATE_DIR: the image of GATE_CASE with correlated mode set and a Y-correlated
-# stream on which the model commits at least one phase-2 decision.
+# kao_gate_run_tb, which plays the stream of every block of GATE_CASE at once
+# with the escalation ring off and checks every frame beat of each block against
+# the frames of kao_decode.py for that block. A case for more than one block
+# holds a stream per block under block<b>/. GATE_DEBUG=1 runs it in debug mode,
+# with CTRL.DEBUG kept in the RUN and STOP writes of every bank. GATE_CORR set to
+# a phase-2 cap runs it on a case of its own, written by syn/kao_gate_corr.py
+# into GATE_DIR: the image of GATE_CASE with correlated mode set and a
+# Y-correlated stream per block on which the model commits at least one
+# phase-2 decision in every block.
 # The parts are the Verilator test (test), the Icarus reset (reset) and the
-# Icarus operating run (run). The RTL stage has the Verilator test only.
-# The stages synth and route run 1_2_yosys.v and 6_final.v. The stage grt is
+# Icarus operating run (run). Icarus cannot read the RTL, so the RTL stage runs
+# the Icarus parts on the RTL as Yosys writes it after elaboration, with no
+# mapping to cells. The stages synth and route run 1_2_yosys.v and 6_final.v
+# of the layout of PNR_LANES and PNR_BLOCKS. The stage grt is
 # for a layout whose detailed routing did not finish. It writes the netlist of
-# 5_1_grt.odb into GATE_DIR with OpenROAD, tap cells left out, and runs it like
-# route. Both cycle limits are about three times the length of a gate case, and
-# a netlist runs at some 40 cycles per second in Icarus and 15,000 in Verilator.
+# 5_1_grt.odb with OpenROAD, tap cells left out, and runs it like
+# route. The stages of a layout go into a folder of GATE_DIR named as its flow
+# results (kao_top_l1_b2). Both cycle limits are about three times the length
+# of a gate case, and a netlist runs at some 40 cycles per second in Icarus and
+# 15,000 in Verilator.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
 GATE_RESULTS = $(call flow_results,$(PNR_LANES),$(PNR_BLOCKS))
 GATE_STAGES ?= synth route
 GATE_TEST ?= long_run
-GATE_CASE ?= lanes$(PNR_LANES)
+GATE_CASE ?= lanes$(PNR_LANES)$(if $(filter-out 1,$(PNR_BLOCKS)),_b$(PNR_BLOCKS))
 GATE_SEED ?= 118
 GATE_CYCLES ?= 40000
 GATE_RUN_CYCLES ?= 40000
@@ -157,7 +165,7 @@ GATE_SEQ_DELAY ?= 0.01
 # Hand the settings to the script
 GATE_VARS := GATE_DIR GATE_RESULTS GATE_STAGES GATE_TEST GATE_CASE GATE_SEED GATE_CYCLES \
   GATE_RUN_CYCLES GATE_DEBUG GATE_CORR GATE_PARTS GATE_BUILD_MEM GATE_SEQ_DELAY GATE_TIME IVERILOG VVP VERILATOR \
-  PYTHON PNR_LANES SIM_LIST FLOW_HOME OPENROAD
+  YOSYS PYTHON PNR_LANES PNR_BLOCKS SIM_LIST FLOW_HOME OPENROAD
 GATE_ENV = env $(foreach name,$(GATE_VARS),$(name)='$($(name))')
 
 .PHONY: gate gate-cells
