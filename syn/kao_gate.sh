@@ -22,13 +22,13 @@ seq_library="${seq_cells[0]:-}"
 seq_name=$(basename "${seq_library:-none}")
 seq_delayed="$GATE_DIR/cells/$seq_name"
 
-testbench=(rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_pkg.sv dv/tb/kao_tb_source.sv
-  dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv)
+testbench=(rtl/kao_pkg.sv dv/model/kao_model_pkg.sv dv/tb/kao_tb_if.sv dv/tb/kao_tb_pkg.sv
+  dv/tb/kao_tb_source.sv dv/tb/kao_tb_mem.sv dv/tb/kao_tb_sink.sv dv/tb/kao_tb_top.sv)
 verilator_flags=(--main --exe --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique
   --x-initial unique -Irtl -Idv/tb -Idv/tests --top-module kao_tb_top
   "+define+KAO_LANES=$PNR_LANES" "+define+KAO_BLOCKS=$PNR_BLOCKS" +define+KAO_GATE)
 icarus_flags=(-g2012 -Isyn "-DKAO_BLOCKS=$PNR_BLOCKS")
-compile_flags=(-j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+compile_flags=(-f "$PWD/dv/tb/kao_tb_build.mk" -j 2 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
 # Time one part into $dir/<part>.time
 timed() {
@@ -118,8 +118,9 @@ known_cells() {
 # C++ compile runs without a limit because the compiler reserves far more
 # address space than it uses.
 part_test() {
-  local built=0 verilator_design=("${design[@]}")
-  echo "== gate: $stage: building the testbench on $netlist"
+  local built=0 verilator_design=("${design[@]}") target=$netlist
+  [ "$stage" = rtl ] && target="the RTL of $SIM_LIST"
+  echo "== gate: $stage: building the testbench on $target"
   if [ "$stage" != rtl ]; then
     mkdir -p "$dir/cells"
     if ! "$PYTHON" syn/kao_gate_cells.py --library "$seq_library" --netlist "$netlist" \
