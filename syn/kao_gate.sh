@@ -266,8 +266,8 @@ image_words() {
 
 # Write the folder of the Icarus run, with the stream, frames and counts of every block
 # The frames come from the bit-exact model. The folder is written beside its
-# place and renamed into it, so a run of another stage never reads it half
-# written.
+# place and replaces it only when it differs, so a run of another stage never
+# reads it half written.
 make_run_folder() {
   local fresh="$run_folder.$$" block source log
   rm -rf "$fresh"
@@ -306,8 +306,11 @@ make_run_folder() {
       printf 'corr_legs 0\ncorr_wins 0\n' > "$fresh/block$block/counts.txt"
     fi
   done
-  rm -rf "$run_folder"
-  mv "$fresh" "$run_folder"
+  if diff -rq "$fresh" "$run_folder" > /dev/null 2>&1; then
+    rm -rf "$fresh"
+  else
+    rm -rf "$run_folder" && mv "$fresh" "$run_folder"
+  fi
 }
 
 # Write the RTL as plain Verilog for Icarus
