@@ -120,9 +120,10 @@ module kao_gate_run_tb;
   always @(negedge clk_i) begin
     if (cycle % 2000 == 0 && cycle != 0) begin
       progress = "";
-      for (shown = 0; shown < Blocks; shown = shown + 1)
+      for (shown = 0; shown < Blocks; shown = shown + 1) begin
         $sformat(progress, "%0s, block %0d %0d X %0d Z", progress, shown, seen_count[shown][0],
                  seen_count[shown][1]);
+      end
       $display("run: cycle %0d%0s frame beats, %0d errors", cycle, progress, errors);
       $fflush;
     end
@@ -335,8 +336,9 @@ module kao_gate_run_tb;
             cycle >= run_cycle[g] + line_round[g][line] * RoundCycles) begin
           syn_tvalid_i[g] = 1'b1;
           syn_tdata_i[128*g+:128] = line_data[g][line];
-          syn_tuser_i[19*g+:19] = {1'b0, line_final[g][line], line_basis[g][line],
-                                   line_round[g][line]};
+          syn_tuser_i[19*g+:19] = {
+            1'b0, line_final[g][line], line_basis[g][line], line_round[g][line]
+          };
           syn_tlast_i[g] = line_final[g][line] || line_basis[g][line];
         end
         #1;
@@ -361,10 +363,11 @@ module kao_gate_run_tb;
             report_error(text);
           end else if (frm_user[2:1] !== expect_kind[g][basis][seen] ||
                        frm_data !== expect_value[g][basis][seen]) begin
-            $sformat(text,
-                     "block %0d basis %0d beat %0d: kind %0d data %08h, expected kind %0d data %08h",
-                     g, basis, seen, frm_user[2:1], frm_data, expect_kind[g][basis][seen],
-                     expect_value[g][basis][seen]);
+            $sformat(
+                text,
+                "block %0d basis %0d beat %0d: kind %0d data %08h, expected kind %0d data %08h", g,
+                basis, seen, frm_user[2:1], frm_data, expect_kind[g][basis][seen],
+                expect_value[g][basis][seen]);
             report_error(text);
           end
           if (frm_user[2:1] == 2'd0 && frm_data[28:27] != 2'b00)
@@ -468,8 +471,9 @@ module kao_gate_run_tb;
 
     // Stop each block after its last beat
     for (block = 0; block < Blocks; block = block + 1) begin
-      while (next_line[block] < lines[block] && cycle < run_cycle[block] + max_cycles)
+      while (next_line[block] < lines[block] && cycle < run_cycle[block] + max_cycles) begin
         @(negedge clk_i);
+      end
       $display("run: block %0d: %0d of %0d stream beats sent by cycle %0d", block,
                next_line[block], lines[block], cycle);
       apb_write(bank(block, BankCtrl), 32'h4 | mode_bits);
