@@ -349,9 +349,11 @@ module kao_gate_run_tb;
       reg frm_fire = 1'b0;
       reg [31:0] frm_data;
       reg [2:0] frm_user;
+      reg frm_last;
       reg [8*160:1] text;
       integer basis;
       integer seen;
+      reg last_expected;
 
       always @(negedge clk_i) begin
         if (frm_fire) begin
@@ -370,6 +372,15 @@ module kao_gate_run_tb;
                 expect_value[g][basis][seen]);
             report_error(text);
           end
+
+          // Expect TLAST ahead of the next status beat of the basis
+          last_expected = seen + 1 >= expect_count[g][basis] ||
+              expect_kind[g][basis][seen+1] == 2'd0;
+          if (seen < expect_count[g][basis] && frm_last !== last_expected) begin
+            $sformat(text, "block %0d basis %0d beat %0d: TLAST %b, expected %b", g, basis, seen,
+                     frm_last, last_expected);
+            report_error(text);
+          end
           if (frm_user[2:1] == 2'd0 && frm_data[28:27] != 2'b00)
             report_error(
                 "window cut by the watermark or the deadline, which the model does not predict");
@@ -379,7 +390,8 @@ module kao_gate_run_tb;
         frm_fire = frm_tvalid_o[g] === 1'b1;
         frm_data = frm_tdata_o[32*g+:32];
         frm_user = frm_tuser_o[3*g+:3];
-        if (frm_fire && (^frm_data === 1'bx || ^frm_user === 1'bx))
+        frm_last = frm_tlast_o[g];
+        if (frm_fire && (^frm_data === 1'bx || ^frm_user === 1'bx || frm_last === 1'bx))
           report_error("frame beat unknown");
       end
     end
