@@ -53,16 +53,16 @@ ELAB_DIR := $(BUILD_DIR)/elab
 
 all: ci
 
-# Run every step, then fail if any failed. The top-level tests run once, in the
-# coverage build, which keeps assertions on and gives each test its verdict.
-CI_STEPS := lint elab test-unit coverage formal mutants
+# Run every step, then fail if any failed. The top-level tests run in the coverage build,
+# which keeps assertions on and gives each test its verdict, and a few again with 1 block.
+CI_STEPS := lint elab test-unit coverage formal mutants test-blocks1
 
 # Run the lanes side by side, each lane's steps in order. Coverage has a lane of its own
 # because most of its testbench build is one compile on one core. Formal goes early, beside
 # that compile, because its proofs have the tightest time limit, and mutants must follow
-# test-unit, whose verdicts they reuse.
+# test-unit, whose verdicts they reuse. The 1-block tests follow coverage, the shorter lane.
 comma := ,
-CI_LANES ?= coverage lint,elab,formal,test-unit,mutants
+CI_LANES ?= coverage,test-blocks1 lint,elab,formal,test-unit,mutants
 CI_LANE_STEPS := $(subst $(comma), ,$(CI_LANES))
 CI_DIR := $(BUILD_DIR)/ci
 
@@ -114,6 +114,7 @@ help:
 	@echo "make mutants   each mutant of dv/mutants/table.tsv against its test"
 	@echo "make test-unit  unit tests and the model cross-check"
 	@echo "make model-check  reference model against the NumPy decoder on every case in dv/tests/cases"
+	@echo "make test-blocks1  a few top-level tests on the 1-block build ($(BUILD_DIR)/test/blocks1)"
 	@echo "make ci     $(CI_STEPS), in the lanes $(CI_LANES)"
 	@echo "make synth     full-size synthesis and timing at both corners in ASAP7 (outside CI)"
 	@echo "make pnr       layout of the reduced-lane top through detailed routing (outside CI)"
@@ -253,6 +254,7 @@ mutants-check:
 	$(PYTHON) dv/mutants/run.py --check
 
 include dv/coverage/coverage.mk
+include dv/tests_blocks1.mk
 include formal/formal.mk
 include syn/synth.mk
 include dv/targets/targets.mk
