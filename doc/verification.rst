@@ -482,9 +482,6 @@ The verdicts of release 1.4 are listed below with the command that gives each. T
    * - Top-level tests at 1 block
      - ``make test TB_BLOCKS=1``
      - Not yet recorded
-   * - Coverage of lines, branches and cover points
-     - ``make coverage``
-     - Not yet measured
    * - Proofs
      - ``make formal``
      - Not yet recorded

@@ -51,22 +51,22 @@ This is release 1.4, which shares the engine between code blocks. VERSION reads 
 
 ## Measured results
 
-The table gives every figure of this release with the command that measures it. The performance targets are scored over the three codes bb72, bb108 and hgp (`TARGETS_CODES="bb72 bb108 hgp"`), and a miss of any code is a miss. The figures of release 1.3, measured on one block, are given in the release notes.
+The table gives every figure of this release with the command that measures it. The performance targets are scored over the three codes bb72, bb108 and hgp, and a miss of any code is a miss. The figures of release 1.3, measured on one block, are given in the release notes.
 
 | Figure | Target | Release 1.4 | Measured by |
 | --- | --- | --- | --- |
-| Backpressure at p = 0.3 %, 1 block | 0 | not yet measured | `make targets TB_BLOCKS=1` |
-| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 1 block | at least 99.9 % | not yet measured | `make targets TB_BLOCKS=1` |
-| Largest commit latency at p = 0.3 %, 1 block | at most 4,264 cycles | not yet measured | `make targets TB_BLOCKS=1` |
-| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 1 block | all | not yet measured | `make targets TB_BLOCKS=1` |
-| Engine-active fraction at p = 0.1 %, 1 block | at most 25 % | not yet measured | `make targets TB_BLOCKS=1` |
-| SRAM accesses per round at p = 0.1 %, 1 block | below 2,000 | not yet measured | `make targets TB_BLOCKS=1` |
-| Backpressure at p = 0.3 %, 4 blocks | 0 | not yet measured | `make targets TB_BLOCKS=4` |
-| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 4 blocks | at least 99.9 % | not yet measured | `make targets TB_BLOCKS=4` |
-| Largest commit latency at p = 0.3 %, 4 blocks | at most 4,264 cycles | not yet measured | `make targets TB_BLOCKS=4` |
-| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 4 blocks | all | not yet measured | `make targets TB_BLOCKS=4` |
-| Engine-active fraction at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TB_BLOCKS=4` |
-| SRAM accesses per round at p = 0.1 %, 4 blocks | below 2,000 | not yet measured | `make targets TB_BLOCKS=4` |
+| Backpressure at p = 0.3 %, 1 block | 0 | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 1 block | at least 99.9 % | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Largest commit latency at p = 0.3 %, 1 block | at most 4,264 cycles | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 1 block | all | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction at p = 0.1 %, 1 block | at most 25 % | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| SRAM accesses per round at p = 0.1 %, 1 block | below 2,000 | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Backpressure at p = 0.3 %, 4 blocks | 0 | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 4 blocks | at least 99.9 % | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Largest commit latency at p = 0.3 %, 4 blocks | at most 4,264 cycles | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 4 blocks | all | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| SRAM accesses per round at p = 0.1 %, 4 blocks | below 2,000 | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | Engine-active cycles per iteration over both windows of one block, operating mode | at most 106 | not yet measured | `make coverage` (`full_size_rate`) |
 | Cycles between iteration starts of a context in steady state, one block busy | 96 | not yet measured | `make coverage` (`full_size_rate`) |
 | Engine-active cycles per iteration over both windows of one block, debug mode | at most 106 | not yet measured | `make coverage` (`full_size`) |
