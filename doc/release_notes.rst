@@ -202,7 +202,7 @@ The store protection adds 14,084 um2 (5.5 %) and 35 macros to the full-size top 
 Release 1.1
 -----------
 
-Release 1.1 was the first complete release, with the RTL of every unit, the register header, the specification, the testbench with its bit-exact reference model, the NumPy tools, the tests and the make targets for every check and for the ASAP7 flow. It added the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and CNT_FORWARDS. A window that fails no longer makes the windows after it fail. Every top-level test also passed with seeds other than its own (561 pairs of test and seed on commit da134db), except ``backpressure`` with seeds 1001 and 1004, which became the entry ``backpressure_1004``.
+Release 1.1 contained the RTL of every unit, the register header, the specification, the testbench with its bit-exact reference model, the NumPy tools, the tests and the make targets for every check and for the ASAP7 flow. It added the best hard decision and the residual forward for windows that end without a solution, the last-round flag in the syndrome TUSER (now 19 bits), the deadline allowance of the last windows and CNT_FORWARDS. A window that fails no longer makes the windows after it fail. Every top-level test also passed with seeds other than its own (561 pairs of test and seed on commit da134db), except ``backpressure`` with seeds 1001 and 1004, which became the entry ``backpressure_1004``.
 
 .. list-table:: Figures of release 1.1
    :header-rows: 1
