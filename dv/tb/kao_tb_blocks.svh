@@ -157,6 +157,32 @@
     tb_note($sformatf("block %0d done: %0d model mismatches", block, board.mismatches));
   endtask
 
+  // Set by a test that injects store errors, which then checks the store report itself
+  bit blocks_store_errors;
+
+  // Expect no store error counted, logged or raised since the reset
+  task automatic blocks_check_store_clean();
+    logic [ApbDataW-1:0] log_value;
+    logic [ApbDataW-1:0] irq_status;
+    apb_read(RegEccLog, log_value);
+    apb_read(RegIrqStatus, irq_status);
+    tb_note($sformatf("store checks: CNT_ECC_CORR %0d, CNT_ECC_UNCORR %0d, ECC_LOG 0x%08h",
+                      global_counters[CntEccCorr], global_counters[CntEccUncorr], log_value));
+    if (global_counters[CntEccCorr] != 0 || global_counters[CntEccUncorr] != 0) begin
+      tb_error($sformatf("CNT_ECC_CORR %0d and CNT_ECC_UNCORR %0d in a run with no store error",
+                         global_counters[CntEccCorr], global_counters[CntEccUncorr]));
+    end
+    if (log_value[0]) begin
+      tb_error($sformatf("ECC_LOG 0x%08h in a run with no store error: %0s of store %0d at word %0d, context %0d",
+                         log_value, log_value[1] ? "uncorrectable" : "corrected", log_value[7:4],
+                         log_value[27:16], log_value[30:28]));
+    end
+    if (irq_status[IrqEccCorr] || irq_status[IrqStoreErr]) begin
+      tb_error($sformatf("global IRQ_STATUS 0x%08h shows a store error in a run with none",
+                         irq_status));
+    end
+  endtask
+
   // Checks over every block: the shared ring, the global counters and the interrupt summary
   task automatic blocks_check_global();
     logic [ApbDataW-1:0] value;
@@ -202,6 +228,7 @@
     end
     tb_note($sformatf("global: engine active %0d of %0d cycles, blocks issued in %0d",
                       global_counters[CntEngineActive], global_counters[CntTotal], issued_sum));
+    if (!blocks_store_errors) blocks_check_store_clean();
   endtask
 
   // Every block through its own stream of case <name>, started together, with one

@@ -234,6 +234,7 @@ task automatic test_blocks_store_err();
   int addr;
   logic [ApbDataW-1:0] log_value;
   blocks_load("blocks_streams");
+  blocks_store_errors = 1;
   for (int unsigned block = 0; block < Blocks; block++) block_start(block, null, 1);
   block_sb[target].allow_store_err(0, 1, 1);
   block_sb[target].allow_store_err(0, 2, 1);
@@ -251,10 +252,18 @@ task automatic test_blocks_store_err();
   end
   if (block_sb[target].count_store_err == 0) tb_error("no window of the target was flagged");
   apb_read(RegEccLog, log_value);
-  if (!log_value[0] || log_value[7:4] != StoreFifo || log_value[30:28] != 3'(2 * target)) begin
-    tb_error($sformatf("ECC_LOG 0x%08h, expected an error of store %0d in context %0d", log_value,
-                       StoreFifo, 2 * target));
+  if (!log_value[0] || !log_value[1] || log_value[7:4] != StoreFifo ||
+      log_value[27:16] != 12'(addr) || log_value[30:28] != 3'(2 * target)) begin
+    tb_error($sformatf("ECC_LOG 0x%08h, expected an uncorrectable error of store %0d at word %0d in context %0d",
+                       log_value, StoreFifo, addr, 2 * target));
   end
+
+  // Check the counts, one uncorrectable read for each of the two windows that hold the word
+  if (global_counters[CntEccCorr] != 0 || global_counters[CntEccUncorr] != 2) begin
+    tb_error($sformatf("CNT_ECC_CORR %0d and CNT_ECC_UNCORR %0d, expected 0 and 2",
+                       global_counters[CntEccCorr], global_counters[CntEccUncorr]));
+  end
+  blocks_store_errors = 0;
 endtask
 
 `else
