@@ -5,77 +5,80 @@ localparam logic [ApbDataW-1:0] FirstWatermark = 32'd17;
 localparam int unsigned QuietCycles = 300;
 localparam int unsigned LineUpLimit = 200000;
 
+// Hand the APB pins to the bus driver, which puts them on the bus at the next falling edge
+task automatic apb_pins(input bit sel, input bit enable, input bit write = 1'b0,
+                        input logic [ApbAddrW-1:0] addr = '0, input logic [ApbDataW-1:0] data = '0);
+  apb_sel_next = sel;
+  apb_enable_next = enable;
+  apb_write_next = write;
+  apb_addr_next = addr;
+  apb_wdata_next = data;
+  apb_strb_next = write ? '1 : '0;
+  apb_prot_next = '0;
+  apb_drive = 1;
+endtask
+
 // Start an APB write and assert reset inside its access phase, with a syndrome beat offered
 task automatic reset_in_access(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
                                input int unsigned low_cycles, input bit offer = 0,
                                input tb_line_t line = '{default: '0});
   while (apb_busy) @(posedge clk_i);
   apb_busy = 1;
-  psel_i <= 1'b1;
-  penable_i <= 1'b0;
-  pwrite_i <= 1'b1;
-  paddr_i <= addr;
-  pwdata_i <= data;
-  pstrb_i <= '1;
-  @(posedge clk_i);
-  penable_i <= 1'b1;
+
+  // Set up the write, then enter its access phase on the next edge
+  @(apb_cb);
+  apb_pins(1'b1, 1'b0, 1'b1, addr, data);
+  @(apb_cb);
+  apb_pins(1'b1, 1'b1, 1'b1, addr, data);
+
+  // Queue the beat after the edge, so the source offers it at the falling edge with PENABLE
   #1;
   if (offer) u_source.queue_beat(line, line.basis || line.final_flag, 1'b0);
-  @(posedge clk_i);
+  @(apb_cb);
   #(rng.between(100, 1700));
   if (offer && !syn_tvalid_i) tb_error("no syndrome beat offered when reset is asserted");
   rst_ni = 1'b0;
   tb_note($sformatf("reset asserted in the access phase of a write of 0x%08h to 0x%03h", data,
                     addr));
-  psel_i <= 1'b0;
-  penable_i <= 1'b0;
+  apb_pins(1'b0, 1'b0);
   wait_cycles(low_cycles);
 endtask
 
 // Release reset, write in the first accepting cycle, and check the block is idle and clean
 task automatic release_and_check(string label);
-  logic [ApbDataW-1:0] data;
   int unsigned waited;
 
   // Place the access phase of a write on the fourth edge after the release
   #(rng.between(100, 1700));
   rst_ni = 1'b1;
   axi_quiet = 1;
-  @(posedge clk_i);
-  @(posedge clk_i);
-  psel_i <= 1'b1;
-  penable_i <= 1'b0;
-  pwrite_i <= 1'b1;
-  paddr_i <= RegWatermark;
-  pwdata_i <= FirstWatermark;
-  pstrb_i <= '1;
-  @(posedge clk_i);
-  penable_i <= 1'b1;
-  @(posedge clk_i);
-  if (!pready_o || pslverr_o) begin
-    tb_error($sformatf("%s: first write after reset: PREADY %0b PSLVERR %0b", label, pready_o,
-                       pslverr_o));
+  @(apb_cb);
+  @(apb_cb);
+  apb_pins(1'b1, 1'b0, 1'b1, RegWatermark, FirstWatermark);
+  @(apb_cb);
+  apb_pins(1'b1, 1'b1, 1'b1, RegWatermark, FirstWatermark);
+  @(apb_cb);
+  if (!apb_cb.pready_o || apb_cb.pslverr_o) begin
+    tb_error($sformatf("%s: first write after reset: PREADY %0b PSLVERR %0b", label,
+                       apb_cb.pready_o, apb_cb.pslverr_o));
   end
   waited = 0;
-  while (!pready_o && waited < ApbTimeout) begin
-    @(posedge clk_i);
+  while (!apb_cb.pready_o && waited < ApbTimeout) begin
+    @(apb_cb);
     waited++;
   end
 
   // Read ID in the next access
-  psel_i <= 1'b1;
-  penable_i <= 1'b0;
-  pwrite_i <= 1'b0;
-  paddr_i <= RegId;
-  @(posedge clk_i);
-  penable_i <= 1'b1;
-  @(posedge clk_i);
-  if (!pready_o || pslverr_o || prdata_o != BlockId) begin
+  apb_pins(1'b1, 1'b0, 1'b0, RegId);
+  @(apb_cb);
+  apb_pins(1'b1, 1'b1, 1'b0, RegId);
+  @(apb_cb);
+  if (!apb_cb.pready_o || apb_cb.pslverr_o || apb_cb.prdata_o != BlockId) begin
     tb_error($sformatf("%s: ID read after reset: PREADY %0b PSLVERR %0b PRDATA 0x%08h", label,
-                       pready_o, pslverr_o, prdata_o));
+                       apb_cb.pready_o, apb_cb.pslverr_o, apb_cb.prdata_o));
   end
-  psel_i <= 1'b0;
-  penable_i <= 1'b0;
+  apb_pins(1'b0, 1'b0);
+  @(apb_cb);
   apb_busy = 0;
 
   // Check the registers are back at reset and the write took
