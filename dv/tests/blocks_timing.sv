@@ -24,54 +24,280 @@ task automatic test_blocks_consumer_stall();
   end
 endtask
 
-task automatic test_blocks_watermark();
-  int unsigned target = Blocks > 2 ? 2 : Blocks - 1;
-  int unsigned burst_rounds = 40;
-  int unsigned high = 0;
-  int unsigned after = 0;
-  logic [ApbDataW-1:0] level;
-  cfg_watermark = 24;
-  blocks_load("blocks_hard");
+// Lowest fill of one basis of a block that the rounds taken and the windows out allow. Round
+// r is freed only by a load into the buffer of window r / 4, which exists once window r / 4 - 2
+// has been released, and a window is released no earlier than one window ahead of its frames.
+function automatic int fill_floor(int unsigned block, int unsigned basis);
+  kao_tb_sb board = block_sb[block];
+  return int'(board.arrival[basis].size()) - int'(CommitRounds) * (int'(board.windows[basis].size()) + 3);
+endfunction
 
-  // Send the target's first rounds in a burst, then pause it until its round time comes
-  block_source[target].pace = 60;
-  block_source[target].jitter = 0;
-  for (int unsigned block = 0; block < Blocks; block++) block_start(block);
-  while (block_rounds(target) < burst_rounds && block_play[target]) begin
-    wait_cycles(64);
-    apb_read(block_reg(target, RegFifoLevel), level);
-    if (level[6:0] > cfg_watermark || level[22:16] > cfg_watermark) high++;
+// Issue cycles of every bank
+task automatic read_engine_block(output longint unsigned issued[Blocks]);
+  logic [ApbDataW-1:0] value;
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    apb_read(counter_reg(CntEngineActive, block), value);
+    issued[block] = value;
   end
-  block_source[target].pace = RoundCycles;
-  tb_note($sformatf("block %0d burst done: %0d samples above the watermark", target, high));
-  if (high == 0) tb_error($sformatf("block %0d never rose above the watermark %0d", target,
-                                    cfg_watermark));
+endtask
 
-  // Check its fill falls back while the stream pauses
-  repeat (200) begin
-    wait_cycles(64);
-    apb_read(block_reg(target, RegFifoLevel), level);
-    if (level[6:0] <= cfg_watermark && level[22:16] <= cfg_watermark) begin
-      after = 1;
-      break;
+// Check the windows of a block that was never above the watermark against the natural run
+function automatic void check_uncut_restarts(int unsigned block, int unsigned target,
+                                             longint unsigned high_from, longint unsigned high_to,
+                                             output int unsigned overlapping);
+  kao_tb_sb board = block_sb[block];
+  kao_model predictor = block_model[block];
+  overlapping = 0;
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    foreach (board.windows[basis][k]) begin
+      logic [31:0] status = board.windows[basis][k].beats[0];
+      int legs = predictor.natural_legs(basis[0], k);
+      int iterations = predictor.natural_iterations(basis[0], k);
+      if (status[27]) begin
+        tb_error($sformatf("block %0d basis %0d window %0d: watermark cut while only block %0d was above it",
+                           block, basis, k, target));
+      end
+      if (status[29] || status[28]) continue;
+      if (status_legs(status) != legs || status_iterations(status) != iterations) begin
+        tb_error($sformatf("block %0d basis %0d window %0d: %0d legs and %0d iterations, the natural run has %0d and %0d",
+                           block, basis, k, status_legs(status), status_iterations(status), legs,
+                           iterations));
+      end
+      if (legs > 1 && board.windows[basis][k].end_cycle >= high_from &&
+          board.deadline_reference(basis, k) >= 0 &&
+          board.deadline_reference(basis, k) <= longint'(high_to)) begin
+        overlapping++;
+      end
     end
   end
-  if (!after) tb_error($sformatf("block %0d FIFO_LEVEL 0x%08h stays above the watermark", target,
-                                 level));
-  blocks_finish();
+endfunction
 
-  // Check the other blocks kept their restarts
+// Iterations of restart legs that the other blocks started in an interval, from the issued
+// beats. The leg of a context is a restart leg from an injection pass with restart set up to
+// the next injection pass.
+function automatic int unsigned other_restart_iterations(int unsigned target,
+                                                         longint unsigned from,
+                                                         longint unsigned to);
+  bit in_restart[Contexts];
+  int unsigned count = 0;
+  in_restart = '{default: 0};
+  foreach (issued[index]) begin
+    tb_issue_t beat_now = issued[index];
+    if (beat_now.cycle > to) break;
+    if (beat_now.kind == BeatInject && beat_now.first) in_restart[beat_now.ctx] = beat_now.restart;
+    if (beat_now.cycle < from || ctx_block(beat_now.ctx) == target) continue;
+    if (beat_now.kind == BeatLayer && beat_now.first && beat_now.iter_first &&
+        in_restart[beat_now.ctx]) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Share of the issue cycles of all blocks that went to one block, in percent
+function automatic int unsigned issue_share(int unsigned target, longint unsigned from[Blocks],
+                                            longint unsigned to[Blocks]);
+  longint unsigned total = 0;
+  for (int unsigned block = 0; block < Blocks; block++) total += to[block] - from[block];
+  if (total == 0) return 0;
+  return int'(100 * (to[target] - from[target]) / total);
+endfunction
+
+// Burst of the target's rounds, with its consumer held for some cycles after it
+typedef struct {
+  longint unsigned from;
+  longint unsigned last_high;
+  longint unsigned released;
+  longint unsigned to;
+  longint unsigned issued_from[Blocks];
+  longint unsigned issued_to[Blocks];
+  int unsigned samples;
+  int unsigned other_max;
+  bit fell;
+} tb_burst_t;
+
+// Send rounds of the target back to back up to a round count, then pause its stream until its
+// round time comes. Check the fill went above the watermark, then follow FIFO_LEVEL until it is
+// back at the watermark.
+task automatic watermark_burst(int unsigned target, int unsigned until_round,
+                               int unsigned hold_cycles, output tb_burst_t burst);
+  int unsigned fall_limit = 20000;
+  int floor_x;
+  int floor_z;
+  logic [ApbDataW-1:0] level;
+  logic [ApbDataW-1:0] other_level;
+  burst = '{default: 0};
+
+  // Send the burst
+  if (hold_cycles != 0) block_sink[target].hold = 1;
+  block_source[target].pace = 4;
+  wait_block_rounds(target, until_round);
+  block_source[target].pace = RoundCycles;
+  floor_x = fill_floor(target, 0);
+  floor_z = fill_floor(target, 1);
+  tb_note($sformatf("block %0d: %0d rounds taken by cycle %0d, %0d X and %0d Z windows out, fill at least %0d X and %0d Z",
+                    target, block_rounds(target), cycle, block_sb[target].windows[0].size(),
+                    block_sb[target].windows[1].size(), floor_x, floor_z));
+  if (floor_x <= int'(cfg_watermark) && floor_z <= int'(cfg_watermark)) begin
+    tb_error($sformatf("block %0d: the burst leaves a fill of at most %0d, not above the watermark %0d",
+                       target, floor_x > floor_z ? floor_x : floor_z, cfg_watermark));
+  end
+
+  // Sample FIFO_LEVEL of every block until the target's fill is back at the watermark
+  burst.from = cycle;
+  if (hold_cycles == 0) read_engine_block(burst.issued_from);
+  while (cycle < burst.from + fall_limit) begin
+    longint unsigned sampled = cycle;
+    apb_read(block_reg(target, RegFifoLevel), level);
+    if (level[6:0] > cfg_watermark || level[22:16] > cfg_watermark) begin
+      burst.samples++;
+      burst.last_high = sampled;
+    end else if (burst.samples != 0 && !block_sink[target].hold) begin
+      burst.fell = 1;
+      break;
+    end
+    if (block_sink[target].hold && cycle >= burst.from + hold_cycles) begin
+      tb_note($sformatf("block %0d consumer released at cycle %0d, %0d samples above the watermark so far",
+                        target, cycle, burst.samples));
+      block_sink[target].hold = 0;
+      burst.released = cycle;
+      read_engine_block(burst.issued_from);
+    end
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (block == target) continue;
+      apb_read(block_reg(block, RegFifoLevel), other_level);
+      if (other_level[6:0] > burst.other_max) burst.other_max = other_level[6:0];
+      if (other_level[22:16] > burst.other_max) burst.other_max = other_level[22:16];
+    end
+    wait_cycles(16);
+  end
+  block_sink[target].hold = 0;
+  if (burst.released == 0) burst.released = burst.from;
+  burst.to = cycle;
+  read_engine_block(burst.issued_to);
+  tb_note($sformatf("block %0d: FIFO_LEVEL above the watermark %0d in %0d samples over %0d cycles, then 0x%08h, other blocks at most %0d rounds",
+                    target, cfg_watermark, burst.samples, burst.to - burst.from, level,
+                    burst.other_max));
+  if (burst.samples == 0) begin
+    tb_error($sformatf("block %0d: FIFO_LEVEL never read above the watermark %0d", target,
+                       cfg_watermark));
+  end else if (!burst.fell) begin
+    tb_error($sformatf("block %0d: FIFO_LEVEL 0x%08h still above the watermark after %0d cycles",
+                       target, level, fall_limit));
+  end
+  if (burst.other_max > cfg_watermark) begin
+    tb_error($sformatf("another block reached a fill of %0d, above the watermark %0d, so block %0d was not alone above it",
+                       burst.other_max, cfg_watermark, target));
+  end
+  if (block_rounds(target) > until_round + 1) begin
+    tb_error($sformatf("block %0d took round %0d before its fill fell back", target,
+                       block_rounds(target) - 1));
+  end
+endtask
+
+// Windows of the other blocks that waited to decode over a whole interval
+function automatic int unsigned others_waiting(int unsigned target, longint unsigned from,
+                                               longint unsigned to);
+  int unsigned count = 0;
   for (int unsigned block = 0; block < Blocks; block++) begin
+    if (block == target) continue;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      foreach (block_sb[block].windows[basis][k]) begin
+        longint reference = block_sb[block].deadline_reference(basis, k);
+        if (reference >= 0 && reference <= longint'(from) &&
+            block_sb[block].windows[basis][k].end_cycle >= to) begin
+          count++;
+        end
+      end
+    end
+  end
+  return count;
+endfunction
+
+task automatic test_blocks_watermark();
+  int unsigned target = Blocks > 2 ? 2 : Blocks - 1;
+  int unsigned overlap_total = 0;
+  int unsigned restarts;
+  int unsigned waiting;
+  int unsigned high_share;
+  int unsigned low_share;
+  longint unsigned issued_after[Blocks];
+  tb_burst_t held;
+  tb_burst_t free;
+  cfg_watermark = 24;
+  blocks_load("blocks_hard");
+  issue_log_start();
+
+  // Run every block at the round rate until the others have windows with restart legs
+  block_source[target].jitter = 0;
+  for (int unsigned block = 0; block < Blocks; block++) block_start(block);
+  wait_block_rounds(target, 24);
+
+  // Burst with the target's consumer held, so that the other blocks have the engine while the
+  // target is above the watermark and its contexts cannot take a grant
+  tb_note($sformatf("block %0d: first burst, consumer held", target));
+  watermark_burst(target, 72, 3000, held);
+
+  // Burst with the consumer free, while the other blocks have windows to decode
+  wait_block_rounds(target, 80);
+  tb_note($sformatf("block %0d: second burst, consumer free", target));
+  watermark_burst(target, 121, 0, free);
+
+  // Compare the target's engine share above the watermark with an equal time after it, in
+  // which its backlog still fills every slot it can take
+  wait_cycles(free.to - free.from);
+  read_engine_block(issued_after);
+  high_share = issue_share(target, free.issued_from, free.issued_to);
+  low_share = issue_share(target, free.issued_to, issued_after);
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    tb_note($sformatf("block %0d: issued in %0d cycles above the watermark, %0d cycles after",
+                      block, free.issued_to[block] - free.issued_from[block],
+                      issued_after[block] - free.issued_to[block]));
+  end
+  tb_note($sformatf("block %0d: %0d%% of the issue cycles above the watermark, %0d%% after", target,
+                    high_share, low_share));
+  if (Blocks > 1 && high_share <= low_share) begin
+    tb_error($sformatf("block %0d took %0d%% of the engine above the watermark and %0d%% below it, so its contexts had no priority",
+                       target, high_share, low_share));
+  end
+  blocks_finish();
+  issue_log_on = 0;
+
+  // Check the other blocks had work to contend with in the second burst
+  waiting = others_waiting(target, free.from, free.last_high);
+  tb_note($sformatf("other blocks: %0d windows waited over the second burst", waiting));
+  if (Blocks > 1 && waiting == 0) begin
+    tb_error("no window of another block waited over the second burst, so the grant priority cannot show");
+  end
+
+  // Check the other blocks iterated in restart legs while the target was above the watermark
+  restarts = other_restart_iterations(target, held.from, held.last_high);
+  tb_note($sformatf("other blocks: %0d restart-leg iterations while block %0d was above the watermark",
+                    restarts, target));
+  if (Blocks > 1 && restarts == 0) begin
+    tb_error($sformatf("no other block iterated in a restart leg while block %0d was above the watermark",
+                       target));
+  end
+
+  // Check the other blocks ran the restart legs of the natural run
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    int unsigned overlapping;
     tb_note($sformatf("block %0d: %0d legs, %0d watermark cuts, %0d deadline cuts", block,
                       block_counters[block][CntLegs], block_counters[block][CntWatermarkCuts],
                       block_counters[block][CntDeadlineCuts]));
-    if (block != target && block_counters[block][CntWatermarkCuts] != 0) begin
+    if (block == target) continue;
+    if (block_counters[block][CntWatermarkCuts] != 0) begin
       tb_error($sformatf("block %0d: %0d watermark cuts caused by block %0d's fill", block,
                          block_counters[block][CntWatermarkCuts], target));
     end
+    check_uncut_restarts(block, target, held.from, held.last_high, overlapping);
+    overlap_total += overlapping;
   end
-  if (block_counters[target][CntWatermarkCuts] == 0) begin
-    tb_note($sformatf("block %0d was above the watermark with no leg to cut", target));
+  tb_note($sformatf("%0d windows of the other blocks with restart legs were decoding while block %0d was above the watermark",
+                    overlap_total, target));
+  if (Blocks > 1 && overlap_total == 0) begin
+    tb_error($sformatf("no window of another block with restart legs decoded while block %0d was above the watermark",
+                       target));
   end
 endtask
 
