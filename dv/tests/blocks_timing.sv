@@ -414,8 +414,78 @@ task automatic test_blocks_rate();
   end
 endtask
 
+// Read the ring back from host memory and check that it holds every escalated window once, in
+// window order per context, under the block index of its own block and as the model writes it
+function automatic void check_ring_contexts(output int unsigned slots);
+  int unsigned found[Blocks][Bases][$];
+  int unsigned wanted;
+  slots = 0;
+  foreach (ring_records[position]) slots += (ring_records[position].resp == 2'b00);
+  if (slots >= cfg_ring_size) begin
+    tb_error($sformatf("%0d records wrapped the ring of %0d slots, so it cannot be read back whole",
+                       slots, cfg_ring_size));
+    return;
+  end
+
+  // Sort the slots by the context in their header
+  for (int unsigned slot = 0; slot < slots; slot++) begin
+    logic [AxiAddrW-1:0] base = cfg_ring_base + AxiAddrW'(EscSlotBytes * slot);
+    logic [63:0] header = u_mem.read_word(base);
+    logic [63:0] expected[17];
+    int unsigned block = header[58:57];
+    int unsigned basis = header[47];
+    int unsigned index = header[13:0];
+    if (block >= Blocks) begin
+      tb_error($sformatf("ring slot %0d: header 0x%016h names block %0d", slot, header, block));
+      continue;
+    end
+    found[block][basis].push_back(index);
+    block_model[block].escalation_record(basis[0], index, expected);
+    foreach (expected[word]) begin
+      logic [63:0] stored = u_mem.read_word(base + AxiAddrW'(8 * word));
+      if (stored !== expected[word]) begin
+        tb_error($sformatf("ring slot %0d (block %0d basis %0d window %0d) word %0d: 0x%016h, model expects 0x%016h",
+                           slot, block, basis, index, word, stored, expected[word]));
+        break;
+      end
+    end
+  end
+
+  // Compare each context's slots with its escalated windows, in window order
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      bit present[int unsigned];
+      wanted = 0;
+      foreach (found[block][basis][position]) begin
+        present[found[block][basis][position]] = 1;
+        if (position > 0 && found[block][basis][position] <= found[block][basis][position-1]) begin
+          tb_error($sformatf("block %0d basis %0d: window %0d follows window %0d in the ring", block,
+                             basis, found[block][basis][position], found[block][basis][position-1]));
+        end
+      end
+      foreach (block_sb[block].windows[basis][k]) begin
+        if (!block_sb[block].windows[basis][k].beats[0][31]) begin
+          if (present.exists(k)) begin
+            tb_error($sformatf("block %0d basis %0d window %0d: in the ring, but not escalated",
+                               block, basis, k));
+          end
+          continue;
+        end
+        wanted++;
+        if (!present.exists(k)) begin
+          tb_error($sformatf("block %0d basis %0d window %0d: escalated, but not in the ring", block,
+                             basis, k));
+        end
+      end
+      tb_note($sformatf("block %0d basis %0d: %0d records in the ring, %0d windows escalated",
+                        block, basis, found[block][basis].size(), wanted));
+    end
+  end
+endfunction
+
 task automatic test_blocks_escalation();
   int unsigned escalated = 0;
+  int unsigned slots;
   cfg_ring_size = 256;
   cfg_deadline = 1200;
   u_mem.latency_min = 200;
@@ -435,6 +505,18 @@ task automatic test_blocks_escalation();
       tb_error($sformatf("block %0d: %0d records dropped with room in the ring", block,
                          block_counters[block][CntEscDrops]));
     end
+    if (block_counters[block][CntEscalations] != block_sb[block].count_escalated) begin
+      tb_error($sformatf("block %0d: %0d records written for %0d escalated windows", block,
+                         block_counters[block][CntEscalations], block_sb[block].count_escalated));
+    end
   end
   if (escalated < 2 * Contexts) tb_error($sformatf("only %0d windows escalated", escalated));
+
+  // Check the ring as the firmware reads it
+  check_ring_contexts(slots);
+  tb_note($sformatf("ring read back: %0d slots for %0d escalated windows", slots, escalated));
+  if (slots != escalated) begin
+    tb_error($sformatf("%0d ring slots written with OKAY for %0d escalated windows", slots,
+                       escalated));
+  end
 endtask
