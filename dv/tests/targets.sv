@@ -20,49 +20,64 @@ endtask
 
 // Latency from the block's own deadline reference, which for the last windows of the other
 // basis is the flagged beat, or the readout beat when the stream leaves the flag clear
-function automatic longint targets_block_latency(int unsigned basis, int unsigned k);
-  longint reference = sb.deadline_reference(basis, k);
-  if (k >= sb.windows[basis].size() || reference < 0) return -1;
-  return longint'(sb.windows[basis][k].end_cycle) - reference;
+function automatic longint targets_block_latency(kao_tb_sb board, int unsigned basis,
+                                                 int unsigned k);
+  longint reference = board.deadline_reference(basis, k);
+  if (k >= board.windows[basis].size() || reference < 0) return -1;
+  return longint'(board.windows[basis][k].end_cycle) - reference;
 endfunction
 
-// Write the observations of one experiment for the scoring script
-task automatic targets_write(string out_path, int unsigned errors_before);
+// Write the observations of one block's experiment for the scoring script
+task automatic targets_write(string out_path, int unsigned errors_before, int unsigned block = 0,
+                             int unsigned running = 1);
   kao_tb_window window;
+  kao_tb_sb board = block_sb[block];
+  logic [CounterW-1:0] values[Counters] = block_counters[block];
+  longint issued = -1;
   int fd = $fopen(out_path, "w");
   if (fd == 0) begin
     tb_error($sformatf("targets: cannot write %s", out_path));
     return;
   end
+`ifdef KAO_TB_ISSUED
+  issued = longint'(engine_block_cycles[block]);
+`endif
   $fdisplay(fd, "memory %0d", code.memory_basis);
-  $fdisplay(fd, "rounds %0d", sb.accepted_rounds);
-  $fdisplay(fd, "stalls %0d", u_source.stall_cycles);
-  $fdisplay(fd, "cycles %0d", idle_cycle - run_cycle);
-  $fdisplay(fd, "counter CNT_ROUNDS %0d", counters[CntRounds]);
-  $fdisplay(fd, "counter CNT_WINDOWS %0d", counters[CntWindows]);
-  $fdisplay(fd, "counter CNT_CONVERGED %0d", counters[CntConverged]);
-  $fdisplay(fd, "counter CNT_UNCONVERGED %0d", counters[CntUnconverged]);
-  $fdisplay(fd, "counter CNT_SKIPPED %0d", counters[CntSkipped]);
-  $fdisplay(fd, "counter CNT_ITERATIONS %0d", counters[CntIterations]);
-  $fdisplay(fd, "counter CNT_LEGS %0d", counters[CntLegs]);
-  $fdisplay(fd, "counter CNT_WM_CUTS %0d", counters[CntWatermarkCuts]);
-  $fdisplay(fd, "counter CNT_DL_CUTS %0d", counters[CntDeadlineCuts]);
-  $fdisplay(fd, "counter CNT_BACKPRESSURE %0d", counters[CntBackpressure]);
-  $fdisplay(fd, "counter CNT_ENGINE %0d", counters[CntEngineActive]);
-  $fdisplay(fd, "counter CNT_CYCLES %0d", counters[CntTotal]);
-  $fdisplay(fd, "counter CNT_SRAM %0d", counters[CntSramAccess]);
-  $fdisplay(fd, "counter CNT_ESCALATIONS %0d", counters[CntEscalations]);
-  $fdisplay(fd, "counter CNT_ESC_DROPS %0d", counters[CntEscDrops]);
-  $fdisplay(fd, "counter CNT_MAX_LATENCY %0d", counters[CntMaxLatency]);
-  $fdisplay(fd, "counter CNT_FORWARDS %0d", counters[CntForwards]);
-  $fdisplay(fd, "counter CNT_CORR_LEGS %0d", counters[CntCorrLegs]);
-  $fdisplay(fd, "counter CNT_CORR_WINS %0d", counters[CntCorrWins]);
+  $fdisplay(fd, "blocks %0d", running);
+  $fdisplay(fd, "block %0d", block);
+  $fdisplay(fd, "rounds %0d", board.accepted_rounds);
+  $fdisplay(fd, "stalls %0d", block_source[block].stall_cycles);
+  $fdisplay(fd, "cycles %0d", block_idle_cycle[block] - block_run_cycle[block]);
+  $fdisplay(fd, "issued %0d", issued);
+  $fdisplay(fd, "counter CNT_ROUNDS %0d", values[CntRounds]);
+  $fdisplay(fd, "counter CNT_WINDOWS %0d", values[CntWindows]);
+  $fdisplay(fd, "counter CNT_CONVERGED %0d", values[CntConverged]);
+  $fdisplay(fd, "counter CNT_UNCONVERGED %0d", values[CntUnconverged]);
+  $fdisplay(fd, "counter CNT_SKIPPED %0d", values[CntSkipped]);
+  $fdisplay(fd, "counter CNT_ITERATIONS %0d", values[CntIterations]);
+  $fdisplay(fd, "counter CNT_LEGS %0d", values[CntLegs]);
+  $fdisplay(fd, "counter CNT_WM_CUTS %0d", values[CntWatermarkCuts]);
+  $fdisplay(fd, "counter CNT_DL_CUTS %0d", values[CntDeadlineCuts]);
+  $fdisplay(fd, "counter CNT_BACKPRESSURE %0d", values[CntBackpressure]);
+  $fdisplay(fd, "counter CNT_ENGINE_BLOCK %0d", values[CntEngineActive]);
+  $fdisplay(fd, "counter CNT_CYCLES %0d", values[CntTotal]);
+  $fdisplay(fd, "counter CNT_SRAM %0d", values[CntSramAccess]);
+  $fdisplay(fd, "counter CNT_ESCALATIONS %0d", values[CntEscalations]);
+  $fdisplay(fd, "counter CNT_ESC_DROPS %0d", values[CntEscDrops]);
+  $fdisplay(fd, "counter CNT_MAX_LATENCY %0d", values[CntMaxLatency]);
+  $fdisplay(fd, "counter CNT_FORWARDS %0d", values[CntForwards]);
+  $fdisplay(fd, "counter CNT_CORR_LEGS %0d", values[CntCorrLegs]);
+  $fdisplay(fd, "counter CNT_CORR_WINS %0d", values[CntCorrWins]);
+
+  // Global counters, the engine over every block since the first RUN after LOAD
+  $fdisplay(fd, "counter CNT_ENGINE_ACTIVE %0d", global_counters[CntEngineActive]);
+  $fdisplay(fd, "counter CNT_TOTAL %0d", global_counters[CntTotal]);
   for (int unsigned basis = 0; basis < Bases; basis++) begin
-    $fdisplay(fd, "last %0d %0d", basis, sb.last_round[basis]);
-    for (int unsigned k = 0; k < sb.windows[basis].size(); k++) begin
-      window = sb.windows[basis][k];
-      $fdisplay(fd, "window %0d %0d %0d %0d %08h", basis, k, sb.window_latency(basis, k),
-                targets_block_latency(basis, k), window.beats[0]);
+    $fdisplay(fd, "last %0d %0d", basis, board.last_round[basis]);
+    for (int unsigned k = 0; k < board.windows[basis].size(); k++) begin
+      window = board.windows[basis][k];
+      $fdisplay(fd, "window %0d %0d %0d %0d %08h", basis, k, board.window_latency(basis, k),
+                targets_block_latency(board, basis, k), window.beats[0]);
       for (int unsigned position = 1; position < window.beats.size(); position++) begin
         if (window.users[position][2:1] == FrameRound) begin
           $fdisplay(fd, "frame %0d %0d %08h", basis, k, window.beats[position]);
@@ -70,7 +85,9 @@ task automatic targets_write(string out_path, int unsigned errors_before);
       end
     end
   end
-  $fdisplay(fd, "mismatches %0d", sb.mismatches);
+  $fdisplay(fd, "mismatches %0d", board.mismatches);
+
+  // Errors are not told apart by block, so every block of the run carries them all
   $fdisplay(fd, "errors %0d", errors - errors_before);
   $fdisplay(fd, "end");
   $fclose(fd);
@@ -107,7 +124,69 @@ task automatic targets_experiment(string dir, string out_path);
   $fflush;
 endtask
 
-// One experiment, or a list of them run one after the other in this simulation
+// Several blocks through streams of their own, from the folders block<b> of one experiment
+task automatic targets_blocks_experiment(string dir, string out_name, int unsigned running);
+  int unsigned rounds = 0;
+  int unsigned errors_before = errors;
+  logic [Blocks-1:0] started = '0;
+
+  // Load each block's case, which must all hold the one image
+  for (int unsigned block = 0; block < running; block++) begin
+    block_case[block] = new($sformatf("%s/block%0d", dir, block));
+    if (!block_case[block].load() || block_case[block].image.size() != ImageWords ||
+        block_case[block].lines.size() == 0) begin
+      tb_error($sformatf("targets: case %s/block%0d cannot be used", dir, block));
+      return;
+    end
+    if (!same_words(block_case[block].image, block_case[0].image)) begin
+      tb_error($sformatf("targets: %s/block%0d has an image of its own, the blocks share one",
+                         dir, block));
+      return;
+    end
+    started[block] = 1;
+  end
+  for (int unsigned index = 0; index < block_case[0].lines.size(); index++) begin
+    rounds += block_case[0].lines[index].basis || block_case[0].lines[index].final_flag;
+  end
+
+  // Reset, load the image and set up the ring for every block
+  reset_dut();
+  code.parse(block_case[0].image);
+  load_checked(block_case[0].image, random_image_base());
+  fw_setup_globals();
+  if (!ring_consumer_on && cfg_ring_consume && cfg_ring_size != 0) begin
+    ring_consumer_on = 1;
+    fork
+      ring_consumer();
+    join_none
+  end
+
+  // Run every block at the round pacing with its consumer always ready
+  for (int unsigned block = 0; block < running; block++) begin
+    block_source[block].pace = RoundCycles;
+    block_sink[block].ready_percent = 100;
+  end
+  tb_note($sformatf("targets: %s, %0d blocks of %0d rounds at %0d-cycle pacing, jitter %0d", dir,
+                    running, rounds, RoundCycles, u_source.jitter));
+  for (int unsigned block = 0; block < running; block++) block_start(block);
+  fork
+    targets_progress(rounds);
+  join_none
+  blocks_finish(started);
+
+  // Write the observations of each block
+  for (int unsigned block = 0; block < running; block++) begin
+    string out_path = $sformatf("%s/block%0d/%s", dir, block, out_name);
+    targets_write(out_path, errors_before, block, running);
+    tb_note($sformatf("targets: wrote %s", out_path));
+  end
+  tb_note($sformatf("targets: %s done, %0d errors", dir, errors - errors_before));
+  $fflush;
+endtask
+
+// One experiment, or a list of them run one after the other in this simulation. With
+// +target_blocks above 1 the second field of a list line is the file name of the observations
+// in the folder of each block.
 task automatic test_targets();
   string dir;
   string out_path;
@@ -116,7 +195,14 @@ task automatic test_targets();
   string dirs[$];
   string outs[$];
   int fd;
+  int unsigned running = 1;
 
+  void'($value$plusargs("target_blocks=%d", running));
+  if (running < 1 || running > Blocks) begin
+    tb_error($sformatf("targets: +target_blocks=%0d, this build has 1 to %0d blocks", running,
+                       Blocks));
+    return;
+  end
   if ($value$plusargs("target_list=%s", list_path)) begin
     fd = $fopen(list_path, "r");
     if (fd == 0) begin
@@ -152,6 +238,7 @@ task automatic test_targets();
   // Run every experiment in turn
   foreach (dirs[index]) begin
     tb_note($sformatf("targets: experiment %0d of %0d", index + 1, dirs.size()));
-    targets_experiment(dirs[index], outs[index]);
+    if (running == 1) targets_experiment(dirs[index], outs[index]);
+    else targets_blocks_experiment(dirs[index], outs[index], running);
   end
 endtask
