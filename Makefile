@@ -119,7 +119,7 @@ help:
 	@echo "make pnr       layout of the reduced-lane top through detailed routing (outside CI)"
 	@echo "make gate      gate-level test and reset check of the reduced-lane netlists (outside CI)"
 	@echo "make gate-cells  check of the Verilator cell models against the ASAP7 library cells"
-	@echo "make targets   the three performance targets over 20,000 rounds per figure (outside CI)"
+	@echo "make targets   the three performance targets over 20,000 rounds per figure, TARGETS_BLOCKS blocks at once (outside CI)"
 	@echo "TOPS=...    override the modules linted and elaborated (now: $(TOPS))"
 
 # Tool checks

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import functools
 import glob
+import json
 import math
 import os
 import re
@@ -42,6 +43,13 @@ PHASE2_COUNTERS = ("CNT_CORR_LEGS", "CNT_CORR_WINS")
 
 # Port latency and CNT_MAX_LATENCY may differ by the frame path between commit and TLAST
 COUNTER_TOLERANCE = 32
+
+# A block's CNT_CYCLES may trail the testbench's run length by the DRAINED poll and the APB
+# reads of the other blocks' pollers
+CYCLE_SLACK = 512
+
+# Blocks of the largest build. The seed check always covers this many, whatever a run uses.
+MAX_BLOCKS = 4
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 DV = os.path.normpath(os.path.join(HERE, ".."))
@@ -89,7 +97,7 @@ class Plan:
     sets correlated mode, and correlated noise draws Y-correlated faults."""
 
     def __init__(self, group, code, memory, p, rounds, seed, with_float, corr_cap=0,
-                 correlated_noise=False):
+                 correlated_noise=False, blocks=1):
         self.group = group
         self.code = code
         self.memory = memory
@@ -99,6 +107,7 @@ class Plan:
         self.with_float = with_float
         self.corr_cap = corr_cap
         self.correlated_noise = correlated_noise
+        self.blocks = blocks
         self.name = f"{group}_{code}_{'xz'[memory]}_{seed}"
         if group == "b2":
             self.name += "_set" if corr_cap else "_clear"
@@ -107,18 +116,33 @@ class Plan:
 
     def spec(self):
         return (f"{self.group} {self.code} {self.memory} {self.p} {self.rounds} {self.seed} "
-                f"{int(self.with_float)} {self.corr_cap} {int(self.correlated_noise)}")
+                f"{int(self.with_float)} {self.corr_cap} {int(self.correlated_noise)} "
+                f"{self.blocks}")
 
     @classmethod
     def parse(cls, text):
-        group, code, memory, p, rounds, seed, with_float, corr_cap, noise = text.split()
+        group, code, memory, p, rounds, seed, with_float, corr_cap, noise, blocks = text.split()
         return cls(group, code, int(memory), float(p), int(rounds), int(seed), with_float == "1",
-                   int(corr_cap), noise == "1")
+                   int(corr_cap), noise == "1", int(blocks))
+
+    def fault_seed(self, block):
+        """Block 0 keeps the fault seed of the one-block protocol, and every further block draws
+        its own from that seed and its index."""
+        if block == 0:
+            return self.seed + 1
+        return kao_stim.block_seed(self.seed + 1, block)
+
+    def folder(self, out, block):
+        """Stimulus and observations of one block. A one-block run keeps the flat layout."""
+        if self.blocks == 1:
+            return os.path.join(out, self.name)
+        return os.path.join(out, self.name, f"block{block}")
 
 
-def make_plan(codes, rounds, trials, trial_rounds, corr_cap=0):
+def make_plan(codes, rounds, trials, trial_rounds, corr_cap=0, blocks=1):
     """Experiments of every figure, per code and memory basis. With a phase-2 cap every
-    experiment runs in correlated mode on Y-correlated noise."""
+    experiment runs in correlated mode on Y-correlated noise, and each experiment runs that many
+    blocks at once on streams of their own."""
     plans = []
     for group, setting in GROUPS.items():
         for code in codes:
@@ -132,7 +156,7 @@ def make_plan(codes, rounds, trials, trial_rounds, corr_cap=0):
                     length = rounds
                 for seed in seeds:
                     plans.append(Plan(group, code, memory, setting["p"], length, seed,
-                                      setting["with_float"], corr_cap, corr_cap > 0))
+                                      setting["with_float"], corr_cap, corr_cap > 0, blocks))
     return plans
 
 
@@ -168,8 +192,9 @@ def observable_count(code_name, basis):
 
 # Seed check
 def plan_seeds(plan):
-    """Image seed and fault seed. A simulation takes the image seed of its first experiment."""
-    return plan.seed, plan.seed + 1
+    """Image seed and the fault seed of every block. A simulation takes the image seed of its
+    first experiment."""
+    return [plan.seed] + [plan.fault_seed(block) for block in range(plan.blocks)]
 
 
 def read_text(path):
@@ -197,6 +222,16 @@ def other_seeds():
     for name, seed in generated:
         add(seed, f"generated case {name}")
         add(int(seed) + 1, f"faults of generated case {name}")
+
+    # Collect the block streams of the multi-block cases, each drawn from the seed and its index
+    for name, options in re.findall(r"^(\w+)_GEN\s*:=(.*--blocks.*)$", text, re.M):
+        seed = re.search(r"--seed\s+(\d+)", options)
+        count = re.search(r"--blocks\s+(\d+)", options)
+        if not seed or not count:
+            raise ValueError(f"dv/tests.mk: {name}_GEN has --blocks without --seed")
+        for block in range(int(count.group(1))):
+            add(kao_stim.block_seed(int(seed.group(1)), block),
+                f"block {block} of generated case {name}")
     for seed in unit:
         add(seed, "unit tests")
 
@@ -228,7 +263,7 @@ def other_seeds():
 
 def seed_clashes(args):
     """Seeds used twice by the protocol of every known code, or also by another test."""
-    plans = make_plan(list(CODES), args.rounds, args.trials, args.trial_rounds)
+    plans = make_plan(list(CODES), args.rounds, args.trials, args.trial_rounds, blocks=MAX_BLOCKS)
 
     # Count the seeds of each benefit pair once, because both halves decode the same samples
     plans += [plan for plan in make_benefit_plan(list(CODES), args.trials, args.trial_rounds,
@@ -263,22 +298,49 @@ def check_seeds(args):
 
 
 # Stimulus, truth and the floating-point decoding of one experiment
-def stimulus(plan):
-    """Image and samples of a plan. The samples do not depend on the mode bit."""
+def plan_image(plan):
     image, _ = kao_dem.css_image(plan.code, plan.memory, plan.p, plan.seed,
                                  **gen_cases.DEFAULT_PARAMS, corr_mode=int(plan.corr_cap > 0),
                                  corr_cap=plan.corr_cap)
-    words = kao_image.build(image)
-    experiment = kao_stim.Experiment(image, plan.rounds, True, plan.seed + 1,
+    return image, kao_image.build(image)
+
+
+def stimulus(plan, block=0, image=None):
+    """Image and samples of one block of a plan. The samples do not depend on the mode bit."""
+    if image is None:
+        image, words = plan_image(plan)
+    else:
+        words = kao_image.build(image)
+    experiment = kao_stim.Experiment(image, plan.rounds, True, plan.fault_seed(block),
                                      correlated=plan.correlated_noise)
     return image, words, experiment
 
 
+def seed_lines(plan):
+    return [f"{plan.name} {block} {plan.seed} {plan.fault_seed(block)}"
+            for block in range(plan.blocks)]
+
+
 def prepare(plan, folder):
+    """Stimulus of every block of a plan. A plan of several blocks keeps each block in a folder
+    of its own, with the one image in each."""
+    image, _ = plan_image(plan)
     os.makedirs(folder, exist_ok=True)
-    image, words, experiment = stimulus(plan)
-    header = (f"kao_targets.py {plan.name}: {plan.code}, memory basis {plan.memory}, "
-              f"p {plan.p}, {plan.rounds} rounds, image seed {plan.seed}, fault seed {plan.seed + 1}")
+    with open(os.path.join(folder, "seeds.txt"), "w") as handle:
+        handle.write("// experiment block image_seed fault_seed\n")
+        handle.write("\n".join(seed_lines(plan)) + "\n")
+    for block in range(plan.blocks):
+        own = folder if plan.blocks == 1 else os.path.join(folder, f"block{block}")
+        prepare_block(plan, own, block, image)
+
+
+def prepare_block(plan, folder, block, image):
+    os.makedirs(folder, exist_ok=True)
+    _, words, experiment = stimulus(plan, block, image)
+    label = plan.name if plan.blocks == 1 else f"{plan.name} block {block} of {plan.blocks}"
+    header = (f"kao_targets.py {label}: {plan.code}, memory basis {plan.memory}, "
+              f"p {plan.p}, {plan.rounds} rounds, image seed {plan.seed}, fault seed "
+              f"{plan.fault_seed(block)}")
     if plan.corr_cap or plan.correlated_noise:
         header += (f", correlated mode {'set' if plan.corr_cap else 'clear'}, "
                    f"{'Y-correlated' if plan.correlated_noise else 'independent'} noise")
@@ -291,7 +353,7 @@ def prepare(plan, folder):
         for basis in (0, 1):
             for round_number, flips in enumerate(experiment.observable_flips(basis)):
                 handle.write(f"truth {basis} {round_number} {flips:04x}\n")
-    print(f"{plan.name}: stimulus written, last rounds {experiment.last}", flush=True)
+    print(f"{label}: stimulus written, last rounds {experiment.last}", flush=True)
     if not plan.with_float:
         return
 
@@ -317,7 +379,7 @@ def prepare(plan, folder):
                     for value in model.obs[:, :model.z][committed]:
                         frame ^= int(value)
                     handle.write(f"frame {basis} {k} {4 * k + q} {frame:04x}\n")
-            print(f"{plan.name}: float basis {basis}, {len(results)} windows, "
+            print(f"{label}: float basis {basis}, {len(results)} windows, "
                   f"{sum(r['iterations'] for r in results)} iterations", flush=True)
         handle.write("end\n")
     os.replace(os.path.join(folder, "float.tmp"), os.path.join(folder, "float.txt"))
@@ -389,7 +451,8 @@ class HardwareRun:
                     self.frames[(int(fields[1]), int(fields[2]))][data >> 16] = data & 0xFFFF
                 elif kind == "last":
                     self.last[int(fields[1])] = int(fields[2])
-                elif kind in ("memory", "rounds", "stalls", "cycles", "mismatches", "errors"):
+                elif kind in ("memory", "blocks", "block", "rounds", "stalls", "cycles", "issued",
+                              "mismatches", "errors"):
                     self.values[kind] = int(fields[1])
                 elif kind == "end":
                     complete = True
@@ -406,11 +469,12 @@ class HardwareRun:
 
 # Running
 def call_timed(command, handle):
-    """Run a command to its end and give its exit code and processor seconds."""
+    """Run a command to its end and give its exit code, processor seconds and peak resident
+    megabytes."""
     process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
     _, status, usage = os.wait4(process.pid, 0)
     process.returncode = os.waitstatus_to_exitcode(status)
-    return process.returncode, usage.ru_utime + usage.ru_stime
+    return process.returncode, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024.0
 
 
 class Job:
@@ -463,7 +527,8 @@ def job_finished(out, job):
     """True when an earlier run of the job reached its verdict and wrote every experiment."""
     folder = job.folder(out)
     return simulation_passed(os.path.join(folder, "run.log")) and all(
-        os.path.isfile(os.path.join(out, plan.name, "hw.txt")) for plan in job.plans)
+        os.path.isfile(os.path.join(plan.folder(out, block), "hw.txt"))
+        for plan in job.plans for block in range(plan.blocks))
 
 
 class Runner:
@@ -493,8 +558,9 @@ class Runner:
                 handle.write(f"{plan.spec()} {os.path.join(self.args.out, plan.name)}\n")
         start = time.time()
         with open(os.path.join(folder, "prepare.log"), "w") as handle:
-            code, prepare_cpu = call_timed([sys.executable, os.path.join(HERE, "kao_targets.py"),
-                                            "prepare", "--plans", specs], handle)
+            code, prepare_cpu, prepare_peak = call_timed(
+                [sys.executable, os.path.join(HERE, "kao_targets.py"), "prepare", "--plans", specs],
+                handle)
         if code != 0:
             self.note(f"{job.name}: stimulus failed with exit code {code}, see "
                       f"{folder}/prepare.log")
@@ -506,23 +572,25 @@ class Runner:
         seed = job.plans[0].seed
         max_cycles = sum(int(plan.rounds * ROUND_CYCLES * 1.5) + 500000 for plan in job.plans)
         listing = os.path.join(folder, "experiments.txt")
+        # With several blocks the testbench writes hw.txt in the folder of each block
         with open(listing, "w") as handle:
             for plan in job.plans:
                 case = os.path.join(self.args.out, plan.name)
-                handle.write(f"{case} {os.path.join(case, 'hw.txt')}\n")
+                out = os.path.join(case, "hw.txt") if plan.blocks == 1 else "hw.txt"
+                handle.write(f"{case} {out}\n")
         command = [self.args.tb, "+test=targets", f"+seed={seed}", f"+max_cycles={max_cycles}",
-                   f"+target_list={listing}", f"+verilator+seed+{seed}",
-                   "+verilator+rand+reset+2"]
-        self.note(f"{job.name}: simulating {len(job.plans)} experiment(s) after "
-                  f"{time.time() - start:.0f} s of preparation ({prepare_cpu:.0f} s of processor "
-                  f"time)")
+                   f"+target_list={listing}", f"+target_blocks={self.args.blocks}",
+                   f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        self.note(f"{job.name}: simulating {len(job.plans)} experiment(s) on "
+                  f"{self.args.blocks} block(s) after {time.time() - start:.0f} s of preparation "
+                  f"({prepare_cpu:.0f} s of processor time, {prepare_peak:.0f} MB)")
         start = time.time()
         log = os.path.join(folder, "run.log")
         with open(log, "w") as handle:
-            _, simulation_cpu = call_timed(command, handle)
+            _, simulation_cpu, simulation_peak = call_timed(command, handle)
         verdict = "ended" if simulation_passed(log) else "ended without a verdict line"
         self.note(f"{job.name}: simulation {verdict} after {time.time() - start:.0f} s "
-                  f"({simulation_cpu:.0f} s of processor time)")
+                  f"({simulation_cpu:.0f} s of processor time, {simulation_peak:.0f} MB)")
         self.finish(job)
 
     def finish(self, job):
@@ -567,24 +635,93 @@ class Runner:
 
 # Scoring
 class Score:
-    def __init__(self, cut_down):
+    def __init__(self, cut_down, blocks=1):
         self.lines = []
         self.verdicts = []
         self.cut_down = cut_down
+        self.blocks = blocks
 
     def say(self, text=""):
         print(text, flush=True)
         self.lines.append(text)
 
-    def verdict(self, code, name, ok, figure, target, details=()):
-        word = "MET" if ok is True else ("MISSED" if ok is False else "NOT MEASURED")
-        self.verdicts.append((code, name, word, figure, list(details)))
-        self.say(f"{code} {name}: {word}. {figure} (target: {target})")
+    def owner(self, code, block):
+        return code if self.blocks == 1 or block is None else f"{code} block {block}"
 
-    def figure(self, code, name, figure, details=()):
+    def verdict(self, code, name, ok, figure, target, details=(), value=None, lower=True,
+                block=0):
+        """A target figure of one block. The value ranks the blocks, lower or higher better."""
+        word = "MET" if ok is True else ("MISSED" if ok is False else "NOT MEASURED")
+        self.verdicts.append(dict(code=code, block=block, name=name, word=word, figure=figure,
+                                  details=list(details), value=value, lower=lower, target=target))
+        self.say(f"{self.owner(code, block)} {name}: {word}. {figure} (target: {target})")
+
+    def figure(self, code, name, figure, details=(), block=0):
         """A figure that is reported with the targets but is not one."""
-        self.verdicts.append((code, name, "REPORTED", figure, list(details)))
-        self.say(f"{code} {name}: {figure}")
+        self.verdicts.append(dict(code=code, block=block, name=name, word="REPORTED",
+                                  figure=figure, details=list(details), value=None, lower=True,
+                                  target=None))
+        self.say(f"{self.owner(code, block)} {name}: {figure}")
+
+    def combined(self, code):
+        """Each figure of a code over its blocks, in the order first scored."""
+        names = []
+        for entry in self.verdicts:
+            if entry["code"] == code and entry["name"] not in names:
+                names.append(entry["name"])
+        result = []
+        for name in names:
+            entries = [entry for entry in self.verdicts
+                       if entry["code"] == code and entry["name"] == name]
+            words = [entry["word"] for entry in entries]
+            if "MISSED" in words:
+                word = "MISSED"
+            elif "NOT MEASURED" in words:
+                word = "NOT MEASURED"
+            elif all(item == "REPORTED" for item in words):
+                word = "REPORTED"
+            else:
+                word = "MET"
+            result.append(dict(name=name, word=word, entries=entries))
+        return result
+
+
+# Figures of release 1.3 on the 1-block build, mode clear and mode set (phase-2 cap 10)
+RELEASE_13 = {
+    False: {
+        "bb72": ("CNT_BACKPRESSURE 0", "100.000 % (20,002 of 20,002)", "1,234 cycles, end windows "
+                 "at most 524", "24 of 24", "9.78 %", "423.1"),
+        "bb108": ("CNT_BACKPRESSURE 0", "100.000 % (20,002 of 20,002)", "1,448 cycles, end "
+                  "windows at most 592", "16 of 16", "11.66 %", "522.2"),
+        "hgp": ("CNT_BACKPRESSURE 0", "100.000 % (20,002 of 20,002)", "1,452 cycles, end windows "
+                "at most 524", "32 of 32", "11.25 %", "499.5"),
+    },
+    True: {
+        "bb72": ("CNT_BACKPRESSURE 0", "100.000 % (20,002 of 20,002)", "1,706 cycles, end windows "
+                 "at most 730", "24 of 24", "12.60 %", "559.0"),
+        "bb108": ("CNT_BACKPRESSURE 0", "100.000 % (20,002 of 20,002)", "2,041 cycles, end "
+                  "windows at most 1,036", "16 of 16", "15.66 %", "704.5"),
+        "hgp": ("CNT_BACKPRESSURE 0", "100.000 % (20,002 of 20,002)", "2,041 cycles, end windows "
+                "at most 1,083", "32 of 32", "15.03 %", "672.5"),
+    },
+}
+
+FIGURE_BACKPRESSURE = "target 1, no backpressure at p = 0.3 %"
+FIGURE_WITHIN = "target 1, latency of 99.9 % of windows"
+FIGURE_LARGEST = "target 1, largest latency"
+FIGURE_FAILURES = "target 2, logical failures per observable at p = 0.3 %"
+FIGURE_ENGINE = "target 3, engine-active fraction at p = 0.1 %"
+FIGURE_ENGINE_BLOCK = "target 3, CNT_ENGINE_BLOCK over the block's CNT_CYCLES at p = 0.1 %"
+FIGURE_SRAM = "target 3, SRAM accesses per round at p = 0.1 %"
+RELEASE_FIGURES = (FIGURE_BACKPRESSURE, FIGURE_WITHIN, FIGURE_LARGEST, FIGURE_FAILURES,
+                   FIGURE_ENGINE, FIGURE_SRAM)
+
+
+def release_figure(code, name, correlated):
+    figures = RELEASE_13[bool(correlated)].get(code)
+    if figures is None or name not in RELEASE_FIGURES:
+        return None
+    return figures[RELEASE_FIGURES.index(name)]
 
 
 def window_rounds(k, last):
@@ -592,49 +729,76 @@ def window_rounds(k, last):
 
 
 def load_runs(args, plans, report):
-    """Observations of every experiment, and whether its testbench checks passed."""
+    """Observations of every block of every experiment, keyed by experiment and block, and
+    whether its testbench checks passed."""
     runs = {}
     passed = {}
     broken = []
     logs = {}
     for job in make_jobs(plans, args.batch):
-        folder = os.path.join(args.out, job.name) if len(job.plans) > 1 else \
-            os.path.join(args.out, job.plans[0].name)
+        folder = job.folder(args.out)
         ended = simulation_passed(os.path.join(folder, "run.log"))
         for plan in job.plans:
             logs[plan.name] = (os.path.join(folder, "run.log"), ended)
     for plan in plans:
         log, ended = logs[plan.name]
-        try:
-            run = HardwareRun(os.path.join(args.out, plan.name, "hw.txt"))
-        except (OSError, ValueError) as error:
-            broken.append(f"{plan.name}: no usable observations ({error}), see {log}")
-            passed[plan.name] = False
-            continue
-        runs[plan.name] = run
-        passed[plan.name] = ended and run.values.get("errors", 1) == 0 and \
-            run.values.get("mismatches", 1) == 0
-        missing = [name for name in PHASE2_COUNTERS if name not in run.counters]
-        if plan.corr_cap and missing:
-            broken.append(f"{plan.name}: {' and '.join(missing)} not in hw.txt, see {log}")
-            passed[plan.name] = False
-        elif not passed[plan.name]:
-            broken.append(f"{plan.name}: testbench checks failed ({run.values.get('errors')} "
-                          f"errors, {run.values.get('mismatches')} model mismatches), see {log}")
-    report.say(f"== targets: {len(plans)} experiments, {len(runs)} with observations, "
-               f"{sum(1 for ok in passed.values() if not ok)} with failed checks")
+        for block in range(plan.blocks):
+            key = (plan.name, block)
+            label = plan.name if plan.blocks == 1 else f"{plan.name} block {block}"
+            try:
+                run = HardwareRun(os.path.join(plan.folder(args.out, block), "hw.txt"))
+            except (OSError, ValueError) as error:
+                broken.append(f"{label}: no usable observations ({error}), see {log}")
+                passed[key] = False
+                continue
+
+            # Observations of another block count do not score this run
+            written = (run.values.get("blocks", 1), run.values.get("block", 0))
+            if written != (plan.blocks, block):
+                broken.append(f"{label}: observations of block {written[1]} of {written[0]}, "
+                              f"see {log}")
+                passed[key] = False
+                continue
+            runs[key] = run
+            passed[key] = ended and run.values.get("errors", 1) == 0 and \
+                run.values.get("mismatches", 1) == 0
+            missing = [name for name in PHASE2_COUNTERS if name not in run.counters]
+            if plan.corr_cap and missing:
+                broken.append(f"{label}: {' and '.join(missing)} not in hw.txt, see {log}")
+                passed[key] = False
+            elif not passed[key]:
+                broken.append(f"{label}: testbench checks failed ({run.values.get('errors')} "
+                              f"errors, {run.values.get('mismatches')} model mismatches), see {log}")
+    streams = sum(plan.blocks for plan in plans)
+    report.say(f"== targets: {len(plans)} experiments, {streams} block streams, {len(runs)} with "
+               f"observations, {sum(1 for ok in passed.values() if not ok)} with failed checks")
     for text in broken:
         report.say(f"failed experiment {text}")
     return runs, passed
 
 
-def experiment_line(report, plan, run):
+def engine_counts(run):
+    """Whole-engine active cycles and their denominator. Observations written before the
+    block banks hold the global count as CNT_ENGINE over CNT_CYCLES."""
+    if "CNT_ENGINE_ACTIVE" in run.counters:
+        return run.counters["CNT_ENGINE_ACTIVE"], run.counters.get("CNT_TOTAL", 0)
+    return run.counters.get("CNT_ENGINE", 0), run.counters.get("CNT_CYCLES", 0)
+
+
+def experiment_line(report, plan, run, block=0):
+    label = plan.name if plan.blocks == 1 else f"{plan.name} block {block}"
+    if run is None:
+        report.say(f"{label}: no observations")
+        return
     counters = run.counters
     worst = max((w["latency"] for w in run.windows), default=-1)
-    report.say(f"{plan.name}: {counters.get('CNT_ROUNDS', 0)} rounds, {len(run.windows)} "
+    active, total = engine_counts(run)
+    report.say(f"{label}: {counters.get('CNT_ROUNDS', 0)} rounds, {len(run.windows)} "
                f"windows, unconverged {counters.get('CNT_UNCONVERGED', 0)}, forwards "
-               f"{counters.get('CNT_FORWARDS', 0)}, engine {counters.get('CNT_ENGINE', 0)} of "
-               f"{counters.get('CNT_CYCLES', 0)} cycles, SRAM {counters.get('CNT_SRAM', 0)}, "
+               f"{counters.get('CNT_FORWARDS', 0)}, CNT_ENGINE_BLOCK "
+               f"{counters.get('CNT_ENGINE_BLOCK', 'none')} (testbench "
+               f"{run.values.get('issued', 'none')}) of CNT_CYCLES {counters.get('CNT_CYCLES', 0)}, "
+               f"engine active {active} of {total}, SRAM {counters.get('CNT_SRAM', 0)}, "
                f"backpressure {counters.get('CNT_BACKPRESSURE', 0)}, deadline cuts "
                f"{counters.get('CNT_DL_CUTS', 0)}, watermark cuts {counters.get('CNT_WM_CUTS', 0)}, "
                f"worst port latency {worst}, CNT_MAX_LATENCY {counters.get('CNT_MAX_LATENCY', 0)}"
@@ -642,7 +806,7 @@ def experiment_line(report, plan, run):
                   f"{counters.get('CNT_CORR_WINS', 'no')}" if plan.corr_cap else ""))
 
 
-def score_phase2(report, code, title, chosen, runs):
+def score_phase2(report, code, title, chosen, runs, block=0):
     """Windows that ran phase 2 and that committed its decision, from the counters."""
     legs = wins = windows = 0
     details = []
@@ -667,24 +831,63 @@ def score_phase2(report, code, title, chosen, runs):
                            f"{sum(run.counters['CNT_CORR_WINS'] for run in own)} of CNT_WINDOWS "
                            f"{sum(run.counters.get('CNT_WINDOWS', 0) for run in own)}")
     report.figure(code, f"{title}, phase-2 windows (not a target)",
-                  f"phase 2 ran in {legs} and committed in {wins} of {windows} windows", details)
+                  f"phase 2 ran in {legs} and committed in {wins} of {windows} windows", details,
+                  block)
 
 
 def basis_name(plan):
     return f"memory {'XZ'[plan.memory]}"
 
 
+def protocol_of(args):
+    return dict(rounds=args.rounds, trials=args.trials, trial_rounds=args.trial_rounds,
+                correlated=args.correlated)
+
+
+def other_counts(args, codes):
+    """Verdicts of the same protocol at other block counts, from the folders to compare."""
+    found = []
+    for folder in getattr(args, "compare", None) or []:
+        path = os.path.join(folder, "verdicts.json")
+        if os.path.abspath(folder) == os.path.abspath(args.out) or not os.path.isfile(path):
+            continue
+        try:
+            with open(path) as handle:
+                data = json.load(handle)
+        except (OSError, ValueError):
+            continue
+        if data.get("protocol") != protocol_of(args) or data.get("blocks") == args.blocks:
+            continue
+        found.append((data["blocks"], folder, data.get("figures", {})))
+    return sorted(found, key=lambda item: item[0])
+
+
+def best_entry(entries):
+    ranked = [entry for entry in entries if entry["value"] is not None]
+    if not ranked:
+        return None
+    return (min if ranked[0]["lower"] else max)(ranked, key=lambda entry: entry["value"])
+
+
+def worst_entry(entries):
+    ranked = [entry for entry in entries if entry["value"] is not None]
+    if not ranked:
+        return None
+    return (max if ranked[0]["lower"] else min)(ranked, key=lambda entry: entry["value"])
+
+
 def score(args, plans):
     cut_down = args.rounds < LONG_ROUNDS or args.trials < TRIALS or \
         args.trial_rounds != TRIAL_ROUNDS
-    report = Score(cut_down)
+    blocks = args.blocks
+    report = Score(cut_down, blocks)
     runs, passed = load_runs(args, plans, report)
     codes = []
     for plan in plans:
         if plan.code not in codes:
             codes.append(plan.code)
 
-    # Score each code on its own, so that its lines do not depend on the other codes
+    # Score each code and each block on its own, so that its lines do not depend on the others
     for code in codes:
         for group in ("t1", "t2", "t3"):
             chosen = [plan for plan in plans if plan.group == group and plan.code == code]
@@ -692,21 +895,26 @@ def score(args, plans):
             rounds = sum(plan.rounds for plan in chosen)
             report.say()
             report.say(f"== {code} {CODES[code]['label']}, {setting['title']}, p = "
-                       f"{setting['p'] * 100:.1f} %: {len(chosen)} experiments, {rounds} rounds")
-            for plan in chosen:
-                if plan.name in runs:
-                    experiment_line(report, plan, runs[plan.name])
+                       f"{setting['p'] * 100:.1f} %: {len(chosen)} experiments of {rounds} rounds "
+                       f"on {blocks} block{'s' if blocks > 1 else ''} each")
+            for block in range(blocks):
+                own = {plan.name: runs[(plan.name, block)] for plan in chosen
+                       if (plan.name, block) in runs}
+                if blocks > 1:
+                    report.say(f"-- {code} block {block}")
+                for plan in chosen:
+                    experiment_line(report, plan, own.get(plan.name), block)
+                complete = len(chosen) > 0 and all(plan.name in own for plan in chosen)
+                if any(plan.corr_cap for plan in chosen):
+                    score_phase2(report, code, setting["title"], chosen, own, block)
+                if group == "t1":
+                    score_latency(report, code, chosen, own, complete, block)
+                elif group == "t2":
+                    score_failures(report, args, code, chosen, own, complete, block)
                 else:
-                    report.say(f"{plan.name}: no observations")
-            complete = len(chosen) > 0 and all(plan.name in runs for plan in chosen)
-            if any(plan.corr_cap for plan in chosen):
-                score_phase2(report, code, setting["title"], chosen, runs)
-            if group == "t1":
-                score_latency(report, code, chosen, runs, complete)
-            elif group == "t2":
-                score_failures(report, args, code, chosen, runs, complete)
-            else:
-                score_activity(report, code, chosen, runs, complete)
+                    score_activity(report, code, chosen, own, complete, block)
+            if group == "t3":
+                score_engine(report, code, chosen, runs, blocks)
 
     # List every figure of every code, then the checks of its experiments
     report.say()
@@ -715,27 +923,31 @@ def score(args, plans):
         report.say(f"cut-down run ({args.rounds} rounds per long experiment, {args.trials} "
                    f"trials of {args.trial_rounds} rounds), so these figures are not the "
                    f"target measurement")
+    report.say(f"{blocks} block{'s' if blocks > 1 else ''} running, correlated mode "
+               + (f"set (phase-2 cap {args.correlated}) on Y-correlated noise" if args.correlated
+                  else "clear on independent noise"))
+    others = other_counts(args, codes)
     failed = {}
+    combined = {}
     for code in codes:
         role = "the target measurement" if code == TARGET_CODE else "beside the target measurement"
         report.say(f"{code} {CODES[code]['label']}, {role}:")
-        for owner, name, word, figure, details in report.verdicts:
-            if owner != code:
-                continue
-            report.say(f"{word:13s} {name}: {figure}")
-            for text in details:
-                report.say(f"{'':13s}   {text}")
-        own = [plan for plan in plans if plan.code == code]
-        failed[code] = [plan.name for plan in own if not passed.get(plan.name, False)]
+        combined[code] = report.combined(code)
+        for figure in combined[code]:
+            summary_figure(report, args, code, figure, others)
+        own = [(plan.name, block) for plan in plans if plan.code == code
+               for block in range(plan.blocks)]
+        failed[code] = [name if blocks == 1 else f"{name} block {block}"
+                        for name, block in own if not passed.get((name, block), False)]
         report.say(f"{'PASS' if not failed[code] else 'FAIL':13s} testbench checks of the "
-                   f"{len(own)} {code} experiments" + listing(failed[code]))
+                   f"{len(own)} {code} block streams" + listing(failed[code]))
 
     # Give the target verdict from the [[72,12,6]] code and every miss of the others
     report.say()
     report.say("== verdict")
     for code in codes:
-        figures = [(name, word) for owner, name, word, _, _ in report.verdicts
-                   if owner == code and word != "REPORTED"]
+        figures = [(figure["name"], figure["word"]) for figure in combined[code]
+                   if figure["word"] != "REPORTED"]
         unmet = [name for name, word in figures if word != "MET"]
         if any(word == "MISSED" for _, word in figures):
             word = "MISSED"
@@ -745,11 +957,13 @@ def score(args, plans):
             word = "NOT MEASURED" if unmet else "MET"
         role = "target verdict" if code == TARGET_CODE else "reported beside it"
         text = f"{len(figures) - len(unmet)} of {len(figures)} figures met"
+        if blocks > 1:
+            text += f" by every one of {blocks} blocks"
         if unmet:
             text += f", not met: {'; '.join(unmet)}"
         if failed[code]:
             count = len(failed[code])
-            text += f", testbench checks failed in {count} experiment{'s' if count > 1 else ''}"
+            text += f", testbench checks failed in {count} block stream{'s' if count > 1 else ''}"
         report.say(f"{word:13s} {role}, {code} {CODES[code]['label']}: {text}")
     if TARGET_CODE not in codes:
         report.say(f"{'NOT MEASURED':13s} target verdict, {TARGET_CODE} "
@@ -758,10 +972,66 @@ def score(args, plans):
         report.say(f"{'NOT MEASURED':13s} cut-down run, no verdict is the target measurement")
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(report.lines) + "\n")
+
+    # Keep the verdicts, so that a run at another block count can name the largest that meets
+    with open(os.path.join(args.out, "verdicts.json"), "w") as handle:
+        json.dump(dict(protocol=protocol_of(args), blocks=blocks, cut_down=cut_down,
+                       figures={code: {figure["name"]: figure["word"]
+                                       for figure in combined[code]} for code in codes}),
+                  handle, indent=1)
     print(f"summary written to {os.path.join(args.out, 'summary.txt')}")
     any_failed = any(failed.values())
     return not any_failed and not cut_down and TARGET_CODE in codes and \
-        all(word in ("MET", "REPORTED") for _, _, word, _, _ in report.verdicts)
+        all(entry["word"] in ("MET", "REPORTED") for entry in report.verdicts)
+
+
+def summary_figure(report, args, code, figure, others):
+    """One figure of a code, over every block, with the release 1.3 figure of a 1-block run."""
+    entries = figure["entries"]
+    word, name = figure["word"], figure["name"]
+    if args.blocks == 1:
+        entry = entries[0]
+        report.say(f"{word:13s} {name}: {entry['figure']}")
+        for text in entry["details"]:
+            report.say(f"{'':13s}   {text}")
+        release = release_figure(code, name, args.correlated)
+        if release is not None:
+            report.say(f"{'':13s}   release 1.3 (1-block build): {release}")
+    else:
+        met = sum(1 for entry in entries if entry["word"] == "MET")
+        worst = worst_entry(entries)
+        if word == "REPORTED":
+            report.say(f"{word:13s} {name}")
+        else:
+            text = f"{met} of {len(entries)} blocks met"
+            if worst is not None:
+                text += f", worst block {worst['block']}: {worst['figure']}"
+            report.say(f"{word:13s} {name}: {text}")
+        for entry in entries:
+            mark = "" if entry["word"] == "REPORTED" else f"{entry['word']}. "
+            owner = "all blocks" if entry["block"] is None else f"block {entry['block']}"
+            report.say(f"{'':13s}   {owner}: {mark}{entry['figure']}")
+            for text in entry["details"]:
+                report.say(f"{'':13s}     {text}")
+
+    # Name the best figure of a miss and the largest block count that meets it
+    if word != "MISSED":
+        return
+    best = best_entry(entries)
+    if best is not None and args.blocks > 1:
+        report.say(f"{'':13s}   best figure, block {best['block']}: {best['figure']}")
+    meeting = [(count, folder) for count, folder, figures in others
+               if figures.get(code, {}).get(name) == "MET"]
+    measured = sorted(count for count, _, figures in others if name in figures.get(code, {}))
+    if meeting:
+        count, folder = max(meeting)
+        report.say(f"{'':13s}   largest block count that meets it: {count} (run in {folder})")
+    elif measured:
+        report.say(f"{'':13s}   largest block count that meets it: none of the runs at "
+                   f"{', '.join(str(count) for count in measured)} block(s)")
+    else:
+        report.say(f"{'':13s}   largest block count that meets it: not measured, run the same "
+                   f"protocol with fewer blocks (TARGETS_BLOCKS) and score again")
 
 
 def listing(names):
@@ -806,14 +1076,14 @@ def latency_figures(chosen, runs):
     return figures
 
 
-def score_latency(report, code, chosen, runs, complete):
+def score_latency(report, code, chosen, runs, complete, block=0):
     total = latency_figures(chosen, runs)
     count, over = total["count"], total["over"]
     ok = complete and count > 0 and total["missing"] == 0
     report.say(f"latency: {count} windows, {total['missing']} without a time, {over} above "
                f"{LATENCY_TYPICAL} cycles ({total['allowed']} allowed), 99.9th percentile "
                f"{total['percentile']}, largest {total['worst']}, mean {total['mean']:.0f}")
-    report.say(f"end windows (last round L of their basis), counted above as well:")
+    report.say("end windows (last round L of their basis), counted above as well:")
     for name, basis, k, latency in total["ends"]:
         report.say(f"  {name} basis {'XZ'[basis]} window {k}: {latency} cycles")
 
@@ -821,7 +1091,7 @@ def score_latency(report, code, chosen, runs, complete):
     cross = []
     for plan, block_worst, counter in total["cross"]:
         agree = abs(block_worst - counter) <= COUNTER_TOLERANCE
-        report.say(f"cross-check {plan.name}: port {block_worst} cycles from the block's "
+        report.say(f"cross-check {plan.name}{'' if plan.blocks == 1 else f' block {block}'}: port {block_worst} cycles from the block's "
                    f"reference (the flagged or readout beat for the last windows), "
                    f"CNT_MAX_LATENCY {counter}, {'agree' if agree else 'differ'} within "
                    f"{COUNTER_TOLERANCE}")
@@ -844,26 +1114,29 @@ def score_latency(report, code, chosen, runs, complete):
                        f"{one['unconverged']}, forwards {one['forwards']}")
         largest.append(f"{basis_name(plan)}: largest {one['worst']}, end windows {ends}")
 
-    report.verdict(code, "target 1, no backpressure at p = 0.3 %",
+    report.verdict(code, FIGURE_BACKPRESSURE,
                    (total["backpressure"] == 0 and total["stalls"] == 0) if complete else None,
                    f"CNT_BACKPRESSURE summed {total['backpressure']}, stream waited "
-                   f"{total['stalls']} cycles", "0", backpressure)
-    report.verdict(code, "target 1, latency of 99.9 % of windows",
+                   f"{total['stalls']} cycles", "0", backpressure,
+                   total["backpressure"] + total["stalls"], True, block)
+    report.verdict(code, FIGURE_WITHIN,
                    (over <= total["allowed"]) if ok else None,
                    f"{count - over} of {count} windows "
                    f"({100.0 * (count - over) / max(count, 1):.3f} %) within {LATENCY_TYPICAL} "
                    f"cycles, 99.9th percentile {total['percentile']}",
-                   f"at most {LATENCY_TYPICAL} cycles for 99.9 %", latency)
-    report.verdict(code, "target 1, largest latency",
+                   f"at most {LATENCY_TYPICAL} cycles for 99.9 %", latency,
+                   (count - over) / count if count else None, False, block)
+    report.verdict(code, FIGURE_LARGEST,
                    (total["worst"] <= LATENCY_LIMIT) if ok else None,
                    f"largest {total['worst']} cycles, end windows at most {total['end_worst']}",
-                   f"never above {LATENCY_LIMIT}", largest)
+                   f"never above {LATENCY_LIMIT}", largest,
+                   total["worst"] if count else None, True, block)
     report.figure(code, "target 1, port latency against CNT_MAX_LATENCY (not a target)",
                   f"{sum(1 for text in cross if 'agree' in text)} of {len(cross)} experiments "
-                  f"agree within {COUNTER_TOLERANCE} cycles", cross)
+                  f"agree within {COUNTER_TOLERANCE} cycles", cross, block)
 
 
-def score_failures(report, args, code, chosen, runs, complete):
+def score_failures(report, args, code, chosen, runs, complete, block=0):
     # Per memory basis and observable: trials, hardware and model failures
     final = {}
     differ = {0: 0, 1: 0}
@@ -872,7 +1145,7 @@ def score_failures(report, args, code, chosen, runs, complete):
     phase2 = dict(block=[0, 0], model=[0, 0])
     for plan in chosen:
         run = runs.get(plan.name)
-        folder = os.path.join(args.out, plan.name)
+        folder = plan.folder(args.out, block)
         if run is None:
             continue
         try:
@@ -957,54 +1230,124 @@ def score_failures(report, args, code, chosen, runs, complete):
                        f"{trials[basis]} trials")
         comparison.append(f"memory {'XZ'[basis]}: {differ[basis]} of {trials[basis]} experiments")
     ok = None if (broken or not final) else not outside
-    report.verdict(code, "target 2, logical failures per observable at p = 0.3 %", ok,
+    report.verdict(code, FIGURE_FAILURES, ok,
                    f"{len(final) - len(outside)} of {len(final)} observables inside"
                    + (f", outside: {', '.join(outside)}" if outside else ""),
-                   "within the float model's 95 % interval", details)
+                   "within the float model's 95 % interval", details,
+                   (len(final) - len(outside)) / len(final) if final else None, False, block)
     report.figure(code, "target 2, observable flips that differ from the float model",
-                  f"{differ[0] + differ[1]} of {trials[0] + trials[1]} experiments", comparison)
+                  f"{differ[0] + differ[1]} of {trials[0] + trials[1]} experiments", comparison,
+                  block)
     if any(plan.corr_cap for plan in chosen):
         report.figure(code, "target 2, phase-2 windows of the block and the float model "
                       "(not a target)",
                       f"phase 2 ran in {phase2['block'][0]} windows of the block and "
                       f"{phase2['model'][0]} of the model, committed in {phase2['block'][1]} "
-                      f"and {phase2['model'][1]}")
+                      f"and {phase2['model'][1]}", (), block)
 
 
 def activity_figures(chosen, runs):
-    engine = cycles = sram = rounds = 0
+    """Per-block engine cycles and SRAM accesses over the experiments, with the testbench's own
+    counts beside the counters."""
+    totals = dict(engine=0, cycles=0, sram=0, rounds=0, issued=0, run_cycles=0, accepted=0,
+                  unchecked=0, disagree=[])
     for plan in chosen:
         run = runs.get(plan.name)
         if run is None:
             continue
-        engine += run.counters.get("CNT_ENGINE", 0)
-        cycles += run.counters.get("CNT_CYCLES", 0)
-        sram += run.counters.get("CNT_SRAM", 0)
-        rounds += run.counters.get("CNT_ROUNDS", 0)
-    fraction = engine / cycles if cycles else float("nan")
-    per_round = sram / rounds if rounds else float("nan")
-    return engine, cycles, fraction, sram, rounds, per_round
+        counters = run.counters
+        engine = counters.get("CNT_ENGINE_BLOCK", -1)
+        issued = run.values.get("issued", -1)
+        cycles = counters.get("CNT_CYCLES", 0)
+        run_cycles = run.values.get("cycles", 0)
+        totals["engine"] += engine
+        totals["cycles"] += cycles
+        totals["sram"] += counters.get("CNT_SRAM", 0)
+        totals["rounds"] += counters.get("CNT_ROUNDS", 0)
+        totals["issued"] += issued
+        totals["run_cycles"] += run_cycles
+        totals["accepted"] += run.values.get("rounds", -1)
+
+        # Take a counter only where the testbench's own count agrees with it
+        if engine < 0 or issued < 0:
+            totals["unchecked"] += 1
+        elif issued != engine:
+            totals["disagree"].append(f"{plan.name}: CNT_ENGINE_BLOCK {engine}, testbench "
+                                      f"{issued} issue cycles")
+        if cycles > run_cycles + 2 or cycles + CYCLE_SLACK < run_cycles:
+            totals["disagree"].append(f"{plan.name}: CNT_CYCLES {cycles}, testbench run of "
+                                      f"{run_cycles} cycles")
+        if counters.get("CNT_ROUNDS", 0) != run.values.get("rounds", -1):
+            totals["disagree"].append(f"{plan.name}: CNT_ROUNDS {counters.get('CNT_ROUNDS', 0)}, "
+                                      f"testbench {run.values.get('rounds')} rounds accepted")
+    totals["fraction"] = totals["engine"] / totals["cycles"] if totals["cycles"] else float("nan")
+    totals["per_round"] = totals["sram"] / totals["rounds"] if totals["rounds"] else float("nan")
+    return totals
 
 
-def score_activity(report, code, chosen, runs, complete):
-    engine, cycles, fraction, sram, rounds, per_round = activity_figures(chosen, runs)
+def score_activity(report, code, chosen, runs, complete, block=0):
+    total = activity_figures(chosen, runs)
+    checked = complete and total["cycles"] > 0 and not total["disagree"] and \
+        total["unchecked"] == 0
+    for text in total["disagree"]:
+        report.say(f"counter and testbench differ, {text}")
     engine_details, sram_details = [], []
     for plan in chosen:
         if plan.name not in runs:
             continue
         one = activity_figures([plan], runs)
-        engine_details.append(f"{basis_name(plan)}: CNT_ENGINE {one[0]} of CNT_CYCLES {one[1]}, "
-                              f"{100.0 * one[2]:.2f} %")
-        sram_details.append(f"{basis_name(plan)}: CNT_SRAM {one[3]} over CNT_ROUNDS {one[4]}, "
-                            f"{one[5]:.1f} per round")
-    report.verdict(code, "target 3, engine-active fraction at p = 0.1 %",
-                   (fraction <= ENGINE_FRACTION_LIMIT) if complete and cycles else None,
-                   f"CNT_ENGINE {engine} of CNT_CYCLES {cycles}, {100.0 * fraction:.2f} %",
-                   "at most 25 %", engine_details)
-    report.verdict(code, "target 3, SRAM accesses per round at p = 0.1 %",
-                   (per_round < SRAM_PER_ROUND_LIMIT) if complete and rounds else None,
-                   f"CNT_SRAM {sram} over CNT_ROUNDS {rounds}, {per_round:.1f} per round",
-                   "below 2,000", sram_details)
+        engine_details.append(f"{basis_name(plan)}: CNT_ENGINE_BLOCK {one['engine']} (testbench "
+                              f"{one['issued']}) of CNT_CYCLES {one['cycles']} (testbench run "
+                              f"{one['run_cycles']}), {100.0 * one['fraction']:.2f} %")
+        sram_details.append(f"{basis_name(plan)}: CNT_SRAM {one['sram']} over CNT_ROUNDS "
+                            f"{one['rounds']}, {one['per_round']:.1f} per round")
+    report.verdict(code, FIGURE_ENGINE_BLOCK,
+                   (total["fraction"] <= ENGINE_FRACTION_LIMIT) if checked else None,
+                   f"CNT_ENGINE_BLOCK {total['engine']} of CNT_CYCLES {total['cycles']}, "
+                   f"{100.0 * total['fraction']:.2f} %", "at most 25 %", engine_details,
+                   total["fraction"] if total["cycles"] else None, True, block)
+    report.verdict(code, FIGURE_SRAM,
+                   (total["per_round"] < SRAM_PER_ROUND_LIMIT) if checked and total["rounds"]
+                   else None,
+                   f"CNT_SRAM {total['sram']} over CNT_ROUNDS {total['rounds']}, "
+                   f"{total['per_round']:.1f} per round", "below 2,000", sram_details,
+                   total["per_round"] if total["rounds"] else None, True, block)
+
+
+def score_engine(report, code, chosen, runs, blocks):
+    """The whole engine's active fraction, a target with one block running and reported beside
+    the per-block figures with more. Every block's observations carry the same global counters,
+    so block 0's are taken."""
+    active = total = issued = 0
+    complete = bool(chosen)
+    details = []
+    for plan in chosen:
+        run = runs.get((plan.name, 0))
+        if run is None:
+            complete = False
+            continue
+        one_active, one_total = engine_counts(run)
+        one_issued = sum(runs[(plan.name, block)].values.get("issued", 0)
+                         for block in range(blocks) if (plan.name, block) in runs)
+        active += one_active
+        total += one_total
+        issued += one_issued
+        details.append(f"{basis_name(plan)}: CNT_ENGINE_ACTIVE {one_active} of CNT_TOTAL "
+                       f"{one_total}, {100.0 * one_active / max(one_total, 1):.2f} %, testbench "
+                       f"{one_issued} issue cycles of every block")
+        if one_issued > one_active or one_active > one_total:
+            report.say(f"{plan.name}: issue cycles {one_issued}, CNT_ENGINE_ACTIVE {one_active} "
+                       f"and CNT_TOTAL {one_total} out of order")
+            complete = False
+    fraction = active / total if total else float("nan")
+    figure = f"CNT_ENGINE_ACTIVE {active} of CNT_TOTAL {total}, {100.0 * fraction:.2f} %"
+    if blocks == 1:
+        report.verdict(code, FIGURE_ENGINE,
+                       (fraction <= ENGINE_FRACTION_LIMIT) if complete and total else None,
+                       figure, "at most 25 %", details, fraction if total else None, True, 0)
+    else:
+        report.figure(code, f"{FIGURE_ENGINE}, whole engine over {blocks} blocks (not a target)",
+                      figure, details, None)
 
 
 def memory_flips(frames, basis, last):
@@ -1106,6 +1449,30 @@ def print_seeds(plans):
                           f"{setting['p']}, {len(chosen)} experiment(s) of {chosen[0].rounds} "
                           f"rounds, seeds {seeds[0]}"
                           + (f" to {seeds[-1]}" if len(seeds) > 1 else ""), flush=True)
+    blocks = max((plan.blocks for plan in plans), default=1)
+    if blocks > 1:
+        print(f"  {blocks} blocks per experiment: block 0 takes the fault seed above, and each "
+              f"further block draws its own from that seed and its index (seeds.txt of the run)",
+              flush=True)
+
+
+def built_blocks(tb):
+    """Block count of a testbench build, from the stamp beside its object folder."""
+    try:
+        with open(os.path.join(os.path.dirname(os.path.dirname(tb)), "blocks.txt")) as handle:
+            return int(handle.read().split()[0])
+    except (OSError, ValueError, IndexError):
+        return None
+
+
+def write_seeds(out, plans):
+    """Image and fault seed of every block of every experiment of the run."""
+    with open(os.path.join(out, "seeds.txt"), "w") as handle:
+        handle.write("// experiment block image_seed fault_seed\n")
+        for plan in plans:
+            handle.write("\n".join(seed_lines(plan)) + "\n")
+    print(f"targets: seeds of {sum(plan.blocks for plan in plans)} block streams written to "
+          f"{os.path.join(out, 'seeds.txt')}", flush=True)
 
 
 def add_protocol(parser):
@@ -1121,6 +1488,12 @@ def add_protocol(parser):
     parser.add_argument("--correlated", type=int, default=0, metavar="CAP",
                         help="phase-2 cap: run every experiment in correlated mode on "
                         "Y-correlated noise (0 keeps the mode clear and the noise independent)")
+    parser.add_argument("--blocks", type=int, default=1,
+                        help="blocks running at once in each experiment, each on a stream of "
+                        "its own")
+    parser.add_argument("--compare", nargs="*", default=[],
+                        help="folders of runs at other block counts, for the largest count "
+                        "that meets a missed figure")
 
 
 def benefit(args, codes):
@@ -1154,8 +1527,8 @@ def benefit(args, codes):
         Runner(args, make_jobs(plans, args.batch)).run()
     runs, passed = load_runs(args, plans, report)
     for plan in plans:
-        run = runs.get(plan.name)
-        if run is None or not passed[plan.name]:
+        run = runs.get((plan.name, 0))
+        if run is None or not passed[(plan.name, 0)]:
             continue
         try:
             truth = read_truth(os.path.join(args.out, plan.name, "truth.txt"))
@@ -1280,7 +1653,12 @@ def main():
         sys.exit(f"targets: codes '{args.codes}', expected each of {', '.join(CODES)} at most once")
     if not 0 <= args.correlated <= 63:
         sys.exit(f"targets: phase-2 cap {args.correlated}, expected 0 to 63")
-    plans = make_plan(codes, args.rounds, args.trials, args.trial_rounds, args.correlated)
+    if not 1 <= args.blocks <= MAX_BLOCKS:
+        sys.exit(f"targets: {args.blocks} blocks, expected 1 to {MAX_BLOCKS}")
+    if args.blocks > 1 and args.command.startswith("benefit"):
+        sys.exit("targets: the benefit protocol runs on one block")
+    plans = make_plan(codes, args.rounds, args.trials, args.trial_rounds, args.correlated,
+                      args.blocks)
     if args.command == "benefit-calibrate":
         if 2 * args.trials > CALIBRATION["step"]:
             sys.exit(f"targets: at most {CALIBRATION['step'] // 2} calibration trials per basis")
@@ -1304,6 +1682,9 @@ def main():
     # Start from an empty folder so no earlier experiment is mixed in
     if not os.access(args.tb, os.X_OK):
         sys.exit(f"targets: testbench binary {args.tb} not found")
+    built = built_blocks(args.tb)
+    if built is not None and built < args.blocks:
+        sys.exit(f"targets: {args.blocks} blocks asked for, but {args.tb} has {built}")
     jobs = make_jobs(plans, args.batch)
     if args.resume and os.path.isdir(args.out):
         left = [job for job in jobs if not job_finished(args.out, job)]
@@ -1314,9 +1695,11 @@ def main():
         if os.path.isdir(args.out):
             shutil.rmtree(args.out)
         os.makedirs(args.out)
-    print(f"targets: {len(plans)} experiments in {len(jobs)} simulations on {args.parallel} "
-          f"parallel runs, codes {args.codes}, output in {args.out}", flush=True)
+    print(f"targets: {len(plans)} experiments of {args.blocks} block(s) in {len(jobs)} simulations "
+          f"on {args.parallel} parallel runs, codes {args.codes}, output in {args.out}",
+          flush=True)
     print_seeds(plans)
+    write_seeds(args.out, plans)
     start = time.time()
     Runner(args, jobs).run()
     print(f"targets: all simulations ended after {(time.time() - start) / 60:.1f} min", flush=True)

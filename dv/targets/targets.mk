@@ -1,6 +1,7 @@
 # Customer target measurements
 
-TARGETS_DIR ?= $(BUILD_DIR)/targets
+TARGETS_BLOCKS ?= 1
+TARGETS_DIR ?= $(BUILD_DIR)/targets$(if $(filter-out 1,$(TARGETS_BLOCKS)),_blocks$(TARGETS_BLOCKS))
 TARGETS_JOBS ?= 4
 TARGETS_CODES ?= bb72
 TARGETS_ROUNDS ?= 20000
@@ -9,8 +10,12 @@ TARGETS_TRIAL_ROUNDS ?= 50
 TARGETS_BATCH ?= 20
 TARGETS_CORRELATED ?= 0
 TARGETS_TB := $(BUILD_DIR)/test/tb/obj/Vkao_tb_top
+
+# Runs at other block counts, read for the largest count that meets a missed figure
+TARGETS_COMPARE ?= $(wildcard $(BUILD_DIR)/targets $(BUILD_DIR)/targets_blocks*)
 TARGETS_PROTOCOL = --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) --trials $(TARGETS_TRIALS) \
-  --trial-rounds $(TARGETS_TRIAL_ROUNDS) --batch $(TARGETS_BATCH) --correlated $(TARGETS_CORRELATED)
+  --trial-rounds $(TARGETS_TRIAL_ROUNDS) --batch $(TARGETS_BATCH) --correlated $(TARGETS_CORRELATED) \
+  --blocks $(TARGETS_BLOCKS) --compare $(TARGETS_COMPARE)
 
 .PHONY: targets targets-score targets-seeds targets-benefit targets-benefit-score targets-benefit-model \
   targets-benefit-calibrate
@@ -18,7 +23,7 @@ TARGETS_PROTOCOL = --codes "$(TARGETS_CODES)" --rounds $(TARGETS_ROUNDS) --trial
 # Build the top-level testbench, then run and score every experiment
 targets:
 	@command -v $(PYTHON) >/dev/null || { echo "targets: $(PYTHON) not found on PATH"; exit 1; }
-	@echo "== targets: testbench build in $(BUILD_DIR)/test/tb, $(TARGETS_JOBS) parallel runs"
+	@echo "== targets: testbench build in $(BUILD_DIR)/test/tb, $(TARGETS_BLOCKS) block(s) running, $(TARGETS_JOBS) parallel runs"
 	$(MAKE) -f dv/tests.mk TEST_DIR=$(BUILD_DIR)/test JOBS=$(JOBS) $(TARGETS_TB)
 	$(PYTHON) dv/py/kao_targets.py run --tb $(TARGETS_TB) --out $(TARGETS_DIR) \
 	  --parallel $(TARGETS_JOBS) $(TARGETS_PROTOCOL)
