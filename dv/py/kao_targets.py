@@ -472,9 +472,28 @@ def call_timed(command, handle):
     """Run a command to its end and give its exit code, processor seconds and peak resident
     megabytes."""
     process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+    peak = [0]
+    stop = threading.Event()
+
+    # Sample the high-water mark of the command itself, because ru_maxrss also counts the
+    # runner's own memory from before the exec
+    def sample():
+        while not stop.wait(1.0):
+            try:
+                with open(f"/proc/{process.pid}/status") as status_file:
+                    for line in status_file:
+                        if line.startswith("VmHWM:"):
+                            peak[0] = max(peak[0], int(line.split()[1]))
+            except (OSError, ValueError):
+                return
+
+    sampler = threading.Thread(target=sample, daemon=True)
+    sampler.start()
     _, status, usage = os.wait4(process.pid, 0)
+    stop.set()
+    sampler.join()
     process.returncode = os.waitstatus_to_exitcode(status)
-    return process.returncode, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024.0
+    return process.returncode, usage.ru_utime + usage.ru_stime, peak[0] / 1024.0
 
 
 class Job:
@@ -1333,8 +1352,8 @@ def score_engine(report, code, chosen, runs, blocks):
         total += one_total
         issued += one_issued
         details.append(f"{basis_name(plan)}: CNT_ENGINE_ACTIVE {one_active} of CNT_TOTAL "
-                       f"{one_total}, {100.0 * one_active / max(one_total, 1):.2f} %, testbench "
-                       f"{one_issued} issue cycles of every block")
+                       f"{one_total}, {100.0 * one_active / max(one_total, 1):.2f} %, {one_issued} "
+                       f"issue cycles of all blocks in the testbench")
         if one_issued > one_active or one_active > one_total:
             report.say(f"{plan.name}: issue cycles {one_issued}, CNT_ENGINE_ACTIVE {one_active} "
                        f"and CNT_TOTAL {one_total} out of order")
