@@ -44,10 +44,6 @@ PHASE2_COUNTERS = ("CNT_CORR_LEGS", "CNT_CORR_WINS")
 # Port latency and CNT_MAX_LATENCY may differ by the frame path between commit and TLAST
 COUNTER_TOLERANCE = 32
 
-# A block's CNT_CYCLES may trail the testbench's run length by the DRAINED poll and the APB
-# reads of the other blocks' pollers
-CYCLE_SLACK = 512
-
 # Blocks of the largest build. The seed check always covers this many, whatever a run uses.
 MAX_BLOCKS = 4
 
@@ -452,7 +448,7 @@ class HardwareRun:
                 elif kind == "last":
                     self.last[int(fields[1])] = int(fields[2])
                 elif kind in ("memory", "blocks", "block", "rounds", "stalls", "cycles", "issued",
-                              "mismatches", "errors"):
+                              "last_frame", "mismatches", "errors"):
                     self.values[kind] = int(fields[1])
                 elif kind == "end":
                     complete = True
@@ -1268,8 +1264,8 @@ def score_failures(report, args, code, chosen, runs, complete, block=0):
 def activity_figures(chosen, runs):
     """Per-block engine cycles and SRAM accesses over the experiments, with the testbench's own
     counts beside the counters."""
-    totals = dict(engine=0, cycles=0, sram=0, rounds=0, issued=0, run_cycles=0, accepted=0,
-                  unchecked=0, disagree=[])
+    totals = dict(engine=0, cycles=0, sram=0, rounds=0, issued=0, run_cycles=0, last_frame=0,
+                  accepted=0, unchecked=0, disagree=[])
     for plan in chosen:
         run = runs.get(plan.name)
         if run is None:
@@ -1285,6 +1281,7 @@ def activity_figures(chosen, runs):
         totals["rounds"] += counters.get("CNT_ROUNDS", 0)
         totals["issued"] += issued
         totals["run_cycles"] += run_cycles
+        totals["last_frame"] += run.values.get("last_frame", 0)
         totals["accepted"] += run.values.get("rounds", -1)
 
         # Take a counter only where the testbench's own count agrees with it
@@ -1293,9 +1290,15 @@ def activity_figures(chosen, runs):
         elif issued != engine:
             totals["disagree"].append(f"{plan.name}: CNT_ENGINE_BLOCK {engine}, testbench "
                                       f"{issued} issue cycles")
-        if cycles > run_cycles + 2 or cycles + CYCLE_SLACK < run_cycles:
-            totals["disagree"].append(f"{plan.name}: CNT_CYCLES {cycles}, testbench run of "
-                                      f"{run_cycles} cycles")
+        # The testbench sees DRAINED only at its next poll, after the other blocks' drains, so
+        # CNT_CYCLES lies between the last frame beat and that poll
+        last_frame = run.values.get("last_frame", -1)
+        if last_frame < 0:
+            totals["unchecked"] += 1
+        elif not last_frame <= cycles <= run_cycles + 2:
+            totals["disagree"].append(f"{plan.name}: CNT_CYCLES {cycles}, testbench last frame "
+                                      f"beat {last_frame} and DRAINED poll {run_cycles} cycles "
+                                      f"after RUN")
         if counters.get("CNT_ROUNDS", 0) != run.values.get("rounds", -1):
             totals["disagree"].append(f"{plan.name}: CNT_ROUNDS {counters.get('CNT_ROUNDS', 0)}, "
                                       f"testbench {run.values.get('rounds')} rounds accepted")
@@ -1310,14 +1313,18 @@ def score_activity(report, code, chosen, runs, complete, block=0):
         total["unchecked"] == 0
     for text in total["disagree"]:
         report.say(f"counter and testbench differ, {text}")
+    if total["unchecked"]:
+        report.say(f"{total['unchecked']} of the counters lack the testbench count to check them "
+                   f"against, observations written before the block count")
     engine_details, sram_details = [], []
     for plan in chosen:
         if plan.name not in runs:
             continue
         one = activity_figures([plan], runs)
         engine_details.append(f"{basis_name(plan)}: CNT_ENGINE_BLOCK {one['engine']} (testbench "
-                              f"{one['issued']}) of CNT_CYCLES {one['cycles']} (testbench run "
-                              f"{one['run_cycles']}), {100.0 * one['fraction']:.2f} %")
+                              f"{one['issued']}) of CNT_CYCLES {one['cycles']} (testbench "
+                              f"{one['last_frame']} to {one['run_cycles']}), "
+                              f"{100.0 * one['fraction']:.2f} %")
         sram_details.append(f"{basis_name(plan)}: CNT_SRAM {one['sram']} over CNT_ROUNDS "
                             f"{one['rounds']}, {one['per_round']:.1f} per round")
     report.verdict(code, FIGURE_ENGINE_BLOCK,

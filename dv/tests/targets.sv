@@ -34,6 +34,7 @@ task automatic targets_write(string out_path, int unsigned errors_before, int un
   kao_tb_sb board = block_sb[block];
   logic [CounterW-1:0] values[Counters] = block_counters[block];
   longint issued = -1;
+  longint last_frame = 0;
   int fd = $fopen(out_path, "w");
   if (fd == 0) begin
     tb_error($sformatf("targets: cannot write %s", out_path));
@@ -42,6 +43,16 @@ task automatic targets_write(string out_path, int unsigned errors_before, int un
 `ifdef KAO_TB_ISSUED
   issued = longint'(engine_block_cycles[block]);
 `endif
+
+  // Find the last frame beat of the run, which CNT_CYCLES must reach
+  for (int unsigned basis = 0; basis < Bases; basis++) begin
+    foreach (board.windows[basis][k]) begin
+      window = board.windows[basis][k];
+      if (longint'(window.end_cycle) - longint'(block_run_cycle[block]) > last_frame) begin
+        last_frame = longint'(window.end_cycle) - longint'(block_run_cycle[block]);
+      end
+    end
+  end
   $fdisplay(fd, "memory %0d", code.memory_basis);
   $fdisplay(fd, "blocks %0d", running);
   $fdisplay(fd, "block %0d", block);
@@ -49,6 +60,7 @@ task automatic targets_write(string out_path, int unsigned errors_before, int un
   $fdisplay(fd, "stalls %0d", block_source[block].stall_cycles);
   $fdisplay(fd, "cycles %0d", block_idle_cycle[block] - block_run_cycle[block]);
   $fdisplay(fd, "issued %0d", issued);
+  $fdisplay(fd, "last_frame %0d", last_frame);
   $fdisplay(fd, "counter CNT_ROUNDS %0d", values[CntRounds]);
   $fdisplay(fd, "counter CNT_WINDOWS %0d", values[CntWindows]);
   $fdisplay(fd, "counter CNT_CONVERGED %0d", values[CntConverged]);
