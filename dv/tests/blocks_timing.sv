@@ -345,25 +345,32 @@ task automatic check_shared_rate(output int unsigned checked, output int unsigne
     if (beats[ctx].size() != 0) beats[ctx][$]++;
   end
 
-  // Take intervals in which every issued beat was a layer beat of a whole iteration
+  // Take intervals in which every issued beat was a layer beat of a whole iteration of its context
   for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
     int unsigned cursor = 0;
     for (int unsigned index = 1; index + 1 < starts[ctx].size(); index++) begin
       longint unsigned now = starts[ctx][index];
       longint unsigned next = starts[ctx][index+1];
-      bit busy[Contexts];
+      int unsigned share[Contexts];
       int unsigned busy_count = 0;
       bit clean = 1;
-      busy = '{default: 0};
+      share = '{default: 0};
       while (cursor < issued.size() && issued[cursor].cycle < now) cursor++;
       if (beats[ctx][index] != FullIterationBeats) continue;
       for (int unsigned position = cursor; position < issued.size(); position++) begin
         if (issued[position].cycle >= next) break;
         if (issued[position].kind != BeatLayer) clean = 0;
-        busy[issued[position].ctx] = 1;
+        share[issued[position].ctx]++;
+      end
+
+      // Skip an interval in which a context issued part of an iteration
+      // Such a context did not request for the whole interval, and round robin gives its
+      // cycles to the others.
+      foreach (share[other]) begin
+        if (share[other] != 0 && share[other] != FullIterationBeats) clean = 0;
+        busy_count += share[other] != 0;
       end
       if (!clean) continue;
-      foreach (busy[other]) busy_count += busy[other];
       checked++;
       if (busy_count == Contexts) full_share++;
       if (next - now != BlockIteration * busy_count) begin
