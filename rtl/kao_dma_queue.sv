@@ -35,14 +35,34 @@ module kao_dma_queue
     output logic                bready_o
 );
 
+  localparam int unsigned Depth = EscQueueDepth > 2 ? EscQueueDepth : 2;
+  localparam int unsigned EntryW = $clog2(Depth);
   localparam int unsigned RecordRounds = WinRounds;
   localparam int unsigned WordIndexW = $clog2(EscRecordWords);
-  localparam int unsigned StoreDepth = EscQueueDepth * RecordRounds;
+  localparam int unsigned StoreDepth = Depth * RecordRounds;
   localparam int unsigned StoreAddrW = $clog2(StoreDepth);
   localparam int unsigned CheckW = secded_check_width(DetW, EccSegmentW);
   localparam int unsigned StoreW = DetW + CheckW;
-  localparam int unsigned QueuedW = $clog2(EscQueueDepth + 1);
+  localparam int unsigned QueuedW = $clog2(Depth + 1);
   localparam int unsigned DropOwedW = 2;
+
+  // Queue positions carry a phase bit that flips at each wrap
+  typedef struct packed {
+    logic phase;
+    logic [EntryW-1:0] index;
+  } position_t;
+
+  function automatic position_t position_next(position_t position);
+    position_t next;
+    next.phase = position.phase ^ (32'(position.index) == Depth - 1);
+    next.index = (32'(position.index) == Depth - 1) ? '0 : position.index + 1'b1;
+    return next;
+  endfunction
+
+  function automatic int unsigned position_distance(position_t later, position_t earlier);
+    return (later.phase == earlier.phase) ? 32'(later.index) - 32'(earlier.index)
+        : Depth + 32'(later.index) - 32'(earlier.index);
+  endfunction
 
   // Grant
   block_t                          grant_q;
@@ -50,76 +70,86 @@ module kao_dma_queue
   esc_beat_t                       beat;
   block_t                          grant_next;
 
-  // Record slots, one per context
-  logic      [EscQueueDepth-1:0][AxiDataW-1:0] header_q;
-  logic      [EscQueueDepth-1:0]               occupied_q;
-  logic      [EscQueueDepth-1:0]               complete_q;
-  logic      [      QueuedW-1:0]               queued_q;
-  ctx_t                                        fill_ctx_q;
-  logic                                        fill_active_q;
-  logic      [    WinRoundW-1:0]               fill_round_q;
-  ctx_t                                        beat_ctx;
-  logic                                        record_start;
-  logic                                        record_take;
-  logic                                        record_drop;
-  logic                                        fill_beat;
-  logic                                        fill_last;
-
-  // Send order, a queue of contexts
-  ctx_t      [EscQueueDepth-1:0]               order_q;
-  logic      [      QueuedW-1:0]               order_count_q;
-  ctx_t                                        send_ctx;
+  // Entries in record order: answered < head <= issue <= filled <= tail
+  logic      [Depth-1:0][AxiDataW-1:0]       header_q;
+  ctx_t      [Depth-1:0]                     entry_ctx_q;
+  logic      [Depth-1:0]                     entry_bad_q;
+  position_t                                 head_q;
+  position_t                                 issue_q;
+  position_t                                 filled_q;
+  position_t                                 tail_q;
+  logic      [QueuedW-1:0]                   queued_q;
+  logic      [Blocks-1:0][QueuedW-1:0]       block_queued_q;
+  logic                                      fill_active_q;
+  logic      [WinRoundW-1:0]                 fill_round_q;
+  logic      [EntryW-1:0]                    fill_entry_q;
+  logic                                      queue_full;
+  logic                                      record_start;
+  logic                                      record_take;
+  logic                                      record_drop;
+  logic                                      fill_beat;
+  logic                                      fill_last;
 
   // Ring
-  logic      [EscIndexW-1:0]                   prod_q;
-  logic      [EscQueueDepth:0][EscIndexW:0]    slot_ahead;
-  logic      [    EscIndexW:0]                 ring_next;
-  logic      [    EscIndexW:0]                 cons_wrapped;
-  logic      [    EscIndexW:0]                 full_slot;
-  logic                                        ring_full;
+  logic      [EscIndexW-1:0]                 prod_q;
+  logic      [EscIndexW-1:0]                 issue_slot_q;
+  logic      [Depth:0][EscIndexW:0]          slot_ahead;
+  logic      [EscIndexW:0]                   ring_next;
+  logic      [EscIndexW:0]                   cons_wrapped;
+  logic      [EscIndexW:0]                   full_slot;
+  logic                                      ring_full;
 
   // Store port
-  logic                                        store_write;
-  logic                                        store_read;
-  logic      [   StoreAddrW-1:0]               store_addr;
-  logic      [       CheckW-1:0]               store_check;
-  logic      [       StoreW-1:0]               store_raw;
-  logic      [         DetW-1:0]               store_data;
-  logic      [             1:0]                store_corrected;
-  logic      [             1:0]                store_uncorrectable;
+  logic                                      store_write;
+  logic                                      store_read;
+  logic      [StoreAddrW-1:0]                store_addr;
+  logic      [CheckW-1:0]                    store_check;
+  logic      [StoreW-1:0]                    store_raw;
+  logic      [DetW-1:0]                      store_data;
+  logic      [1:0]                           store_corrected;
+  logic      [1:0]                           store_uncorrectable;
 
   // Writer
-  logic                                        sending_q;
-  logic                                        awvalid_q;
-  logic      [ AxiAddrW-1:0]                   awaddr_q;
-  logic                                        wvalid_q;
-  logic      [ AxiDataW-1:0]                   wdata_q;
-  logic      [WordIndexW-1:0]                  word_q;
-  logic      [  WordIndexW:0]                  next_word_q;
-  logic      [    WinRoundW:0]                 read_round_q;
-  logic                                        head_valid_q;
-  logic                                        send_bad_q;
-  logic                                        bready_q;
-  logic                                        launch_write;
-  logic                                        write_beat;
-  logic                                        write_last;
-  logic                                        load_word;
-  logic                                        word_ready;
-  logic                                        head_done;
-  logic                                        next_half;
-  logic                                        read_q;
-  logic      [   StoreAddrW-1:0]               read_addr_q;
-  logic      [  AxiDataW-1:0]                  next_wdata;
-  logic                                        response;
-  logic                                        response_okay;
+  logic                                      sending_q;
+  logic      [EntryW-1:0]                    send_entry_q;
+  logic      [QueuedW-1:0]                   outstanding_q;
+  logic                                      rewind_q;
+  logic                                      awvalid_q;
+  logic      [AxiAddrW-1:0]                  awaddr_q;
+  logic                                      wvalid_q;
+  logic      [AxiDataW-1:0]                  wdata_q;
+  logic      [WordIndexW-1:0]                word_q;
+  logic      [WordIndexW:0]                  next_word_q;
+  logic      [WinRoundW:0]                   read_round_q;
+  logic                                      head_valid_q;
+  logic                                      send_bad_q;
+  logic                                      bready_q;
+  logic                                      launch_write;
+  logic                                      write_beat;
+  logic                                      write_last;
+  logic                                      record_sent;
+  logic                                      load_word;
+  logic                                      word_ready;
+  logic                                      head_done;
+  logic                                      next_half;
+  logic                                      read_q;
+  logic      [StoreAddrW-1:0]                read_addr_q;
+  logic      [AxiDataW-1:0]                  next_wdata;
+
+  // Responses
+  logic                                      response;
+  logic                                      response_okay;
+  logic                                      head_response;
+  logic                                      head_bad;
+  block_t                                    head_block;
 
   // Pulses
-  logic      [   Blocks-1:0]                   escalation_q;
-  logic      [   Blocks-1:0]                   esc_drop_q;
-  logic      [   Blocks-1:0][DropOwedW-1:0]    drop_owed_q;
-  logic      [   Blocks-1:0][DropOwedW-1:0]    drop_owed;
-  logic                                        dma_err_q;
-  ecc_report_t                                 ecc_q;
+  logic      [Blocks-1:0]                    escalation_q;
+  logic      [Blocks-1:0]                    esc_drop_q;
+  logic      [Blocks-1:0][DropOwedW-1:0]     drop_owed_q;
+  logic      [Blocks-1:0][DropOwedW-1:0]     drop_owed;
+  logic                                      dma_err_q;
+  ecc_report_t                               ecc_q;
 
   // Pass the grant round robin, one block per cycle while no record streams
   // A grant that starts a record stays until the record's last beat.
@@ -147,7 +177,7 @@ module kao_dma_queue
   // Check the ring with every queued record counted
   // The wrapped slot is compared as ring_next == cons + size, which keeps the
   // subtract off the path into the take enables.
-  for (genvar ahead = 0; ahead <= EscQueueDepth; ahead++) begin : g_ahead
+  for (genvar ahead = 0; ahead <= Depth; ahead++) begin : g_ahead
     assign slot_ahead[ahead] = (EscIndexW + 1)'(prod_q) + (EscIndexW + 1)'(ahead + 1);
   end
   assign ring_next = slot_ahead[queued_q];
@@ -156,10 +186,10 @@ module kao_dma_queue
       : (EscIndexW + 1)'(esc_cons_i);
   assign ring_full = ring_next == full_slot;
 
-  // Take a record into its context's slot, or drop it
-  assign beat_ctx = block_ctx(grant_q, basis_e'(beat.header.basis));
+  // Take a record at the tail, or drop it
+  assign queue_full = queued_q == QueuedW'(Depth);
   assign record_start = beat.valid && beat.first;
-  assign record_take = record_start && esc_size_i != '0 && !occupied_q[beat_ctx] && !ring_full;
+  assign record_take = record_start && esc_size_i != '0 && !queue_full && !ring_full;
   assign record_drop = record_start && !record_take;
   assign fill_beat = record_take || (beat.valid && !beat.first && fill_active_q);
   assign fill_last = fill_beat && beat.last;
@@ -167,14 +197,16 @@ module kao_dma_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_q      <= '0;
-      fill_ctx_q    <= '0;
+      entry_ctx_q   <= '0;
+      fill_entry_q  <= '0;
       fill_active_q <= 1'b0;
       fill_round_q  <= '0;
     end else if (record_take) begin
-      header_q[beat_ctx] <= AxiDataW'(beat.header);
-      fill_ctx_q         <= beat_ctx;
-      fill_active_q      <= !beat.last;
-      fill_round_q       <= WinRoundW'(1);
+      header_q[tail_q.index]    <= AxiDataW'(beat.header);
+      entry_ctx_q[tail_q.index] <= block_ctx(grant_q, basis_e'(beat.header.basis));
+      fill_entry_q              <= tail_q.index;
+      fill_active_q             <= !beat.last;
+      fill_round_q              <= WinRoundW'(1);
     end else if (fill_beat) begin
       fill_round_q <= fill_round_q + 1'b1;
       if (beat.last) begin
@@ -186,12 +218,12 @@ module kao_dma_queue
   // Write every round into the store with its check bits
   // An incoming beat takes the port, and the writer's read waits a cycle.
   assign store_write = fill_beat;
-  assign send_ctx = order_q[0];
   assign store_read = !store_write && (launch_write || sending_q) &&
       read_round_q < (WinRoundW + 1)'(RecordRounds) && (!head_valid_q || head_done);
   assign store_addr = store_write
-      ? StoreAddrW'({record_take ? beat_ctx : fill_ctx_q, record_take ? WinRoundW'(0) : fill_round_q})
-      : StoreAddrW'({send_ctx, read_round_q[WinRoundW-1:0]});
+      ? StoreAddrW'({record_take ? tail_q.index : fill_entry_q,
+                     record_take ? WinRoundW'(0) : fill_round_q})
+      : StoreAddrW'({launch_write ? issue_q.index : send_entry_q, read_round_q[WinRoundW-1:0]});
 
   kao_secded_enc #(
       .DataWidth(DetW)
@@ -222,44 +254,71 @@ module kao_dma_queue
       .uncorrectable_o(store_uncorrectable)
   );
 
-  // Track slots and the send order
-  assign launch_write = !sending_q && order_count_q != '0 && complete_q[send_ctx];
+  // Launch the next filled record once the last one has left the W channel
+  assign launch_write = !sending_q && !awvalid_q && !rewind_q && issue_q != filled_q;
+  assign write_beat = wvalid_q && wready_i;
+  assign write_last = word_q == WordIndexW'(EscRecordWords - 1);
+  assign record_sent = write_beat && write_last;
+
+  // Sort the responses
+  // After an error the responses of the later writes in flight are ignored,
+  // and those records go out again from the producer slot.
   assign response = bvalid_i && bready_q;
   assign response_okay = bresp_i[1] == 1'b0;
+  assign head_response = response && !rewind_q;
+  assign head_bad = entry_bad_q[head_q.index];
+  assign head_block = ctx_block(entry_ctx_q[head_q.index]);
 
+  // Track the queue positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occupied_q    <= '0;
-      complete_q    <= '0;
-      queued_q      <= '0;
-      order_q       <= '0;
-      order_count_q <= '0;
-      sending_q     <= 1'b0;
+      head_q         <= '0;
+      issue_q        <= '0;
+      filled_q       <= '0;
+      tail_q         <= '0;
+      queued_q       <= '0;
+      block_queued_q <= '0;
+      outstanding_q  <= '0;
+      rewind_q       <= 1'b0;
+      sending_q      <= 1'b0;
+      send_entry_q   <= '0;
+      entry_bad_q    <= '0;
     end else begin
-      queued_q <= queued_q + QueuedW'(record_take) - QueuedW'(response);
+      queued_q <= queued_q + QueuedW'(record_take) - QueuedW'(head_response);
+      outstanding_q <= outstanding_q + QueuedW'(launch_write) - QueuedW'(response);
+      for (int unsigned block = 0; block < Blocks; block++) begin
+        block_queued_q[block] <= block_queued_q[block]
+            + QueuedW'(record_take && grant_q == block_t'(block))
+            - QueuedW'(head_response && head_block == block_t'(block));
+      end
       if (record_take) begin
-        occupied_q[beat_ctx] <= 1'b1;
+        tail_q <= position_next(tail_q);
       end
       if (fill_last) begin
-        complete_q[record_take ? beat_ctx : fill_ctx_q] <= 1'b1;
-      end
-      if (launch_write) begin
-        sending_q <= 1'b1;
+        filled_q <= position_next(filled_q);
       end
 
-      // Push the taken record behind the queued ones, pop the sent one
-      if (response) begin
-        occupied_q[send_ctx] <= 1'b0;
-        complete_q[send_ctx] <= 1'b0;
+      // Send one record at a time on the W channel
+      if (launch_write) begin
+        sending_q    <= 1'b1;
+        send_entry_q <= issue_q.index;
+        issue_q      <= position_next(issue_q);
+      end
+      if (record_sent) begin
         sending_q <= 1'b0;
-        for (int unsigned index = 0; index + 1 < EscQueueDepth; index++) begin
-          order_q[index] <= order_q[index+1];
-        end
+        entry_bad_q[send_entry_q] <= send_bad_q;
       end
-      if (record_take) begin
-        order_q[order_count_q - QueuedW'(response)] <= beat_ctx;
+
+      // Free the head, or after an error restart the issue behind it
+      if (head_response) begin
+        head_q <= position_next(head_q);
       end
-      order_count_q <= order_count_q + QueuedW'(record_take) - QueuedW'(response);
+      if (head_response && !response_okay) begin
+        issue_q  <= position_next(head_q);
+        rewind_q <= 1'b1;
+      end else if (outstanding_q == '0 && !sending_q) begin
+        rewind_q <= 1'b0;
+      end
     end
   end
 
@@ -268,10 +327,8 @@ module kao_dma_queue
   // and freed as its high word is loaded.
   assign next_half = !next_word_q[0];
   assign word_ready = next_word_q == '0 || head_valid_q;
-  assign next_wdata = next_word_q == '0 ? header_q[send_ctx]
+  assign next_wdata = next_word_q == '0 ? header_q[launch_write ? issue_q.index : send_entry_q]
       : AxiDataW'(store_data[next_half*Lanes+:Lanes]);
-  assign write_beat = wvalid_q && wready_i;
-  assign write_last = word_q == WordIndexW'(EscRecordWords - 1);
   assign load_word = (launch_write || (sending_q && (!wvalid_q || write_beat))) && word_ready &&
       next_word_q < (WordIndexW + 1)'(EscRecordWords);
   assign head_done = load_word && next_word_q != '0 && !next_word_q[0];
@@ -297,7 +354,7 @@ module kao_dma_queue
       end
       if (launch_write) begin
         awvalid_q  <= 1'b1;
-        awaddr_q   <= esc_base_i + AxiAddrW'({prod_q, 8'h00});
+        awaddr_q   <= esc_base_i + AxiAddrW'({issue_slot_q, 8'h00});
         send_bad_q <= 1'b0;
       end
 
@@ -326,10 +383,9 @@ module kao_dma_queue
         send_bad_q <= 1'b1;
       end
 
-      if (response) begin
+      if (record_sent) begin
         next_word_q  <= '0;
         read_round_q <= '0;
-        head_valid_q <= 1'b0;
       end
     end
   end
@@ -344,7 +400,7 @@ module kao_dma_queue
         ecc_q.corrected     <= EccCountW'(!(|store_uncorrectable));
         ecc_q.uncorrectable <= EccCountW'(|store_uncorrectable);
         ecc_q.store         <= StoreEscQueue;
-        ecc_q.ctx           <= CtxFieldW'(send_ctx);
+        ecc_q.ctx           <= CtxFieldW'(entry_ctx_q[send_entry_q]);
         ecc_q.addr          <= EccAddrW'(read_addr_q);
       end
     end
@@ -352,23 +408,33 @@ module kao_dma_queue
 
   assign ecc_o = ecc_q;
 
+  // Give each written record its ring slot
+  // A record that met an uncorrectable word keeps the producer where it is and
+  // is counted as a drop, so the next record goes out to the same slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_slot_q <= '0;
+    end else if (ring_clear_i) begin
+      issue_slot_q <= '0;
+    end else if (head_response && !response_okay) begin
+      issue_slot_q <= prod_q;
+    end else if (record_sent && !send_bad_q && !rewind_q) begin
+      issue_slot_q <= (issue_slot_q + 1'b1 == esc_size_i) ? '0 : issue_slot_q + 1'b1;
+    end
+  end
+
   // Advance the producer after a good response, count drops per block
-  // A record that met an uncorrectable word was written whole but is not
-  // published, because its header has already left. It counts as a drop.
-  block_t send_block;
   logic [Blocks-1:0] take_drop;
   logic [Blocks-1:0] send_drop;
   logic [Blocks-1:0] send_done;
 
-  assign send_block = ctx_block(send_ctx);
-
   always_comb begin
     for (int unsigned block = 0; block < Blocks; block++) begin
       take_drop[block] = record_drop && grant_q == block_t'(block);
-      send_drop[block] = response && response_okay && send_bad_q &&
-          send_block == block_t'(block);
-      send_done[block] = response && response_okay && !send_bad_q &&
-          send_block == block_t'(block);
+      send_drop[block] = head_response && response_okay && head_bad &&
+          head_block == block_t'(block);
+      send_done[block] = head_response && response_okay && !head_bad &&
+          head_block == block_t'(block);
     end
   end
 
@@ -389,21 +455,21 @@ module kao_dma_queue
       dma_err_q    <= 1'b0;
     end else begin
       escalation_q <= send_done;
-      dma_err_q <= response && !response_okay;
+      dma_err_q <= head_response && !response_okay;
       for (int unsigned block = 0; block < Blocks; block++) begin
         esc_drop_q[block]  <= drop_owed[block] != '0;
         drop_owed_q[block] <= drop_owed[block] - DropOwedW'(drop_owed[block] != '0);
       end
       if (ring_clear_i) begin
         prod_q <= '0;
-      end else if (response && response_okay && !send_bad_q) begin
+      end else if (head_response && response_okay && !head_bad) begin
         prod_q <= (prod_q + 1'b1 == esc_size_i) ? '0 : prod_q + 1'b1;
       end
     end
   end
 
   for (genvar block = 0; block < Blocks; block++) begin : g_busy
-    assign busy_o[block] = |occupied_q[Bases*block+:Bases];
+    assign busy_o[block] = block_queued_q[block] != '0;
   end
 
   assign esc_prod_o = prod_q;
@@ -430,19 +496,24 @@ module kao_dma_queue
   `KAO_ASSERT(HeaderBlock, record_take |-> beat.header.block == BlockFieldW'(grant_q))
 
   // Queue
-  `KAO_ASSERT(QueueBounded, queued_q <= QueuedW'(EscQueueDepth))
-  `KAO_ASSERT(QueueCounted, queued_q == order_count_q)
-  `KAO_ASSERT(CompleteOccupied, (complete_q & ~occupied_q) == '0)
-  `KAO_ASSERT(SendingComplete, sending_q |-> complete_q[send_ctx] && order_count_q != '0)
-  `KAO_ASSERT(FillOccupied, fill_active_q |-> occupied_q[fill_ctx_q] && !complete_q[fill_ctx_q])
-  `KAO_ASSERT(ClearWhileWriteIdle, ring_clear_i |-> !sending_q)
+  `KAO_ASSERT(QueueBounded, queued_q <= QueuedW'(Depth))
+  `KAO_ASSERT(QueueCounted, 32'(queued_q) == position_distance(tail_q, head_q))
+  `KAO_ASSERT(PositionsInOrder, position_distance(issue_q, head_q) <= position_distance(
+              filled_q, head_q) && position_distance(filled_q, head_q) <= 32'(queued_q))
+  `KAO_ASSERT(OutstandingIssued, !rewind_q |-> 32'(outstanding_q) == position_distance(issue_q,
+                                                                                       head_q))
+  `KAO_ASSERT(FillAtTail, fill_active_q |-> position_next(filled_q) == tail_q &&
+              filled_q.index == fill_entry_q)
+  `KAO_ASSERT(FilledWhenIdle, !fill_active_q |-> filled_q == tail_q)
+  `KAO_ASSERT(ClearWhileWriteIdle, ring_clear_i |-> !sending_q && outstanding_q == '0)
 
   // Writer
   `KAO_ASSERT(AwHeld, awvalid_q && !awready_i |=> awvalid_q && $stable(awaddr_q))
   `KAO_ASSERT(WHeld, wvalid_q && !wready_i |=> wvalid_q && $stable(wdata_q) && $stable(word_q))
   `KAO_ASSERT(WriteLastOnFinalBeat, wvalid_q && wlast_o |-> next_word_q ==
               (WordIndexW + 1)'(EscRecordWords))
-  `KAO_ASSERT(WriteResponseExpected, response |-> sending_q && !awvalid_q && !wvalid_q)
+  `KAO_ASSERT(WriteResponseExpected, response |-> outstanding_q != '0)
+  `KAO_ASSERT(HeadIssued, head_response |-> head_q != issue_q)
   `KAO_ASSERT_NEVER(ReadWhileWrite, store_read && store_write)
 
   // Place STORE_ERR at header bit 55, CORRELATED at bit 56 and the block at 57
