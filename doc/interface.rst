@@ -168,7 +168,9 @@ A read feeds a window when it serves that window's decode (detector rounds loade
 AXI4 manager
 ------------
 
-Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, with up to 4 read bursts outstanding on ARID 0. Escalation writes are one INCR burst of 17 beats per record on AWID 1, with all byte strobes set. AxCACHE is 0b0011 and AxPROT is 0. An SLVERR or DECERR read response rejects the image with code BUS. An SLVERR or DECERR write response sets STATUS.DMA_ERR and IRQ_STATUS.DMA_ERR, and the record is not counted as written.
+Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, with up to 4 read bursts outstanding on ARID 0. Escalation writes are one INCR burst of 17 beats per record on AWID 1, with all byte strobes set. Up to 2 × ``Blocks`` write bursts can be outstanding on AWID 1 (the depth of the escalation queue), and the address and data of a record can go out before the response of the previous one. Because every write uses one ID, the interconnect must return the write responses in order. AxCACHE is 0b0011 and AxPROT is 0. An SLVERR or DECERR read response rejects the image with code BUS.
+
+An SLVERR or DECERR write response sets STATUS.DMA_ERR and IRQ_STATUS.DMA_ERR. The record of that response is discarded, and it is counted neither as written nor as dropped. No new write starts until every write still in flight has been answered, and those responses are ignored. The records of those writes are then written again, starting at the slot of the failed record, so ESC_PROD never passes a slot that does not hold a complete record.
 
 Registers
 ---------
@@ -739,7 +741,11 @@ The checker marks each entry that is followed in the next beat of its row by the
 Escalation ring
 ---------------
 
-When an unconverged window commits and ESC_RING_SIZE is not 0, a record is queued in the queue slot of its context, one slot per context. A record that finds its slot still holding the previous record of its context, or the ring full counting the queued records, is dropped, counted in CNT_ESC_DROPS of its block and raises that block's IRQ_STATUS.ESC_DROP. The records of every block share the ring. The ring is full when advancing ESC_PROD would make it equal to ESC_CONS, so it holds at most ESC_RING_SIZE - 1 records. A record is written to ESC_RING_BASE + 256 * ESC_PROD, and ESC_PROD advances (wrapping at ESC_RING_SIZE) after its OKAY write response.
+When an unconverged window commits and ESC_RING_SIZE is not 0, its record enters the escalation queue. The queue holds 2 × ``Blocks`` whole records of any mix of blocks and bases, and the records of every block share the ring. Records are written to the ring in the order in which they entered the queue, so the records of each context reach the ring in commit order.
+
+A record is written to slot ESC_PROD + ``k`` (wrapping at ESC_RING_SIZE), at ESC_RING_BASE + 256 × slot, where ``k`` is the number of earlier records whose writes have not been answered yet. ESC_PROD advances by one, wrapping at ESC_RING_SIZE, at each OKAY write response, in order. Every slot from ESC_CONS to the one before ESC_PROD therefore holds a complete record when you read ESC_PROD.
+
+The ring is full when advancing ESC_PROD would make it equal to ESC_CONS, so it holds at most ESC_RING_SIZE - 1 records. Every queued record counts against it, whether it is waiting or in flight. A record is dropped only when the queue or the ring is full at its arrival. It is then counted in CNT_ESC_DROPS of its block and raises that block's IRQ_STATUS.ESC_DROP. A record that meets an uncorrectable error in the queue is written but not published. ESC_PROD does not advance for it, the next record is written to the same slot, and it counts as a drop of its block.
 
 .. list-table:: Record (17 words of 64 bits)
    :header-rows: 1
