@@ -29,10 +29,10 @@ module kao_dma_props
   localparam int unsigned MaxReads = 4;
   localparam int unsigned RecordBeats = EscRecordWords;
   localparam int unsigned ResponseDelay = 4;
-  // Cycles from a record's last beat to its AWVALID, one earlier record included
-  // The earlier record may have waited on the store while this one was written,
-  // so all of its 16 data words can still be ahead.
-  localparam int unsigned AwBound = 24;
+  // Cycles a filled record waits for its launch
+  // The record ahead may still have all of its 16 data words to send, and after an
+  // error the responses of every write in flight are waited for.
+  localparam int unsigned AwBound = 40;
 
   // Release reset after the first cycle
   logic rst_ni;
@@ -196,80 +196,79 @@ module kao_dma_props
     end
   end
 
-  // Count write beats of the current burst and responses owed
+  // Count write beats of the current burst and the responses owed
   logic [4:0] write_beat_q;
-  logic write_open_q;
-  logic response_owed_q;
+  logic burst_open_q;
+  logic [2:0] owed_q;
   logic [2:0] response_wait_q;
   logic write_accept;
   logic write_beat;
+  logic response;
 
   assign write_accept = awvalid;
   assign write_beat   = wvalid;
+  assign response     = bvalid_i && bready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_beat_q <= '0;
-      write_open_q <= 1'b0;
-      response_owed_q <= 1'b0;
+      burst_open_q <= 1'b0;
+      owed_q <= '0;
       response_wait_q <= '0;
     end else begin
       if (write_beat) begin
         write_beat_q <= wlast ? '0 : write_beat_q + 5'(1);
       end
       if (write_accept) begin
-        write_open_q <= 1'b1;
+        burst_open_q <= 1'b1;
       end
       if (write_beat && wlast) begin
-        response_owed_q <= 1'b1;
-        response_wait_q <= '0;
-      end else if (response_owed_q && !bvalid_i) begin
-        response_wait_q <= response_wait_q + 3'(1);
+        burst_open_q <= 1'b0;
       end
-      if (bvalid_i && bready) begin
-        response_owed_q <= 1'b0;
-        write_open_q <= 1'b0;
+      owed_q <= owed_q + 3'(write_beat && wlast) - 3'(response);
+      if (response || owed_q == '0) begin
+        response_wait_q <= '0;
+      end else if (!bvalid_i) begin
+        response_wait_q <= response_wait_q + 3'(1);
       end
     end
   end
 
-  // Age each completed record until its address goes out
-  logic [EscQueueDepth-1:0][6:0] age_q;
-  logic [EscQueueDepth-1:0] launched_q;
+  // Age the oldest filled record until its address goes out
+  localparam int unsigned Depth = EscQueueDepth > 2 ? EscQueueDepth : 2;
+  logic [6:0] age_q;
+  logic waiting;
+
+  assign waiting = u_dut.u_queue.issue_q != u_dut.u_queue.filled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
-      launched_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < EscQueueDepth; index++) begin
-        if (!u_dut.u_queue.complete_q[index]) begin
-          launched_q[index] <= 1'b0;
-        end else if (awvalid && u_dut.u_queue.send_ctx == ctx_t'(index)) begin
-          launched_q[index] <= 1'b1;
-        end
-        if (!u_dut.u_queue.complete_q[index] || launched_q[index] ||
-            (awvalid && u_dut.u_queue.send_ctx == ctx_t'(index))) begin
-          age_q[index] <= '0;
-        end else if (age_q[index] != '1) begin
-          age_q[index] <= age_q[index] + 7'(1);
-        end
-      end
+    end else if (!waiting || u_dut.u_queue.launch_write) begin
+      age_q <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 7'(1);
     end
   end
 
-  // Count the occupied slots and the slots named in the send order
-  logic [EscQueueDepth-1:0] ordered;
-  logic [$clog2(EscQueueDepth + 1)-1:0] occupied_count;
+  // Measure the queue positions
+  localparam int unsigned EntryW = $clog2(Depth);
+
+  function automatic int unsigned distance(logic [EntryW:0] later, logic [EntryW:0] earlier);
+    return later[EntryW] == earlier[EntryW] ? 32'(later[EntryW-1:0]) - 32'(earlier[EntryW-1:0])
+        : Depth + 32'(later[EntryW-1:0]) - 32'(earlier[EntryW-1:0]);
+  endfunction
+
+  // Count the queued records of each block
+  logic [Blocks-1:0][3:0] block_count;
 
   always_comb begin
-    ordered = '0;
-    occupied_count = '0;
-    for (int unsigned index = 0; index < EscQueueDepth; index++) begin
-      if (index < 32'(u_dut.u_queue.order_count_q)) begin
-        ordered[u_dut.u_queue.order_q[index]] = 1'b1;
+    block_count = '0;
+    for (int unsigned ahead = 0; ahead < Depth; ahead++) begin
+      if (ahead < 32'(u_dut.u_queue.queued_q)) begin
+        block_count[ctx_block(u_dut.u_queue.entry_ctx_q[(32'(u_dut.u_queue.head_q.index) + ahead)
+            % Depth])] += 4'(1);
       end
-      occupied_count += $bits(occupied_count)'(u_dut.u_queue.occupied_q[index]);
     end
   end
 
@@ -280,9 +279,9 @@ module kao_dma_props
       assume (!fetch_start_i || (fetch_base_i[2:0] == '0 && !fetch_busy));
       // Read data only for an accepted burst
       assume (!rvalid_i || reads_accepted_q != '0);
-      // Responses only after the last write beat, within a few cycles
-      assume (!bvalid_i || response_owed_q);
-      assume (!(response_owed_q && response_wait_q >= 3'(ResponseDelay)) || bvalid_i);
+      // Responses in order after each last write beat, within a few cycles
+      assume (!bvalid_i || owed_q != '0);
+      assume (!(owed_q != '0 && response_wait_q >= 3'(ResponseDelay)) || bvalid_i);
       // Clear the ring only while every block is idle
       assume (!ring_clear_i || idle == '1);
       // Keep the ring in aligned slots
@@ -304,51 +303,49 @@ module kao_dma_props
       write_last_17th : assert (!wvalid || wlast == (write_beat_q == 5'(RecordBeats - 1)));
       write_length : assert (!awvalid || awlen == AxiLenW'(RecordBeats - 1));
       // No RTL counterpart
-      address_before_data : assert (!wvalid || write_open_q || awvalid);
+      address_before_data : assert (!wvalid || burst_open_q || awvalid);
+      // OutstandingBounded has no RTL counterpart either
+      outstanding_bounded : assert (32'(owed_q) + 32'(burst_open_q || awvalid) <= Depth);
     end
   end
 
 `ifdef KAO_PROGRESS
-  // Check that every completed record is sent in time
-  logic [EscQueueDepth-1:0] late;
-
-  always_comb begin
-    for (int unsigned index = 0; index < EscQueueDepth; index++) begin
-      late[index] = age_q[index] > 7'(AwBound);
-    end
-  end
-
+  // Check that every filled record is sent in time
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      address_in_time : assert (late == '0);
+      address_in_time : assert (age_q <= 7'(AwBound));
     end
   end
 `else
   // Strengthen the induction with the queue and read state
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      data_while_sending :
-      assert (!(wvalid || awvalid || response_owed_q) || u_dut.u_queue.sending_q);
-      response_after_data : assert (!response_owed_q || (!wvalid && !awvalid));
-      open_while_sending : assert ((write_open_q || awvalid) == u_dut.u_queue.sending_q);
+      data_while_sending : assert (!(wvalid || awvalid) || u_dut.u_queue.sending_q);
+      open_while_sending : assert ((burst_open_q || awvalid) == u_dut.u_queue.sending_q);
+      outstanding_counted :
+      assert (32'(u_dut.u_queue.outstanding_q) == 32'(owed_q) + 32'(u_dut.u_queue.sending_q));
       queue_counted :
-      assert (u_dut.u_queue.queued_q == u_dut.u_queue.order_count_q &&
-          u_dut.u_queue.queued_q == occupied_count);
-      queue_order : assert (ordered == u_dut.u_queue.occupied_q);
+      assert (32'(u_dut.u_queue.queued_q) ==
+          distance(u_dut.u_queue.tail_q, u_dut.u_queue.head_q) &&
+          32'(u_dut.u_queue.queued_q) <= Depth);
+      queue_order :
+      assert (distance(u_dut.u_queue.issue_q, u_dut.u_queue.head_q) <=
+          distance(u_dut.u_queue.filled_q, u_dut.u_queue.head_q) &&
+          distance(u_dut.u_queue.filled_q, u_dut.u_queue.head_q) <= 32'(u_dut.u_queue.queued_q));
+      issued_outstanding :
+      assert (u_dut.u_queue.rewind_q ? u_dut.u_queue.issue_q == u_dut.u_queue.head_q :
+          32'(u_dut.u_queue.outstanding_q) ==
+          distance(u_dut.u_queue.issue_q, u_dut.u_queue.head_q));
+      block_counted : assert (block_count == u_dut.u_queue.block_queued_q);
       fill_in_record : assert (!u_dut.u_queue.fill_active_q || record_beat_q != '0);
       fill_block :
       assert (!u_dut.u_queue.fill_active_q ||
-          ctx_block(u_dut.u_queue.fill_ctx_q) == record_block_q);
-      fill_not_complete :
-      assert (!u_dut.u_queue.fill_active_q || (!u_dut.u_queue.complete_q[u_dut.u_queue.fill_ctx_q]
-          && u_dut.u_queue.occupied_q[u_dut.u_queue.fill_ctx_q]));
-      waiting_complete :
-      assert ((u_dut.u_queue.occupied_q & ~u_dut.u_queue.complete_q) ==
-          (u_dut.u_queue.fill_active_q ? EscQueueDepth'(1) << u_dut.u_queue.fill_ctx_q : '0));
-      complete_occupied : assert ((u_dut.u_queue.complete_q & ~u_dut.u_queue.occupied_q) == '0);
-      sending_complete :
-      assert (!u_dut.u_queue.sending_q || (u_dut.u_queue.complete_q[u_dut.u_queue.send_ctx] &&
-          u_dut.u_queue.order_count_q != '0));
+          ctx_block(u_dut.u_queue.entry_ctx_q[u_dut.u_queue.fill_entry_q]) == record_block_q);
+      fill_at_tail :
+      assert (u_dut.u_queue.fill_active_q ?
+          u_dut.u_queue.filled_q.index == u_dut.u_queue.fill_entry_q &&
+          distance(u_dut.u_queue.tail_q, u_dut.u_queue.filled_q) == 1 :
+          u_dut.u_queue.filled_q == u_dut.u_queue.tail_q);
       grant_locked :
       assert (u_dut.u_queue.locked_q == (record_beat_q != '0) &&
           (record_beat_q == '0 || u_dut.u_queue.grant_q == record_block_q));
@@ -360,7 +357,6 @@ module kao_dma_props
       assert (u_dut.u_queue.next_word_q == 6'(RecordBeats) ?
           write_beat_q == (wvalid ? 5'(RecordBeats - 1) : '0) :
           32'(write_beat_q) + 32'(wvalid) == 32'(u_dut.u_queue.next_word_q));
-      open_after_last : assert (!response_owed_q || u_dut.u_queue.next_word_q == 6'(RecordBeats));
       read_aligned : assert (u_dut.read_addr_q[2:0] == '0);
       plan_fresh :
       assert (!(u_dut.plan_ready_q && u_dut.read_left_q != '0) || u_dut.plan_q == u_dut.plan);
