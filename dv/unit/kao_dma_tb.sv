@@ -782,6 +782,18 @@ module kao_dma_tb;
     b_hold = 0;
     wait_idle();
     check_model("ring full in flight");
+
+    // Fill the ring up to its last slot with the consumer at slot 0
+    ring_before = model_ring_full_drops;
+    set_ring(32'h8000_8000, model_prod + 2, 0);
+    b_hold = 1;
+    for (int index = 0; index < 2; index++) send_record(92 + index, record, 0);
+    repeat (3) @(negedge clk);
+    check(model_ring_full_drops == ring_before + 1, "ring full before the wrap");
+    b_hold = 0;
+    wait_idle();
+    check_model("ring full before the wrap");
+    check(esc_prod == esc_size - 1, $sformatf("producer %0d before the wrap", esc_prod));
   endtask
 
   // Correct a single flip in a queued record, drop a record with a double flip
