@@ -70,7 +70,7 @@ module kao_dma_queue
   esc_beat_t                       beat;
   block_t                          grant_next;
 
-  // Entries in record order: answered < head <= issue <= filled <= tail
+  // Entries from head to tail in record order
   logic      [Depth-1:0][AxiDataW-1:0]       header_q;
   ctx_t      [Depth-1:0]                     entry_ctx_q;
   logic      [Depth-1:0]                     entry_bad_q;
