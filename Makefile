@@ -38,7 +38,7 @@ endif
 RAM_SHAPES ?= kao_ram_1rw@Depth=2048,Width=128 \
              kao_ram_1rw@Depth=24,Width=512 \
              kao_ram_1rw@Depth=32,Width=576 \
-             kao_ram_1rw@Depth=64,Width=144 \
+             kao_ram_1rw@Depth=128,Width=144 \
              kao_ram_1r1w@Depth=512,Width=200 \
              kao_ram_1r1w@Depth=32,Width=512 \
              kao_ram_1r1w@Depth=96,Width=520 \

@@ -235,7 +235,7 @@ module kao_dma_props
   end
 
   // Age the oldest filled record until its address goes out
-  localparam int unsigned Depth = EscQueueDepth > 2 ? EscQueueDepth : 2;
+  localparam int unsigned Depth = EscQueueDepth;
   logic [6:0] age_q;
   logic waiting;
 

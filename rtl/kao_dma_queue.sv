@@ -35,7 +35,7 @@ module kao_dma_queue
     output logic                bready_o
 );
 
-  localparam int unsigned Depth = EscQueueDepth > 2 ? EscQueueDepth : 2;
+  localparam int unsigned Depth = EscQueueDepth;
   localparam int unsigned EntryW = $clog2(Depth);
   localparam int unsigned RecordRounds = WinRounds;
   localparam int unsigned WordIndexW = $clog2(EscRecordWords);

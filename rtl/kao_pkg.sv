@@ -163,7 +163,11 @@ package kao_pkg;
   localparam int unsigned EscRecordWords = 17;
   localparam int unsigned EscSlotBytes = 256;
   localparam int unsigned EscIndexW = 16;
-  localparam int unsigned EscQueueDepth = Contexts;
+
+  // Escalation queue of two records per context
+  // The last two windows of a basis are timed from the same last round, so every context
+  // can commit two unconverged windows within a few hundred cycles at the end of a stream.
+  localparam int unsigned EscQueueDepth = 2 * Contexts;
 
   // Register map
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;

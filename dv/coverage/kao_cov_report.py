@@ -102,12 +102,15 @@ PLAN = [
     ]),
     ("Escalation records", [
         "u_dma.u_queue.u_cov.RecordWritten",
-        "u_dma.u_queue.u_cov.DropSlotTaken",
+        "u_dma.u_queue.u_cov.DropQueueFull",
         "u_dma.u_queue.u_cov.DropRingFull",
         "u_dma.u_queue.u_cov.WriteError",
+        "u_dma.u_queue.u_cov.WriteErrorInGroup",
+        "u_dma.u_queue.u_cov.ResponseIgnored",
         "u_dma.u_queue.u_cov.DropUncorrectable",
         "u_dma.u_queue.u_cov.QueueCorrected",
         "u_dma.u_queue.u_cov.QueueFull",
+        "u_dma.u_queue.u_cov.WritesPipelined",
     ]),
     ("Several blocks sharing the engine", [
         "u_sched.u_cov.g_blocks.GrantOverOtherBlock",

@@ -259,7 +259,7 @@ module kao_dma_tb;
   endtask
 
   // Escalation write subordinate
-  localparam int QueueDepth = EscQueueDepth > 2 ? EscQueueDepth : 2;
+  localparam int QueueDepth = EscQueueDepth;
 
   typedef struct {
     logic [31:0] addr;
