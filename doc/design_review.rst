@@ -180,7 +180,7 @@ The design was reviewed against its requirements before the RTL was written. Eac
    * - T4
      - Every window ends unconverged at once, so eight records reach a two-record escalation queue within about 96 cycles. A record takes 17 write beats, so records are dropped even with a fast host.
      - Medium
-     - The queue holds one record per context, in an SRAM with SECDED. A record is dropped only when the ring is full. The header carries the block index.
+     - The queue holds two records per context in an SRAM with SECDED, because the last two windows of a basis can commit together, and up to as many writes are outstanding. A record is dropped only when the queue or the ring is full. The header carries the block index.
      - The kao_dma unit test at four blocks (eight records from eight contexts within 64 cycles with a slow host, every record in the ring in order per context with its block index). ``blocks_escalation``, which keeps every window of every context unconverged with a slow host, fails and is listed in the known issues
    * - T5
      - Block 3 is restarted at round 15,000 while block 0 runs. If the cycle counter cleared at any RUN, block 0's engine fraction would be four times too high, and if it never cleared, idle time before block 0's RUN would dilute it.

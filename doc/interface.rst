@@ -168,7 +168,7 @@ A read feeds a window when it serves that window's decode (detector rounds loade
 AXI4 manager
 ------------
 
-Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, with up to 4 read bursts outstanding on ARID 0. Escalation writes are one INCR burst of 17 beats per record on AWID 1, with all byte strobes set. Up to 2 × ``Blocks`` write bursts can be outstanding on AWID 1 (the depth of the escalation queue), and the address and data of a record can go out before the response of the previous one. Because every write uses one ID, the interconnect must return the write responses in order. AxCACHE is 0b0011 and AxPROT is 0. An SLVERR or DECERR read response rejects the image with code BUS.
+Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, with up to 4 read bursts outstanding on ARID 0. Escalation writes are one INCR burst of 17 beats per record on AWID 1, with all byte strobes set. Up to 4 × ``Blocks`` write bursts can be outstanding on AWID 1 (the depth of the escalation queue), and the address and data of a record can go out before the response of the previous one. Because every write uses one ID, the interconnect must return the write responses in order. AxCACHE is 0b0011 and AxPROT is 0. An SLVERR or DECERR read response rejects the image with code BUS.
 
 An SLVERR or DECERR write response sets STATUS.DMA_ERR and IRQ_STATUS.DMA_ERR. The record of that response is discarded, and it is counted neither as written nor as dropped. No new write starts until every write still in flight has been answered, and those responses are ignored. The records of those writes are then written again, starting at the slot of the failed record, so ESC_PROD never passes a slot that does not hold a complete record.
 
@@ -411,7 +411,7 @@ The counters of a bank are 32 bits, count the events of their own block from its
      - Escalation records of the block written (write response OKAY)
    * - 0x0B8
      - CNT_ESC_DROPS
-     - Escalation records of the block dropped (context slot of the queue occupied, or ring full)
+     - Escalation records of the block dropped (queue full, or ring full)
    * - 0x0BC
      - CNT_MAX_LATENCY
      - Largest cycle count from a window's deadline reference (the arrival of its last round, or the cycle in which that round became known as the last) to its commit
@@ -741,7 +741,7 @@ The checker marks each entry that is followed in the next beat of its row by the
 Escalation ring
 ---------------
 
-When an unconverged window commits and ESC_RING_SIZE is not 0, its record enters the escalation queue. The queue holds 2 × ``Blocks`` whole records of any mix of blocks and bases, and the records of every block share the ring. Records are written to the ring in the order in which they entered the queue, so the records of each context reach the ring in commit order.
+When an unconverged window commits and ESC_RING_SIZE is not 0, its record enters the escalation queue. The queue holds 4 × ``Blocks`` whole records (two per basis of every block) of any mix of blocks and bases, and the records of every block share the ring. Two per basis cover the last two windows of every basis, which are timed from the same last round and can commit unconverged within a few hundred cycles of each other. Records are written to the ring in the order in which they entered the queue, so the records of each context reach the ring in commit order.
 
 A record is written to slot ESC_PROD + ``k`` (wrapping at ESC_RING_SIZE), at ESC_RING_BASE + 256 × slot, where ``k`` is the number of earlier records whose writes have not been answered yet. ESC_PROD advances by one, wrapping at ESC_RING_SIZE, at each OKAY write response, in order. Every slot from ESC_CONS to the one before ESC_PROD therefore holds a complete record when you read ESC_PROD.
 
@@ -791,7 +791,7 @@ Errors
      - CFG_ERR with its code and word index, image rejected whole
    * - RUN without a valid image, LOAD while a block runs or the engine is busy
      - Command ignored, CMD_ERR in the block's IRQ_STATUS for RUN and in the global IRQ_STATUS for LOAD
-   * - Ring full, or the queue slot of the record's context still occupied
+   * - Ring full, or the escalation queue full
      - Record dropped, CNT_ESC_DROPS and IRQ_STATUS.ESC_DROP of the record's block
    * - Write error response
      - STATUS.DMA_ERR (sticky until LOAD), IRQ_STATUS.DMA_ERR

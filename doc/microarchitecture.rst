@@ -616,7 +616,7 @@ The build parameter ``KAO_BLOCKS`` (``Blocks`` in ``kao_pkg``, 1 to 4) sets the 
    * - ``u_commit``
      - Shared commit read and mask table, a frame record slot per context and a frame sequencer and output FIFO per block
    * - ``u_dma``, ``u_csr``
-     - Shared, with an escalation queue slot per context and a register bank per block
+     - Shared, with an escalation queue of two records per context and a register bank per block
 
 Arbitration
 ~~~~~~~~~~~
@@ -648,7 +648,7 @@ Commit and escalation under sharing
 
 kao_commit keeps one commit read of the best store and one observable-mask table (24 words, addressed by basis and column) for every block. Each context has its own frame record slot. A window is accepted for commit only when its own slot is free, so a window that waits for its slot never holds the commit read. ``kao_commit_frames`` holds one frame sequencer and output FIFO per block, in order per basis within the block, on the block's own frame port, so a stalled consumer delays only its own block.
 
-kao_dma grants its queue input to one block at a time, round robin, and holds the grant for a whole 8-beat record. While no record streams, the grant moves on by one block per cycle, so a window waits at most ``Blocks - 1`` cycles for it when the queue is idle. ``kao_dma_queue`` is a FIFO of ``EscQueueDepth`` = max(``Contexts``, 2) whole records. The syndrome rounds sit in a ``kao_ram_1rw`` with SECDED (64 x 144 at four blocks, 16 x 144 in flops at one block), and the headers and contexts in flops. Four positions, each with a phase bit, walk the entries in order: the head (oldest record not yet answered), the issue position, the filled position and the tail. A record is taken at its first beat when the queue and the ring both have room, and it is dropped and counted for its block otherwise. Both checks use registered counts, so a response in the same cycle frees room only from the next cycle. The writer sends one record at a time on the W channel and launches the next once the last W beat of the previous one is accepted, so up to ``EscQueueDepth`` bursts can wait for their responses. The ring slot of the next record is kept in a register that advances as each record is sent, which keeps an adder over the records in flight off the AW path. Responses free the head in order and advance the producer index. After an SLVERR or DECERR the head is discarded, and the issue position and slot return to the head and the producer index. Launches wait until the writes still in flight have been answered, and their responses are ignored. While an incoming record is written into the queue, reads wait, so W beats can pause for up to 8 cycles. An uncorrectable error in a queued round is known before the record's last W beat. Such a record leaves the slot register where it was, so the next record overwrites it, and its response frees the entry without advancing the producer index and counts a drop for its block. ``idle_o`` of a block is low while a per-block count of queued records is not zero.
+kao_dma grants its queue input to one block at a time, round robin, and holds the grant for a whole 8-beat record. While no record streams, the grant moves on by one block per cycle, so a window waits at most ``Blocks - 1`` cycles for it when the queue is idle. ``kao_dma_queue`` is a FIFO of ``EscQueueDepth`` = 2 x ``Contexts`` whole records, two per context, because the last two windows of a basis are timed from the same last round and can both commit unconverged within a few hundred cycles. The syndrome rounds sit in a ``kao_ram_1rw`` with SECDED (128 x 144 at four blocks, 32 x 144 at one block), and the headers and contexts in flops. Four positions, each with a phase bit, walk the entries in order: the head (oldest record not yet answered), the issue position, the filled position and the tail. A record is taken at its first beat when the queue and the ring both have room, and it is dropped and counted for its block otherwise. Both checks use registered counts, so a response in the same cycle frees room only from the next cycle. The writer sends one record at a time on the W channel and launches the next once the last W beat of the previous one is accepted, so up to ``EscQueueDepth`` bursts can wait for their responses. The ring slot of the next record is kept in a register that advances as each record is sent, which keeps an adder over the records in flight off the AW path. Responses free the head in order and advance the producer index. After an SLVERR or DECERR the head is discarded, and the issue position and slot return to the head and the producer index. Launches wait until the writes still in flight have been answered, and their responses are ignored. While an incoming record is written into the queue, reads wait, so W beats can pause for up to 8 cycles. An uncorrectable error in a queued round is known before the record's last W beat. Such a record leaves the slot register where it was, so the next record overwrites it, and its response frees the entry without advancing the producer index and counts a drop for its block. ``idle_o`` of a block is low while a per-block count of queued records is not zero.
 
 kao_csr holds the global map and one ``kao_csr_block`` per block. Every bank, and the global map, loads its own read flop in the setup phase of every access, with zero unless the access is its own, so the access phase only ORs the flops and the bank decode stays out of the setup-phase multiplexer.
 
