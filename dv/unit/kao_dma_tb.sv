@@ -685,8 +685,11 @@ module kao_dma_tb;
     int drops_before;
     set_ring(32'h8000_4000, 64, 0);
     clear_ring();
-    b_latency_min = 300;
-    b_latency_max = 400;
+    // Hold every response until the whole queue has been sent
+    // Each record takes 8 cycles to enter and 17 W beats to leave, so 40 cycles a record
+    // keeps the first response behind the last launch at any queue depth.
+    b_latency_min = 40 * QueueDepth;
+    b_latency_max = 40 * QueueDepth + 100;
     bursts_peak = 0;
     for (int index = 0; index < records; index++) begin
       send_record(40 + index, record, index % Blocks, index / Blocks % 2);
