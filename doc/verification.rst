@@ -291,6 +291,8 @@ The 18 unit tests of ``dv/tests.mk`` are listed below, and the 13 tests at four 
      - kao_relay_tb
      - kao_relay with kao_relay_weight, kao_adder_tree, kao_secded_enc and kao_secded_dec, with single and double flips in every store and in both halves (Lambda and Lambda1) of the prior word
 
+``relay`` also checks that the read of a skipped window before the first selection of its context since reset is not checked. After a reset it flips a double error into store 0 of context 0, which no pass has written since, skips a window and expects no report. ``relay_blocks4`` does the same for context 3, and after a selection of context 3 it expects the skipped window's read of a flipped best word to be reported with context 3.
+
 The steady-state rate of 96 cycles per iteration (3-beat layers, both contexts of one block, no idle issue cycle) is checked by the kao_sched unit test and at the top level by ``full_size_rate``. Iteration starts are taken from ``beat_o`` of kao_sched (``valid``, kind ``BeatLayer``, ``first`` and ``iter_first``), which ``watermark_leg`` and ``mixed_beats_z`` also watch.
 
 ``make -f dv/tests.mk soak SOAK_SEEDS="..." SOAK_TESTS="..."`` runs top-level tests with seeds other than their own, outside CI. A test that takes a generated case (``long_run``, ``long_run_debug``, ``cascade_stream``, ``backpressure`` and ``nostall_overflow``) then gets a stream that ``kao_stim.py`` makes with the same seed. A fixed entry must not take seeds 1001 and 1002, because they belong to the target protocol, whose seed check must stay clean.
@@ -366,7 +368,7 @@ After the drain FIFO_LEVEL must read 0, and STATUS.OVERFLOW, SEQ_ERR and HALTED 
 Time-sliced code blocks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed to the RTL as ``KAO_BLOCKS``). Each block has its own stream source, frame consumer, scoreboard, reference model and control-system model, and the existing tests run on block 0 alone with the other blocks idle. ``block_check`` compares every beat of a block with its own model and its counters with the testbench's counts over that block's run, and ``blocks_check_global`` checks the shared ring, the global counters, VERSION, the absent banks and the interrupt summary bits. ``dv/py/kao_stim.py --blocks N --seed S`` draws one stream per block from the seed sequence ``(S, b)`` and writes every block's seed beside its case. Every stimulus, including the host memory's responses and the frame TREADY, changes on the falling edge of the clock. Clocking-block outputs are not used, because Verilator 5.052 drops the second of two drives of one signal made through them in consecutive cycles.
+The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed to the RTL as ``KAO_BLOCKS``). Each block has its own stream source, frame consumer, scoreboard, reference model and control-system model, and the existing tests run on block 0 alone with the other blocks idle. ``block_check`` compares every beat of a block with its own model and its counters with the testbench's counts over that block's run, and ``blocks_check_global`` checks the shared ring, the global counters, VERSION, the absent banks and the interrupt summary bits. ``dv/py/kao_stim.py --blocks N --seed S`` draws one stream per block from the seed sequence ``(S, b)`` and writes every block's seed beside its case. Every stimulus, including the host memory's responses and the frame TREADY, changes on the falling edge of the clock. Clocking-block outputs are not used, because Verilator 5.052 drops the second of two drives of one signal made through them in consecutive cycles. The reset tests (``reset_mid_traffic``, ``blocks_reset`` and ``corr_reset_copy``) also drive APB through the falling-edge driver and sample through the clocking block. A few tests move their drive on purpose. The settle tests of ``dv/tests/cfg_settle.sv`` drive a quarter period after the rising edge, and the other tests of ``dv/tests/corr_timing.sv`` and ``round0_before_run`` drive at random times within the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -385,13 +387,13 @@ The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed t
    * - ``blocks_consumer_stall``
      - Block 1's frame consumer stalled for 20 rounds with debug mode in block 0. The other blocks never back-pressure, match their models, commit every window within 4,264 cycles and raise DRAINED at STOP
    * - ``blocks_watermark``
-     - A burst of hard windows meant to drive block 2 above a watermark of 24, after which its fill must fall back while the other blocks keep their restart legs
+     - Two bursts of hard windows lift the FIFO fill of block 2 above a watermark of 24. In the first, the block's consumer is held, and the windows of the other blocks must run the restart legs of the model's natural run with no watermark cut. In the second, block 2 must take a larger share of the engine above the watermark than after it, and its fill must fall back before it takes its next round
    * - ``blocks_latency``
      - Every block busy on the full-size image with random syndromes. Every window of every block commits within 4,264 cycles of its last round, measured to its last frame beat
    * - ``blocks_rate``
-     - Every context busy on the full-size image. Iteration starts of a context are 48 cycles per busy context apart, and the engine takes at most 53 engine-active cycles per window iteration
+     - Every context busy on the full-size image. Iteration starts of a context are 48 cycles per busy context apart, and the engine takes at most 53 engine-active cycles per window iteration. An interval between two iteration starts of a context is checked only when every context that issued in it issued exactly one whole iteration (48 beats), because a context that issued part of one was not requesting for the whole interval
    * - ``blocks_escalation``
-     - Windows of every context that do not converge, with a host that answers writes after 200 to 900 cycles and a ring of 256 slots. No record may be dropped, and every record reaches the ring in order per context with its block index
+     - Windows of every context that do not converge, with a host that answers writes after 200 to 900 cycles and a ring of 256 slots. No record may be dropped. The ring is read back from host memory, and the slots of each context must hold exactly its escalated windows, in window order, under its own block index, as the model writes them
    * - ``blocks_load_refused``
      - LOAD while block 3 runs sets the global CMD_ERR, leaves CFG_STATUS unchanged and reads nothing, and the registers that moved to the banks answer PSLVERR in the global map
    * - ``blocks_store_err``
@@ -401,29 +403,61 @@ The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed t
    * - ``smoke_bb72_x_block3``
      - ``smoke_bb72_x`` on block 3 alone
 
+At the end of every multi-block test, CNT_ECC_CORR and CNT_ECC_UNCORR must be 0, ECC_LOG must not be valid, and the global ECC_CORR and STORE_ERR interrupt bits must be clear. The exception is ``blocks_store_err``, which expects two uncorrectable FIFO reads.
+
+``make test-blocks1`` builds the top-level testbench with one block in ``build/test/blocks1`` and runs eight existing tests on it (``smoke_bb72_x``, ``full_size_rate``, ``last_windows_deadline``, ``dma_errors``, ``store_err_fifo``, ``corr_bb72``, ``blocks_staggered`` and ``blocks_load_refused``). ``make ci`` runs it after coverage in the coverage lane, and you can change the list with ``BLOCKS1_TESTS``. The whole suite can run at one block with ``make test TB_BLOCKS=1``. The ``blocks_*`` tests then run on block 0, so ``blocks_same_stream`` and ``blocks_consumer_stall`` have no other block to compare with.
+
 The unit tests ``sched_blocks4``, ``post_blocks4``, ``msg_blocks4``, ``msg_asap7_blocks4``, ``conv_blocks4``, ``cnu_blocks4``, ``relay_blocks4``, ``commit_blocks4``, ``dma_blocks4``, ``csr_blocks4``, ``csr_settle_blocks4``, ``window_blocks4`` and ``ingress_blocks4`` build their benches at four blocks. Beyond the cases of one block, they check the grant order over 4, 6 and 8 busy contexts, the fairness bound, iteration starts 192, 288 and 384 cycles apart on the full-size table, the watermark priority, a RUN or DEBUG of one block leaving the others unchanged, the store regions of interleaved contexts, the SRAM access count of each block, ``ecc_o.ctx``, a stalled frame consumer of one block, the slot-free gate of the commit read, eight escalation records from eight contexts with a slow host, drops counted per block, a corrected queue error, the register banks, LOAD refused while a block runs or the engine is busy, the summary bits and the deadline budget of 160 cycles less per further running block.
 
 Cover points
 ------------
 
-The following are collected with Verilator's coverage (``make coverage``) and read from the coverage database:
+``make coverage`` reads the cover points of the test plan from Verilator's coverage database. Every point of every item below must be hit, and a point of a unit that exists once per block counts over every block. The plan table ``PLAN`` in ``dv/coverage/kao_cov_report.py`` names the points of each item.
 
-* every layer length (1 to 4 beats) and every pass kind issued, for both contexts,
-* X/Z layer alternation with both contexts ready,
-* a scoreboard stall,
-* a merge of a repeated column,
-* min1 equal to min2 in a lane, and ``|Q|`` clipped and saturated,
-* converged, unconverged, skipped, watermark cut and deadline cut windows, a restart leg, a second solution that wins and one that loses a tie,
-* the watermark crossing during a restart leg,
-* a window without a solution that commits its fallback after a later leg that completed without beating it, and one that commits it after a cut restart leg,
-* a window without a solution that commits the capture of a last leg that beat the fallback, and one that commits the capture of its final posterior because leg 0 was cut,
-* a forwarding window in each basis, a forward out of a first window whose round 0 has no detectors, and a forward walk into the final window of the basis,
-* the other basis taking its last round from the last-round flag, and a stream without the flag whose readout beat or STOP sets that last round,
-* a window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8),
-* FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules and the three rules of the last-round flag, every image error code,
-* an escalation record written, dropped for a full queue and for a full ring, and a write error,
-* every end of phase 2 and every reason for no phase 2 in correlated mode, and an all-zero window cut in its token wait, as the model reads them from the beats (``u_cov_corr``, bound in kao_top and fed from the scoreboard),
-* a corrected read in each SECDED store (detector FIFO, solution stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included. A solution-store report always names the best store, so the candidate store has no cover point of its own.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plan item
+     - Cover points
+   * - Layer lengths and pass kinds for both contexts
+     - Every layer length (1 to 4 beats) and every pass kind (injection, solution, capture) issued in each basis
+   * - X/Z layer alternation with both contexts ready
+     - A switch from X to Z and one from Z to X
+   * - Scoreboard stall
+     - A scoreboard stall
+   * - Merge of a repeated column
+     - A merge of a repeated column in kao_post
+   * - min1 equal to min2, ``|Q|`` clipped and saturated
+     - min1 equal to min2 in a lane, and ``|Q|`` clipped and saturated
+   * - Window outcomes, restart leg and solution selection
+     - Converged, unconverged, skipped, watermark cut and deadline cut windows, a restart leg, a second solution that wins and one that loses a tie
+   * - Commit choice of a window without a solution
+     - The fallback committed after a later leg that completed without beating it and after a cut restart leg, the capture of a last leg that beat the fallback, and the capture of the final posterior after a cut leg 0
+   * - Residual forward
+     - A forwarding window in each basis, a forward out of a first window whose round 0 has no detectors, and a forward walk into the final window of the basis
+   * - Last round from the flag, and a stream without it
+     - The other basis taking its last round from the last-round flag, and a stream without the flag whose readout beat or STOP sets that last round
+   * - Watermark crossing during a restart leg
+     - The watermark crossing of a block while one of its contexts runs a restart leg
+   * - Window ending at the last round, of each length
+     - A window ending at the last round, of each length from 1 to 8 rounds (the final window holds 1 to 4, the one before it 5 to 8)
+   * - FIFO full, overflow and sequence errors
+     - FIFO full, overflow, a beat after the readout, the sequence errors of the round, basis, TLAST and ``final`` rules, and the three rules of the last-round flag
+   * - Image error codes
+     - Every image error code
+   * - Store checks, corrected per SECDED store and detected per store
+     - A corrected read in each SECDED store (detector FIFO, solution stores, prior, strength and observable-mask tables) and a detected error in every protected store, the posterior banks, the two line stores and the message store included. A solution-store report always names the best store, so the candidate store has no point of its own
+   * - Correlated mode: every end of a phase 2, as the reference model reads it
+     - Lower weight, weight not lower, rescue, cap and cut (``u_cov_corr``, bound in kao_top and fed from the scoreboard)
+   * - Correlated mode: every reason for no phase 2, as the reference model reads it
+     - Mode clear, an all-zero window, a flagged window, a token from an all-zero partner, from a D1 with no set paired column and from a flagged partner, no partner, a cut partner, the watermark and the deadline
+   * - Correlated mode: an all-zero window cut in its token wait
+     - ``SkipAllZeroCut``
+   * - Escalation records
+     - A record written, a record dropped because its context slot is taken, one dropped for a full ring, a write error, a record that met an uncorrectable queue word and is dropped, a corrected queue read, and a queue holding a record of every context
+   * - Several blocks sharing the engine
+     - A grant that passes over eligible contexts of other blocks, one that wraps to a lower context and one that the watermark priority decides, beats of two blocks back to back in kao_post, a selection and a correlated copy in every block, a deadline cut under a budget shared with other blocks, an escalation record held back until its grant, and a record started by every block
 
 The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
 
@@ -478,10 +512,16 @@ The verdicts of release 1.4 are listed below with the command that gives each. T
      - Not yet recorded
    * - Top-level tests at 4 blocks
      - ``make coverage`` (``make test`` outside CI)
-     - ``blocks_escalation``, ``blocks_store_err`` and ``blocks_watermark`` fail (see Known issues). The other entries are not yet recorded
+     - ``blocks_escalation`` fails (see Known issues). The other entries are not yet recorded
    * - Top-level tests at 1 block
      - ``make test TB_BLOCKS=1``
+     - 136 of the 139 entries passed in one run on commit a91b047. ``blocks_rate`` failed on its own interval filter, and ``blocks_escalation`` and ``blocks_store_err`` on the escalation drop and the unchecked best-store read. The filter and the read have been fixed since
+   * - Top-level tests on the 1-block build in CI
+     - ``make test-blocks1``
      - Not yet recorded
+   * - Gate-level parts on the RTL at 2 blocks
+     - ``make gate GATE_STAGES=rtl PNR_LANES=1 PNR_BLOCKS=2``
+     - All pass on commit a91b047, and all parts pass at 1 block on ``lanes1``. The reset from X passes. The operating run gives 62 beats per block (30 of X and 32 of Z) equal to the model, with CNT_WINDOWS 13 in each bank. The debug-mode run gives 1,238 beats per block, the correlated run gives CNT_CORR_LEGS 2 and CNT_CORR_WINS 2 in each bank as the model does, and ``long_run`` passes in Verilator. Three faults planted by hand in a scratch copy of the testbench (a flipped expected beat, swapped streams and TLAST forced low) each made the run fail
    * - Proofs
      - ``make formal``
      - Not yet recorded
@@ -655,13 +695,19 @@ Three design faults were found by the proofs, and no top-level test reaches any 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gate`` runs the netlists of ``make pnr`` on the case ``lanes<PNR_LANES>``, in up to three parts. The classes of the top-level testbench do not compile in Icarus Verilog, so the top-level test (``GATE_TEST``) runs on the netlist in Verilator, which starts from random values instead of X. Icarus then runs two testbenches of its own on the same netlist, both started from X. ``syn/kao_gate_reset_tb.sv`` holds every input idle and checks that the control outputs are known after the reset. ``syn/kao_gate_run_tb.sv`` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (``dv/py/kao_decode.py``), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
+``make gate`` runs the netlists of ``make pnr`` on the case ``lanes<PNR_LANES>``, or ``lanes<PNR_LANES>_b<PNR_BLOCKS>`` with more than one block, in up to three parts. The classes of the top-level testbench do not compile in Icarus Verilog, so the top-level test (``GATE_TEST``) runs on the netlist in Verilator, which starts from random values instead of X. Icarus then runs two testbenches of its own on the same netlist, both started from X. ``syn/kao_gate_reset_tb.sv`` holds every input idle and checks that the control outputs are known after the reset. ``syn/kao_gate_run_tb.sv`` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (``dv/py/kao_decode.py``), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
+
+The 2-block top of ``make pnr PNR_LANES=1 PNR_BLOCKS=2`` runs the case ``lanes1_b2``. It holds the image of ``lanes1`` and one stream per block under ``block0/`` and ``block1/``, drawn from the seeds that ``kao_stim.py`` derives from stream seed 346 and the block index. Block 0 is repeated in the case folder, which keeps the folder an ordinary case for one block. ``gen_cases.py`` checks at every run that each stream converges in every window within 5 iterations and decodes at least two windows per basis, and that no two blocks share a stream. The stream seed of ``lanes1_b2`` (801) keeps the long windows of the two blocks in different rounds and out of the last two windows of each basis. Seeds 57 and 217 gave deadline cuts on the RTL, because a window's budget is 160 cycles shorter while two blocks run.
+
+``kao_gate_run_tb`` first checks that VERSION gives the block count of the build. It then loads the image once, sets RUN in the bank of every block and plays each block's stream from that block's RUN. It stops each block after its last beat and waits for DRAINED in each bank. Every frame beat and its TLAST are compared with the frames that ``kao_decode.py`` writes for that block's stream, and CNT_CORR_LEGS and CNT_CORR_WINS of each bank must equal the model. With ``GATE_CORR=10``, ``syn/kao_gate_corr.py`` draws a Y-correlated stream for each block, and each block must commit a phase-2 decision. The Verilator test drives block 0 and leaves block 1 idle.
 
 The Verilator build sets ``KAO_GATE``, which leaves out the probe of the issued beat (``u_sched.beat_o``), because a flat netlist has no such hierarchy. Every test that needs the probe then stops with a failure. The reference model and the scoreboard follow the frame format at every lane count, so ``long_run_debug`` checks the 24 correction beats per round of a reduced-lane build too.
 
 Verilator 5.052 compiles the table of a library sequential cell (a user-defined primitive) like a blocking assignment. When ``clk_i`` and the gated engine clock rise in the same time step, a flop on ``clk_i`` that samples a flop on the engine clock then takes the value that flop has just loaded. The Verilator build therefore replaces every sequential cell of the netlist with its model in ``dv/unit/asap7/cells``, which describes the cell with ordinary edge-triggered and latch processes, and ``syn/kao_gate_cells.py`` removes the modelled cells from a copy of the library. The build fails when the netlist holds a sequential cell that has no model. Icarus evaluates the tables as the standard requires and runs the library cells.
 
-Both targets run ``syn/kao_gate.sh``, which takes its settings from the make variables below. Every part in ``GATE_PARTS`` runs on every stage in ``GATE_STAGES``, also after an earlier part has failed, and the target fails when any part fails or cannot run. A missing netlist, library or case is reported by name. The outputs of a stage go to ``build/gate/<stage>``, with a log and the wall time and peak memory of each part.
+Icarus cannot read the RTL, so the stage ``rtl`` runs the Icarus parts on the RTL as Yosys writes it after elaboration (``read_slang`` and ``proc``, with no mapping to cells and no assertions). Elaboration takes about 5 s at 0.3 GB, and an operating run takes under a minute, so you can check the Icarus testbenches before a netlist exists.
+
+Both targets run ``syn/kao_gate.sh``, which takes its settings from the make variables below. Every part in ``GATE_PARTS`` runs on every stage in ``GATE_STAGES``, also after an earlier part has failed, and the target fails when any part fails or cannot run. A missing netlist, library or case is reported by name. The outputs of every stage go to ``build/gate/<nickname>/<stage>``, where the nickname is that of the flow results (``kao_top_l1_b2``), with a log and the wall time and peak memory of each part.
 
 .. list-table::
    :header-rows: 1
@@ -672,7 +718,7 @@ Both targets run ``syn/kao_gate.sh``, which takes its settings from the make var
      - Meaning
    * - ``GATE_STAGES``
      - ``synth route``
-     - Netlists to run: ``rtl`` (the reduced-lane RTL, Verilator test only), ``synth`` (``1_2_yosys.v``), ``grt`` (the netlist of ``5_1_grt.odb``, for a layout whose detailed routing did not finish) and ``route`` (``6_final.v``)
+     - Netlists to run: ``rtl`` (the reduced-lane RTL, in Verilator and, as Yosys writes it after elaboration, in Icarus), ``synth`` (``1_2_yosys.v``), ``grt`` (the netlist of ``5_1_grt.odb``, for a layout whose detailed routing did not finish) and ``route`` (``6_final.v``)
    * - ``GATE_PARTS``
      - ``test reset run``
      - The Verilator test, the reset from X and the operating run from X in Icarus
@@ -680,7 +726,7 @@ Both targets run ``syn/kao_gate.sh``, which takes its settings from the make var
      - ``long_run``
      - Top-level test of the Verilator part
    * - ``GATE_CASE``
-     - ``lanes<PNR_LANES>``
+     - ``lanes<PNR_LANES>``, or ``lanes<PNR_LANES>_b<PNR_BLOCKS>`` with more than one block
      - Case from ``dv/tests/cases``
    * - ``GATE_SEED``
      - 118
@@ -703,20 +749,22 @@ Both targets run ``syn/kao_gate.sh``, which takes its settings from the make var
    * - ``GATE_SEQ_DELAY``
      - 0.01
      - Clock-to-output delay in ns of the library sequential cells in Icarus
-   * - ``PNR_LANES``, ``PNR_BLOCKS``
-     - 1, 1
-     - Lane count and block count of the netlists, as given to ``make pnr``
+   * - ``PNR_LANES``
+     - 1
+     - Lane count of the netlists, as given to ``make pnr``
+   * - ``PNR_BLOCKS``
+     - 1
+     - Block count of the layout and of its netlists, passed to the testbenches as ``KAO_BLOCKS``
 
-The stage ``grt`` reads ``5_1_grt.odb`` into OpenROAD and writes it with ``write_verilog`` to ``build/gate/grt/5_1_grt.v`` (``syn/kao_gate_netlist.tcl``). The physical-only cells are left out by the rule that the flow uses for ``6_final.v``, which for ASAP7 removes the tap cells. That netlist holds the resized cells, the repair buffers and the clock tree, and detailed routing adds no logic cell, so it stands for the routed netlist when routing did not finish. A missing database or a failed write fails the stage before any part runs. Every netlist stage also fails before its parts when the netlist instantiates a cell that the cell libraries and the macro models do not define.
+The stage ``grt`` reads ``5_1_grt.odb`` into OpenROAD and writes it with ``write_verilog`` to ``5_1_grt.v`` in the folder of the stage (``syn/kao_gate_netlist.tcl``). The physical-only cells are left out by the rule that the flow uses for ``6_final.v``, which for ASAP7 removes the tap cells. That netlist holds the resized cells, the repair buffers and the clock tree, and detailed routing adds no logic cell, so it stands for the routed netlist when routing did not finish. A missing database or a failed write fails the stage before any part runs. Every netlist stage also fails before its parts when the netlist instantiates a cell that the cell libraries and the macro models do not define.
 
 .. code-block:: sh
 
-   make gate GATE_STAGES=rtl PNR_LANES=1 BUILD_DIR=build
-   make gate GATE_STAGES=synth PNR_LANES=1 BUILD_DIR=build
-   make gate GATE_STAGES=grt PNR_LANES=1 BUILD_DIR=build
-   make gate GATE_STAGES=synth PNR_LANES=1 BUILD_DIR=build GATE_PARTS=run GATE_DEBUG=1
-   make gate GATE_STAGES=grt PNR_LANES=1 BUILD_DIR=build GATE_PARTS=run GATE_CORR=10
-   make gate-cells BUILD_DIR=build
+   make gate GATE_STAGES=rtl PNR_LANES=1 PNR_BLOCKS=2
+   make gate GATE_STAGES="synth grt" PNR_LANES=1 PNR_BLOCKS=2
+   make gate GATE_STAGES="synth grt" PNR_LANES=1 PNR_BLOCKS=2 GATE_PARTS=run GATE_DEBUG=1
+   make gate GATE_STAGES="synth grt" PNR_LANES=1 PNR_BLOCKS=2 GATE_PARTS=run GATE_CORR=10
+   make gate-cells
 
 The Icarus parts give every flop a clock-to-output delay of 10 ps (``GATE_SEQ_DELAY``), because the cell models have zero delays. A flop further down a clock tree than the flop that feeds it would otherwise take the new data in the same time step.
 
@@ -870,6 +918,47 @@ Running
 
 The long experiments are started first. ``TARGETS_ROUNDS``, ``TARGETS_TRIALS`` and ``TARGETS_TRIAL_ROUNDS`` shorten the protocol for a quick check of the flow. The summary of such a cut-down run states that its figures are not the target measurement. ``make targets-score`` scores the experiments in ``$(BUILD_DIR)/targets`` again without running them, and it must be given the same variables as the run. When a run was stopped, ``kao_targets.py run --resume`` with the arguments of ``make targets`` keeps the output folder, runs only the simulations that have no verdict line or lack an experiment's observations, and scores the whole. Every experiment folder holds its stimulus, the observations the test writes (``hw.txt``) and, for target 2, the model's frames (``float.txt``). The testbench log (``run.log``) is in the folder of the long experiment or of the batch, and ``summary.txt`` holds the printed figures.
 
+Several blocks
+~~~~~~~~~~~~~~
+
+``TARGETS_BLOCKS`` sets how many blocks run at once in each experiment. It is 1 by default and at most the block count of the testbench build (``TB_BLOCKS``). With one block the protocol is that of release 1.3 on block 0, and the summary gives the release 1.3 figure beside each figure. With more, the blocks share the experiment's image and image seed, and each decodes a stream of its own. Block 0 takes the experiment's fault seed (its seed plus 1). Block ``b`` above 0 takes ``block_seed(seed + 1, b)`` of ``kao_stim.py``, the first 32-bit word of ``numpy.random.SeedSequence([seed + 1, b])``. ``seeds.txt`` in the run folder and in each experiment folder lists the image and fault seed of every block. The seed check always covers four blocks and the block streams of the multi-block cases.
+
+The testbench resets the decoder, loads the image once and starts each block with its own RUN. Each block's stream is played at its own jitter, and each block is then stopped, drained and checked on its own. Each block's observations are written to ``block<b>/hw.txt``. A target 2 trial is one experiment of one block, so each block is scored over its own 400 trials.
+
+.. code-block:: sh
+
+   make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp" BUILD_DIR=build JOBS=2 TARGETS_JOBS=4
+
+.. list-table:: Figures of each block
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Target
+     - Figure for each block
+     - Pass
+   * - 1, backpressure
+     - The block's CNT_BACKPRESSURE and stream waits over both target 1 experiments
+     - Both 0
+   * - 1, latency
+     - Every window's port latency
+     - At most ``floor(0.001 n)`` of ``n`` above 2,132, none above 4,264
+   * - 2
+     - The block's observable failures over its own trials
+     - Inside the model's 95 % interval
+   * - 3, engine
+     - CNT_ENGINE_BLOCK over the block's CNT_CYCLES over both target 3 experiments
+     - At most 25 %
+   * - 3, SRAM
+     - CNT_SRAM over CNT_ROUNDS
+     - Below 2,000
+   * - 3, whole engine
+     - CNT_ENGINE_ACTIVE over CNT_TOTAL
+     - Reported, a target only at one block
+
+A target 3 figure counts only where the testbench agrees with its counters. CNT_ENGINE_BLOCK must equal the testbench's issue cycles of the block, and CNT_ROUNDS must equal the accepted rounds. CNT_CYCLES must lie between the block's last frame beat and its DRAINED poll, which comes late by the drains of the blocks polled before it. Otherwise the figure is NOT MEASURED.
+
+A figure is met only when every block meets it. For a miss, the summary gives the worst and the best block and the largest block count that meets it. That count is read from ``verdicts.json`` of runs of the same protocol in the folders of ``TARGETS_COMPARE`` (by default ``$(BUILD_DIR)/targets`` and ``$(BUILD_DIR)/targets_blocks*``). You can run the lower block counts later and score again with ``make targets-score``. The benefit protocol runs on one block only.
+
 Correlated mode
 ~~~~~~~~~~~~~~~
 
@@ -910,15 +999,14 @@ Every failing test, missed or unmeasured target and known weakness of the checks
 Failing tests:
 
 * ``blocks_escalation`` fails, because with every window unconverged and host write latencies of 200 to 900 cycles kao_dma writes one record at a time and drops a record whose context slot is still occupied, with room in the ring. 5 to 7 records per block are dropped.
-* ``blocks_store_err`` fails, because ECC_LOG holds an uncorrectable error of the best store of context 1 at word 32 instead of the double error in the FIFO of block 3. The solution store is one 32 x 576 RAM per context, so word 32 is out of its range, and the cause has not been found.
-* ``blocks_watermark`` fails on its own stimulus, because its burst of block 2 at a 60-cycle round pace over 40 rounds never lifts the fill above the watermark of 24. The watermark priority between blocks is therefore shown by ``sched_blocks4`` only.
 
 Targets and closure:
 
-* No figure of release 1.4 has been measured yet (targets at 1 and 4 blocks, synthesis at 4 blocks, the 2-block layout, the gate-level runs and the CI run time), so the README lists each as not yet measured.
+* ``make synth`` at four blocks misses the +300 ps setup slack at WC (-333.0 ps on commit a91b047), because its ten worst paths run from the watermark register of kao_csr through the FIFO-level compare in kao_top, the context eligibility of kao_sched_ctx, the same-cycle grant of kao_sched_arb and the steering of kao_sched_steer into the beat registers of kao_sched (``beat_o``, ``beat_copy_q``, ``beat_msg_o``, ``beat_post_o``). The watermark compare and the arbitration ahead of the grant are being registered in kao_sched, and no second synthesis has run.
+* At four blocks with correlated mode set on Y-correlated noise, every block misses 99.9 % of windows within 2,132 cycles (96.4 to 99.3 %), because 70 of the 4,008 windows of the target 1 experiments committed later than that after their last round (42 deadline-cut, 25 unconverged, largest 3,145 cycles). These runs were cut down to bb72 with 1,000-round experiments and 20 trials per basis (commit a91b047), so they are not the target measurement. Three blocks missed too (worst 98.9 %), and one and two blocks met it. With the mode clear, one window of 4,008 took 2,477 cycles, which the rule allows at that length.
+* The targets at one and four blocks, the cover points, the 2-block layout, the netlist runs at gate level and the CI run time of release 1.4 have not been measured yet, so the README lists each as not yet measured.
 * With one block, kao_dma drops a second escalation record of a basis while the first is still queued, because its queue holds one record per context where release 1.3 shared a two-record queue between the bases.
-* Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. Best figure, release 1.3 at one block: setup +334.4 ps at WC, 34 ps above the 300 ps that every path must keep before placement, and hold -1.6 ps at BC before hold repair.
-* The grant of kao_sched has not been timed at four blocks, because ``make synth`` at four blocks has not run. It is a find-first over the requests of its own cycle that drives the slot steering in the same cycle.
+* Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. Hold slack at BC before hold repair is -1.6 ps at four blocks as at one, on paths from ``line_q`` of kao_commit to the observable-mask macros.
 * No routed layout exists, because detailed routing of the 1-lane top needs more memory than the 24 GB of the build machine. Best figures: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing (commit d602327).
 * No routed netlist has run at gate level, for the same reason, so the gate-level runs use the netlists after synthesis and after global routing.
 * The correlated gate-level run covers one case of 13 windows at 1 lane, because only ``lanes1`` has bases of equal l and m. No phase 2 of Z, no rescue, no cap end and no kept D1 runs at gate level.
@@ -933,7 +1021,6 @@ Targets and closure:
 
 Limits of the checks:
 
-* The global ECC counters are not checked in the multi-block tests, so a spurious store error in a test without injection would pass there.
 * The mutant rows of time-slicing run against the four-block unit tests, and no row was drawn in kao_top, so the routing of the shared units to the blocks is checked by the top-level tests only.
 * The window proof runs at one block, and the eqy proofs of rows 32, 34, 55, 62 and 108 and the proofs of kao_window and kao_ingress run at 2 lanes, not at 64.
 * Rows 5 and 84 are waived rather than proved by eqy or mcy, because the proof of row 5 is a k-induction invariant of the window proof and an eqy proof of row 84 over kao_sched did not finish.
@@ -947,7 +1034,6 @@ Limits of the checks:
 * ``two_cuts`` and ``two_cuts_leg`` rest on testbench timing (both cuts raised 20 cycles into the iteration, 8 cycles for a DEADLINE write and for a round to reach the cut decision), because the interface chapter gives only the 4 cycles of a DEADLINE write. A change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case each at the reset DEADLINE, and their check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * ``ecc_check_bit`` cannot see a bypassed correction, because a flipped check bit leaves the data as written.
-* ``reset_mid_traffic`` drives APB and its reset right after a rising edge of the clock, because its reset inside an APB access needs that timing. Every other stimulus changes away from the active edge.
 * The model accepts a cut flag on every all-zero window in correlated mode, also on one without a partner, which never waits for its delivery, because only ``corr_zero_token_cut`` checks that the window it cuts has a partner.
 * ``corr_zero_token_cut`` relies on X window 11 of ``corr_late`` decoding for far longer than the 100 cycles in which it watches the wait, so a change of the schedule that lets Z window 12 deliver earlier fails the test.
 * ``corr_stop_copy_wait``, ``corr_stop_partner_wait`` and ``corr_reset_copy`` find the waits and the copy from ``beat_o`` of kao_sched and the frame stream, because the ports do not show the exchange. Nothing checks that the reset of ``corr_reset_copy`` fell inside the copy.

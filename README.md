@@ -51,22 +51,22 @@ This is release 1.4, which shares the engine between code blocks. VERSION reads 
 
 ## Measured results
 
-The table gives every figure of this release with the command that measures it. The performance targets are scored over the three codes bb72, bb108 and hgp, and a miss of any code is a miss. The figures of release 1.3, measured on one block, are given in the release notes.
+The table gives every figure of this release with the command that measures it. The performance targets are scored over the three codes bb72, bb108 and hgp, and a miss of any code is a miss. Each target is measured with correlated mode clear by the command given, and with the mode set by the same command with `TARGETS_CORRELATED=10`. The figures of release 1.3, measured on one block, are given in the release notes.
 
 | Figure | Target | Release 1.4 | Measured by |
 | --- | --- | --- | --- |
-| Backpressure at p = 0.3 %, 1 block | 0 | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
-| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 1 block | at least 99.9 % | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
-| Largest commit latency at p = 0.3 %, 1 block | at most 4,264 cycles | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
-| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 1 block | all | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
-| Engine-active fraction at p = 0.1 %, 1 block | at most 25 % | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
-| SRAM accesses per round at p = 0.1 %, 1 block | below 2,000 | not yet measured | `make targets TB_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
-| Backpressure at p = 0.3 %, 4 blocks | 0 | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 4 blocks | at least 99.9 % | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| Largest commit latency at p = 0.3 %, 4 blocks | at most 4,264 cycles | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 4 blocks | all | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| Engine-active fraction at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| SRAM accesses per round at p = 0.1 %, 4 blocks | below 2,000 | not yet measured | `make targets TB_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Backpressure at p = 0.3 %, 1 block | 0 | not yet measured | `make targets TARGETS_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 1 block | at least 99.9 % | not yet measured | `make targets TARGETS_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Largest commit latency at p = 0.3 %, 1 block | at most 4,264 cycles | not yet measured | `make targets TARGETS_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 1 block | all | not yet measured | `make targets TARGETS_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction at p = 0.1 %, 1 block | at most 25 % | not yet measured | `make targets TARGETS_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| SRAM accesses per round at p = 0.1 %, 1 block | below 2,000 | not yet measured | `make targets TARGETS_BLOCKS=1 TARGETS_CODES="bb72 bb108 hgp"` |
+| Backpressure at p = 0.3 %, 4 blocks | 0 | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Windows committed within 2,132 cycles of their last round at p = 0.3 %, 4 blocks | at least 99.9 % | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Largest commit latency at p = 0.3 %, 4 blocks | at most 4,264 cycles | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Observables inside the floating-point model's 95 % interval at p = 0.3 %, 4 blocks | all | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| SRAM accesses per round at p = 0.1 %, 4 blocks | below 2,000 | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | Engine-active cycles per iteration over both windows of one block, operating mode | at most 106 | not yet measured | `make coverage` (`full_size_rate`) |
 | Cycles between iteration starts of a context in steady state, one block busy | 96 | not yet measured | `make coverage` (`full_size_rate`) |
 | Engine-active cycles per iteration over both windows of one block, debug mode | at most 106 | not yet measured | `make coverage` (`full_size`) |
@@ -76,17 +76,18 @@ The table gives every figure of this release with the command that measures it. 
 | Largest commit latency of the last windows | at most 4,264 cycles | not yet measured | `make coverage` (`last_windows_deadline`) |
 | Largest commit latency, four blocks busy on the full-size image | at most 4,264 cycles | not yet measured | `make coverage` (`blocks_latency`) |
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | at most 3 | not yet measured | `make coverage` (`cascade_stream`) |
-| Line and branch coverage of the RTL, cover points | 90 %, every cover point | not yet measured | `make coverage` |
-| Full-size top at 4 blocks, cells, area and macros | none | not yet measured | `make synth` |
-| Full-size top at 4 blocks, setup slack at WC before placement | at least +300 ps | not yet measured | `make synth` |
-| Full-size top at 4 blocks, hold slack at BC before hold repair | none | not yet measured | `make synth` |
+| Line and branch coverage of the RTL, cover points | 90 %, every cover point | Lines 99.27 %, branches 99.62 % on commit 3ec5926 with the fix of the coverage report. Cover points not yet measured | `make coverage` |
+| Full-size top at 4 blocks, cells, area and macros | none | 2,582,407 cells, 424,537.9 um2 with macros, 427 macros on commit a91b047, against 2,008,645 cells, 293,755 um2 and 368 macros in release 1.3 | `make synth` |
+| Full-size top at 4 blocks, setup slack at WC before placement | at least +300 ps | -333.0 ps (TNS -181,154 ps) on commit a91b047, against +334.4 ps in release 1.3. This first attempt misses the target | `make synth` |
+| Full-size top at 4 blocks, setup slack at BC before placement | none | +817.5 ps on commit a91b047, against +935.3 ps in release 1.3 | `make synth` |
+| Full-size top at 4 blocks, hold slack before hold repair | none | +48.5 ps at WC and -1.6 ps at BC on commit a91b047, as in release 1.3 | `make synth` |
 | 1-lane top at 2 blocks after global routing, setup and hold slack at WC and BC | no negative slack | not yet measured | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
 | 1-lane top at 2 blocks after global routing, overflow and power-grid checks | no overflow, both checks pass | not yet measured | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
 | Netlists of the 2-block layout after synthesis and global routing, reset, operating run and debug-mode run from X in Icarus | pass | not yet measured | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
 | The same netlists, `long_run` in Verilator with the cell models | pass | not yet measured | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"` |
 | CI run time on 2 cores | at most 30 minutes | not yet measured | `bash .ci/run` |
 
-Three top-level tests of this release fail (`blocks_escalation`, `blocks_store_err` and `blocks_watermark`). They and every other known issue are listed at the end of the verification chapter, each with its reason.
+The top-level test `blocks_escalation` fails in this release. It and every other known issue are listed at the end of the verification chapter, each with its reason.
 
 ## Build and test
 
@@ -102,8 +103,9 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make coverage` | Every top-level test on a build with line, branch and cover-point counters, checked against 90 % of the RTL's lines and branches and every cover point of the test plan |
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
-| `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), formal and mutants, in two lanes that run side by side (coverage alone, and the other steps in that order), with the output of each step in `build/ci` |
-| `make targets` | The three performance targets on the top-level testbench, outside CI. `TARGETS_CODES` chooses the codes (`bb72` by default) and `TARGETS_JOBS` the simulations run at a time. The three codes take about two hours at `TARGETS_JOBS=4` |
+| `make test-blocks1` | Eight top-level tests on a testbench built with one block in `build/test/blocks1`. `BLOCKS1_TESTS` changes the list |
+| `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), `test-blocks1`, formal and mutants, in two lanes that run side by side (coverage and then `test-blocks1`, and the other steps in that order), with the output of each step in `build/ci` |
+| `make targets` | The three performance targets of the specification on the top-level testbench, outside CI. It runs one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS` simulations at a time. `TARGETS_CODES` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three), and `TARGETS_BLOCKS` the number of blocks that run at once in each experiment (1 by default, up to the `TB_BLOCKS` of the build) |
 
 `BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. `TB_BLOCKS=` sets the block count of the top-level testbench (4 by default). `make test TESTS="commit long_run"` runs chosen unit and top-level tests by their names in `dv/tests.mk`. The reduced package of the formal proofs is always written to `build/formal/small`, whatever `BUILD_DIR` is.
 
@@ -120,9 +122,9 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 | `make gate` | The netlists of `make pnr` in the top-level testbench in Verilator, then a reset from X and an operating run from X in Icarus Verilog (see Gate-level runs in the verification chapter) |
 | `make gate-cells` | The Verilator models of the ASAP7 sequential cells against the library cells |
 
-The full-size top has over two million cells, so it is synthesized and timed but not laid out. The layout runs on the reduced-lane build, which keeps the image format, the 128-bit syndrome stream, the frame stream and the register map. Lanes above `KAO_LANES` of stream words and image tables are ignored, and an image whose Z exceeds the lane count is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store built from macros at full size is built from macros in the reduced build too. The RTL builds at 1, 2, 4, 8 and 64 lanes, and below 8 lanes kao_relay pads its lane sums to whole groups of 8. You must pass the same `PNR_LANES` and `PNR_BLOCKS` to `make pnr` and `make gate`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases` (`lanes8`, `lanes2` and `lanes1` exist, made by `dv/py/gen_cases.py`).
+The full-size top has over two million cells, so it is synthesized and timed but not laid out. The layout runs on the reduced-lane build, which keeps the image format, the 128-bit syndrome stream, the frame stream and the register map. Lanes above `KAO_LANES` of stream words and image tables are ignored, and an image whose Z exceeds the lane count is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store built from macros at full size is built from macros in the reduced build too. The RTL builds at 1, 2, 4, 8 and 64 lanes, and below 8 lanes kao_relay pads its lane sums to whole groups of 8. You must pass the same `PNR_LANES` and `PNR_BLOCKS` to `make pnr` and `make gate`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases`, or `lanes<PNR_LANES>_b<PNR_BLOCKS>` with more than one block (`lanes8`, `lanes2`, `lanes1` and `lanes1_b2` exist, made by `dv/py/gen_cases.py`).
 
-The full-size synthesis of one block needed about 9 GB of memory in release 1.3. Detailed routing of the 1-lane top needs more memory than a 24 GB machine has, so you must give `make pnr` a swap file of about 20 GB or a larger machine (see `doc/route_memory.rst`). `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count, so fewer threads do not make it fit a smaller machine.
+The full-size synthesis of one block needed about 9 GB of memory in release 1.3. At four blocks it took 76.5 minutes with a peak of 12.1 GB on commit a91b047. Detailed routing of the 1-lane top needs more memory than a 24 GB machine has, so you must give `make pnr` a swap file of about 20 GB or a larger machine (see `doc/route_memory.rst`). `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count, so fewer threads do not make it fit a smaller machine.
 
 The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It also prints the floorplan check, the worst IR drop of VDD and VSS, and the run time and peak memory of each flow step. It fails when any of these reports is missing.
 
