@@ -532,7 +532,7 @@ The verdicts of release 1.4 are listed below with the command that gives each. T
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed in ``dv/known_issues.txt`` is reported without failing the target, so ``make ci`` runs the top-level tests only in this build. The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files. The ``flip`` task of the RAM models counts as RTL lines, although only the unit tests call it.
+``make coverage`` builds the top-level testbench with line, branch and cover-point counters, with assertions on, and runs every top-level test on it with its own seed. Each test gets its verdict there exactly as in ``make test``, and a test listed in ``dv/known_issues.txt`` is reported without failing the target, so ``make ci`` runs the top-level tests in this build and eight of them again at one block (``make test-blocks1``). The databases of the passing tests are merged. The target requires 90 % of the RTL's lines and of its branches, after the exclusions in ``dv/coverage/exclusions.txt`` (each with its reason), and a hit on every cover point of the test plan. The functions of ``kao_pkg`` and ``kao_post_pkg`` are not counted, because Verilator puts no coverage points in package functions, and the report names both files. The ``flip`` task of the RAM models counts as RTL lines, although only the unit tests call it.
 
 Mutants
 ~~~~~~~
@@ -1003,8 +1003,8 @@ Failing tests:
 Targets and closure:
 
 * ``make synth`` at four blocks misses the +300 ps setup slack at WC (-333.0 ps on commit a91b047), because its ten worst paths run from the watermark register of kao_csr through the FIFO-level compare in kao_top, the context eligibility of kao_sched_ctx, the same-cycle grant of kao_sched_arb and the steering of kao_sched_steer into the beat registers of kao_sched (``beat_o``, ``beat_copy_q``, ``beat_msg_o``, ``beat_post_o``). The watermark compare and the arbitration ahead of the grant are being registered in kao_sched, and no second synthesis has run.
-* At four blocks with correlated mode set on Y-correlated noise, every block misses 99.9 % of windows within 2,132 cycles (96.4 to 99.3 %), because 70 of the 4,008 windows of the target 1 experiments committed later than that after their last round (42 deadline-cut, 25 unconverged, largest 3,145 cycles). These runs were cut down to bb72 with 1,000-round experiments and 20 trials per basis (commit a91b047), so they are not the target measurement. Three blocks missed too (worst 98.9 %), and one and two blocks met it. With the mode clear, one window of 4,008 took 2,477 cycles, which the rule allows at that length.
-* The targets at one and four blocks, the cover points, the 2-block layout, the netlist runs at gate level and the CI run time of release 1.4 have not been measured yet, so the README lists each as not yet measured.
+* At four blocks with correlated mode set on Y-correlated noise, every block misses 99.9 % of windows within 2,132 cycles (96.4 to 99.3 %), because 70 of the 4,008 windows of the target 1 experiments committed more than 2,132 cycles after their last round (42 deadline-cut, 25 unconverged, largest 3,145 cycles). These runs were cut down to bb72 with 1,000-round experiments and 20 trials per basis (commit a91b047), so they are not the target measurement. At three blocks the figure was missed too (worst block 98.9 %), and at one and two blocks it was met. With the mode clear, one window of 4,008 took 2,477 cycles, which the rule allows at that length.
+* Every figure that the README gives as not yet measured is still open, because its run has not been made on this release. Among them are the targets at one and four blocks, the 2-block layout, the netlist runs at gate level and the CI run time.
 * With one block, kao_dma drops a second escalation record of a basis while the first is still queued, because its queue holds one record per context where release 1.3 shared a two-record queue between the bases.
 * Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. Hold slack at BC before hold repair is -1.6 ps at four blocks as at one, on paths from ``line_q`` of kao_commit to the observable-mask macros.
 * No routed layout exists, because detailed routing of the 1-lane top needs more memory than the 24 GB of the build machine. Best figures: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing (commit d602327).

@@ -104,7 +104,7 @@ You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bit
 | `make formal` | The SymbiYosys proofs `formal/kao_*.sby`, each with its mode and depth |
 | `make mutants` | Applies each row of `dv/mutants/table.tsv` to a copy of the tree and runs its test, failing on a mutant that survives without a waiver |
 | `make test-blocks1` | Eight top-level tests on a testbench built with one block in `build/test/blocks1`. `BLOCKS1_TESTS` changes the list |
-| `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), `test-blocks1`, formal and mutants, in two lanes that run side by side (coverage and then `test-blocks1`, and the other steps in that order), with the output of each step in `build/ci` |
+| `make ci` | lint, elab, the unit tests with `model_check`, coverage (which gives every top-level test its verdict), `test-blocks1`, formal and mutants, in two lanes that run side by side (coverage and then `test-blocks1`, and lint, elab, formal, the unit tests and mutants in that order), with the output of each step in `build/ci` |
 | `make targets` | The three performance targets of the specification on the top-level testbench, outside CI. It runs one 20,000-round experiment per memory basis for targets 1 and 3 and 400 short trials per basis for target 2, `TARGETS_JOBS` simulations at a time. `TARGETS_CODES` chooses the codes (`bb72` by default, `"bb72 bb108 hgp"` for all three), and `TARGETS_BLOCKS` the number of blocks that run at once in each experiment (1 by default, up to the `TB_BLOCKS` of the build) |
 
 `BUILD_DIR=` moves the outputs, `JOBS=` sets the parallel jobs (all cores by default), and `TOPS=` lints or elaborates chosen modules. `TB_BLOCKS=` sets the block count of the top-level testbench (4 by default). `make test TESTS="commit long_run"` runs chosen unit and top-level tests by their names in `dv/tests.mk`. The reduced package of the formal proofs is always written to `build/formal/small`, whatever `BUILD_DIR` is.
