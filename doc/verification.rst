@@ -368,7 +368,7 @@ After the drain FIFO_LEVEL must read 0, and STATUS.OVERFLOW, SEQ_ERR and HALTED 
 Time-sliced code blocks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed to the RTL as ``KAO_BLOCKS``). Each block has its own stream source, frame consumer, scoreboard, reference model and control-system model, and the existing tests run on block 0 alone with the other blocks idle. ``block_check`` compares every beat of a block with its own model and its counters with the testbench's counts over that block's run, and ``blocks_check_global`` checks the shared ring, the global counters, VERSION, the absent banks and the interrupt summary bits. ``dv/py/kao_stim.py --blocks N --seed S`` draws one stream per block from the seed sequence ``(S, b)`` and writes every block's seed beside its case. Every stimulus, including the host memory's responses and the frame TREADY, changes on the falling edge of the clock. Clocking-block outputs are not used, because Verilator 5.052 drops the second of two drives of one signal made through them in consecutive cycles. The reset tests (``reset_mid_traffic``, ``blocks_reset`` and ``corr_reset_copy``) also drive APB through the falling-edge driver and sample through the clocking block. A few tests move their drive on purpose. The settle tests of ``dv/tests/cfg_settle.sv`` drive a quarter period after the rising edge, and the other tests of ``dv/tests/corr_timing.sv`` and ``round0_before_run`` drive at random times within the cycle.
+The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed to the RTL as ``KAO_BLOCKS``). Each block has its own stream source, frame consumer, scoreboard, reference model and control-system model, and the existing tests run on block 0 alone with the other blocks idle. ``block_check`` compares every beat of a block with its own model and its counters with the testbench's counts over that block's run, and ``blocks_check_global`` checks the shared ring, the global counters, VERSION, the absent banks and the interrupt summary bits. ``dv/py/kao_stim.py --blocks N --seed S`` draws one stream per block from the seed sequence ``(S, b)`` and writes every block's seed beside its case. Every stimulus, including the host memory's responses and the frame TREADY, changes on the falling edge of the clock. Clocking-block outputs are not used, because Verilator 5.052 drops the second of two drives of one signal made through them in consecutive cycles. The reset tests (``reset_mid_traffic``, ``blocks_reset`` and ``corr_reset_copy``) also drive APB through the falling-edge driver and sample through the clocking block. Some tests drive at other times on purpose. The settle tests of ``dv/tests/cfg_settle.sv`` drive a quarter period after the rising edge, and the other tests of ``dv/tests/corr_timing.sv`` and ``round0_before_run`` drive at random times within the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1006,7 +1006,7 @@ Targets and closure:
 * At four blocks with correlated mode set on Y-correlated noise, every block misses 99.9 % of windows within 2,132 cycles (96.4 to 99.3 %), because 70 of the 4,008 windows of the target 1 experiments committed more than 2,132 cycles after their last round (42 deadline-cut, 25 unconverged, largest 3,145 cycles). These runs were cut down to bb72 with 1,000-round experiments and 20 trials per basis (commit a91b047), so they are not the target measurement. At three blocks the figure was missed too (worst block 98.9 %), and at one and two blocks it was met. With the mode clear, one window of 4,008 took 2,477 cycles, which the rule allows at that length.
 * Every figure that the README gives as not yet measured is still open, because its run has not been made on this release. Among them are the targets at one and four blocks, the 2-block layout, the netlist runs at gate level and the CI run time.
 * With one block, kao_dma drops a second escalation record of a basis while the first is still queued, because its queue holds one record per context where release 1.3 shared a two-record queue between the bases.
-* Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. Hold slack at BC before hold repair is -1.6 ps at four blocks as at one, on paths from ``line_q`` of kao_commit to the observable-mask macros.
+* Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. The worst hold paths at BC before hold repair run from ``line_q`` of kao_commit to the observable-mask macros, as in release 1.3.
 * No routed layout exists, because detailed routing of the 1-lane top needs more memory than the 24 GB of the build machine. Best figures: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing (commit d602327).
 * No routed netlist has run at gate level, for the same reason, so the gate-level runs use the netlists after synthesis and after global routing.
 * The correlated gate-level run covers one case of 13 windows at 1 lane, because only ``lanes1`` has bases of equal l and m. No phase 2 of Z, no rescue, no cap end and no kept D1 runs at gate level.
