@@ -6,11 +6,11 @@ Each release is listed with its changes and the figures that were measured on it
 Release 1.4
 -----------
 
-Release 1.4 (VERSION 0xN0010004, with the block count N in bits 31 to 28) lets up to four code blocks of one code share the engine by time-slicing, with the block count set at build time by ``KAO_BLOCKS`` (1 to 4). Each block has its own syndrome and frame streams, FIFOs, windows and a register bank at 0x100 × (b + 1) that holds its CTRL, STATUS, interrupt causes, FIFO_LEVEL, LAST_ROUND and counters, with CNT_ENGINE_BLOCK counting the engine cycles of its contexts. The global map keeps the configuration, the escalation ring, the shared settings, the store checks and a summary bit per block in IRQ_STATUS. LOAD is refused while any block runs, and RUN and STOP act on one block. The engine is granted round robin between the contexts, with priority for a block above the watermark, and a window's deadline budget is 160 cycles shorter for each running block beyond the first. The escalation header carries the block index in bits 57 and 58, and ECC_LOG carries the context of the read. With one block, decisions, beats, counters and timing are those of release 1.3. The one exception, a second escalation record of a basis that is dropped while the first is still queued, is listed in the known issues.
+Release 1.4 (VERSION 0xN0010004, with the block count N in bits 31 to 28) lets up to four code blocks of one code share the engine by time-slicing, with the block count set at build time by ``KAO_BLOCKS`` (1 to 4). Each block has its own syndrome and frame streams, FIFOs, windows and a register bank at 0x100 × (b + 1) that holds its CTRL, STATUS, interrupt causes, FIFO_LEVEL, LAST_ROUND and counters, with CNT_ENGINE_BLOCK counting the engine cycles of its contexts. The global map keeps the configuration, the escalation ring, the shared settings, the store checks and a summary bit per block in IRQ_STATUS. LOAD is refused while any block runs, and RUN and STOP act on one block. The engine is granted round robin between the contexts, with priority for a block above the watermark, and a window's deadline budget is 160 cycles shorter for each running block beyond the first. The escalation header carries the block index in bits 57 and 58, and ECC_LOG carries the context of the read. With one block, decisions, beats, counters and timing are those of release 1.3. The escalation queue now holds two records per context and writes them with up to as many bursts outstanding, so the ring writes of one block follow a different order of addresses and responses, and fewer records are dropped.
 
 The commit read of a skipped window before the first selection of its context since reset is no longer checked. After reset every context's best pointer is 0 and passes write only the candidate store, so that read met a best-store word that no pass had written, and kao_relay_check reported an uncorrectable error in clean runs of several blocks. A flag per context is now set at its first selection and cleared only by reset. The read itself still happens, so the SRAM counts are unchanged. Release 1.3 has the same fault (82 such reads in ``all_zero`` at one block).
 
-Most figures of this release have not been measured yet, and the top-level test ``blocks_escalation`` fails.
+Most figures of this release have not been measured yet.
 
 Release 1.3
 -----------

@@ -407,7 +407,7 @@ At the end of every multi-block test, CNT_ECC_CORR and CNT_ECC_UNCORR must be 0,
 
 ``make test-blocks1`` builds the top-level testbench with one block in ``build/test/blocks1`` and runs eight existing tests on it (``smoke_bb72_x``, ``full_size_rate``, ``last_windows_deadline``, ``dma_errors``, ``store_err_fifo``, ``corr_bb72``, ``blocks_staggered`` and ``blocks_load_refused``). ``make ci`` runs it after coverage in the coverage lane, and you can change the list with ``BLOCKS1_TESTS``. The whole suite can run at one block with ``make test TB_BLOCKS=1``. The ``blocks_*`` tests then run on block 0, so ``blocks_same_stream`` and ``blocks_consumer_stall`` have no other block to compare with.
 
-The unit tests ``sched_blocks4``, ``post_blocks4``, ``msg_blocks4``, ``msg_asap7_blocks4``, ``conv_blocks4``, ``cnu_blocks4``, ``relay_blocks4``, ``commit_blocks4``, ``dma_blocks4``, ``csr_blocks4``, ``csr_settle_blocks4``, ``window_blocks4`` and ``ingress_blocks4`` build their benches at four blocks. Beyond the cases of one block, they check the grant order over 4, 6 and 8 busy contexts, the fairness bound, iteration starts 192, 288 and 384 cycles apart on the full-size table, the watermark priority, a RUN or DEBUG of one block leaving the others unchanged, the store regions of interleaved contexts, the SRAM access count of each block, ``ecc_o.ctx``, a stalled frame consumer of one block, the slot-free gate of the commit read, eight escalation records from eight contexts with a slow host, drops counted per block, a corrected queue error, the register banks, LOAD refused while a block runs or the engine is busy, the summary bits and the deadline budget of 160 cycles less per further running block.
+The unit tests ``sched_blocks4``, ``post_blocks4``, ``msg_blocks4``, ``msg_asap7_blocks4``, ``conv_blocks4``, ``cnu_blocks4``, ``relay_blocks4``, ``commit_blocks4``, ``dma_blocks4``, ``csr_blocks4``, ``csr_settle_blocks4``, ``window_blocks4`` and ``ingress_blocks4`` build their benches at four blocks. Beyond the cases of one block, they check the grant order over 4, 6 and 8 busy contexts, the fairness bound, iteration starts 192, 288 and 384 cycles apart on the full-size table, the watermark priority, a RUN or DEBUG of one block leaving the others unchanged, the store regions of interleaved contexts, the SRAM access count of each block, ``ecc_o.ctx``, a stalled frame consumer of one block, the slot-free gate of the commit read, sixteen escalation records from eight contexts with a slow host and as many writes outstanding with the ring slot of each, an error response in a pipelined group with the later records written again from the producer slot, drops on a full queue and on a full ring with records in flight, drops counted per block, corrected and uncorrectable queue errors, the register banks, LOAD refused while a block runs or the engine is busy, the summary bits and the deadline budget of 160 cycles less per further running block.
 
 Cover points
 ------------
@@ -512,7 +512,7 @@ The verdicts of release 1.4 are listed below with the command that gives each. T
      - Not yet recorded
    * - Top-level tests at 4 blocks
      - ``make coverage`` (``make test`` outside CI)
-     - ``blocks_escalation`` fails (see Known issues). The other entries are not yet recorded
+     - Not yet recorded
    * - Top-level tests at 1 block
      - ``make test TB_BLOCKS=1``
      - 136 of the 139 entries passed in one run on commit a91b047. ``blocks_rate`` failed on its own interval filter, and ``blocks_escalation`` and ``blocks_store_err`` on the escalation drop and the unchecked best-store read. The filter and the read have been fixed since
@@ -642,7 +642,7 @@ Formal proofs
    * - ``dma_progress``
      - BMC, 60
      - 
-     - The write progress of kao_dma
+     - The write progress of kao_dma: a filled record's AWVALID follows within 40 cycles, with pipelined responses and write errors
    * - ``window``
      - k-induction, 3
      - 2 lanes, one block, 64-round FIFO
@@ -998,14 +998,12 @@ Every failing test, missed or unmeasured target and known weakness of the checks
 
 Failing tests:
 
-* ``blocks_escalation`` fails, because with every window unconverged and host write latencies of 200 to 900 cycles kao_dma writes one record at a time and drops a record whose context slot is still occupied, with room in the ring. 5 to 7 records per block are dropped.
 
 Targets and closure:
 
 * ``make synth`` at four blocks misses the +300 ps setup slack at WC (-333.0 ps on commit a91b047), because its ten worst paths run from the watermark register of kao_csr through the FIFO-level compare in kao_top, the context eligibility of kao_sched_ctx, the same-cycle grant of kao_sched_arb and the steering of kao_sched_steer into the beat registers of kao_sched (``beat_o``, ``beat_copy_q``, ``beat_msg_o``, ``beat_post_o``). The watermark compare and the arbitration ahead of the grant are being registered in kao_sched, and no second synthesis has run.
 * At four blocks with correlated mode set on Y-correlated noise, every block misses 99.9 % of windows within 2,132 cycles (96.4 to 99.3 %), because 70 of the 4,008 windows of the target 1 experiments committed more than 2,132 cycles after their last round (42 deadline-cut, 25 unconverged, largest 3,145 cycles). These runs were cut down to bb72 with 1,000-round experiments and 20 trials per basis (commit a91b047), so they are not the target measurement. At three blocks the figure was missed too (worst block 98.9 %), and at one and two blocks it was met. With the mode clear, one window of 4,008 took 2,477 cycles, which the rule allows at that length.
 * Every figure that the README gives as not yet measured is still open, because its run has not been made on this release. Among them are the targets at one and four blocks, the 2-block layout, the netlist runs at gate level and the CI run time.
-* With one block, kao_dma drops a second escalation record of a basis while the first is still queued, because its queue holds one record per context where release 1.3 shared a two-record queue between the bases.
 * Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. The worst hold paths at BC before hold repair run from ``line_q`` of kao_commit to the observable-mask macros, as in release 1.3.
 * No routed layout exists, because detailed routing of the 1-lane top needs more memory than the 24 GB of the build machine. Best figures: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing (commit d602327).
 * No routed netlist has run at gate level, for the same reason, so the gate-level runs use the netlists after synthesis and after global routing.

@@ -32,7 +32,7 @@ This is release 1.4, which shares the engine between code blocks. VERSION reads 
 - Watermark and deadline cuts with a patch and forward allowance for the last windows, all-zero window skip, engine clock gating, compressed messages and operand isolation of idle lanes
 - Frame updates per committed round on a 32-bit AXI4-Stream, with a full-correction debug mode
 - APB4 registers, interrupts and per-experiment counters, and configuration images fetched over AXI4 and checked (sizes, degrees, banks, placement, CRC-32) before use
-- Escalation of unconverged windows to a host ring, with one queued record per context
+- Escalation of unconverged windows to a host ring, through a queue of two records per context with as many ring writes outstanding
 - Up to four code blocks of one code time-sliced on the engine (build parameter `KAO_BLOCKS`, 1 to 4). Each block has its own syndrome and frame streams, FIFOs, windows, RUN, STOP, DEBUG, NOSTALL, status, interrupt causes and counters in a register bank of its own. The engine is granted round robin, with priority for a block above the watermark
 - Correlated X-Z decoding for Y faults, with a second phase per window whose priors are lowered on the columns whose partner the other basis set, and lowest-weight selection between the two phases
 - SECDED on the detector FIFOs, the solution stores and the prior, strength and observable-mask tables, and parity on the posterior banks, the line stores and the message store, with an error log, two error counters and two interrupts. Stores built from flops are not protected (the window buffers and patch words, the base table, geometry and parameters, the frame records and output FIFOs, and the escalation headers)
@@ -87,7 +87,7 @@ The table gives every figure of this release with the command that measures it. 
 | The same netlists, `long_run` in Verilator with the cell models | pass | not yet measured | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"` |
 | CI run time on 2 cores | at most 30 minutes | not yet measured | `bash .ci/run` |
 
-The top-level test `blocks_escalation` fails in this release. It and every other known issue are listed at the end of the verification chapter, each with its reason.
+Every known issue is listed at the end of the verification chapter, with its reason.
 
 ## Build and test
 

@@ -54,8 +54,8 @@ sets how far the windows of one basis can run ahead of the other.
 | Proof | Block | Mode | Depth | Engine | Properties |
 |---|---|---|---|---|---|
 | post_fifo | kao_post_fifo | k-induction | 16 | bitwuzla | No overflow or underflow, the head at stage W - 4 is the message of that layer, data of a watched layer read back unchanged |
-| dma | kao_dma | k-induction | 24 | bitwuzla | At most 4 read bursts outstanding, no read or write burst crosses 4 KB, WLAST exactly on the 17th beat, AWLEN 16, no W beat before its AW |
-| dma_progress | kao_dma | BMC | 60 | bitwuzla | A completed record's AWVALID follows its last beat within 24 cycles (reads of the queue wait while an incoming record is written) |
+| dma | kao_dma | k-induction | 24 | bitwuzla | At most 4 read bursts outstanding, no read or write burst crosses 4 KB, WLAST exactly on the 17th beat, AWLEN 16, no W beat before its AW, and the queue positions, per-block counts and outstanding writes |
+| dma_progress | kao_dma | BMC | 60 | bitwuzla | A filled record's AWVALID follows within 40 cycles (the record ahead may still send its 16 data words, and after an error the writes in flight are answered first) |
 | ingress | kao_ingress | k-induction | 12 | yices | Level at most `FifoRounds`, level output matches, words arrive in round order with none lost or repeated, a watched round reads back as written through the check stage with no error, no overflow in stall mode |
 | secded_short | kao_secded_enc, kao_secded_dec | k-induction | 1 | yices | At 2, 4, 6, 8, 12, 16 and 32 data bits, for any data: a clean word passes unchanged with no flag, every single error in a data or check bit is corrected and reported as corrected, and every double error is reported as uncorrectable and not as corrected |
 | secded_48 | kao_secded_enc, kao_secded_dec | BMC, complete | 56 | yices | The same at 48 data bits |
