@@ -197,7 +197,7 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              store_err_best:215 store_err_post:216 store_err_msg:217 \
              store_err_prior:218 store_err_strength:219 store_err_line_post:220 \
              store_err_line_msg:221 ecc_fifo_twice:207 store_err_fifo_data:222 \
-             store_err_msg_abandoned:223 \
+             store_err_msg_abandoned:223 esc_queue_ecc:224 esc_queue_uncorr:225 esc_queue_fill:226 \
              corr_bb72:301 corr_bb72_op:302 corr_bb72_z:303 corr_deadline:304 corr_bb72_quiet:305 \
              corr_hgp:306 corr_hgp_z:307 corr_watermark:308 \
              corr_late_readout:320 corr_copy_cut:321 corr_wait_deadline:322 \
@@ -430,6 +430,7 @@ $(TEST_DIR)/long_run_debug/result: $(GEN_DIR)/long_run_debug/rounds.txt
 $(TEST_DIR)/cascade_stream/result: $(GEN_DIR)/cascade_stream/rounds.txt
 $(TEST_DIR)/nostall_overflow/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure/result: $(GEN_DIR)/bb72_120/rounds.txt
+$(TEST_DIR)/esc_queue_fill/result: $(GEN_DIR)/bb72_120/rounds.txt
 $(TEST_DIR)/backpressure_1004/result: $(GEN_DIR)/bb72_120_1004/bb72_120/rounds.txt
 $(foreach test,corr_long_bb72 corr_long_bb72_debug corr_long_hgp corr_long_hgp_debug,\
   $(eval $(TEST_DIR)/$(test)/result: $(GEN_DIR)/$(test)/rounds.txt))

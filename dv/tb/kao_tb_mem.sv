@@ -55,6 +55,7 @@ module kao_tb_mem
     logic [AxiAddrW-1:0] addr;
     int unsigned len;
     longint unsigned due;
+    longint unsigned issued;
   } burst_t;
 
   // Knobs, set by the test
@@ -63,6 +64,7 @@ module kao_tb_mem
   int unsigned valid_percent = 80;
   int unsigned latency_min = 2;
   int unsigned latency_max = 20;
+  bit write_hold = 0;
   logic [1:0] read_error[int unsigned];
   logic [1:0] write_error[int unsigned];
 
@@ -87,6 +89,7 @@ module kao_tb_mem
   logic [AxiDataW-1:0] write_beats[$];
   burst_t response_queue[$];
   logic [1:0] response_resp[$];
+  kao_tb_record response_record[$];
   int unsigned read_beat;
 
   // AXI stability of the manager's valid payloads
@@ -208,6 +211,7 @@ module kao_tb_mem
 
   // Channel rules and handshakes
   always @(cb) begin
+    kao_tb_record answered_record;
     if (!rst_ni) begin
       aw_held_q <= 1'b0;
       w_held_q  <= 1'b0;
@@ -282,6 +286,7 @@ module kao_tb_mem
         burst.addr = cb.awaddr_i;
         burst.len  = cb.awlen_i;
         burst.due  = 0;
+        burst.issued = cycle;
         write_addr_queue.push_back(burst);
       end
 
@@ -315,21 +320,25 @@ module kao_tb_mem
         record.id = burst.id;
         record.resp = resp;
         record.words = data;
+        record.issued = burst.issued;
         esc_route(record);
         burst.due = due_time();
         response_queue.push_back(burst);
         response_resp.push_back(resp);
+        response_record.push_back(record);
       end
 
       // Write response
       if (bvalid_o && cb.bready_i) begin
         void'(response_queue.pop_front());
         void'(response_resp.pop_front());
+        answered_record = response_record.pop_front();
+        answered_record.answered = cycle;
       end
 
       // Drive the next cycle's outputs
-      awready_next = rng.chance(ready_percent);
-      wready_next = rng.chance(ready_percent);
+      awready_next = !write_hold && rng.chance(ready_percent);
+      wready_next = !write_hold && rng.chance(ready_percent);
       arready_next = rng.chance(ready_percent);
 
       // Read beat, held until taken
@@ -370,6 +379,7 @@ module kao_tb_mem
     write_beats.delete();
     response_queue.delete();
     response_resp.delete();
+    response_record.delete();
     read_beat = 0;
     reads_outstanding = 0;
   end

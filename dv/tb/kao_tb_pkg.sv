@@ -375,7 +375,45 @@ package kao_tb_pkg;
     logic [1:0] resp;
     logic [ImageWordW-1:0] words[$];
     longint unsigned cycle;
+    longint unsigned issued;
+    longint unsigned answered = '1;
+
+    // Fate of the write under the ring rules, set by ring_mark
+    bit ignored;
+    bit published;
+    bit failed;
+
+    function int unsigned key();
+      return {words[0][58:57], words[0][47], words[0][13:0]};
+    endfunction
   endclass
+
+  // Escalation writes of every block in ring order
+  kao_tb_record ring_records[$];
+
+  // Records that a test broke in the escalation queue, by key, which are written but not published
+  bit esc_unpublished[int unsigned];
+
+  // Mark every ring write as ignored, failed or published. An error response that is not
+  // itself ignored makes every write issued up to that response ignored. A record that the
+  // test broke in the queue is answered OKAY and still not published.
+  function automatic void ring_mark(output int unsigned ignored_count);
+    longint unsigned error_answer = 0;
+    bit any_error = 0;
+    ignored_count = 0;
+    foreach (ring_records[position]) begin
+      kao_tb_record record = ring_records[position];
+      record.ignored = any_error && record.issued <= error_answer;
+      record.failed = !record.ignored && record.resp != 2'b00;
+      record.published = !record.ignored && record.resp == 2'b00 &&
+          !esc_unpublished.exists(record.key());
+      ignored_count += record.ignored;
+      if (record.failed) begin
+        any_error = 1;
+        error_answer = record.answered;
+      end
+    end
+  endfunction
 
   // FIFO_LEVEL read while the stream runs, with the cycles around its setup phase
   typedef struct {
@@ -1186,6 +1224,8 @@ package kao_tb_pkg;
     // every block by check_ring.
     function void check_records(output int unsigned written, output int unsigned failed);
       int unsigned cursor = 0;
+      int unsigned ignored;
+      ring_mark(ignored);
       written = 0;
       failed  = 0;
       foreach (records[position]) begin
@@ -1194,8 +1234,12 @@ package kao_tb_pkg;
         int unsigned basis = record.words[0][47];
         int unsigned index = record.words[0][13:0];
         bit found = 0;
-        if (record.resp == 2'b00) written++;
-        else failed++;
+        written += record.published;
+        failed += record.failed;
+
+        // Check only published records, because an ignored write is written again and a broken
+        // record may hold the flipped word
+        if (!record.published) continue;
 
         // Records follow the escalated windows in commit order
         while (cursor < order.size()) begin
@@ -1232,9 +1276,10 @@ package kao_tb_pkg;
         end
       end
       tb_note($sformatf(
-              "block %0d: %0d escalation records checked, %0d with an error response",
+              "block %0d: %0d escalation writes, %0d published, %0d with an error response",
               block,
               records.size(),
+              written,
               failed
               ));
     endfunction
@@ -1243,9 +1288,6 @@ package kao_tb_pkg;
   // Scoreboard of every block, sb being the one of block 0
   kao_tb_sb sb;
   kao_tb_sb block_sb[Blocks];
-
-  // Escalation writes of every block in ring order
-  kao_tb_record ring_records[$];
 
   function automatic void esc_route(kao_tb_record record);
     int unsigned block = record.words[0][58:57];
@@ -1258,14 +1300,33 @@ package kao_tb_pkg;
     end
   endfunction
 
-  // Ring slots in write order over every block
+  // Ring slots in write order over every block. A write goes to the slot after every published
+  // record and every earlier write still unanswered at its address handshake, except writes
+  // of records broken in the queue. After an error response the ignored writes must be answered
+  // before the next write starts, and their records are written again first, in order.
   function automatic void check_ring(logic [AxiAddrW-1:0] ring_base, int unsigned ring_size,
-                                     output int unsigned written, output int unsigned failed);
-    int unsigned slot = 0;
+                                     output int unsigned written, output int unsigned failed,
+                                     output int unsigned ignored);
+    kao_tb_record rewrite[$];
+    kao_tb_record staged[$];
+    longint unsigned error_answer = 0;
+    longint unsigned ignored_answer = 0;
+    int failed_key = -1;
+    ring_mark(ignored);
     written = 0;
     failed  = 0;
     foreach (ring_records[position]) begin
       kao_tb_record record = ring_records[position];
+      int unsigned ahead = 0;
+      int unsigned slot;
+
+      // Count the records ahead of this one in the ring
+      for (int unsigned earlier = 0; earlier < position; earlier++) begin
+        kao_tb_record prior = ring_records[earlier];
+        if (esc_unpublished.exists(prior.key())) continue;
+        if (prior.published || prior.answered >= record.issued) ahead++;
+      end
+      slot = ring_size == 0 ? 0 : ahead % ring_size;
       if (record.addr != ring_base + AxiAddrW'(EscSlotBytes * slot)) begin
         tb_error($sformatf(
                  "record %0d written at 0x%08h, slot %0d is at 0x%08h",
@@ -1275,12 +1336,53 @@ package kao_tb_pkg;
                  ring_base + AxiAddrW'(EscSlotBytes * slot)
                  ));
       end
-      if (record.resp == 2'b00) begin
-        written++;
-        slot = (slot + 1 == ring_size) ? 0 : slot + 1;
-      end else begin
-        failed++;
+
+      // Queue the ignored records for replay once the error response is in. They go ahead of
+      // records still waiting for replay, because they were taken from the queue first.
+      if (staged.size() != 0 && record.issued > error_answer) begin
+        rewrite = {staged, rewrite};
+        staged.delete();
       end
+
+      // Replay the ignored records first, in order, and never the failed one
+      if (rewrite.size() != 0) begin
+        kao_tb_record replay = rewrite.pop_front();
+        bit broken = esc_unpublished.exists(replay.key());
+        if (broken ? record.key() != replay.key() : record.words != replay.words) begin
+          tb_error($sformatf(
+                   "record %0d (key 0x%0h) is not the ignored record 0x%0h written again",
+                   position,
+                   record.key(),
+                   replay.key()
+                   ));
+        end
+      end else if (failed_key >= 0 && record.key() == failed_key) begin
+        tb_error($sformatf("record %0d repeats the record of the failed write", position));
+      end
+      if (!record.ignored) failed_key = -1;
+
+      // Hold back new writes until the ignored ones are answered
+      if (record.ignored) begin
+        staged.push_back(record);
+        if (record.answered > ignored_answer) ignored_answer = record.answered;
+      end else if (record.issued <= ignored_answer) begin
+        tb_error($sformatf(
+                 "record %0d started in cycle %0d, before the ignored writes were answered in %0d",
+                 position,
+                 record.issued,
+                 ignored_answer
+                 ));
+      end
+      if (record.failed) begin
+        error_answer = record.answered;
+        failed_key = record.key();
+      end
+      written += record.published;
+      failed += record.failed;
+    end
+    if (rewrite.size() + staged.size() != 0) begin
+      tb_error($sformatf("%0d ignored records were never written again",
+                         rewrite.size() + staged.size()));
     end
   endfunction
 

@@ -961,7 +961,7 @@ module kao_tb_top;
     if (values[CntEscalations] != written) begin
       tb_error(
           $sformatf(
-          "CNT_ESCALATIONS %0d, %0d records written with OKAY", values[CntEscalations], written));
+          "CNT_ESCALATIONS %0d, %0d records published", values[CntEscalations], written));
     end
     if (board.count_escalated != values[CntEscDrops] + written + failed) begin
       tb_error($sformatf(
@@ -1059,11 +1059,13 @@ module kao_tb_top;
   task automatic check_ring_global();
     int unsigned written;
     int unsigned failed;
-    check_ring(cfg_ring_base, cfg_ring_size, written, failed);
+    int unsigned ignored;
+    check_ring(cfg_ring_base, cfg_ring_size, written, failed, ignored);
     if (cfg_ring_size != 0) begin
       apb_expect(RegEscProd, 32'hFFFF, written % cfg_ring_size, "ESC_PROD");
     end
-    tb_note($sformatf("ring: %0d records written, %0d with an error response", written, failed));
+    tb_note($sformatf("ring: %0d records published, %0d with an error response, %0d ignored",
+                      written, failed, ignored));
   endtask
 
   task automatic check_counters();
@@ -1249,6 +1251,7 @@ module kao_tb_top;
   `include "readout_late.sv"
   `include "debug_share.sv"
   `include "store_errors.sv"
+  `include "esc_queue.sv"
   `include "correlated.sv"
   `include "corr_timing.sv"
   `include "corr_stores.sv"
@@ -1342,6 +1345,8 @@ module kao_tb_top;
       "corr_err_phase1", "corr_err_copy", "corr_ecc_cond", "corr_err_cond", "corr_ecc_prior",
           "corr_err_prior":
       test_corr_store(test_name);
+      "esc_queue_ecc", "esc_queue_uncorr": test_esc_queue_ecc(test_name == "esc_queue_uncorr");
+      "esc_queue_fill": test_esc_queue_fill();
 `endif
       default: begin
         bit known;

@@ -426,8 +426,10 @@ endtask
 function automatic void check_ring_contexts(output int unsigned slots);
   int unsigned found[Blocks][Bases][$];
   int unsigned wanted;
+  int unsigned ignored;
   slots = 0;
-  foreach (ring_records[position]) slots += (ring_records[position].resp == 2'b00);
+  ring_mark(ignored);
+  foreach (ring_records[position]) slots += ring_records[position].published;
   if (slots >= cfg_ring_size) begin
     tb_error($sformatf("%0d records wrapped the ring of %0d slots, so it cannot be read back whole",
                        slots, cfg_ring_size));
