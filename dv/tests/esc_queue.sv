@@ -151,7 +151,7 @@ task automatic test_esc_queue_fill();
   cfg_deadline  = 1;
   cfg_ring_size = 64;
   u_source.pace = 300;
-  u_mem.write_error[2] = 2'b10;
+  u_mem.write_error[1] = 2'b10;
   fork
     begin
       wait_running();
