@@ -36,6 +36,7 @@ The three invariants of the block are checked as follows:
 At the end of every run the scoreboard also checks the following:
 
 * The counters against the status beats, the stream and the escalation records. CNT_ENGINE and CNT_SRAM have no reference and are only reported. CNT_FORWARDS must equal the number of residuals that the model forwards, and CNT_MAX_LATENCY must not exceed the largest latency of any window to its last frame beat by more than 2 cycles. LAST_ROUND must hold the last round of each basis.
+* The escalation ring. A write is placed in the slot after every published record and every earlier write still unanswered at its address handshake, leaving out records broken in the queue. A write whose address handshake comes no later than an error response is ignored. No write may start before the ignored writes are answered, and their records must be written again first, in order and word for word. The failed record is never written again. CNT_ESCALATIONS and ESC_PROD count published records only.
 * Every window with the deadline flag must end no more than 2 cycles before its deadline, as given in the decoding chapter. The check takes the earliest reference that the block can use, the final number of later windows and the record allowance of the mode in which the window ahead ended, so it is a lower bound only. Tests that change DEADLINE during a run are checked against the lower of the two values.
 * In debug mode, every unconverged window that is not the last of its basis must forward the residual that its correction beats, its detectors and the code give. The scoreboard compares it with the residual that the model adds to the next window. The detectors of the window's own first round are taken from the model, because they hold the patch and forward of the window before it.
 
@@ -89,7 +90,13 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``bad_images``
      - Each image error code, a read error response during the fetch, RUN refused afterwards
    * - ``dma_errors``
-     - Write error responses, a full ring, long host latency, records compared with the model
+     - Write error responses, a full ring, long host latency, records compared with the model. After an error response the writes still in flight must be ignored and their records written again from the failed record's slot
+   * - ``esc_queue_ecc``
+     - ``bb72_x`` with DEADLINE 1 and the host holding its writes. One detector bit is flipped in round 5 of the first queued record in the escalation queue RAM (word 5). The record must reach the ring intact and be published. CNT_ECC_CORR must be 1, ECC_LOG must hold a corrected ESC_QUEUE error at address 5, and IRQ_STATUS.ECC_CORR must be set
+   * - ``esc_queue_uncorr``
+     - The same with two bits of one segment. The record must be written but not published, and the next record must be written to the same slot. The record counts as a drop of block 0. CNT_ECC_UNCORR must be 1, ECC_LOG must hold an uncorrectable ESC_QUEUE error at address 5, and IRQ_STATUS.STORE_ERR must be set
+   * - ``esc_queue_fill``
+     - ``bb72_120`` with DEADLINE 1. The host holds its writes until two more windows than the queue holds have escalated, so the queue fills and drops records while the ring has room. The host then answers after 500 to 900 cycles with SLVERR on write 1. At least two writes must be in flight at that response, and STATUS.DMA_ERR must be set
    * - ``reset_mid_traffic``
      - Reset during an image fetch with read bursts in flight, and during decoding with an escalation write in flight, a frame beat waiting and a syndrome beat offered. Both resets fall inside the access phase of an APB write, which must have no effect. After each release an APB write whose access phase ends on the fourth edge must take effect, the registers must read their reset values and no AXI request or stream activity may follow. A normal run follows
    * - ``round0_before_run``
@@ -455,7 +462,7 @@ Cover points
    * - Correlated mode: an all-zero window cut in its token wait
      - ``SkipAllZeroCut``
    * - Escalation records
-     - A record written, a record dropped because its context slot is taken, one dropped for a full ring, a write error, a record that met an uncorrectable queue word and is dropped, a corrected queue read, and a queue holding a record of every context
+     - A record written, a record dropped on a full queue and one on a full ring, a write error, a write error with several writes in flight, a response ignored after an error, a record that met an uncorrectable queue word and is dropped, a corrected queue read, a full queue and two or more writes in flight
    * - Several blocks sharing the engine
      - A grant that passes over eligible contexts of other blocks, one that wraps to a lower context and one that the watermark priority decides, beats of two blocks back to back in kao_post, a selection and a correlated copy in every block, a deadline cut under a budget shared with other blocks, an escalation record held back until its grant, and a record started by every block
 
