@@ -45,7 +45,7 @@ Units
 Engine pipeline
 ---------------
 
-``kao_sched`` issues at most one beat per cycle as a registered ``beat_t``. The unit to issue is chosen in the cycle before its first beat and held in flops (see Arbitration), so kao_sched_steer rotates the slots of the unit in progress or of the held unit, both taken from registers. A beat is in stage ``k`` in the ``k``-th cycle after its issue cycle (stage 0). Every beat, pass beats included, passes through every stage, so write-back order equals issue order and no bank sees two writes in one cycle.
+``kao_sched`` issues at most one beat per cycle as a registered ``beat_t``. Each context offers one candidate unit (a layer or a pass) per cycle, and kao_sched_steer rotates the slots of both candidates and of the unit in progress before the grant is known, so the grant only selects among finished beats. A beat is in stage ``k`` in the ``k``-th cycle after its issue cycle (stage 0). Every beat, pass beats included, passes through every stage, so write-back order equals issue order and no bank sees two writes in one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +145,7 @@ Solution and capture passes take the columns in ascending order, because kao_rel
 
 kao_relay takes each hard-decision beat through three stages before its word lands in the candidate store. The bank of the beat's column is looked up in stage 1 from the issued beat, the slots are rotated into round order and registered in stage 2, and the word is encoded and written in stage 3. The weight runs beside the write in stages 2 to 5. The selection is made in stage 6 of the pass's last beat, and the best pointer and ``solve_done`` change in stage 7, so ``solve_done`` comes 7 cycles after the issue of the last beat. The last write of a pass lands 4 cycles before its store can become the best, and no commit read of a context can come before its window result, which waits for ``solve_done``. The assertions ``CandidateIsBest``, ``SwapDuringWrite`` and ``ReadDuringWrite`` in kao_relay check that a write never goes to the best store and never shares its cycle with a swap or a commit read of its context. Because ``solve_done`` and the commit read latency are unchanged by the write stage, the 96-cycle iteration, the 106-cycle budget, ``ForwardAllowance`` and ``RecordAllowance`` keep their values.
 
-kao_sched decides how a leg ends in the cycle its solution pass is granted, so the injection pass of the next leg follows the solution pass without a gap. It counts the solution, capture and fallback passes whose ``solve_done`` is still to come, and presents the window result only once that count is zero. For a leg that ends converged, the watermark and the deadline are sampled in that cycle. kao_sched registers the watermark compare of kao_top (one flop per block), so every use of the watermark in kao_sched, at iteration boundaries, at leg ends, in the waits of correlated mode and in the grant priority, sees the FIFO fill one cycle late. The reference model takes the cut points from the status beats, so this delay needs no change there.
+kao_sched decides how a leg ends in the cycle its solution pass is granted, so the injection pass of the next leg follows the solution pass without a gap. It counts the solution, capture and fallback passes whose ``solve_done`` is still to come, and presents the window result only once that count is zero. For a leg that ends converged, the watermark and the deadline are sampled in that cycle.
 
 Fallback
 --------
@@ -487,7 +487,7 @@ Phase 1 runs as a window runs with the mode clear. Where kao_sched would enter i
    * - Phase 2
      - One leg in ``PhaseInject``, ``PhaseLayers`` and ``PhasePass`` with the context's ``corr`` bit set, as described below. Its end goes to ``PhaseWaitDone`` or straight to the result, never to another leg or a capture pass.
 
-In every cycle of ``PhaseDeliver`` (while a delivery is due) and of ``PhasePartner``, a set ``deadline_hit_i`` or registered watermark ends the window with D1. The flag of each cut that is set in that cycle is ORed into the flags of phase 1. A window cut before its ``xchg_done`` withdraws its request, so its partner receives nothing. The engine clock enable does not count a window in either wait, so the engine clock can stop while both contexts wait.
+In every cycle of ``PhaseDeliver`` (while a delivery is due) and of ``PhasePartner``, a set ``deadline_hit_i`` or ``watermark_hit_i`` ends the window with D1. The flag of each cut that is set in that cycle is ORed into the flags of phase 1. A window cut before its ``xchg_done`` withdraws its request, so its partner receives nothing. The engine clock enable does not count a window in either wait, so the engine clock can stop while both contexts wait.
 
 Phase 2 starts from ``PhasePartner`` by loading the context as for a new leg: the leg count is incremented, the iteration counts and the cut marks of the leg are cleared (the flags of phase 1 stay), and the cap is ``params.corr_cap``. Its injection pass carries ``beat.corr`` with ``restart``, ``set`` and ``fallback`` clear. Because the leg index is not 0, the deadline and the watermark cut it at an iteration boundary as they cut a restart leg, also before its first iteration. A converged phase 2 issues a solution pass with ``beat.corr`` set. kao_relay answers that pass with ``solve_done`` and ``solve_corr``, and the context takes ``solve_corr`` as its CORRELATED bit. A window with that bit set enters its result with converged set and unconverged clear. The phase-2 leg never becomes a fallback.
 
@@ -621,16 +621,9 @@ The build parameter ``KAO_BLOCKS`` (``Blocks`` in ``kao_pkg``, 1 to 4) sets the 
 Arbitration
 ~~~~~~~~~~~
 
-kao_sched grants the engine one unit at a time, a layer of a window or a pass. A context requests when its next unit is ready and none of that unit's block columns has a write pending in the context's scoreboard. ``kao_sched_arb`` picks among the requests in round-robin order, starting after the context granted last. The contexts of a block whose FIFO fill is above the watermark form a priority group that wins over the others, with round robin inside each group. A second instance of the arbiter picks the context whose result is loaded into the result register, by the same rule as before.
+kao_sched grants the engine one unit at a time, a layer of a window or a pass. A context requests when its next unit is ready and none of that unit's block columns has a write pending in the context's scoreboard. ``kao_sched_arb`` picks among the requests in round-robin order, starting after the context granted last. The contexts of a block whose FIFO fill is above the watermark form a priority group that wins over the others, with round robin inside each group. The round-robin mask is a register, so the pick in each cycle is one find-first over that cycle's requests, and only the granted unit reaches the slot steering, which exists once. Nothing is added between a beat's issue and its write-back, so the write-back distance ``W`` and the 96-cycle iteration of one block are unchanged. With one block running, the two requesters alternate as the X/Z order of a single block did, and the beats, counters and timing are those of the 1-block build. A second instance of the arbiter picks the context whose result is loaded into the result register, by the same rule as before.
 
-The arbitration is registered ahead of the grant. In every cycle after which no unit continues, each context offers the unit it will have in the next cycle, built from its next state, and the scoreboard checks that unit against the columns that will be in flight in the next cycle. The priority group is formed from the watermark compare that kao_sched registers in the same cycle. The arbiter picks one offer, and the grant and its unit are loaded into flops. In the next cycle the slot steering, which exists once, takes either the unit in progress or the held unit, so the steering starts from registers. Units still follow each other without a gap, and nothing is added between a beat's issue and its write-back, so the write-back distance ``W`` and the 96-cycle iteration of one block are unchanged.
-
-Two inputs are not known a cycle ahead, and they are handled as follows:
-
-* Deadline. The offer uses the deadline of the cycle in which it is made. If the deadline rises in the issue cycle and cuts the granted context at an iteration boundary, the grant is dropped and that cycle issues no beat. The next grant is made in that cycle for the cycle after it.
-* Verdict. A verdict counts toward the run-ahead limit from the cycle after it arrives, so an iteration that the limit holds back issues one cycle after the verdict that frees it.
-
-The assertions ``OfferUnitAhead`` and ``OfferAhead`` in kao_sched_ctx check that the unit offered a cycle ahead is the unit of the issue cycle, and that its eligibility differs only where the deadline changed or a verdict arrived. On the full-size image the run-ahead limit never holds an iteration back, and the issued beats and verdicts of ``full_size_rate`` and ``blocks_rate`` in the four-block build are the same, cycle for cycle, as with the grant made in the issue cycle. With one block running, the two requesters therefore alternate as the X/Z order of a single block did.
+The grant is not registered a cycle ahead of the steering. A registered grant would delay every unit freed by a verdict, a deadline or the watermark in the cycle it arrives, which changes the timing of a single block. The path from the requests through the find-first and the steering into the beat register is therefore the longest in kao_sched, and it is checked by the full-size synthesis.
 
 An eligible context is granted before any other context in its priority group is granted twice. The arbiter holds this as the assertion ``GrantedWithinOthers``, and ``formal/kao_arb_2.sby``, ``kao_arb_4.sby`` and ``kao_arb_8.sby`` prove it by k-induction at 2, 4 and 8 requesters. A grant to a context of a higher priority group restarts the count.
 

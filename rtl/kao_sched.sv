@@ -97,7 +97,7 @@ module kao_sched
     return index;
   endfunction
 
-  unit_t unit_q;
+  unit_t unit_q, unit_d;
   beat_t beat_q, beat_d;
   beat_t [BeatCopies-1:0] beat_copy_q;
   logic result_valid_q, result_valid_d;
@@ -107,26 +107,11 @@ module kao_sched
   logic [WriteLatencyW-1:0] write_latency_cycles;
   assign write_latency_cycles = write_latency(params_i.max_beats);
 
-  // Register the watermark compare
-  // The compare of the FIFO levels comes straight from kao_top, so it is taken here a cycle
-  // late. The unregistered compare is still used to offer the units of the next cycle.
-  logic [Blocks-1:0] watermark_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      watermark_q <= '0;
-    end else begin
-      watermark_q <= watermark_hit_i;
-    end
-  end
-
   // Context state machines
+  unit_t [Contexts-1:0] cand;
   logic [Contexts-1:0] cand_eligible;
-  unit_t [Contexts-1:0] cand_next;
-  logic [Contexts-1:0] cand_eligible_next;
   logic [Contexts-1:0] granted;
   logic [Contexts-1:0] conflict;
-  logic [Contexts-1:0] conflict_next;
   logic [Contexts-1:0] corr_pass_busy;
   logic [Contexts-1:0][LayerW-1:0] walk_step;
   logic [Contexts-1:0] verdict_now;
@@ -165,8 +150,7 @@ module kao_sched
         .first_row_mask_i   (geom_i[ctx_basis(Ctx)].first_row_mask),
         .tables_settled_i   (tables_settled),
         .deadline_hit_i     (deadline_hit_i[c]),
-        .watermark_hit_i    (watermark_q[Block]),
-        .watermark_next_i   (watermark_hit_i[Block]),
+        .watermark_hit_i    (watermark_hit_i[Block]),
         .debug_i            (debug_i[Block]),
         .win_valid_i        (win_valid_i[c]),
         .win_i              (win_i[c]),
@@ -174,12 +158,10 @@ module kao_sched
         .skip_i             (skip_i[c]),
         .win_start_o        (win_start_o[c]),
         .win_skip_o         (win_skip_o[c]),
+        .cand_o             (cand[c]),
         .eligible_o         (cand_eligible[c]),
-        .cand_next_o        (cand_next[c]),
-        .eligible_next_o    (cand_eligible_next[c]),
         .granted_i          (granted[c]),
         .conflict_i         (conflict[c]),
-        .conflict_next_i    (conflict_next[c]),
         .walk_step_o        (walk_step[c]),
         .pass_busy_i        (corr_pass_busy[c]),
         .verdict_i          (verdict_now[c]),
@@ -208,18 +190,14 @@ module kao_sched
     );
   end
 
-  // Choose the unit of the next cycle, to the blocks above the watermark first
-  // The grant is made a cycle ahead from the offers of the next cycle and held in flops, so
-  // the steering starts from registers. It is made only when no unit continues next cycle.
-  logic [Contexts-1:0] urgent_next;
-  logic [Contexts-1:0] pick_next;
-  logic pick_next_valid;
-  unit_t pick_unit;
-  unit_t unit_d;
+  // Grant one unit at a time, to the blocks above the watermark first
+  logic [Contexts-1:0] urgent;
+  logic grant;
+  ctx_t grant_ctx;
 
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
-      urgent_next[c] = watermark_hit_i[c/Bases];
+      urgent[c] = watermark_hit_i[c/Bases];
     end
   end
 
@@ -228,45 +206,14 @@ module kao_sched
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (unit_d.active ? '0 : cand_eligible_next),
-      .priority_i   (urgent_next),
+      .req_i        (unit_q.active ? '0 : cand_eligible),
+      .priority_i   (urgent),
       .advance_i    (1'b1),
-      .grant_o      (pick_next),
-      .grant_valid_o(pick_next_valid)
+      .grant_o      (granted),
+      .grant_valid_o(grant)
   );
 
-  always_comb begin
-    pick_unit = '0;
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      if (pick_next[c]) begin
-        pick_unit = pick_unit | cand_next[c];
-      end
-    end
-  end
-
-  // Hold the grant and its unit
-  logic [Contexts-1:0] pick_q;
-  logic pick_valid_q;
-  unit_t pick_unit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_q <= '0;
-      pick_valid_q <= 1'b0;
-      pick_unit_q <= '0;
-    end else begin
-      pick_q <= pick_next;
-      pick_valid_q <= pick_next_valid;
-      pick_unit_q <= pick_unit;
-    end
-  end
-
-  // Drop the grant if its context can no longer issue
-  // Only a deadline that rises in this cycle can do this, and the cycle then stays idle.
-  logic pick_taken;
-
-  assign pick_taken = pick_valid_q && |(pick_q & cand_eligible);
-  assign granted = pick_taken ? pick_q : '0;
+  assign grant_ctx = onehot_ctx(granted);
 
   // Hold the result of a phase 2 while one of its passes still issues
   // A cut can end phase 2 at its first boundary while the pass is still on its way to
@@ -280,12 +227,16 @@ module kao_sched
     end
   end
 
-  // Select the unit in progress or the granted one
+  // Select the unit in progress or the granted candidate
+  // The grant follows the eligibility of its own cycle, because a verdict, deadline or
+  // watermark arriving in that cycle must move it as in the 1-block build. Only the
+  // selected unit is steered, so the path from the grant through the steering to the beat
+  // register is the longest of the unit.
   logic issue;
   unit_t source;
 
-  assign issue  = unit_q.active | pick_taken;
-  assign source = unit_q.active ? unit_q : pick_unit_q;
+  assign issue  = unit_q.active | grant;
+  assign source = unit_q.active ? unit_q : cand[grant_ctx];
 
   // Steer the selected unit
   window_t [Contexts-1:0] steer_window;
@@ -426,7 +377,6 @@ module kao_sched
       .issue_cols_i       (issue_cols),
       .cand_cols_i        (cand_cols),
       .conflict_o         (conflict),
-      .conflict_next_o    (conflict_next),
       .verdict_valid_i    (verdict_valid_i),
       .verdict_ctx_i      (verdict_ctx_i),
       .verdict_converged_i(verdict_converged_i),

@@ -15,10 +15,9 @@ module kao_sched_board
     input ctx_t               issue_ctx_i,
     input logic [WinCols-1:0] issue_cols_i,
 
-    // Columns of the next candidate layer per context, checked for the next cycle
+    // Columns of the next candidate layer per context, checked in the next cycle
     input  logic [Contexts-1:0][WinCols-1:0] cand_cols_i,
     output logic [Contexts-1:0]              conflict_o,
-    output logic [Contexts-1:0]              conflict_next_o,
 
     // Verdicts and the issued beat, for the checks
     input logic  verdict_valid_i,
@@ -35,10 +34,10 @@ module kao_sched_board
     logic [WinCols-1:0] cols;
   } history_t;
 
-  logic [Contexts-1:0] conflict_q;
+  logic [Contexts-1:0][WinCols-1:0] cand_cols_q;
   history_t stage0_q;
   history_t stage0_d;
-  logic [Contexts-1:0][WinCols-1:0][RemainW-1:0] remain_q, remain_d;
+  logic [Contexts-1:0][WinCols-1:0][RemainW-1:0] remain_q;
   logic [RemainW-1:0] remain_load;
 
   // Register the beat in stage 0
@@ -56,49 +55,39 @@ module kao_sched_board
   // guarantees.
   assign remain_load = RemainW'(write_latency_i - 1'b1);
 
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      for (int unsigned col = 0; col < WinCols; col++) begin
-        if (stage0_q.valid && stage0_q.ctx == ctx_t'(c) && stage0_q.cols[col]) begin
-          remain_d[c][col] = remain_load;
-        end else if (remain_q[c][col] != '0) begin
-          remain_d[c][col] = remain_q[c][col] - 1'b1;
-        end else begin
-          remain_d[c][col] = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_cols_q <= '0;
+      stage0_q <= '0;
+      remain_q <= '0;
+    end else begin
+      cand_cols_q <= cand_cols_i;
+      stage0_q <= stage0_d;
+      for (int unsigned c = 0; c < Contexts; c++) begin
+        for (int unsigned col = 0; col < WinCols; col++) begin
+          if (stage0_q.valid && stage0_q.ctx == ctx_t'(c) && stage0_q.cols[col]) begin
+            remain_q[c][col] <= remain_load;
+          end else if (remain_q[c][col] != '0) begin
+            remain_q[c][col] <= remain_q[c][col] - 1'b1;
+          end
         end
       end
     end
   end
 
-  // Check the candidate columns against the beats in flight in the next cycle
-  // The check is made from the next state, so that the grant can be made a cycle ahead, and
-  // its registered result is the conflict of the current cycle.
+  // Check the candidate columns against beats in flight
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       logic [WinCols-1:0] busy_cols;
       for (int unsigned col = 0; col < WinCols; col++) begin
-        busy_cols[col] = remain_d[c][col] != '0;
+        busy_cols[col] = remain_q[c][col] != '0;
       end
-      if (stage0_d.valid && stage0_d.ctx == ctx_t'(c)) begin
-        busy_cols = busy_cols | stage0_d.cols;
+      if (stage0_q.valid && stage0_q.ctx == ctx_t'(c)) begin
+        busy_cols = busy_cols | stage0_q.cols;
       end
-      conflict_next_o[c] = |(cand_cols_i[c] & busy_cols);
+      conflict_o[c] = |(cand_cols_q[c] & busy_cols);
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      conflict_q <= '0;
-      stage0_q <= '0;
-      remain_q <= '0;
-    end else begin
-      conflict_q <= conflict_next_o;
-      stage0_q <= stage0_d;
-      remain_q <= remain_d;
-    end
-  end
-
-  assign conflict_o = conflict_q;
 
   // Mark the beat fields the checks do not look at
   logic unused_beat;

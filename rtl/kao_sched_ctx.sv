@@ -21,7 +21,6 @@ module kao_sched_ctx
     // Cuts and modes of the context's block
     input logic deadline_hit_i,
     input logic watermark_hit_i,
-    input logic watermark_next_i,
     input logic debug_i,
 
     // Window hand-over
@@ -32,13 +31,11 @@ module kao_sched_ctx
     output logic    win_start_o,
     output logic    win_skip_o,
 
-    // Candidate unit of the next cycle, and the grant
+    // Candidate unit and grant
+    output unit_t              cand_o,
     output logic               eligible_o,
-    output unit_t              cand_next_o,
-    output logic               eligible_next_o,
     input  logic               granted_i,
     input  logic               conflict_i,
-    input  logic               conflict_next_i,
     output logic  [LayerW-1:0] walk_step_o,
     input  logic               pass_busy_i,
 
@@ -122,11 +119,14 @@ module kao_sched_ctx
   logic win_start_q, win_start_d;
   logic win_skip_q, win_skip_d;
 
-  // Step through the walk and check the boundary
+  // Offer the candidate unit
+  unit_t cand;
+  logic eligible;
   logic at_boundary;
   logic cap_reached;
   logic cut_deadline;
   logic cut_watermark;
+  logic run_ahead_ok;
   logic [LayerW:0] next_step;
   logic [LayerW-1:0] walk_step;
   logic iter_first;
@@ -145,111 +145,61 @@ module kao_sched_ctx
     // Check the cap first, then the cuts, at an iteration boundary
     at_boundary = ctx_q.phase == PhaseLayers && iter_first && !ctx_q.converged && !ctx_q.halted;
     cap_reached = ctx_q.issued >= IterCountW'(cap_q);
+    // A restart leg can be cut before its first iteration, leg 0 never
     cut_deadline = (ctx_q.issued != '0 || leg_index != '0) && deadline_hit_i;
     cut_watermark = leg_index != '0 && watermark_hit_i;
+
+    // Count a verdict arriving in this cycle
+    run_ahead_ok = ctx_q.issued - ctx_q.verdicts <= IterCountW'(verdict_i) + 1'b1;
+
+    // Build the candidate unit
+    cand = '0;
+    cand.ctx = Ctx;
+    cand.restart = leg_index != '0;
+    cand.set = SetW'(leg_index - 1'b1);
+    cand.last_beat = UnitBeatW'(PassBeats - 1);
+    eligible = 1'b0;
+    unique case (ctx_q.phase)
+      PhaseInject: begin
+        cand.kind = BeatInject;
+        cand.fallback = ctx_q.fallback_next;
+        eligible = 1'b1;
+        if (ctx_q.corr) begin
+          cand.restart = 1'b0;
+          cand.set = '0;
+          cand.corr = 1'b1;
+        end
+      end
+      PhasePass: begin
+        cand.kind = ctx_q.capture ? BeatCapture : BeatSolve;
+        cand.restart = 1'b0;
+        cand.set = '0;
+        cand.corr = ctx_q.corr;
+        eligible = 1'b1;
+      end
+      PhaseLayers: begin
+        cand.kind = BeatLayer;
+        cand.restart = 1'b0;
+        cand.set = '0;
+        cand.row = step_row(ctx_q.step);
+        cand.round = step_round(ctx_q.step[WinRoundW-1:0]);
+        cand.last_beat = UnitBeatW'(row_beats_i[cand.row] - 1'b1);
+        cand.iter_first = iter_first;
+        cand.iter_last = iter_last;
+        cand.iter_tag = iter_first ? ctx_q.issued[0] : !ctx_q.issued[0];
+        cand.zero_msg = iter_first ? ctx_q.issued == '0 : ctx_q.issued == IterCountW'(1);
+        eligible = !ctx_q.converged && !ctx_q.halted && !conflict_i;
+        if (iter_first) begin
+          eligible = eligible && run_ahead_ok && !cap_reached && !cut_deadline && !cut_watermark;
+        end
+      end
+      default: begin
+      end
+    endcase
   end
 
-  // Offer the candidate of this cycle and the one of the next
-  // The next offer is taken from the next state, with the scoreboard and the watermark of
-  // the next cycle. The deadline is taken as it is now and a verdict of the next cycle is
-  // not counted, so a deadline rising in the next cycle can still withdraw the offer.
-  localparam int unsigned OfferNow = 0;
-  localparam int unsigned OfferNext = 1;
-
-  context_t [1:0] offer_state;
-  logic [1:0][CapW-1:0] offer_cap;
-  logic [1:0] offer_conflict;
-  logic [1:0] offer_verdict;
-  logic [1:0] offer_watermark;
-  unit_t [1:0] offer_unit;
-  logic [1:0] offer_eligible;
-
-  assign offer_state[OfferNow] = ctx_q;
-  assign offer_cap[OfferNow] = cap_q;
-  assign offer_conflict[OfferNow] = conflict_i;
-  assign offer_verdict[OfferNow] = verdict_i;
-  assign offer_watermark[OfferNow] = watermark_hit_i;
-  assign offer_state[OfferNext] = ctx_d;
-  assign offer_cap[OfferNext] = cap_d;
-  assign offer_conflict[OfferNext] = conflict_next_i;
-  assign offer_verdict[OfferNext] = 1'b0;
-  assign offer_watermark[OfferNext] = watermark_next_i;
-
-  for (genvar k = 0; k < 2; k++) begin : g_offer
-    unit_t unit;
-    logic eligible;
-    logic [LegW-1:0] leg;
-    logic [LayerW:0] following;
-    logic first;
-    logic run_ahead_ok;
-    logic cap_reached_here;
-    logic cut;
-
-    always_comb begin
-      leg = offer_state[k].legs - 1'b1;
-      first = offer_state[k].step == offer_state[k].first_step;
-      following = lowest_step(steps_after(offer_state[k].active, offer_state[k].step));
-
-      // Count a verdict arriving in the cycle of the check
-      run_ahead_ok = offer_state[k].issued - offer_state[k].verdicts <= IterCountW'(offer_verdict[k]) + 1'b1;
-      cap_reached_here = offer_state[k].issued >= IterCountW'(offer_cap[k]);
-      // A restart leg can be cut before its first iteration, leg 0 never
-      cut = ((offer_state[k].issued != '0 || leg != '0) && deadline_hit_i) ||
-          (leg != '0 && offer_watermark[k]);
-
-      // Build the candidate unit
-      unit = '0;
-      unit.ctx = Ctx;
-      unit.restart = leg != '0;
-      unit.set = SetW'(leg - 1'b1);
-      unit.last_beat = UnitBeatW'(PassBeats - 1);
-      eligible = 1'b0;
-      unique case (offer_state[k].phase)
-        PhaseInject: begin
-          unit.kind = BeatInject;
-          unit.fallback = offer_state[k].fallback_next;
-          eligible = 1'b1;
-          if (offer_state[k].corr) begin
-            unit.restart = 1'b0;
-            unit.set = '0;
-            unit.corr = 1'b1;
-          end
-        end
-        PhasePass: begin
-          unit.kind = offer_state[k].capture ? BeatCapture : BeatSolve;
-          unit.restart = 1'b0;
-          unit.set = '0;
-          unit.corr = offer_state[k].corr;
-          eligible = 1'b1;
-        end
-        PhaseLayers: begin
-          unit.kind = BeatLayer;
-          unit.restart = 1'b0;
-          unit.set = '0;
-          unit.row = step_row(offer_state[k].step);
-          unit.round = step_round(offer_state[k].step[WinRoundW-1:0]);
-          unit.last_beat = UnitBeatW'(row_beats_i[unit.row] - 1'b1);
-          unit.iter_first = first;
-          unit.iter_last = !following[LayerW];
-          unit.iter_tag = first ? offer_state[k].issued[0] : !offer_state[k].issued[0];
-          unit.zero_msg = first ? offer_state[k].issued == '0 : offer_state[k].issued == IterCountW'(1);
-          eligible = !offer_state[k].converged && !offer_state[k].halted && !offer_conflict[k];
-          if (first) begin
-            eligible = eligible && run_ahead_ok && !cap_reached_here && !cut;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-
-    assign offer_unit[k] = unit;
-    assign offer_eligible[k] = eligible;
-  end
-
-  assign eligible_o = offer_eligible[OfferNow];
-  assign cand_next_o = offer_unit[OfferNext];
-  assign eligible_next_o = offer_eligible[OfferNext];
+  assign cand_o = cand;
+  assign eligible_o = eligible;
   assign walk_step_o = walk_step;
 
   // Sample DEBUG as the window ends
@@ -622,7 +572,7 @@ module kao_sched_ctx
   `KAO_ASSERT(VerdictExpected, verdict_i |-> ctx_q.phase == PhaseLayers && !ctx_q.converged)
   `KAO_ASSERT(SolveDoneExpected, solve_done_i |-> solves_pending_q != '0)
   `KAO_ASSERT(SolvesPendingBounded, selecting_grant |-> solves_pending_q != '1)
-  `KAO_ASSERT(GrantWhenEligible, granted_i |-> offer_eligible[OfferNow])
+  `KAO_ASSERT(GrantWhenEligible, granted_i |-> eligible)
   `KAO_ASSERT_NEVER(FallbackAfterSolution,
                     ctx_q.phase == PhaseInject && ctx_q.fallback_next && ctx_q.solutions != '0)
   `KAO_ASSERT_NEVER(WindowWhileUnsettled, win_start_d && !tables_settled_i)
@@ -647,31 +597,6 @@ module kao_sched_ctx
   assert property (@(posedge clk_i) !rst_ni || !(corr_mode && result_load_i &&
                    ctx_q.phase == PhaseResult) || ctx_q.delivered || ctx_q.wait_cut ||
                    !partner_exists_i || partner_done_i);
-`endif
-
-`ifndef KAO_ASSERTIONS_OFF
-  // Check the offer made a cycle ahead against the offer of this cycle
-  // They may differ only where the deadline changed or a verdict arrived.
-  unit_t offered_unit_q;
-  logic offered_q;
-  logic deadline_past_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offered_unit_q <= '0;
-      offered_q <= 1'b0;
-      deadline_past_q <= 1'b0;
-    end else begin
-      offered_unit_q <= offer_unit[OfferNext];
-      offered_q <= offer_eligible[OfferNext];
-      deadline_past_q <= deadline_hit_i;
-    end
-  end
-
-  `KAO_ASSERT(OfferUnitAhead,
-              offer_eligible[OfferNow] && offered_q |-> offer_unit[OfferNow] == offered_unit_q)
-  `KAO_ASSERT(OfferAhead,
-              offer_eligible[OfferNow] != offered_q |-> deadline_hit_i != deadline_past_q || verdict_i)
 `endif
 
 `ifndef KAO_ASSERTIONS_OFF

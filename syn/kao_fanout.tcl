@@ -6,7 +6,6 @@ set root [file normalize [file join [file dirname [info script]] ..]]
 set top $::env(KAO_FANOUT_TOP)
 set out $::env(KAO_FANOUT_OUT)
 set lanes [expr {[info exists ::env(KAO_FANOUT_LANES)] ? $::env(KAO_FANOUT_LANES) : 64}]
-set blocks [expr {[info exists ::env(KAO_FANOUT_BLOCKS)] ? $::env(KAO_FANOUT_BLOCKS) : 1}]
 set abc_script [expr {[info exists ::env(KAO_FANOUT_ABC)] ? $::env(KAO_FANOUT_ABC) : "abc_area.script"}]
 set blackboxes [expr {[info exists ::env(KAO_FANOUT_BLACKBOX)] ? $::env(KAO_FANOUT_BLACKBOX) : ""}]
 file mkdir $out
@@ -46,7 +45,7 @@ foreach name [concat $macros $blackboxes] {
   lappend boxed --blackboxed-module $name
 }
 read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $top \
-  -I$root/rtl {*}$defines -DKAO_LANES=$lanes -DKAO_BLOCKS=$blocks {*}$boxed {*}$sources
+  -I$root/rtl {*}$defines -DKAO_LANES=$lanes {*}$boxed {*}$sources
 setattr -unset init
 hierarchy -check -top $top
 opt_clean -purge

@@ -33,11 +33,7 @@ puts "== sta: register or macro to register"
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -format full -digits 1
 puts "== sta: register to macro pin"
-if {[llength $macro_pins] > 0} {
-  report_checks -path_delay max -from [all_registers -clock_pins] -to $macro_pins -format full -digits 1
-} else {
-  puts "no macro in $top"
-}
+report_checks -path_delay max -from [all_registers -clock_pins] -to $macro_pins -format full -digits 1
 puts "== sta: input port to register or macro pin"
 report_checks -path_delay max -from [all_inputs] -to [concat [all_registers -data_pins] $macro_pins] \
   -format full -digits 1

@@ -88,27 +88,6 @@ synth: tools-flow
 	$(call flow_corner_paths,,1_2_yosys.v,1_synth.sdc,KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1,$(SYNTH_BLOCKS))
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,,$(SYNTH_BLOCKS)) --corners $(FLOW_CORNERS)
 
-# Slow-corner timing of one module at full size, without the flow
-# The module is mapped as the fan-out check maps it and timed with OpenSTA on an
-# ideal clock with zero port delays. kao_sched at four blocks takes under 2 minutes
-# and 1 GB.
-UNIT_TOP ?= kao_sched
-UNIT_BLOCKS ?= $(SYNTH_BLOCKS)
-UNIT_DIR = $(abspath $(BUILD_DIR)/unit/$(UNIT_TOP)_b$(UNIT_BLOCKS))
-STA ?= sta
-
-.PHONY: unit-timing
-
-unit-timing:
-	@mkdir -p $(UNIT_DIR)
-	@echo "== unit-timing: mapping $(UNIT_TOP) at $(UNIT_BLOCKS) blocks, log in $(UNIT_DIR)/yosys.log"
-	@KAO_FANOUT_TOP=$(UNIT_TOP) KAO_FANOUT_OUT=$(UNIT_DIR) KAO_FANOUT_BLOCKS=$(UNIT_BLOCKS) \
-	  $(YOSYS) -q -l $(UNIT_DIR)/yosys.log -c syn/kao_fanout.tcl > /dev/null
-	@echo "== unit-timing: timing $(UNIT_TOP), report in $(UNIT_DIR)/sta.log"
-	@KAO_STA_TOP=$(UNIT_TOP) KAO_STA_NETLIST=$(UNIT_DIR)/mapped.v $(STA) -exit syn/kao_unit_sta.tcl \
-	  > $(UNIT_DIR)/sta.log 2>&1
-	@grep -m 1 -E "slack" $(UNIT_DIR)/sta.log | sed "s/^ */unit-timing: register to register /"
-
 # Reduced-lane layout through detailed routing, or through global routing alone
 # The stages from detailed routing on run with ROUTE_CORES threads and the
 # earlier ones with FLOW_CORES. The router's memory follows the routing done,

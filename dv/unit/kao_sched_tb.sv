@@ -525,9 +525,8 @@ module kao_sched_tb;
             cycle > watermark_from[ctx/Bases]) begin
           fail($sformatf("ctx %0d restart iteration started above the watermark", ctx));
         end
-        // An iteration held by the run-ahead limit issues in the cycle after its verdict
         if (iteration_seen[ctx] >= 2 && iteration_seen[ctx] - verdicts_sent[ctx] == 1 &&
-            last_verdict_cycle[ctx] == longint'(cycle) - 2) begin
+            last_verdict_cycle[ctx] == longint'(cycle) - 1) begin
           run_ahead_waits++;
         end
         if (ctx == 0) begin
@@ -2169,13 +2168,11 @@ module kao_sched_tb;
       offer(1, make_window(9, 8, 1'b0, 1'b0, 1'b0, 0), 1'b0);
       begin
         wait (xchg_copies[0] == 5);
-        @(negedge clk);
-        // Raise the watermark a cycle early, because the sequencer registers it
-        watermark_hit[0] = 1'b1;
-        watermark_from[0] = longint'(cycle) + 1;
-        @(negedge clk);
+        repeat (2) @(negedge clk);
         deadline_hit[0] = 1'b1;
         deadline_from[0] = longint'(cycle);
+        watermark_hit[0] = 1'b1;
+        watermark_from[0] = longint'(cycle);
         wait (results[0].size() != 0);
         @(negedge clk);
         deadline_hit[0] = 1'b0;

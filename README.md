@@ -165,5 +165,3 @@ You can time the same mapping with OpenSTA. `syn/kao_unit_sta.tcl` reads `mapped
 ```
 KAO_STA_TOP=kao_relay KAO_STA_NETLIST=build/fanout/mapped.v sta -exit syn/kao_unit_sta.tcl
 ```
-
-`KAO_FANOUT_BLOCKS` sets the block count of the mapping (1 by default). `make unit-timing` runs both steps on one module at full size (`UNIT_TOP`, by default `kao_sched`, at `UNIT_BLOCKS` blocks, by default 4) and prints its worst slack from register to register at the slow corner. The reports are written to `build/unit/<module>_b<blocks>/`.
