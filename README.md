@@ -83,7 +83,7 @@ The table gives every figure of this release with the command that measures it. 
 | Full-size top at 4 blocks, hold slack before hold repair | none | +48.5 ps at WC and -1.6 ps at BC on commit a91b047, as in release 1.3 | `make synth` |
 | 1-lane top at 2 blocks after global routing, setup and hold slack at WC and BC | no negative slack | Setup -24.7 ps at WC (TNS -75.4 ps) and +587.6 ps at BC, hold +54.1 ps at WC and +20.1 ps at BC on commit a91b047, whose worst paths run from the scoreboard of kao_sched through the grant and the steering into the beat registers. This first attempt misses the setup figure | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
 | 1-lane top at 2 blocks after global routing, overflow and power-grid checks | no overflow, both checks pass | No overflow and both checks passed, 24,791 um2 at 43 % utilization, on commit a91b047 | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
-| Netlists of the 2-block layout after synthesis and global routing, reset, operating run and debug-mode run from X in Icarus | pass | not yet measured | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
+| Netlists of the 2-block layout after synthesis and global routing, reset, operating run and debug-mode run from X in Icarus | pass | The netlist after global routing of commit a91b047 passes the reset and the operating run from X, with every frame beat of both blocks equal to the model (62 per block). The netlist after synthesis and the debug-mode run are not yet measured | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
 | The same netlists, `long_run` in Verilator with the cell models | pass | not yet measured | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"` |
 | CI run time on 2 cores | at most 30 minutes | not yet measured | `bash .ci/run` |
 
