@@ -1021,7 +1021,7 @@ Targets and closure:
 * The floating-point model of target 2 ignores watermark and deadline cuts, so it can differ from the block once a cut occurs. No cut occurred in the target runs of release 1.3.
 * With correlated mode set, the largest commit latency of bb108 and hgp is 2,041 cycles in four of the six target 1 experiments of release 1.3, and the repeated value has not been traced.
 * In the benefit protocol of release 1.3 with the mode set, the block failed 31 trials of memory X against 29 of the bit-exact model, and the differing trials have not been traced. The deadline cuts of that run (125 and 120 windows with the mode set, none with it clear) are the likely cause, because the model decodes without cuts.
-* ``corr_full_rate`` measured 105.98 engine-active cycles per iteration against its limit of 106 in release 1.3, so three more engine cycles in that run fail it.
+* ``corr_full_rate`` measured 106.0 engine-active cycles per iteration against its limit of 106 on commit 7b30482 (105.98 in release 1.3), so a few more engine cycles in that run fail it.
 
 Limits of the checks:
 

@@ -67,16 +67,16 @@ The table gives every figure of this release with the command that measures it. 
 | Observables inside the floating-point model's 95 % interval at p = 0.3 %, 4 blocks | all | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | Engine-active fraction at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | SRAM accesses per round at p = 0.1 %, 4 blocks | below 2,000 | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| Engine-active cycles per iteration over both windows of one block, operating mode | at most 106 | not yet measured | `make coverage` (`full_size_rate`) |
-| Cycles between iteration starts of a context in steady state, one block busy | 96 | not yet measured | `make coverage` (`full_size_rate`) |
-| Engine-active cycles per iteration over both windows of one block, debug mode | at most 106 | not yet measured | `make coverage` (`full_size`) |
-| Engine-active cycles per iteration over both windows of one block, correlated mode | at most 106 | not yet measured | `make coverage` (`corr_full_rate`) |
-| Cycles between iteration starts of a context, every context of four blocks busy | 48 per busy context | not yet measured | `make coverage` (`blocks_rate`) |
-| Engine-active cycles per window iteration, every context of four blocks busy | at most 53 | not yet measured | `make coverage` (`blocks_rate`) |
-| Largest commit latency of the last windows | at most 4,264 cycles | not yet measured | `make coverage` (`last_windows_deadline`) |
-| Largest commit latency, four blocks busy on the full-size image | at most 4,264 cycles | not yet measured | `make coverage` (`blocks_latency`) |
-| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | at most 3 | not yet measured | `make coverage` (`cascade_stream`) |
-| Line and branch coverage of the RTL, cover points | 90 %, every cover point | Lines 99.27 %, branches 99.62 % on commit 3ec5926 with the fix of the coverage report. Cover points not yet measured | `make coverage` |
+| Engine-active cycles per iteration over both windows of one block, operating mode | at most 106 | 105.0 on commit 7b30482 | `make coverage` (`full_size_rate`) |
+| Cycles between iteration starts of a context in steady state, one block busy | 96 | 96 on all 30 intervals on commit 7b30482 | `make coverage` (`full_size_rate`) |
+| Engine-active cycles per iteration over both windows of one block, debug mode | at most 106 | 103.2 on commit 7b30482 | `make coverage` (`full_size`) |
+| Engine-active cycles per iteration over both windows of one block, correlated mode | at most 106 | 106.0 on commit 7b30482 | `make coverage` (`corr_full_rate`) |
+| Cycles between iteration starts of a context, every context of four blocks busy | 48 per busy context | On the rate in all 49 intervals, each with every context busy, on commit 7b30482 | `make coverage` (`blocks_rate`) |
+| Engine-active cycles per window iteration, every context of four blocks busy | at most 53 | 45.0 on commit 7b30482 | `make coverage` (`blocks_rate`) |
+| Largest commit latency of the last windows | at most 4,264 cycles | 3,587 cycles on commit 7b30482 | `make coverage` (`last_windows_deadline`) |
+| Largest commit latency, four blocks busy on the full-size image | at most 4,264 cycles | Within the limit for every window, CNT_MAX_LATENCY 3,209 to 3,305 cycles per block, on commit 7b30482 | `make coverage` (`blocks_latency`) |
+| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | at most 3 | 1 (3 unconverged windows of 1,251) on commit 7b30482 | `make coverage` (`cascade_stream`) |
+| Line and branch coverage of the RTL, cover points | 90 %, every cover point | Lines 99.28 %, branches 99.63 %, 123 of 123 cover points, 142 top-level entries passed, on commit 7b30482 | `make coverage` |
 | Full-size top at 4 blocks, cells, area and macros | none | 2,582,407 cells, 424,537.9 um2 with macros, 427 macros on commit a91b047, against 2,008,645 cells, 293,755 um2 and 368 macros in release 1.3 | `make synth` |
 | Full-size top at 4 blocks, setup slack at WC before placement | at least +300 ps | -333.0 ps (TNS -181,154 ps) on commit a91b047, against +334.4 ps in release 1.3. This first attempt misses the target | `make synth` |
 | Full-size top at 4 blocks, setup slack at BC before placement | none | +817.5 ps on commit a91b047, against +935.3 ps in release 1.3 | `make synth` |
