@@ -510,31 +510,31 @@ The verdicts of release 1.4 are listed below with the command that gives each. T
      - Release 1.4
    * - Lint at 1 and 4 blocks
      - ``make lint``
-     - Not yet recorded
+     - Pass in ``bash .ci/run`` on commit 7b30482
    * - Elaboration at 1 and 4 blocks
      - ``make elab``
-     - Not yet recorded
+     - Pass in ``bash .ci/run`` on commit 7b30482
    * - Unit tests at 1 and 4 blocks, ``model_selftest`` and ``model_check``
      - ``make test-unit``
-     - Not yet recorded
+     - Pass in ``bash .ci/run`` on commit 7b30482, 32 of 32, ``model_check`` 83 of 83 cases
    * - Top-level tests at 4 blocks
      - ``make coverage`` (``make test`` outside CI)
-     - Not yet recorded
+     - Pass in ``bash .ci/run`` on commit 7b30482, 142 of 142 entries with assertions on
    * - Top-level tests at 1 block
      - ``make test TB_BLOCKS=1``
      - 136 of the 139 entries passed in one run on commit a91b047. ``blocks_rate`` failed on its own interval filter, and ``blocks_escalation`` and ``blocks_store_err`` on the escalation drop and the unchecked best-store read. The filter and the read have been fixed since
    * - Top-level tests on the 1-block build in CI
      - ``make test-blocks1``
-     - Not yet recorded
+     - Pass in ``bash .ci/run`` on commit 7b30482, 8 of 8
    * - Gate-level parts on the RTL at 2 blocks
      - ``make gate GATE_STAGES=rtl PNR_LANES=1 PNR_BLOCKS=2``
      - All pass on commit a91b047, and all parts pass at 1 block on ``lanes1``. The reset from X passes. The operating run gives 62 beats per block (30 of X and 32 of Z) equal to the model, with CNT_WINDOWS 13 in each bank. The debug-mode run gives 1,238 beats per block, the correlated run gives CNT_CORR_LEGS 2 and CNT_CORR_WINS 2 in each bank as the model does, and ``long_run`` passes in Verilator. Three faults planted by hand in a scratch copy of the testbench (a flipped expected beat, swapped streams and TLAST forced low) each made the run fail
    * - Proofs
      - ``make formal``
-     - Not yet recorded
+     - Pass in ``bash .ci/run`` on commit 7b30482, 17 of 17
    * - Mutant rows
      - ``make mutants``
-     - Not yet recorded
+     - Pass in ``bash .ci/run`` on commit 7b30482, 102 of 102 rows: 93 killed, 7 proved equivalent by eqy, 2 waived
 
 Coverage
 ~~~~~~~~
