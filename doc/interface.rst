@@ -359,7 +359,7 @@ The offsets below are relative to the base of the bank. Every block has the same
      - 0
      - See below, except 0x0C4 and 0x0C8, which answer with PSLVERR
 
-The counters of a bank are 32 bits, count the events of their own block from its RUN (which clears them and no other block's) and wrap. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later appears in the next read. A window result and a released window are given to the block that owns their context (context ``c`` belongs to block ``c`` / 2).
+The counters of a bank are 32 bits, count the events of their own block from its RUN (which clears them and no other block's) and wrap. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event, with two exceptions. CNT_ROUNDS moves three cycles after the cycle in which the TLAST beat is accepted, so a read whose setup phase is two cycles after the handshake returns the old count. CNT_CYCLES, and CNT_TOTAL in the global map, count each RUNNING or DRAINING cycle one cycle after it, so a read whose setup phase is three cycles after the edge that ends the RUN write returns 2. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later (for CNT_ROUNDS, two cycles before it or later) appears in the next read. A window result and a released window are given to the block that owns their context (context ``c`` belongs to block ``c`` / 2).
 
 .. list-table::
    :header-rows: 1
