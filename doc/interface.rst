@@ -327,7 +327,7 @@ The offsets below are relative to the base of the bank. Every block has the same
      - STATUS
      - RO
      - 0
-     - ``[1:0]`` state (0 IDLE, 2 RUNNING, 3 DRAINING), ``[3]`` BACKPRESSURE (TREADY held low by a full FIFO now), ``[4]`` OVERFLOW, ``[5]`` SEQ_ERR, ``[6]`` HALTED, ``[9]`` DRAINED (no window, frame or escalation record of the block in flight)
+     - ``[1:0]`` state (0 IDLE, 2 RUNNING, 3 DRAINING), ``[3]`` BACKPRESSURE (TREADY held low by a full FIFO now), ``[4]`` OVERFLOW, ``[5]`` SEQ_ERR, ``[6]`` HALTED, ``[9]`` DRAINED (both last rounds known and no window, frame or escalation record of the block in flight, clear after reset and from RUN until then)
    * - 0x038
      - IRQ_STATUS
      - W1C
