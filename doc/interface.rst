@@ -369,7 +369,7 @@ The counters of a bank are 32 bits, count the events of their own block from its
      - Counts
    * - 0x080
      - CNT_ROUNDS
-     - Rounds accepted (beats with TLAST)
+     - Rounds taken into the FIFOs (beats with TLAST), not the beats dropped by a halted ingress
    * - 0x084
      - CNT_WINDOWS
      - Windows committed, both bases
