@@ -414,7 +414,7 @@ The counters of a bank are 32 bits, count the events of their own block from its
      - Escalation records of the block dropped (queue full, or ring full)
    * - 0x0BC
      - CNT_MAX_LATENCY
-     - Largest cycle count from a window's deadline reference (the arrival of its last round, or the cycle in which that round became known as the last) to its commit
+     - Largest cycle count from a window's deadline reference (the arrival of its last round, or the cycle in which that round became known as the last) to its commit. The count ends at the release of the window, 15 cycles after its result is accepted, which precedes the window's first frame beat by 3 cycles when no record is ahead. A window that commits before its last round is known as the last keeps the arrival as its reference
    * - 0x0C0
      - CNT_FORWARDS
      - Windows that forwarded a residual (unconverged windows that are not the last of their basis)
