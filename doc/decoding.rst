@@ -204,7 +204,7 @@ The deadline of a window is a cycle count from a reference time:
 
 The 128 cycles for each later window are the allowance for the boundary patch and the residual forward of the window before it, so that the last window of a basis still has its share of the budget after a hard window ahead of it. ``R`` covers the longest wait of the decoding window at commit for the frame record of the window ahead, the previous window of its basis, with a consumer that holds TREADY high (see Frame records in the microarchitecture chapter). That wait delays the start of every later window. ``R`` is therefore 203 cycles when the window ahead ended in debug mode (its DEBUG sample, see Frame stream in the interface chapter) and 0 when it ended in the operating mode or when the decoding window is the first of its basis after RUN. The present value of CTRL.DEBUG does not enter the deadline, so a write to it never moves the deadline of a window that is decoding. The reference is the arrival of the window's last round, or, for a window whose last round is ``L``, the later of that arrival and the cycle in which ``L`` became known. A window that commits before ``L`` is known keeps the arrival as its reference. The commit at which CNT_MAX_LATENCY and the 4,264-cycle limit end is the release of the window, 15 cycles after its result is accepted, which precedes the window's first frame beat by 3 cycles when no record is ahead. ``n`` is 0 while ``L`` is unknown. Once ``L`` is known, ``n`` is the number of later windows of the same basis, at most 2. The deadline is recomputed when ``L`` becomes known, also for a window that is already decoding, so the last windows of an experiment share the time left instead of the last one starting with its deadline already passed.
 
-``k`` is the number of blocks that are RUNNING or DRAINING when the deadline is computed, at least 1 (see Time-sliced code blocks in the microarchitecture chapter). With one block running the budget is DEADLINE and the rule is that of a single block.
+``k`` is the number of blocks RUNNING or DRAINING in each cycle, at least 1, so a window's deadline moves as blocks start and stop (see Time-sliced code blocks in the microarchitecture chapter). With one block running the budget is DEADLINE and the rule is that of a single block.
 
 At the reset value of DEADLINE the share of a later window is 983 cycles, or 1,186 cycles with ``R``. A window with one later window then has 2,437 cycles (2,234 after a debug window), and a window with two later windows has 1,454 cycles (1,048 after a debug window).
 
