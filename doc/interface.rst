@@ -761,7 +761,7 @@ Firmware sequence
 -----------------
 
 1. With every block IDLE, write CFG_BASE and CFG_LEN, set the global CTRL.LOAD, and wait for CFG_STATUS.CFG_DONE or CFG_ERR (or the interrupt).
-2. Program ESC_RING_BASE, ESC_RING_SIZE, FIFO_WMARK and DEADLINE.
+2. Program ESC_RING_BASE, ESC_RING_SIZE, ESC_CONS (0 after a LOAD), FIFO_WMARK and DEADLINE.
 3. Set CTRL.RUN in the bank of a block, then start that block's syndrome stream with round 0. Other blocks can start and stop at any time.
 4. Set CTRL.STOP in the block's bank when its experiment ends (after the readout round, or instead of it), wait for the block's IRQ_STATUS.DRAINED, and read the block's counters.
 
