@@ -725,7 +725,7 @@ The checker runs while the image streams in. The first error in stream order is 
      - The CRC word does not match
    * - 13
      - BUS
-     - A read response was SLVERR or DECERR (index of the word that carried it)
+     - A read response was SLVERR or DECERR (index of the word that carried it). A word with an SLVERR or DECERR response is reported as BUS, whatever its data
    * - 14
      - PARTNER
      - Correlated mode set, and a paired column of a partner table names a column of 12 or above (index of the partner word)
