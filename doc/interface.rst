@@ -753,7 +753,7 @@ The ring is full when advancing ESC_PROD would make it equal to ESC_CONS, so it 
    * - Word
      - Content
    * - 0
-     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, with both cut flags of a window that both cuts ended, ``[55]`` STORE_ERR as in status beat bit 11, ``[56]`` CORRELATED as in status beat bit 10, ``[58:57]`` block index
+     - ``[13:0]`` window index, ``[29:14]`` first round, ``[33:30]`` rounds held, ``[37:34]`` legs, ``[46:38]`` iterations, ``[47]`` basis, ``[54:48]`` flags as in the status beat bits 25 to 31, with both cut flags of a window that both cuts ended, ``[55]`` STORE_ERR as in status beat bit 11, ``[56]`` CORRELATED as in status beat bit 10, ``[58:57]`` block index, ``[63:59]`` zero
    * - 1 + 2q, 2 + 2q
      - Detectors of window round ``q`` (0 to 7) as the window decoded them, after the boundary patch and the residual forward, row 0 then row 1. Rounds beyond the last round are 0
 
