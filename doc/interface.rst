@@ -170,7 +170,7 @@ AXI4 manager
 
 Image reads are INCR bursts of 64-bit beats that never cross a 4 KB boundary, with up to 4 read bursts outstanding on ARID 0. Escalation writes are one INCR burst of 17 beats per record on AWID 1, with all byte strobes set. Up to 4 × ``Blocks`` write bursts can be outstanding on AWID 1 (the depth of the escalation queue), and the address and data of a record can go out before the response of the previous one. Because every write uses one ID, the interconnect must return the write responses in order. AxCACHE is 0b0011 and AxPROT is 0. An SLVERR or DECERR read response rejects the image with code BUS.
 
-An SLVERR or DECERR write response sets STATUS.DMA_ERR and IRQ_STATUS.DMA_ERR. The record of that response is discarded, and it is counted neither as written nor as dropped. No new write starts until every write still in flight has been answered, and those responses are ignored. The records of those writes are then written again, starting at the slot of the failed record, so ESC_PROD never passes a slot that does not hold a complete record.
+An SLVERR or DECERR write response sets STATUS.DMA_ERR and IRQ_STATUS.DMA_ERR. The record of that response is discarded, and it is counted neither as written nor as dropped. No new write starts until every write still in flight has been answered, and those responses are ignored. A write whose address goes out in the cycle after the error response is taken counts as still in flight, so its response is ignored as well. The records of those writes are then written again, starting at the slot of the failed record, so ESC_PROD never passes a slot that does not hold a complete record.
 
 Registers
 ---------
