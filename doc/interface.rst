@@ -88,7 +88,7 @@ Syndrome stream
 
 Each syndrome round carries two beats, the X measurement word and then the Z measurement word, with TLAST on the Z beat. The readout round carries one beat in the memory basis, with ``final`` and TLAST set. The control system should set ``last`` on both beats of the last syndrome round. The other basis then knows its last round when that round arrives, so its last windows are timed from the arrival and not from the readout beat. A stream that leaves ``last`` clear everywhere is still legal, and its last rounds are set by the readout beat or by STOP. Round numbers count modulo 65,536. The first beat after RUN must carry round 0, and every later round must carry the previous round number plus one, modulo 65,536. The first round is recognized by its position after RUN, not by its number, so the count may wrap in a long experiment.
 
-Rounds are paced at one every 533 cycles. The first beat of a round may arrive up to 80 cycles earlier or later than 533 cycles after the first beat of the round before it (the pacing jitter), and the control system may pause between syndrome rounds. In a stream that leaves ``last`` clear, the readout beat must arrive at most 613 cycles after the first beat of the last syndrome round, which is one round plus the pacing jitter. The 4,264-cycle commit limit then holds in both bases, although the other basis learns its last round only from the readout beat. A stream that sets ``last`` may send the readout beat at any time after the last syndrome round, because the windows of the other basis are timed from the flagged round and the windows of the memory basis that hold the readout round are timed from the readout beat.
+Rounds are paced at one every 533 cycles. The first beat of a round may arrive up to 80 cycles earlier or later than 533 cycles after the first beat of the round before it (the pacing jitter), and the control system may pause between syndrome rounds. The pacing rule applies while TREADY is high. Rounds held back while TREADY was low may follow at the spacing that TREADY allows. In a stream that leaves ``last`` clear, the readout beat must arrive at most 613 cycles after the first beat of the last syndrome round, which is one round plus the pacing jitter. The 4,264-cycle commit limit then holds in both bases, although the other basis learns its last round only from the readout beat. A stream that sets ``last`` may send the readout beat at any time after the last syndrome round, because the windows of the other basis are timed from the flagged round and the windows of the memory basis that hold the readout round are timed from the readout beat.
 
 A later readout beat in a stream that leaves ``last`` clear is outside the specification. The block decodes the stream by the same rules, but the windows of the other basis that hold its last round are timed from the readout beat, so they can commit more than 4,264 cycles after that round arrived, by as much as the readout beat is late beyond 613 cycles. CNT_MAX_LATENCY counts from the same reference and does not show the excess.
 
