@@ -65,7 +65,8 @@ The table gives every figure of this release with the command that measures it. 
 | Windows committed within 2,132 cycles of their last round at p = 0.3 %, 4 blocks | at least 99.9 % | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | Largest commit latency at p = 0.3 %, 4 blocks | at most 4,264 cycles | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | Observables inside the floating-point model's 95 % interval at p = 0.3 %, 4 blocks | all | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| Engine-active fraction at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction of each block (its CNT_ENGINE_BLOCK over its CNT_CYCLES) at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
+| Engine-active fraction of the whole engine (CNT_ENGINE_ACTIVE over CNT_TOTAL) at p = 0.1 %, 4 blocks | none (reported) | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | SRAM accesses per round at p = 0.1 %, 4 blocks | below 2,000 | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | Engine-active cycles per iteration over both windows of one block, operating mode | at most 106 | 105.0 on commit 7b30482 | `make coverage` (`full_size_rate`) |
 | Cycles between iteration starts of a context in steady state, one block busy | 96 | 96 on all 30 intervals on commit 7b30482 | `make coverage` (`full_size_rate`) |
