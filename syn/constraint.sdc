@@ -4,24 +4,31 @@
 set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
-# Input and output budgets
+# External flops
+# Reference every port delay to clk_ext, a virtual copy of clk for the flops
+# that drive the inputs and take the outputs. Its latency is the smallest
+# insertion delay measured on the block's tree (fast corner, 1-lane layout), so
+# those flops sit at the start of that tree in the setup and hold checks alike.
+set ext_latency 316.9
+create_clock -name clk_ext -period $clk_period
+set_clock_latency $ext_latency [get_clocks clk_ext]
+
+# Ideal tree latency
+# Give clk the same latency while it is ideal, so that the port paths see the
+# bare budgets before clock tree synthesis. From then on clk is propagated and
+# the built tree replaces this latency. A virtual clock is never propagated, so
+# clk_ext keeps its own.
+set_clock_latency $ext_latency [get_clocks clk]
+
+# Port budgets
 # Every port but the clock gets a late budget of a fifth of the period and an
-# early budget of a twentieth.
+# early budget of a twentieth, both referenced to clk_ext.
 set io_max [expr {$clk_period * 0.20}]
 set io_min [expr {$clk_period * 0.05}]
-
-# Launch flops outside the block
-# The flops that drive the input ports hang on the same clock tree as the
-# block's own flops, so they launch no earlier than the smallest insertion delay
-# of that tree. The early input budget adds that delay, which an ideal port clock
-# would otherwise charge to every input hold path once the tree is built. The
-# value is below the smallest insertion delay of the 1-lane layout at the fast
-# corner. The late budgets and the output budgets are left as they are.
-set tree_insertion_min 150
-set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min [expr {$io_min + $tree_insertion_min}] -clock clk [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk_ext [all_inputs -no_clocks]
+set_input_delay -min $io_min -clock clk_ext [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk_ext [all_outputs]
+set_output_delay -min $io_min -clock clk_ext [all_outputs]
 
 # Reset port
 # Assertion of rst_ni is asynchronous and its release is synchronized in
