@@ -83,6 +83,52 @@ Ports
      - 1
      - Level interrupt, high while any enabled bit of IRQ_STATUS is set
 
+Port timing
+~~~~~~~~~~~
+
+The block is timed on the assumption that the flops outside it which drive its inputs and take its outputs are clocked from the source of ``clk_i``, with the same period and phase, and that their clock edge arrives 316.9 ps after the edge at ``clk_i`` at both corners. That is the smallest insertion delay measured on the block's own clock tree (fast corner, 1-lane layout), so the model places your flops at the start of that tree. The same assumption holds for the setup and the hold check of every port.
+
+The budgets below are given for the period of 1,876 ps. An input delay is the time from the clock edge at your flop to the arrival at the port. An output delay is the time that your side needs after the port, its longest path plus setup for the maximum and its shortest path minus hold for the minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 19 19
+
+   * - Group
+     - Ports
+     - Minimum delay
+     - Maximum delay
+   * - APB4
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i`` in, ``prdata_o``, ``pready_o``, ``pslverr_o`` out
+     - 93.8 ps (5 %)
+     - 375.2 ps (20 %)
+   * - Syndrome AXI4-Stream
+     - ``syn_tvalid_i``, ``syn_tlast_i``, ``syn_tdata_i``, ``syn_tuser_i`` in, ``syn_tready_o`` out
+     - 93.8 ps (5 %)
+     - 375.2 ps (20 %)
+   * - Frame AXI4-Stream
+     - ``frm_tready_i`` in, ``frm_tvalid_o``, ``frm_tlast_o``, ``frm_tdata_o``, ``frm_tuser_o`` out
+     - 93.8 ps (5 %)
+     - 375.2 ps (20 %)
+   * - AXI4 manager
+     - ``m_axi_*``, both directions
+     - 93.8 ps (5 %)
+     - 375.2 ps (20 %)
+   * - Interrupt
+     - ``irq_o``
+     - 93.8 ps (5 %)
+     - 375.2 ps (20 %)
+   * - Test enable
+     - ``test_en_i``
+     - 93.8 ps (5 %)
+     - 375.2 ps (20 %)
+   * - Reset
+     - ``rst_ni``
+     - Not timed
+     - Not timed
+
+``rst_ni`` is not timed, because its assertion is asynchronous and its release passes through the reset synchronizer. If your flops are clocked later than 316.9 ps after the edge at ``clk_i``, the input setup and output hold checks lose the difference, and if they are clocked earlier, the input hold and output setup checks lose it.
+
 Syndrome stream
 ---------------
 
