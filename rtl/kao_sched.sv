@@ -190,16 +190,9 @@ module kao_sched
     );
   end
 
-  // Grant one unit at a time, to the blocks above the watermark first
-  logic [Contexts-1:0] urgent;
+  // Grant one unit at a time, round robin
   logic grant;
   ctx_t grant_ctx;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Contexts; c++) begin
-      urgent[c] = watermark_hit_i[c/Bases];
-    end
-  end
 
   kao_sched_arb #(
       .Requesters(Contexts)
@@ -207,7 +200,6 @@ module kao_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (unit_q.active ? '0 : cand_eligible),
-      .priority_i   (urgent),
       .advance_i    (1'b1),
       .grant_o      (granted),
       .grant_valid_o(grant)
@@ -395,7 +387,6 @@ module kao_sched
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (result_pending),
-      .priority_i   ('0),
       .advance_i    (result_load),
       .grant_o      (result_granted),
       .grant_valid_o(result_grant)

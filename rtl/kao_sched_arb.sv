@@ -1,4 +1,4 @@
-// Round-robin arbiter with a priority group
+// Round-robin arbiter
 
 `include "kao_assert.svh"
 
@@ -9,7 +9,6 @@ module kao_sched_arb #(
     input logic rst_ni,
 
     input  logic [Requesters-1:0] req_i,
-    input  logic [Requesters-1:0] priority_i,
     input  logic                  advance_i,
     output logic [Requesters-1:0] grant_o,
     output logic                  grant_valid_o
@@ -20,36 +19,29 @@ module kao_sched_arb #(
   // masked requests. Reset makes requester 0 the first to win.
   logic [Requesters-1:0] after_q, after_d;
 
-  // Pick the group
-  logic [Requesters-1:0] urgent;
-  logic [Requesters-1:0] group;
-
-  assign urgent = req_i & priority_i;
-  assign group  = |urgent ? urgent : req_i;
-
   // Find the first requester after the last grant, wrapping to the lowest one
-  logic [Requesters-1:0] group_after;
+  logic [Requesters-1:0] req_after;
   logic [Requesters-1:0] first_after;
   logic [Requesters-1:0] first_any;
 
-  assign group_after = group & after_q;
+  assign req_after = req_i & after_q;
 
   always_comb begin
     first_after = '0;
     first_any   = '0;
     for (int r = Requesters - 1; r >= 0; r--) begin
-      if (group_after[r]) begin
+      if (req_after[r]) begin
         first_after = '0;
         first_after[r] = 1'b1;
       end
-      if (group[r]) begin
+      if (req_i[r]) begin
         first_any = '0;
         first_any[r] = 1'b1;
       end
     end
   end
 
-  assign grant_o = |group_after ? first_after : first_any;
+  assign grant_o = |req_after ? first_after : first_any;
   assign grant_valid_o = |req_i;
 
   // Move the mask past the grant
@@ -74,18 +66,12 @@ module kao_sched_arb #(
   `KAO_ASSERT_KNOWN(GrantKnown, {grant_valid_o, grant_o})
   `KAO_ASSERT(GrantOneHot, grant_valid_o |-> $onehot(grant_o) && (grant_o & ~req_i) == '0)
   `KAO_ASSERT(NoGrantIdle, !grant_valid_o |-> grant_o == '0)
-  `KAO_ASSERT(GrantHonoursGroup, |(req_i & priority_i) |-> |(grant_o & priority_i))
 
 `ifndef KAO_ASSERTIONS_OFF
-  // Count the grants to others while each requester waits in the winning group
-  // A grant made while the requester is outside the winning group may move the mask past
-  // it, so that grant starts the count again.
+  // Count the grants to others while each requester waits
   localparam int unsigned WaitW = $clog2(Requesters + 1);
 
   logic [Requesters-1:0][WaitW-1:0] waited_q;
-  logic [Requesters-1:0] in_group;
-
-  assign in_group = req_i & group;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -95,7 +81,7 @@ module kao_sched_arb #(
         if (!req_i[r] || (advance_i && grant_o[r])) begin
           waited_q[r] <= '0;
         end else if (advance_i && grant_valid_o) begin
-          waited_q[r] <= in_group[r] ? waited_q[r] + 1'b1 : '0;
+          waited_q[r] <= waited_q[r] + 1'b1;
         end
       end
     end
@@ -103,7 +89,7 @@ module kao_sched_arb #(
 
   for (genvar r = 0; r < Requesters; r++) begin : g_fair
     `KAO_ASSERT(GrantedWithinOthers,
-                in_group[r] && waited_q[r] == WaitW'(Requesters - 1) |-> grant_o[r])
+                req_i[r] && waited_q[r] == WaitW'(Requesters - 1) |-> grant_o[r])
   end
 `endif
 

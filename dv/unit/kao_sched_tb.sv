@@ -328,12 +328,12 @@ module kao_sched_tb;
   bit unit_logging;
   longint iteration_starts[Contexts][$];
 
-  // Grant priority of a block above the watermark
-  int priority_block;
-  longint priority_from;
-  int priority_cap;
-  int priority_units;
-  int priority_others;
+  // Grant share of a block above the watermark
+  int share_block;
+  longint share_from;
+  int share_cap;
+  int share_units;
+  int share_own;
 
   // Failing message reads, planned by context, leg and iteration
   // kao_msg reports a read 3 cycles after its beat. The drop flag of kao_conv rises with a
@@ -800,7 +800,7 @@ module kao_sched_tb;
         end
         last_issue[beat.ctx] = longint'(cycle);
         if (beat.first) begin
-          check_unit_priority(int'(beat.ctx));
+          check_unit_share(int'(beat.ctx));
           if (unit_logging) begin
             unit_ctx_log.push_back(int'(beat.ctx));
           end
@@ -1223,30 +1223,33 @@ module kao_sched_tb;
   // Tell whether a context still has layers to issue in leg 0 under the cap
   function automatic bit layers_left(int ctx);
     return results[ctx].size() == 0 && leg_seen[ctx] == 1 &&
-        (iteration_seen[ctx] < priority_cap || walk_index[ctx] != 0);
+        (iteration_seen[ctx] < share_cap || walk_index[ctx] != 0);
   endfunction
 
-  // Grant a unit of another block only while the block above the watermark has none to issue
-  // Layers of the full-size table never share a column, so a context with layers left is
-  // always eligible there.
-  task automatic check_unit_priority(int ctx);
-    bit waiting;
-    if (priority_block < 0 || longint'(cycle) <= priority_from) begin
+  // Check that units follow round robin while a block is above the watermark
+  // Layers of the full-size table never share a column, so while every context has layers
+  // left every context is eligible, and each unit goes to the context after the last one.
+  task automatic check_unit_share(int ctx);
+    bit all_waiting;
+    int expected;
+    if (share_block < 0 || longint'(cycle) <= share_from) begin
       return;
     end
-    waiting = 1'b0;
-    for (int basis = 0; basis < Bases; basis++) begin
-      waiting |= layers_left(priority_block * Bases + basis);
+    all_waiting = 1'b1;
+    for (int c = 0; c < Contexts; c++) begin
+      all_waiting &= layers_left(c);
     end
-    if (!waiting) begin
+    if (!all_waiting) begin
       return;
     end
-    if (ctx / Bases == priority_block) begin
-      priority_units++;
-    end else begin
-      priority_others++;
-      fail($sformatf("ctx %0d granted while block %0d is above the watermark", ctx,
-                     priority_block));
+    share_units++;
+    if (ctx / Bases == share_block) begin
+      share_own++;
+    end
+    expected = (last_unit_ctx + 1) % Contexts;
+    if (ctx != expected) begin
+      fail($sformatf("ctx %0d granted after ctx %0d, round robin gives ctx %0d", ctx,
+                     last_unit_ctx, expected));
     end
   endtask
 
@@ -1361,9 +1364,8 @@ module kao_sched_tb;
   endtask
 
   // Raise the watermark of one block while every block iterates
-  // The block above it wins every grant while it has layers to issue, its leg 0 runs to its
-  // cap and ends the window with the watermark flag, and the other blocks keep their
-  // restart legs.
+  // The block above it keeps its round-robin turn and no more, its leg 0 runs to its cap and
+  // ends the window with the watermark flag, and the other blocks keep their restart legs.
   task automatic run_shared_watermark(int block, int index);
     win_result_t window_result;
     $display("test 31: block %0d above the watermark while every block iterates", block);
@@ -1371,9 +1373,9 @@ module kao_sched_tb;
     params.sol_count  = SolW'(1);
     params.leg_cap[0] = CapW'(6);
     params.leg_cap[1] = CapW'(6);
-    priority_cap = 6;
-    priority_units = 0;
-    priority_others = 0;
+    share_cap = 6;
+    share_units = 0;
+    share_own = 0;
     for (int c = 0; c < Contexts; c++) begin
       set_plan(c, -1, -1, -1);
     end
@@ -1390,8 +1392,8 @@ module kao_sched_tb;
         @(negedge clk);
         watermark_hit[block] = 1'b1;
         watermark_from[block] = longint'(cycle);
-        priority_from = longint'(cycle);
-        priority_block = block;
+        share_from = longint'(cycle);
+        share_block = block;
       end
     join
     for (int c = 0; c < Contexts; c++) begin
@@ -1402,10 +1404,13 @@ module kao_sched_tb;
         check_result(c, window_result, 12, 2, 1'b0, 1'b0, 1'b0, 1'b0);
       end
     end
-    $display("units while block %0d was above the watermark: %0d own, %0d of other blocks",
-             block, priority_units, priority_others);
-    check(priority_units >= 2 * 16, "the block above the watermark started too few units");
-    priority_block = -1;
+    $display("units in round robin while block %0d was above the watermark: %0d own, %0d others",
+             block, share_own, share_units - share_own);
+    check(share_units >= 2 * 16 * Contexts, $sformatf(
+          "round robin checked on %0d units only", share_units));
+    check(share_own * Contexts <= (share_units + Contexts) * Bases, $sformatf(
+          "block %0d took %0d of %0d units above the watermark", block, share_own, share_units));
+    share_block = -1;
     watermark_hit = '0;
     watermark_from[block] = -1;
     repeat (20) @(negedge clk);
@@ -1586,9 +1591,9 @@ module kao_sched_tb;
     result_held = 1'b0;
     unit_logging = 1'b0;
     last_unit_ctx = Contexts - 1;
-    priority_block = -1;
-    priority_from = -1;
-    priority_cap = 0;
+    share_block = -1;
+    share_from = -1;
+    share_cap = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
