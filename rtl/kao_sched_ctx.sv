@@ -299,6 +299,7 @@ module kao_sched_ctx
     logic deadline_stop;
     logic watermark_stop;
     logic wait_cut;
+    logic phase1_cut;
     logic phase1_err;
     phase_e end_phase;
 
@@ -306,6 +307,7 @@ module kao_sched_ctx
     win_skip_d = 1'b0;
     state = ctx_q;
     wait_cut = deadline_hit_i || watermark_hit_i;
+    phase1_cut = ctx_q.flags.deadline_cut || ctx_q.flags.watermark_cut;
     end_phase = corr_mode ? PhaseDeliver : PhaseResult;
     leg_end = 1'b0;
     leg_completed = 1'b0;
@@ -412,6 +414,8 @@ module kao_sched_ctx
       end
 
       // Deliver the copy or token, unless the partner window is gone or never comes
+      // A window whose phase 1 was cut still delivers but runs no phase 2, because the
+      // counts of its status beat could then no longer fix the point of the cut.
       PhaseDeliver: begin
         if (xchg_done_i) begin
           state.delivered = 1'b1;
@@ -420,14 +424,14 @@ module kao_sched_ctx
         if (!xchg_done_i && !partner_exists_i) begin
           state.phase = PhaseResult;
         end else if (!xchg_done_i && partner_done_i) begin
-          state.phase = state.token ? PhaseResult : PhasePartner;
+          state.phase = state.token || phase1_cut ? PhaseResult : PhasePartner;
         end else if (wait_cut) begin
           state.wait_cut = 1'b1;
           state.flags.deadline_cut = state.flags.deadline_cut || deadline_hit_i;
           state.flags.watermark_cut = state.flags.watermark_cut || watermark_hit_i;
           state.phase = PhaseResult;
         end else if (xchg_done_i) begin
-          state.phase = state.token ? PhaseResult : PhasePartner;
+          state.phase = state.token || phase1_cut ? PhaseResult : PhasePartner;
         end
       end
 
