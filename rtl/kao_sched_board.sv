@@ -1,4 +1,4 @@
-// Column hazard scoreboard
+// Column and message hazard scoreboard
 
 `include "kao_assert.svh"
 
@@ -35,9 +35,12 @@ module kao_sched_board
   } history_t;
 
   logic [Contexts-1:0][WinCols-1:0] cand_cols_q;
+  logic [Contexts-1:0] cand_none_q;
+  logic [Contexts-1:0] cand_none_d;
   history_t stage0_q;
   history_t stage0_d;
   logic [Contexts-1:0][WinCols-1:0][RemainW-1:0] remain_q;
+  logic [Contexts-1:0][RemainW-1:0] ctx_remain_q;
   logic [RemainW-1:0] remain_load;
 
   // Register the beat in stage 0
@@ -55,15 +58,31 @@ module kao_sched_board
   // guarantees.
   assign remain_load = RemainW'(write_latency_i - 1'b1);
 
+  // Flag candidates without columns ahead of the flop, off the conflict path
+  always_comb begin
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      cand_none_d[c] = ~|cand_cols_i[c];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_cols_q <= '0;
+      cand_none_q <= '0;
       stage0_q <= '0;
       remain_q <= '0;
+      ctx_remain_q <= '0;
     end else begin
       cand_cols_q <= cand_cols_i;
+      cand_none_q <= cand_none_d;
       stage0_q <= stage0_d;
       for (int unsigned c = 0; c < Contexts; c++) begin
+        // Count every beat of the context, with or without columns
+        if (stage0_q.valid && stage0_q.ctx == ctx_t'(c)) begin
+          ctx_remain_q[c] <= remain_load;
+        end else if (ctx_remain_q[c] != '0) begin
+          ctx_remain_q[c] <= ctx_remain_q[c] - 1'b1;
+        end
         for (int unsigned col = 0; col < WinCols; col++) begin
           if (stage0_q.valid && stage0_q.ctx == ctx_t'(c) && stage0_q.cols[col]) begin
             remain_q[c][col] <= remain_load;
@@ -76,16 +95,21 @@ module kao_sched_board
   end
 
   // Check the candidate columns against beats in flight
+  // A layer without an unmasked edge still reads and writes its message word, so it is
+  // held while any write of its own context is in flight.
   always_comb begin
     for (int unsigned c = 0; c < Contexts; c++) begin
       logic [WinCols-1:0] busy_cols;
+      logic ctx_busy;
       for (int unsigned col = 0; col < WinCols; col++) begin
         busy_cols[col] = remain_q[c][col] != '0;
       end
+      ctx_busy = ctx_remain_q[c] != '0;
       if (stage0_q.valid && stage0_q.ctx == ctx_t'(c)) begin
         busy_cols = busy_cols | stage0_q.cols;
+        ctx_busy  = 1'b1;
       end
-      conflict_o[c] = |(cand_cols_q[c] & busy_cols);
+      conflict_o[c] = |(cand_cols_q[c] & busy_cols) || (cand_none_q[c] && ctx_busy);
     end
   end
 

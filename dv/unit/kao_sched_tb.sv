@@ -309,6 +309,8 @@ module kao_sched_tb;
   int early_passes;
   longint last_write[Contexts][WinRounds][Cols];
   longint last_issue[Contexts];
+  longint last_layer_issue[Contexts][Layers];
+  int empty_layer_waits;
   longint deadline_from[Contexts];
   longint watermark_from[Blocks];
   int beats_seen;
@@ -495,6 +497,7 @@ module kao_sched_tb;
     int layer;
     int row;
     int round;
+    bit has_cols;
     window_t window;
     ctx = int'(beat.ctx);
     window = active_window[ctx];
@@ -537,13 +540,22 @@ module kao_sched_tb;
         leg_iterations[ctx][leg_seen[ctx]-1] = iteration_seen[ctx];
       end
 
+      // Check that the message word of the layer has landed
+      if (!beat.zero_msg && last_layer_issue[ctx][layer] >= 0 &&
+          longint'(cycle) < last_layer_issue[ctx][layer] + Latency + 1) begin
+        fail($sformatf("ctx %0d layer %0d reads its message word written by the beat at %0d",
+                       ctx, layer, last_layer_issue[ctx][layer]));
+      end
+
       // Every column of every beat of the layer must have landed
+      has_cols = 1'b0;
       for (int b = 0; b < int'(geom[ctx%Bases].row_beats[row]); b++) begin
         slot_t [Slots-1:0] slots;
         slots = layer_slots(ctx, window, row, round, b);
         for (int s = 0; s < Slots; s++) begin
           if (slots[s].valid) begin
             longint written;
+            has_cols = 1'b1;
             written = last_write[ctx][slots[s].round][slots[s].col];
             if (written >= 0 && longint'(cycle) < written + Latency + 1) begin
               fail($sformatf(
@@ -560,6 +572,9 @@ module kao_sched_tb;
       end
       if (last_issue[ctx] >= 0 && longint'(cycle) > last_issue[ctx] + 1) begin
         stalls_seen++;
+        if (!has_cols) begin
+          empty_layer_waits++;
+        end
       end
       unit_open  = 1'b1;
       unit_beat  = beat;
@@ -611,6 +626,7 @@ module kao_sched_tb;
 
     // Layer beats between a converged verdict and the next injection pass are dropped
     if (!dropping[ctx]) begin
+      last_layer_issue[ctx][layer] = longint'(cycle);
       for (int s = 0; s < Slots; s++) begin
         if (beat.slot[s].valid) begin
           last_write[ctx][beat.slot[s].round][beat.slot[s].col] = longint'(cycle);
@@ -842,6 +858,11 @@ module kao_sched_tb;
         if (verdict_converged) begin
           // Writes that land from this cycle on are dropped
           dropping[verdict_ctx] = 1'b1;
+          for (int l = 0; l < Layers; l++) begin
+            if (last_layer_issue[verdict_ctx][l] + Latency + 1 > longint'(cycle)) begin
+              last_layer_issue[verdict_ctx][l] = -1;
+            end
+          end
           for (int q = 0; q < WinRounds; q++) begin
             for (int j = 0; j < Cols; j++) begin
               if (last_write[verdict_ctx][q][j] >= 0 &&
@@ -1517,6 +1538,7 @@ module kao_sched_tb;
     beats_seen = 0;
     stalls_seen = 0;
     run_ahead_waits = 0;
+    empty_layer_waits = 0;
     early_passes = 0;
     measuring = 1'b0;
     idle_cycles = 0;
@@ -1559,6 +1581,9 @@ module kao_sched_tb;
       drop_flag_clear_at[c] = -1;
       msg_expect_flag[c] = 1'b0;
       last_issue[c] = -1;
+      for (int l = 0; l < Layers; l++) begin
+        last_layer_issue[c][l] = -1;
+      end
       last_verdict_cycle[c] = -1;
       deadline_from[c] = -1;
       reset_context(c);
@@ -1705,8 +1730,8 @@ module kao_sched_tb;
     wait_result(1, result_z);
     check_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0);
 
-    // Layers whose entries are all masked have no columns, so only the run-ahead limit
-    // holds iterations back; sweep the deadline across the iteration boundary
+    // Layers whose entries are all masked have no columns, so only the writes of their
+    // context in flight hold them back. Sweep the deadline across the iteration boundary.
     $display("test 6: run-ahead limit and deadline sweep");
     @(negedge clk);
     base_table[1] = '0;
@@ -1733,7 +1758,7 @@ module kao_sched_tb;
       deadline_from[1] = -1;
       @(negedge clk);
     end
-    check(run_ahead_waits > 0, "run-ahead limit never held an iteration");
+    check(empty_layer_waits > 0, "no layer without columns waited for its context's writes");
 
     // Full-size layers with disjoint columns: both contexts alternate without a gap
     $display("test 7: throughput with three-beat layers");
