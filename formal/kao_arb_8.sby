@@ -1,5 +1,5 @@
 # Round-robin fairness of the sequencer arbiter at 8 requesters, with the
-# priority group and the grant taken or not in any cycle
+# grant taken or not in any cycle
 
 [options]
 mode prove

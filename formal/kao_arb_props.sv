@@ -6,7 +6,6 @@ module kao_arb_props #(
     input logic clk_i,
 
     input logic [Requesters-1:0] req_i,
-    input logic [Requesters-1:0] priority_i,
     input logic                  advance_i
 );
 
@@ -32,21 +31,12 @@ module kao_arb_props #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (req_i),
-      .priority_i   (priority_i),
       .advance_i    (advance_i),
       .grant_o      (grant),
       .grant_valid_o(grant_valid)
   );
 
-  // Find the winning group
-  logic [Requesters-1:0] urgent;
-  logic [Requesters-1:0] in_group;
-
-  assign urgent = req_i & priority_i;
-  assign in_group = |urgent ? urgent : req_i;
-
-  // Count the grants to others while each requester waits in the winning group
-  // A grant taken while the requester is outside the winning group starts the count again.
+  // Count the grants to others while each requester waits
   logic [Requesters-1:0][WaitW-1:0] waited_q;
 
   always_ff @(posedge clk_i) begin
@@ -57,7 +47,7 @@ module kao_arb_props #(
         if (!req_i[r] || (advance_i && grant[r])) begin
           waited_q[r] <= '0;
         end else if (advance_i && grant_valid) begin
-          waited_q[r] <= in_group[r] ? waited_q[r] + 1'b1 : '0;
+          waited_q[r] <= waited_q[r] + 1'b1;
         end
       end
     end
@@ -80,11 +70,11 @@ module kao_arb_props #(
     end
   end
 
-  // Check the grant (GrantOneHot, NoGrantIdle and GrantHonoursGroup in kao_sched_arb)
+  // Check the grant (GrantOneHot and NoGrantIdle in kao_sched_arb)
   always_comb begin
     if (rst_ni) begin
       assert (grant_valid == |req_i);
-      assert ((grant & ~in_group) == '0);
+      assert ((grant & ~req_i) == '0);
       assert (!grant_valid || (grant != '0 && (grant & (grant - 1'b1)) == '0));
       assert (grant_valid || grant == '0);
     end
@@ -93,8 +83,8 @@ module kao_arb_props #(
   // Check the wait bound (GrantedWithinOthers in kao_sched_arb)
   for (genvar r = 0; r < Requesters; r++) begin : g_fair
     GrantedWithinOthers :
-    assert property (@(posedge clk_i) !rst_ni || !(req_i[r] && in_group[r] &&
-                     waited_q[r] == WaitW'(Requesters - 1)) || grant[r]);
+    assert property (@(posedge clk_i) !rst_ni ||
+                     !(req_i[r] && waited_q[r] == WaitW'(Requesters - 1)) || grant[r]);
 
     // Strengthen the induction
     WaitWithinDistance :

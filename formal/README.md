@@ -65,7 +65,7 @@ sets how far the windows of one basis can run ahead of the other.
 | corr | kao_sched_corr, kao_relay_corr | k-induction | 24 | yices | No write into a conditioning store that holds a copy its window may still read, the store holds the copy of its own window through phase 2, `xchg_done` only in the delivery wait and at most once per window, a due delivery done within 16 cycles, and the RTL forms `WriteHeldStoreFormal`, `ReqIntoHeldSlotFormal` and `DoneWithReqFormal` |
 | corr_read | kao_sched_corr, kao_relay_corr | k-induction | 32 | yices | No copy write into a conditioning store in a cycle in which a phase-2 beat of its context reads it |
 | window | kao_window | k-induction | 3 | yices | No load, patch or return into the buffer a context holds between hand-over and release, frees and reads only of arrived rounds, the free compare never at half the round range, no release of a basis while the previous buffer of that basis waits for its return |
-| arb_2, arb_4, arb_8 | kao_sched_arb | k-induction | 6, 8, 12 | yices | At 2, 4 and 8 requesters: a one-hot grant within the requests and within the winning priority group, and a requester held in the winning group is granted within Requesters - 1 grants to others |
+| arb_2, arb_4, arb_8 | kao_sched_arb | k-induction | 6, 8, 12 | yices | At 2, 4 and 8 requesters: a one-hot grant within the requests, and a requester that keeps its request is granted within Requesters - 1 grants to others |
 | region | kao_post, kao_cnu, kao_msg | k-induction | 20 | bitwuzla | At two blocks with free beats: every bank and message read lies in the region of its beat's context, and every bank and message write in the region of the context issued W and 9 cycles earlier, at exactly its layer's word |
 | relay_region | kao_relay | k-induction | 4 | yices | At two blocks: a pass or read of context c reads and writes only c's solution store, and a copy writes only the partner's conditioning store |
 
