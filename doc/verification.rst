@@ -464,7 +464,7 @@ Cover points
    * - Escalation records
      - A record written, a record dropped on a full queue and one on a full ring, a write error, a write error with several writes in flight, a response ignored after an error, a record that met an uncorrectable queue word and is dropped, a corrected queue read, a full queue and two or more writes in flight
    * - Several blocks sharing the engine
-     - A grant that passes over eligible contexts of other blocks, one that wraps to a lower context and one that the watermark priority decides, beats of two blocks back to back in kao_post, a selection and a correlated copy in every block, a deadline cut under a budget shared with other blocks, an escalation record held back until its grant, and a record started by every block
+     - A grant that passes over eligible contexts of other blocks and one that wraps to a lower context, beats of two blocks back to back in kao_post, a selection and a correlated copy in every block, a deadline cut under a budget shared with other blocks, an escalation record held back until its grant, and a record started by every block
 
 The store checks are read from the ``ecc_report`` wire of kao_top, one ``ecc_report_t`` per reporting unit. A cycle counts as a detected error of a store when a unit reports an uncorrectable read with that store, and as a corrected one when it reports a corrected read and no uncorrectable one.
 

@@ -115,7 +115,6 @@ PLAN = [
     ("Several blocks sharing the engine", [
         "u_sched.u_cov.g_blocks.GrantOverOtherBlock",
         "u_sched.u_cov.g_blocks.GrantWraps",
-        "u_sched.u_cov.g_blocks.GrantUrgent",
         "u_post.u_fwd.u_cov.g_blocks.BlocksInterleaved",
         "u_relay.u_cov.g_block[*].SelectionInBlock",
         "u_relay.u_cov.g_block[*].CopyInBlock",

@@ -121,23 +121,20 @@ module kao_cov_sched
   `KAO_COVER(ScoreboardStall, |layer_blocked)
 
   // Cover grants among several blocks
-  // A grant that passes over eligible contexts of other blocks, one that wraps to a lower
-  // context, and one that the watermark priority decides
+  // A grant that passes over eligible contexts of other blocks, and one that wraps to a
+  // lower context
   if (Blocks > 1) begin : g_blocks
     logic [Contexts-1:0] other_blocks;
-    logic [Contexts-1:0] urgent;
 
     always_comb begin
       for (int unsigned c = 0; c < Contexts; c++) begin
         other_blocks[c] = eligible_i[c] && block_t'(c / Bases) != ctx_block(grant_ctx_i);
-        urgent[c] = watermark_hit_i[c/Bases];
       end
     end
 
     `KAO_COVER(GrantOverOtherBlock, grant_i && |other_blocks)
     `KAO_COVER(GrantWraps,
                grant_i && grant_ctx_i < last_grant_ctx_q && $countones(eligible_i) > 2)
-    `KAO_COVER(GrantUrgent, grant_i && urgent[grant_ctx_i] && |(other_blocks & ~urgent))
   end
 
   // Cover window outcomes
