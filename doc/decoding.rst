@@ -251,7 +251,8 @@ Phase 2
 * ``A_k`` was not skipped as all-zero,
 * its phase 1 was not flagged STORE_ERR,
 * ``B_k`` exists and delivered a copy to ``A_k`` (not a token),
-* neither cut (below) ended ``A_k`` before phase 2 started.
+* its phase 1 did not end with a cut flag,
+* neither cut (below) ended ``A_k`` in its waits before phase 2 started.
 
 Phase 2 is one leg with the iteration cap ``corr_cap`` from image word 1. Its injection pass sets every existing column of the window to
 
@@ -276,11 +277,11 @@ The phase-2 leg is never a candidate of the best hard decision (see Best hard de
 Waits and cuts
 ~~~~~~~~~~~~~~
 
-After phase 1 a window first delivers its copy or token, then waits for the copy or token of ``B_k``, then runs phase 2 or not, and then commits. It waits for ``B_k`` only when it could run phase 2, that is, when it was not skipped as all-zero, its phase 1 was not flagged STORE_ERR and ``B_k`` exists. The wait for ``B_k`` also ends when ``B_k`` commits without having delivered a copy.
+After phase 1 a window first delivers its copy or token, then waits for the copy or token of ``B_k``, then runs phase 2 or not, and then commits. It waits for ``B_k`` only when it could run phase 2, that is, when it was not skipped as all-zero, its phase 1 was not flagged STORE_ERR and did not end with a cut flag, and ``B_k`` exists. The wait for ``B_k`` also ends when ``B_k`` commits without having delivered a copy.
 
 In every cycle of both waits, the deadline and the watermark are checked. When the deadline has passed, the window ends with D1 and the deadline-cut flag. When the fill of either detector FIFO is above FIFO_WMARK, the window ends with D1 and the watermark-cut flag. When both hold in the same cycle, it carries both flags. A window that ends this way before its copy or token was delivered sends nothing, and its partner runs no phase 2. Inside phase 2 both cuts act at iteration boundaries as they act on a restart leg.
 
-A window that does not wait is not cut after phase 1. That is a window whose partner window does not exist, and a window that sends a token because it was skipped or flagged, once its token is delivered. When the partner window has committed before a window's delivery, the window delivers nothing and goes on to wait for the partner's copy or token, which may already be in.
+A window that does not wait is not cut after phase 1. That is a window whose partner window does not exist, a window that sends a token because it was skipped or flagged once its token is delivered, and a window whose phase 1 ended with a cut flag once its copy or token is delivered. Such a window commits D1 with the flags and counts of phase 1. When the partner window has committed before a window's delivery, the window delivers nothing and, if it waits for ``B_k``, goes on to wait for the partner's copy or token, which may already be in.
 
 The cut points depend on timing, so a model takes them from the status beats. A phase 2 that ran shows as one leg more than phase 1 produced, with the iterations beyond phase 1's. A window that ran no phase 2 although a copy of ``B_k`` was sent carries a cut flag, or ``B_k`` carries one that ended it before it delivered.
 

@@ -107,7 +107,7 @@ Every engine unit registers its RAM access count, so CNT_SRAM sees an access one
 Hazards
 -------
 
-A column written by a beat issued in cycle ``t`` can be read by a beat issued in cycle ``t + W + 1`` or later. kao_sched_board keeps a per-context scoreboard of window columns with a write in flight, and kao_sched issues the first beat of a layer only when none of the layer's columns, in any of its beats, is in flight. The beats of a layer then issue in consecutive cycles, so a layer is never split by a stall and the new message is always ready for its first beat. Injection beats enter the scoreboard like layer beats. Each column of the scoreboard has a 4-bit count that is loaded with ``W - 1`` when a beat that writes it leaves stage 0 and then counts down to zero. A column is in flight while its count is not zero or its beat is in stage 0. The count is loaded from the current W, so W must not change while beats are in flight. It changes only when an image loads.
+A column written by a beat issued in cycle ``t`` can be read by a beat issued in cycle ``t + W + 1`` or later. kao_sched_board keeps a per-context scoreboard of window columns with a write in flight, and kao_sched issues the first beat of a layer only when none of the layer's columns, in any of its beats, is in flight. The beats of a layer then issue in consecutive cycles, so a layer is never split by a stall and the new message is always ready for its first beat. Injection beats enter the scoreboard like layer beats. Each column of the scoreboard has a 4-bit count that is loaded with ``W - 1`` when a beat that writes it leaves stage 0 and then counts down to zero. A column is in flight while its count is not zero or its beat is in stage 0. A layer without an unmasked edge has no columns but still reads and writes its message word, so it is held while any beat of its context is in flight, as if it conflicted with every column of the context. The count is loaded from the current W, so W must not change while beats are in flight. It changes only when an image loads.
 
 Passes do not wait for the context to drain. Every pass starts at a point where no write of the context that is still in flight can change a posterior:
 
@@ -481,7 +481,7 @@ Phase 1 runs as a window runs with the mode clear. Where kao_sched would enter i
    * - State
      - Work and exits
    * - ``PhaseDeliver``
-     - Requests the copy or token from kao_relay and waits for ``xchg_done``. It goes to its result at once when the partner window does not exist. When the partner window has already committed, nothing is delivered and the window goes on as if it had delivered. After a delivery the window goes to ``PhasePartner``, or to its result when it sent a forced token.
+     - Requests the copy or token from kao_relay and waits for ``xchg_done``. It goes to its result at once when the partner window does not exist. When the partner window has already committed, nothing is delivered and the window goes on as if it had delivered. After a delivery the window goes to ``PhasePartner``, or to its result when it sent a forced token or its phase 1 ended with a cut flag.
    * - ``PhasePartner``
      - Waits until the delivery of the partner window for the same window index is in. A copy starts phase 2. A token, a partner window that commits without delivering, or a partner window that turns out not to exist ends the window.
    * - Phase 2
@@ -621,11 +621,11 @@ The build parameter ``KAO_BLOCKS`` (``Blocks`` in ``kao_pkg``, 1 to 4) sets the 
 Arbitration
 ~~~~~~~~~~~
 
-kao_sched grants the engine one unit at a time, a layer of a window or a pass. A context requests when its next unit is ready and none of that unit's block columns has a write pending in the context's scoreboard. ``kao_sched_arb`` picks among the requests in round-robin order, starting after the context granted last. The contexts of a block whose FIFO fill is above the watermark form a priority group that wins over the others, with round robin inside each group. The round-robin mask is a register, so the pick in each cycle is one find-first over that cycle's requests, and only the granted unit reaches the slot steering, which exists once. Nothing is added between a beat's issue and its write-back, so the write-back distance ``W`` and the 96-cycle iteration of one block are unchanged. With one block running, the two requesters alternate as the X/Z order of a single block did, and the beats, counters and timing are those of the 1-block build. A second instance of the arbiter picks the context whose result is loaded into the result register, by the same rule as before.
+kao_sched grants the engine one unit at a time, a layer of a window or a pass. A context requests when its next unit is ready and the context's scoreboard does not hold it back (see Hazards). ``kao_sched_arb`` picks among the requests in round-robin order, starting after the context granted last. The FIFO fill plays no part in the grant, so a block above the watermark waits for its turn like the others and is relieved only by its cuts. The round-robin mask is a register, so the pick in each cycle is one find-first over that cycle's requests, and only the granted unit reaches the slot steering, which exists once. Nothing is added between a beat's issue and its write-back, so the write-back distance ``W`` and the 96-cycle iteration of one block are unchanged. With one block running, the two requesters alternate as the X/Z order of a single block did, and the beats, counters and timing are those of the 1-block build. A second instance of the arbiter picks the context whose result is loaded into the result register, by the same rule as before.
 
 The grant is not registered a cycle ahead of the steering. A registered grant would delay every unit freed by a verdict, a deadline or the watermark in the cycle it arrives, which changes the timing of a single block. The path from the requests through the find-first and the steering into the beat register is therefore the longest in kao_sched, and it is checked by the full-size synthesis.
 
-An eligible context is granted before any other context in its priority group is granted twice. The arbiter holds this as the assertion ``GrantedWithinOthers``, and ``formal/kao_arb_2.sby``, ``kao_arb_4.sby`` and ``kao_arb_8.sby`` prove it by k-induction at 2, 4 and 8 requesters. A grant to a context of a higher priority group restarts the count.
+An eligible context is granted before any other context is granted twice. The arbiter holds this as the assertion ``GrantedWithinOthers``, and ``formal/kao_arb_2.sby``, ``kao_arb_4.sby`` and ``kao_arb_8.sby`` prove it by k-induction at 2, 4 and 8 requesters.
 
 kao_sched is split into ``kao_sched`` (the unit top, the arbiters, the beat register and the result register), one ``kao_sched_ctx`` per context (the window state machine, legs, cuts, phases), ``kao_sched_steer`` (slot steering), ``kao_sched_board`` (scoreboard) and ``kao_sched_corr`` (exchange bookkeeping). RUN of a block clears only its own contexts' exchange state.
 

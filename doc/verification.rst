@@ -414,7 +414,7 @@ At the end of every multi-block test, CNT_ECC_CORR and CNT_ECC_UNCORR must be 0,
 
 ``make test-blocks1`` builds the top-level testbench with one block in ``build/test/blocks1`` and runs eight existing tests on it (``smoke_bb72_x``, ``full_size_rate``, ``last_windows_deadline``, ``dma_errors``, ``store_err_fifo``, ``corr_bb72``, ``blocks_staggered`` and ``blocks_load_refused``). ``make ci`` runs it after coverage in the coverage lane, and you can change the list with ``BLOCKS1_TESTS``. The whole suite can run at one block with ``make test TB_BLOCKS=1``. The ``blocks_*`` tests then run on block 0, so ``blocks_same_stream`` and ``blocks_consumer_stall`` have no other block to compare with.
 
-The unit tests ``sched_blocks4``, ``post_blocks4``, ``msg_blocks4``, ``msg_asap7_blocks4``, ``conv_blocks4``, ``cnu_blocks4``, ``relay_blocks4``, ``commit_blocks4``, ``dma_blocks4``, ``csr_blocks4``, ``csr_settle_blocks4``, ``window_blocks4`` and ``ingress_blocks4`` build their benches at four blocks. Beyond the cases of one block, they check the grant order over 4, 6 and 8 busy contexts, the fairness bound, iteration starts 192, 288 and 384 cycles apart on the full-size table, the watermark priority, a RUN or DEBUG of one block leaving the others unchanged, the store regions of interleaved contexts, the SRAM access count of each block, ``ecc_o.ctx``, a stalled frame consumer of one block, the slot-free gate of the commit read, sixteen escalation records from eight contexts with a slow host and as many writes outstanding with the ring slot of each, an error response in a pipelined group with the later records written again from the producer slot, drops on a full queue and on a full ring with records in flight, drops counted per block, corrected and uncorrectable queue errors, the register banks, LOAD refused while a block runs or the engine is busy, the summary bits and the deadline budget of 160 cycles less per further running block.
+The unit tests ``sched_blocks4``, ``post_blocks4``, ``msg_blocks4``, ``msg_asap7_blocks4``, ``conv_blocks4``, ``cnu_blocks4``, ``relay_blocks4``, ``commit_blocks4``, ``dma_blocks4``, ``csr_blocks4``, ``csr_settle_blocks4``, ``window_blocks4`` and ``ingress_blocks4`` build their benches at four blocks. Beyond the cases of one block, they check the grant order over 4, 6 and 8 busy contexts, the fairness bound, iteration starts 192, 288 and 384 cycles apart on the full-size table, the round-robin turn of a block above the watermark, a RUN or DEBUG of one block leaving the others unchanged, the store regions of interleaved contexts, the SRAM access count of each block, ``ecc_o.ctx``, a stalled frame consumer of one block, the slot-free gate of the commit read, sixteen escalation records from eight contexts with a slow host and as many writes outstanding with the ring slot of each, an error response in a pipelined group with the later records written again from the producer slot, drops on a full queue and on a full ring with records in flight, drops counted per block, corrected and uncorrectable queue errors, the register banks, LOAD refused while a block runs or the engine is busy, the summary bits and the deadline budget of 160 cycles less per further running block.
 
 Cover points
 ------------
@@ -681,7 +681,7 @@ Formal proofs
    * - ``arb_2``, ``arb_4``, ``arb_8``
      - k-induction, 6, 8 and 12
      - 2, 4 and 8 requesters
-     - The grant of ``kao_sched_arb`` is one-hot, within the requests and within the winning priority group, and a requester held in the winning group is granted within ``Requesters - 1`` grants to others
+     - The grant of ``kao_sched_arb`` is one-hot and within the requests, and a requester that keeps its request is granted within ``Requesters - 1`` grants to others
    * - ``region``
      - k-induction, 20
      - 2 blocks, 2 lanes

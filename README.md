@@ -33,7 +33,7 @@ This is release 1.4, which shares the engine between code blocks. VERSION reads 
 - Frame updates per committed round on a 32-bit AXI4-Stream, with a full-correction debug mode
 - APB4 registers, interrupts and per-experiment counters, and configuration images fetched over AXI4 and checked (sizes, degrees, banks, placement, CRC-32) before use
 - Escalation of unconverged windows to a host ring, through a queue of two records per context with as many ring writes outstanding
-- Up to four code blocks of one code time-sliced on the engine (build parameter `KAO_BLOCKS`, 1 to 4). Each block has its own syndrome and frame streams, FIFOs, windows, RUN, STOP, DEBUG, NOSTALL, status, interrupt causes and counters in a register bank of its own. The engine is granted round robin, with priority for a block above the watermark
+- Up to four code blocks of one code time-sliced on the engine (build parameter `KAO_BLOCKS`, 1 to 4). Each block has its own syndrome and frame streams, FIFOs, windows, RUN, STOP, DEBUG, NOSTALL, status, interrupt causes and counters in a register bank of its own. The engine is granted round robin among the eligible contexts, whatever the FIFO fill
 - Correlated X-Z decoding for Y faults, with a second phase per window whose priors are lowered on the columns whose partner the other basis set, and lowest-weight selection between the two phases
 - SECDED on the detector FIFOs, the solution stores and the prior, strength and observable-mask tables, and parity on the posterior banks, the line stores and the message store, with an error log, two error counters and two interrupts. Stores built from flops are not protected (the window buffers and patch words, the base table, geometry and parameters, the frame records and output FIFOs, and the escalation headers)
 
