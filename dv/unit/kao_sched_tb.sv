@@ -309,6 +309,8 @@ module kao_sched_tb;
   int early_passes;
   longint last_write[Contexts][WinRounds][Cols];
   longint last_issue[Contexts];
+  longint last_layer_issue[Contexts][Layers];
+  int empty_layer_waits;
   longint deadline_from[Contexts];
   longint watermark_from[Blocks];
   int beats_seen;
@@ -328,12 +330,12 @@ module kao_sched_tb;
   bit unit_logging;
   longint iteration_starts[Contexts][$];
 
-  // Grant priority of a block above the watermark
-  int priority_block;
-  longint priority_from;
-  int priority_cap;
-  int priority_units;
-  int priority_others;
+  // Grant share of a block above the watermark
+  int share_block;
+  longint share_from;
+  int share_cap;
+  int share_units;
+  int share_own;
 
   // Failing message reads, planned by context, leg and iteration
   // kao_msg reports a read 3 cycles after its beat. The drop flag of kao_conv rises with a
@@ -495,6 +497,7 @@ module kao_sched_tb;
     int layer;
     int row;
     int round;
+    bit has_cols;
     window_t window;
     ctx = int'(beat.ctx);
     window = active_window[ctx];
@@ -537,13 +540,22 @@ module kao_sched_tb;
         leg_iterations[ctx][leg_seen[ctx]-1] = iteration_seen[ctx];
       end
 
+      // Check that the message word of the layer has landed
+      if (!beat.zero_msg && last_layer_issue[ctx][layer] >= 0 &&
+          longint'(cycle) < last_layer_issue[ctx][layer] + Latency + 1) begin
+        fail($sformatf("ctx %0d layer %0d reads its message word written by the beat at %0d",
+                       ctx, layer, last_layer_issue[ctx][layer]));
+      end
+
       // Every column of every beat of the layer must have landed
+      has_cols = 1'b0;
       for (int b = 0; b < int'(geom[ctx%Bases].row_beats[row]); b++) begin
         slot_t [Slots-1:0] slots;
         slots = layer_slots(ctx, window, row, round, b);
         for (int s = 0; s < Slots; s++) begin
           if (slots[s].valid) begin
             longint written;
+            has_cols = 1'b1;
             written = last_write[ctx][slots[s].round][slots[s].col];
             if (written >= 0 && longint'(cycle) < written + Latency + 1) begin
               fail($sformatf(
@@ -560,6 +572,9 @@ module kao_sched_tb;
       end
       if (last_issue[ctx] >= 0 && longint'(cycle) > last_issue[ctx] + 1) begin
         stalls_seen++;
+        if (!has_cols) begin
+          empty_layer_waits++;
+        end
       end
       unit_open  = 1'b1;
       unit_beat  = beat;
@@ -611,6 +626,7 @@ module kao_sched_tb;
 
     // Layer beats between a converged verdict and the next injection pass are dropped
     if (!dropping[ctx]) begin
+      last_layer_issue[ctx][layer] = longint'(cycle);
       for (int s = 0; s < Slots; s++) begin
         if (beat.slot[s].valid) begin
           last_write[ctx][beat.slot[s].round][beat.slot[s].col] = longint'(cycle);
@@ -800,7 +816,7 @@ module kao_sched_tb;
         end
         last_issue[beat.ctx] = longint'(cycle);
         if (beat.first) begin
-          check_unit_priority(int'(beat.ctx));
+          check_unit_share(int'(beat.ctx));
           if (unit_logging) begin
             unit_ctx_log.push_back(int'(beat.ctx));
           end
@@ -842,6 +858,11 @@ module kao_sched_tb;
         if (verdict_converged) begin
           // Writes that land from this cycle on are dropped
           dropping[verdict_ctx] = 1'b1;
+          for (int l = 0; l < Layers; l++) begin
+            if (last_layer_issue[verdict_ctx][l] + Latency + 1 > longint'(cycle)) begin
+              last_layer_issue[verdict_ctx][l] = -1;
+            end
+          end
           for (int q = 0; q < WinRounds; q++) begin
             for (int j = 0; j < Cols; j++) begin
               if (last_write[verdict_ctx][q][j] >= 0 &&
@@ -1223,30 +1244,33 @@ module kao_sched_tb;
   // Tell whether a context still has layers to issue in leg 0 under the cap
   function automatic bit layers_left(int ctx);
     return results[ctx].size() == 0 && leg_seen[ctx] == 1 &&
-        (iteration_seen[ctx] < priority_cap || walk_index[ctx] != 0);
+        (iteration_seen[ctx] < share_cap || walk_index[ctx] != 0);
   endfunction
 
-  // Grant a unit of another block only while the block above the watermark has none to issue
-  // Layers of the full-size table never share a column, so a context with layers left is
-  // always eligible there.
-  task automatic check_unit_priority(int ctx);
-    bit waiting;
-    if (priority_block < 0 || longint'(cycle) <= priority_from) begin
+  // Check that units follow round robin while a block is above the watermark
+  // Layers of the full-size table never share a column, so while every context has layers
+  // left every context is eligible, and each unit goes to the context after the last one.
+  task automatic check_unit_share(int ctx);
+    bit all_waiting;
+    int expected;
+    if (share_block < 0 || longint'(cycle) <= share_from) begin
       return;
     end
-    waiting = 1'b0;
-    for (int basis = 0; basis < Bases; basis++) begin
-      waiting |= layers_left(priority_block * Bases + basis);
+    all_waiting = 1'b1;
+    for (int c = 0; c < Contexts; c++) begin
+      all_waiting &= layers_left(c);
     end
-    if (!waiting) begin
+    if (!all_waiting) begin
       return;
     end
-    if (ctx / Bases == priority_block) begin
-      priority_units++;
-    end else begin
-      priority_others++;
-      fail($sformatf("ctx %0d granted while block %0d is above the watermark", ctx,
-                     priority_block));
+    share_units++;
+    if (ctx / Bases == share_block) begin
+      share_own++;
+    end
+    expected = (last_unit_ctx + 1) % Contexts;
+    if (ctx != expected) begin
+      fail($sformatf("ctx %0d granted after ctx %0d, round robin gives ctx %0d", ctx,
+                     last_unit_ctx, expected));
     end
   endtask
 
@@ -1361,9 +1385,8 @@ module kao_sched_tb;
   endtask
 
   // Raise the watermark of one block while every block iterates
-  // The block above it wins every grant while it has layers to issue, its leg 0 runs to its
-  // cap and ends the window with the watermark flag, and the other blocks keep their
-  // restart legs.
+  // The block above it keeps its round-robin turn and no more, its leg 0 runs to its cap and
+  // ends the window with the watermark flag, and the other blocks keep their restart legs.
   task automatic run_shared_watermark(int block, int index);
     win_result_t window_result;
     $display("test 31: block %0d above the watermark while every block iterates", block);
@@ -1371,9 +1394,9 @@ module kao_sched_tb;
     params.sol_count  = SolW'(1);
     params.leg_cap[0] = CapW'(6);
     params.leg_cap[1] = CapW'(6);
-    priority_cap = 6;
-    priority_units = 0;
-    priority_others = 0;
+    share_cap = 6;
+    share_units = 0;
+    share_own = 0;
     for (int c = 0; c < Contexts; c++) begin
       set_plan(c, -1, -1, -1);
     end
@@ -1390,8 +1413,8 @@ module kao_sched_tb;
         @(negedge clk);
         watermark_hit[block] = 1'b1;
         watermark_from[block] = longint'(cycle);
-        priority_from = longint'(cycle);
-        priority_block = block;
+        share_from = longint'(cycle);
+        share_block = block;
       end
     join
     for (int c = 0; c < Contexts; c++) begin
@@ -1402,10 +1425,13 @@ module kao_sched_tb;
         check_result(c, window_result, 12, 2, 1'b0, 1'b0, 1'b0, 1'b0);
       end
     end
-    $display("units while block %0d was above the watermark: %0d own, %0d of other blocks",
-             block, priority_units, priority_others);
-    check(priority_units >= 2 * 16, "the block above the watermark started too few units");
-    priority_block = -1;
+    $display("units in round robin while block %0d was above the watermark: %0d own, %0d others",
+             block, share_own, share_units - share_own);
+    check(share_units >= 2 * 16 * Contexts, $sformatf(
+          "round robin checked on %0d units only", share_units));
+    check(share_own * Contexts <= (share_units + Contexts) * Bases, $sformatf(
+          "block %0d took %0d of %0d units above the watermark", block, share_own, share_units));
+    share_block = -1;
     watermark_hit = '0;
     watermark_from[block] = -1;
     repeat (20) @(negedge clk);
@@ -1512,6 +1538,7 @@ module kao_sched_tb;
     beats_seen = 0;
     stalls_seen = 0;
     run_ahead_waits = 0;
+    empty_layer_waits = 0;
     early_passes = 0;
     measuring = 1'b0;
     idle_cycles = 0;
@@ -1554,6 +1581,9 @@ module kao_sched_tb;
       drop_flag_clear_at[c] = -1;
       msg_expect_flag[c] = 1'b0;
       last_issue[c] = -1;
+      for (int l = 0; l < Layers; l++) begin
+        last_layer_issue[c][l] = -1;
+      end
       last_verdict_cycle[c] = -1;
       deadline_from[c] = -1;
       reset_context(c);
@@ -1586,9 +1616,9 @@ module kao_sched_tb;
     result_held = 1'b0;
     unit_logging = 1'b0;
     last_unit_ctx = Contexts - 1;
-    priority_block = -1;
-    priority_from = -1;
-    priority_cap = 0;
+    share_block = -1;
+    share_from = -1;
+    share_cap = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -1700,8 +1730,8 @@ module kao_sched_tb;
     wait_result(1, result_z);
     check_result(1, result_z, 1, 1, 1'b1, 1'b0, 1'b0, 1'b0);
 
-    // Layers whose entries are all masked have no columns, so only the run-ahead limit
-    // holds iterations back; sweep the deadline across the iteration boundary
+    // Layers whose entries are all masked have no columns, so only the writes of their
+    // context in flight hold them back. Sweep the deadline across the iteration boundary.
     $display("test 6: run-ahead limit and deadline sweep");
     @(negedge clk);
     base_table[1] = '0;
@@ -1728,7 +1758,7 @@ module kao_sched_tb;
       deadline_from[1] = -1;
       @(negedge clk);
     end
-    check(run_ahead_waits > 0, "run-ahead limit never held an iteration");
+    check(empty_layer_waits > 0, "no layer without columns waited for its context's writes");
 
     // Full-size layers with disjoint columns: both contexts alternate without a gap
     $display("test 7: throughput with three-beat layers");
