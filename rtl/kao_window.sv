@@ -295,9 +295,11 @@ module kao_window
 
     // Track arrivals, the last-round time and freeing
     logic last_arrived;
+    logic last_time_load;
     assign last_arrived = last_known[basis] && ((arrived_any_q[basis] &&
         arrived_last_q[basis] == last_round_i[basis]) || (arrive_valid_i &&
         arrive_basis_i == basis_e'(basis) && arrive_round_i == last_round_i[basis]));
+    assign last_time_load = !run_i && last_arrived && !last_ready_q[basis];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -320,7 +322,7 @@ module kao_window
             arrival_time_q[basis][arrive_round_i[2+:TimeSlotW]] <= now_q;
           end
         end
-        if (last_arrived && !last_ready_q[basis]) begin
+        if (last_time_load) begin
           last_ready_q[basis] <= 1'b1;
           last_time_q[basis]  <= now_q;
         end
@@ -381,7 +383,12 @@ module kao_window
         deadline_window_q[basis] <= '0;
         deadline_hit_q[basis] <= 1'b0;
       end else begin
-        if (holds_last) begin
+        // Take now_q in the cycle that stores the last-round time, because last_time_q
+        // still holds the time of the previous run and a release can follow at once
+        if (holds_last && last_time_load) begin
+          reference_q[basis] <= now_q;
+          reference_ok_q[basis] <= 1'b1;
+        end else if (holds_last) begin
           reference_q[basis] <= last_time_q[basis];
           reference_ok_q[basis] <= last_ready_q[basis];
         end else begin
@@ -777,6 +784,8 @@ module kao_window
       end
     end
   end
+
+  `KAO_ASSERT(LatencyReferenceValid, release_valid_i && !run_i |-> reference_ok_q[release_ctx_i])
 
   assign latency_valid_o = latency_valid_q;
   assign latency_o = latency_q;
