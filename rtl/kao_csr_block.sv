@@ -98,6 +98,7 @@ module kao_csr_block
 
   block_state_e state_q;
   logic run_request_q;
+  logic stop_request_q;
   logic stop_q;
   logic debug_q;
   logic nostall_q;
@@ -167,10 +168,10 @@ module kao_csr_block
   assign command = (write && offset_i == OffsetCtrl && pstrb_i[0])
       ? {pwdata_i[CtrlStop], pwdata_i[CtrlRun]} : 2'b00;
 
-  // Rank STOP ahead of RUN
-  assign take_stop = command[1] && state_q == StateRunning;
-  // Take RUN in the access phase from a decode registered in the setup phase, so
-  // the wide clear fan-out of the block's units starts from a flop.
+  // Take RUN and STOP in the access phase from decodes registered in the setup phase, so
+  // the wide clear fan-out of RUN and the last-round load of STOP start from a flop.
+  // STOP ranks ahead of RUN.
+  assign take_stop = stop_request_q && state_q == StateRunning;
   assign take_run = run_request_q && state_q == StateIdle && cfg_valid_i;
 
   // Ignore a lone STOP that does not apply
@@ -183,10 +184,13 @@ module kao_csr_block
     if (!rst_ni) begin
       state_q <= StateIdle;
       run_request_q <= 1'b0;
+      stop_request_q <= 1'b0;
       stop_q <= 1'b0;
     end else begin
       run_request_q <= setup_i && select_i && pwrite_i && offset_i == OffsetCtrl && pstrb_i[0] &&
           pwdata_i[CtrlRun];
+      stop_request_q <= setup_i && select_i && pwrite_i && offset_i == OffsetCtrl &&
+          pstrb_i[0] && pwdata_i[CtrlStop];
       stop_q <= take_stop;
       case (state_q)
         StateIdle: if (take_run) state_q <= StateRunning;
@@ -385,7 +389,7 @@ module kao_csr_block
   assign decode_error_o = decode_error;
   assign read_data_o = read_data_q;
   assign run_o = take_run;
-  assign stop_o = stop_q;
+  assign stop_o = take_stop;
   assign running_o = state_q inside {StateRunning, StateDraining};
   assign active_o = state_q == StateRunning;
   assign idle_o = state_q == StateIdle;
@@ -397,10 +401,11 @@ module kao_csr_block
   assign unused_inputs = ^{result_i, release_header_i, pstrb_i[ApbDataW/8-1:2]};
 
   `KAO_ASSERT(RunPulse, take_run |=> !take_run)
-  `KAO_ASSERT(StopPulse, stop_q |=> !stop_q)
+  `KAO_ASSERT(StopPulse, take_stop |=> !take_stop && stop_q)
   `KAO_ASSERT(RunRequestInAccess, run_request_q |-> access_i && select_i)
+  `KAO_ASSERT(StopRequestInAccess, stop_request_q |-> command[1])
   `KAO_ASSERT(RunEntersRunning, take_run |=> state_q == StateRunning)
-  `KAO_ASSERT(StopEntersDraining, stop_q |-> state_q == StateDraining)
+  `KAO_ASSERT(StopEntersDraining, take_stop |=> state_q == StateDraining)
   `KAO_ASSERT_NEVER(NoLoadingState, state_q == StateLoading)
   `KAO_ASSERT_NEVER(OnlyBlockIrqs, ((irq_status_q | irq_enable_q) & ~BlockIrqs) != '0)
   `KAO_ASSERT_KNOWN(StateKnown, state_q)

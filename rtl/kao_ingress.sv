@@ -426,9 +426,11 @@ module kao_ingress
             last_empty_q[basis] <= 1'b0;
             last_round_q[basis] <= beat_round;
           end else if (stop_i) begin
+            // Count a beat accepted with STOP, because STOP is taken while still RUNNING
             last_valid_q[basis] <= 1'b1;
-            last_empty_q[basis] <= !any_round_q[basis];
-            last_round_q[basis] <= accepted_q[basis] - RoundW'(1);
+            last_empty_q[basis] <= !any_round_q[basis] && !accept_basis[basis];
+            last_round_q[basis] <= accept_basis[basis] ? accepted_q[basis]
+                                                       : accepted_q[basis] - RoundW'(1);
           end
         end
       end
