@@ -285,7 +285,45 @@ def build_cases():
         notes=["One X fault in round 0 of a paired column and one Z fault in round 2. D1 of X",
                "window 0 sets a paired column only in round 0, which is not shared, so Z",
                "window 0 gets a token."] + corr_notes, **corr_params)
+
+    # One beat in row 0 with one offset-1 entry, so the round-0 layer has every edge masked
+    for cap in (2, 6):
+        name = "empty_layer_msg" if cap == 2 else f"empty_layer_msg_cap{cap}"
+        cases[name] = dict(
+            kind="empty_layer", memory_basis=0, p=0.5, prior_p=0.05, rounds=9, seed=227,
+            readout=True, garbage=False, check="empty_layer", round0_random=True,
+            params=dict(DEFAULT_PARAMS, leg_limit=1, sol_count=1, scale_mode=0, scale_param=1,
+                        caps=[cap, 0, 0, 0, 0, 0, 0, 0]),
+            notes=["Memory basis X with one beat in row 0 holding the entry (1, 0, 0, 0), no",
+                   "beat in row 1 and final-round column mask 1. Z has no beat in either row.",
+                   "The round-0 layer of row 0 is in the iteration order with every edge",
+                   "masked, and the seven other layers have one column each. Column 0 flips",
+                   "at p = 0.5 under priors made for prior_p, so the detectors of rounds 1 to",
+                   "9 are random. The detectors of round 0 are drawn at random too, and no",
+                   "edge explains them, so window 0 runs its whole cap without a solution."])
     return cases
+
+
+def empty_layer_image(case):
+    """Memory basis with one offset-1 entry in row 0, the other basis without beats."""
+    rng = random.Random(case["seed"])
+    bases = []
+    for basis in (0, 1):
+        model = kao_dem.BasisModel(8, 8)
+        model.banks = [j % kao_dem.SLOTS for j in range(kao_dem.COLS)]
+        if basis == case["memory_basis"]:
+            model.beats = [1, 0]
+            model.row_mask = 0b01
+            model.final_mask = 0b1
+            model.place(0, 0, (1, 0, 0, 0))
+            model.fault_prob[0] = case["p"]
+        prior = kao_dem.prior_value(case["prior_p"])
+        model.priors[:, :model.z] = prior
+        for c in range(model.z):
+            model.obs[0, c] = rng.randrange(1 << 16)
+        kao_dem.fill_strength(model, rng)
+        bases.append(model)
+    return kao_dem.ImageModel(case["memory_basis"], bases, **case["params"])
 
 
 def shape_faults(experiment, case):
@@ -306,6 +344,19 @@ def shape_faults(experiment, case):
     for basis, first in case.get("quiet", ()):
         experiment.faults[basis][first:] = 0
     experiment.detectors = [experiment.syndrome(basis) for basis in (0, 1)]
+    experiment.raw = [experiment.measurements(basis) for basis in (0, 1)]
+
+
+def random_round0(experiment, case):
+    """Draw the round-0 detectors of the memory basis at random and form the stream again."""
+    if not case.get("round0_random"):
+        return
+    memory = case["memory_basis"]
+    model = experiment.image.bases[memory]
+    rng = np.random.default_rng(case["seed"] + 13)
+    for row in range(kao_dem.ROWS):
+        if model.beats[row] and (model.row_mask >> row) & 1:
+            experiment.detectors[memory][0, row, :model.z] = rng.integers(0, 2, model.z)
     experiment.raw = [experiment.measurements(basis) for basis in (0, 1)]
 
 
@@ -533,6 +584,20 @@ def review_check(name, case, words, experiment):
                 need(result["iterations"] >= 100,
                      f"window {result['k']} of basis {basis} runs only "
                      f"{result['iterations']} iterations")
+    elif check == "empty_layer":
+        other = 1 - memory
+        need(all(result["skipped"] for result in results[other]),
+             f"a window of basis {other} is decoded")
+        first = results[memory][0]
+        need(not first["skipped"], f"window 0 of basis {memory} is skipped")
+        order = [(row, q, len(edges)) for row, q, edges in first["layers"]]
+        need(order[0] == (0, 0, 0), f"the round-0 layer is not first and empty: {order}")
+        need(len(order) == 8 and all(count == 1 for _, _, count in order[1:]),
+             f"window 0 does not have seven one-edge layers after it: {order}")
+        cap = case["params"]["caps"][0]
+        need(first["solutions"] == 0 and first["iterations"] == cap,
+             f"window 0 ends after {first['iterations']} of {cap} iterations with a solution")
+        lines += [f"layers_window0 {len(order)}", "empty_layers_window0 1"]
     for key in kao_decode.EVENTS:
         lines.append(f"events_{key} {events[key]}")
     return lines
@@ -559,6 +624,8 @@ def restart_density(words, experiment):
 
 
 def make_image(case):
+    if case["kind"] == "empty_layer":
+        return empty_layer_image(case)
     if case["kind"] == "css":
         prior_p = case.get("prior_p") or case["p"]
         image, _ = kao_dem.css_image(case["code"], case["memory_basis"], prior_p, case["seed"],
@@ -638,6 +705,7 @@ def write_case(name, case, out_dir):
     if case.get("faults"):
         place_faults(experiment, case["faults"])
     shape_faults(experiment, case)
+    random_round0(experiment, case)
     review = []
     if case.get("check"):
         review = review_check(name, case, words, experiment)
