@@ -1256,6 +1256,7 @@ module kao_tb_top;
   `include "corr_timing.sv"
   `include "corr_stores.sv"
   `include "blocks.sv"
+  `include "empty_layer_msg.sv"
 
   task automatic run_test();
     case (test_name)
@@ -1313,6 +1314,7 @@ module kao_tb_top;
       "two_cuts", "two_cuts_leg": test_two_cuts(test_name == "two_cuts_leg");
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
+      "empty_layer_msg", "empty_layer_msg_cap6": test_empty_layer_msg(test_name);
       "corr_bb72", "corr_bb72_quiet", "corr_bb72_z", "corr_hgp", "corr_hgp_z":
       test_correlated(test_name, 1);
       "corr_bb72_op": test_correlated("corr_bb72", 0);
