@@ -1007,7 +1007,7 @@ Known issues
 
 Every failing test, missed or unmeasured target and known weakness of the checks is listed below with its reason. A miss gives its best figure.
 
-The top-level tests ``empty_layer_msg`` and ``empty_layer_msg_cap6`` are known to fail, and ``dv/known_issues.txt`` lists them. The sequencer issues a layer with no unmasked edge without waiting for the write of its message word by the iteration before, so the next iteration reads the word in the cycle in which it is written. NoReadWriteCollision of kao_msg fires. Without assertions X window 0 is flagged STORE_ERR (status 0x84202800 with a cap of 2), ECC_LOG reads 0x00000093 and CNT_ECC_UNCORR reads 1.
+No top-level, unit or formal test is known to fail (``dv/known_issues.txt`` lists none).
 
 Targets and closure:
 
