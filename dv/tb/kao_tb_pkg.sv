@@ -365,6 +365,7 @@ package kao_tb_pkg;
     logic [FrmDataW-1:0] beats[$];
     logic [FrmUserW-1:0] users[$];
     longint unsigned start_ready;
+    longint unsigned start_cycle;
     longint unsigned end_cycle;
   endclass
 

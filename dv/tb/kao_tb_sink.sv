@@ -70,6 +70,7 @@ package kao_tb_sink_pkg;
           if (current == null) begin
             current = new();
             current.start_ready = ready_cycles;
+            current.start_cycle = cycle;
           end
           current.beats.push_back(data);
           current.users.push_back(user);

@@ -631,6 +631,77 @@ module kao_tb_top;
     end
   endtask
 
+  // Hand the APB pins to the bus driver, which puts them on the bus at the next falling edge
+  task automatic apb_pins(input bit sel, input bit enable, input bit write = 1'b0,
+                          input logic [ApbAddrW-1:0] addr = '0, input logic [ApbDataW-1:0] data = '0);
+    apb_sel_next = sel;
+    apb_enable_next = enable;
+    apb_write_next = write;
+    apb_addr_next = addr;
+    apb_wdata_next = data;
+    apb_strb_next = write ? '1 : '0;
+    apb_prot_next = '0;
+    apb_drive = 1;
+  endtask
+
+  // Write, then read in the access right after it. The shared APB process idles for a cycle
+  // after every access, so this drives the bus itself. It gives the cycle of the edge that
+  // ends the write's access phase and of the edge at which the read's setup phase is sampled.
+  task automatic apb_write_read(input logic [ApbAddrW-1:0] write_addr,
+                                input logic [ApbDataW-1:0] write_data,
+                                input logic [ApbAddrW-1:0] read_addr,
+                                output logic [ApbDataW-1:0] read_data,
+                                output longint unsigned write_end,
+                                output longint unsigned read_setup);
+    int unsigned waited = 0;
+    while (apb_busy) @(posedge clk_i);
+    apb_busy = 1;
+
+    // Write
+    @(apb_cb);
+    apb_pins(1'b1, 1'b0, 1'b1, write_addr, write_data);
+    @(apb_cb);
+    apb_pins(1'b1, 1'b1, 1'b1, write_addr, write_data);
+    @(apb_cb);
+    while (!apb_cb.pready_o && waited < ApbTimeout) begin
+      @(apb_cb);
+      waited++;
+    end
+    write_end = cycle;
+    if (!apb_cb.pready_o || apb_cb.pslverr_o) begin
+      tb_error($sformatf("APB write 0x%03h: PREADY %0b PSLVERR %0b", write_addr, apb_cb.pready_o,
+                         apb_cb.pslverr_o));
+    end
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (write_addr == block_reg(block, RegCtrl) && write_data[2] && block_sb[block] != null) begin
+        block_sb[block].stop_cycle = cycle;
+      end
+    end
+
+    // Read, with its setup phase in the next cycle
+    apb_pins(1'b1, 1'b0, 1'b0, read_addr);
+    @(apb_cb);
+    read_setup = cycle;
+    if (!psel_i || penable_i || pwrite_i || paddr_i != read_addr) begin
+      tb_error($sformatf("APB read 0x%03h: no setup phase in the cycle after the write", read_addr));
+    end
+    apb_pins(1'b1, 1'b1, 1'b0, read_addr);
+    waited = 0;
+    @(apb_cb);
+    while (!apb_cb.pready_o && waited < ApbTimeout) begin
+      @(apb_cb);
+      waited++;
+    end
+    read_data = apb_cb.prdata_o;
+    if (!apb_cb.pready_o || apb_cb.pslverr_o) begin
+      tb_error($sformatf("APB read 0x%03h: PREADY %0b PSLVERR %0b", read_addr, apb_cb.pready_o,
+                         apb_cb.pslverr_o));
+    end
+    apb_pins(1'b0, 1'b0);
+    @(apb_cb);
+    apb_busy = 0;
+  endtask
+
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk_i);
   endtask

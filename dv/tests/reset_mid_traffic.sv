@@ -5,19 +5,6 @@ localparam logic [ApbDataW-1:0] FirstWatermark = 32'd17;
 localparam int unsigned QuietCycles = 300;
 localparam int unsigned LineUpLimit = 200000;
 
-// Hand the APB pins to the bus driver, which puts them on the bus at the next falling edge
-task automatic apb_pins(input bit sel, input bit enable, input bit write = 1'b0,
-                        input logic [ApbAddrW-1:0] addr = '0, input logic [ApbDataW-1:0] data = '0);
-  apb_sel_next = sel;
-  apb_enable_next = enable;
-  apb_write_next = write;
-  apb_addr_next = addr;
-  apb_wdata_next = data;
-  apb_strb_next = write ? '1 : '0;
-  apb_prot_next = '0;
-  apb_drive = 1;
-endtask
-
 // Start an APB write and assert reset inside its access phase, with a syndrome beat offered
 task automatic reset_in_access(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
                                input int unsigned low_cycles, input bit offer = 0,
