@@ -195,6 +195,10 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, which must read 3,420. The readout beat is taken 613 cycles after the first beat of the last syndrome round, the latest that the interface chapter allows, so both last windows of Z run to their deadlines. The case runs in debug mode and in the operating mode. Every window's TLAST must come within 4,264 cycles of the arrival of its last round at the ports, and CNT_MAX_LATENCY must be at most 4,264 and agree with the largest TLAST latency from the deadline reference (at most 2 cycles above it, and at most 32 cycles below it, 234 in debug mode)
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
+   * - ``stop_latency_sweep``
+     - Runs of block 0 on the ``bb72_x`` image, each with all-zero syndrome rounds 0 to 7, no readout beat and no last-round flag. STOP takes effect d cycles after the Z beat of round 7, with d from 0 to 40 in one run each. The sweep is made twice, once with the runs following one another from a single reset and once with a reset before every run. CNT_MAX_LATENCY must lie within 2 cycles of the largest latency from a window's deadline reference to its commit, which is taken as 3 cycles before its first frame beat when no record is ahead and bounded by the record ahead otherwise
+   * - ``stop_last_round_read``
+     - Runs of 2 to 9 all-zero syndrome rounds with no readout beat and no last-round flag, spread over every block. STOP is written and the next access, whose setup phase is in the cycle after the STOP's access phase, reads LAST_ROUND of the bank, which must hold the last round of X and Z that STOP set, or STATUS, which must read DRAINING
    * - ``corr_bb72``, ``corr_bb72_quiet``, ``corr_bb72_z``, ``corr_hgp``, ``corr_hgp_z``, ``corr_bb72_op``
      - The correlated cases of ``gen_cases.py`` (Y-correlated noise, a phase-2 cap of 10) in debug mode, and ``corr_bb72`` in the operating mode. For every window that no cut touched, in either basis, the end of correlated mode that the model read from the beats must be the one that the NumPy decoder wrote into the case notes (``phase2_x`` and ``phase2_z``). Between them the cases give a lower weight, a rescue after a phase 1 without a solution, a phase 2 that reaches its cap, one without a lower weight, and tokens from an all-zero partner, from a D1 with no set paired column and from paired bits outside the shared rounds, and a window without a partner
    * - ``corr_deadline``, ``corr_watermark``
@@ -234,7 +238,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``corr_long_bb72``, ``corr_long_bb72_debug``, ``corr_long_hgp``, ``corr_long_hgp_debug``
      - A 240-round stream with the mode set and Y-correlated noise at p = 0.6 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS and CNT_CORR_WINS must be above 0
 
-The 18 unit tests of ``dv/tests.mk`` are listed below, and the 13 tests at four blocks under Time-sliced code blocks. Each builds its own testbench and runs with ``SEED`` (1 by default). The 139 top-level entries (138 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below, and the 13 tests at four blocks under Time-sliced code blocks. Each builds its own testbench and runs with ``SEED`` (1 by default). The 144 top-level entries (143 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1

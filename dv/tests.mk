@@ -192,6 +192,7 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              cfg_settle_reload:177 debug_clear_deadline:178 \
              short_rounds_clear:179 mixed_beats_overlap:180 flip_in_flight:181 backpressure_1004:1004 \
              two_cuts:182 two_cuts_leg:183 readout_late:184 debug_share:185 \
+             stop_latency_sweep:186 stop_last_round_read:187 \
              ecc_fifo:201 ecc_check_bit:202 ecc_prior:203 ecc_strength:204 ecc_obs:205 ecc_solution:206 \
              store_err_fifo:211 store_err_obs:212 store_err_obs_ring_off:213 store_err_last:214 \
              store_err_best:215 store_err_post:216 store_err_msg:217 \

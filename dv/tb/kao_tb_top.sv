@@ -1321,6 +1321,7 @@ module kao_tb_top;
   `include "two_cuts.sv"
   `include "readout_late.sv"
   `include "debug_share.sv"
+  `include "stop_timing.sv"
   `include "store_errors.sv"
   `include "esc_queue.sv"
   `include "correlated.sv"
@@ -1384,6 +1385,8 @@ module kao_tb_top;
       "two_cuts", "two_cuts_leg": test_two_cuts(test_name == "two_cuts_leg");
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
+      "stop_latency_sweep": test_stop_latency_sweep();
+      "stop_last_round_read": test_stop_last_round_read();
       "corr_bb72", "corr_bb72_quiet", "corr_bb72_z", "corr_hgp", "corr_hgp_z":
       test_correlated(test_name, 1);
       "corr_bb72_op": test_correlated("corr_bb72", 0);
