@@ -1007,7 +1007,10 @@ Known issues
 
 Every failing test, missed or unmeasured target and known weakness of the checks is listed below with its reason. A miss gives its best figure.
 
-No top-level, unit or formal test is known to fail (``dv/known_issues.txt`` lists none).
+Two top-level tests are known to fail, and ``dv/known_issues.txt`` lists them. No unit or formal test is known to fail.
+
+* ``stop_latency_sweep``: when a window is released in the cycle after STOP has set its last round, CNT_MAX_LATENCY takes the time since the STOP of the run before, or since the reset (3,960 cycles where the run's windows give 57).
+* ``stop_last_round_read``: LAST_ROUND reads 0 in the access right after STOP and shows the last rounds only one cycle later, although STATUS already reads DRAINING.
 
 Targets and closure:
 
