@@ -199,6 +199,10 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - The case of the same name in debug mode, loaded right after reset. X has one beat in row 0 with the entry (1, 0, 0, 0), so the round-0 layer of every window has every edge masked, and Z has no beat. The leg limit is 1 and the leg-0 cap 2. Every beat must match the model, no window may carry STORE_ERR, CNT_ECC_CORR, CNT_ECC_UNCORR and ECC_LOG must read 0, and IRQ_STATUS.STORE_ERR must be clear
    * - ``empty_layer_msg_cap6``
      - The same with a leg-0 cap of 6, so every X window runs six iterations
+   * - ``stop_latency_sweep``
+     - Runs of block 0 on the ``bb72_x`` image, each with all-zero syndrome rounds 0 to 7, no readout beat and no last-round flag. STOP takes effect d cycles after the Z beat of round 7, with d from 0 to 40 in one run each. The sweep is made twice, once with the runs following one another from a single reset and once with a reset before every run. CNT_MAX_LATENCY must lie within 2 cycles of the largest latency from a window's deadline reference to its commit, which is taken as 3 cycles before its first frame beat when no record is ahead and bounded by the record ahead otherwise
+   * - ``stop_last_round_read``
+     - Runs of 2 to 9 all-zero syndrome rounds with no readout beat and no last-round flag, spread over every block. STOP is written and the next access, whose setup phase is in the cycle after the STOP's access phase, reads LAST_ROUND of the bank, which must hold the last round of X and Z that STOP set, or STATUS, which must read DRAINING
    * - ``corr_bb72``, ``corr_bb72_quiet``, ``corr_bb72_z``, ``corr_hgp``, ``corr_hgp_z``, ``corr_bb72_op``
      - The correlated cases of ``gen_cases.py`` (Y-correlated noise, a phase-2 cap of 10) in debug mode, and ``corr_bb72`` in the operating mode. For every window that no cut touched, in either basis, the end of correlated mode that the model read from the beats must be the one that the NumPy decoder wrote into the case notes (``phase2_x`` and ``phase2_z``). Between them the cases give a lower weight, a rescue after a phase 1 without a solution, a phase 2 that reaches its cap, one without a lower weight, and tokens from an all-zero partner, from a D1 with no set paired column and from paired bits outside the shared rounds, and a window without a partner
    * - ``corr_deadline``, ``corr_watermark``
