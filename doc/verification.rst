@@ -397,6 +397,10 @@ The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed t
      - Two bursts of hard windows lift the FIFO fill of block 2 above a watermark of 24. In the first, the block's consumer is held, and the windows of the other blocks must run the restart legs of the model's natural run with no watermark cut. In the second, block 2 must take a larger share of the engine above the watermark than after it, and its fill must fall back before it takes its next round
    * - ``blocks_latency``
      - Every block busy on the full-size image with random syndromes. Every window of every block commits within 4,264 cycles of its last round, measured to its last frame beat
+   * - ``blocks_wmark_zero``
+     - Full-size image with random detectors, every leg cap at 63, a watermark of 0 and no ring. Blocks 1 to 3 start up to 300 cycles apart on 24 rounds each, and block 0 starts 5,000 cycles later on 10 rounds with its readout beat 613 cycles after its last syndrome round. Every window commits within 4,264 cycles of its deadline reference, and a window cut by its deadline commits within 231 + 156 (k - 1) cycles of the deadline. The testbench computes the deadline and ``k`` from the RUN and STOP writes and the beats at the ports
+   * - ``blocks_wmark_stagger``
+     - The checks of ``blocks_wmark_zero`` with a watermark of 1 and two to four blocks, drawn from the seed with their order, their spacing of up to 2,000 cycles and 12 to 18 rounds each
    * - ``blocks_rate``
      - Every context busy on the full-size image. Iteration starts of a context are 48 cycles per busy context apart, and the engine takes at most 53 engine-active cycles per window iteration. An interval between two iteration starts of a context is checked only when every context that issued in it issued exactly one whole iteration (48 beats), because a context that issued part of one was not requesting for the whole interval
    * - ``blocks_escalation``

@@ -213,7 +213,7 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              blocks_same_stream:404 blocks_staggered:405 blocks_seq_err:406 blocks_overflow:407 \
              blocks_consumer_stall:408 blocks_watermark:409 blocks_latency:410 blocks_rate:411 \
              blocks_escalation:412 blocks_load_refused:413 blocks_reset:414 smoke_bb72_x_block3:415 \
-             blocks_store_err:416
+             blocks_store_err:416 blocks_wmark_zero:417 blocks_wmark_stagger:418
 TOP_TESTS := $(foreach entry,$(TOP_SEEDS),$(word 1,$(subst :, ,$(entry))))
 seed_of = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_SEEDS))))
 

@@ -1,6 +1,8 @@
 // Multi-block tests
 
 localparam int unsigned LatencyLimit = 4264;
+localparam int unsigned FinishAllowance = 231;
+localparam int unsigned FinishShare = 156;
 localparam int unsigned BlockIteration = 48;
 localparam int unsigned FullIterationBeats = 48;
 localparam int unsigned CycleSlack = 512;
@@ -15,11 +17,19 @@ function automatic int unsigned last_block();
   return Blocks - 1;
 endfunction
 
-// Load one case into every block, each block with a copy of its own
-task automatic blocks_load_case(string name, bit extra = 0);
+// Set the iteration cap of every leg of a case's image
+function automatic void set_leg_caps(kao_tb_case tcase, int unsigned leg_cap);
+  for (int unsigned leg = 0; leg < MaxLegs; leg++) tcase.image[2][6*leg+:6] = 6'(leg_cap);
+  image_seal(tcase.image);
+endfunction
+
+// Load one case into every block, each block with a copy of its own, and with every leg cap
+// set to leg_cap unless it is 0
+task automatic blocks_load_case(string name, bit extra = 0, int unsigned leg_cap = 0);
   for (int unsigned block = 0; block < Blocks; block++) begin
     block_case[block] = open_case(name, extra);
     if (block_case[block] == null) return;
+    if (leg_cap != 0) set_leg_caps(block_case[block], leg_cap);
   end
   reset_dut();
   code.parse(block_case[0].image);
@@ -120,6 +130,8 @@ task automatic run_blocks_test(input string name, output bit known);
     "blocks_latency": test_blocks_latency();
     "blocks_rate": test_blocks_rate();
     "blocks_escalation": test_blocks_escalation();
+    "blocks_wmark_zero": test_blocks_wmark_zero();
+    "blocks_wmark_stagger": test_blocks_wmark_stagger();
     default: known = 0;
   endcase
 endtask

@@ -301,14 +301,18 @@ task automatic test_blocks_watermark();
   end
 endtask
 
-// Every block on the full-size image with random syndromes, so that no window converges
-task automatic start_unconverged_blocks(int unsigned max_rounds);
+// Load the full-size image into every block with random syndromes, so that no window converges
+task automatic load_unconverged_blocks(int unsigned leg_cap = 0);
   kao_tb_rng scramble = new(seed, 17);
-  cfg_max_rounds = max_rounds;
-  blocks_load_case("full_size");
+  blocks_load_case("full_size", 0, leg_cap);
   for (int unsigned block = 0; block < Blocks; block++) begin
     scramble_syndromes(block_case[block], scramble);
   end
+endtask
+
+task automatic start_unconverged_blocks(int unsigned max_rounds);
+  cfg_max_rounds = max_rounds;
+  load_unconverged_blocks();
   for (int unsigned block = 0; block < Blocks; block++) block_start(block);
 endtask
 
@@ -323,6 +327,221 @@ task automatic test_blocks_latency();
                       worst));
     if (block_counters[block][CntWindows] == 0) tb_error($sformatf("block %0d: no window", block));
   end
+endtask
+
+// Keep the first syndrome rounds of a case and add its readout beat, numbered as the round after
+// them, to the case given, which may be the same one
+function automatic void trim_rounds(kao_tb_case tcase, int unsigned rounds, kao_tb_case readout);
+  tb_line_t final_line = tcase.lines[$];
+  if (!final_line.final_flag || tcase.lines.size() < 2 * rounds + 1) begin
+    tb_error($sformatf("case %s: no %0d syndrome rounds and a readout beat to keep", tcase.dir,
+                       rounds));
+    return;
+  end
+  tcase.lines = tcase.lines[0:2*rounds-1];
+  readout.add_readout(rounds, final_line.basis, final_line.data);
+endfunction
+
+// Blocks from their RUN to their STOP at a cycle, at least 1. A draining block counts as well,
+// but its return to IDLE is seen only by polling, so it is left out, which never raises k.
+function automatic int unsigned running_blocks(logic [Blocks-1:0] started, longint at);
+  int unsigned count = 0;
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    if (!started[block] || longint'(block_run_cycle[block]) > at) continue;
+    if (block_sb[block].stop_cycle != 0 && longint'(block_sb[block].stop_cycle) <= at) continue;
+    count++;
+  end
+  return count == 0 ? 1 : count;
+endfunction
+
+// Deadline of a window by the rule of the decoding chapter, from the times seen at the ports
+typedef struct {
+  longint reference;
+  longint computed;
+  longint deadline;
+  int unsigned running;
+} tb_deadline_t;
+
+function automatic tb_deadline_t window_deadline(int unsigned block, int unsigned basis,
+                                                 int unsigned index, logic [Blocks-1:0] started);
+  kao_tb_sb board = block_sb[block];
+  longint committed = longint'(board.windows[basis][index].end_cycle);
+  int last = CommitRounds * index + WinRounds - 1;
+  bit known;
+  int later = 0;
+  int record;
+  int budget;
+  tb_deadline_t timing;
+
+  // Take the last round as known only if it was known before the commit
+  known = board.last_round[basis] >= 0 && longint'(board.known_cycle[basis]) <= committed;
+  if (board.last_round[basis] >= 0 && last > board.last_round[basis]) last = board.last_round[basis];
+  timing.reference = longint'(board.arrival[basis][last]);
+  timing.computed = timing.reference;
+  if (known) begin
+    if (last == board.last_round[basis] && longint'(board.known_cycle[basis]) > timing.reference) begin
+      timing.reference = longint'(board.known_cycle[basis]);
+    end
+
+    // Recompute the deadline of a window that was decoding when the last round became known
+    if (longint'(board.known_cycle[basis]) > timing.computed) begin
+      timing.computed = longint'(board.known_cycle[basis]);
+    end
+    later = int'(board.expected_windows(basis)) - 1 - int'(index);
+    if (later > 2) later = 2;
+    if (later < 0) later = 0;
+  end
+
+  // Apply the budget of the blocks running at the computation
+  timing.running = running_blocks(started, timing.computed);
+  record = (index > 0 && board.window_debug(basis, index - 1)) ? int'(RecordAllowance) : 0;
+  budget = int'(cfg_deadline) - int'(ShareAllowance) * (int'(timing.running) - 1);
+  if (budget < 0) budget = 0;
+  budget -= later * (int'(cfg_deadline) / 4 + int'(ForwardAllowance) + record);
+  if (budget < 0) budget = 0;
+  timing.deadline = timing.reference + longint'(budget);
+  return timing;
+endfunction
+
+// Check every window of the started blocks against the commit limit from its deadline
+// reference, and every window cut by the deadline against the time it has after the deadline.
+// A deadline recomputed to a cycle already past is hit at the recomputation.
+task automatic check_deadline_commits(logic [Blocks-1:0] started);
+  int unsigned cuts_total = 0;
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    kao_tb_sb board = block_sb[block];
+    int unsigned cuts = 0;
+    longint worst = 0;
+    longint worst_over = 0;
+    if (!started[block]) continue;
+    for (int unsigned basis = 0; basis < Bases; basis++) begin
+      foreach (board.windows[basis][index]) begin
+        tb_deadline_t timing = window_deadline(block, basis, index, started);
+        longint committed = longint'(board.windows[basis][index].end_cycle);
+        longint latency = committed - timing.reference;
+        longint hit = timing.deadline > timing.computed ? timing.deadline : timing.computed;
+        longint limit = longint'(FinishAllowance + FinishShare * (timing.running - 1));
+        if (latency > worst) worst = latency;
+        if (latency > longint'(LatencyLimit)) begin
+          tb_error($sformatf("block %0d basis %0d window %0d: committed %0d cycles after its deadline reference at %0d, limit %0d",
+                             block, basis, index, latency, timing.reference, LatencyLimit));
+        end
+        if (!board.windows[basis][index].beats[0][28]) continue;
+        cuts++;
+        if (cuts == 1 || committed - hit > worst_over) worst_over = committed - hit;
+        if (committed - hit > limit + longint'(DeadlineSlack)) begin
+          tb_error($sformatf("block %0d basis %0d window %0d: committed %0d cycles after its deadline at %0d (reference %0d, k %0d), limit %0d",
+                             block, basis, index, committed - hit, hit, timing.reference,
+                             timing.running, limit));
+        end
+      end
+    end
+    cuts_total += cuts;
+    tb_note($sformatf("block %0d: %0d X and %0d Z windows, longest %0d cycles from the reference, %0d deadline cuts, committed at most %0d cycles after the deadline",
+                      block, board.windows[0].size(), board.windows[1].size(), worst, cuts,
+                      worst_over));
+    if (cuts == 0) tb_error($sformatf("block %0d: no window was cut by its deadline", block));
+  end
+  tb_note($sformatf("%0d deadline cuts checked against the commit time after the deadline",
+                    cuts_total));
+endtask
+
+// Settings of the watermark tests on the full-size image: dense random detectors, every leg cap
+// at 63 so that every window decodes to its deadline, and no ring
+task automatic load_wmark_blocks(int unsigned watermark);
+  cfg_watermark = watermark;
+  cfg_deadline = DeadlineReset;
+  cfg_ring_size = 0;
+  load_unconverged_blocks(63);
+  for (int unsigned block = 0; block < Blocks; block++) begin
+    block_source[block].jitter = 40;
+    block_sink[block].ready_percent = 100;
+  end
+endtask
+
+localparam int unsigned ReadoutGap = 613;
+localparam int unsigned BlockZeroRounds = 10;
+
+// The blocks other than block 0 start close together on 24 rounds each, and block 0 starts
+// 5,000 cycles later on 10 rounds, with its readout beat as late as the interface allows
+task automatic test_blocks_wmark_zero();
+  kao_tb_rng draw = new(seed, 41);
+  kao_tb_case readout = new("readout");
+  kao_tb_sb board = block_sb[0];
+  logic [Blocks-1:0] started = '0;
+  longint unsigned target;
+  longint gap;
+  load_wmark_blocks(0);
+  trim_rounds(block_case[0], BlockZeroRounds, readout);
+
+  // Start the other blocks up to 300 cycles apart
+  for (int unsigned block = 1; block < Blocks; block++) begin
+    int unsigned spacing = (block == 1) ? 0 : draw.below(301);
+    wait_cycles(spacing);
+    tb_note($sformatf("block %0d starts %0d cycles after the one before", block, spacing));
+    block_start(block);
+    started[block] = 1;
+  end
+
+  // Start block 0 later on 10 rounds
+  wait_cycles(5000);
+  tb_note("block 0 starts on 10 rounds");
+  block_start(0);
+  started[0] = 1;
+  block_wait_stream(0);
+
+  // Send the readout beat 613 cycles after the first beat of the last syndrome round
+  // The beat is taken two edges after the source is called.
+  target = board.arrival[0][BlockZeroRounds-1] + ReadoutGap;
+  while (cycle + 2 < target) @(posedge clk_i);
+  block_source[0].jitter = 0;
+  block_source[0].play(readout.lines);
+  gap = longint'(board.arrival[code.memory_basis][BlockZeroRounds]) -
+      longint'(board.arrival[0][BlockZeroRounds-1]);
+  tb_note($sformatf("block 0 readout beat taken at cycle %0d, %0d cycles after round %0d",
+                    board.arrival[code.memory_basis][BlockZeroRounds], gap, BlockZeroRounds - 1));
+  if (gap != ReadoutGap) begin
+    tb_error($sformatf("block 0 readout beat %0d cycles after the last syndrome round, the test needs %0d",
+                       gap, ReadoutGap));
+  end
+  blocks_finish(started);
+  check_deadline_commits(started);
+endtask
+
+// Two to four blocks started up to 2,000 cycles apart in an order drawn from the seed, each on
+// 12 to 18 rounds
+task automatic test_blocks_wmark_stagger();
+  kao_tb_rng draw = new(seed, 43);
+  int unsigned order[$];
+  int unsigned count;
+  logic [Blocks-1:0] started = '0;
+  load_wmark_blocks(1);
+
+  // Draw the blocks, their order, spacing and rounds
+  for (int unsigned block = 0; block < Blocks; block++) order.push_back(block);
+  for (int unsigned position = Blocks - 1; position > 0; position--) begin
+    int unsigned other = draw.below(position + 1);
+    int unsigned kept = order[position];
+    order[position] = order[other];
+    order[other] = kept;
+  end
+  count = Blocks < 2 ? Blocks : draw.between(2, Blocks);
+  tb_note($sformatf("%0d blocks start", count));
+
+  // Start each block on its own rounds, up to 2,000 cycles after the one before
+  for (int unsigned position = 0; position < count; position++) begin
+    int unsigned block = order[position];
+    int unsigned rounds = draw.between(12, 18);
+    int unsigned spacing = (position == 0) ? 0 : draw.below(2001);
+    trim_rounds(block_case[block], rounds, block_case[block]);
+    wait_cycles(spacing);
+    tb_note($sformatf("block %0d starts %0d cycles after the one before, on %0d rounds", block,
+                      spacing, rounds));
+    block_start(block);
+    started[block] = 1;
+  end
+  blocks_finish(started);
+  check_deadline_commits(started);
 endtask
 
 // Check that each context starts an iteration every 48 cycles per busy context
