@@ -394,7 +394,7 @@ The top-level testbench builds with ``TB_BLOCKS`` blocks (4 by default, passed t
    * - ``blocks_consumer_stall``
      - Block 1's frame consumer stalled for 20 rounds with debug mode in block 0. The other blocks never back-pressure, match their models, commit every window within 4,264 cycles and raise DRAINED at STOP
    * - ``blocks_watermark``
-     - Two bursts of hard windows lift the FIFO fill of block 2 above a watermark of 24. In the first, the block's consumer is held, and the windows of the other blocks must run the restart legs of the model's natural run with no watermark cut. In the second, block 2 must take a larger share of the engine above the watermark than after it, and its fill must fall back before it takes its next round
+     - Two bursts of hard windows lift the FIFO fill of block 2 above a watermark of 24. In the first, the block's consumer is held, and the windows of the other blocks must run the restart legs of the model's natural run with no watermark cut. In the second, block 2 gets no grant priority above the watermark. Its share of the engine cycles above the watermark may exceed its share in an equal time after it by at most 20 points, and its fill must fall back before it takes its next round
    * - ``blocks_latency``
      - Every block busy on the full-size image with random syndromes. Every window of every block commits within 4,264 cycles of its last round, measured to its last frame beat
    * - ``blocks_wmark_zero``
@@ -1040,6 +1040,7 @@ Limits of the checks:
 * ``SynValidHeld`` and ``SynPayloadHeld`` check the syndrome source, not the block, so they fire if a test withdraws TVALID on purpose.
 * The settle hold of CFG_DONE is shown by the kao_csr unit test only, because at the top level the CRC word comes at least 578 cycles after the last table write (word 647), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` rest on testbench timing (both cuts raised 20 cycles into the iteration, 8 cycles for a DEADLINE write and for a round to reach the cut decision), because the interface chapter gives only the 4 cycles of a DEADLINE write. A change of the decoding can move the crossing to a later window or leave none, which fails the test.
+* ``blocks_watermark`` needs a margin between the two engine shares of block 2, because the demand of the other blocks differs between the two intervals. The margin lies between the round-robin grant (37 % against 36 % on seed 409) and a priority for the block above the watermark (84 % against 29 %). With the round-robin grant only one window of another block waits over the whole second burst, so a change of the schedule can leave none, which fails the test.
 * ``readout_late`` and ``debug_share`` run one full-size case each at the reset DEADLINE, and their check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * ``ecc_check_bit`` cannot see a bypassed correction, because a flipped check bit leaves the data as written.
 * The model accepts a cut flag on every all-zero window in correlated mode, also on one without a partner, which never waits for its delivery, because only ``corr_zero_token_cut`` checks that the window it cuts has a partner.

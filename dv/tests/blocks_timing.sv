@@ -214,6 +214,9 @@ function automatic int unsigned others_waiting(int unsigned target, longint unsi
   return count;
 endfunction
 
+// Largest excess of the target's engine share above the watermark over its share after it
+localparam int unsigned ShareMargin = 20;
+
 task automatic test_blocks_watermark();
   int unsigned target = Blocks > 2 ? 2 : Blocks - 1;
   int unsigned overlap_total = 0;
@@ -256,8 +259,8 @@ task automatic test_blocks_watermark();
   end
   tb_note($sformatf("block %0d: %0d%% of the issue cycles above the watermark, %0d%% after", target,
                     high_share, low_share));
-  if (Blocks > 1 && high_share <= low_share) begin
-    tb_error($sformatf("block %0d took %0d%% of the engine above the watermark and %0d%% below it, so its contexts had no priority",
+  if (Blocks > 1 && high_share > low_share + ShareMargin) begin
+    tb_error($sformatf("block %0d took %0d%% of the engine above the watermark and %0d%% below it, so its contexts had priority",
                        target, high_share, low_share));
   end
   blocks_finish();
@@ -267,7 +270,7 @@ task automatic test_blocks_watermark();
   waiting = others_waiting(target, free.from, free.last_high);
   tb_note($sformatf("other blocks: %0d windows waited over the second burst", waiting));
   if (Blocks > 1 && waiting == 0) begin
-    tb_error("no window of another block waited over the second burst, so the grant priority cannot show");
+    tb_error("no window of another block waited over the second burst, so a grant priority could not show");
   end
 
   // Check the other blocks iterated in restart legs while the target was above the watermark
