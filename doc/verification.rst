@@ -1041,6 +1041,7 @@ Limits of the checks:
 * The settle hold of CFG_DONE is shown by the kao_csr unit test only, because at the top level the CRC word comes at least 578 cycles after the last table write (word 647), far beyond the 48-cycle steering walk and the 64-cycle lane-column fill. No proof covers the hold.
 * ``two_cuts`` and ``two_cuts_leg`` rest on testbench timing (both cuts raised 20 cycles into the iteration, 8 cycles for a DEADLINE write and for a round to reach the cut decision), because the interface chapter gives only the 4 cycles of a DEADLINE write. A change of the decoding can move the crossing to a later window or leave none, which fails the test.
 * ``blocks_watermark`` needs a margin between the two engine shares of block 2, because the demand of the other blocks differs between the two intervals. The margin lies between the round-robin grant (37 % against 36 % on seed 409) and a priority for the block above the watermark (84 % against 29 %). With the round-robin grant only one window of another block waits over the whole second burst, so a change of the schedule can leave none, which fails the test.
+* ``blocks_wmark_zero`` and ``blocks_wmark_stagger`` take the commit of a window at its last frame beat, and they count a block in ``k`` from its RUN write to its STOP write, because its return to IDLE is seen only by polling. Every deadline of both tests is computed before the first STOP, so the draining blocks never enter it.
 * ``readout_late`` and ``debug_share`` run one full-size case each at the reset DEADLINE, and their check that a deadline cut came no more than 32 cycles before the deadline rests on the testbench's figure for the time from an iteration's last beat to its verdict.
 * ``ecc_check_bit`` cannot see a bypassed correction, because a flipped check bit leaves the data as written.
 * The model accepts a cut flag on every all-zero window in correlated mode, also on one without a partner, which never waits for its delivery, because only ``corr_zero_token_cut`` checks that the window it cuts has a partner.
