@@ -175,8 +175,8 @@ The design was reviewed against its requirements before the RTL was written. Eac
    * - T3
      - Block 2 overflows in no-stall mode and halts with a full FIFO. A watermark that any block raises for all would stop every other block's restart legs until block 2 is stopped, and the per-block model could not check such a cut.
      - Medium
-     - Each block compares its own fill with the watermark, which cuts only its own legs. A block above the watermark wins the grant over blocks that are not. A halted block or one waiting on its consumer has no eligible context.
-     - ``blocks_overflow`` (block 3 halted above the watermark while the others run restart legs that the model predicts in full) and the kao_sched unit test at four blocks (watermark priority, the prioritised block's window cut at leg 0 while the other blocks finish their restart legs). ``blocks_watermark`` (a burst of hard windows in one block) fails on its own stimulus and is listed in the known issues
+     - Each block compares its own fill with the watermark, which cuts only its own legs. The grant is round robin whatever the fill, because a priority group of the blocks above the watermark kept every grant from a block below it while the others each held a round in their FIFOs, and that block's windows missed their deadlines. A halted block or one waiting on its consumer has no eligible context.
+     - ``blocks_overflow`` (block 3 halted above the watermark while the others run restart legs that the model predicts in full) and the kao_sched unit test at four blocks (the block above the watermark granted in round-robin turn and no more, its window cut at leg 0 while the other blocks finish their restart legs). ``blocks_watermark`` (a burst of hard windows in one block, whose engine share above the watermark must stay near its share after it), ``blocks_wmark_zero`` and ``blocks_wmark_stagger`` (blocks below the watermark meet their deadlines while the others hold rounds above a watermark of 0 or 1)
    * - T4
      - Every window ends unconverged at once, so eight records reach a two-record escalation queue within about 96 cycles. A record takes 17 write beats, so records are dropped even with a fast host.
      - Medium

@@ -6,9 +6,18 @@ Each release is listed with its changes and the figures that were measured on it
 Release 1.4
 -----------
 
-Release 1.4 (VERSION 0xN0010004, with the block count N in bits 31 to 28) lets up to four code blocks of one code share the engine by time-slicing, with the block count set at build time by ``KAO_BLOCKS`` (1 to 4). Each block has its own syndrome and frame streams, FIFOs, windows and a register bank at 0x100 × (b + 1) that holds its CTRL, STATUS, interrupt causes, FIFO_LEVEL, LAST_ROUND and counters, with CNT_ENGINE_BLOCK counting the engine cycles of its contexts. The global map keeps the configuration, the escalation ring, the shared settings, the store checks and a summary bit per block in IRQ_STATUS. LOAD is refused while any block runs, and RUN and STOP act on one block. The engine is granted round robin between the contexts, with priority for a block above the watermark, and a window's deadline budget is 160 cycles shorter for each running block beyond the first. The escalation header carries the block index in bits 57 and 58, and ECC_LOG carries the context of the read. With one block, decisions, beats, counters and timing are those of release 1.3. The escalation queue now holds two records per context and writes them with up to as many bursts outstanding, so the ring writes of one block follow a different order of addresses and responses, and fewer records are dropped.
+Release 1.4 (VERSION 0xN0010004, with the block count N in bits 31 to 28) lets up to four code blocks of one code share the engine by time-slicing, with the block count set at build time by ``KAO_BLOCKS`` (1 to 4). Each block has its own syndrome and frame streams, FIFOs, windows and a register bank at 0x100 × (b + 1) that holds its CTRL, STATUS, interrupt causes, FIFO_LEVEL, LAST_ROUND and counters, with CNT_ENGINE_BLOCK counting the engine cycles of its contexts. The global map keeps the configuration, the escalation ring, the shared settings, the store checks and a summary bit per block in IRQ_STATUS. LOAD is refused while any block runs, and RUN and STOP act on one block. The engine is granted round robin between the eligible contexts, whatever their FIFO fill, and a window's deadline budget is 160 cycles shorter for each running block beyond the first. The escalation header carries the block index in bits 57 and 58, and ECC_LOG carries the context of the read. With one block, decisions, beats, counters and timing are those of release 1.3, except where the mends below change them. The escalation queue now holds two records per context and writes them with up to as many bursts outstanding, so the ring writes of one block follow a different order of addresses and responses, and fewer records are dropped.
 
 The commit read of a skipped window before the first selection of its context since reset is no longer checked. After reset every context's best pointer is 0 and passes write only the candidate store, so that read met a best-store word that no pass had written, and kao_relay_check reported an uncorrectable error in clean runs of several blocks. A flag per context is now set at its first selection and cleared only by reset. The read itself still happens, so the SRAM counts are unchanged. Release 1.3 has the same fault (82 such reads in ``all_zero`` at one block).
+
+These faults of release 1.3 or of the first build of release 1.4 are mended, and each has a test that failed before the mend:
+
+* A priority group for the blocks above the watermark could take every grant while other blocks each held a round in their FIFOs, so a window of a block below the watermark committed 1,173 cycles after its deadline where 699 are allowed, and with FIFO_WMARK 1 up to 4,816 cycles after its deadline reference. The group is removed (``blocks_wmark_zero``, ``blocks_wmark_stagger``).
+* In correlated mode a window whose phase 1 was cut could still run phase 2 when the cut condition had gone by the time it waited for its partner, so its status beat no longer fixed the point of the cut. Such a window now delivers its copy or token and commits D1 with the flags of phase 1 (``corr_cut_no_phase2``, ``corr_wmark_no_phase2``).
+* A layer with no unmasked edge had no columns in the scoreboard, so the next iteration could read its message word before the write of the iteration before, which raised a parity error in a clean run. Such a layer is now held while any write of its context is in flight (``empty_layer_msg``, ``empty_layer_msg_cap6``).
+* CNT_MAX_LATENCY could take the last-round time of the previous run, or the time since reset, when a window was released in the cycle after STOP made its last round known (``stop_latency_sweep``).
+* LAST_ROUND read 0 in the access right after a STOP write, because kao_ingress took STOP one cycle after the block entered DRAINING. STOP now sets the last rounds at the edge that ends the write (``stop_last_round_read``).
+* The port delays of the SDC are referenced to a virtual clock for the external flops, with one latency for the setup and the hold checks alike, in place of an early input budget that took the launch flops to sit on the block's tree for hold only.
 
 Most figures of this release have not been measured yet.
 
