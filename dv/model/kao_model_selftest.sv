@@ -962,6 +962,22 @@ module kao_model_selftest;
     ok = model.predict_window(1'b1, 0, dut, 1'b0, beats, why);
     check("corr_phase2_late_cut", !ok, "accepted");
 
+    // A deadline cut of phase 1 keeps D1 with the flags of phase 1 and starts no phase 2
+    model = corr_run(corr_image(3, 1), 1, 1);
+    dut = cut_word(1, 1, 0, 1);
+    ok = model.predict_window(1'b0, 0, dut, 1'b0, beats, why);
+    check("corr_phase1_cut",
+          ok && beats[0] == dut && model.windows[0][0].first_cut && !model.windows[0][0].phase2 &&
+          model.corr_legs == 0 && model.corr_wins == 0, {why, beats_text(beats)});
+
+    // Phase 2 after that cut (3 iterations, 2 legs, CORRELATED) reads as phase 2 cut after a
+    // whole phase 1, so the prediction keeps CORRELATED clear
+    model = corr_run(corr_image(3, 1), 1, 1);
+    dut = corr_status(3, 2, 1, 1);
+    dut[28] = 1'b1;
+    ok = model.predict_window(1'b0, 0, dut, 1'b0, beats, why);
+    check("corr_phase2_after_phase1_cut", !ok || beats[0] != dut, "accepted");
+
     // No phase 2 and no cut of its own: the partner must carry a cut
     model = corr_run(corr_image(3, 1), 1, 1);
     ok = model.predict_window(1'b0, 0, corr_status(2, 1, 1, 0), 1'b0, beats, why);
