@@ -211,6 +211,10 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
      - ``corr_late`` and ``corr_hard_z`` at the reset DEADLINE with the last-round flag set, each in the operating mode and in debug mode. At least one phase 2 must start in each run, every window must leave, each TLAST must come within 4,264 cycles of its last round, and CNT_MAX_LATENCY must agree with the ports. A deadline cut must come no earlier than the window's deadline with the shares of the decoding chapter
    * - ``corr_zero_token_cut``
      - ``corr_late`` with DEADLINE at 65,535, in the operating mode and in debug mode. The last window of Z (window 12) is all-zero and waits to deliver its token while the receiving slot of X still holds the token for X window 11, whose natural phase 1 runs 8 legs. The wait is taken from the frame stream and ``beat_o`` of kao_sched: Z window 11 has left, X has started its twelfth phase 1 and issued within 48 cycles, and this has held for 100 cycles. The test then writes DEADLINE 0, and writes 65,535 again once Z window 12 has left. That window must be skipped with zero legs and iterations and carry the deadline flag, its partner window must exist, CNT_DL_CUTS must count it, and every beat must match the model. The cover point ``u_cov_corr.SkipAllZeroCut`` counts the case
+   * - ``corr_cut_no_phase2``
+     - ``corr_bb72`` with Lambda 24 on every column lane, Lambda1 drawn from 10 to 24, two to four legs with caps of 3 to 10, a phase-2 cap of 2 to 10 and one solution, in debug mode, on a 40-round stream that the test draws with Y faults on the paired columns (0.3 % per lane and round) and single faults on the other columns (0.2 %). In every other run one basis takes the single rate times 0, 1 or 6 in each group of four rounds, and the pace is 200 or 320 cycles. Within 40 cycles of each start of a phase 1 of block 0, DEADLINE is written to a value from 50 to 500 and, 5 to 100 cycles later, back to 3,420. Every beat must match the model, and CNT_CORR_LEGS and CNT_CORR_WINS must equal its counts. At least one window must have its phase 1 ended by the deadline while its partner, which offers a copy and is not cut before its delivery, ends its own phase 1 later (taken from ``beat_o`` of kao_sched). Up to eight draws are run until one holds such a window, and the test fails when none does
+   * - ``corr_wmark_no_phase2``
+     - The same image and checks without DEADLINE writes, on denser streams (0.6 % for both rates, with the bursts), in four runs at FIFO_WMARK 0 to 3 and paces of 160 to 240 cycles, then in four runs at FIFO_WMARK 8 and paces of 120 to 160 cycles in which FIFO_WMARK is written to 0 for 5 to 100 cycles after a restart leg of block 0 starts while a FIFO holds a round. At least one window must have a restart leg of its phase 1 cut by the watermark while its partner, which offers a copy, ends its phase 1 later and then starts phase 2 or ends without a cut. The test fails when no run holds one
    * - ``corr_stop_copy_wait``, ``corr_stop_partner_wait``
      - ``corr_hard_z`` in the operating mode with CTRL.STOP written while an X window waits, with no beat on the stream. The wait is taken from ``beat_o`` of kao_sched and the frame stream: X has issued nothing for 100 cycles since the phase 1 of window ``k`` started, no phase 2 has started, X window ``k`` has not left, Z has issued within 48 cycles, and Z still decodes window ``k - 1`` (copy wait) or window ``k`` (partner wait). The test fails when no such wait comes before the stream ends. The run then drains and is checked against the model
    * - ``corr_reset_copy``

@@ -209,6 +209,7 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              corr_err_phase1:349 corr_err_copy:350 corr_ecc_cond:351 corr_err_cond:352 \
              corr_ecc_prior:353 corr_err_prior:354 corr_long_bb72:355 corr_long_bb72_debug:356 \
              corr_long_hgp:357 corr_long_hgp_debug:358 corr_zero_token_cut:359 \
+             corr_cut_no_phase2:360 corr_wmark_no_phase2:361 \
              blocks_streams:401 blocks_streams_debug:402 blocks_streams_corr:403 \
              blocks_same_stream:404 blocks_staggered:405 blocks_seq_err:406 blocks_overflow:407 \
              blocks_consumer_stall:408 blocks_watermark:409 blocks_latency:410 blocks_rate:411 \

@@ -1255,6 +1255,7 @@ module kao_tb_top;
   `include "correlated.sv"
   `include "corr_timing.sv"
   `include "corr_stores.sv"
+  `include "corr_cuts.sv"
   `include "blocks.sv"
 
   task automatic run_test();
@@ -1345,6 +1346,8 @@ module kao_tb_top;
       "corr_err_phase1", "corr_err_copy", "corr_ecc_cond", "corr_err_cond", "corr_ecc_prior",
           "corr_err_prior":
       test_corr_store(test_name);
+      "corr_cut_no_phase2", "corr_wmark_no_phase2":
+      test_corr_cut_no_phase2(test_name == "corr_wmark_no_phase2");
       "esc_queue_ecc", "esc_queue_uncorr": test_esc_queue_ecc(test_name == "esc_queue_uncorr");
       "esc_queue_fill": test_esc_queue_fill();
 `endif
