@@ -1007,7 +1007,11 @@ Known issues
 
 Every failing test, missed or unmeasured target and known weakness of the checks is listed below with its reason. A miss gives its best figure.
 
-No top-level, unit or formal test is known to fail (``dv/known_issues.txt`` lists none).
+One top-level test is known to fail, and ``dv/known_issues.txt`` lists it:
+
+* ``corr_wmark_no_phase2`` finds no window that it counts. In each of its eight runs, the partner of every window whose restart leg of phase 1 the watermark cut carries a cut flag itself, so the test does not show a window that commits D1 after the fill falls back below the watermark.
+
+No unit or formal test is known to fail.
 
 Targets and closure:
 
