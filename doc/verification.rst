@@ -246,7 +246,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``corr_long_bb72``, ``corr_long_bb72_debug``, ``corr_long_hgp``, ``corr_long_hgp_debug``
      - A 240-round stream with the mode set and Y-correlated noise at p = 0.6 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS and CNT_CORR_WINS must be above 0
 
-The 18 unit tests of ``dv/tests.mk`` are listed below, and the 13 tests at four blocks under Time-sliced code blocks. Each builds its own testbench and runs with ``SEED`` (1 by default). The 144 top-level entries (143 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below, and the 13 tests at four blocks under Time-sliced code blocks. Each builds its own testbench and runs with ``SEED`` (1 by default). The 150 top-level entries (149 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1
