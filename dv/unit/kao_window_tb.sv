@@ -174,6 +174,8 @@ module kao_window_tb;
   int unsigned experiments;
   int unsigned rounds_total;
   bit use_readout;
+  int release_offset;
+  bit release_waiting;
   int unsigned slow;
   int unsigned checks;
   int unsigned errors;
@@ -208,6 +210,7 @@ module kao_window_tb;
     CovStoreErrBoth,
     CovDeadlineShared,
     CovEscHeld,
+    CovReleaseAfterKnown,
     CovCount
   } cov_e;
   int unsigned coverage[CovCount];
@@ -530,6 +533,13 @@ module kao_window_tb;
     if (!use_readout) begin
       repeat ($urandom_range(0, 20)) @(negedge clk_i);
       #2;
+      // Send STOP only once the window that holds L waits for it
+      if (release_offset >= 0) begin
+        while (!release_waiting) begin
+          @(negedge clk_i);
+          #2;
+        end
+      end
       stop = 1'b1;
       @(negedge clk_i);
       #2;
@@ -718,6 +728,20 @@ module kao_window_tb;
       if (outcome == 6 && !final_window) coverage[CovFlaggedForward]++;
       if (outcome == 6 && final_window) coverage[CovFlaggedFinal]++;
       if (!unconverged && !final_window) coverage[CovConvergedWalk]++;
+
+      // Hold the window that holds L until STOP makes L known, then release it a set
+      // number of cycles later
+      if (release_offset >= 0 && !use_readout && 4 * index + 7 == int'(rounds_total) - 1) begin
+        release_waiting = 1'b1;
+        while (!last_valid[basis]) begin
+          @(negedge clk_i);
+          #2;
+        end
+        release_waiting = 1'b0;
+        repeat (release_offset) @(negedge clk_i);
+        #2;
+        if (cycle == known_cycle[basis] + 1) coverage[CovReleaseAfterKnown]++;
+      end
 
       escalate = $urandom_range(0, 1);
       release_valid = 1'b1;
@@ -917,7 +941,9 @@ module kao_window_tb;
             if (allowance != 0 && later > 0 && ahead_debug[basis]) coverage[CovDeadlineAheadDebug]++;
             if (allowance != 0 && running_blocks > 1) coverage[CovDeadlineShared]++;
           end
-          if (release_valid && int'(release_ctx) == basis && cycle > known_cycle[basis] + 2) begin
+          // A window released in the cycle in which L becomes known keeps its arrival
+          if (release_valid && int'(release_ctx) == basis) begin
+            if (holds_last && cycle == known_cycle[basis]) reference = arrival_cycle[basis][last];
             check_latency(basis, index, cycle - reference);
           end
         end
@@ -967,6 +993,11 @@ module kao_window_tb;
     quiet = experiment == 1 || (experiment > 2 && $urandom_range(0, 3) == 0);
     // Direct the first window of the first experiments into a forward
     directed = experiment < 3;
+    // Stop a 16-round stream while the window of rounds 8 to 15 waits to be released
+    if (release_offset >= 0) begin
+      rounds_total = 16;
+      use_readout  = 1'b0;
+    end
 
     // Pick the running block count and the grant pattern of the escalation queue
     // The first experiment runs its block alone under a constant grant, the second
@@ -1043,6 +1074,8 @@ module kao_window_tb;
     flips_single = 0;
     flips_double = 0;
     coverage = '{default: 0};
+    release_offset = -1;
+    release_waiting = 1'b0;
     cycle = 0;
     syn_tvalid = 1'b0;
     syn_tdata = '0;
@@ -1084,6 +1117,14 @@ module kao_window_tb;
     for (int unsigned experiment = 0; experiment < experiments; experiment++) begin
       run_experiment(experiment, rounds_first);
     end
+
+    // Release the window that holds L in the cycle in which L becomes known and 1 and 2
+    // cycles later
+    for (int offset = 0; offset < 3; offset++) begin
+      release_offset = offset;
+      run_experiment(experiments + offset, rounds_first);
+    end
+    release_offset = -1;
 
     $display("kao_window_tb: %0d deadline-hit cycles, %0d escalations, %0d patched windows",
              hits_seen, escalations_seen, patched_rounds);
