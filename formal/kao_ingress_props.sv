@@ -149,6 +149,40 @@ module kao_ingress_props
     end
   end
 
+  // Expect STOP to set the last round received in each basis that has none yet
+  // A beat accepted together with STOP counts as received.
+  logic [Bases-1:0] sent_now;
+  logic [Bases-1:0] stop_applies;
+  logic [Bases-1:0] any_sent_q;
+  logic [Bases-1:0] stop_set_q;
+  logic [Bases-1:0] stop_empty_q;
+  logic [Bases-1:0][RoundW-1:0] stop_round_q;
+  logic [Bases-1:0] last_valid;
+
+  for (genvar basis = 0; basis < Bases; basis++) begin : g_stop
+    assign sent_now[basis] = handshake && sent_basis == basis_e'(basis);
+    assign stop_applies[basis] = stop_i && !last_valid[basis] && !(handshake && readout_beat) &&
+        !(sent_now[basis] && flag_beat && basis_e'(basis) == other_basis);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        any_sent_q[basis] <= 1'b0;
+        stop_set_q[basis] <= 1'b0;
+        stop_empty_q[basis] <= 1'b0;
+        stop_round_q[basis] <= '0;
+      end else begin
+        if (sent_now[basis]) begin
+          any_sent_q[basis] <= 1'b1;
+        end
+        if (stop_applies[basis]) begin
+          stop_set_q[basis] <= 1'b1;
+          stop_empty_q[basis] <= !any_sent_q[basis] && !sent_now[basis];
+          stop_round_q[basis] <= sent_q[basis] + RoundW'(sent_now[basis]) - RoundW'(1);
+        end
+      end
+    end
+  end
+
   // Read and free only arrived rounds, as the window does
   logic [RoundW-1:0] read_round;
 
@@ -169,7 +203,6 @@ module kao_ingress_props
   logic [DetW-1:0] fifo_rd_data;
   logic fifo_rd_err;
   ecc_report_t ecc;
-  logic [Bases-1:0] last_valid;
   logic [Bases-1:0] last_empty;
   logic [Bases-1:0][RoundW-1:0] last_round;
   logic readout;
@@ -289,6 +322,13 @@ module kao_ingress_props
           flag_only_sets : assert (!last_valid[other_basis]);
         end
       end
+      // No RTL counterpart: STOP sets the rounds received
+      for (int unsigned basis = 0; basis < Bases; basis++) begin
+        if (stop_set_q[basis]) begin
+          assert (last_valid[basis] && last_empty[basis] == stop_empty_q[basis] &&
+                  last_round[basis] == stop_round_q[basis]);
+        end
+      end
       // StallOverflow in the RTL
       no_overflow : assert (!overflow);
       no_sequence_error : assert (!seq_err);
@@ -333,6 +373,7 @@ module kao_ingress_props
       assert (sent_q[BasisZ] == send_round_q + RoundW'(send_done_q && mem_basis_q == BasisZ));
       first_round_counted : assert (round_seen_q || (send_round_q == '0 && !send_done_q));
       done_at_start : assert (!send_done_q || send_basis_q == BasisX);
+      any_round_matches : assert (u_dut.any_round_q == any_sent_q);
       hold_is_next :
       assert (!u_dut.hold_valid_q || u_dut.hold_round_q == u_dut.stored_q[u_dut.hold_basis_q]);
       arrival_is_last :

@@ -976,7 +976,25 @@ module kao_csr_tb;
 
   task automatic stop_block(int b);
     logic [31:0] value;
-    write_ok(bank(b, BankCtrl), 32'h4);
+    int pulses = 0;
+    bit in_access = 1'b0;
+
+    // Expect one STOP pulse, in the access phase of the write while the block still runs
+    fork
+      write_ok(bank(b, BankCtrl), 32'h4);
+      for (int cycle = 0; cycle < 4; cycle++) begin
+        @(negedge clk);
+        #2;
+        if (stop[b]) begin
+          pulses++;
+          in_access = psel && penable && pwrite && active[b];
+        end
+      end
+    join
+    check(pulses == 1 && in_access, $sformatf("block %0d STOP pulse in the access phase", b));
+    check(running[b] && !active[b], $sformatf("block %0d draining after STOP", b));
+    read_ok(bank(b, BankStatus), value);
+    check(value[1:0] == 2'(StateDraining), $sformatf("block %0d DRAINING to the next read", b));
     repeat (2) @(negedge clk);
     check(running[b] && !active[b], $sformatf("block %0d draining", b));
     drained[b] = 1'b1;

@@ -516,6 +516,26 @@ module kao_ingress_tb;
     check(last_empty == 2'b00 && last_round[0] == 16'd2 && last_round[1] == 16'd1,
           "STOP after an X beat");
     wait_empty();
+
+    // STOP in the cycle that accepts a beat, which counts as received
+    start_run(1'b0);
+    stop = 1'b1;
+    send(0, 0, 1'b0, 1'b0, measure[0][0]);
+    stop = 1'b0;
+    running = 1'b0;
+    check(last_valid == 2'b11 && last_empty == 2'b10 && last_round[0] == 16'd0,
+          "STOP with the first X beat");
+    wait_empty();
+    start_run(1'b0);
+    send_round(0, 1'b0);
+    send(0, 1, 1'b0, 1'b0, measure[0][1]);
+    stop = 1'b1;
+    send(1, 1, 1'b0, 1'b1, measure[1][1]);
+    stop = 1'b0;
+    running = 1'b0;
+    check(last_valid == 2'b11 && last_empty == 2'b00 && last_round[0] == 16'd1 &&
+            last_round[1] == 16'd1, "STOP with a Z beat");
+    wait_empty();
   endtask
 
   initial begin
