@@ -560,7 +560,7 @@ Block states and commands
 
 The decoder is IDLE after reset, and so is every block. Global CTRL.LOAD clears CFG_VALID, CFG_DONE and CFG_ERR, clears the escalation producer index and STATUS.DMA_ERR, enters LOADING and fetches the image. LOAD is taken only while every block is IDLE and the engine holds no work of an earlier run. The global state returns to IDLE when the image has been checked, with CFG_DONE and CFG_VALID set, or with CFG_ERR and its code. CFG_DONE and CFG_VALID rise only once every state that the decoder derives from the image's tables (for example the slot steering and the lane columns) has settled after the last table write, however short the time from that write to the end of the load (for example with the read data of the CRC word delayed or sped up by the interconnect), so a RUN accepted after CFG_DONE always decodes with the loaded tables.
 
-Each block then starts and stops on its own. CTRL.RUN in the bank of block ``b``, with the block IDLE and CFG_VALID set, clears the block's FIFOs, windows, previous-round registers, frame record slots, frame FIFO, counters, STATUS.OVERFLOW and SEQ_ERR, and enters RUNNING. It clears nothing of another block. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP of a RUNNING block sets the last round of each of its bases that has none yet and enters DRAINING. DRAINING returns to IDLE, with the block's IRQ_STATUS.DRAINED, once every window of the block has committed, every beat of its frames has left its frame stream (including the TLAST beat) and no escalation record of the block is queued or being written. A RUN written in the first cycle after DRAINED therefore never cuts a window's frames. The global STATUS shows RUNNING while any block is RUNNING or DRAINING.
+Each block then starts and stops on its own. CTRL.RUN in the bank of block ``b``, with the block IDLE and CFG_VALID set, clears the block's FIFOs, windows, previous-round registers, frame record slots, frame FIFO, counters, STATUS.OVERFLOW and SEQ_ERR, and enters RUNNING. It clears nothing of another block. The clear and the entry into RUNNING take effect at the edge that ends the write, so the first RUNNING cycle can already take the round-0 beat. CTRL.STOP of a RUNNING block sets the last round of each of its bases that has none yet and enters DRAINING, both at the edge that ends the write. A beat accepted in the access phase of that write counts as received. DRAINING returns to IDLE, with the block's IRQ_STATUS.DRAINED, once every window of the block has committed, every beat of its frames has left its frame stream (including the TLAST beat) and no escalation record of the block is queued or being written. A RUN written in the first cycle after DRAINED therefore never cuts a window's frames. The global STATUS shows RUNNING while any block is RUNNING or DRAINING.
 
 .. list-table:: Commands that meet another operation
    :header-rows: 1

@@ -464,6 +464,8 @@ Each basis keeps the DEBUG sample of the window ahead in a flop of its own (``ah
 
 Each basis then forms its deadline in three more register stages: the reference time together with the allowance selected by the flag of the window ahead and the number of later windows, their sum, and the compare with the cycle count. Because the flag and the window index change together, the selected allowance always belongs to the window whose reference it meets. A new DEADLINE value shows in ``deadline_hit_o`` four cycles after it reaches kao_window, and a new window index or number of later windows three cycles after it changes.
 
+The reference of a window that holds ``L`` is the cycle count that ``last_time_q`` stores in the first cycle in which ``L`` is known and its round has arrived. Because ``last_time_q`` is not cleared at RUN, the reference register takes the cycle count directly in that cycle, with its valid bit, so a release in the next cycle is measured from the new time. The latency for CNT_MAX_LATENCY is taken from the same register at the release, and the assertion ``LatencyReferenceValid`` checks that it is valid at every release outside RUN.
+
 Correlated mode
 ---------------
 
@@ -656,6 +658,8 @@ Per-block control
 ~~~~~~~~~~~~~~~~~
 
 Each block has its own CTRL, status, interrupt causes and counters in a register bank of kao_csr. RUN of block ``b`` clears only ``b``'s FIFOs, windows, contexts, record slots, frame FIFO, escalation slots and counters. The start, stop, error or halt of one block changes another block's timing only. A sequence error or no-stall overflow halts its own block until STOP, and a halted block has no eligible context, so it does not hold the engine.
+
+RUN and STOP of a CTRL write are decoded in the setup phase into flops of their own (``run_request_q`` and ``stop_request_q``) and taken in the access phase, because APB holds the address, data and strobes stable through it. The clear of RUN and the last-round load of STOP thus start from a flop. ``stop_o`` is the taken STOP itself, so kao_ingress sets the last rounds at the edge at which the block enters DRAINING, and a LAST_ROUND read whose setup phase follows returns them. A beat accepted in the access phase of the write is still counted as received. DRAINED is not taken before the second DRAINING cycle, which ``stop_q`` (the taken STOP one cycle later) marks.
 
 Stores
 ------
