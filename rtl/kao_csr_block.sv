@@ -406,6 +406,7 @@ module kao_csr_block
   `KAO_ASSERT(StopRequestInAccess, stop_request_q |-> command[1])
   `KAO_ASSERT(RunEntersRunning, take_run |=> state_q == StateRunning)
   `KAO_ASSERT(StopEntersDraining, take_stop |=> state_q == StateDraining)
+  `KAO_ASSERT(StopMarksDraining, stop_q |-> state_q == StateDraining)
   `KAO_ASSERT_NEVER(NoLoadingState, state_q == StateLoading)
   `KAO_ASSERT_NEVER(OnlyBlockIrqs, ((irq_status_q | irq_enable_q) & ~BlockIrqs) != '0)
   `KAO_ASSERT_KNOWN(StateKnown, state_q)
