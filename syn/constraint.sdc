@@ -11,13 +11,15 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # those flops sit at the start of that tree in the setup and hold checks alike.
 set ext_latency 316.9
 create_clock -name clk_ext -period $clk_period
-set_clock_latency $ext_latency [get_clocks clk_ext]
+# Give it as source latency, because the flow writes the constraints again
+# after clock tree synthesis and keeps no ideal latency once clocks are
+# propagated.
+set_clock_latency -source $ext_latency [get_clocks clk_ext]
 
 # Ideal tree latency
 # Give clk the same latency while it is ideal, so that the port paths see the
 # bare budgets before clock tree synthesis. From then on clk is propagated and
-# the built tree replaces this latency. A virtual clock is never propagated, so
-# clk_ext keeps its own.
+# the built tree replaces this latency.
 set_clock_latency $ext_latency [get_clocks clk]
 
 # Port budgets

@@ -143,7 +143,7 @@ Settings that differ from the flow's defaults:
 
 Timing exceptions in `syn/constraint.sdc`:
 
-* The port delays are referenced to a virtual clock, `clk_ext`, which stands for the external flops that drive the inputs and take the outputs, in the setup and the hold check alike. It has the period of `clk` and a latency of 316.9 ps, the smallest insertion delay of the block's tree (fast corner, 1-lane layout of commit 55821f8), so the external flops are taken to sit at the start of that tree. Port delays referenced to the edge at `clk_i` would charge every input hold path with the whole insertion delay once the tree is built. Until clock tree synthesis `clk` is ideal and gets the same latency, so the port paths see the bare budgets. The later stages propagate `clk`, which replaces its latency with the delay of the tree, and OpenSTA warns there that `clk_ext` cannot be propagated. The budgets are listed in the interface chapter, Port timing.
+* The port delays are referenced to a virtual clock, `clk_ext`, which stands for the external flops that drive the inputs and take the outputs, in the setup and the hold check alike. It has the period of `clk` and a source latency of 316.9 ps, the smallest insertion delay of the block's tree (fast corner, 1-lane layout of commit 55821f8), so the external flops are taken to sit at the start of that tree. Port delays referenced to the edge at `clk_i` would charge every input hold path with the whole insertion delay once the tree is built. Until clock tree synthesis `clk` is ideal and gets the same latency, so the port paths see the bare budgets. The later stages propagate `clk`, which replaces its latency with the delay of the tree, and OpenSTA warns there that `clk_ext` cannot be propagated. The latency of `clk_ext` is given as source latency, because the flow writes the constraints again after clock tree synthesis and drops every ideal latency of a propagated clock, which would leave the external flops at the edge at `clk_i` from then on. The budgets are listed in the interface chapter, Port timing.
 * Paths from `rst_ni` are not timed. Its assertion is asynchronous and its release is synchronized in kao_reset_sync, whose flops start the timed reset paths.
 * Before placement the reset pins of the flops are not timed, because the synchronized reset is one unbuffered net until placement buffers it. `make synth` sets `KAO_DATA_PINS_ONLY` for this, and `make pnr` times the reset pins at every stage.
 
