@@ -526,31 +526,31 @@ The verdicts of release 1.4 are listed below with the command that gives each. T
      - Release 1.4
    * - Lint at 1 and 4 blocks
      - ``make lint``
-     - Pass in ``bash .ci/run`` on commit 7b30482
+     - Pass in a rehearsal of ``bash .ci/run`` on commit b1350fa
    * - Elaboration at 1 and 4 blocks
      - ``make elab``
-     - Pass in ``bash .ci/run`` on commit 7b30482
+     - Pass in a rehearsal of ``bash .ci/run`` on commit b1350fa
    * - Unit tests at 1 and 4 blocks, ``model_selftest`` and ``model_check``
      - ``make test-unit``
-     - Pass in ``bash .ci/run`` on commit 7b30482, 32 of 32, ``model_check`` 83 of 83 cases
+     - Pass in a rehearsal of ``bash .ci/run`` on commit b1350fa, 32 of 32, ``model_check`` 85 of 85 cases
    * - Top-level tests at 4 blocks
      - ``make coverage`` (``make test`` outside CI)
-     - Pass in ``bash .ci/run`` on commit 7b30482, 142 of 142 entries with assertions on
+     - Pass in a rehearsal of ``bash .ci/run`` on commit b1350fa, 149 of 150 entries with assertions on, and ``corr_wmark_no_phase2`` failing as a listed known issue
    * - Top-level tests at 1 block
      - ``make test TB_BLOCKS=1``
      - 136 of the 139 entries passed in one run on commit a91b047. ``blocks_rate`` failed on its own interval filter, and ``blocks_escalation`` and ``blocks_store_err`` on the escalation drop and the unchecked best-store read. The filter and the read have been fixed since
    * - Top-level tests on the 1-block build in CI
      - ``make test-blocks1``
-     - Pass in ``bash .ci/run`` on commit 7b30482, 8 of 8
+     - Pass in a rehearsal of ``bash .ci/run`` on commit b1350fa, 8 of 8
    * - Gate-level parts on the RTL at 2 blocks
      - ``make gate GATE_STAGES=rtl PNR_LANES=1 PNR_BLOCKS=2``
      - All pass on commit a91b047, and all parts pass at 1 block on ``lanes1``. The reset from X passes. The operating run gives 62 beats per block (30 of X and 32 of Z) equal to the model, with CNT_WINDOWS 13 in each bank. The debug-mode run gives 1,238 beats per block, the correlated run gives CNT_CORR_LEGS 2 and CNT_CORR_WINS 2 in each bank as the model does, and ``long_run`` passes in Verilator. Three faults planted by hand in a scratch copy of the testbench (a flipped expected beat, swapped streams and TLAST forced low) each made the run fail
    * - Proofs
      - ``make formal``
-     - Pass in ``bash .ci/run`` on commit 7b30482, 17 of 17
+     - 16 of 17 in a rehearsal of ``bash .ci/run`` on commit b1350fa, pinned to 5 cores of a machine that also ran a synthesis, a layout and gate-level runs. ``dma_progress`` reached step 59 of its 60 and was stopped at its 900 s limit. Run alone on the same loaded machine it passed in 473 s
    * - Mutant rows
      - ``make mutants``
-     - Pass in ``bash .ci/run`` on commit 7b30482, 102 of 102 rows: 93 killed, 7 proved equivalent by eqy, 2 waived
+     - Pass in a rehearsal of ``bash .ci/run`` on commit b1350fa, 102 of 102 rows: 93 killed, 7 proved equivalent by eqy, 2 waived
 
 Coverage
 ~~~~~~~~
@@ -1041,7 +1041,7 @@ Targets and closure:
 * The floating-point model of target 2 ignores watermark and deadline cuts, so it can differ from the block once a cut occurs. No cut occurred in the target runs of release 1.3.
 * With correlated mode set, the largest commit latency of bb108 and hgp is 2,041 cycles in four of the six target 1 experiments of release 1.3, and the repeated value has not been traced.
 * In the benefit protocol of release 1.3 with the mode set, the block failed 31 trials of memory X against 29 of the bit-exact model, and the differing trials have not been traced. The deadline cuts of that run (125 and 120 windows with the mode set, none with it clear) are the likely cause, because the model decodes without cuts.
-* ``corr_full_rate`` measured 106.0 engine-active cycles per iteration against its limit of 106 on commit 7b30482 (105.98 in release 1.3), so a few more engine cycles in that run fail it.
+* ``corr_full_rate`` measured 105.9 engine-active cycles per iteration against its limit of 106 on commit b1350fa (105.98 in release 1.3), so a few more engine cycles in that run fail it.
 
 Limits of the checks:
 

@@ -68,16 +68,16 @@ The table gives every figure of this release with the command that measures it. 
 | Engine-active fraction of each block (its CNT_ENGINE_BLOCK over its CNT_CYCLES) at p = 0.1 %, 4 blocks | at most 25 % | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | Engine-active fraction of the whole engine (CNT_ENGINE_ACTIVE over CNT_TOTAL) at p = 0.1 %, 4 blocks | none (reported) | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
 | SRAM accesses per round at p = 0.1 %, 4 blocks | below 2,000 | not yet measured | `make targets TARGETS_BLOCKS=4 TARGETS_CODES="bb72 bb108 hgp"` |
-| Engine-active cycles per iteration over both windows of one block, operating mode | at most 106 | 105.0 on commit 7b30482 | `make coverage` (`full_size_rate`) |
-| Cycles between iteration starts of a context in steady state, one block busy | 96 | 96 on all 30 intervals on commit 7b30482 | `make coverage` (`full_size_rate`) |
-| Engine-active cycles per iteration over both windows of one block, debug mode | at most 106 | 103.2 on commit 7b30482 | `make coverage` (`full_size`) |
-| Engine-active cycles per iteration over both windows of one block, correlated mode | at most 106 | 106.0 on commit 7b30482 | `make coverage` (`corr_full_rate`) |
-| Cycles between iteration starts of a context, every context of four blocks busy | 48 per busy context | On the rate in all 49 intervals, each with every context busy, on commit 7b30482 | `make coverage` (`blocks_rate`) |
-| Engine-active cycles per window iteration, every context of four blocks busy | at most 53 | 45.0 on commit 7b30482 | `make coverage` (`blocks_rate`) |
-| Largest commit latency of the last windows | at most 4,264 cycles | 3,587 cycles on commit 7b30482 | `make coverage` (`last_windows_deadline`) |
-| Largest commit latency, four blocks busy on the full-size image | at most 4,264 cycles | Within the limit for every window, CNT_MAX_LATENCY 3,209 to 3,305 cycles per block, on commit 7b30482 | `make coverage` (`blocks_latency`) |
-| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | at most 3 | 1 (3 unconverged windows of 1,251) on commit 7b30482 | `make coverage` (`cascade_stream`) |
-| Line and branch coverage of the RTL, cover points | 90 %, every cover point | Lines 99.28 %, branches 99.63 %, 123 of 123 cover points, 142 top-level entries passed, on commit 7b30482 | `make coverage` |
+| Engine-active cycles per iteration over both windows of one block, operating mode | at most 106 | 105.0 on commit b1350fa | `make coverage` (`full_size_rate`) |
+| Cycles between iteration starts of a context in steady state, one block busy | 96 | 96 on all 30 intervals on commit b1350fa | `make coverage` (`full_size_rate`) |
+| Engine-active cycles per iteration over both windows of one block, debug mode | at most 106 | 103.2 on commit b1350fa | `make coverage` (`full_size`) |
+| Engine-active cycles per iteration over both windows of one block, correlated mode | at most 106 | 105.9 on commit b1350fa | `make coverage` (`corr_full_rate`) |
+| Cycles between iteration starts of a context, every context of four blocks busy | 48 per busy context | On the rate in all 49 intervals, each with every context busy, on commit b1350fa | `make coverage` (`blocks_rate`) |
+| Engine-active cycles per window iteration, every context of four blocks busy | at most 53 | 45.0 on commit b1350fa | `make coverage` (`blocks_rate`) |
+| Largest commit latency of the last windows | at most 4,264 cycles | 3,587 cycles on commit b1350fa | `make coverage` (`last_windows_deadline`) |
+| Largest commit latency, four blocks busy on the full-size image | at most 4,264 cycles | Within the limit for every window, CNT_MAX_LATENCY 3,209 to 3,305 cycles per block, on commit b1350fa | `make coverage` (`blocks_latency`) |
+| Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | at most 3 | 1 (3 unconverged windows of 1,251) on commit b1350fa | `make coverage` (`cascade_stream`) |
+| Line and branch coverage of the RTL, cover points | 90 %, every cover point | Lines 99.28 %, branches 99.63 %, 122 of 122 cover points, 149 of 150 top-level entries passed and the other (`corr_wmark_no_phase2`) a listed known issue, on commit b1350fa | `make coverage` |
 | Full-size top at 4 blocks, cells, area and macros | none | 2,584,515 cells, 425,153.7 um2 with macros, 427 macros on commit 53cd846, against 2,008,645 cells, 293,755 um2 and 368 macros in release 1.3 | `make synth` |
 | Full-size top at 4 blocks, setup slack at WC before placement | at least +300 ps | -213.1 ps (TNS -84,049 ps) on commit 53cd846, against +334.4 ps in release 1.3. The second attempt misses the target (the first gave -333.0 ps on commit a91b047), see the known issues | `make synth` |
 | Full-size top at 4 blocks, setup slack at BC before placement | none | +871.1 ps on commit 53cd846, against +935.3 ps in release 1.3 | `make synth` |
