@@ -522,6 +522,15 @@ module kao_tb_top;
   apb_phase_e  apb_phase = ApbIdle;
   int unsigned apb_waited;
 
+  // Note when a written STOP takes effect, which sets the last rounds still unknown
+  function automatic void note_stop(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      if (addr == block_reg(block, RegCtrl) && data[2] && block_sb[block] != null) begin
+        block_sb[block].stop_cycle = cycle;
+      end
+    end
+  endfunction
+
   always @(apb_cb) begin
     case (apb_phase)
       ApbIdle: begin
@@ -553,13 +562,7 @@ module kao_tb_top;
           apb_response_data  = apb_cb.prdata_o;
           apb_response_error = apb_cb.pslverr_o;
 
-          // Note when STOP takes effect, which sets the last rounds still unknown
-          for (int unsigned block = 0; block < Blocks; block++) begin
-            if (apb_cb.pready_o && apb_request_write && apb_request_addr == block_reg(block, RegCtrl) &&
-                apb_request_wdata[2] && block_sb[block] != null) begin
-              block_sb[block].stop_cycle = cycle;
-            end
-          end
+          if (apb_cb.pready_o && apb_request_write) note_stop(apb_request_addr, apb_request_wdata);
           apb_sel_next = 1'b0;
           apb_enable_next = 1'b0;
           apb_drive = 1;
@@ -672,11 +675,7 @@ module kao_tb_top;
       tb_error($sformatf("APB write 0x%03h: PREADY %0b PSLVERR %0b", write_addr, apb_cb.pready_o,
                          apb_cb.pslverr_o));
     end
-    for (int unsigned block = 0; block < Blocks; block++) begin
-      if (write_addr == block_reg(block, RegCtrl) && write_data[2] && block_sb[block] != null) begin
-        block_sb[block].stop_cycle = cycle;
-      end
-    end
+    note_stop(write_addr, write_data);
 
     // Read, with its setup phase in the next cycle
     apb_pins(1'b1, 1'b0, 1'b0, read_addr);
