@@ -55,7 +55,7 @@ sets how far the windows of one basis can run ahead of the other.
 |---|---|---|---|---|---|
 | post_fifo | kao_post_fifo | k-induction | 16 | bitwuzla | No overflow or underflow, the head at stage W - 4 is the message of that layer, data of a watched layer read back unchanged |
 | dma | kao_dma | k-induction | 24 | bitwuzla | At most 4 read bursts outstanding, no read or write burst crosses 4 KB, WLAST exactly on the 17th beat, AWLEN 16, no W beat before its AW, and the queue positions, per-block counts and outstanding writes |
-| dma_progress | kao_dma | BMC | 60 | bitwuzla | A filled record's AWVALID follows within 40 cycles (the record ahead may still send its 16 data words, and after an error the writes in flight are answered first) |
+| dma_progress | kao_dma | BMC | 60 | abc bmc3 | A filled record's AWVALID follows within 40 cycles (the record ahead may still send its 16 data words, and after an error the writes in flight are answered first) |
 | ingress | kao_ingress | k-induction | 12 | yices | Level at most `FifoRounds`, level output matches, words arrive in round order with none lost or repeated, a watched round reads back as written through the check stage with no error, no overflow in stall mode |
 | secded_short | kao_secded_enc, kao_secded_dec | k-induction | 1 | yices | At 2, 4, 6, 8, 12, 16 and 32 data bits, for any data: a clean word passes unchanged with no flag, every single error in a data or check bit is corrected and reported as corrected, and every double error is reported as uncorrectable and not as corrected |
 | secded_48 | kao_secded_enc, kao_secded_dec | BMC, complete | 56 | yices | The same at 48 data bits |
@@ -162,6 +162,69 @@ keeps `arrived_last - free_round` below half the round range, so the `<` of the
 free test and a `<=` in its place give the same result in every reachable
 state (assertion `free_compare`).
 
+## Run times
+
+The times below were measured with `make formal FORMAL_PROOFS=<proof> JOBS=1`,
+one proof at a time and niced, on commit 34bc027 with the engines of the table
+above. The machine has 8 cores and 23 GB. It was loaded by a synthesis, a
+layout and the Verilator builds and tests of other work (a load average of
+about 6 before the proofs), so the figures are only a guide. A fresh CI
+machine can be faster, or slower with 2 cores and several proofs at a time.
+The last row was measured after the engine change below.
+
+| Proof | Engine | Wall time (s) |
+|---|---|---|
+| arb_2, arb_4, arb_8 | smtbmc yices | 1 each |
+| corr | smtbmc yices | 5 |
+| corr_read | smtbmc yices | 14 |
+| dma | smtbmc bitwuzla | 30 |
+| ingress | smtbmc yices | 43 |
+| parity | smtbmc yices | 26 |
+| post_fifo | smtbmc bitwuzla | 9 |
+| region | smtbmc bitwuzla | 11 |
+| relay_region | smtbmc yices | 3 |
+| secded_48 | smtbmc yices | 88 |
+| secded_64 | smtbmc yices | 199 |
+| secded_short | smtbmc yices | 19 |
+| secded_word | smtbmc yices | 13 |
+| window | smtbmc yices | 148 |
+| dma_progress | smtbmc bitwuzla | 392 |
+| dma_progress | abc bmc3 | 183 |
+
+Only dma_progress took more than 300 s. With bitwuzla it also passed in 473 s
+on the same machine earlier, and in a rehearsal of the CI run it reached step
+59 of 60 before the 900 s limit. The solver time grows with each step, and
+the last ten steps take about half of the run.
+
+The other engines were each run once on a copy of `kao_dma_progress.sby` that
+differs only in its engine line, with `sby` called directly, one run at a
+time and niced, on the same loaded machine. After abc bmc3 had passed in
+169 s, each later candidate was stopped at 179 s. The table gives the last
+step each had reached and the peak memory of its processes.
+
+| Engine | Result | Wall time (s) | Peak memory (MB) |
+|---|---|---|---|
+| `smtbmc yices` | Pass | 584 | 201 |
+| `abc bmc3` | Pass | 169 | 275 |
+| `btor btormc` | Stopped at bound 31 | 179 | 211 |
+| `smtbmc boolector` | Stopped at step 31 | 179 | 667 |
+| `smtbmc --stbv bitwuzla` | Stopped at step 36 | 179 | 1056 |
+| `smtbmc --nounroll bitwuzla` | Stopped at step 46 | 179 | 502 |
+| `smtbmc z3` | Stopped at step 14 | 179 | 240 |
+
+SymbiYosys already runs smtbmc with `--unroll` for bitwuzla, so the
+present engine is that candidate. At 179 s, bitwuzla had reached step 43 in
+its 473 s run and yices step 50. Several engines in one run were not tried,
+because abc bmc3 alone was the fastest and a second engine would take a
+core from the other proofs.
+
+dma_progress therefore runs with abc bmc3. The harness, its assertions and
+assumptions and the depth are unchanged. SymbiYosys gives bmc3 an AIGER model
+of the same harness, with the 7 assumptions folded into the 8 assertions as
+constraints, and `-F 60` checks frames 0 to 59, the steps that smtbmc checks
+at depth 60. With a planted bound of 30 cycles, both engines report the same
+first failure (see the table of faults below).
+
 ## Cases found
 
 ### kao_window: a second release overwrote a pending buffer return
@@ -215,3 +278,5 @@ the product.
 | kao_sched_corr tests `slot_q` in place of `slot_d`, one cycle late | An invariant of the copy progress fails at step 10, and without those invariants `deliver_bound` fails at step 25 of a BMC run |
 | kao_sched_corr reports a copy to its context without comparing the window index | `own_copy` fails at step 27 of a BMC run |
 | The harness bound set to 15 cycles | `deliver_bound` fails at step 19 |
+| kao_dma_props with `AwBound` set to 30 cycles | `address_in_time` fails at step 49, with abc bmc3 and with smtbmc yices |
+| kao_dma_props with `AwBound` set to 39 cycles | dma_progress passes with abc bmc3, so the bound of 40 is not shown to be tight within 60 steps |
