@@ -5,8 +5,9 @@ FORMAL_FILES := $(sort $(wildcard formal/kao_*.sby))
 FORMAL_NAMES := $(patsubst formal/kao_%.sby,%,$(FORMAL_FILES))
 
 # Start the longest proofs first, so that the short ones fill the end. The list holds
-# the proofs that took over 100 s in CI, longest first. Unlisted proofs follow by name.
-FORMAL_SLOW_FIRST := secded_64 window secded_48
+# the proofs that took over 60 s when run alone, longest first. Unlisted proofs follow
+# by name.
+FORMAL_SLOW_FIRST := secded_64 dma_progress window secded_48
 FORMAL_PROOFS ?= $(filter $(FORMAL_NAMES),$(FORMAL_SLOW_FIRST)) $(filter-out $(FORMAL_SLOW_FIRST),$(FORMAL_NAMES))
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(JOBS)
