@@ -1027,9 +1027,10 @@ No unit or formal test is known to fail.
 
 Targets and closure:
 
-* ``make synth`` at four blocks misses the +300 ps setup slack at WC after two attempts. The best figure is -213.1 ps (TNS -84,049 ps) on commit 53cd846, against -333.0 ps on commit a91b047. Removing the grant priority took the watermark out of the grant itself, but the worst paths still start at the watermark register of kao_csr and run through the FIFO-level compare in kao_top, the watermark cut in the context eligibility of kao_sched_ctx, the same-cycle grant of kao_sched_arb and the steering of kao_sched_steer into the beat registers of kao_sched (``beat_copy_q``). A version of kao_sched that registered the watermark compare and made the grant a cycle ahead of the issue raised the worst path of kao_sched synthesized alone at four blocks from +125.8 ps to +255.2 ps, still short of +300 ps, and it moved the watermark cuts of ``corr_watermark`` and ``corr_wait_watermark``, so it is not in this release.
+* ``make synth`` at four blocks misses the +300 ps setup slack at WC after two attempts. The best figure is -213.1 ps (TNS -84,049 ps) on commit 34bc027, against -333.0 ps on commit a91b047. Removing the grant priority took the watermark out of the grant itself, but the worst paths still start at the watermark register of kao_csr and run through the FIFO-level compare in kao_top, the watermark cut in the context eligibility of kao_sched_ctx, the same-cycle grant of kao_sched_arb and the steering of kao_sched_steer into the beat registers of kao_sched (``beat_copy_q``). A version of kao_sched that registered the watermark compare and made the grant a cycle ahead of the issue raised the worst path of kao_sched synthesized alone at four blocks from +125.8 ps to +255.2 ps, still short of +300 ps, and it moved the watermark cuts of ``corr_watermark`` and ``corr_wait_watermark``, so it is not in this release.
 * At four blocks with correlated mode set on Y-correlated noise, every block misses 99.9 % of windows within 2,132 cycles (96.4 to 99.3 %), because 70 of the 4,008 windows of the target 1 experiments committed more than 2,132 cycles after their last round (42 deadline-cut, 25 unconverged, largest 3,145 cycles). These runs were cut down to bb72 with 1,000-round experiments and 20 trials per basis (commit a91b047), so they are not the target measurement. At three blocks the figure was missed too (worst block 98.9 %), and at one and two blocks it was met. With the mode clear, one window of 4,008 took 2,477 cycles, which the rule allows at that length.
-* Every figure that the README gives as not yet measured is still open, because its run has not been made on this release. Among them are the targets at one and four blocks (only cut-down runs were made), the 2-block layout and the gate-level runs of its netlist after global routing, and the CI run time on 2 cores. The 2-block layout of commit 53cd846 does not count as a measurement, because the flow dropped the latency of ``clk_ext`` from its constraints after clock tree synthesis. Its input hold paths then launched at the edge at ``clk_i`` and met -559 ps at WC before hold repair. The constraints now give that latency as source latency (commit 423581f), which the flow keeps.
+* Every figure that the README gives as not yet measured is still open, because its run has not been made on this release. Among them are the targets at one and four blocks (only cut-down runs were made) and the CI run time on 2 cores.
+* ``make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt`` misses no negative slack after two attempts. The best figure is setup -2.2 ps at WC (TNS -2.8 ps) on commit 34bc027, against -24.7 ps on commit a91b047. The two failing paths (-2.2 ps and -0.6 ps) start at one bit of the beat register of kao_sched (``beat_copy_q[113]``) and run through the choice of the next beat into the copy of that register that drives kao_post (``beat_post_o``). Hold, BC setup, overflow and both power-grid checks pass, so the target fails on these paths alone.
 * Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. The worst hold paths at BC before hold repair run from ``line_q`` of kao_commit to the observable-mask macros, as in release 1.3.
 * No routed layout exists, because detailed routing of the 1-lane top needs more memory than the 24 GB of the build machine. Best figures: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing (commit d602327).
 * No routed netlist has run at gate level, for the same reason, so the gate-level runs use the netlists after synthesis and after global routing.

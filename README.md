@@ -78,17 +78,17 @@ The table gives every figure of this release with the command that measures it. 
 | Largest commit latency, four blocks busy on the full-size image | at most 4,264 cycles | Within the limit for every window, CNT_MAX_LATENCY 3,209 to 3,305 cycles per block, on commit b1350fa | `make coverage` (`blocks_latency`) |
 | Longest run of unconverged windows, 2,500 rounds at p = 0.3 % | at most 3 | 1 (3 unconverged windows of 1,251) on commit b1350fa | `make coverage` (`cascade_stream`) |
 | Line and branch coverage of the RTL, cover points | 90 %, every cover point | Lines 99.28 %, branches 99.63 %, 122 of 122 cover points, 149 of 150 top-level entries passed and the other (`corr_wmark_no_phase2`) a listed known issue, on commit b1350fa | `make coverage` |
-| Full-size top at 4 blocks, cells, area and macros | none | 2,584,515 cells, 425,153.7 um2 with macros, 427 macros on commit 53cd846, against 2,008,645 cells, 293,755 um2 and 368 macros in release 1.3 | `make synth` |
-| Full-size top at 4 blocks, setup slack at WC before placement | at least +300 ps | -213.1 ps (TNS -84,049 ps) on commit 53cd846, against +334.4 ps in release 1.3. The second attempt misses the target (the first gave -333.0 ps on commit a91b047), see the known issues | `make synth` |
-| Full-size top at 4 blocks, setup slack at BC before placement | none | +871.1 ps on commit 53cd846, against +935.3 ps in release 1.3 | `make synth` |
-| Full-size top at 4 blocks, hold slack before hold repair | none | +48.5 ps at WC and -1.6 ps at BC on commit 53cd846, as in release 1.3 | `make synth` |
-| 1-lane top at 2 blocks after global routing, setup and hold slack at WC and BC | no negative slack | Not yet measured on the release RTL and constraints. The run on commit 53cd846 took constraints whose latency of `clk_ext` the flow dropped after clock tree synthesis (mended in commit 423581f), so its input hold paths met -559 ps at WC before repair and its figures stand for no release. Release 1.4 before the mends, on commit a91b047: setup -24.7 ps at WC (TNS -75.4 ps) and +587.6 ps at BC, hold +54.1 ps at WC and +20.1 ps at BC | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
-| 1-lane top at 2 blocks after global routing, overflow and power-grid checks | no overflow, both checks pass | Not yet measured on the release RTL and constraints. On commit a91b047, before the mends, no overflow and both checks passed, 24,791 um2 at 43 % utilization | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
-| Netlists of the 2-block layout after synthesis and global routing, reset, operating run and debug-mode run from X in Icarus | pass | The netlist after synthesis of commit 53cd846 passes the reset, the operating run (62 frame beats per block, each equal to the model) and the debug-mode run (1,238 frame beats per block) from X. The netlist after global routing is not yet measured on the release | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
-| The same netlists, `long_run` in Verilator with the cell models | pass | The netlist after synthesis of commit 53cd846 passes. The netlist after global routing is not yet measured on the release | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"` |
+| Full-size top at 4 blocks, cells, area and macros | none | 2,584,515 cells, 425,153.7 um2 with macros, 427 macros on commit 34bc027, against 2,008,645 cells, 293,755 um2 and 368 macros in release 1.3 | `make synth` |
+| Full-size top at 4 blocks, setup slack at WC before placement | at least +300 ps | -213.1 ps (TNS -84,049 ps) on commit 34bc027, against +334.4 ps in release 1.3. Missed after two attempts (the first gave -333.0 ps on commit a91b047), see the known issues | `make synth` |
+| Full-size top at 4 blocks, setup slack at BC before placement | none | +871.1 ps on commit 34bc027, against +935.3 ps in release 1.3 | `make synth` |
+| Full-size top at 4 blocks, hold slack before hold repair | none | +48.5 ps at WC and -1.6 ps at BC on commit 34bc027, as in release 1.3 | `make synth` |
+| 1-lane top at 2 blocks after global routing, setup and hold slack at WC and BC | no negative slack | Setup -2.2 ps at WC (TNS -2.8 ps) and +673.7 ps at BC, hold +33.7 ps at WC and +20.0 ps at BC, on commit 34bc027. Missed after two attempts (the first gave -24.7 ps at WC on commit a91b047), see the known issues | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
+| 1-lane top at 2 blocks after global routing, overflow and power-grid checks | no overflow, both checks pass | No overflow and both checks pass, 24,853 um2 at 43 % utilization, on commit 34bc027 | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
+| Netlists of the 2-block layout after synthesis and global routing, reset, operating run and debug-mode run from X in Icarus | pass | Both netlists of commit 34bc027 pass the reset, the operating run (62 frame beats per block, each equal to the model) and the debug-mode run (1,238 frame beats per block) from X | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
+| The same netlists, `long_run` in Verilator with the cell models | pass | Both netlists of commit 34bc027 pass | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"` |
 | CI run time on 2 cores | at most 30 minutes | not yet measured | `bash .ci/run` |
 
-Commit 53cd846 holds the RTL of the release but for one assertion of kao_csr_block, which synthesis does not read. Its constraints differ from the release only in the form of the latency of `clk_ext`, which times every path before clock tree synthesis alike. Every known issue is listed at the end of the verification chapter, with its reason.
+Commit 34bc027 holds the RTL and the constraints of the release. Every known issue is listed at the end of the verification chapter, with its reason.
 
 ## Build and test
 
@@ -125,7 +125,7 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 
 The full-size top has over two million cells, so it is synthesized and timed but not laid out. The layout runs on the reduced-lane build, which keeps the image format, the 128-bit syndrome stream, the frame stream and the register map. Lanes above `KAO_LANES` of stream words and image tables are ignored, and an image whose Z exceeds the lane count is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store built from macros at full size is built from macros in the reduced build too. The RTL builds at 1, 2, 4, 8 and 64 lanes, and below 8 lanes kao_relay pads its lane sums to whole groups of 8. You must pass the same `PNR_LANES` and `PNR_BLOCKS` to `make pnr` and `make gate`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases`, or `lanes<PNR_LANES>_b<PNR_BLOCKS>` with more than one block (`lanes8`, `lanes2`, `lanes1` and `lanes1_b2` exist, made by `dv/py/gen_cases.py`).
 
-The full-size synthesis of one block needed about 9 GB of memory in release 1.3. At four blocks its synthesis step took 93.5 minutes with a peak of 8.3 GB on commit 53cd846, on a machine shared with a layout and test runs, and each timing report of `make synth` needed about 8.4 GB. On commit a91b047 the whole target took 76.5 minutes with a peak of 12.1 GB. Detailed routing of the 1-lane top needs more memory than a 24 GB machine has, so you must give `make pnr` a swap file of about 20 GB or a larger machine (see `doc/route_memory.rst`). `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count, so fewer threads do not make it fit a smaller machine.
+The full-size synthesis of one block needed about 9 GB of memory in release 1.3. At four blocks on commit 34bc027 the whole target took 114 minutes with a peak of 12.1 GB, on a machine shared with a layout, gate-level runs and test runs. Its synthesis step took 75 minutes at 8.3 GB, and the metrics step that follows it and each timing report needed about 12 GB. The 2-block layout through global routing took 89 minutes with a peak of 3.5 GB. Detailed routing of the 1-lane top needs more memory than a 24 GB machine has, so you must give `make pnr` a swap file of about 20 GB or a larger machine (see `doc/route_memory.rst`). `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count, so fewer threads do not make it fit a smaller machine.
 
 The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It also prints the floorplan check, the worst IR drop of VDD and VSS, and the run time and peak memory of each flow step. It fails when any of these reports is missing.
 
