@@ -405,7 +405,7 @@ The offsets below are relative to the base of the bank. Every block has the same
      - 0
      - See below, except 0x0C4 and 0x0C8, which answer with PSLVERR
 
-The counters of a bank are 32 bits, count the events of their own block from its RUN (which clears them and no other block's) and wrap. An event is registered before it is counted, so a counter moves two cycles after the cycle of the event, with two exceptions. CNT_ROUNDS moves three cycles after the cycle in which the TLAST beat is accepted, so a read whose setup phase is two cycles after the handshake returns the old count. CNT_CYCLES, and CNT_TOTAL in the global map, count each RUNNING or DRAINING cycle one cycle after it, so a read whose setup phase is three cycles after the edge that ends the RUN write returns 2. A read returns the value in the setup phase of the access, so an event in the cycle before the setup phase or later (for CNT_ROUNDS, two cycles before it or later) appears in the next read. A window result and a released window are given to the block that owns their context (context ``c`` belongs to block ``c`` / 2).
+The counters of a bank are 32 bits, count the events of their own block from its RUN (which clears them and no other block's) and wrap. A window result and a released window are given to the block that owns their context (context ``c`` belongs to block ``c`` / 2). Each counter shows its events a few cycles late, as given under Counter timing.
 
 .. list-table::
    :header-rows: 1
@@ -460,7 +460,7 @@ The counters of a bank are 32 bits, count the events of their own block from its
      - Escalation records of the block dropped (queue full, or ring full)
    * - 0x0BC
      - CNT_MAX_LATENCY
-     - Largest cycle count from a window's deadline reference (the arrival of its last round, or the cycle in which that round became known as the last) to its commit. The count ends at the release of the window, 15 cycles after its result is accepted, which precedes the window's first frame beat by 3 cycles when no record is ahead. A window that commits before its last round is known as the last keeps the arrival as its reference
+     - Largest cycle count from a window's deadline reference (the arrival of its last round, or the cycle in which that round became known as the last) to its commit, both as given under Counter timing
    * - 0x0C0
      - CNT_FORWARDS
      - Windows that forwarded a residual (unconverged windows that are not the last of their basis)
@@ -472,6 +472,65 @@ The counters of a bank are 32 bits, count the events of their own block from its
      - Windows that committed a phase-2 solution (status beat bit 10)
 
 CNT_ENGINE_BLOCK divided by CNT_CYCLES gives the engine fraction of one block over its own run, and CNT_ENGINE_ACTIVE divided by CNT_TOTAL that of the whole engine.
+
+Counter timing
+~~~~~~~~~~~~~~
+
+Every event is registered on its way to its counter, so the counter moves a fixed number of cycles after the cycle of the event, as the table gives. Because a read returns the value at its setup phase, it shows the event when its setup phase is at least that many cycles after the event, and otherwise the next read shows it. For example, a read whose setup phase is two cycles after the handshake of a TLAST beat returns CNT_ROUNDS without that round, and a read one cycle later includes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 54 12
+
+   * - Counter
+     - Event
+     - Cycles
+   * - CNT_ROUNDS
+     - Handshake of a syndrome beat with TLAST set that is taken into a FIFO
+     - 3
+   * - CNT_BACKPRESSURE
+     - A cycle that the counter counts
+     - 3
+   * - CNT_WINDOWS, CNT_SKIPPED, CNT_ITERATIONS, CNT_LEGS, CNT_WM_CUTS, CNT_DL_CUTS, CNT_CORR_WINS
+     - The commit stage takes the window's result, 15 cycles before the window's commit
+     - 2
+   * - CNT_CONVERGED, CNT_UNCONVERGED, CNT_FORWARDS
+     - The window's commit
+     - 2
+   * - CNT_MAX_LATENCY
+     - The window's commit
+     - 3
+   * - CNT_ENGINE_BLOCK, CNT_CORR_LEGS
+     - A beat of one of the block's contexts issues to the engine (for CNT_CORR_LEGS, the first beat of a phase-2 injection pass)
+     - 2
+   * - CNT_SRAM
+     - A RAM read or write enable
+     - 3
+   * - CNT_ESCALATIONS
+     - Handshake of the OKAY write response of the record
+     - 3
+   * - CNT_ESC_DROPS
+     - The record reaches the escalation queue while the queue or the ring is full, or, for a record that met an uncorrectable error in the queue, the handshake of its OKAY write response
+     - 3
+   * - CNT_CYCLES, CNT_TOTAL
+     - A cycle in which the block, or for CNT_TOTAL any block, is RUNNING or DRAINING
+     - 1
+   * - CNT_ENGINE_ACTIVE
+     - A cycle with the engine clock enabled while any block is RUNNING or DRAINING
+     - 2
+
+Drops of one block in the same cycle are counted one per cycle, in the cycles that follow. CNT_ECC_CORR and CNT_ECC_UNCORR show the reports of the units as given under Store errors. CNT_CYCLES returns the number of the block's RUNNING and DRAINING cycles before the setup phase of the read, so a read whose setup phase directly follows the access phase of the RUN write returns 0. CNT_TOTAL counts in the same way from the first RUN after a LOAD.
+
+The commit of a window is its release. It ends the count of CNT_MAX_LATENCY and the 4,264-cycle commit limit. The status beat of the window is presented on its frame stream (TVALID high) 3 cycles after the commit when the stream has taken every beat of the block's earlier windows before that cycle, and later otherwise.
+
+The deadline reference of a window is the arrival of its last round. For a window that holds the last round of its basis, it is the later of that arrival and the cycle in which the round became known as the last, unless the window commits no later than that cycle, in which case it keeps the arrival. The cycles at the ports are these:
+
+* A round arrives in a basis in the cycle after its beat of that basis (the X beat, the Z beat or the readout beat) is written into the FIFO. The write takes place in the cycle after the handshake, so the arrival is 2 cycles after the handshake when the write does not wait.
+* The write waits one cycle for each cycle in which the window loader reads the FIFO, until a later beat is accepted. The loader reads a round, once for each window buffer that is ready for it, from the third cycle after the handshake of its beat. A Z beat whose handshake comes exactly 2 cycles after that of its X beat therefore arrives 3 cycles after its handshake. After a commit, the loader also reads the rounds already received for the window that takes over the freed buffer, one per cycle.
+* The readout beat sets the last round of the other basis, unless the ``last`` flag has set it, and that round is known from the cycle after the handshake. A round set by the flag is known from the cycle after the handshake of the flagged beat, which is always before it arrives.
+* A STOP write sets every last round still unknown, which is known from the cycle after the access phase of the write.
+
+For a window whose status beat comes 3 cycles after its commit, CNT_MAX_LATENCY therefore takes the cycle of the status beat, less 3, less the reference cycle.
 
 Interrupts
 ~~~~~~~~~~
