@@ -1042,6 +1042,7 @@ Targets and closure:
 * The floating-point model of target 2 ignores watermark and deadline cuts, so it can differ from the block once a cut occurs. No cut occurred in the target runs of release 1.3.
 * With correlated mode set, the largest commit latency of bb108 and hgp is 2,041 cycles in four of the six target 1 experiments of release 1.3, and the repeated value has not been traced.
 * In the benefit protocol of release 1.3 with the mode set, the block failed 31 trials of memory X against 29 of the bit-exact model, and the differing trials have not been traced. The deadline cuts of that run (125 and 120 windows with the mode set, none with it clear) are the likely cause, because the model decodes without cuts.
+* CNT_BACKPRESSURE counts a cycle with TVALID high and TREADY low only while the block is RUNNING and not halted, so the TREADY-low cycles of a DRAINING or halted block are not counted, where the register table counts every such cycle. STATUS.BACKPRESSURE is a registered copy of the same condition, so it reads 0 while a full FIFO holds TREADY low without TVALID, and it follows the condition by one cycle. Both were found by reading the RTL against the interface chapter. No test covers them, and the RTL is unchanged in this release.
 * ``corr_full_rate`` measured 105.9 engine-active cycles per iteration against its limit of 106 on commit b1350fa (105.98 in release 1.3), so a few more engine cycles in that run fail it.
 
 Limits of the checks:
