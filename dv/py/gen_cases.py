@@ -301,6 +301,22 @@ def build_cases():
                    "at p = 0.5 under priors made for prior_p, so the detectors of rounds 1 to",
                    "9 are random. The detectors of round 0 are drawn at random too, and no",
                    "edge explains them, so window 0 runs its whole cap without a solution."])
+
+    # One beat in row 0 without a valid entry, so every layer of the row has no edge
+    cases["empty_row_msg"] = dict(
+        kind="empty_row", memory_basis=0, p=0.5, prior_p=0.05, rounds=3, seed=229,
+        readout=True, garbage=False, check="empty_row", random_rows=(0,),
+        params=dict(DEFAULT_PARAMS, leg_limit=2, sol_count=1, scale_mode=0, scale_param=1,
+                    caps=[4, 3, 0, 0, 0, 0, 0, 0]),
+        notes=["Memory basis X with one beat in row 0 that holds no valid entry, one beat",
+               "in row 1 holding the entry (0, 0, 0, 0), first-round row mask 3 and",
+               "final-round column mask 1. Z has no beat in either row. Readout round 3",
+               "gives X one window of 4 rounds, whose iteration order is the four layers",
+               "of row 0, each without an edge, then the four layers of row 1, each with",
+               "one column. Column 0 flips at p = 0.5 under priors made for prior_p, so",
+               "the detectors of row 1 are random. The detectors of row 0 are drawn at",
+               "random in every round, and no edge explains them, so both legs run their",
+               "whole caps without a solution."])
     return cases
 
 
@@ -316,6 +332,29 @@ def empty_layer_image(case):
             model.row_mask = 0b01
             model.final_mask = 0b1
             model.place(0, 0, (1, 0, 0, 0))
+            model.fault_prob[0] = case["p"]
+        prior = kao_dem.prior_value(case["prior_p"])
+        model.priors[:, :model.z] = prior
+        for c in range(model.z):
+            model.obs[0, c] = rng.randrange(1 << 16)
+        kao_dem.fill_strength(model, rng)
+        bases.append(model)
+    return kao_dem.ImageModel(case["memory_basis"], bases, **case["params"])
+
+
+def empty_row_image(case):
+    """Memory basis with a row 0 of one beat and no valid entry, and one offset-0 entry in
+    row 1. The other basis has no beats."""
+    rng = random.Random(case["seed"])
+    bases = []
+    for basis in (0, 1):
+        model = kao_dem.BasisModel(8, 8)
+        model.banks = [j % kao_dem.SLOTS for j in range(kao_dem.COLS)]
+        if basis == case["memory_basis"]:
+            model.beats = [1, 1]
+            model.row_mask = 0b11
+            model.final_mask = 0b1
+            model.place(1, 0, (0, 0, 0, 0))
             model.fault_prob[0] = case["p"]
         prior = kao_dem.prior_value(case["prior_p"])
         model.priors[:, :model.z] = prior
@@ -357,6 +396,20 @@ def random_round0(experiment, case):
     for row in range(kao_dem.ROWS):
         if model.beats[row] and (model.row_mask >> row) & 1:
             experiment.detectors[memory][0, row, :model.z] = rng.integers(0, 2, model.z)
+    experiment.raw = [experiment.measurements(basis) for basis in (0, 1)]
+
+
+def random_rows(experiment, case):
+    """Draw the detectors of the listed rows of the memory basis at random in every round and
+    form the stream again."""
+    if not case.get("random_rows"):
+        return
+    memory = case["memory_basis"]
+    model = experiment.image.bases[memory]
+    rng = np.random.default_rng(case["seed"] + 17)
+    for row in case["random_rows"]:
+        for r in range(experiment.last[memory] + 1):
+            experiment.detectors[memory][r, row, :model.z] = rng.integers(0, 2, model.z)
     experiment.raw = [experiment.measurements(basis) for basis in (0, 1)]
 
 
@@ -598,6 +651,27 @@ def review_check(name, case, words, experiment):
         need(first["solutions"] == 0 and first["iterations"] == cap,
              f"window 0 ends after {first['iterations']} of {cap} iterations with a solution")
         lines += [f"layers_window0 {len(order)}", "empty_layers_window0 1"]
+    elif check == "empty_row":
+        other = 1 - memory
+        need(all(result["skipped"] for result in results[other]),
+             f"a window of basis {other} is decoded")
+        need(len(results[memory]) == 1, f"basis {memory} has {len(results[memory])} windows")
+        first = results[memory][0]
+        need(not first["skipped"] and first["held"] == 4,
+             f"window 0 of basis {memory} is skipped or holds {first['held']} rounds")
+        model = decoder.bases[memory]
+        need(model.beats[0] > 0 and not any(entry["row"] == 0 for entry in model.entries),
+             "row 0 has no beat or a valid entry")
+        order = [(row, q, len(edges)) for row, q, edges in first["layers"]]
+        expect = [(row, q, 0 if row == 0 else 1) for row in (0, 1) for q in (0, 2, 1, 3)]
+        need(order == expect, f"window 0 walks {order}, expected {expect}")
+        params = case["params"]
+        caps = params["caps"][:params["leg_limit"]]
+        need(first["solutions"] == 0 and first["legs"] == len(caps)
+             and first["iterations"] == sum(caps),
+             f"window 0 ends after {first['legs']} legs and {first['iterations']} iterations "
+             f"with {first['solutions']} solutions")
+        lines += [f"layers_window0 {len(order)}", f"empty_layers_window0 {len(order) // 2}"]
     for key in kao_decode.EVENTS:
         lines.append(f"events_{key} {events[key]}")
     return lines
@@ -626,6 +700,8 @@ def restart_density(words, experiment):
 def make_image(case):
     if case["kind"] == "empty_layer":
         return empty_layer_image(case)
+    if case["kind"] == "empty_row":
+        return empty_row_image(case)
     if case["kind"] == "css":
         prior_p = case.get("prior_p") or case["p"]
         image, _ = kao_dem.css_image(case["code"], case["memory_basis"], prior_p, case["seed"],
@@ -706,6 +782,7 @@ def write_case(name, case, out_dir):
         place_faults(experiment, case["faults"])
     shape_faults(experiment, case)
     random_round0(experiment, case)
+    random_rows(experiment, case)
     review = []
     if case.get("check"):
         review = review_check(name, case, words, experiment)
