@@ -14,7 +14,7 @@ These faults of release 1.3 or of the first build of release 1.4 are mended, and
 
 * A priority group for the blocks above the watermark could take every grant while other blocks each held a round in their FIFOs, so a window of a block below the watermark committed 1,173 cycles after its deadline where 699 are allowed, and with FIFO_WMARK 1 up to 4,816 cycles after its deadline reference. The group is removed (``blocks_wmark_zero``, ``blocks_wmark_stagger``).
 * In correlated mode a window whose phase 1 was cut could still run phase 2 when the cut condition had gone by the time it waited for its partner, so its status beat no longer fixed the point of the cut. Such a window now delivers its copy or token and commits D1 with the flags of phase 1 (``corr_cut_no_phase2``, ``corr_wmark_no_phase2``).
-* A layer with no unmasked edge had no columns in the scoreboard, so the next iteration could read its message word before the write of the iteration before, which raised a parity error in a clean run. Such a layer is now held while any write of its context is in flight (``empty_layer_msg``, ``empty_layer_msg_cap6``).
+* A layer with no unmasked edge had no columns in the scoreboard, so the next iteration could read its message word before the write of the iteration before, which raised a parity error in a clean run. Such a layer is now held while any write of its context is in flight (``empty_layer_msg``, ``empty_layer_msg_cap6``, ``empty_row_msg``).
 * CNT_MAX_LATENCY could take the last-round time of the previous run, or the time since reset, when a window was released in the cycle after STOP made its last round known (``stop_latency_sweep``).
 * LAST_ROUND read 0 in the access right after a STOP write, because kao_ingress took STOP one cycle after the block entered DRAINING. STOP now sets the last rounds at the edge that ends the write (``stop_last_round_read``).
 * The port delays of the SDC are referenced to a virtual clock for the external flops, with one latency for the setup and the hold checks alike, in place of an early input budget that took the launch flops to sit on the block's tree for hold only.

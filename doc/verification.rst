@@ -196,9 +196,11 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``debug_share``
      - The case of ``debug_clear_deadline`` without the last-round flag, at the reset DEADLINE, started in the operating mode with the consumer always ready. DEBUG is set 200 cycles after the readout beat, while windows 2 of both bases decode, and cleared halfway between the deadlines of the window ahead of the last window of Z and of the last window. Windows 2 and 3 of X and window 2 of Z therefore end in debug mode and the last windows in the operating mode. Both last windows of Z must carry the deadline flag. For every window cut at its deadline, the last beat it issued must come no more than 32 cycles before its deadline as the decoding chapter gives it, from the later of the arrival of its last round and the readout beat, with the record allowance of the mode in which the window ahead ended. A deadline shortened by the present CTRL.DEBUG then shows. CNT_MAX_LATENCY and every TLAST latency at the ports must be at most 4,264 cycles
    * - ``empty_layer_msg``
-     - The case of the same name in debug mode, loaded right after reset. X has one beat in row 0 with the entry (1, 0, 0, 0), so the round-0 layer of every window has every edge masked, and Z has no beat. The leg limit is 1 and the leg-0 cap 2. Every beat must match the model, no window may carry STORE_ERR, CNT_ECC_CORR, CNT_ECC_UNCORR and ECC_LOG must read 0, and IRQ_STATUS.STORE_ERR must be clear
+     - The case of the same name in debug mode, loaded right after reset. X has one beat in row 0 with the entry (1, 0, 0, 0), so the round-0 layer of every window has every edge masked, and Z has no beat. The leg limit is 1 and the leg-0 cap 2. X window 0 must run every leg to its cap without a solution, every beat must match the model, no window may carry STORE_ERR, CNT_ECC_CORR, CNT_ECC_UNCORR and ECC_LOG must read 0, and IRQ_STATUS.STORE_ERR must be clear
    * - ``empty_layer_msg_cap6``
      - The same with a leg-0 cap of 6, so every X window runs six iterations
+   * - ``empty_row_msg``
+     - The case of the same name, run and checked as ``empty_layer_msg``. Row 0 of X has one beat that holds no valid entry, so none of its layers has an edge in any round, and row 1 has one beat with the entry (0, 0, 0, 0). Z has no beat. The readout round is 3, so X has a single window of 4 rounds, and each of its iterations is the four layers of row 0 followed by the four one-column layers of row 1. The detectors of row 0 are random in every round. The leg limit is 2 with caps of 4 and 3, so X window 0 must report 2 legs and 7 iterations
    * - ``stop_latency_sweep``
      - Runs of block 0 on the ``bb72_x`` image, each with all-zero syndrome rounds 0 to 7, no readout beat and no last-round flag. STOP takes effect d cycles after the Z beat of round 7, with d from 0 to 40 in one run each. The sweep is made twice, once with the runs following one another from a single reset and once with a reset before every run. CNT_MAX_LATENCY must lie within 2 cycles of the largest latency from a window's deadline reference to its commit, which is taken as 3 cycles before its first frame beat when no record is ahead and bounded by the record ahead otherwise
    * - ``stop_last_round_read``
@@ -246,7 +248,7 @@ The kao_csr test also shows the settle hold of CFG_DONE. It holds ``tables_settl
    * - ``corr_long_bb72``, ``corr_long_bb72_debug``, ``corr_long_hgp``, ``corr_long_hgp_debug``
      - A 240-round stream with the mode set and Y-correlated noise at p = 0.6 %, made at test time by ``kao_stim.py --correlated 10`` on bb72 (memory basis Z) and hgp (memory basis X), in the operating and the debug mode. Every window must match the model to the end of the run, and CNT_CORR_LEGS and CNT_CORR_WINS must be above 0
 
-The 18 unit tests of ``dv/tests.mk`` are listed below, and the 13 tests at four blocks under Time-sliced code blocks. Each builds its own testbench and runs with ``SEED`` (1 by default). The 150 top-level entries (149 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
+The 18 unit tests of ``dv/tests.mk`` are listed below, and the 13 tests at four blocks under Time-sliced code blocks. Each builds its own testbench and runs with ``SEED`` (1 by default). The 151 top-level entries (150 tests, and ``backpressure_1004``, which runs ``backpressure`` on a stream of its own) share one testbench build, and each has a fixed seed of its own in ``TOP_SEEDS``.
 
 .. list-table::
    :header-rows: 1

@@ -199,7 +199,7 @@ TOP_SEEDS := smoke_bb72_x:101 bb72_z:102 bb108:103 hgp:104 full_size:105 mixed_b
              store_err_prior:218 store_err_strength:219 store_err_line_post:220 \
              store_err_line_msg:221 ecc_fifo_twice:207 store_err_fifo_data:222 \
              store_err_msg_abandoned:223 esc_queue_ecc:224 esc_queue_uncorr:225 esc_queue_fill:226 \
-             empty_layer_msg:227 empty_layer_msg_cap6:228 \
+             empty_layer_msg:227 empty_layer_msg_cap6:228 empty_row_msg:229 \
              corr_bb72:301 corr_bb72_op:302 corr_bb72_z:303 corr_deadline:304 corr_bb72_quiet:305 \
              corr_hgp:306 corr_hgp_z:307 corr_watermark:308 \
              corr_late_readout:320 corr_copy_cut:321 corr_wait_deadline:322 \

@@ -1386,7 +1386,7 @@ module kao_tb_top;
       "two_cuts", "two_cuts_leg": test_two_cuts(test_name == "two_cuts_leg");
       "readout_late": test_readout_late();
       "debug_share": test_debug_share();
-      "empty_layer_msg", "empty_layer_msg_cap6": test_empty_layer_msg(test_name);
+      "empty_layer_msg", "empty_layer_msg_cap6", "empty_row_msg": test_empty_layer_msg(test_name);
       "stop_latency_sweep": test_stop_latency_sweep();
       "stop_last_round_read": test_stop_last_round_read();
       "corr_bb72", "corr_bb72_quiet", "corr_bb72_z", "corr_hgp", "corr_hgp_z":

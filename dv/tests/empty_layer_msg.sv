@@ -1,14 +1,17 @@
-// Layer without an unmasked edge
+// Layers without an unmasked edge
 
-// Every window round 0 holds one such layer, whose message word the next iteration reads
+// Run a case whose X window 0 has such layers, whose message words the next iteration reads
 task automatic test_empty_layer_msg(string name);
   kao_tb_case tcase = open_case(name);
   logic [ApbDataW-1:0] value;
   logic [31:0] status;
-  int unsigned cap;
+  int unsigned legs;
+  int unsigned iterations;
   if (tcase == null) return;
-  cap = 32'(tcase.image[2][5:0]);
-  tb_note($sformatf("%s: leg limit 1, leg-0 cap %0d, right after reset", name, cap));
+  legs = 32'(tcase.image[1][7:4]);
+  iterations = leg_cap_sum(tcase, legs);
+  tb_note($sformatf("%s: leg limit %0d, %0d iterations in all legs, right after reset", name, legs,
+                    iterations));
   cfg_debug = 1;
   run_case(tcase);
 
@@ -27,8 +30,10 @@ task automatic test_empty_layer_msg(string name);
   status = sb.windows[0][0].beats[0];
   tb_note($sformatf("X window 0: status 0x%08h, %0d iterations, %0d legs", status,
                     status_iterations(status), status_legs(status)));
-  if (status[29] || status_iterations(status) != cap) begin
-    tb_error($sformatf("X window 0: status 0x%08h, expected %0d iterations", status, cap));
+  if (status[29] || status[25] || status_legs(status) != legs ||
+      status_iterations(status) != iterations) begin
+    tb_error($sformatf("X window 0: status 0x%08h, expected %0d legs and %0d iterations", status,
+                       legs, iterations));
   end
   for (int unsigned k = 0; k < sb.windows[1].size(); k++) begin
     if (!sb.windows[1][k].beats[0][29]) tb_error($sformatf("Z window %0d was decoded", k));
