@@ -320,41 +320,19 @@ def build_cases():
     return cases
 
 
-def empty_layer_image(case):
-    """Memory basis with one offset-1 entry in row 0, the other basis without beats."""
+def one_entry_image(case, beats, entry_row, entry):
+    """Memory basis with one valid entry in the given row and the given beats per row, the
+    other basis without beats."""
     rng = random.Random(case["seed"])
     bases = []
     for basis in (0, 1):
         model = kao_dem.BasisModel(8, 8)
         model.banks = [j % kao_dem.SLOTS for j in range(kao_dem.COLS)]
         if basis == case["memory_basis"]:
-            model.beats = [1, 0]
-            model.row_mask = 0b01
+            model.beats = beats
+            model.row_mask = sum(1 << row for row, count in enumerate(beats) if count)
             model.final_mask = 0b1
-            model.place(0, 0, (1, 0, 0, 0))
-            model.fault_prob[0] = case["p"]
-        prior = kao_dem.prior_value(case["prior_p"])
-        model.priors[:, :model.z] = prior
-        for c in range(model.z):
-            model.obs[0, c] = rng.randrange(1 << 16)
-        kao_dem.fill_strength(model, rng)
-        bases.append(model)
-    return kao_dem.ImageModel(case["memory_basis"], bases, **case["params"])
-
-
-def empty_row_image(case):
-    """Memory basis with a row 0 of one beat and no valid entry, and one offset-0 entry in
-    row 1. The other basis has no beats."""
-    rng = random.Random(case["seed"])
-    bases = []
-    for basis in (0, 1):
-        model = kao_dem.BasisModel(8, 8)
-        model.banks = [j % kao_dem.SLOTS for j in range(kao_dem.COLS)]
-        if basis == case["memory_basis"]:
-            model.beats = [1, 1]
-            model.row_mask = 0b11
-            model.final_mask = 0b1
-            model.place(1, 0, (0, 0, 0, 0))
+            model.place(entry_row, 0, entry)
             model.fault_prob[0] = case["p"]
         prior = kao_dem.prior_value(case["prior_p"])
         model.priors[:, :model.z] = prior
@@ -699,9 +677,9 @@ def restart_density(words, experiment):
 
 def make_image(case):
     if case["kind"] == "empty_layer":
-        return empty_layer_image(case)
+        return one_entry_image(case, [1, 0], 0, (1, 0, 0, 0))
     if case["kind"] == "empty_row":
-        return empty_row_image(case)
+        return one_entry_image(case, [1, 1], 1, (0, 0, 0, 0))
     if case["kind"] == "css":
         prior_p = case.get("prior_p") or case["p"]
         image, _ = kao_dem.css_image(case["code"], case["memory_basis"], prior_p, case["seed"],
