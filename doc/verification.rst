@@ -546,7 +546,7 @@ The verdicts of release 1.4 are listed below with the command that gives each. T
      - Pass in a rehearsal of ``bash .ci/run`` on commit b1350fa, 8 of 8
    * - Gate-level parts on the RTL at 2 blocks
      - ``make gate GATE_STAGES=rtl PNR_LANES=1 PNR_BLOCKS=2``
-     - All pass on commit a91b047, and all parts pass at 1 block on ``lanes1``. The reset from X passes. The operating run gives 62 beats per block (30 of X and 32 of Z) equal to the model, with CNT_WINDOWS 13 in each bank. The debug-mode run gives 1,238 beats per block, the correlated run gives CNT_CORR_LEGS 2 and CNT_CORR_WINS 2 in each bank as the model does, and ``long_run`` passes in Verilator. Three faults planted by hand in a scratch copy of the testbench (a flipped expected beat, swapped streams and TLAST forced low) each made the run fail
+     - All pass on commit 34bc027. The reset from X passes. The operating run gives 62 beats per block (30 of X and 32 of Z) equal to the model, with CNT_WINDOWS 13 in each bank. The debug-mode run gives 1,238 beats per block, the correlated run gives CNT_CORR_LEGS 2 and CNT_CORR_WINS 2 in each bank as the model does, and ``long_run`` passes in Verilator. The correlated run also passes on the netlist after global routing of that commit. On commit a91b047 all parts passed at 1 block on ``lanes1``, and three faults planted by hand in a scratch copy of the testbench (a flipped expected beat, swapped streams and TLAST forced low) each made the run fail
    * - Proofs
      - ``make formal``
      - 17 of 17 in a rehearsal of ``bash .ci/run`` on commit 30c9f7e, on a machine that also ran gate-level runs and test builds. ``dma_progress`` passed in 384 s with ABC's bmc3, and the longest proof, ``secded_64``, took 457 s
