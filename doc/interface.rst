@@ -151,7 +151,7 @@ A beat is a sequence error when any of these hold:
 
 A sequence error drops the beat, sets STATUS.SEQ_ERR and IRQ_STATUS.SEQ_ERR, and halts the ingress. While halted, TREADY is high and every beat is dropped. Windows that can still complete with the rounds already received are decoded. CTRL.STOP then flushes the rest.
 
-TREADY is low while the block is not in the RUNNING state and while reset is asserted. In RUNNING, TREADY is low when the detector FIFO of the expected beat's basis is full (at the start of a round, when either the X FIFO or the memory-basis FIFO is full, because the beat may be the readout beat), which is counted in CNT_BACKPRESSURE and raises IRQ_STATUS.BACKPRESSURE. In no-stall mode (CTRL.NOSTALL) TREADY stays high and a beat that finds its FIFO full is dropped, which sets STATUS.OVERFLOW and IRQ_STATUS.OVERFLOW and halts the ingress as a sequence error does.
+TREADY is low while the block is not in the RUNNING state and while reset is asserted. In RUNNING, TREADY is low when the detector FIFO of the expected beat's basis is full (at the start of a round, when either the X FIFO or the memory-basis FIFO is full, because the beat may be the readout beat). A cycle in RUNNING with TVALID high and TREADY low, in which a beat is held back by a full FIFO, is counted in CNT_BACKPRESSURE and sets STATUS.BACKPRESSURE for the cycle after it, and IRQ_STATUS.BACKPRESSURE is raised when STATUS.BACKPRESSURE rises. A full FIFO with TVALID low, for example while the control system pauses between rounds, sets none of them, and neither does a beat that waits while the block is not RUNNING, such as the first beat of the next experiment while the block is DRAINING. In no-stall mode (CTRL.NOSTALL) TREADY stays high and a beat that finds its FIFO full is dropped, which sets STATUS.OVERFLOW and IRQ_STATUS.OVERFLOW and halts the ingress as a sequence error does.
 
 Frame stream
 ------------
@@ -373,7 +373,7 @@ The offsets below are relative to the base of the bank. Every block has the same
      - STATUS
      - RO
      - 0
-     - ``[1:0]`` state (0 IDLE, 2 RUNNING, 3 DRAINING), ``[3]`` BACKPRESSURE (TREADY held low by a full FIFO now), ``[4]`` OVERFLOW, ``[5]`` SEQ_ERR, ``[6]`` HALTED, ``[9]`` DRAINED (both last rounds known and no window, frame or escalation record of the block in flight, clear after reset and from RUN until then)
+     - ``[1:0]`` state (0 IDLE, 2 RUNNING, 3 DRAINING), ``[3]`` BACKPRESSURE (a beat held back by a full FIFO: TVALID high and TREADY low in RUNNING in the cycle before), ``[4]`` OVERFLOW, ``[5]`` SEQ_ERR, ``[6]`` HALTED, ``[9]`` DRAINED (both last rounds known and no window, frame or escalation record of the block in flight, clear after reset and from RUN until then)
    * - 0x038
      - IRQ_STATUS
      - W1C
@@ -442,7 +442,7 @@ The counters of a bank are 32 bits, count the events of their own block from its
      - Windows with the deadline-cut flag, including those that also carry the watermark-cut flag
    * - 0x0A4
      - CNT_BACKPRESSURE
-     - Cycles with TVALID high and TREADY low
+     - Cycles in RUNNING with TVALID high and TREADY held low by a full FIFO
    * - 0x0A8
      - CNT_ENGINE_BLOCK
      - Cycles in which a beat of one of the block's contexts issues to the engine
@@ -489,7 +489,7 @@ Every event is registered on its way to its counter, so the counter moves a fixe
      - Handshake of a syndrome beat with TLAST set that is taken into a FIFO
      - 3
    * - CNT_BACKPRESSURE
-     - A cycle that the counter counts
+     - A cycle in RUNNING with TVALID high and TREADY held low by a full FIFO
      - 3
    * - CNT_WINDOWS, CNT_SKIPPED, CNT_ITERATIONS, CNT_LEGS, CNT_WM_CUTS, CNT_DL_CUTS, CNT_CORR_WINS
      - The commit stage takes the window's result, 15 cycles before the window's commit
@@ -556,7 +556,7 @@ Each cause sets its bit in the IRQ_STATUS register that holds it, global causes 
    * - 2
      - BACKPRESSURE
      - Block
-     - TREADY going low on a full FIFO of the block (STATUS.BACKPRESSURE rising)
+     - A beat first held back by a full FIFO of the block (STATUS.BACKPRESSURE rising)
    * - 3
      - OVERFLOW
      - Block
@@ -887,7 +887,7 @@ Errors
    * - Condition
      - Behavior
    * - FIFO full
-     - TREADY low, STATUS.BACKPRESSURE, CNT_BACKPRESSURE, IRQ_STATUS.BACKPRESSURE
+     - TREADY low in RUNNING. While a beat waits: CNT_BACKPRESSURE, STATUS.BACKPRESSURE one cycle later, IRQ_STATUS.BACKPRESSURE when STATUS.BACKPRESSURE rises
    * - FIFO full in no-stall mode
      - Beat dropped, STATUS.OVERFLOW, interrupt, ingress halted until STOP
    * - Sequence error

@@ -19,6 +19,8 @@ These faults of release 1.3 or of the first build of release 1.4 are mended, and
 * LAST_ROUND read 0 in the access right after a STOP write, because kao_ingress took STOP one cycle after the block entered DRAINING. STOP now sets the last rounds at the edge that ends the write (``stop_last_round_read``).
 * The port delays of the SDC are referenced to a virtual clock for the external flops, with one latency for the setup and the hold checks alike, in place of an early input budget that took the launch flops to sit on the block's tree for hold only.
 
+The interface chapter had given STATUS.BACKPRESSURE, its interrupt and CNT_BACKPRESSURE for every cycle with TVALID high and TREADY low, and for a full FIFO without a waiting beat. It now gives what the block reports, a beat held back by a full FIFO in RUNNING, and the RTL is unchanged by that correction.
+
 The full-size synthesis, the 2-block layout through global routing and the gate-level runs of its netlists were measured on commit 34bc027, and the README gives them. The targets have not been measured on this release yet.
 
 Release 1.3
