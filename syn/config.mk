@@ -4,11 +4,16 @@ KAO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
 # Design
 # KAO_LANES selects the reduced-lane build and KAO_BLOCKS the number of code
-# blocks. Each build gets its own nickname, so that they share one work folder.
+# blocks. KAO_UNIT names a unit of kao_top to build on its own, and
+# KAO_UNIT_BLOCK the code block of a unit that kao_top places once per block.
+# Each build gets its own nickname, so that they share one work folder.
 export KAO_LANES ?=
 export KAO_BLOCKS ?=
-export DESIGN_NAME = kao_top
-export DESIGN_NICKNAME = kao_top$(if $(KAO_LANES),_l$(KAO_LANES))$(if $(KAO_BLOCKS),_b$(KAO_BLOCKS))
+export KAO_UNIT ?=
+export KAO_UNIT_BLOCK ?=
+export DESIGN_NAME = $(or $(KAO_UNIT),kao_top)
+export DESIGN_NICKNAME = $(DESIGN_NAME)$(if $(KAO_LANES),_l$(KAO_LANES))$(if $(KAO_BLOCKS),_b$(KAO_BLOCKS))$(if $(KAO_UNIT_BLOCK),_blk$(KAO_UNIT_BLOCK))
+export VERILOG_TOP_PARAMS = $(if $(KAO_UNIT_BLOCK),Block $(KAO_UNIT_BLOCK))
 export PLATFORM = asap7
 
 # Sources, include folders and defines from the synthesis list
@@ -54,7 +59,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# A unit whose logic is small beside its macros gets a lower utilization, so
+# that the core is taller than its 42 um macros with their halo. The reset
+# synchronizer and the clock gate have a few cells and get a fixed core.
+KAO_UTILIZATION_kao_ingress = 15
+KAO_UTILIZATION_kao_dma = 25
+KAO_UTILIZATION_kao_msg = 20
+KAO_FIXED_CORE = kao_reset_sync kao_clk_gate
+ifneq ($(filter $(KAO_UNIT),$(KAO_FIXED_CORE)),)
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+else
+export CORE_UTILIZATION ?= $(or $(KAO_UTILIZATION_$(KAO_UNIT)),40)
+endif
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60

@@ -35,8 +35,13 @@ set_output_delay -min $io_min -clock clk_ext [all_outputs]
 # Reset port
 # Assertion of rst_ni is asynchronous and its release is synchronized in
 # kao_reset_sync, so no path from the port is timed. The synchronized reset
-# is timed from the synchronizer flops.
-set_false_path -from [get_ports rst_ni]
+# is timed from the synchronizer flops. A unit laid out on its own gets the
+# synchronized reset at rst_ni, so there the port is timed like any input.
+set reset_async [expr {![info exists ::env(DESIGN_NAME)] ||
+                       $::env(DESIGN_NAME) in {kao_top kao_reset_sync}}]
+if {$reset_async} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # Reset pins before placement
 # The synchronized reset is one unbuffered net until placement buffers it,

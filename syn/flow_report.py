@@ -13,7 +13,7 @@ INSTANCE = re.compile(r"\b((?:kao|fake)\w+|ICG\w+)\s*"
                       r"(?:#\s*\((?:[^()]|\((?:[^()]|\([^()]*\))*\))*\))?\s*(u_\w+)\s*\(")
 PATH_COUNT = 10
 SUPPLIES = ("VDD", "VSS")
-IR_DROP = re.compile(r"^Worst IR drop\s*:\s*([0-9.eE+-]+)\s*(V)", re.MULTILINE)
+IR_DROP = re.compile(r"^Worstcase IR drop\s*:\s*([0-9.eE+-]+)\s*(V)", re.MULTILINE)
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
 
 
@@ -216,9 +216,13 @@ def power_grid(args):
     drops = IR_DROP.findall(report_text)
     if len(drops) < len(SUPPLIES):
         fail(f"{report_log} lacks the worst IR drop of " + " and ".join(SUPPLIES))
+    if len(drops) > len(SUPPLIES):
+        fail(f"{report_log} gives {len(drops)} worst IR drops for {len(SUPPLIES)} supply nets")
+    figures = {}
     for net, (drop, unit) in zip(SUPPLIES, drops):
-        print(f"== pnr: worst IR drop of {net} {float(drop) * 1000:.2f} m{unit}")
-    return failed
+        figures[net] = float(drop) * 1000
+        print(f"== pnr: worst IR drop of {net} {figures[net]:.2f} m{unit}")
+    return failed, figures
 
 
 def grt(args):
@@ -295,7 +299,7 @@ def pnr(args):
         fail(f"{metrics_path} lacks the macro count")
     print(f"== pnr: {metrics[key]} standard cells, {macros} macros, {float(area.group(1)):.1f} um2 "
           f"at {area.group(2)} % utilization, {violations} router DRC violations")
-    grid_failed = power_grid(args)
+    grid_failed, drops = power_grid(args)
     print_steps(args.logs)
     timing = print_timing("pnr", args.reports, args.corners, "6_finish")
     print_paths("pnr", args, "WC", "max", timing)
@@ -304,6 +308,15 @@ def pnr(args):
     for corner, entry in timing.items():
         if entry["setup"][0] < 0 or entry["hold"][0] < 0:
             failed = True
+
+    # Record the figures for the summary over units
+    if args.name:
+        result = dict(name=args.name, passed=not failed, cells=metrics[key], macros=macros,
+                      area=float(area.group(1)), utilization=float(area.group(2)),
+                      violations=violations, ir_drop=drops,
+                      setup={corner: timing[corner]["setup"][0] for corner in args.corners},
+                      hold={corner: timing[corner]["hold"][0] for corner in args.corners})
+        (args.logs / "pnr_result.json").write_text(json.dumps(result, indent=1) + "\n")
     if failed:
         print("== pnr: FAILED (router violations, power grid or negative slack)")
         sys.exit(1)
@@ -311,14 +324,58 @@ def pnr(args):
           "at either corner")
 
 
+def units(args):
+    # Summary of the unit layouts, failing unless every unit passed
+    print(f"{'unit':<18}{'cells':>8}{'macros':>7}{'um2':>10}{'DRC':>5}"
+          + "".join(f"{'setup ' + corner:>11}{'hold ' + corner:>10}" for corner in args.corners)
+          + f"{'IR VDD':>8}{'IR VSS':>8}  (ps, mV)")
+    failed = []
+    for path in args.results:
+        if not path.is_file():
+            name = path.parent.parent.name
+            print(f"{name:<18}  no result, its flow or reports failed (see its flow.log)")
+            failed.append(name)
+            continue
+        result = json.loads(path.read_text())
+        print(f"{result['name']:<18}{result['cells']:>8}{result['macros']:>7}{result['area']:>10.1f}"
+              f"{result['violations']:>5}"
+              + "".join(f"{result['setup'][corner]:>11.1f}{result['hold'][corner]:>10.1f}"
+                        for corner in args.corners)
+              + "".join(f"{result['ir_drop'][net]:>8.2f}" for net in SUPPLIES))
+        if not result["passed"]:
+            failed.append(result["name"])
+    if len(args.results) != args.expected:
+        print(f"== pnr: {len(args.results)} of the {args.expected} units were laid out")
+        failed.append("missing units")
+    if not args.synth.is_file():
+        print(f"== pnr: the synthesized top for make gate, {args.synth}, was not written")
+        failed.append("top synthesis")
+    if failed:
+        print(f"== pnr: FAILED ({', '.join(failed)})")
+        sys.exit(1)
+    print(f"== pnr: all {args.expected} units routed with no router violation, a connected power "
+          "grid and no negative slack at either corner")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("stage", choices=("synth", "grt", "pnr"))
-    parser.add_argument("--reports", type=Path, required=True)
+    parser.add_argument("stage", choices=("synth", "grt", "pnr", "units"))
+    parser.add_argument("--reports", type=Path)
     parser.add_argument("--logs", type=Path)
-    parser.add_argument("--corners", nargs="+", required=True)
+    parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
+    parser.add_argument("--name", help="unit name, which writes pnr_result.json into --logs")
+    parser.add_argument("--results", type=Path, nargs="*", default=[])
+    parser.add_argument("--expected", type=int, default=0)
+    parser.add_argument("--synth", type=Path)
     parser.add_argument("--rtl", type=Path, default=Path(__file__).resolve().parent.parent / "rtl")
     args = parser.parse_args()
+    if args.stage == "units":
+        if args.synth is None:
+            fail("units needs --synth")
+        units(args)
+        return
+    if args.reports is None:
+        fail(f"{args.stage} needs --reports")
     if args.stage == "synth":
         synth(args)
     else:

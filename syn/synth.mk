@@ -8,28 +8,55 @@ ROUTE_CORES ?= $(FLOW_CORES)
 PNR_LANES ?= 1
 # Code blocks of the full-size synthesis and of the layout
 SYNTH_BLOCKS ?= 4
-PNR_BLOCKS ?= 1
+PNR_BLOCKS ?= 2
+# Layout of every unit on its own (units) or of the whole top (top)
+PNR_SCOPE ?= units
 PNR_STOP ?=
+PNR_JOBS ?= 3
 ifneq ($(filter-out grt,$(PNR_STOP)),)
 $(error PNR_STOP must be empty or grt)
+endif
+ifneq ($(filter-out units top,$(PNR_SCOPE)),)
+$(error PNR_SCOPE must be units or top)
+endif
+ifneq ($(and $(filter units,$(PNR_SCOPE)),$(PNR_STOP)),)
+$(error PNR_STOP=grt needs PNR_SCOPE=top)
 endif
 SYNTH_TIMEOUT ?= 14400
 PNR_TIMEOUT ?= 21600
 OPENROAD ?= openroad
 
-# Folders of one build, full size or reduced lanes, at a block count
-flow_nickname = kao_top$(if $(1),_l$(1))$(if $(2),_b$(2))
-flow_results = $(FLOW_DIR)/results/asap7/$(call flow_nickname,$(1),$(2))/base
-flow_reports = $(FLOW_DIR)/reports/asap7/$(call flow_nickname,$(1),$(2))/base
-flow_logs = $(FLOW_DIR)/logs/asap7/$(call flow_nickname,$(1),$(2))/base
+# Units of kao_top, those of each code block named unit.block
+PNR_BLOCK_INDICES := $(shell seq 0 $$(( $(PNR_BLOCKS) - 1 )))
+PNR_UNIT_LIST := kao_reset_sync kao_clk_gate kao_csr \
+  $(foreach block,$(PNR_BLOCK_INDICES),kao_ingress.$(block) kao_window.$(block)) \
+  kao_sched kao_post kao_cnu kao_msg kao_conv kao_relay kao_commit kao_dma
+PNR_UNITS ?= $(PNR_UNIT_LIST)
+ifneq ($(filter-out $(PNR_UNIT_LIST),$(PNR_UNITS)),)
+$(error PNR_UNITS may name only $(PNR_UNIT_LIST))
+endif
+
+# Nickname and folders of one build
+# $(1) design, $(2) lanes, $(3) blocks, $(4) code block of a unit
+flow_nickname = $(1)$(if $(2),_l$(2))$(if $(3),_b$(3))$(if $(4),_blk$(4))
+flow_results = $(FLOW_DIR)/results/asap7/$(1)/base
+flow_reports = $(FLOW_DIR)/reports/asap7/$(1)/base
+flow_logs = $(FLOW_DIR)/logs/asap7/$(1)/base
+
+# Name and variables of a unit given as unit or unit.block
+unit_name = $(basename $(1))
+unit_block = $(patsubst .%,%,$(suffix $(1)))
+unit_nickname = $(call flow_nickname,$(call unit_name,$(1)),$(PNR_LANES),$(PNR_BLOCKS),$(call unit_block,$(1)))
+unit_vars = KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) KAO_UNIT=$(call unit_name,$(1)) \
+  $(if $(call unit_block,$(1)),KAO_UNIT_BLOCK=$(call unit_block,$(1)))
 
 # Run the flow with a clean make environment, a short TMPDIR and a real TERM
 # yosys-abc hangs on a long TMPDIR with TERM unset or dumb.
-FLOW = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm \
+FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_DIR) \
   NUM_CORES=$(FLOW_CORES)
 
-.PHONY: synth pnr tools-flow
+.PHONY: synth pnr tools-flow pnr-top-synth
 
 tools-flow:
 	@[ -n "$${FLOW_HOME:-}" ] && [ -f "$${FLOW_HOME}/Makefile" ] || \
@@ -42,30 +69,30 @@ tools-flow:
 # Report the timing of one stage at each corner on its own
 # The flow's report script times every corner in one run and prints only the
 # worst of them, so it is run once per corner with CORNERS set to that corner.
-# $(1) lanes, $(2) report target, $(3) report file, $(4) extra variables, $(5) blocks
+# $(1) nickname, $(2) report target, $(3) report file, $(4) flow variables
 define flow_corner_reports
-	@for corner in $(FLOW_CORNERS); do \
-	  echo "== flow: $(2) at corner $$corner"; \
-	  code=0; $(FLOW) KAO_LANES=$(1) CORNERS=$$corner $(4) $(2) \
-	    > $(call flow_logs,$(1),$(5))/report_$$corner.log 2>&1 || code=$$?; \
+	for corner in $(FLOW_CORNERS); do \
+	  echo "== flow: $(1) $(2) at corner $$corner"; \
+	  code=0; $(FLOW) $(4) CORNERS=$$corner $(2) \
+	    > $(call flow_logs,$(1))/report_$$corner.log 2>&1 || code=$$?; \
 	  if [ $$code -ne 0 ]; then \
-	    tail -20 $(call flow_logs,$(1),$(5))/report_$$corner.log; echo "flow: $(2) failed at $$corner"; exit 1; \
+	    tail -20 $(call flow_logs,$(1))/report_$$corner.log; echo "flow: $(1) $(2) failed at $$corner"; exit 1; \
 	  fi; \
-	  cp $(call flow_reports,$(1),$(5))/$(3) $(call flow_reports,$(1),$(5))/$(basename $(3))_$$corner.rpt; \
+	  cp $(call flow_reports,$(1))/$(3) $(call flow_reports,$(1))/$(basename $(3))_$$corner.rpt; \
 	done
 endef
 
 # Write the ten worst setup and hold paths of one stage at each corner
-# $(1) lanes, $(2) design file, $(3) constraints file, $(4) extra variables, $(5) blocks
+# $(1) nickname, $(2) design file, $(3) constraints file, $(4) flow variables
 define flow_corner_paths
-	@for corner in $(FLOW_CORNERS); do \
-	  echo "== flow: worst paths of $(2) at corner $$corner"; \
-	  rm -f $(call flow_reports,$(1),$(5))/paths_max_$$corner.rpt $(call flow_reports,$(1),$(5))/paths_min_$$corner.rpt; \
-	  code=0; $(FLOW) KAO_LANES=$(1) CORNERS=$$corner $(4) RUN_SCRIPT=$(abspath syn/kao_paths.tcl) \
+	for corner in $(FLOW_CORNERS); do \
+	  echo "== flow: worst paths of $(1) $(2) at corner $$corner"; \
+	  rm -f $(call flow_reports,$(1))/paths_max_$$corner.rpt $(call flow_reports,$(1))/paths_min_$$corner.rpt; \
+	  code=0; $(FLOW) $(4) CORNERS=$$corner RUN_SCRIPT=$(abspath syn/kao_paths.tcl) \
 	    RUN_LOG_NAME_STEM=paths_run_$$corner KAO_PATHS_DESIGN=$(2) KAO_PATHS_SDC=$(3) run \
-	    > $(call flow_logs,$(1),$(5))/paths_$$corner.log 2>&1 || code=$$?; \
+	    > $(call flow_logs,$(1))/paths_$$corner.log 2>&1 || code=$$?; \
 	  if [ $$code -ne 0 ]; then \
-	    tail -20 $(call flow_logs,$(1),$(5))/paths_$$corner.log; echo "flow: worst paths failed at $$corner"; exit 1; \
+	    tail -20 $(call flow_logs,$(1))/paths_$$corner.log; echo "flow: $(1) worst paths failed at $$corner"; exit 1; \
 	  fi; \
 	done
 endef
@@ -75,46 +102,92 @@ endef
 # the reports read that copy. Writing it again with KAO_DATA_PINS_ONLY set
 # makes sure that the reports leave the reset pins untimed, also when the
 # netlist was made without the setting.
-synth: tools-flow
-	@mkdir -p $(call flow_logs,,$(SYNTH_BLOCKS))
-	@echo "== synth: stock flow synthesis of kao_top, log in $(call flow_logs,,$(SYNTH_BLOCKS))/synth.log"
-	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1 synth > $(call flow_logs,,$(SYNTH_BLOCKS))/synth.log 2>&1 || code=$$?; \
-	if [ $$code -eq 124 ]; then echo "synth: not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
-	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,,$(SYNTH_BLOCKS))/synth.log; echo "synth: flow synthesis failed"; exit 1; fi
-	@echo "== synth: constraints with the reset pins untimed, log in $(call flow_logs,,$(SYNTH_BLOCKS))/synth_sdc.log"
-	@$(FLOW) KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1 do-1_synth > $(call flow_logs,,$(SYNTH_BLOCKS))/synth_sdc.log 2>&1 || \
-	  { tail -20 $(call flow_logs,,$(SYNTH_BLOCKS))/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
-	$(call flow_corner_reports,,do-synth-report,1_Post_synthesis.rpt,KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1,$(SYNTH_BLOCKS))
-	$(call flow_corner_paths,,1_2_yosys.v,1_synth.sdc,KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1,$(SYNTH_BLOCKS))
-	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,,$(SYNTH_BLOCKS)) --corners $(FLOW_CORNERS)
+SYNTH_NAME := $(call flow_nickname,kao_top,,$(SYNTH_BLOCKS))
+SYNTH_VARS := KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1
 
-# Reduced-lane layout through detailed routing, or through global routing alone
+synth: tools-flow
+	@mkdir -p $(call flow_logs,$(SYNTH_NAME))
+	@echo "== synth: stock flow synthesis of kao_top, log in $(call flow_logs,$(SYNTH_NAME))/synth.log"
+	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) $(SYNTH_VARS) synth > $(call flow_logs,$(SYNTH_NAME))/synth.log 2>&1 || code=$$?; \
+	if [ $$code -eq 124 ]; then echo "synth: not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(SYNTH_NAME))/synth.log; echo "synth: flow synthesis failed"; exit 1; fi
+	@echo "== synth: constraints with the reset pins untimed, log in $(call flow_logs,$(SYNTH_NAME))/synth_sdc.log"
+	@$(FLOW) $(SYNTH_VARS) do-1_synth > $(call flow_logs,$(SYNTH_NAME))/synth_sdc.log 2>&1 || \
+	  { tail -20 $(call flow_logs,$(SYNTH_NAME))/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
+	@$(call flow_corner_reports,$(SYNTH_NAME),do-synth-report,1_Post_synthesis.rpt,$(SYNTH_VARS))
+	@$(call flow_corner_paths,$(SYNTH_NAME),1_2_yosys.v,1_synth.sdc,$(SYNTH_VARS))
+	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,$(SYNTH_NAME)) --corners $(FLOW_CORNERS)
+
+# Synthesis of the reduced-lane top for the gate-level runs
+PNR_TOP_NAME := $(call flow_nickname,kao_top,$(PNR_LANES),$(PNR_BLOCKS))
+PNR_TOP_VARS := KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS)
+
+pnr-top-synth: tools-flow
+	@mkdir -p $(call flow_logs,$(PNR_TOP_NAME))
+	@echo "== pnr: stock flow synthesis of kao_top at $(PNR_LANES) lanes and $(PNR_BLOCKS) blocks for make gate, log in $(call flow_logs,$(PNR_TOP_NAME))/synth.log"
+	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) $(PNR_TOP_VARS) synth > $(call flow_logs,$(PNR_TOP_NAME))/synth.log 2>&1 || code=$$?; \
+	if [ $$code -eq 124 ]; then echo "pnr: synthesis of kao_top not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_TOP_NAME))/synth.log; echo "pnr: synthesis of kao_top failed"; exit 1; fi
+
+ifeq ($(PNR_SCOPE),units)
+# Layout of every unit on its own, PNR_JOBS at a time
+# Each unit runs the whole flow, its corner reports and its summary, and
+# records whether it passed. A unit that fails does not stop the others, and
+# the summary fails unless every unit of PNR_UNITS passed.
+PNR_UNIT_TARGETS := $(addprefix pnr-unit-,$(PNR_UNITS))
+.PHONY: pnr-units $(PNR_UNIT_TARGETS)
+
+pnr: tools-flow
+	@rm -f $(foreach unit,$(PNR_UNITS),$(call flow_logs,$(call unit_nickname,$(unit)))/pnr_result.json)
+	@echo "== pnr: $(words $(PNR_UNITS)) units of kao_top at $(PNR_LANES) lanes and $(PNR_BLOCKS) blocks, $(PNR_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_UNIT_TARGETS) pnr-top-synth || true
+	@$(PYTHON) syn/flow_report.py units --results \
+	  $(foreach unit,$(PNR_UNITS),$(call flow_logs,$(call unit_nickname,$(unit)))/pnr_result.json) \
+	  --expected $(words $(PNR_UNIT_LIST)) --synth $(call flow_results,$(PNR_TOP_NAME))/1_2_yosys.v
+
+$(PNR_UNIT_TARGETS): pnr-unit-%: tools-flow
+	@mkdir -p $(call flow_logs,$(call unit_nickname,$*))
+	@echo "== pnr: $* started, log in $(call flow_logs,$(call unit_nickname,$*))/flow.log"
+	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) $(call unit_vars,$*) grt && \
+	  $(FLOW) $(call unit_vars,$*) NUM_CORES=$(ROUTE_CORES) finish' \
+	  > $(call flow_logs,$(call unit_nickname,$*))/flow.log 2>&1 || code=$$?; \
+	if [ $$code -eq 124 ]; then echo "pnr: $* not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(call unit_nickname,$*))/flow.log; echo "pnr: $* flow failed"; exit 1; fi
+	@$(call flow_corner_reports,$(call unit_nickname,$*),do-6_report,6_finish.rpt,$(call unit_vars,$*))
+	@$(call flow_corner_paths,$(call unit_nickname,$*),6_final.odb,6_final.sdc,$(call unit_vars,$*) KAO_PATHS_SPEF=$(call flow_results,$(call unit_nickname,$*))/6_final.spef)
+	@$(PYTHON) syn/flow_report.py pnr --name $* --reports $(call flow_reports,$(call unit_nickname,$*)) \
+	  --logs $(call flow_logs,$(call unit_nickname,$*)) --corners $(FLOW_CORNERS) \
+	  > $(call flow_logs,$(call unit_nickname,$*))/pnr_summary.log 2>&1; code=$$?; \
+	sed 's/^/[$*] /' $(call flow_logs,$(call unit_nickname,$*))/pnr_summary.log; exit $$code
+
+else ifeq ($(PNR_STOP),grt)
+# Layout of the whole reduced-lane top through global routing
+pnr: tools-flow
+	@mkdir -p $(call flow_logs,$(PNR_TOP_NAME))
+	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes through global routing, log in $(call flow_logs,$(PNR_TOP_NAME))/flow.log"
+	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) $(PNR_TOP_VARS) grt \
+	  > $(call flow_logs,$(PNR_TOP_NAME))/flow.log 2>&1 || code=$$?; \
+	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_TOP_NAME))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	@$(PYTHON) syn/flow_report.py grt --reports $(call flow_reports,$(PNR_TOP_NAME)) \
+	  --logs $(call flow_logs,$(PNR_TOP_NAME)) --corners $(FLOW_CORNERS)
+else
+# Layout of the whole reduced-lane top through detailed routing
 # The stages from detailed routing on run with ROUTE_CORES threads and the
 # earlier ones with FLOW_CORES. The router's memory follows the routing done,
 # not its thread count, so fewer threads only make it slower.
-ifeq ($(PNR_STOP),grt)
 pnr: tools-flow
-	@mkdir -p $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))
-	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes through global routing, log in $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log"
-	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) grt \
-	  > $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log 2>&1 || code=$$?; \
+	@mkdir -p $(call flow_logs,$(PNR_TOP_NAME))
+	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_TOP_NAME))/flow.log"
+	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) $(PNR_TOP_VARS) grt && \
+	  $(FLOW) $(PNR_TOP_VARS) NUM_CORES=$(ROUTE_CORES) finish' \
+	  > $(call flow_logs,$(PNR_TOP_NAME))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
-	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log; echo "pnr: flow failed"; exit 1; fi
-	@$(PYTHON) syn/flow_report.py grt --reports $(call flow_reports,$(PNR_LANES),$(PNR_BLOCKS)) \
-	  --logs $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS)) --corners $(FLOW_CORNERS)
-else
-pnr: tools-flow
-	@mkdir -p $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))
-	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log"
-	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) grt && \
-	  $(FLOW) KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) NUM_CORES=$(ROUTE_CORES) finish' \
-	  > $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log 2>&1 || code=$$?; \
-	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
-	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS))/flow.log; echo "pnr: flow failed"; exit 1; fi
-	$(call flow_corner_reports,$(PNR_LANES),do-6_report,6_finish.rpt,KAO_BLOCKS=$(PNR_BLOCKS),$(PNR_BLOCKS))
-	$(call flow_corner_paths,$(PNR_LANES),6_final.odb,6_final.sdc,KAO_BLOCKS=$(PNR_BLOCKS) KAO_PATHS_SPEF=$(call flow_results,$(PNR_LANES),$(PNR_BLOCKS))/6_final.spef,$(PNR_BLOCKS))
-	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_LANES),$(PNR_BLOCKS)) \
-	  --logs $(call flow_logs,$(PNR_LANES),$(PNR_BLOCKS)) --corners $(FLOW_CORNERS)
+	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_TOP_NAME))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	@$(call flow_corner_reports,$(PNR_TOP_NAME),do-6_report,6_finish.rpt,$(PNR_TOP_VARS))
+	@$(call flow_corner_paths,$(PNR_TOP_NAME),6_final.odb,6_final.sdc,$(PNR_TOP_VARS) KAO_PATHS_SPEF=$(call flow_results,$(PNR_TOP_NAME))/6_final.spef)
+	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_TOP_NAME)) \
+	  --logs $(call flow_logs,$(PNR_TOP_NAME)) --corners $(FLOW_CORNERS)
 endif
 
 # Gate-level runs of the reduced-lane netlists
@@ -146,8 +219,8 @@ endif
 # of a gate case, and a netlist runs at some 40 cycles per second in Icarus and
 # 15,000 in Verilator.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
-GATE_RESULTS = $(call flow_results,$(PNR_LANES),$(PNR_BLOCKS))
-GATE_STAGES ?= synth route
+GATE_RESULTS = $(call flow_results,$(PNR_TOP_NAME))
+GATE_STAGES ?= $(if $(filter units,$(PNR_SCOPE)),synth,synth route)
 GATE_TEST ?= long_run
 GATE_CASE ?= lanes$(PNR_LANES)$(if $(filter-out 1,$(PNR_BLOCKS)),_b$(PNR_BLOCKS))
 GATE_SEED ?= 118
