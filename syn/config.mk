@@ -87,3 +87,11 @@ export TAPCELL_TCL = $(KAO_ROOT)/syn/kao_tapcell.tcl
 export POST_PDN_TCL = $(KAO_ROOT)/syn/kao_pdn_check.tcl
 export POST_DETAIL_PLACE_TCL = $(KAO_ROOT)/syn/kao_place_check.tcl
 export POST_GLOBAL_ROUTE_TCL = $(KAO_ROOT)/syn/kao_grt_report.tcl
+
+# Place the external flops of a unit on its own tree
+# The repair after clock tree synthesis moves into the hook, which runs it
+# once the latency of clk_ext is measured.
+ifneq ($(KAO_UNIT),)
+export POST_CTS_TCL = $(KAO_ROOT)/syn/kao_cts_latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+endif
