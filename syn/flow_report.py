@@ -13,7 +13,8 @@ INSTANCE = re.compile(r"\b((?:kao|fake)\w+|ICG\w+)\s*"
                       r"(?:#\s*\((?:[^()]|\((?:[^()]|\([^()]*\))*\))*\))?\s*(u_\w+)\s*\(")
 PATH_COUNT = 10
 SUPPLIES = ("VDD", "VSS")
-IR_DROP = re.compile(r"^Worstcase IR drop\s*:\s*([0-9.eE+-]+)\s*(V)", re.MULTILINE)
+IR_REPORT = re.compile(r"^#+ IR report #+\n(.*?)^#+\n", re.MULTILINE | re.DOTALL)
+IR_FIELD = re.compile(r"^(Net|Corner|Worstcase IR drop)\s*:\s*(\S+)", re.MULTILINE)
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
 
 
@@ -193,8 +194,13 @@ def grid_check(log, where):
     # Supply check written by a flow hook, one block per supply net
     text = read_text(log)
     for net in SUPPLIES:
-        if f"Power grid check of {net}" not in text:
+        check = text.split(f"Power grid check of {net}\n", 1)
+        if len(check) < 2:
             fail(f"{log} lacks the power grid check of {net}")
+        check = check[1].split("Power grid check of ", 1)[0]
+        if f"[INFO PSM-0040] All shapes on net {net} are connected." not in check:
+            print(f"== pnr: power grid check {where} FAILED, {net} is not reported connected")
+            return True
     errors = re.findall(r"^\[ERROR PSM-\d+\].*$", text, re.MULTILINE)
     if errors:
         print(f"== pnr: power grid check {where} FAILED: {errors[0]}")
@@ -204,8 +210,9 @@ def grid_check(log, where):
 
 
 def power_grid(args):
-    # Grid check on the floorplan and IR drop of the final report
+    # Grid checks after floorplan and placement, IR drop of the final report
     failed = grid_check(args.logs / "2_4_floorplan_pdn.log", "on the floorplan")
+    failed |= grid_check(args.logs / "3_5_place_dp.log", "after detailed placement")
 
     report_log = args.logs / "6_report.log"
     report_text = read_text(report_log)
@@ -213,16 +220,29 @@ def power_grid(args):
     if errors:
         print(f"== pnr: power grid analysis of the final report FAILED: {errors[0]}")
         failed = True
-    drops = IR_DROP.findall(report_text)
-    if len(drops) < len(SUPPLIES):
-        fail(f"{report_log} lacks the worst IR drop of " + " and ".join(SUPPLIES))
-    if len(drops) > len(SUPPLIES):
-        fail(f"{report_log} gives {len(drops)} worst IR drops for {len(SUPPLIES)} supply nets")
+
+    # Take the worst drop of each supply net by the net name of its block
     figures = {}
-    for net, (drop, unit) in zip(SUPPLIES, drops):
-        figures[net] = float(drop) * 1000
-        print(f"== pnr: worst IR drop of {net} {figures[net]:.2f} m{unit}")
-    return failed, figures
+    for block in IR_REPORT.findall(report_text):
+        fields = dict(IR_FIELD.findall(block))
+        if "Net" not in fields or "Worstcase IR drop" not in fields:
+            fail(f"{report_log} has an IR report without its net or worst IR drop")
+        net = fields["Net"]
+        if net in figures:
+            fail(f"{report_log} gives the IR drop of {net} twice")
+        if not re.fullmatch(r"[0-9.]+(?:[eE][-+]?\d+)?", fields["Worstcase IR drop"]):
+            fail(f"{report_log} gives no number for the worst IR drop of {net}")
+        figures[net] = float(fields["Worstcase IR drop"]) * 1000
+        corner = fields.get("Corner", "the default corner")
+        print(f"== pnr: worst IR drop of {net} {figures[net]:.2f} mV at {corner}")
+    for net in SUPPLIES:
+        if net not in figures:
+            fail(f"{report_log} lacks the worst IR drop of {net}")
+        if f"[INFO PSM-0040] All shapes on net {net} are connected." not in report_text:
+            print(f"== pnr: power grid analysis of the final report FAILED, {net} is not reported "
+                  "connected")
+            failed = True
+    return failed, {net: figures[net] for net in SUPPLIES}
 
 
 def grt(args):
