@@ -324,24 +324,45 @@ def pnr(args):
     timing = print_timing("pnr", args.reports, args.corners, "6_finish")
     print_paths("pnr", args, "WC", "max", timing)
     print_paths("pnr", args, "BC", "min", timing)
-    failed = violations != 0 or grid_failed
+
+    # Collect the reasons of a failure
+    reasons = []
+    if violations != 0:
+        reasons.append(f"{violations} router DRC violations")
+    if grid_failed:
+        reasons.append("power grid")
     for corner, entry in timing.items():
-        if entry["setup"][0] < 0 or entry["hold"][0] < 0:
-            failed = True
+        for check in ("setup", "hold"):
+            if entry[check][0] < 0:
+                reasons.append(f"{check} slack {entry[check][0]:.1f} ps at {corner}")
 
     # Record the figures for the summary over units
     if args.name:
-        result = dict(name=args.name, passed=not failed, cells=metrics[key], macros=macros,
-                      area=float(area.group(1)), utilization=float(area.group(2)),
+        result = dict(name=args.name, passed=not reasons, reasons=reasons, cells=metrics[key],
+                      macros=macros, area=float(area.group(1)), utilization=float(area.group(2)),
                       violations=violations, ir_drop=drops,
                       setup={corner: timing[corner]["setup"][0] for corner in args.corners},
                       hold={corner: timing[corner]["hold"][0] for corner in args.corners})
         (args.logs / "pnr_result.json").write_text(json.dumps(result, indent=1) + "\n")
-    if failed:
-        print("== pnr: FAILED (router violations, power grid or negative slack)")
+    if reasons:
+        print(f"== pnr: FAILED ({', '.join(reasons)})")
         sys.exit(1)
     print("== pnr: routed with no router violation, a connected power grid and no negative slack "
           "at either corner")
+
+
+def unit_result(path, corners):
+    # Figures of one unit, or the reason they cannot be read
+    try:
+        result = json.loads(path.read_text())
+        row = (f"{result['name']:<18}{result['cells']:>8}{result['macros']:>7}"
+               f"{result['area']:>10.1f}{result['violations']:>5}"
+               + "".join(f"{result['setup'][corner]:>11.1f}{result['hold'][corner]:>10.1f}"
+                         for corner in corners)
+               + "".join(f"{result['ir_drop'][net]:>8.2f}" for net in SUPPLIES))
+    except (ValueError, KeyError, TypeError) as error:
+        return None, f"unreadable result {path} ({error!r})"
+    return result, row
 
 
 def units(args):
@@ -351,27 +372,40 @@ def units(args):
           + f"{'IR VDD':>8}{'IR VSS':>8}  (ps, mV)")
     failed = []
     for path in args.results:
+        name = path.parent.parent.name
         if not path.is_file():
-            name = path.parent.parent.name
             print(f"{name:<18}  no result, its flow or reports failed (see its flow.log)")
-            failed.append(name)
+            failed.append(f"{name} has no result")
             continue
-        result = json.loads(path.read_text())
-        print(f"{result['name']:<18}{result['cells']:>8}{result['macros']:>7}{result['area']:>10.1f}"
-              f"{result['violations']:>5}"
-              + "".join(f"{result['setup'][corner]:>11.1f}{result['hold'][corner]:>10.1f}"
-                        for corner in args.corners)
-              + "".join(f"{result['ir_drop'][net]:>8.2f}" for net in SUPPLIES))
-        if not result["passed"]:
-            failed.append(result["name"])
+        result, row = unit_result(path, args.corners)
+        if result is None:
+            print(f"{name:<18}  {row}")
+            failed.append(f"{name} has an unreadable result")
+            continue
+        print(row)
+
+        # Check the figures again rather than take the recorded verdict alone
+        reasons = list(result.get("reasons") or [])
+        if result["violations"] != 0:
+            reasons.append(f"{result['violations']} router DRC violations")
+        for check in ("setup", "hold"):
+            for corner in args.corners:
+                if result[check][corner] < 0:
+                    reasons.append(f"{check} slack {result[check][corner]:.1f} ps at {corner}")
+        if result.get("passed") is not True and not reasons:
+            reasons.append("not recorded as passed")
+        if reasons:
+            reasons = list(dict.fromkeys(reasons))
+            print(f"{'':<18}  failed: {', '.join(reasons)}")
+            failed.append(f"{result['name']}: {', '.join(reasons)}")
     if len(args.results) != args.expected:
         print(f"== pnr: {len(args.results)} of the {args.expected} units were laid out")
-        failed.append("missing units")
+        failed.append(f"{len(args.results)} of {args.expected} units laid out")
     if not args.synth.is_file():
         print(f"== pnr: the synthesized top for make gate, {args.synth}, was not written")
-        failed.append("top synthesis")
+        failed.append("no top synthesis")
     if failed:
-        print(f"== pnr: FAILED ({', '.join(failed)})")
+        print(f"== pnr: FAILED ({'; '.join(failed)})")
         sys.exit(1)
     print(f"== pnr: all {args.expected} units routed with no router violation, a connected power "
           "grid and no negative slack at either corner")
