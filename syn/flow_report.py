@@ -15,6 +15,10 @@ PATH_COUNT = 10
 SUPPLIES = ("VDD", "VSS")
 IR_REPORT = re.compile(r"^#+ IR report #+\n(.*?)^#+\n", re.MULTILINE | re.DOTALL)
 IR_FIELD = re.compile(r"^(Net|Corner|Worstcase IR drop)\s*:\s*(\S+)", re.MULTILINE)
+CLOCK_PORTS = ("clk_i",)
+PORT_ROW = re.compile(r"^(clock|input|output)\s+(\S+)\s+(\S+)\s+(\S+)$")
+PORT_COUNTS = re.compile(r"^ports (\d+) clock (\d+) input (\d+) output (\d+)$")
+SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
 
 
@@ -245,6 +249,76 @@ def power_grid(args):
     return failed, {net: figures[net] for net in SUPPLIES}
 
 
+def port_check(path):
+    # Ports without both delays and unconstrained endpoints, from kao_paths.tcl
+    lines = read_text(path).splitlines()
+    if len(lines) < 4 or not lines[0].startswith("Port delays of "):
+        fail(f"{path} lacks its title")
+    counts = PORT_COUNTS.match(lines[1])
+    if not counts:
+        fail(f"{path} lacks the port counts")
+    total, *expected = (int(count) for count in counts.groups())
+    rows = lines[3:3 + total]
+    found = {"clock": [], "input": [], "output": []}
+    missing = []
+    for row in rows:
+        match = PORT_ROW.match(row)
+        if not match:
+            fail(f"{path}: unparsed line '{row}'")
+        direction, late, early, port = match.groups()
+        found[direction].append(port)
+        if direction == "clock":
+            continue
+        for limit, value in (("max", late), ("min", early)):
+            if value == "none":
+                missing.append(f"-{limit} delay on {direction} {port}")
+            elif not re.fullmatch(r"-?[0-9.]+", value):
+                fail(f"{path}: unparsed delay '{value}' of {port}")
+    if [len(found[direction]) for direction in ("clock", "input", "output")] != expected:
+        fail(f"{path} lists other port counts than it states")
+    if tuple(found["clock"]) != CLOCK_PORTS:
+        fail(f"{path} gives the clock ports {' '.join(found['clock']) or 'none'}, "
+             f"not {' '.join(CLOCK_PORTS)}")
+
+    # Warnings of check_setup, each followed by its ports or pins
+    tail = lines[3 + total:]
+    if not tail or not tail[0].startswith("check_setup "):
+        fail(f"{path} lacks the check_setup section")
+    if tail[-1] != "end of report":
+        fail(f"{path} ends before the end of its report")
+    warnings = []
+    for line in tail[1:-1]:
+        warning = SETUP_WARNING.match(line)
+        if warning:
+            warnings.append([f"{warning.group(1)} {warning.group(2)}"])
+        elif line.startswith("  ") and warnings:
+            warnings[-1].append(line.strip())
+        else:
+            fail(f"{path}: unparsed line '{line}'")
+    return len(found["input"]), len(found["output"]), missing, warnings
+
+
+def port_delays(args):
+    # Both delays on every port at every corner
+    reasons = []
+    for corner in args.corners:
+        path = args.reports / f"ports_{corner}.rpt"
+        inputs, outputs, missing, warnings = port_check(path)
+        for entry in missing:
+            print(f"== pnr: {corner}: no {entry}")
+        if missing:
+            reasons.append(f"{len(missing)} port delays missing at {corner}, "
+                           f"the first no {missing[0]}")
+        for message, *names in warnings:
+            print(f"== pnr: {corner}: check_setup finds {message}: {' '.join(names[:10])}"
+                  + (" ..." if len(names) > 10 else ""))
+            reasons.append(f"{message} at {corner}")
+        if not missing and not warnings:
+            print(f"== pnr: {corner}: {inputs} inputs and {outputs} outputs with -max and -min "
+                  "delays, no unconstrained endpoint")
+    return reasons
+
+
 def grt(args):
     # Size and congestion after global routing
     route_log = args.logs / "5_1_grt.log"
@@ -320,6 +394,7 @@ def pnr(args):
     print(f"== pnr: {metrics[key]} standard cells, {macros} macros, {float(area.group(1)):.1f} um2 "
           f"at {area.group(2)} % utilization, {violations} router DRC violations")
     grid_failed, drops = power_grid(args)
+    port_reasons = port_delays(args)
     print_steps(args.logs)
     timing = print_timing("pnr", args.reports, args.corners, "6_finish")
     print_paths("pnr", args, "WC", "max", timing)
@@ -331,6 +406,7 @@ def pnr(args):
         reasons.append(f"{violations} router DRC violations")
     if grid_failed:
         reasons.append("power grid")
+    reasons += port_reasons
     for corner, entry in timing.items():
         for check in ("setup", "hold"):
             if entry[check][0] < 0:
@@ -347,8 +423,8 @@ def pnr(args):
     if reasons:
         print(f"== pnr: FAILED ({', '.join(reasons)})")
         sys.exit(1)
-    print("== pnr: routed with no router violation, a connected power grid and no negative slack "
-          "at either corner")
+    print("== pnr: routed with no router violation, a connected power grid, both delays on every "
+          "port and no negative slack at either corner")
 
 
 def unit_result(path, corners):
@@ -408,7 +484,7 @@ def units(args):
         print(f"== pnr: FAILED ({'; '.join(failed)})")
         sys.exit(1)
     print(f"== pnr: all {args.expected} units routed with no router violation, a connected power "
-          "grid and no negative slack at either corner")
+          "grid, both delays on every port and no negative slack at either corner")
 
 
 def main():
