@@ -13,7 +13,12 @@ INSTANCE = re.compile(r"\b((?:kao|fake)\w+|ICG\w+)\s*"
                       r"(?:#\s*\((?:[^()]|\((?:[^()]|\([^()]*\))*\))*\))?\s*(u_\w+)\s*\(")
 PATH_COUNT = 10
 SUPPLIES = ("VDD", "VSS")
-IR_DROP = re.compile(r"^Worstcase IR drop\s*:\s*([0-9.eE+-]+)\s*(V)", re.MULTILINE)
+IR_REPORT = re.compile(r"^#+ IR report #+\n(.*?)^#+\n", re.MULTILINE | re.DOTALL)
+IR_FIELD = re.compile(r"^(Net|Corner|Worstcase IR drop)\s*:\s*(\S+)", re.MULTILINE)
+CLOCK_PORTS = ("clk_i",)
+PORT_ROW = re.compile(r"^(clock|input|output)\s+(\S+)\s+(\S+)\s+(\S+)$")
+PORT_COUNTS = re.compile(r"^ports (\d+) clock (\d+) input (\d+) output (\d+)$")
+SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
 
 
@@ -193,8 +198,13 @@ def grid_check(log, where):
     # Supply check written by a flow hook, one block per supply net
     text = read_text(log)
     for net in SUPPLIES:
-        if f"Power grid check of {net}" not in text:
+        check = text.split(f"Power grid check of {net}\n", 1)
+        if len(check) < 2:
             fail(f"{log} lacks the power grid check of {net}")
+        check = check[1].split("Power grid check of ", 1)[0]
+        if f"[INFO PSM-0040] All shapes on net {net} are connected." not in check:
+            print(f"== pnr: power grid check {where} FAILED, {net} is not reported connected")
+            return True
     errors = re.findall(r"^\[ERROR PSM-\d+\].*$", text, re.MULTILINE)
     if errors:
         print(f"== pnr: power grid check {where} FAILED: {errors[0]}")
@@ -204,8 +214,9 @@ def grid_check(log, where):
 
 
 def power_grid(args):
-    # Grid check on the floorplan and IR drop of the final report
+    # Grid checks after floorplan and placement, IR drop of the final report
     failed = grid_check(args.logs / "2_4_floorplan_pdn.log", "on the floorplan")
+    failed |= grid_check(args.logs / "3_5_place_dp.log", "after detailed placement")
 
     report_log = args.logs / "6_report.log"
     report_text = read_text(report_log)
@@ -213,16 +224,99 @@ def power_grid(args):
     if errors:
         print(f"== pnr: power grid analysis of the final report FAILED: {errors[0]}")
         failed = True
-    drops = IR_DROP.findall(report_text)
-    if len(drops) < len(SUPPLIES):
-        fail(f"{report_log} lacks the worst IR drop of " + " and ".join(SUPPLIES))
-    if len(drops) > len(SUPPLIES):
-        fail(f"{report_log} gives {len(drops)} worst IR drops for {len(SUPPLIES)} supply nets")
+
+    # Take the worst drop of each supply net by the net name of its block
     figures = {}
-    for net, (drop, unit) in zip(SUPPLIES, drops):
-        figures[net] = float(drop) * 1000
-        print(f"== pnr: worst IR drop of {net} {figures[net]:.2f} m{unit}")
-    return failed, figures
+    for block in IR_REPORT.findall(report_text):
+        fields = dict(IR_FIELD.findall(block))
+        if "Net" not in fields or "Worstcase IR drop" not in fields:
+            fail(f"{report_log} has an IR report without its net or worst IR drop")
+        net = fields["Net"]
+        if net in figures:
+            fail(f"{report_log} gives the IR drop of {net} twice")
+        if not re.fullmatch(r"[0-9.]+(?:[eE][-+]?\d+)?", fields["Worstcase IR drop"]):
+            fail(f"{report_log} gives no number for the worst IR drop of {net}")
+        figures[net] = float(fields["Worstcase IR drop"]) * 1000
+        corner = fields.get("Corner", "the default corner")
+        print(f"== pnr: worst IR drop of {net} {figures[net]:.2f} mV at {corner}")
+    for net in SUPPLIES:
+        if net not in figures:
+            fail(f"{report_log} lacks the worst IR drop of {net}")
+        if f"[INFO PSM-0040] All shapes on net {net} are connected." not in report_text:
+            print(f"== pnr: power grid analysis of the final report FAILED, {net} is not reported "
+                  "connected")
+            failed = True
+    return failed, {net: figures[net] for net in SUPPLIES}
+
+
+def port_check(path):
+    # Ports without both delays and unconstrained endpoints, from kao_paths.tcl
+    lines = read_text(path).splitlines()
+    if len(lines) < 4 or not lines[0].startswith("Port delays of "):
+        fail(f"{path} lacks its title")
+    counts = PORT_COUNTS.match(lines[1])
+    if not counts:
+        fail(f"{path} lacks the port counts")
+    total, *expected = (int(count) for count in counts.groups())
+    rows = lines[3:3 + total]
+    found = {"clock": [], "input": [], "output": []}
+    missing = []
+    for row in rows:
+        match = PORT_ROW.match(row)
+        if not match:
+            fail(f"{path}: unparsed line '{row}'")
+        direction, late, early, port = match.groups()
+        found[direction].append(port)
+        if direction == "clock":
+            continue
+        for limit, value in (("max", late), ("min", early)):
+            if value == "none":
+                missing.append(f"-{limit} delay on {direction} {port}")
+            elif not re.fullmatch(r"-?[0-9.]+", value):
+                fail(f"{path}: unparsed delay '{value}' of {port}")
+    if [len(found[direction]) for direction in ("clock", "input", "output")] != expected:
+        fail(f"{path} lists other port counts than it states")
+    if tuple(found["clock"]) != CLOCK_PORTS:
+        fail(f"{path} gives the clock ports {' '.join(found['clock']) or 'none'}, "
+             f"not {' '.join(CLOCK_PORTS)}")
+
+    # Warnings of check_setup, each followed by its ports or pins
+    tail = lines[3 + total:]
+    if not tail or not tail[0].startswith("check_setup "):
+        fail(f"{path} lacks the check_setup section")
+    if tail[-1] != "end of report":
+        fail(f"{path} ends before the end of its report")
+    warnings = []
+    for line in tail[1:-1]:
+        warning = SETUP_WARNING.match(line)
+        if warning:
+            warnings.append([f"{warning.group(1)} {warning.group(2)}"])
+        elif line.startswith("  ") and warnings:
+            warnings[-1].append(line.strip())
+        else:
+            fail(f"{path}: unparsed line '{line}'")
+    return len(found["input"]), len(found["output"]), missing, warnings
+
+
+def port_delays(args):
+    # Both delays on every port at every corner
+    reasons = []
+    for corner in args.corners:
+        path = args.reports / f"ports_{corner}.rpt"
+        inputs, outputs, missing, warnings = port_check(path)
+        for entry in missing:
+            print(f"== pnr: {corner}: no {entry}")
+        if missing:
+            reasons.append(f"{len(missing)} port delays missing at {corner}, "
+                           f"the first no {missing[0]}")
+        for message, *names in warnings:
+            print(f"== pnr: {corner}: check_setup finds {message}: {' '.join(names[:10])}"
+                  + (" ..." if len(names) > 10 else ""))
+            reasons.append(f"{message} at {corner}")
+        if not missing and not warnings:
+            print(f"== pnr: {corner}: {inputs} inputs and {outputs} outputs with -max and -min "
+                  "delays, no unconstrained endpoint")
+    return reasons
 
 
 def grt(args):
@@ -300,28 +394,51 @@ def pnr(args):
     print(f"== pnr: {metrics[key]} standard cells, {macros} macros, {float(area.group(1)):.1f} um2 "
           f"at {area.group(2)} % utilization, {violations} router DRC violations")
     grid_failed, drops = power_grid(args)
+    port_reasons = port_delays(args)
     print_steps(args.logs)
     timing = print_timing("pnr", args.reports, args.corners, "6_finish")
     print_paths("pnr", args, "WC", "max", timing)
     print_paths("pnr", args, "BC", "min", timing)
-    failed = violations != 0 or grid_failed
+
+    # Collect the reasons of a failure
+    reasons = []
+    if violations != 0:
+        reasons.append(f"{violations} router DRC violations")
+    if grid_failed:
+        reasons.append("power grid")
+    reasons += port_reasons
     for corner, entry in timing.items():
-        if entry["setup"][0] < 0 or entry["hold"][0] < 0:
-            failed = True
+        for check in ("setup", "hold"):
+            if entry[check][0] < 0:
+                reasons.append(f"{check} slack {entry[check][0]:.1f} ps at {corner}")
 
     # Record the figures for the summary over units
     if args.name:
-        result = dict(name=args.name, passed=not failed, cells=metrics[key], macros=macros,
-                      area=float(area.group(1)), utilization=float(area.group(2)),
+        result = dict(name=args.name, passed=not reasons, reasons=reasons, cells=metrics[key],
+                      macros=macros, area=float(area.group(1)), utilization=float(area.group(2)),
                       violations=violations, ir_drop=drops,
                       setup={corner: timing[corner]["setup"][0] for corner in args.corners},
                       hold={corner: timing[corner]["hold"][0] for corner in args.corners})
         (args.logs / "pnr_result.json").write_text(json.dumps(result, indent=1) + "\n")
-    if failed:
-        print("== pnr: FAILED (router violations, power grid or negative slack)")
+    if reasons:
+        print(f"== pnr: FAILED ({', '.join(reasons)})")
         sys.exit(1)
-    print("== pnr: routed with no router violation, a connected power grid and no negative slack "
-          "at either corner")
+    print("== pnr: routed with no router violation, a connected power grid, both delays on every "
+          "port and no negative slack at either corner")
+
+
+def unit_result(path, corners):
+    # Figures of one unit, or the reason they cannot be read
+    try:
+        result = json.loads(path.read_text())
+        row = (f"{result['name']:<18}{result['cells']:>8}{result['macros']:>7}"
+               f"{result['area']:>10.1f}{result['violations']:>5}"
+               + "".join(f"{result['setup'][corner]:>11.1f}{result['hold'][corner]:>10.1f}"
+                         for corner in corners)
+               + "".join(f"{result['ir_drop'][net]:>8.2f}" for net in SUPPLIES))
+    except (ValueError, KeyError, TypeError) as error:
+        return None, f"unreadable result {path} ({error!r})"
+    return result, row
 
 
 def units(args):
@@ -331,30 +448,43 @@ def units(args):
           + f"{'IR VDD':>8}{'IR VSS':>8}  (ps, mV)")
     failed = []
     for path in args.results:
+        name = path.parent.parent.name
         if not path.is_file():
-            name = path.parent.parent.name
             print(f"{name:<18}  no result, its flow or reports failed (see its flow.log)")
-            failed.append(name)
+            failed.append(f"{name} has no result")
             continue
-        result = json.loads(path.read_text())
-        print(f"{result['name']:<18}{result['cells']:>8}{result['macros']:>7}{result['area']:>10.1f}"
-              f"{result['violations']:>5}"
-              + "".join(f"{result['setup'][corner]:>11.1f}{result['hold'][corner]:>10.1f}"
-                        for corner in args.corners)
-              + "".join(f"{result['ir_drop'][net]:>8.2f}" for net in SUPPLIES))
-        if not result["passed"]:
-            failed.append(result["name"])
+        result, row = unit_result(path, args.corners)
+        if result is None:
+            print(f"{name:<18}  {row}")
+            failed.append(f"{name} has an unreadable result")
+            continue
+        print(row)
+
+        # Check the figures again rather than take the recorded verdict alone
+        reasons = list(result.get("reasons") or [])
+        if result["violations"] != 0:
+            reasons.append(f"{result['violations']} router DRC violations")
+        for check in ("setup", "hold"):
+            for corner in args.corners:
+                if result[check][corner] < 0:
+                    reasons.append(f"{check} slack {result[check][corner]:.1f} ps at {corner}")
+        if result.get("passed") is not True and not reasons:
+            reasons.append("not recorded as passed")
+        if reasons:
+            reasons = list(dict.fromkeys(reasons))
+            print(f"{'':<18}  failed: {', '.join(reasons)}")
+            failed.append(f"{result['name']}: {', '.join(reasons)}")
     if len(args.results) != args.expected:
         print(f"== pnr: {len(args.results)} of the {args.expected} units were laid out")
-        failed.append("missing units")
+        failed.append(f"{len(args.results)} of {args.expected} units laid out")
     if not args.synth.is_file():
         print(f"== pnr: the synthesized top for make gate, {args.synth}, was not written")
-        failed.append("top synthesis")
+        failed.append("no top synthesis")
     if failed:
-        print(f"== pnr: FAILED ({', '.join(failed)})")
+        print(f"== pnr: FAILED ({'; '.join(failed)})")
         sys.exit(1)
     print(f"== pnr: all {args.expected} units routed with no router violation, a connected power "
-          "grid and no negative slack at either corner")
+          "grid, both delays on every port and no negative slack at either corner")
 
 
 def main():
