@@ -218,34 +218,37 @@ def power_grid(args):
     failed = grid_check(args.logs / "2_4_floorplan_pdn.log", "on the floorplan")
     failed |= grid_check(args.logs / "3_5_place_dp.log", "after detailed placement")
 
-    report_log = args.logs / "6_report.log"
-    report_text = read_text(report_log)
-    errors = re.findall(r"^\[ERROR PSM-\d+\].*$", report_text, re.MULTILINE)
-    if errors:
-        print(f"== pnr: power grid analysis of the final report FAILED: {errors[0]}")
-        failed = True
-
-    # Take the worst drop of each supply net by the net name of its block
+    # Take the worst drop of each supply net over the corner runs of the report
+    # Each corner run of the final report analyzes the grid at its own corner.
     figures = {}
-    for block in IR_REPORT.findall(report_text):
-        fields = dict(IR_FIELD.findall(block))
-        if "Net" not in fields or "Worstcase IR drop" not in fields:
-            fail(f"{report_log} has an IR report without its net or worst IR drop")
-        net = fields["Net"]
-        if net in figures:
-            fail(f"{report_log} gives the IR drop of {net} twice")
-        if not re.fullmatch(r"[0-9.]+(?:[eE][-+]?\d+)?", fields["Worstcase IR drop"]):
-            fail(f"{report_log} gives no number for the worst IR drop of {net}")
-        figures[net] = float(fields["Worstcase IR drop"]) * 1000
-        corner = fields.get("Corner", "the default corner")
-        print(f"== pnr: worst IR drop of {net} {figures[net]:.2f} mV at {corner}")
-    for net in SUPPLIES:
-        if net not in figures:
-            fail(f"{report_log} lacks the worst IR drop of {net}")
-        if f"[INFO PSM-0040] All shapes on net {net} are connected." not in report_text:
-            print(f"== pnr: power grid analysis of the final report FAILED, {net} is not reported "
-                  "connected")
+    for corner in args.corners:
+        report_log = args.logs / f"report_{corner}.log"
+        report_text = read_text(report_log)
+        errors = re.findall(r"^\[ERROR PSM-\d+\].*$", report_text, re.MULTILINE)
+        if errors:
+            print(f"== pnr: power grid analysis at {corner} FAILED: {errors[0]}")
             failed = True
+        seen = set()
+        for block in IR_REPORT.findall(report_text):
+            fields = dict(IR_FIELD.findall(block))
+            if "Net" not in fields or "Worstcase IR drop" not in fields:
+                fail(f"{report_log} has an IR report without its net or worst IR drop")
+            net = fields["Net"]
+            if net in seen:
+                fail(f"{report_log} gives the IR drop of {net} twice")
+            seen.add(net)
+            if not re.fullmatch(r"[0-9.]+(?:[eE][-+]?\d+)?", fields["Worstcase IR drop"]):
+                fail(f"{report_log} gives no number for the worst IR drop of {net}")
+            drop = float(fields["Worstcase IR drop"]) * 1000
+            figures[net] = max(drop, figures.get(net, drop))
+            print(f"== pnr: worst IR drop of {net} {drop:.2f} mV at {fields.get('Corner', corner)}")
+        for net in SUPPLIES:
+            if net not in seen:
+                fail(f"{report_log} lacks the worst IR drop of {net}")
+            if f"[INFO PSM-0040] All shapes on net {net} are connected." not in report_text:
+                print(f"== pnr: power grid analysis at {corner} FAILED, {net} is not reported "
+                      "connected")
+                failed = True
     return failed, {net: figures[net] for net in SUPPLIES}
 
 
