@@ -17,10 +17,19 @@ foreach line [split $report "\n"] {
     break
   }
 }
+
+# Put clk_ext at the clock port of a unit without registers
+# The clock gate has no tree of its own, because its only clock sink is the
+# gating cell next to the port.
 if {$latency eq ""} {
-  error "kao_cts_latency: no insertion delay of clk at BC in\n$report"
+  if {[llength [all_registers -clock clk]] != 0} {
+    error "kao_cts_latency: no insertion delay of clk at BC in\n$report"
+  }
+  set latency 0
+  puts "kao_cts_latency: clk_ext source latency 0 ps, no register on clk"
+} else {
+  puts "kao_cts_latency: clk_ext source latency $latency ps, the smallest insertion delay of clk at BC"
 }
-puts "kao_cts_latency: clk_ext source latency $latency ps, the smallest insertion delay of clk at BC"
 set_clock_latency -source $latency [get_clocks clk_ext]
 
 # Repair timing with the external flops in place
