@@ -117,7 +117,7 @@ help:
 	@echo "make test-blocks1  a few top-level tests on the 1-block build ($(BUILD_DIR)/test/blocks1)"
 	@echo "make ci     $(CI_STEPS), in the lanes $(CI_LANES)"
 	@echo "make synth     full-size synthesis and timing at both corners in ASAP7 (outside CI)"
-	@echo "make pnr       layout of the reduced-lane top through detailed routing (outside CI)"
+	@echo "make pnr       layout of every unit of the reduced-lane top through detailed routing (outside CI)"
 	@echo "make gate      gate-level test and reset check of the reduced-lane netlists (outside CI)"
 	@echo "make gate-cells  check of the Verilator cell models against the ASAP7 library cells"
 	@echo "make targets   the three performance targets over 20,000 rounds per figure, TARGETS_BLOCKS blocks at once (outside CI)"

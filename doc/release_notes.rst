@@ -21,7 +21,7 @@ These faults of release 1.3 or of the first build of release 1.4 are mended, and
 
 The interface chapter had given STATUS.BACKPRESSURE, its interrupt and CNT_BACKPRESSURE for every cycle with TVALID high and TREADY low, and for a full FIFO without a waiting beat. It now gives what the block reports, a beat held back by a full FIFO in RUNNING, and the RTL is unchanged by that correction.
 
-The full-size synthesis, the 2-block layout through global routing and the gate-level runs of its netlists were measured on commit 34bc027, and the README gives them. The targets have not been measured on this release yet.
+``make pnr`` now lays out every unit of the 1-lane top at two blocks on its own, because the whole top is past 40,000 cells and its detailed routing needs more memory than a 24 GB machine has. ``PNR_SCOPE=top`` keeps the layout of the whole top, so the commands of the earlier releases need that setting now, and ``PNR_BLOCKS`` defaults to 2. The final report reads the worst IR drop of each supply in the form that this OpenROAD prints, and a layout also fails on a port without both delays. The full-size synthesis, the 2-block layout through global routing and the gate-level runs of its netlists were measured on commit 34bc027, and the README gives them. The targets have not been measured on this release yet.
 
 Release 1.3
 -----------

@@ -10,7 +10,7 @@ You give the thread count and the folder that holds ``5_1_grt.odb`` and ``5_1_gr
 
    syn/kao_route_probe.sh 2 build/flow/results/asap7/kao_top_l1/base
 
-The script copies both files into ``build/route_probe/threads<N>`` and runs ``syn/kao_route_probe.tcl`` through the ``run`` target of the flow, with ``KAO_LANES=1`` and the project's ``syn/config.mk``. That script sets the thread count with ``set_thread_count`` and then sources the flow's own ``detail_route.tcl``, so the design is loaded and routed exactly as in ``make pnr``. Every 15 s the script logs VmRSS and VmSwap of the router, the memory available on the machine and the CPU time of the router, next to the router's progress lines, in ``probe.log``. It ends with a summary of the 10 % steps of the first iteration that were reached.
+The script copies both files into ``build/route_probe/threads<N>`` and runs ``syn/kao_route_probe.tcl`` through the ``run`` target of the flow, with ``KAO_LANES=1`` and the project's ``syn/config.mk``. That script sets the thread count with ``set_thread_count`` and then sources the flow's own ``detail_route.tcl``, so the design is loaded and routed exactly as in ``make pnr PNR_SCOPE=top``. Every 15 s the script logs VmRSS and VmSwap of the router, the memory available on the machine and the CPU time of the router, next to the router's progress lines, in ``probe.log``. It ends with a summary of the 10 % steps of the first iteration that were reached.
 
 The router is stopped by its process id when one of the limits below is reached. The script waits before it starts until the machine has 8 GB available (``PROBE_START_AVAILABLE_MB``).
 

@@ -720,9 +720,9 @@ Three design faults were found by the proofs, and no top-level test reaches any 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gate`` runs the netlists of ``make pnr`` on the case ``lanes<PNR_LANES>``, or ``lanes<PNR_LANES>_b<PNR_BLOCKS>`` with more than one block, in up to three parts. The classes of the top-level testbench do not compile in Icarus Verilog, so the top-level test (``GATE_TEST``) runs on the netlist in Verilator, which starts from random values instead of X. Icarus then runs two testbenches of its own on the same netlist, both started from X. ``syn/kao_gate_reset_tb.sv`` holds every input idle and checks that the control outputs are known after the reset. ``syn/kao_gate_run_tb.sv`` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (``dv/py/kao_decode.py``), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
+``make gate`` runs the synthesized top that ``make pnr`` writes, or the netlists of a whole-top layout (``PNR_SCOPE=top``), on the case ``lanes<PNR_LANES>``, or ``lanes<PNR_LANES>_b<PNR_BLOCKS>`` with more than one block, in up to three parts. The classes of the top-level testbench do not compile in Icarus Verilog, so the top-level test (``GATE_TEST``) runs on the netlist in Verilator, which starts from random values instead of X. Icarus then runs two testbenches of its own on the same netlist, both started from X. ``syn/kao_gate_reset_tb.sv`` holds every input idle and checks that the control outputs are known after the reset. ``syn/kao_gate_run_tb.sv`` loads the image of the case, runs its stream at one round every 533 cycles with the escalation ring off, stops and waits for the drain. It compares every frame beat with the frames of the bit-exact model (``dv/py/kao_decode.py``), and checks the control outputs in every cycle after the release. A window cut by the watermark or the deadline fails the run, because the model cannot predict it.
 
-The 2-block top of ``make pnr PNR_LANES=1 PNR_BLOCKS=2`` runs the case ``lanes1_b2``. It holds the image of ``lanes1`` and one stream per block under ``block0/`` and ``block1/``, drawn from the seeds that ``kao_stim.py`` derives from stream seed 346 and the block index. Block 0 is repeated in the case folder, which keeps the folder an ordinary case for one block. ``gen_cases.py`` checks at every run that each stream converges in every window within 5 iterations and decodes at least two windows per basis, and that no two blocks share a stream. The stream seed of ``lanes1_b2`` (801) keeps the long windows of the two blocks in different rounds and out of the last two windows of each basis. Seeds 57 and 217 gave deadline cuts on the RTL, because a window's budget is 160 cycles shorter while two blocks run.
+The 2-block top, the default of ``make pnr`` and ``make gate``, runs the case ``lanes1_b2``. It holds the image of ``lanes1`` and one stream per block under ``block0/`` and ``block1/``, drawn from the seeds that ``kao_stim.py`` derives from stream seed 346 and the block index. Block 0 is repeated in the case folder, which keeps the folder an ordinary case for one block. ``gen_cases.py`` checks at every run that each stream converges in every window within 5 iterations and decodes at least two windows per basis, and that no two blocks share a stream. The stream seed of ``lanes1_b2`` (801) keeps the long windows of the two blocks in different rounds and out of the last two windows of each basis. Seeds 57 and 217 gave deadline cuts on the RTL, because a window's budget is 160 cycles shorter while two blocks run.
 
 ``kao_gate_run_tb`` first checks that VERSION gives the block count of the build. It then loads the image once, sets RUN in the bank of every block and plays each block's stream from that block's RUN. It stops each block after its last beat and waits for DRAINED in each bank. Every frame beat and its TLAST are compared with the frames that ``kao_decode.py`` writes for that block's stream, and CNT_CORR_LEGS and CNT_CORR_WINS of each bank must equal the model. With ``GATE_CORR=10``, ``syn/kao_gate_corr.py`` draws a Y-correlated stream for each block, and each block must commit a phase-2 decision. The Verilator test drives block 0 and leaves block 1 idle.
 
@@ -742,7 +742,7 @@ Both targets run ``syn/kao_gate.sh``, which takes its settings from the make var
      - Default
      - Meaning
    * - ``GATE_STAGES``
-     - ``synth route``
+     - ``synth``, or ``synth route`` with ``PNR_SCOPE=top``
      - Netlists to run: ``rtl`` (the reduced-lane RTL, in Verilator and, as Yosys writes it after elaboration, in Icarus), ``synth`` (``1_2_yosys.v``), ``grt`` (the netlist of ``5_1_grt.odb``, for a layout whose detailed routing did not finish) and ``route`` (``6_final.v``)
    * - ``GATE_PARTS``
      - ``test reset run``
@@ -778,7 +778,7 @@ Both targets run ``syn/kao_gate.sh``, which takes its settings from the make var
      - 1
      - Lane count of the netlists, as given to ``make pnr``
    * - ``PNR_BLOCKS``
-     - 1
+     - 2
      - Block count of the layout and of its netlists, passed to the testbenches as ``KAO_BLOCKS``
 
 The stage ``grt`` reads ``5_1_grt.odb`` into OpenROAD and writes it with ``write_verilog`` to ``5_1_grt.v`` in the folder of the stage (``syn/kao_gate_netlist.tcl``). The physical-only cells are left out by the rule that the flow uses for ``6_final.v``, which for ASAP7 removes the tap cells. That netlist holds the resized cells, the repair buffers and the clock tree, and detailed routing adds no logic cell, so it stands for the routed netlist when routing did not finish. A missing database or a failed write fails the stage before any part runs. Every netlist stage also fails before its parts when the netlist instantiates a cell that the cell libraries and the macro models do not define.
@@ -786,9 +786,10 @@ The stage ``grt`` reads ``5_1_grt.odb`` into OpenROAD and writes it with ``write
 .. code-block:: sh
 
    make gate GATE_STAGES=rtl PNR_LANES=1 PNR_BLOCKS=2
-   make gate GATE_STAGES="synth grt" PNR_LANES=1 PNR_BLOCKS=2
-   make gate GATE_STAGES="synth grt" PNR_LANES=1 PNR_BLOCKS=2 GATE_PARTS=run GATE_DEBUG=1
-   make gate GATE_STAGES="synth grt" PNR_LANES=1 PNR_BLOCKS=2 GATE_PARTS=run GATE_CORR=10
+   make gate
+   make gate GATE_PARTS=run GATE_DEBUG=1
+   make gate GATE_PARTS=run GATE_CORR=10
+   make gate PNR_SCOPE=top GATE_STAGES="synth grt"
    make gate-cells
 
 The Icarus parts give every flop a clock-to-output delay of 10 ps (``GATE_SEQ_DELAY``), because the cell models have zero delays. A flop further down a clock tree than the flop that feeds it would otherwise take the new data in the same time step.
@@ -1032,10 +1033,11 @@ Targets and closure:
 * ``make synth`` at four blocks misses the +300 ps setup slack at WC after two attempts. The best figure is -213.1 ps (TNS -84,049 ps) on commit 34bc027, against -333.0 ps on commit a91b047. Removing the grant priority took the watermark out of the grant itself, but the worst paths still start at the watermark register of kao_csr and run through the FIFO-level compare in kao_top, the watermark cut in the context eligibility of kao_sched_ctx, the same-cycle grant of kao_sched_arb and the steering of kao_sched_steer into the beat registers of kao_sched (``beat_copy_q``). A version of kao_sched that registered the watermark compare and made the grant a cycle ahead of the issue raised the worst path of kao_sched synthesized alone at four blocks from +125.8 ps to +255.2 ps, still short of +300 ps, and it moved the watermark cuts of ``corr_watermark`` and ``corr_wait_watermark``, so it is not in this release.
 * At four blocks with correlated mode set on Y-correlated noise, every block misses 99.9 % of windows within 2,132 cycles (96.4 to 99.3 %), because 70 of the 4,008 windows of the target 1 experiments committed more than 2,132 cycles after their last round (42 deadline-cut, 25 unconverged, largest 3,145 cycles). These runs were cut down to bb72 with 1,000-round experiments and 20 trials per basis (commit a91b047), so they are not the target measurement. At three blocks the figure was missed too (worst block 98.9 %), and at one and two blocks it was met. With the mode clear, one window of 4,008 took 2,477 cycles, which the rule allows at that length.
 * Every figure that the README gives as not yet measured is still open, because its run has not been made on this release. Among them are the targets at one and four blocks (only cut-down runs were made) and the CI run time on 2 cores.
-* ``make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt`` misses no negative slack after two attempts. The best figure is setup -2.2 ps at WC (TNS -2.8 ps) on commit 34bc027, against -24.7 ps on commit a91b047. The two failing paths (-2.2 ps and -0.6 ps) start at one bit of the beat register of kao_sched (``beat_copy_q[113]``) and run through the choice of the next beat into the copy of that register that drives kao_post (``beat_post_o``). Hold, BC setup, overflow and both power-grid checks pass, so the target fails on these paths alone.
+* ``make pnr PNR_SCOPE=top PNR_STOP=grt`` (the whole 1-lane top at two blocks, through global routing) still has negative slack after two attempts. The best figure is setup -2.2 ps at WC (TNS -2.8 ps) on commit 34bc027, against -24.7 ps on commit a91b047. The two failing paths (-2.2 ps and -0.6 ps) start at one bit of the beat register of kao_sched (``beat_copy_q[113]``) and run through the choice of the next beat into the copy of that register that drives kao_post (``beat_post_o``). Hold, BC setup, overflow and both power-grid checks pass, so the target fails on these paths alone.
 * Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. The worst hold paths at BC before hold repair run from ``line_q`` of kao_commit to the observable-mask macros, as in release 1.3.
-* No routed layout exists, because detailed routing of the 1-lane top needs more memory than the 24 GB of the build machine. Best figures: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing (commit d602327).
-* No routed netlist has run at gate level, for the same reason, so the gate-level runs use the netlists after synthesis and after global routing.
+* The whole 1-lane top is not routed, because its detailed routing needs more memory than the 24 GB of the build machine, so ``make pnr`` lays out the units one by one. Best figures of the whole top: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing on the build machine (commit d602327).
+* The cells of kao_top that belong to no unit (the watermark compares, the drain and store-access sums, the syndrome read mux, the port gating and the clock-gate enable) are not in any layout of ``make pnr``. A path from one unit into another is timed there only in two parts, each against the port budget of its unit, so the path from the watermark register of kao_csr through the FIFO-level compare of kao_top into kao_sched, the worst path of ``make synth`` at full size, is not timed whole by any layout.
+* No routed netlist has run at gate level. The units are routed one by one, and no top is assembled from their netlists, so the gate-level runs use the synthesized top and, for the whole top, the netlist after global routing.
 * The correlated gate-level run covers one case of 13 windows at 1 lane, because only ``lanes1`` has bases of equal l and m. No phase 2 of Z, no rescue, no cap end and no kept D1 runs at gate level.
 * Debug mode with frame backpressure is not run at gate level, because ``long_run_debug`` holds TREADY high.
 * CI on 2 cores misses the half hour that it aims at, because the lane that runs lint, elab, the unit tests, the proofs and the mutants in turn needs longer. Best figure: 2,997 s (50 minutes) on commit 54bab43 of release 1.3, of which the unit tests took 1,111 s, the proofs 635 s and the mutants 1,069 s.

@@ -477,16 +477,30 @@ def units(args):
             reasons = list(dict.fromkeys(reasons))
             print(f"{'':<18}  failed: {', '.join(reasons)}")
             failed.append(f"{result['name']}: {', '.join(reasons)}")
-    if len(args.results) != args.expected:
-        print(f"== pnr: {len(args.results)} of the {args.expected} units were laid out")
-        failed.append(f"{len(args.results)} of {args.expected} units laid out")
+    # Compare the units laid out with the list and with the instances of kao_top
+    expected = sorted(args.units)
+    names = sorted(json.loads(path.read_text()).get("name", "") for path in args.results
+                   if path.is_file() and unit_result(path, args.corners)[0] is not None)
+    if len(set(expected)) != len(expected):
+        failed.append("a unit listed twice")
+    missing = [name for name in expected if name not in names]
+    if missing or len(args.results) != len(expected):
+        print(f"== pnr: {len(names)} of the {len(expected)} units have a result, missing "
+              + (", ".join(missing) or "none"))
+        failed.append(f"{len(names)} of {len(expected)} units laid out")
+    modules = {module for module in instance_tables(args.rtl)["kao_top"].values()
+               if module.startswith("kao_")}
+    unlisted = sorted(modules - {name.split(".", 1)[0] for name in expected})
+    if unlisted:
+        print(f"== pnr: kao_top instantiates units that are not laid out: {', '.join(unlisted)}")
+        failed.append("units of kao_top not listed")
     if not args.synth.is_file():
-        print(f"== pnr: the synthesized top for make gate, {args.synth}, was not written")
+        print(f"== pnr: the synthesis of the top for make gate did not pass in this run ({args.synth} missing)")
         failed.append("no top synthesis")
     if failed:
         print(f"== pnr: FAILED ({'; '.join(failed)})")
         sys.exit(1)
-    print(f"== pnr: all {args.expected} units routed with no router violation, a connected power "
+    print(f"== pnr: all {len(expected)} units routed with no router violation, a connected power "
           "grid, both delays on every port and no negative slack at either corner")
 
 
@@ -498,7 +512,7 @@ def main():
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
     parser.add_argument("--name", help="unit name, which writes pnr_result.json into --logs")
     parser.add_argument("--results", type=Path, nargs="*", default=[])
-    parser.add_argument("--expected", type=int, default=0)
+    parser.add_argument("--units", nargs="*", default=[], help="every unit that must be laid out")
     parser.add_argument("--synth", type=Path)
     parser.add_argument("--rtl", type=Path, default=Path(__file__).resolve().parent.parent / "rtl")
     args = parser.parse_args()

@@ -5,6 +5,7 @@
 # on the same tree as its own flops. clk_ext therefore takes the smallest
 # insertion delay of this tree at the fast corner, the rule by which the
 # constraints fix it for the whole top.
+set_propagated_clock [get_clocks clk]
 sta::redirect_string_begin
 report_clock_latency -clock clk -scene BC -digits 1
 set report [sta::redirect_string_end]

@@ -12,7 +12,7 @@ PNR_BLOCKS ?= 2
 # Layout of every unit on its own (units) or of the whole top (top)
 PNR_SCOPE ?= units
 PNR_STOP ?=
-PNR_JOBS ?= 3
+PNR_JOBS ?= 2
 ifneq ($(filter-out grt,$(PNR_STOP)),)
 $(error PNR_STOP must be empty or grt)
 endif
@@ -121,6 +121,7 @@ synth: tools-flow
 # Synthesis of the reduced-lane top for the gate-level runs
 PNR_TOP_NAME := $(call flow_nickname,kao_top,$(PNR_LANES),$(PNR_BLOCKS))
 PNR_TOP_VARS := KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS)
+PNR_TOP_PASSED = $(call flow_logs,$(PNR_TOP_NAME))/synth_passed
 
 pnr-top-synth: tools-flow
 	@mkdir -p $(call flow_logs,$(PNR_TOP_NAME))
@@ -128,6 +129,7 @@ pnr-top-synth: tools-flow
 	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) $(PNR_TOP_VARS) synth > $(call flow_logs,$(PNR_TOP_NAME))/synth.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: synthesis of kao_top not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_TOP_NAME))/synth.log; echo "pnr: synthesis of kao_top failed"; exit 1; fi
+	@touch $(PNR_TOP_PASSED)
 
 ifeq ($(PNR_SCOPE),units)
 # Layout of every unit on its own, PNR_JOBS at a time
@@ -135,15 +137,15 @@ ifeq ($(PNR_SCOPE),units)
 # records whether it passed. A unit that fails does not stop the others, and
 # the summary fails unless every unit of PNR_UNITS passed.
 PNR_UNIT_TARGETS := $(addprefix pnr-unit-,$(PNR_UNITS))
-.PHONY: pnr-units $(PNR_UNIT_TARGETS)
+.PHONY: $(PNR_UNIT_TARGETS)
 
 pnr: tools-flow
-	@rm -f $(foreach unit,$(PNR_UNITS),$(call flow_logs,$(call unit_nickname,$(unit)))/pnr_result.json)
+	@rm -f $(foreach unit,$(PNR_UNITS),$(call flow_logs,$(call unit_nickname,$(unit)))/pnr_result.json) $(PNR_TOP_PASSED)
 	@echo "== pnr: $(words $(PNR_UNITS)) units of kao_top at $(PNR_LANES) lanes and $(PNR_BLOCKS) blocks, $(PNR_JOBS) at a time"
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_UNIT_TARGETS) pnr-top-synth || true
 	@$(PYTHON) syn/flow_report.py units --results \
 	  $(foreach unit,$(PNR_UNITS),$(call flow_logs,$(call unit_nickname,$(unit)))/pnr_result.json) \
-	  --expected $(words $(PNR_UNIT_LIST)) --synth $(call flow_results,$(PNR_TOP_NAME))/1_2_yosys.v
+	  --units $(PNR_UNIT_LIST) --synth $(PNR_TOP_PASSED)
 
 $(PNR_UNIT_TARGETS): pnr-unit-%: tools-flow
 	@mkdir -p $(call flow_logs,$(call unit_nickname,$*))

@@ -82,10 +82,10 @@ The table gives every figure of this release with the command that measures it. 
 | Full-size top at 4 blocks, setup slack at WC before placement | at least +300 ps | -213.1 ps (TNS -84,049 ps) on commit 34bc027, against +334.4 ps in release 1.3. Missed after two attempts (the first gave -333.0 ps on commit a91b047), see the known issues | `make synth` |
 | Full-size top at 4 blocks, setup slack at BC before placement | none | +871.1 ps on commit 34bc027, against +935.3 ps in release 1.3 | `make synth` |
 | Full-size top at 4 blocks, hold slack before hold repair | none | +48.5 ps at WC and -1.6 ps at BC on commit 34bc027, as in release 1.3 | `make synth` |
-| 1-lane top at 2 blocks after global routing, setup and hold slack at WC and BC | no negative slack | Setup -2.2 ps at WC (TNS -2.8 ps) and +673.7 ps at BC, hold +33.7 ps at WC and +20.0 ps at BC, on commit 34bc027. Missed after two attempts (the first gave -24.7 ps at WC on commit a91b047), see the known issues | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
-| 1-lane top at 2 blocks after global routing, overflow and power-grid checks | no overflow, both checks pass | No overflow and both checks pass, 24,853 um2 at 43 % utilization, on commit 34bc027 | `make pnr PNR_LANES=1 PNR_BLOCKS=2 PNR_STOP=grt` |
-| Netlists of the 2-block layout after synthesis and global routing, reset, operating run and debug-mode run from X in Icarus | pass | Both netlists of commit 34bc027 pass the reset, the operating run (62 frame beats per block, each equal to the model) and the debug-mode run (1,238 frame beats per block) from X | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
-| The same netlists, `long_run` in Verilator with the cell models | pass | Both netlists of commit 34bc027 pass | `make gate PNR_LANES=1 PNR_BLOCKS=2 GATE_STAGES="synth grt"` |
+| 1-lane top at 2 blocks after global routing, setup and hold slack at WC and BC | no negative slack | Setup -2.2 ps at WC (TNS -2.8 ps) and +673.7 ps at BC, hold +33.7 ps at WC and +20.0 ps at BC, on commit 34bc027. Missed after two attempts (the first gave -24.7 ps at WC on commit a91b047), see the known issues | `make pnr PNR_SCOPE=top PNR_STOP=grt` |
+| 1-lane top at 2 blocks after global routing, overflow and power-grid checks | no overflow, both checks pass | No overflow and both checks pass, 24,853 um2 at 43 % utilization, on commit 34bc027 | `make pnr PNR_SCOPE=top PNR_STOP=grt` |
+| Netlists of the 2-block layout after synthesis and global routing, reset, operating run and debug-mode run from X in Icarus | pass | Both netlists of commit 34bc027 pass the reset, the operating run (62 frame beats per block, each equal to the model) and the debug-mode run (1,238 frame beats per block) from X | `make gate PNR_SCOPE=top GATE_STAGES="synth grt"`, with `GATE_PARTS=run GATE_DEBUG=1` for debug mode |
+| The same netlists, `long_run` in Verilator with the cell models | pass | Both netlists of commit 34bc027 pass | `make gate PNR_SCOPE=top GATE_STAGES="synth grt"` |
 | CI run time on 2 cores | at most 30 minutes | not yet measured | `bash .ci/run` |
 
 Commit 34bc027 holds the RTL and the constraints of the release. Every known issue is listed at the end of the verification chapter, with its reason.
@@ -119,15 +119,21 @@ The block is built for ASAP7 with the stock OpenROAD flow scripts in `$FLOW_HOME
 | Command | What it runs |
 | --- | --- |
 | `make synth` | The full-size top (64 lanes, `SYNTH_BLOCKS` blocks, 4 by default) through Yosys with the slang front end, then the post-synthesis timing report and the worst paths at the slow (WC) and the fast (BC) corner |
-| `make pnr` | The top at `PNR_LANES` lanes (1 by default) and `PNR_BLOCKS` blocks (1 by default) through floorplan, macro placement, placement, clock tree, routing and the final report at each corner. With `PNR_STOP=grt` the flow stops after global routing and its repairs, and the report gives the timing of that stage at each corner, the congestion overflow and both power-grid checks |
-| `make gate` | The netlists of `make pnr` in the top-level testbench in Verilator, then a reset from X and an operating run from X in Icarus Verilog (see Gate-level runs in the verification chapter) |
+| `make pnr` | Every unit of the top at `PNR_LANES` lanes (1 by default) and `PNR_BLOCKS` blocks (2 by default), each on its own, through floorplan, macro placement, placement, clock tree, routing and the final report at each corner, `PNR_JOBS` units at a time (2 by default), then a summary that fails unless every unit passed. It also synthesizes the whole top at that size for `make gate`. With `PNR_SCOPE=top` the flow lays out the whole top instead, and with `PNR_STOP=grt` as well it stops after global routing and its repairs and reports the timing of that stage at each corner, the congestion overflow and both power-grid checks |
+| `make gate` | The synthesized top of `make pnr` (and the netlists of a whole-top layout, with `PNR_SCOPE=top`) in the top-level testbench in Verilator, then a reset from X and an operating run from X in Icarus Verilog (see Gate-level runs in the verification chapter) |
 | `make gate-cells` | The Verilator models of the ASAP7 sequential cells against the library cells |
 
 The full-size top has over two million cells, so it is synthesized and timed but not laid out. The layout runs on the reduced-lane build, which keeps the image format, the 128-bit syndrome stream, the frame stream and the register map. Lanes above `KAO_LANES` of stream words and image tables are ignored, and an image whose Z exceeds the lane count is rejected with the size error. The macro threshold of the RAM wrappers scales with the lane count, so every store built from macros at full size is built from macros in the reduced build too. The RTL builds at 1, 2, 4, 8 and 64 lanes, and below 8 lanes kao_relay pads its lane sums to whole groups of 8. You must pass the same `PNR_LANES` and `PNR_BLOCKS` to `make pnr` and `make gate`. `make gate` runs the case `lanes<PNR_LANES>` from `dv/tests/cases`, or `lanes<PNR_LANES>_b<PNR_BLOCKS>` with more than one block (`lanes8`, `lanes2`, `lanes1` and `lanes1_b2` exist, made by `dv/py/gen_cases.py`).
 
-The full-size synthesis of one block needed about 9 GB of memory in release 1.3. At four blocks on commit 34bc027 the whole target took 114 minutes with a peak of 12.1 GB, on a machine shared with a layout, gate-level runs and test runs. Its synthesis step took 75 minutes at 8.3 GB, and the metrics step that follows it and each timing report needed about 12 GB. The 2-block layout through global routing took 89 minutes with a peak of 3.5 GB. Detailed routing of the 1-lane top needs more memory than a 24 GB machine has, so you must give `make pnr` a swap file of about 20 GB or a larger machine (see `doc/route_memory.rst`). `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count, so fewer threads do not make it fit a smaller machine.
+The 1-lane top at two blocks has 120,415 cells after synthesis, which is past the 40,000 cells up to which the top is laid out whole, and its detailed routing needs more memory than a 24 GB machine has. `make pnr` therefore lays out each unit of kao_top on its own, from the same `syn/config.mk` and `syn/constraint.sdc` with `KAO_UNIT` naming the module. The units are kao_reset_sync, kao_clk_gate, kao_csr, kao_sched, kao_post, kao_cnu, kao_msg, kao_conv, kao_relay, kao_commit and kao_dma, and kao_ingress and kao_window once per block, with `KAO_UNIT_BLOCK` setting their `Block` parameter. `PNR_UNITS` can name a subset while you work, but the summary then fails, because a layout that leaves out a unit does not pass. The largest unit, kao_sched, has about 29,000 cells after synthesis. Each unit gets its own floorplan. kao_ingress, kao_dma and kao_msg have a lower utilization (15, 25 and 20 %), so that the core is taller than their macros, and kao_reset_sync and kao_clk_gate get a fixed core of 16 by 16 um. The few cells of kao_top itself (the watermark compares, the drain and store-access sums, the syndrome read mux, the port gating and the clock-gate enable) belong to no unit, so they are laid out only with `PNR_SCOPE=top`.
 
-The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It also prints the floorplan check, the worst IR drop of VDD and VSS, and the run time and peak memory of each flow step. It fails when any of these reports is missing.
+Every port of a unit gets the budgets of the top's ports. A path from one unit into another is therefore checked in two parts, each against a port budget, and not as a whole, and the logic of kao_top between two units is not in either part. Such paths are timed whole by `make synth`, at full size and before placement. At a unit's own ports `rst_ni` carries the synchronized reset, so it is timed like any other input. The flops on the far side of a unit's ports belong to the neighbouring units, which sit on the same tree as the unit's own flops. `syn/kao_cts_latency.tcl` therefore runs after clock tree synthesis, measures the smallest insertion delay of the unit's tree at BC and sets it as the latency of `clk_ext`, in place of the figure of the whole top, and then runs the flow's repair that follows clock tree synthesis. kao_clk_gate has no register, so there `clk_ext` sits at the clock port. Its enable then arrives in the unit layout about one insertion delay earlier than from the flops of the top, which the setup check of the gate (over 1,000 ps of slack) can take. This model assumes no skew between a unit and its neighbours, and the engine units (kao_post, kao_cnu, kao_msg and kao_conv) sit behind the engine clock gate in the top, whose delay no unit layout sees. No load or driving cell is set at a unit's ports, and the flow places its pins freely.
+
+The flow rebuilds a stage when the RTL or the SDC changes, but not when `syn/config.mk` or a hook script changes, so you must remove `build/flow` after such a change.
+
+The full-size synthesis of one block needed about 9 GB of memory in release 1.3. At four blocks on commit 34bc027 the whole target took 114 minutes with a peak of 12.1 GB, on a machine shared with a layout, gate-level runs and test runs. Its synthesis step took 75 minutes at 8.3 GB, and the metrics step that follows it and each timing report needed about 12 GB. The 2-block layout of the whole top through global routing took 89 minutes with a peak of 3.5 GB. Detailed routing of the whole 1-lane top needs more memory than a 24 GB machine has, so `make pnr PNR_SCOPE=top` needs a swap file of about 20 GB or a larger machine (see `doc/route_memory.rst`). XXFIG_UNITS_TIME `FLOW_CORES` (3 by default) sets the threads of the flow up to global routing, and `ROUTE_CORES` (the same by default) those of detailed routing and the later stages. The router's memory grows with the routing it has done and hardly with its thread count, so fewer threads do not make it fit a smaller machine.
+
+The flow's report script times all corners in one run and prints only the worst of them, so the targets run it once per corner with `CORNERS` set to that corner. `syn/kao_paths.tcl` then writes the ten worst setup and hold paths at each corner, one per endpoint. `flow_report.py` prints the cell count, the area, the worst slacks, the ten worst setup paths at WC and the ten worst hold paths at BC, and names the RTL module and register at both ends of every failing path. It also prints the power-grid checks after the floorplan, after detailed placement and in the final report, the worst IR drop of VDD and VSS at each corner, and the run time and peak memory of each flow step. `syn/kao_paths.tcl` also lists the minimum and maximum delay of every port and the unconstrained endpoints, and a layout fails when a port lacks either delay or an endpoint is unconstrained. A layout fails on a router violation, on negative setup or hold slack at either corner or on a failed power-grid check, and it fails when any of these reports is missing or cannot be read. The flow itself stops when a net is left unrouted. In unit mode each unit writes its figures to `pnr_result.json` in its log folder, and the summary prints them in one table.
 
 Settings that differ from the flow's defaults:
 
@@ -144,7 +150,7 @@ Settings that differ from the flow's defaults:
 Timing exceptions in `syn/constraint.sdc`:
 
 * The port delays are referenced to a virtual clock, `clk_ext`, which stands for the external flops that drive the inputs and take the outputs, in the setup and the hold check alike. It has the period of `clk` and a source latency of 316.9 ps, the smallest insertion delay of the block's tree (fast corner, 1-lane layout of commit 55821f8), so the external flops are taken to sit at the start of that tree. Port delays referenced to the edge at `clk_i` would charge every input hold path with the whole insertion delay once the tree is built. Until clock tree synthesis `clk` is ideal and gets the same latency, so the port paths see the bare budgets. The later stages propagate `clk`, which replaces its latency with the delay of the tree, and OpenSTA warns there that `clk_ext` cannot be propagated. The latency of `clk_ext` is given as source latency, because the flow writes the constraints again after clock tree synthesis and drops every ideal latency of a propagated clock, which would leave the external flops at the edge at `clk_i` from then on. The budgets are listed in the interface chapter, Port timing.
-* Paths from `rst_ni` are not timed. Its assertion is asynchronous and its release is synchronized in kao_reset_sync, whose flops start the timed reset paths.
+* Paths from `rst_ni` of the top and of kao_reset_sync are not timed. Its assertion is asynchronous and its release is synchronized in kao_reset_sync, whose flops start the timed reset paths. At every other unit `rst_ni` carries the synchronized reset and is timed.
 * Before placement the reset pins of the flops are not timed, because the synchronized reset is one unbuffered net until placement buffers it. `make synth` sets `KAO_DATA_PINS_ONLY` for this, and `make pnr` times the reset pins at every stage.
 
 The clock target is 1,876 ps (533 MHz) at both corners. `make synth` times the unbuffered netlist of the area script of ABC before placement, so a net of high fanout shows as a long single-stage delay, and no wire delay is counted.
