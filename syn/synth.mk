@@ -27,10 +27,11 @@ PNR_TIMEOUT ?= 21600
 OPENROAD ?= openroad
 
 # Units of kao_top, those of each code block named unit.block
+# The largest units come first, so that they start first.
 PNR_BLOCK_INDICES := $(shell seq 0 $$(( $(PNR_BLOCKS) - 1 )))
-PNR_UNIT_LIST := kao_reset_sync kao_clk_gate kao_csr \
-  $(foreach block,$(PNR_BLOCK_INDICES),kao_ingress.$(block) kao_window.$(block)) \
-  kao_sched kao_post kao_cnu kao_msg kao_conv kao_relay kao_commit kao_dma
+PNR_UNIT_LIST := kao_sched kao_csr $(foreach block,$(PNR_BLOCK_INDICES),kao_window.$(block)) \
+  kao_post kao_commit kao_relay kao_dma kao_cnu $(foreach block,$(PNR_BLOCK_INDICES),kao_ingress.$(block)) \
+  kao_conv kao_msg kao_reset_sync kao_clk_gate
 PNR_UNITS ?= $(PNR_UNIT_LIST)
 ifneq ($(filter-out $(PNR_UNIT_LIST),$(PNR_UNITS)),)
 $(error PNR_UNITS may name only $(PNR_UNIT_LIST))
