@@ -52,8 +52,11 @@ unit_vars = KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS) KAO_UNIT=$(call unit
   $(if $(call unit_block,$(1)),KAO_UNIT_BLOCK=$(call unit_block,$(1)))
 
 # Run the flow with a clean make environment, a short TMPDIR and a real TERM
-# yosys-abc hangs on a long TMPDIR with TERM unset or dumb.
-FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
+# yosys-abc hangs on a long TMPDIR with TERM unset or dumb. KAO_DATA_PINS_ONLY
+# is dropped from the environment, because an inherited setting would leave
+# the reset pins untimed in every layout. make synth passes it on the flow's
+# command line instead.
+FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u KAO_DATA_PINS_ONLY TMPDIR=/tmp TERM=xterm \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_DIR) \
   NUM_CORES=$(FLOW_CORES)
 
