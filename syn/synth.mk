@@ -60,6 +60,42 @@ FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u KAO_DATA_PINS_ONLY TMPDIR=/tmp
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_DIR) \
   NUM_CORES=$(FLOW_CORES)
 
+# Stamp of the flow inputs that the stock flow does not track
+# The flow rebuilds a stage when the RTL or the SDC changes, but not when
+# config.mk or a hook script changes. A build whose stamp is missing or differs
+# is therefore removed before its flow runs. The hash is taken before the flow
+# and kept as the stamp only once the flow has passed.
+FLOW_INPUTS := syn/config.mk $(addprefix syn/,kao_pdn.tcl kao_tapcell.tcl kao_pdn_check.tcl \
+  kao_place_check.tcl kao_grt_report.tcl kao_cts_latency.tcl)
+flow_stamp = $(call flow_logs,$(1))/flow_inputs.sha256
+
+# Check the stamp of one build and hash its inputs
+# $(1) nickname
+define flow_stamp_check
+	hash=$$(sha256sum $(FLOW_INPUTS)) || { echo "flow: cannot hash the flow inputs of $(1)"; exit 1; }; \
+	if [ ! -d $(call flow_results,$(1)) ]; then \
+	  echo "== flow: $(1) has no results yet"; \
+	elif [ ! -f $(call flow_stamp,$(1)) ]; then \
+	  echo "== flow: $(1) has results but no stamp of its flow inputs, removing its results, logs, reports and objects"; \
+	  rm -rf $(foreach kind,results logs reports objects,$(FLOW_DIR)/$(kind)/asap7/$(1)); \
+	elif [ "$$hash" != "$$(cat $(call flow_stamp,$(1)))" ]; then \
+	  echo "== flow: $(1) was built from other flow inputs, removing its results, logs, reports and objects"; \
+	  { printf '%s\n' "$$hash" | diff $(call flow_stamp,$(1)) - || true; } | \
+	    sed -n 's/^[<>] [0-9a-f]* *//p' | sort -u | sed 's/^/== flow: changed /'; \
+	  rm -rf $(foreach kind,results logs reports objects,$(FLOW_DIR)/$(kind)/asap7/$(1)); \
+	else \
+	  echo "== flow: $(1) was built from the same flow inputs"; \
+	fi; \
+	mkdir -p $(call flow_logs,$(1)) && printf '%s\n' "$$hash" > $(call flow_stamp,$(1)).new
+endef
+
+# Keep the hash of a build whose flow passed
+# $(1) nickname
+define flow_stamp_write
+	mv $(call flow_stamp,$(1)).new $(call flow_stamp,$(1)) && \
+	  echo "== flow: stamp of the flow inputs of $(1) written to $(call flow_stamp,$(1))"
+endef
+
 .PHONY: synth pnr tools-flow pnr-top-synth
 
 tools-flow:
@@ -110,7 +146,7 @@ SYNTH_NAME := $(call flow_nickname,kao_top,,$(SYNTH_BLOCKS))
 SYNTH_VARS := KAO_BLOCKS=$(SYNTH_BLOCKS) KAO_DATA_PINS_ONLY=1
 
 synth: tools-flow
-	@mkdir -p $(call flow_logs,$(SYNTH_NAME))
+	@$(call flow_stamp_check,$(SYNTH_NAME))
 	@echo "== synth: stock flow synthesis of kao_top, log in $(call flow_logs,$(SYNTH_NAME))/synth.log"
 	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) $(SYNTH_VARS) synth > $(call flow_logs,$(SYNTH_NAME))/synth.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "synth: not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
@@ -118,6 +154,7 @@ synth: tools-flow
 	@echo "== synth: constraints with the reset pins untimed, log in $(call flow_logs,$(SYNTH_NAME))/synth_sdc.log"
 	@$(FLOW) $(SYNTH_VARS) do-1_synth > $(call flow_logs,$(SYNTH_NAME))/synth_sdc.log 2>&1 || \
 	  { tail -20 $(call flow_logs,$(SYNTH_NAME))/synth_sdc.log; echo "synth: constraints not written"; exit 1; }
+	@$(call flow_stamp_write,$(SYNTH_NAME))
 	@$(call flow_corner_reports,$(SYNTH_NAME),do-synth-report,1_Post_synthesis.rpt,$(SYNTH_VARS))
 	@$(call flow_corner_paths,$(SYNTH_NAME),1_2_yosys.v,1_synth.sdc,$(SYNTH_VARS))
 	@$(PYTHON) syn/flow_report.py synth --reports $(call flow_reports,$(SYNTH_NAME)) --corners $(FLOW_CORNERS)
@@ -128,11 +165,12 @@ PNR_TOP_VARS := KAO_LANES=$(PNR_LANES) KAO_BLOCKS=$(PNR_BLOCKS)
 PNR_TOP_PASSED = $(call flow_logs,$(PNR_TOP_NAME))/synth_passed
 
 pnr-top-synth: tools-flow
-	@mkdir -p $(call flow_logs,$(PNR_TOP_NAME))
+	@$(call flow_stamp_check,$(PNR_TOP_NAME))
 	@echo "== pnr: stock flow synthesis of kao_top at $(PNR_LANES) lanes and $(PNR_BLOCKS) blocks for make gate, log in $(call flow_logs,$(PNR_TOP_NAME))/synth.log"
 	@code=0; timeout $(SYNTH_TIMEOUT) $(FLOW) $(PNR_TOP_VARS) synth > $(call flow_logs,$(PNR_TOP_NAME))/synth.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: synthesis of kao_top not finished within $(SYNTH_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_TOP_NAME))/synth.log; echo "pnr: synthesis of kao_top failed"; exit 1; fi
+	@$(call flow_stamp_write,$(PNR_TOP_NAME))
 	@touch $(PNR_TOP_PASSED)
 
 ifeq ($(PNR_SCOPE),units)
@@ -152,13 +190,14 @@ pnr: tools-flow
 	  --units $(PNR_UNIT_LIST) --synth $(PNR_TOP_PASSED)
 
 $(PNR_UNIT_TARGETS): pnr-unit-%: tools-flow
-	@mkdir -p $(call flow_logs,$(call unit_nickname,$*))
+	@$(call flow_stamp_check,$(call unit_nickname,$*))
 	@echo "== pnr: $* started, log in $(call flow_logs,$(call unit_nickname,$*))/flow.log"
 	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) $(call unit_vars,$*) grt && \
 	  $(FLOW) $(call unit_vars,$*) NUM_CORES=$(ROUTE_CORES) finish' \
 	  > $(call flow_logs,$(call unit_nickname,$*))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: $* not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(call unit_nickname,$*))/flow.log; echo "pnr: $* flow failed"; exit 1; fi
+	@$(call flow_stamp_write,$(call unit_nickname,$*))
 	@$(call flow_corner_reports,$(call unit_nickname,$*),do-6_report,6_finish.rpt,$(call unit_vars,$*))
 	@$(call flow_corner_paths,$(call unit_nickname,$*),6_final.odb,6_final.sdc,$(call unit_vars,$*) KAO_PATHS_SPEF=$(call flow_results,$(call unit_nickname,$*))/6_final.spef)
 	@$(PYTHON) syn/flow_report.py pnr --name $* --reports $(call flow_reports,$(call unit_nickname,$*)) \
@@ -169,12 +208,13 @@ $(PNR_UNIT_TARGETS): pnr-unit-%: tools-flow
 else ifeq ($(PNR_STOP),grt)
 # Layout of the whole reduced-lane top through global routing
 pnr: tools-flow
-	@mkdir -p $(call flow_logs,$(PNR_TOP_NAME))
+	@$(call flow_stamp_check,$(PNR_TOP_NAME))
 	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes through global routing, log in $(call flow_logs,$(PNR_TOP_NAME))/flow.log"
 	@code=0; timeout $(PNR_TIMEOUT) $(FLOW) $(PNR_TOP_VARS) grt \
 	  > $(call flow_logs,$(PNR_TOP_NAME))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_TOP_NAME))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	@$(call flow_stamp_write,$(PNR_TOP_NAME))
 	@$(PYTHON) syn/flow_report.py grt --reports $(call flow_reports,$(PNR_TOP_NAME)) \
 	  --logs $(call flow_logs,$(PNR_TOP_NAME)) --corners $(FLOW_CORNERS)
 else
@@ -183,13 +223,14 @@ else
 # earlier ones with FLOW_CORES. The router's memory follows the routing done,
 # not its thread count, so fewer threads only make it slower.
 pnr: tools-flow
-	@mkdir -p $(call flow_logs,$(PNR_TOP_NAME))
+	@$(call flow_stamp_check,$(PNR_TOP_NAME))
 	@echo "== pnr: stock flow of kao_top at $(PNR_LANES) lanes, log in $(call flow_logs,$(PNR_TOP_NAME))/flow.log"
 	@code=0; timeout $(PNR_TIMEOUT) sh -c '$(FLOW) $(PNR_TOP_VARS) grt && \
 	  $(FLOW) $(PNR_TOP_VARS) NUM_CORES=$(ROUTE_CORES) finish' \
 	  > $(call flow_logs,$(PNR_TOP_NAME))/flow.log 2>&1 || code=$$?; \
 	if [ $$code -eq 124 ]; then echo "pnr: not finished within $(PNR_TIMEOUT) s"; exit 1; fi; \
 	if [ $$code -ne 0 ]; then tail -30 $(call flow_logs,$(PNR_TOP_NAME))/flow.log; echo "pnr: flow failed"; exit 1; fi
+	@$(call flow_stamp_write,$(PNR_TOP_NAME))
 	@$(call flow_corner_reports,$(PNR_TOP_NAME),do-6_report,6_finish.rpt,$(PNR_TOP_VARS))
 	@$(call flow_corner_paths,$(PNR_TOP_NAME),6_final.odb,6_final.sdc,$(PNR_TOP_VARS) KAO_PATHS_SPEF=$(call flow_results,$(PNR_TOP_NAME))/6_final.spef)
 	@$(PYTHON) syn/flow_report.py pnr --reports $(call flow_reports,$(PNR_TOP_NAME)) \
