@@ -109,16 +109,20 @@ tools-flow:
 # Report the timing of one stage at each corner on its own
 # The flow's report script times every corner in one run and prints only the
 # worst of them, so it is run once per corner with CORNERS set to that corner.
+# The report and its copy are removed first, so that a run that writes no
+# report cannot pass off the one of another corner or of an earlier run.
 # $(1) nickname, $(2) report target, $(3) report file, $(4) flow variables
 define flow_corner_reports
 	for corner in $(FLOW_CORNERS); do \
 	  echo "== flow: $(1) $(2) at corner $$corner"; \
+	  rm -f $(call flow_reports,$(1))/$(3) $(call flow_reports,$(1))/$(basename $(3))_$$corner.rpt; \
 	  code=0; $(FLOW) $(4) CORNERS=$$corner $(2) \
 	    > $(call flow_logs,$(1))/report_$$corner.log 2>&1 || code=$$?; \
 	  if [ $$code -ne 0 ]; then \
 	    tail -20 $(call flow_logs,$(1))/report_$$corner.log; echo "flow: $(1) $(2) failed at $$corner"; exit 1; \
 	  fi; \
-	  cp $(call flow_reports,$(1))/$(3) $(call flow_reports,$(1))/$(basename $(3))_$$corner.rpt; \
+	  cp $(call flow_reports,$(1))/$(3) $(call flow_reports,$(1))/$(basename $(3))_$$corner.rpt || \
+	    { echo "flow: $(1) $(2) wrote no $(3) at $$corner"; exit 1; }; \
 	done
 endef
 
