@@ -5,7 +5,9 @@ set -euo pipefail
 
 threads=${1:?usage: syn/kao_route_probe.sh THREADS [RESULTS_FOLDER]}
 root=$(cd "$(dirname "$0")/.." && pwd)
-source_results=$(realpath "${2:-$root/build/flow/results/asap7/kao_top_l1/base}")
+blocks=${PROBE_BLOCKS:-2}
+nickname=kao_top_l1_b$blocks
+source_results=$(realpath "${2:-$root/build/flow/results/asap7/$nickname/base}")
 build_dir=$(realpath -m "${BUILD_DIR:-$root/build}")
 
 probe_minutes=${PROBE_MINUTES:-25}
@@ -15,8 +17,8 @@ start_available_mb=${PROBE_START_AVAILABLE_MB:-8000}
 pin_access=${PROBE_PIN_ACCESS:-reuse}
 
 work_home=$build_dir/route_probe/threads$threads${PROBE_TAG:+_$PROBE_TAG}
-results=$work_home/results/asap7/kao_top_l1/base
-logs=$work_home/logs/asap7/kao_top_l1/base
+results=$work_home/results/asap7/$nickname/base
+logs=$work_home/logs/asap7/$nickname/base
 router_log=$logs/5_2_route_probe.log
 probe_log=$work_home/probe.log
 
@@ -45,14 +47,14 @@ done
 rm -rf "$work_home"
 mkdir -p "$results" "$logs"
 cp "$source_results/5_1_grt.odb" "$source_results/5_1_grt.sdc" "$results/"
-echo "probe: $threads threads, pin access $pin_access, MALLOC_ARENA_MAX ${MALLOC_ARENA_MAX:-unset}, log in $probe_log" \
+echo "probe: $nickname, $threads threads, pin access $pin_access, MALLOC_ARENA_MAX ${MALLOC_ARENA_MAX:-unset}, log in $probe_log" \
   | tee "$probe_log"
 
 # Start the router in its own process group
 setsid env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp TERM=xterm KAO_PROBE_THREADS="$threads" \
   DETAILED_ROUTE_ARGS="$route_args" \
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work_home" \
-  KAO_LANES=1 NUM_CORES="$threads" RUN_SCRIPT="$root/syn/kao_route_probe.tcl" \
+  KAO_LANES=1 KAO_BLOCKS="$blocks" NUM_CORES="$threads" RUN_SCRIPT="$root/syn/kao_route_probe.tcl" \
   RUN_LOG_NAME_STEM=5_2_route_probe run > "$work_home/make.log" 2>&1 &
 make_pid=$!
 start=$(date +%s)
