@@ -477,6 +477,7 @@ def units(args):
             reasons = list(dict.fromkeys(reasons))
             print(f"{'':<18}  failed: {', '.join(reasons)}")
             failed.append(f"{result['name']}: {', '.join(reasons)}")
+
     # Compare the units laid out with the list and with the instances of kao_top
     expected = sorted(args.units)
     names = sorted(json.loads(path.read_text()).get("name", "") for path in args.results
@@ -495,7 +496,8 @@ def units(args):
         print(f"== pnr: kao_top instantiates units that are not laid out: {', '.join(unlisted)}")
         failed.append("units of kao_top not listed")
     if not args.synth.is_file():
-        print(f"== pnr: the synthesis of the top for make gate did not pass in this run ({args.synth} missing)")
+        print("== pnr: the synthesis of the top for make gate did not pass in this run "
+              f"({args.synth} missing)")
         failed.append("no top synthesis")
     if failed:
         print(f"== pnr: FAILED ({'; '.join(failed)})")

@@ -1,4 +1,4 @@
-# Worst timing paths of one stage
+# Worst paths and port delays
 
 set corner $::env(CORNERS)
 set port_report $::env(REPORTS_DIR)/ports_${corner}.rpt

@@ -180,8 +180,9 @@ pnr-top-synth: tools-flow
 ifeq ($(PNR_SCOPE),units)
 # Layout of every unit on its own, PNR_JOBS at a time
 # Each unit runs the whole flow, its corner reports and its summary, and
-# records whether it passed. A unit that fails does not stop the others, and
-# the summary fails unless every unit of PNR_UNITS passed.
+# records whether it passed. A unit that fails does not stop the others. The
+# summary fails unless every unit of PNR_UNIT_LIST passed, so a run of a subset
+# named in PNR_UNITS always ends in a failed summary.
 PNR_UNIT_TARGETS := $(addprefix pnr-unit-,$(PNR_UNITS))
 .PHONY: $(PNR_UNIT_TARGETS)
 
