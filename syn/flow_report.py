@@ -5,6 +5,7 @@ import argparse
 import json
 import re
 import sys
+from collections import namedtuple
 from pathlib import Path
 
 RULE = re.compile(r"^=+\n(.+)\n-+\n", re.MULTILINE)
@@ -20,6 +21,8 @@ PORT_ROW = re.compile(r"^(clock|input|output)\s+(\S+)\s+(\S+)\s+(\S+)$")
 PORT_COUNTS = re.compile(r"^ports (\d+) clock (\d+) input (\d+) output (\d+)$")
 SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
+
+TimingPath = namedtuple("TimingPath", "slack start end status")
 
 
 def fail(message):
@@ -51,24 +54,43 @@ def find(text, pattern, what, path):
     return match
 
 
+def path_order(timing_path):
+    # Sort by slack, a violated path ahead of a met one of the same slack
+    return timing_path.slack, timing_path.status != "VIOLATED"
+
+
+def failing(timing_path):
+    # OpenSTA can print a tiny negative slack as -0.00, so its word counts too
+    return timing_path.slack < 0 or timing_path.status != "MET"
+
+
+def path_text(timing_path):
+    return f"{timing_path.slack:.1f} ps, {timing_path.status}"
+
+
+def paths_in(text, where, path):
+    # Start, end, slack and status of every path of report_checks output
+    paths = []
+    for chunk in text.split("Startpoint: ")[1:]:
+        start = chunk.split(None, 1)[0]
+        end = find(chunk, r"^Endpoint: (\S+)", f"an endpoint{where}", path).group(1)
+        slack = SLACK.search(chunk)
+        if not slack:
+            fail(f"{path} lacks the slack of the path from {start}{where}")
+        paths.append(TimingPath(float(slack.group(1)), start, end, slack.group(2)))
+    if not paths:
+        fail(f"{path} lists no path{where}")
+    return sorted(paths, key=path_order)
+
+
 def path_of(found, key, path):
-    # Worst path of a report_checks section: start, end and slack
+    # Worst path of a report_checks section
     # The section holds one path per path group (clk and asynchronous after
     # placement), so take the one with the least slack.
     matches = [title for title in found if title.endswith(key)]
     if not matches:
         fail(f"{path} lacks the section '{key}'")
-    paths = []
-    for chunk in found[matches[0]].split("Startpoint: ")[1:]:
-        start = chunk.split(None, 1)[0]
-        end = find(chunk, r"^Endpoint: (\S+)", f"an endpoint in '{key}'", path).group(1)
-        slack = SLACK.search(chunk)
-        if not slack:
-            fail(f"{path} lacks the slack of the path from {start} in '{key}'")
-        paths.append((float(slack.group(1)), start, end))
-    if not paths:
-        fail(f"{path} lists no path in '{key}'")
-    return min(paths)
+    return paths_in(found[matches[0]], f" in '{key}'", path)[0]
 
 
 def corner_timing(path):
@@ -82,8 +104,8 @@ def corner_timing(path):
     setup_tns = float(find(found[tns[0]], r"^tns max (\S+)", "tns max", path).group(1))
     setup = path_of(found, "report_checks -path_delay max", path)
     hold = path_of(found, "report_checks -path_delay min", path)
-    if abs(setup[0] - setup_worst) > 0.01:
-        fail(f"{path}: worst setup path slack {setup[0]} differs from worst slack {setup_worst}")
+    if abs(setup.slack - setup_worst) > 0.01:
+        fail(f"{path}: worst setup path slack {setup.slack} differs from worst slack {setup_worst}")
     return dict(setup=setup, setup_tns=setup_tns, hold=hold)
 
 
@@ -93,30 +115,19 @@ def print_timing(stage, reports, corners, report_name):
     for corner in corners:
         timing[corner] = corner_timing(reports / f"{report_name}_{corner}.rpt")
         entry = timing[corner]
-        print(f"{corner:<8}{entry['setup'][0]:>12.1f}{entry['setup_tns']:>14.1f}"
-              f"{entry['hold'][0]:>11.1f}")
+        print(f"{corner:<8}{entry['setup'].slack:>12.1f}{entry['setup_tns']:>14.1f}"
+              f"{entry['hold'].slack:>11.1f}")
     for corner in corners:
-        slack, start, end = timing[corner]["setup"]
-        print(f"-- {stage} {corner}: worst setup path {start} -> {end} ({slack:.1f} ps)")
-        slack, start, end = timing[corner]["hold"]
-        print(f"-- {stage} {corner}: worst hold path {start} -> {end} ({slack:.1f} ps)")
+        for check in ("setup", "hold"):
+            worst = timing[corner][check]
+            print(f"-- {stage} {corner}: worst {check} path {worst.start} -> {worst.end} "
+                  f"({path_text(worst)})")
     return timing
 
 
 def worst_paths(path):
-    # Start, end and slack of every path of a report_checks file
-    chunks = read_text(path).split("Startpoint: ")[1:]
-    if not chunks:
-        fail(f"{path} lists no path")
-    paths = []
-    for chunk in chunks:
-        start = chunk.split(None, 1)[0]
-        end = find(chunk, r"^Endpoint: (\S+)", "an endpoint", path).group(1)
-        slack = SLACK.search(chunk)
-        if not slack:
-            fail(f"{path} lacks the slack of the path from {start}")
-        paths.append((float(slack.group(1)), start, end))
-    return sorted(paths)[:PATH_COUNT]
+    # Worst paths of a report_checks file
+    return paths_in(read_text(path), "", path)[:PATH_COUNT]
 
 
 def instance_tables(rtl):
@@ -155,17 +166,19 @@ def print_paths(stage, args, corner, kind, timing, prefix="paths"):
         fail(f"corner {corner} was not reported")
     check = "setup" if kind == "max" else "hold"
     paths = worst_paths(args.reports / f"{prefix}_{kind}_{corner}.rpt")
-    worst = timing[corner][check][0]
-    if abs(paths[0][0] - worst) > 0.01:
-        fail(f"worst {check} path slack {paths[0][0]} at {corner} differs from {worst}")
+    worst = timing[corner][check]
+    if abs(paths[0].slack - worst.slack) > 0.01 or paths[0].status != worst.status:
+        fail(f"worst {check} path slack {path_text(paths[0])} at {corner} differs from "
+             f"{path_text(worst)}")
     print(f"-- {stage} {corner}: {len(paths)} worst {check} paths (ps)")
 
     tables = instance_tables(args.rtl)
-    for slack, start, end in paths:
-        print(f"{slack:>10.1f}  {start} -> {end}")
-        if slack < 0:
-            print(f"{'':>12}from {rtl_name(start, tables)}")
-            print(f"{'':>12}to   {rtl_name(end, tables)}")
+    for timing_path in paths:
+        print(f"{timing_path.slack:>10.1f}  {timing_path.start} -> {timing_path.end}"
+              + ("  VIOLATED" if timing_path.status == "VIOLATED" else ""))
+        if failing(timing_path):
+            print(f"{'':>12}from {rtl_name(timing_path.start, tables)}")
+            print(f"{'':>12}to   {rtl_name(timing_path.end, tables)}")
 
 
 def synth(args):
@@ -351,15 +364,16 @@ def grt(args):
         setup = worst_paths(args.reports / f"grt_paths_max_{corner}.rpt")[0]
         hold = worst_paths(args.reports / f"grt_paths_min_{corner}.rpt")[0]
         timing[corner] = dict(setup=setup, hold=hold)
-        print(f"{corner:<8}{setup[0]:>12.1f}{hold[0]:>11.1f}")
+        print(f"{corner:<8}{setup.slack:>12.1f}{hold.slack:>11.1f}")
     print_paths("grt", args, "WC", "max", timing, "grt_paths")
     print_paths("grt", args, "BC", "min", timing, "grt_paths")
     failed |= int(overflow[-1]) != 0
     for corner, entry in timing.items():
-        if entry["setup"][0] < 0 or entry["hold"][0] < 0:
+        if failing(entry["setup"]) or failing(entry["hold"]):
             failed = True
     if failed:
-        print("== pnr: FAILED after global routing (overflow, power grid or negative slack)")
+        print("== pnr: FAILED after global routing (overflow, power grid or negative or violated "
+              "slack)")
         sys.exit(1)
     print("== pnr: global routing with no overflow, a connected power grid and no negative slack "
           "at either corner, detailed routing not run")
@@ -412,22 +426,28 @@ def pnr(args):
     reasons += port_reasons
     for corner, entry in timing.items():
         for check in ("setup", "hold"):
-            if entry[check][0] < 0:
-                reasons.append(f"{check} slack {entry[check][0]:.1f} ps at {corner}")
+            if failing(entry[check]):
+                reasons.append(f"{check} slack {path_text(entry[check])} at {corner}")
 
     # Record the figures for the summary over units
     if args.name:
         result = dict(name=args.name, passed=not reasons, reasons=reasons, cells=metrics[key],
                       macros=macros, area=float(area.group(1)), utilization=float(area.group(2)),
                       violations=violations, ir_drop=drops,
-                      setup={corner: timing[corner]["setup"][0] for corner in args.corners},
-                      hold={corner: timing[corner]["hold"][0] for corner in args.corners})
+                      setup={corner: slack_record(timing[corner]["setup"])
+                             for corner in args.corners},
+                      hold={corner: slack_record(timing[corner]["hold"])
+                            for corner in args.corners})
         (args.logs / "pnr_result.json").write_text(json.dumps(result, indent=1) + "\n")
     if reasons:
         print(f"== pnr: FAILED ({', '.join(reasons)})")
         sys.exit(1)
     print("== pnr: routed with no router violation, a connected power grid, both delays on every "
-          "port and no negative slack at either corner")
+          "port and no negative or violated slack at either corner")
+
+
+def slack_record(timing_path):
+    return dict(slack=timing_path.slack, status=timing_path.status)
 
 
 def unit_result(path, corners):
@@ -436,8 +456,8 @@ def unit_result(path, corners):
         result = json.loads(path.read_text())
         row = (f"{result['name']:<18}{result['cells']:>8}{result['macros']:>7}"
                f"{result['area']:>10.1f}{result['violations']:>5}"
-               + "".join(f"{result['setup'][corner]:>11.1f}{result['hold'][corner]:>10.1f}"
-                         for corner in corners)
+               + "".join(f"{result['setup'][corner]['slack']:>11.1f}"
+                         f"{result['hold'][corner]['slack']:>10.1f}" for corner in corners)
                + "".join(f"{result['ir_drop'][net]:>8.2f}" for net in SUPPLIES))
     except (ValueError, KeyError, TypeError) as error:
         return None, f"unreadable result {path} ({error!r})"
@@ -467,10 +487,12 @@ def units(args):
         reasons = list(result.get("reasons") or [])
         if result["violations"] != 0:
             reasons.append(f"{result['violations']} router DRC violations")
-        for check in ("setup", "hold"):
-            for corner in args.corners:
-                if result[check][corner] < 0:
-                    reasons.append(f"{check} slack {result[check][corner]:.1f} ps at {corner}")
+        for corner in args.corners:
+            for check in ("setup", "hold"):
+                entry = result[check][corner]
+                if entry["slack"] < 0 or entry["status"] != "MET":
+                    reasons.append(f"{check} slack {entry['slack']:.1f} ps, {entry['status']} "
+                                   f"at {corner}")
         if result.get("passed") is not True and not reasons:
             reasons.append("not recorded as passed")
         if reasons:
@@ -503,7 +525,7 @@ def units(args):
         print(f"== pnr: FAILED ({'; '.join(failed)})")
         sys.exit(1)
     print(f"== pnr: all {len(expected)} units routed with no router violation, a connected power "
-          "grid, both delays on every port and no negative slack at either corner")
+          "grid, both delays on every port and no negative or violated slack at either corner")
 
 
 def main():
