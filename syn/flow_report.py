@@ -21,6 +21,7 @@ PORT_ROW = re.compile(r"^(clock|input|output)\s+(\S+)\s+(\S+)\s+(\S+)$")
 PORT_COUNTS = re.compile(r"^ports (\d+) clock (\d+) input (\d+) output (\d+)$")
 SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
+CTS_LATENCY = re.compile(r"^kao_cts_latency: clk_ext source latency (\S+) ps, (.+)$", re.MULTILINE)
 
 TimingPath = namedtuple("TimingPath", "slack start end status")
 
@@ -335,6 +336,21 @@ def port_delays(args):
     return reasons
 
 
+def cts_latency(logs):
+    # Latency of clk_ext that the hook set after clock tree synthesis
+    log = logs / "4_1_cts.log"
+    found = CTS_LATENCY.findall(read_text(log))
+    if not found:
+        fail(f"{log} lacks the clk_ext latency line of kao_cts_latency.tcl")
+    if len(found) > 1:
+        fail(f"{log} gives the clk_ext latency {len(found)} times")
+    latency, note = found[0]
+    if not re.fullmatch(r"-?[0-9.]+", latency):
+        fail(f"{log}: unparsed clk_ext latency '{latency}'")
+    print(f"== pnr: clk_ext source latency {float(latency):.1f} ps after clock tree synthesis, "
+          f"{note}")
+
+
 def grt(args):
     # Size and congestion after global routing
     route_log = args.logs / "5_1_grt.log"
@@ -416,6 +432,10 @@ def pnr(args):
     timing = print_timing("pnr", args.reports, args.corners, "6_finish")
     print_paths("pnr", args, "WC", "max", timing)
     print_paths("pnr", args, "BC", "min", timing)
+
+    # Check that the latency hook ran in a unit layout
+    if args.name:
+        cts_latency(args.logs)
 
     # Collect the reasons of a failure
     reasons = []
