@@ -22,6 +22,9 @@ PORT_COUNTS = re.compile(r"^ports (\d+) clock (\d+) input (\d+) output (\d+)$")
 SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
 CTS_LATENCY = re.compile(r"^kao_cts_latency: clk_ext source latency (\S+) ps, (.+)$", re.MULTILINE)
+BRACKET_LATENCY = re.compile(r"^latency early (-?[0-9.]+) late (-?[0-9.]+)$")
+BRACKET_WORST = re.compile(r"^worst (setup|hold) (-?[0-9.]+) (MET|VIOLATED) from (\S+) to (\S+)$")
+CHECKS = {"max": "setup", "min": "hold"}
 
 TimingPath = namedtuple("TimingPath", "slack start end status")
 
@@ -351,6 +354,69 @@ def cts_latency(logs):
           f"{note}")
 
 
+def bracket_check(path):
+    # Early and late latency of clk_ext and the timing under them, from kao_paths.tcl
+    lines = read_text(path).splitlines()
+    if len(lines) < 10 or not lines[0].startswith("Clock bracket of "):
+        fail(f"{path} lacks its title")
+    if lines[-1] != "end of report":
+        fail(f"{path} ends before the end of its report")
+    sinks = re.fullmatch(r"sinks (\d+)", lines[1])
+    latency = BRACKET_LATENCY.match(lines[2])
+    if not sinks or not latency:
+        fail(f"{path} lacks the sink count or the latencies")
+    early, late = float(latency.group(1)), float(latency.group(2))
+    if early > late or (int(sinks.group(1)) == 0 and late != 0):
+        fail(f"{path} gives an early latency of {early} and a late one of {late} "
+             f"over {sinks.group(1)} sinks")
+    if not lines[3].startswith("early sink ") or not lines[4].startswith("late sink "):
+        fail(f"{path} lacks the early and late sinks")
+    bracket = dict(early=early, late=late, sinks=int(sinks.group(1)),
+                   early_sink=lines[3].split(" ", 2)[2], late_sink=lines[4].split(" ", 2)[2])
+
+    # Check each worst path against the first path of its report_checks section
+    body = "\n".join(lines[7:-1])
+    parts = re.split(r"^report_checks -path_delay (max|min)$", body, flags=re.MULTILINE)
+    if parts[0].strip() or parts[1::2] != ["max", "min"]:
+        fail(f"{path} lacks its setup and hold sections")
+    for line, (kind, section) in zip(lines[5:7], zip(parts[1::2], parts[2::2])):
+        worst = BRACKET_WORST.match(line)
+        if not worst or worst.group(1) != CHECKS[kind]:
+            fail(f"{path}: unparsed line '{line}', not the worst {CHECKS[kind]} path")
+        listed = paths_in(section, f" in its {CHECKS[kind]} section", path)
+        timing_path = TimingPath(float(worst.group(2)), worst.group(4), worst.group(5),
+                                 worst.group(3))
+        if (abs(listed[0].slack - timing_path.slack) > 0.01
+                or listed[0].status != timing_path.status):
+            fail(f"{path}: worst {CHECKS[kind]} slack {path_text(timing_path)} differs from "
+                 f"{path_text(listed[0])} of its section")
+        bracket[CHECKS[kind]] = timing_path
+    return bracket
+
+
+def clock_bracket(args):
+    # Timing with clk_ext between the earliest and the latest sink of clk
+    reasons = []
+    brackets = {}
+    for corner in args.corners:
+        bracket = bracket_check(args.reports / f"bracket_{corner}.rpt")
+        brackets[corner] = bracket
+        if bracket["sinks"] == 0:
+            print(f"== pnr: {corner}: clk_ext at 0 ps, no register on clk, so clk_ext sits at "
+                  "the clock port")
+        else:
+            print(f"== pnr: {corner}: clk_ext bracket {bracket['early']:.1f} to "
+                  f"{bracket['late']:.1f} ps over {bracket['sinks']} clock sinks, "
+                  f"earliest {bracket['early_sink']}, latest {bracket['late_sink']}")
+        for check in ("setup", "hold"):
+            worst = bracket[check]
+            print(f"== pnr: {corner}: bracket worst {check} path {worst.start} -> {worst.end} "
+                  f"({path_text(worst)})")
+            if failing(worst):
+                reasons.append(f"bracket {check} slack {path_text(worst)} at {corner}")
+    return reasons, brackets
+
+
 def grt(args):
     # Size and congestion after global routing
     route_log = args.logs / "5_1_grt.log"
@@ -433,9 +499,11 @@ def pnr(args):
     print_paths("pnr", args, "WC", "max", timing)
     print_paths("pnr", args, "BC", "min", timing)
 
-    # Check that the latency hook ran in a unit layout
+    # Check the latency hook and the clock bracket of a unit
+    bracket_reasons, brackets = [], {}
     if args.name:
         cts_latency(args.logs)
+        bracket_reasons, brackets = clock_bracket(args)
 
     # Collect the reasons of a failure
     reasons = []
@@ -448,6 +516,7 @@ def pnr(args):
         for check in ("setup", "hold"):
             if failing(entry[check]):
                 reasons.append(f"{check} slack {path_text(entry[check])} at {corner}")
+    reasons += bracket_reasons
 
     # Record the figures for the summary over units
     if args.name:
@@ -457,13 +526,19 @@ def pnr(args):
                       setup={corner: slack_record(timing[corner]["setup"])
                              for corner in args.corners},
                       hold={corner: slack_record(timing[corner]["hold"])
-                            for corner in args.corners})
+                            for corner in args.corners},
+                      bracket={corner: dict(early=entry["early"], late=entry["late"],
+                                            sinks=entry["sinks"],
+                                            setup=slack_record(entry["setup"]),
+                                            hold=slack_record(entry["hold"]))
+                               for corner, entry in brackets.items()})
         (args.logs / "pnr_result.json").write_text(json.dumps(result, indent=1) + "\n")
     if reasons:
         print(f"== pnr: FAILED ({', '.join(reasons)})")
         sys.exit(1)
     print("== pnr: routed with no router violation, a connected power grid, both delays on every "
-          "port and no negative or violated slack at either corner")
+          "port and no negative or violated slack at either corner"
+          + (", also with clk_ext bracketed by the tree" if args.name else ""))
 
 
 def slack_record(timing_path):
@@ -471,7 +546,7 @@ def slack_record(timing_path):
 
 
 def unit_result(path, corners):
-    # Figures of one unit, or the reason they cannot be read
+    # Figures of one unit and its bracket, or the reason they cannot be read
     try:
         result = json.loads(path.read_text())
         row = (f"{result['name']:<18}{result['cells']:>8}{result['macros']:>7}"
@@ -479,9 +554,13 @@ def unit_result(path, corners):
                + "".join(f"{result['setup'][corner]['slack']:>11.1f}"
                          f"{result['hold'][corner]['slack']:>10.1f}" for corner in corners)
                + "".join(f"{result['ir_drop'][net]:>8.2f}" for net in SUPPLIES))
+        bracket_row = f"{result['name']:<18}" + "".join(
+            f"{result['bracket'][corner]['early']:>9.1f}{result['bracket'][corner]['late']:>9.1f}"
+            f"{result['bracket'][corner]['setup']['slack']:>11.1f}"
+            f"{result['bracket'][corner]['hold']['slack']:>10.1f}" for corner in corners)
     except (ValueError, KeyError, TypeError) as error:
-        return None, f"unreadable result {path} ({error!r})"
-    return result, row
+        return None, f"unreadable result {path} ({error!r})", None
+    return result, row, bracket_row
 
 
 def units(args):
@@ -490,26 +569,30 @@ def units(args):
           + "".join(f"{'setup ' + corner:>11}{'hold ' + corner:>10}" for corner in args.corners)
           + f"{'IR VDD':>8}{'IR VSS':>8}  (ps, mV)")
     failed = []
+    bracket_rows = []
     for path in args.results:
         name = path.parent.parent.name
         if not path.is_file():
             print(f"{name:<18}  no result, its flow or reports failed (see its flow.log)")
             failed.append(f"{name} has no result")
             continue
-        result, row = unit_result(path, args.corners)
+        result, row, bracket_row = unit_result(path, args.corners)
         if result is None:
             print(f"{name:<18}  {row}")
             failed.append(f"{name} has an unreadable result")
             continue
         print(row)
+        bracket_rows.append(bracket_row)
 
         # Check the figures again rather than take the recorded verdict alone
         reasons = list(result.get("reasons") or [])
         if result["violations"] != 0:
             reasons.append(f"{result['violations']} router DRC violations")
         for corner in args.corners:
-            for check in ("setup", "hold"):
-                entry = result[check][corner]
+            checks = [(check, result[check][corner]) for check in ("setup", "hold")]
+            checks += [(f"bracket {check}", result["bracket"][corner][check])
+                       for check in ("setup", "hold")]
+            for check, entry in checks:
                 if entry["slack"] < 0 or entry["status"] != "MET":
                     reasons.append(f"{check} slack {entry['slack']:.1f} ps, {entry['status']} "
                                    f"at {corner}")
@@ -519,6 +602,13 @@ def units(args):
             reasons = list(dict.fromkeys(reasons))
             print(f"{'':<18}  failed: {', '.join(reasons)}")
             failed.append(f"{result['name']}: {', '.join(reasons)}")
+
+    # Print the bracket of clk_ext of every unit
+    print(f"{'clk_ext bracket':<18}"
+          + "".join(f"{'early ' + corner:>9}{'late ' + corner:>9}{'setup ' + corner:>11}"
+                    f"{'hold ' + corner:>10}" for corner in args.corners) + "  (ps)")
+    for bracket_row in bracket_rows:
+        print(bracket_row)
 
     # Compare the units laid out with the list and with the instances of kao_top
     expected = sorted(args.units)
@@ -545,7 +635,8 @@ def units(args):
         print(f"== pnr: FAILED ({'; '.join(failed)})")
         sys.exit(1)
     print(f"== pnr: all {len(expected)} units routed with no router violation, a connected power "
-          "grid, both delays on every port and no negative or violated slack at either corner")
+          "grid, both delays on every port and no negative or violated slack at either corner, "
+          "also with clk_ext bracketed by the tree")
 
 
 def main():

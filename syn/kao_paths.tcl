@@ -1,12 +1,13 @@
-# Worst paths and port delays
+# Worst paths, port delays and clock bracket
 
 set corner $::env(CORNERS)
 set port_report $::env(REPORTS_DIR)/ports_${corner}.rpt
+set bracket_report $::env(REPORTS_DIR)/bracket_${corner}.rpt
 
-# Remove the port report of an earlier run
+# Remove the port and bracket reports of an earlier run
 # The make rule removes only the path reports, and a run that stops early must
-# not leave an old port report behind to be read as its own.
-file delete $port_report
+# not leave an old report behind to be read as its own.
+file delete $port_report $bracket_report
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(KAO_PATHS_DESIGN) $::env(KAO_PATHS_SDC)
@@ -132,3 +133,71 @@ check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints >
 set out [open $port_report a]
 puts $out "end of report"
 close $out
+
+# Give the worst path of one check as slack, status, start and end
+proc worst_path {kind} {
+  set ends [find_timing_paths -path_delay $kind -group_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    error "kao_paths: no $kind path to bracket"
+  }
+  set end [lindex $ends 0]
+  set slack [get_property $end slack]
+  return [format "%.2f %s from %s to %s" $slack [expr {$slack < 0 ? "VIOLATED" : "MET"}] \
+            [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
+}
+
+# Bracket clk_ext between the earliest and the latest sink of clk
+# A flop of a neighbouring unit can sit anywhere on the tree, so clk_ext gets
+# the smallest insertion delay as its early latency and the largest as its late
+# latency. Setup checks then launch from clk_ext at the late edge and capture at
+# the early one, and hold checks the other way round.
+if {$::env(DESIGN_NAME) ne "kao_top"} {
+  set sinks [all_registers -clock clk -clock_pins]
+  if {[llength $sinks] == 0} {
+    set early 0.0
+    set late 0.0
+    set early_sink "none (no register on clk, so clk_ext sits at the clock port)"
+    set late_sink $early_sink
+  } else {
+    set early ""
+    set late ""
+    foreach sink $sinks {
+      set name [get_full_name $sink]
+      set rise_early [get_property $sink arrival_min_rise]
+      set rise_late [get_property $sink arrival_max_rise]
+      if {![string is double -strict $rise_early] || ![string is double -strict $rise_late]} {
+        error "kao_paths: no clock arrival at $name"
+      }
+      if {$early eq "" || $rise_early < $early} {
+        set early $rise_early
+        set early_sink $name
+      }
+      if {$late eq "" || $rise_late > $late} {
+        set late $rise_late
+        set late_sink $name
+      }
+    }
+  }
+  set_clock_latency -source -early $early [get_clocks clk_ext]
+  set_clock_latency -source -late $late [get_clocks clk_ext]
+  puts [format "kao_paths: clk_ext bracketed by %.1f and %.1f ps over %d sinks at %s to %s" \
+          $early $late [llength $sinks] $corner $bracket_report]
+
+  # Write the bracket, its worst paths and the ten worst of each check
+  set out [open $bracket_report w]
+  puts $out "Clock bracket of $::env(DESIGN_NAME) at $corner (ps)"
+  puts $out "sinks [llength $sinks]"
+  puts $out [format "latency early %.2f late %.2f" $early $late]
+  puts $out "early sink $early_sink"
+  puts $out "late sink $late_sink"
+  puts $out "worst setup [worst_path max]"
+  puts $out "worst hold [worst_path min]"
+  foreach kind {max min} {
+    puts $out "report_checks -path_delay $kind"
+    close $out
+    report_checks -path_delay $kind -group_path_count 10 -endpoint_path_count 1 >> $bracket_report
+    set out [open $bracket_report a]
+  }
+  puts $out "end of report"
+  close $out
+}
