@@ -769,8 +769,8 @@ Both targets run ``syn/kao_gate.sh``, which takes its settings from the make var
      - 0
      - A phase-2 cap (1 to 63) runs the Icarus run in correlated mode. ``syn/kao_gate_corr.py`` writes the image of the case with the mode set and every column that both bases use paired with the same column, and draws a Y-correlated stream on which the model commits at least one phase-2 decision. Only ``lanes1`` can run, because the bases of ``lanes2`` and ``lanes8`` differ in l and m, which correlated mode rejects with GEOMETRY. CNT_CORR_LEGS and CNT_CORR_WINS must equal the counts of the model
    * - ``GATE_BUILD_MEM``
-     - 2500
-     - Address space in MB for the Verilator step, which needs up to 1.8 GB on the 1-lane netlist
+     - 3000
+     - Address space in MB for the Verilator step, which needed a peak of 2.44 GB on the synthesized 1-lane netlist at two blocks
    * - ``GATE_SEQ_DELAY``
      - 0.01
      - Clock-to-output delay in ns of the library sequential cells in Icarus
@@ -1036,7 +1036,7 @@ Targets and closure:
 * ``make pnr PNR_SCOPE=top PNR_STOP=grt`` (the whole 1-lane top at two blocks, through global routing) still has negative slack after two attempts. The best figure is setup -2.2 ps at WC (TNS -2.8 ps) on commit 34bc027, against -24.7 ps on commit a91b047. The two failing paths (-2.2 ps and -0.6 ps) start at one bit of the beat register of kao_sched (``beat_copy_q[113]``) and run through the choice of the next beat into the copy of that register that drives kao_post (``beat_post_o``). Hold, BC setup, overflow and both power-grid checks pass, so the target fails on these paths alone.
 * Full-size timing is known only before placement and without wire delay, because no full-size layout fits the build machine. The worst hold paths at BC before hold repair run from ``line_q`` of kao_commit to the observable-mask macros, as in release 1.3.
 * The whole 1-lane top is not routed, because its detailed routing needs more memory than the 24 GB of the build machine, so ``make pnr`` lays out the units one by one. Best figures of the whole top: no negative slack after global routing in release 1.3 (setup +62.8 ps at WC, hold +20.0 ps at BC), and 6 router DRC violations with 18 instances without a VDD connection in the last complete routing on the build machine (commit d602327).
-* The cells of kao_top that belong to no unit (the watermark compares, the drain and store-access sums, the syndrome read mux, the port gating and the clock-gate enable) are not in any layout of ``make pnr``. A path from one unit into another is timed there only in two parts, each against the port budget of its unit, so the path from the watermark register of kao_csr through the FIFO-level compare of kao_top into kao_sched, the worst path of ``make synth`` at full size, is not timed whole by any layout.
+* The cells of kao_top that belong to no unit (the watermark compares, the drain and store-access sums, the syndrome read mux, the port gating and the clock-gate enable) are not in any layout of ``make pnr``. A path from one unit into another is timed there only in two parts, each against the port budget of its unit, and these budgets do not add up. The two setup checks together pass a path of up to about 1.6 periods (the sending unit may use all but 375.2 ps before its output, the receiving unit all but 375.2 ps after its input), and the two hold checks pass a path up to 187.6 ps short, because each side takes 93.8 ps of minimum delay from the other. The path from the watermark register of kao_csr through the FIFO-level compare of kao_top into kao_sched, the worst path of ``make synth`` at full size, is therefore not timed whole by any layout that passes.
 * No routed netlist has run at gate level. The units are routed one by one, and no top is assembled from their netlists, so the gate-level runs use the synthesized top and, for the whole top, the netlist after global routing.
 * The correlated gate-level run covers one case of 13 windows at 1 lane, because only ``lanes1`` has bases of equal l and m. No phase 2 of Z, no rescue, no cap end and no kept D1 runs at gate level.
 * Debug mode with frame backpressure is not run at gate level, because ``long_run_debug`` holds TREADY high.

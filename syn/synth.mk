@@ -268,8 +268,8 @@ endif
 # 5_1_grt.odb with OpenROAD, tap cells left out, and runs it like
 # route. The stages of a layout go into a folder of GATE_DIR named as its flow
 # results (kao_top_l1_b2). Both cycle limits are about three times the length
-# of a gate case, and a netlist runs at some 40 cycles per second in Icarus and
-# 15,000 in Verilator.
+# of a gate case. The synthesized netlist at two blocks runs at some 9 cycles
+# per second in Icarus and 7,000 in Verilator.
 GATE_DIR := $(abspath $(BUILD_DIR)/gate)
 GATE_RESULTS = $(call flow_results,$(PNR_TOP_NAME))
 GATE_STAGES ?= $(if $(filter units,$(PNR_SCOPE)),synth,synth route)
@@ -284,7 +284,7 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_TIME ?= /usr/bin/time
 GATE_PARTS ?= test reset run
-GATE_BUILD_MEM ?= 2500
+GATE_BUILD_MEM ?= 3000
 GATE_SEQ_DELAY ?= 0.01
 
 # Hand the settings to the script

@@ -127,7 +127,7 @@ The full-size top has over two million cells, so it is synthesized and timed but
 
 The 1-lane top at two blocks has 120,415 cells after synthesis, which is past the 40,000 cells up to which the top is laid out whole, and its detailed routing needs more memory than a 24 GB machine has. `make pnr` therefore lays out each unit of kao_top on its own, from the same `syn/config.mk` and `syn/constraint.sdc` with `KAO_UNIT` naming the module. The units are kao_reset_sync, kao_clk_gate, kao_csr, kao_sched, kao_post, kao_cnu, kao_msg, kao_conv, kao_relay, kao_commit and kao_dma, and kao_ingress and kao_window once per block, with `KAO_UNIT_BLOCK` setting their `Block` parameter. `PNR_UNITS` can name a subset while you work, but the summary then fails, because a layout that leaves out a unit does not pass. The largest unit, kao_sched, has about 29,000 cells after synthesis. Each unit gets its own floorplan. kao_ingress, kao_dma and kao_msg have a lower utilization (15, 25 and 20 %), so that the core is taller than their macros, and kao_reset_sync and kao_clk_gate get a fixed core of 16 by 16 um. The few cells of kao_top itself (the watermark compares, the drain and store-access sums, the syndrome read mux, the port gating and the clock-gate enable) belong to no unit, so they are laid out only with `PNR_SCOPE=top`.
 
-Every port of a unit gets the budgets of the top's ports. A path from one unit into another is therefore checked in two parts, each against a port budget, and not as a whole, and the logic of kao_top between two units is not in either part. Such paths are timed whole by `make synth`, at full size and before placement. At a unit's own ports `rst_ni` carries the synchronized reset, so it is timed like any other input. The flops on the far side of a unit's ports belong to the neighbouring units, which sit on the same tree as the unit's own flops. `syn/kao_cts_latency.tcl` therefore runs after clock tree synthesis, measures the smallest insertion delay of the unit's tree at BC and sets it as the latency of `clk_ext`, in place of the figure of the whole top, and then runs the flow's repair that follows clock tree synthesis. kao_clk_gate has no register, so there `clk_ext` sits at the clock port. Its enable then arrives in the unit layout about one insertion delay earlier than from the flops of the top, which the setup check of the gate (over 1,000 ps of slack) can take. This model assumes no skew between a unit and its neighbours, and the engine units (kao_post, kao_cnu, kao_msg and kao_conv) sit behind the engine clock gate in the top, whose delay no unit layout sees. No load or driving cell is set at a unit's ports, and the flow places its pins freely.
+Every port of a unit gets the budgets of the top's ports. These budgets were set for the block's neighbours and do not add up across a boundary between two units, so a path from one unit into another is checked in two parts that together bound it only loosely. The sending unit may use all but 375.2 ps of the period before its output and the receiving unit all but 375.2 ps after its input, so the two setup checks together pass a path of up to about 1.6 periods. Each side also takes 93.8 ps of minimum delay from the other, so the two hold checks together pass a path up to 187.6 ps short. The logic of kao_top between two units is in neither part. Such paths are timed whole only by `make synth`, at full size and before placement, and by the whole-top layout of `PNR_SCOPE=top`. At a unit's own ports `rst_ni` carries the synchronized reset, so it is timed like any other input. The flops on the far side of a unit's ports belong to the neighbouring units, which sit on the same tree as the unit's own flops. `syn/kao_cts_latency.tcl` therefore runs after clock tree synthesis, measures the smallest insertion delay of the unit's tree at BC and sets it as the latency of `clk_ext`, in place of the figure of the whole top, and then runs the flow's repair that follows clock tree synthesis. kao_clk_gate has no register, so there `clk_ext` sits at the clock port. Its enable then arrives in the unit layout about one insertion delay earlier than from the flops of the top, which the setup check of the gate (over 1,000 ps of slack) can take. This model assumes no skew between a unit and its neighbours, and the engine units (kao_post, kao_cnu, kao_msg and kao_conv) sit behind the engine clock gate in the top, whose delay no unit layout sees. No load or driving cell is set at a unit's ports, and the flow places its pins freely.
 
 The flow rebuilds a stage when the RTL or the SDC changes, but not when `syn/config.mk` or a hook script changes, so you must remove `build/flow` after such a change.
 
@@ -142,6 +142,8 @@ Settings that differ from the flow's defaults:
 * `ABC_AREA = 1` for the full-size top only. The speed script maps in five passes, and the area script maps in one, which keeps `make synth` within a few hours.
 * `CORNER = WC` for synthesis and repair, and `CORNERS = WC BC` with the macro libraries added to both corners.
 * `HOLD_SLACK_MARGIN = 20` (ps), because repair sees only the slow corner and can leave a macro write path a fraction of a picosecond below zero at the fast corner.
+* `CORE_UTILIZATION` of 40 % for a unit, 15, 25 and 20 % for kao_ingress, kao_dma and kao_msg, and a fixed core of 16 by 16 um for kao_reset_sync and kao_clk_gate.
+* `POST_CTS_TCL = syn/kao_cts_latency.tcl` and `SKIP_CTS_REPAIR_TIMING = 1` for a unit, so that the repair after clock tree synthesis runs in the hook, once the latency of `clk_ext` is set.
 * `MACRO_PLACE_HALO = 2 2` and `GDS_ALLOW_EMPTY = fake.*`, because the fakeram and fakeregfile macros have no layout.
 * A power grid of its own in `syn/kao_pdn.tcl`. The macro grids add M5 straps at half the core pitch, because the 4.18 um wide 512x8 macro can sit between two core straps and leave its M4 pins unconnected.
 * Rows and tap cells from `syn/kao_tapcell.tcl`, which drops every row segment narrower than two core M5 strap pitches (10.8 um). A shorter segment beside a macro can miss every strap, and the rails of its cells then reach no supply.
