@@ -9,8 +9,8 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # that drive the inputs and take the outputs. Its latency is the smallest
 # insertion delay measured on the block's tree (fast corner, 1-lane layout), so
 # those flops sit at the start of that tree in the setup and hold checks alike.
-# The layout of a unit on its own measures the same figure on its own tree
-# after clock tree synthesis and sets it in place of this one.
+# The layout of a unit on its own replaces it after clock tree synthesis by
+# the earliest and latest clock arrival of the unit's own tree.
 set ext_latency 316.9
 create_clock -name clk_ext -period $clk_period
 # Give it as source latency, because the flow writes the constraints again

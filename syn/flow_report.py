@@ -21,7 +21,8 @@ PORT_ROW = re.compile(r"^(clock|input|output)\s+(\S+)\s+(\S+)\s+(\S+)$")
 PORT_COUNTS = re.compile(r"^ports (\d+) clock (\d+) input (\d+) output (\d+)$")
 SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) (\d+) (.+)\.$")
 STEP = re.compile(r"^Elapsed time: (\S+)\[h:\]min:sec\..*Peak memory: (\d+)KB", re.MULTILINE)
-CTS_LATENCY = re.compile(r"^kao_cts_latency: clk_ext source latency (\S+) ps, (.+)$", re.MULTILINE)
+CTS_LATENCY = re.compile(r"^kao_cts_latency: clk_ext source latency (\S+) to (\S+) ps, (.+)$",
+                         re.MULTILINE)
 BRACKET_LATENCY = re.compile(r"^latency early (-?[0-9.]+) late (-?[0-9.]+)$")
 BRACKET_WORST = re.compile(r"^worst (setup|hold) (-?[0-9.]+) (MET|VIOLATED) from (\S+) to (\S+)$")
 CHECKS = {"max": "setup", "min": "hold"}
@@ -347,11 +348,13 @@ def cts_latency(logs):
         fail(f"{log} lacks the clk_ext latency line of kao_cts_latency.tcl")
     if len(found) > 1:
         fail(f"{log} gives the clk_ext latency {len(found)} times")
-    latency, note = found[0]
-    if not re.fullmatch(r"-?[0-9.]+", latency):
-        fail(f"{log}: unparsed clk_ext latency '{latency}'")
-    print(f"== pnr: clk_ext source latency {float(latency):.1f} ps after clock tree synthesis, "
-          f"{note}")
+    early, late, note = found[0]
+    if not all(re.fullmatch(r"-?[0-9.]+", value) for value in (early, late)):
+        fail(f"{log}: unparsed clk_ext latency '{early} to {late}'")
+    if float(early) > float(late):
+        fail(f"{log}: early clk_ext latency {early} ps above the late one, {late} ps")
+    print(f"== pnr: clk_ext source latency {float(early):.1f} to {float(late):.1f} ps after clock "
+          f"tree synthesis, {note}")
 
 
 def bracket_check(path):
